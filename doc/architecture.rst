@@ -1,0 +1,739 @@
+Chalcocite-L2 architecture
+==========================
+
+Chalcocite-L2 is built from four identical banks behind a crossbar. Each bank
+owns a quarter of the lines (chosen by the bank hash of the interface
+document), keeps their tags, directory entries and data, and runs its own
+MSHRs, snoops, evictions and memory traffic. Banks never talk to each other.
+A core request is hashed to its bank in the core port adapter, crosses the
+crossbar once, and its response comes back the same way. Two AXI masters
+carry the misses and evictions of two banks each to memory.
+
+The bank pipeline has a fixed latency and never stalls after issue. Every
+resource an operation may need is checked before issue, and an operation that
+then finds its line busy parks in the MSHR it reserved and is replayed later.
+Nothing loops back to the request queues.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 14 48
+
+   * - unit
+     - module
+     - instances
+     - job
+   * - core port adapter
+     - ``cl2_core_adapter``
+     - 8
+     - credit queues, bank hash, request pool with a head per bank, response
+       queue, snoop and response credit counters
+   * - crossbar
+     - ``cl2_xbar``
+     - 1
+     - request arbiter per bank, routing of snoops, snoop responses, acks and
+       responses
+   * - bank
+     - ``cl2_bank``
+     - 4
+     - wires the units below
+   * - tag and directory pipeline
+     - in the bank
+     - 4
+     - bank arbiter, tag, directory and pLRU arrays, way predictor, hit and
+       miss decision
+   * - MSHR file
+     - in the bank
+     - 4
+     - 32 MSHRs, two line-buffer arrays, merging, wait chains, completion
+       tracker
+   * - snoop engine
+     - in the bank
+     - 4
+     - snoops from sharer vectors, response collection, forwarding of dirty
+       data
+   * - data array
+     - ``cl2_data_array``
+     - 4
+     - one-line-wide single-ported data SRAM, SECDED per 64 bits
+   * - victim and writeback buffer
+     - in the bank
+     - 4
+     - 8 victim entries, one writeback slot per core, address match
+   * - AXI master
+     - ``cl2_axi_master``
+     - 2
+     - ID allocation, out-of-order completion, write table, error reporting
+   * - I/O port
+     - ``cl2_io_decerr``
+     - 1
+     - DECERR responder in this release
+   * - registers
+     - ``cl2_regs``
+     - 1
+     - APB4 registers, partition masks, error log and counters
+   * - top level
+     - ``cl2_top``
+     - 1
+     - reset synchronizer and the units above
+
+The far-atomic unit, prefetcher, I/O-coherent port, maintenance sequencer,
+scrubber and performance counters are not built in this release. The places
+they take in the pipeline (the ninth and tenth request sources and the
+maintenance slot) are kept.
+
+Block diagram
+-------------
+
+::
+
+       core ports 0..7 (REQ SNP SRSP RSP ACK)
+                    |
+     +-----------------------------+
+     |   core port adapters (8)    |
+     +-----------------------------+
+                    |
+     +-----------------------------+        +-----------+
+     |          crossbar           |--------|  I/O port |---- io_axi
+     +-----------------------------+        +-----------+
+        |        |        |        |
+     +------+ +------+ +------+ +------+    +-----------+
+     |bank 0| |bank 1| |bank 2| |bank 3|----| registers |---- apb, irq
+     +------+ +------+ +------+ +------+    +-----------+
+        |        |        |        |
+     +---------------+ +---------------+
+     | AXI master 0  | | AXI master 1  |
+     +---------------+ +---------------+
+            |                 |
+       mem_axi[0]        mem_axi[1]
+
+     bank:  pipeline --- MSHR file --- snoop engine
+               |             |               |
+           data array --- victim and writeback buffer
+
+Bank pipeline
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - cycle
+     - place
+     - work
+   * - 0
+     - core port
+     - REQ valid with a credit
+   * - 1
+     - adapter
+     - input register, bank hash, request pool (bypassed when empty)
+   * - 2
+     - crossbar
+     - ``bank_req_open`` from registered bank state, arbiter picks the oldest
+       eligible head, one-hot grant registered
+   * - 3
+     - P0
+     - payload mux, tag, directory and pLRU address registers, MSHR,
+       response slot and tracker reserved, MSHR, victim and tracker match
+       starts
+   * - 4
+     - P1
+     - tag, directory and pLRU SRAM access
+   * - 5
+     - P2
+     - rows in the read registers
+   * - 6
+     - P3
+     - tag compare, hit way registered, miss detected, AR request register
+       loaded, early read of the predicted way when the data array is idle
+   * - 7
+     - P4
+     - directory decision, victim compare, data command from the registered
+       hit way
+   * - 8
+     - data
+     - data SRAM access
+   * - 9
+     - data
+     - line in the read register
+   * - 10
+     - data
+     - SECDED check and correction
+   * - 11
+     - data
+     - corrected line, critical half on ``bank_rspd``
+   * - 12
+     - adapter
+     - RSP output register, first beat at the core port
+
+The second beat leaves the bank in cycle 12 and reaches the core in cycle 13.
+Every SRAM returns its data in a read register one cycle after the access, so
+a read takes two cycles from the address register. No SRAM address depends on
+a compare made in the same cycle.
+
+The way predictor keeps the most recently used way of each set in flops. When
+the data array is idle in P3 the predicted way is read early, and a confirmed
+prediction puts the first beat at the core in cycle 11. The fixed read at P4
+is still reserved, so a wrong prediction costs nothing.
+
+Arbitration
+-----------
+
+The data array is one line wide and single ported, and a read leaves the bank
+as two beats over two cycles. The bank arbiter therefore opens a read window
+every other cycle. The cycles between are non-read cycles.
+
+- In a read window it issues an operation that sends data: a new request, a
+  replay, or an MSHR completion sending from its line buffer. When requests
+  and completions both wait, requests get three of every four read windows.
+- In a non-read cycle it issues SRSP messages, MSHR installs and other
+  non-read work, then prefetches. When MSHR work waits it gets at least one of
+  every four non-read cycles, oldest first. SRSP messages take the rest.
+- One cycle in every 16 (``CL2_MAINT_PERIOD``) is a maintenance slot for
+  maintenance, flush and scrub operations.
+
+A new request is eligible when the bank has a free MSHR, a response slot for
+its destination and, for a core, a free completion-tracker entry. Eligibility
+(``bank_src_ok``) is registered, and an MSHR freed at P3 counts from the next
+cycle. The crossbar registers its one-hot grant at the end of cycle 2 and the
+payload is muxed in P0.
+
+Each core holds three REQ credits. The crossbar arbiter is oldest first with
+a guaranteed slot per source, so every source is granted once per rotation
+when all are waiting.
+
+Response slots
+~~~~~~~~~~~~~~
+
+Each bank holds two response slots in every destination's response queue and
+reserves one before it issues an operation that answers. The slot rules keep
+WbAck, and with it the writeback slots, free of any wait on a request:
+
+- A request reserves a slot at P0 because it may hit.
+- A request that misses or needs a snoop gives its slot back at P4. Its
+  completion, or its forwarded fill, reserves a slot again when it is issued.
+- An SRSP message reserves the slot for its WbAck when it is issued.
+
+A slot is therefore only ever held by an operation that answers within a
+fixed time. Without the second rule two cores with both slots held by
+snooping requests, each waiting for the other's snoop response behind a
+WriteBack that waits for a slot, deadlock.
+
+Hazards
+-------
+
+- **Directory forwarding.** The directory row written by an operation is
+  forwarded to every younger operation of the same set that has not yet
+  reached P4.
+- **Set interlock.** An operation that writes the tag array or the data
+  array blocks issue of younger operations to the same set until its write is
+  done.
+- **Tag write slot.** A tag write takes the tag array for one cycle, and no
+  operation is issued in that cycle.
+- **Victim in flight.** P4 compares the set and hit way of every hit with
+  every victim chosen and not yet retired, including victims chosen by the two
+  operations ahead of it. A match turns the hit into a miss that waits behind
+  that eviction.
+- **Snooping hits.** A request whose P4 decision is a snoop still reads the
+  line, into its MSHR line buffer, and later completes from there.
+
+Replacement and wake-ups
+------------------------
+
+Each set has a 15-bit tree pLRU. A miss chooses its victim in its first pass,
+walking the tree over the ways allowed by the requester's partition mask and
+not pinned by an MSHR or victim entry. A zero mask means all ways. If no way
+qualifies, the MSHR waits on the set.
+
+Every waiting MSHR of a set is woken whenever a pin on a way of that set is
+released and on any partition mask write. A pin is released by an install, a
+fill error, the completion of an upgrade or snoop, and the retirement of a
+victim entry. Woken MSHRs replay oldest first, and one that still finds no way
+waits again.
+
+MSHRs, tracker, victims and writeback slots
+-------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - structure
+     - per bank
+     - contents and lifetime
+   * - MSHR
+     - 32
+     - line, way, requesters, copy of the directory entry, wait-chain link,
+       line-buffer select bit. Allocated at P0, freed at retirement.
+   * - completion tracker
+     - 24
+     - (line, core) from the grant until its CompAck. The index is the
+       completion tag's tracker field. A full tracker makes core requests
+       ineligible.
+   * - victim entry
+     - 8
+     - line, pending back-invalidations, data if dirty. Freed after its last
+       W beat, or after the back-invalidation when clean.
+   * - writeback slot
+     - 8
+     - one per core, one SRSP message with its data
+   * - response slot
+     - 2 per destination
+     - reserved as described under Response slots
+
+Only one MSHR per line is active. Later requests for the line merge or wait in
+its chain, as the interface document sets out. The snoop tag index names the
+snooping entry: 0 to 31 an MSHR, 32 to 39 a victim entry. The snoop engine
+holds a snoop while a tracker entry matches its line and core.
+
+Line buffers
+~~~~~~~~~~~~
+
+Each bank has two line-buffer arrays of 64 rows of 256 bits, one row per MSHR
+and beat, each with one read and one write port.
+
+- The fill array is written only by R beats.
+- The merge array is written by data-array reads and SRSP data.
+
+R beats arrive in cycles the bank does not choose, so they get an array of
+their own. The merge array is written only by operations that the bank
+arbiter issued, in cycles fixed by their issue cycle, and the arbiter keeps
+those writes apart. A bit per MSHR names the array that holds its current
+line, and completions and installs read that array. WriteBack and snoop data
+are full lines, so no byte merge is needed.
+
+Memory side
+-----------
+
+Each AXI master serves two banks. Reads are WRAP bursts of two beats that
+start at the critical half. The ID of a read comes from a free list of the
+port, and its table entry keeps the bank, MSHR, core, transaction ID and
+critical half, so an R beat is routed without a second look-up. The AR is
+driven from the two banks' registered requests through a 2:1 mux. RREADY and
+BREADY are held high, because every read owns a line buffer.
+
+Writes come from victim entries. The write table keeps one entry per write ID
+with the line address until the B, so a victim entry frees its data at the
+last W beat. An AR or AW whose line matches the table waits for that B. A B
+with SLVERR or DECERR is reported to the registers (``axm_err_*``).
+
+A fill is forwarded to the core straight from the R beats when the MSHR holds
+its way, a response slot is free, the second beat arrives in the cycle after
+the first and both are OKAY. Otherwise the core is answered from the line
+buffer at install.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - array
+     - per bank at full size
+     - port type
+   * - data
+     - 8192 x (512 + 64) bits, 4 sub-banks of 4 ways
+     - single port (``cl2_ram_sp``)
+   * - tag
+     - 512 x 16 x (27 + 1) bits
+     - single port (``cl2_ram_sp``)
+   * - directory
+     - 512 x 16 x 13 bits
+     - one read, one write (``cl2_ram_1r1w``)
+   * - pLRU
+     - 512 x 15 bits
+     - one read, one write (``cl2_ram_1r1w``)
+   * - fill line buffer
+     - 64 x 256 bits
+     - one read, one write (``cl2_ram_1r1w``)
+   * - merge line buffer
+     - 64 x 256 bits
+     - one read, one write (``cl2_ram_1r1w``)
+
+The way predictor, victim data, queues and tables are flops. With
+``HAS_ECC`` = 0 the data array is 512 bits wide. The layout flow maps the
+large arrays to ASAP7 fakeram and fakeregfile macros.
+
+Unit interfaces
+---------------
+
+Signals carry the prefix of the unit that drives them. Vectors over cores,
+banks or sources are flattened with field *i* at ``sig[i*W +: W]``.
+
+Core port adapter and crossbar
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adapter registers the core inputs in cycle 1, hashes the bank and keeps a
+three-entry request pool. For every bank it presents the oldest pool entry for
+that bank, with its own copy of the fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - signal
+     - width
+     - meaning
+   * - ``adp_req_valid``
+     - BANKS
+     - head for bank *b* valid (registered)
+   * - ``adp_req_opcode``, ``_addr``, ``_txn``, ``_amo_op``, ``_amo_size``,
+       ``_amo_data``
+     - per bank
+     - head fields for bank *b*
+   * - ``xbar_req_grant``
+     - BANKS
+     - registered one-hot grant from bank *b*'s arbiter, seen in cycle 3.
+       The adapter removes the entry and returns the REQ credit.
+   * - ``adp_rsp_free``
+     - BANKS
+     - pulse when a response slot of bank *b* empties
+   * - ``adp_snp_ready``
+     - BANKS
+     - registered, the snoop slot for bank *b* is empty
+
+The per-bank head updates in cycle 4, so one bank never grants a source in two
+consecutive cycles. The response queue holds two message slots per bank and
+drains one beat per cycle under the core's RSP credits. A beat offered in
+cycle *N* reaches the core port in cycle *N*\ +1 when the queue is empty and a
+credit is held. Snoop slots drain round-robin under SNP credits. SRSP is one
+FIFO of two messages, and its head goes to its bank (by address for WriteBack
+and Evict, by the tag's bank field for snoop responses) when that bank's
+writeback slot for the core is free. CompAcks are routed by the tag's bank
+field and always taken.
+
+Crossbar and bank
+~~~~~~~~~~~~~~~~~
+
+Sources 0 to 7 are the cores, 8 the I/O port and 9 the prefetcher.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 12 44
+
+   * - signal
+     - at bank
+     - width
+     - meaning
+   * - ``bank_req_open``
+     - out
+     - 1
+     - combinational in cycle 2 from registered state, the next cycle is a
+       request slot
+   * - ``bank_src_ok``
+     - out
+     - 10
+     - registered, the source has a response slot, a free MSHR and (cores) a
+       tracker entry
+   * - ``xbar_req_valid``
+     - in
+     - 1
+     - P0, a granted request (only after ``bank_req_open``)
+   * - ``xbar_req_src``
+     - in
+     - 4
+     - source
+   * - ``xbar_req_opcode``, ``_addr``, ``_txn``
+     - in
+     - 2, 44, 6
+     - request fields
+   * - ``xbar_req_amo_op``, ``_amo_size``, ``_amo_data``
+     - in
+     - 4, 1, 64
+     - AMO fields
+   * - ``bank_rspd_valid``, ``_dest``, ``_opcode``, ``_status``, ``_txn``,
+       ``_ctag``, ``_half``, ``_last``, ``_data``
+     - out
+     - 1, 4, 3, 2, 6, 7, 1, 1, 256
+     - response data port, one beat per cycle
+   * - ``bank_rspc_valid``, ``_dest``, ``_opcode``, ``_status``, ``_txn``,
+       ``_ctag``
+     - out
+     - 1, 4, 3, 2, 6, 7
+     - response control port (UpgradeAck, WbAck), one message per cycle
+   * - ``xbar_rsp_free``
+     - in
+     - 10
+     - pulse when a response slot of that destination is freed
+   * - ``bank_snp_valid``, ``_core``, ``_opcode``, ``_addr``, ``_stag``
+     - out
+     - 1, 3, 1, 38, 8
+     - snoop, sent when ``xbar_snp_ready`` of its core is high
+   * - ``xbar_snp_ready``
+     - in
+     - 8
+     - registered, the core's snoop slot for this bank is empty
+   * - ``bank_srsp_ready``
+     - out
+     - 8
+     - registered, the core's writeback slot is free
+   * - ``xbar_srsp_valid``, ``_core``, ``_opcode``, ``_addr``, ``_stag``,
+       ``_txn``, ``_last``, ``_data``
+     - in
+     - 1, 3, 3, 38, 8, 6, 1, 256
+     - one SRSP message at a time, two-beat messages on consecutive cycles,
+       never refused
+   * - ``xbar_ack_valid``, ``xbar_ack_tracker``
+     - in
+     - 8, 8 x 5
+     - CompAcks, always taken
+
+Bank and AXI master
+~~~~~~~~~~~~~~~~~~~
+
+At the AXI master every signal is a vector over the banks it serves.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 10 56
+
+   * - signal
+     - at bank
+     - width
+     - meaning
+   * - ``bank_ar_valid``
+     - out
+     - 1
+     - fill read request, valid and ready
+   * - ``bank_ar_line``, ``bank_ar_half``, ``bank_ar_mshr``
+     - out
+     - 38, 1, 5
+     - line address, critical half, MSHR index
+   * - ``axm_ar_ready``
+     - in
+     - 1
+     - registered, low while the line matches the write table
+   * - ``axm_r_valid``
+     - in
+     - 1
+     - registered R beat, driven only to the bank that owns the ID
+   * - ``axm_r_mshr``, ``axm_r_half``, ``axm_r_last``, ``axm_r_err``,
+       ``axm_r_data``
+     - in
+     - 5, 1, 1, 1, 256
+     - MSHR from the ID table, half of this beat, last beat, SLVERR or DECERR,
+       data
+   * - ``bank_aw_valid``, ``bank_aw_line``
+     - out
+     - 1, 38
+     - victim write, valid and ready
+   * - ``axm_aw_ready``
+     - in
+     - 1
+     - low while the line matches the write table
+   * - ``bank_w_valid``, ``bank_w_data``, ``bank_w_last``
+     - out
+     - 1, 256, 1
+     - half 0 then half 1, after the AW handshake
+   * - ``axm_w_ready``
+     - in
+     - 1
+     - W ready
+
+A miss found in P3 (cycle 6) sets ``bank_ar_valid`` from a register in
+cycle 7. The master drives ARVALID, ARID and ARADDR from a 2:1 mux of the
+two banks' registered requests with no further register, and takes the ID
+from a registered free-list head. A single miss therefore shows ARVALID in
+cycle 7. When both banks of a port miss in one cycle the second AR follows in
+cycle 8, so both meet the 8-cycle target. Once ARVALID is high the chosen
+bank is held until ARREADY, which keeps the payload stable. An R beat on the port in
+cycle 0 is ``axm_r_valid`` in cycle 1, a forwarded fill drives ``bank_rspd``
+in cycle 2 and reaches the core port in cycle 3.
+
+``cl2_axi_master`` has the parameters ``NBANK`` (1 or 2) and ``BANK_BASE``,
+the bank side above as vectors over ``NBANK``, the memory side as
+``m_axi_*`` with the widths of the interface document, and the error report
+``axm_err_valid`` (1), ``axm_err_line`` (38) and ``axm_err_bank`` (2) for a B
+with SLVERR or DECERR.
+
+Bank and registers
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 10 56
+
+   * - signal
+     - at bank
+     - width
+     - meaning
+   * - ``ctl_part_mask``
+     - in
+     - 9 x 16
+     - partition masks, cores 0 to 7 then I/O, 0 means all ways
+   * - ``ctl_mask_write``
+     - in
+     - 1
+     - pulse when any mask is written, wakes waiting misses
+   * - ``bank_init_done``
+     - out
+     - 1
+     - level, tag and directory initialization finished
+   * - ``bank_err_valid``
+     - out
+     - 1
+     - error event pulse
+   * - ``bank_err_type``
+     - out
+     - 3
+     - ``CL2_ERR_*`` type
+   * - ``bank_err_line``
+     - out
+     - 38
+     - line address
+   * - ``bank_err_syndrome``
+     - out
+     - 8
+     - ECC syndrome, 0 for other types
+
+``cl2_regs`` has the parameters ``BANKS``, ``SETS`` and the five ``HAS_*``
+options. Besides the APB port and ``irq`` it drives ``ctl_part_mask``,
+``ctl_mask_write`` and ``ctl_init_done`` (registered AND of
+``bank_init_done``), and takes ``bank_init_done``, ``bank_err_*`` of every
+bank and ``axm_err_*`` of both AXI masters. ``cl2_io_decerr`` has ``clk``,
+``rst_n``, ``ctl_init_done`` and every ``io_axi_*`` port.
+
+Data array
+~~~~~~~~~~
+
+``cl2_data_array`` has the parameters ``SETS`` and ``HAS_ECC``. A command in
+cycle *t* loads the address register at the end of *t*, the SRAM is accessed
+in *t*\ +1 and the read result is registered in *t*\ +4. One access per cycle
+is allowed in total.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 12 54
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     -
+   * - ``pipe_dat_valid``
+     - in
+     - 1
+     - command this cycle
+   * - ``pipe_dat_write``
+     - in
+     - 1
+     - 1 writes the full line, 0 reads
+   * - ``pipe_dat_set``, ``pipe_dat_way``
+     - in
+     - SET_W, 4
+     - row
+   * - ``pipe_dat_wdata``
+     - in
+     - 512
+     - line to write, check bits generated inside
+   * - ``dat_rd_valid``
+     - out
+     - 1
+     - read result in cycle *t*\ +4
+   * - ``dat_rd_line``
+     - out
+     - 512
+     - corrected line, an uncorrectable word passed as read
+   * - ``dat_rd_corrected``
+     - out
+     - 1
+     - a word had a single-bit error
+   * - ``dat_rd_uncorrectable``
+     - out
+     - 1
+     - a word had a double-bit error
+   * - ``dat_rd_syndrome``
+     - out
+     - 8
+     - syndrome of the lowest failing word, 0 if none
+
+Library
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - module
+     - behaviour
+   * - ``cl2_rst_sync``
+     - two-flop reset synchronizer, asynchronous assertion
+   * - ``cl2_ram_sp``
+     - ``DEPTH``, ``WIDTH``. One access per cycle, read data in the read
+       register one cycle after the access cycle. Contents not reset.
+   * - ``cl2_ram_1r1w``
+     - same read timing, one read and one write per cycle. A read and a write
+       of the same row in one cycle return the old data.
+   * - ``cl2_fifo``
+     - valid and ready FIFO in flops, with a count output
+   * - ``cl2_secded_enc``, ``cl2_secded_dec``
+     - (72,64) Hsiao SECDED. The decoder gives corrected data, single error,
+       double error and syndrome.
+
+``cl2_bank`` has the parameters ``BANKS``, ``SETS``, ``BANK_ID``,
+``HAS_ECC`` and ``HAS_ATOMICS``, the inputs ``clk`` and ``rst_n``, and the
+ports of the three bank tables above. ``cl2_top`` has exactly the ports and
+parameters of the interface document.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - figure
+     - target
+     - sum
+   * - unloaded hit
+     - 12
+     - adapter 1 + crossbar 1 + P0 to P4 5 + data read 4 + adapter output 1
+       = 12. The early predicted read gives 11.
+   * - loaded hit
+     - 96
+     - Older requests toward one bank: 7 other cores x 3 + 2 of its own + 2
+       from the I/O port = 25. Requests get 3 of every 4 read windows, and a
+       read window comes every 2 cycles, so each costs 8/3 cycles. 25 x 8/3 +
+       12 = 78.7, so 79 cycles. A maintenance slot can take a read window and
+       cost 2 cycles. Over 91 cycles there are at most 6 slots, and 79 + 6 x
+       2 = 91, at or under 96.
+   * - throughput
+     - 90%
+     - Four banks give one line each every 2 cycles, 2 lines per cycle, which
+       is 0.25 requests per cycle per core. At 90% a core needs 0.225. With
+       three REQ credits a credit may take 3 / 0.225 = 13.3 cycles from send
+       to return. With two it may take only 8.9 cycles, against a loop of at
+       least 4 cycles plus the time a request waits in the pool behind other
+       sources' requests to the same bank.
+   * - miss to AR
+     - 8
+     - P3 in cycle 6 + AR register 1 + AXI master register 1 = 8
+   * - R to core data
+     - 3
+     - ``axm_r`` register 1 + ``bank_rspd`` 1 + adapter output 1 = 3
+   * - SRSP drain
+     - bound
+     - At most 8 messages wait (one slot per core). They get 3 of every 4
+       non-read cycles, so the last is issued within 8 x 4/3 = 11 non-read
+       cycles, which is 22 cycles, plus the maintenance slots.
+   * - memory parallelism
+     - 43 lines
+     - 32 MSHRs per bank give 64 reads per port against the 43 needed for
+       150 ns at 18.4 GB/s. Victim entries free at the last W beat.
+
+The loaded-hit sum assumes read hits that need no snoop and L1s that return
+RSP credits in the cycle after each message. Store hits that cause dirty
+writebacks use non-read cycles, but their data writes can hold a read window
+through the set interlock. The loaded-hit test runs that mix as well and
+prints its maximum.
+
+Bank internals
+--------------
+
+The bank's internal interfaces are described with the bank RTL.

@@ -1,0 +1,1145 @@
+Chalcocite-L2 interface
+=======================
+
+Chalcocite-L2 is an inclusive L2 cache of 2 MiB shared by eight RISC-V cores.
+It has 16 ways, 64-byte lines and four banks, and it keeps a precise MESI
+directory of the L1 copies. It is seen from outside through eight core ports,
+two AXI4 master ports to memory, one AXI4 slave port for I/O and an APB4
+register port. Every port is synchronous to one clock (``clk``, 575 MHz) and
+the block has one active-low reset (``rst_n``).
+
+We describe here what can be observed at those ports. The microarchitecture
+is in the Chalcocite-L2 architecture document.
+
+Parameters and build options
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 10 54
+
+   * - parameter
+     - values
+     - default
+     - effect
+   * - ``BANKS``
+     - 1, 2, 4
+     - 4
+     - Number of banks. Capacity is ``BANKS`` x ``SETS`` x 16 ways x 64 B.
+   * - ``SETS``
+     - power of two, at least 2
+     - 512
+     - Sets per bank. The layout build uses 128, tests use 4 to 16.
+   * - ``HAS_PREFETCH``
+     - 0, 1
+     - 1
+     - The prefetcher is not built in this release, whatever the setting.
+   * - ``HAS_ATOMICS``
+     - 0, 1
+     - 1
+     - With 0 every AMO is answered with AmoResult and status UNSUPP. The AMO
+       unit is not built in this release, so the same answer is given with 1.
+   * - ``HAS_IO``
+     - 0, 1
+     - 1
+     - The I/O-coherent port is not built in this release. In both settings
+       the AXI slave port answers every burst with DECERR.
+   * - ``HAS_ECC``
+     - 0, 1
+     - 1
+     - With 0 no check bits are stored, no ECC event is ever reported and
+       status ECC_ERR is never returned.
+   * - ``HAS_COUNTERS``
+     - 0, 1
+     - 1
+     - Performance counters are not built in this release. The error counters
+       (``CNT_*`` registers) are present in every build.
+
+A unit that is left out keeps every pin of the top level. Its outputs are
+driven to their idle values and its requests are answered as listed above.
+``BUILD`` (register 0x008) tells software which units are present.
+
+Ports
+-----
+
+Direction is given as seen from the L2. Per-core signals are vectors over the
+eight cores, with the field of core *c* at ``sig[c*W +: W]``. The AXI master
+signals are vectors over the two ports in the same way.
+
+Clock, reset and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 8 10 57
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - The only clock.
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low reset, asserted asynchronously, released through a two-flop
+       synchronizer.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any bit of ``INT_STATUS & INT_ENABLE`` is
+       set.
+
+Core ports
+~~~~~~~~~~
+
+Each core port has a pair of link-ready levels and five channels. Widths are
+per core. The top-level vector is eight times as wide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``core_link_core_ready``
+     - in
+     - 1
+     - The core is out of reset and ready to return credits.
+   * - ``core_link_l2_ready``
+     - out
+     - 1
+     - The L2 port of this core is out of reset.
+   * - **REQ**
+     -
+     -
+     - core to L2, one request per cycle
+   * - ``core_req_valid``
+     - in
+     - 1
+     - A request this cycle. Needs a REQ credit.
+   * - ``core_req_opcode``
+     - in
+     - 2
+     - ReadShared 0, ReadUnique 1, CleanUnique 2, AMO 3
+   * - ``core_req_addr``
+     - in
+     - 44
+     - Physical byte address. For a read, PA[5] names the critical half and
+       PA[4:0] are ignored. For an AMO, the naturally aligned operand address.
+   * - ``core_req_txn``
+     - in
+     - 6
+     - Transaction ID, returned on the response.
+   * - ``core_req_amo_op``
+     - in
+     - 4
+     - swap 0, add 1, and 2, or 3, xor 4, min 5, max 6, minu 7, maxu 8
+   * - ``core_req_amo_size``
+     - in
+     - 1
+     - 0 for 32 bits, 1 for 64 bits
+   * - ``core_req_amo_data``
+     - in
+     - 64
+     - AMO operand. A 32-bit operation uses bits 31:0.
+   * - ``core_req_credit``
+     - out
+     - 1
+     - One REQ credit returned this cycle.
+   * - **SNP**
+     -
+     -
+     - L2 to core, one snoop per cycle
+   * - ``core_snp_valid``
+     - out
+     - 1
+     - A snoop this cycle.
+   * - ``core_snp_opcode``
+     - out
+     - 1
+     - SnpShared 0, SnpInvalidate 1
+   * - ``core_snp_addr``
+     - out
+     - 38
+     - Line address (PA[43:6]).
+   * - ``core_snp_stag``
+     - out
+     - 8
+     - Snoop tag {bank[1:0], index[5:0]}, returned on the snoop response.
+   * - ``core_snp_credit``
+     - in
+     - 1
+     - One SNP credit returned this cycle.
+   * - **SRSP**
+     -
+     -
+     - core to L2, one beat per cycle
+   * - ``core_srsp_valid``
+     - in
+     - 1
+     - A beat this cycle. The first beat of a message needs an SRSP credit.
+   * - ``core_srsp_opcode``
+     - in
+     - 3
+     - SnpRespI 0, SnpRespS 1, SnpRespIData 2, SnpRespSData 3, WriteBack 4,
+       Evict 5
+   * - ``core_srsp_addr``
+     - in
+     - 38
+     - Line address, on every message.
+   * - ``core_srsp_stag``
+     - in
+     - 8
+     - Snoop tag, on snoop responses only.
+   * - ``core_srsp_txn``
+     - in
+     - 6
+     - Transaction ID, on WriteBack and Evict only. Returned on the WbAck.
+   * - ``core_srsp_last``
+     - in
+     - 1
+     - Last beat of the message.
+   * - ``core_srsp_data``
+     - in
+     - 256
+     - Data beat. Half 0 (bytes 0-31) first, then half 1.
+   * - ``core_srsp_credit``
+     - out
+     - 1
+     - One SRSP message credit returned this cycle.
+   * - **RSP**
+     -
+     -
+     - L2 to core, one beat per cycle
+   * - ``core_rsp_valid``
+     - out
+     - 1
+     - A beat this cycle.
+   * - ``core_rsp_opcode``
+     - out
+     - 3
+     - DataShared 0, DataUnique 1, UpgradeAck 2, WbAck 3, AmoResult 4
+   * - ``core_rsp_status``
+     - out
+     - 2
+     - OKAY 0, BUS_ERR 1, ECC_ERR 2, UNSUPP 3
+   * - ``core_rsp_txn``
+     - out
+     - 6
+     - Transaction ID of the request, or of the WriteBack or Evict.
+   * - ``core_rsp_ctag``
+     - out
+     - 7
+     - Completion tag {bank[1:0], tracker[4:0]}. Valid on DataShared,
+       DataUnique and UpgradeAck.
+   * - ``core_rsp_half``
+     - out
+     - 1
+     - Which half of the line this beat carries.
+   * - ``core_rsp_last``
+     - out
+     - 1
+     - Last beat of the message.
+   * - ``core_rsp_data``
+     - out
+     - 256
+     - Data beat. AmoResult carries the old value in bits 63:0.
+   * - ``core_rsp_credit``
+     - in
+     - 1
+     - One RSP message credit returned this cycle.
+   * - **ACK**
+     -
+     -
+     - core to L2, one CompAck per cycle
+   * - ``core_ack_valid``
+     - in
+     - 1
+     - A CompAck this cycle. Needs an ACK credit.
+   * - ``core_ack_ctag``
+     - in
+     - 7
+     - Completion tag copied from the grant.
+   * - ``core_ack_credit``
+     - out
+     - 1
+     - One ACK credit returned this cycle.
+
+AXI4 master ports
+~~~~~~~~~~~~~~~~~
+
+There are two master ports with the prefix ``mem_axi_``. Every signal is a
+vector over the two ports. Port *p* serves banks 2\ *p* and 2\ *p*\ +1 when
+``BANKS`` is 4, bank *p* when ``BANKS`` is 2, and port 0 serves bank 0 when
+``BANKS`` is 1. An unused port keeps its valid signals low and its ready
+signals high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - channel
+     - signals (width)
+     - values driven by the L2
+   * - AW
+     - ``awvalid`` out, ``awready`` in, ``awid`` (6), ``awaddr`` (44),
+       ``awlen`` (8), ``awsize`` (3), ``awburst`` (2), ``awcache`` (4),
+       ``awprot`` (3)
+     - AWLEN 1, AWSIZE 5, AWBURST INCR, AWADDR the line base, AWCACHE 0011,
+       AWPROT 000
+   * - W
+     - ``wvalid`` out, ``wready`` in, ``wdata`` (256), ``wstrb`` (32),
+       ``wlast``
+     - half 0 then half 1, WSTRB all ones, WLAST on the second beat
+   * - B
+     - ``bvalid`` in, ``bready`` out, ``bid`` (6), ``bresp`` (2)
+     - BREADY high out of reset
+   * - AR
+     - ``arvalid`` out, ``arready`` in, ``arid`` (6), ``araddr`` (44),
+       ``arlen`` (8), ``arsize`` (3), ``arburst`` (2), ``arcache`` (4),
+       ``arprot`` (3)
+     - ARLEN 1, ARSIZE 5, ARBURST WRAP, ARADDR the line base plus 32 times
+       the critical half, ARCACHE 0011, ARPROT 000
+   * - R
+     - ``rvalid`` in, ``rready`` out, ``rid`` (6), ``rdata`` (256),
+       ``rresp`` (2), ``rlast``
+     - RREADY high out of reset
+
+AXI4 slave port
+~~~~~~~~~~~~~~~
+
+The I/O port has the prefix ``io_axi_`` and is a single AXI4 slave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - channel
+     - signals (width), direction seen from the L2
+   * - AW
+     - ``awvalid`` in, ``awready`` out, ``awid`` (6), ``awaddr`` (44),
+       ``awlen`` (8), ``awsize`` (3), ``awburst`` (2), ``awlock`` (1),
+       ``awcache`` (4), ``awprot`` (3), all in except ``awready``
+   * - W
+     - ``wvalid`` in, ``wready`` out, ``wdata`` (256), ``wstrb`` (32),
+       ``wlast`` in
+   * - B
+     - ``bvalid`` out, ``bready`` in, ``bid`` (6) out, ``bresp`` (2) out
+   * - AR
+     - ``arvalid`` in, ``arready`` out, ``arid`` (6), ``araddr`` (44),
+       ``arlen`` (8), ``arsize`` (3), ``arburst`` (2), ``arlock`` (1),
+       ``arcache`` (4), ``arprot`` (3), all in except ``arready``
+   * - R
+     - ``rvalid`` out, ``rready`` in, ``rid`` (6), ``rdata`` (256),
+       ``rresp`` (2), ``rlast`` out
+
+APB4 slave port
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 10 62
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``apb_paddr``
+     - in
+     - 12
+     - Byte address. Bits 1:0 are ignored.
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - Byte lanes written. A lane with its strobe low keeps its value.
+   * - ``apb_pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     - Read data, valid in the access phase
+   * - ``apb_pready``
+     - out
+     - 1
+     - High out of reset (no wait states), low in reset
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - Unmapped address or write to a read-only register
+
+Addresses and banks
+-------------------
+
+The line address LA is PA[43:6]. A line belongs to exactly one bank, which is
+chosen by folding the lowest line-address bits with the lowest tag bits. Any
+line can then be rebuilt from its bank, set and stored tag. With
+``SW = log2(SETS)``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 34 26 30
+
+   * - BANKS
+     - bank
+     - set
+     - tag
+   * - 1
+     - 0
+     - LA[SW-1:0]
+     - LA[37:SW]
+   * - 2
+     - LA[0] xor LA[SW+1]
+     - LA[SW:1]
+     - LA[37:SW+1]
+   * - 4
+     - LA[1:0] xor LA[SW+3:SW+2]
+     - LA[SW+1:2]
+     - LA[37:SW+2]
+
+In the full-size build the bank is LA[1:0] xor LA[12:11], the set is LA[10:2]
+and the tag is LA[37:11] (27 bits). The RTL computes the same fields with
+``cl2_bank_of``, ``cl2_set_of`` and ``cl2_tag_of``. The reference model
+computes them on its own from this table.
+
+Core port protocol
+------------------
+
+Credits
+~~~~~~~
+
+Every channel is flow controlled by credits. A sender may send only while it
+holds a credit, and every credit counter starts at zero. The receiver hands
+out its credits as one-cycle pulses on the credit wire, at most one per cycle.
+A credit pulse in cycle *N* can be used for a send in cycle *N*\ +1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 18 52
+
+   * - channel
+     - credits held by
+     - count
+     - returned by the receiver
+   * - REQ
+     - core
+     - 3
+     - when the request has left the L2 port's request pool for its bank
+   * - SNP
+     - L2
+     - chosen by the L1, 1 to 15
+     - when the L1 has taken the snoop
+   * - SRSP
+     - core
+     - 2 messages
+     - when the whole message has left the L2 port toward its bank
+   * - RSP
+     - L2
+     - chosen by the L1, 1 to 15
+     - when the L1 has taken the whole message
+   * - ACK
+     - core
+     - 4
+     - in the cycle after the CompAck is taken
+
+A credit stands for one message. A data message takes one credit for both of
+its beats.
+
+Credits start flowing at link-up:
+
+- ``core_link_l2_ready`` is low while the L2 is in reset and high from the
+  first cycle after it.
+- A side returns credits only while it is out of reset and sees the other
+  side's level high. After both levels are high each receiver hands out its
+  full count, one credit per cycle.
+- The L2 hands out REQ credits only after every bank has finished its tag
+  initialization (``STATUS.INIT_DONE``). SRSP and ACK credits do not wait for
+  it.
+- A core that sees ``core_link_l2_ready`` fall must drop every credit it holds
+  and all its state for the L2. Cores and the L2 are reset together. In this
+  release a core must not lower ``core_link_core_ready`` while the L2 is out
+  of reset.
+
+Messages and beats
+~~~~~~~~~~~~~~~~~~
+
+Requests, snoops, snoop responses without data, UpgradeAck, WbAck, AmoResult
+and CompAck take one beat. DataShared, DataUnique, SnpRespIData, SnpRespSData
+and WriteBack take two beats on consecutive cycles, and nothing else is sent
+on that channel between them.
+
+- On RSP the critical half goes first. It is PA[5] of the request, also when a
+  CleanUnique is answered with DataUnique. ``core_rsp_half`` names the half of
+  each beat, and ``core_rsp_last`` is set on the second.
+- On SRSP half 0 goes first. Opcode, address, tag and ID are repeated on both
+  beats and ``core_srsp_last`` is set on the second.
+- A single-beat message has ``last`` set.
+- AmoResult returns the old memory value in ``core_rsp_data[63:0]``. For a
+  32-bit operation it is sign-extended from bit 31. The other data bits are
+  zero.
+- The data of a message whose status is not OKAY is undefined and must be
+  ignored.
+
+Tags and IDs
+~~~~~~~~~~~~
+
+The L2 never interprets a transaction ID. It copies ``core_req_txn`` to the
+response of the request and ``core_srsp_txn`` of a WriteBack or Evict to its
+WbAck. The snoop tag and the completion tag are opaque to the L1, which
+returns them unchanged. Their bank field is the global bank number, and it is
+zero in the bits above the bank count.
+
+Every DataShared, DataUnique and UpgradeAck carries a completion tag and must
+be answered with exactly one CompAck. This holds for every status, error
+statuses included. The completion tag names a completion-tracker entry of the
+bank, which stays busy until the CompAck arrives.
+
+Status codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 40 38
+
+   * - status
+     - code
+     - meaning
+     - carried by
+   * - OKAY
+     - 0
+     - normal completion
+     - every response
+   * - BUS_ERR
+     - 1
+     - the fill read from memory returned SLVERR or DECERR
+     - DataShared, DataUnique, AmoResult
+   * - ECC_ERR
+     - 2
+     - the data came from a data-array read with an uncorrectable word
+     - DataShared, DataUnique, AmoResult
+   * - UNSUPP
+     - 3
+     - AMO and no AMO unit in the build
+     - AmoResult
+
+A DataShared or DataUnique with BUS_ERR or ECC_ERR still has two beats,
+still carries a completion tag and still needs a CompAck. The core does not
+install the line, and the directory does not record it as a holder.
+UpgradeAck and WbAck are always OKAY.
+
+L1 obligations
+~~~~~~~~~~~~~~
+
+A compliant L1 follows these rules. The testbench L1 agents obey them and
+check the L2 against the guarantees that follow.
+
+#. It sends on REQ, SRSP and ACK only while it holds a credit, and counts its
+   credits from zero after every link-up.
+#. It hands out at least 1 and at most 15 SNP credits and RSP credits (15 is
+   the specification's limit). It returns each of them when the snoop or
+   message has been taken, without waiting for anything on another channel.
+#. It sinks every RSP beat. The two beats of a data message arrive on
+   consecutive cycles.
+#. It answers every snoop, without waiting for any of its own outstanding
+   requests, with the state it holds when it answers:
+
+   - M: SnpRespIData, or SnpRespSData to a SnpShared
+   - E: SnpRespI or SnpRespIData, or SnpRespS or SnpRespSData to a SnpShared
+   - S: SnpRespI, or SnpRespS to a SnpShared
+   - I, including a line whose WriteBack or Evict has not yet had its WbAck:
+     SnpRespI
+
+   After an S response it holds the line in S, after an I response in I.
+   Snoop responses may be sent in any order.
+#. It sends a CompAck for every DataShared, DataUnique and UpgradeAck, after
+   the last beat, without waiting for anything else.
+#. It has at most one transaction outstanding per line. A request is
+   outstanding until its CompAck is sent (or its AmoResult is received), and a
+   WriteBack or Evict until its WbAck is received.
+#. It never drops a line silently. A line in M leaves with a WriteBack, a line
+   in E or S with an Evict.
+#. It sends CleanUnique only for a line it holds in S, and accepts a
+   DataUnique in reply (the line was taken away in the meantime).
+#. It installs no line from a response whose status is not OKAY.
+#. It keeps the order of its SRSP messages. A WriteBack or Evict sent before a
+   snoop response for the same line must reach the L2 first.
+#. It keeps its transaction IDs unique among its outstanding transactions if
+   it needs to match responses. The L2 does not check them.
+#. An AMO address is naturally aligned to its size.
+
+The L2 in turn guarantees:
+
+- It never snoops a core for a line while a grant of that line to that core
+  waits for its CompAck.
+- It never has two snoops outstanding to one core for one line.
+- It accepts every SRSP message and every CompAck without waiting for any
+  request, MSHR or response credit of a request.
+- A snoop it has decided to send is always sent, also when a WriteBack or
+  Evict of that core for that line has overtaken it. The core then answers
+  SnpRespI.
+
+Coherence
+---------
+
+Directory entry
+~~~~~~~~~~~~~~~
+
+Each line in the L2 has a valid tag and a 13-bit directory entry:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - bits
+     - field
+     - meaning
+   * - 2:0
+     - owner
+     - core that holds the line in E or M
+   * - 3
+     - owner valid
+     - an owner exists. The sharer vector is then zero.
+   * - 11:4
+     - sharers
+     - one bit per core that holds the line in S
+   * - 12
+     - dirty
+     - the L2 copy is newer than memory
+
+The L2 cannot tell E from M, because the change from E to M is silent in the
+L1. We name the directory states as follows, with *r* the requesting core and
+*o* any other core:
+
+- **Absent**: the line is in no tag, MSHR or victim entry of its bank.
+- **Uncached**: the line is in the L2 and in no L1.
+- **Shared**: at least one sharer, no owner.
+- **Owned**: one owner, no sharers.
+
+Inclusion holds at all times. A line held by any L1 is in the tag array, in an
+MSHR that has not installed it yet, or in a victim entry whose
+back-invalidation is still running.
+
+Requests
+~~~~~~~~
+
+The table gives the outcome of each request when the line has no MSHR or
+victim entry at work on it. Otherwise the transient rules below apply first.
+"Fill" means a memory read into a newly allocated way. Snoop data is written
+into the L2 (dirty is set) and forwarded to the requester without a memory
+access.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 19 21 23 24
+
+   * - request
+     - directory before
+     - snoops
+     - response to *r*
+     - directory after
+   * - ReadShared
+     - Absent
+     - none
+     - fill, DataUnique
+     - owner *r*
+   * - ReadShared
+     - Uncached
+     - none
+     - DataUnique
+     - owner *r*
+   * - ReadShared
+     - Shared, *r* not a sharer
+     - none
+     - DataShared
+     - *r* added to the sharers
+   * - ReadShared
+     - Owned by *o*
+     - SnpShared to *o*
+     - DataShared, with *o*'s data if it sent any
+     - *r* a sharer, *o* a sharer if it answered S, dirty set if data
+       came back
+   * - ReadUnique
+     - Absent
+     - none
+     - fill, DataUnique
+     - owner *r*
+   * - ReadUnique
+     - Uncached
+     - none
+     - DataUnique
+     - owner *r*
+   * - ReadUnique
+     - Shared
+     - SnpInvalidate to every sharer but *r*
+     - DataUnique after every snoop response
+     - owner *r*
+   * - ReadUnique
+     - Owned by *o*
+     - SnpInvalidate to *o*
+     - DataUnique, with *o*'s data if it sent any
+     - owner *r*, dirty set if data came back
+   * - CleanUnique
+     - Shared, *r* a sharer
+     - SnpInvalidate to every other sharer (none if *r* is alone)
+     - UpgradeAck after every snoop response
+     - owner *r*
+   * - CleanUnique
+     - Absent, Uncached, Shared without *r*, Owned by *o*
+     - as ReadUnique
+     - DataUnique
+     - owner *r*
+   * - AMO
+     - any
+     - none
+     - AmoResult UNSUPP (no AMO unit)
+     - unchanged
+   * - AMO
+     - any (AMO unit built)
+     - SnpInvalidate to every holder, *r* included
+     - AmoResult OKAY with the old value, after a fill if Absent
+     - no L1 holder, dirty set
+
+A compliant L1 never sends a ReadShared for a line it holds, nor a ReadUnique
+or CleanUnique for a line it owns. If it does, the L2 answers from its own copy
+without a snoop (DataShared to a sharer, DataUnique or UpgradeAck to the
+owner) and leaves the directory unchanged. The data may then be stale.
+
+WriteBack and Evict
+~~~~~~~~~~~~~~~~~~~
+
+WriteBack and Evict are matched by address, first against the active MSHR and
+the victim entries of the bank and then against the tags. While an MSHR or
+victim entry holds a line, its copy of the directory entry and data is the one
+that is checked and updated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 40 16
+
+   * - message
+     - holder check
+     - effect
+     - response
+   * - WriteBack
+     - *r* is the owner
+     - data written, dirty set, owner cleared
+     - WbAck OKAY
+   * - Evict
+     - *r* is the owner or a sharer
+     - *r* removed, data unchanged
+     - WbAck OKAY
+   * - WriteBack
+     - *r* is not the owner (Absent included)
+     - data dropped, *r* removed if it is a sharer, protocol error logged
+     - WbAck OKAY
+   * - Evict
+     - *r* holds nothing (Absent included)
+     - message dropped, protocol error logged
+     - WbAck OKAY
+
+Snoop responses
+~~~~~~~~~~~~~~~
+
+A snoop response is matched by its snoop tag. One that matches no outstanding
+snoop is dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - snoop
+     - response
+     - effect on the snooped core *o*
+   * - SnpShared
+     - SnpRespS
+     - *o* becomes a sharer
+   * - SnpShared
+     - SnpRespSData
+     - *o* becomes a sharer, data written and dirty set
+   * - either
+     - SnpRespI
+     - *o* removed
+   * - either
+     - SnpRespIData
+     - *o* removed, data written and dirty set
+   * - SnpInvalidate
+     - SnpRespS, SnpRespSData
+     - not from a compliant L1. Treated as SnpRespI or SnpRespIData.
+
+Transient states and race rules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only one MSHR per line is active at a time, and while it is active it is the
+home of the line. A request that finds the line busy takes its own MSHR and
+waits in a chain behind the active one, in order of arrival at the bank. When
+the active MSHR retires it wakes the next waiter, which replays through the
+directory. The rules below fix the races. The RTL, the protocol model and the
+testbench follow them alike.
+
+- **Grant and snoop.** Every grant allocates a completion-tracker entry (line,
+  core) that lives until its CompAck. A snoop to that core for that line is
+  held until the entry is freed.
+- **WriteBack or Evict crossing a snoop.** SRSP messages are always accepted
+  and never wait for an MSHR. A WriteBack or Evict that meets an MSHR or
+  victim entry snooping the same core for the same line is the data, or the
+  clean reply, of that snoop. The SnpRespI that follows only closes the snoop.
+- **MSHR as the home.** Until an MSHR has installed its fill or written its
+  result, it holds the data and directory state of the line. WriteBacks,
+  Evicts and snoop responses for the line update the MSHR, and the install
+  writes the merged result.
+- **Merging.** A ReadShared that misses may merge onto the active MSHR of a
+  ReadShared miss from another core, and only before that MSHR has sent its
+  first grant. A fill with more than one requester grants DataShared to all of
+  them, and all become sharers. ReadUnique, CleanUnique and AMO never merge.
+  Once any grant has gone out, later requests wait in the chain.
+- **Eviction.** A miss allocates a way, and the victim's L1 copies are
+  back-invalidated with SnpInvalidate from a victim entry. A dirty victim is
+  written to memory.
+- **Request meeting a victim.** A request for a line held by a victim entry,
+  or for the line of a way already chosen as a victim by an older miss still
+  in the pipeline, is a miss that waits behind the eviction. After the
+  back-invalidation it takes the entry's data if the entry has any (the line
+  was dirty or a snoop returned data) and installs the line dirty. Otherwise
+  memory is current and the miss reads memory.
+- **Fill forwarding.** A fill is sent to the requester straight from the R
+  beats only when its way is held, a response credit is free, the second beat
+  arrived in the cycle after the first and both beats are OKAY. Otherwise the
+  requester is answered from the line buffer at install. A beat sent to a core
+  is therefore never followed by an error on the same grant.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - meeting
+     - outcome
+   * - Two cores request one line
+     - The order in which they reach the bank is free. The first takes the
+       MSHR. A ReadShared behind a ReadShared miss merges before the first
+       grant. Every other request waits in the chain and replays in arrival
+       order.
+   * - One core, two transactions on one line
+     - Not allowed (L1 obligation 6).
+   * - Request and a WriteBack or Evict of another core's copy
+     - Order free. If the WriteBack is processed first the line is dirty in
+       the L2 and no snoop is sent. Otherwise the snoop crosses the WriteBack,
+       the WriteBack supplies the data and the SnpRespI closes the snoop.
+   * - Request and the eviction of its line
+     - The request is a miss behind the eviction. It takes the victim data if
+       there is any, otherwise it reads memory after the back-invalidation.
+   * - Request hitting a way chosen as victim by an older miss in the last
+       cycles of the pipeline
+     - Treated as a miss behind that eviction, as above.
+   * - Sharer's CleanUnique and back-invalidation of the line
+     - The sharer answers SnpRespI. The CleanUnique is a miss behind the
+       eviction and is answered with DataUnique.
+   * - Snoop and grant to one core for one line
+     - The snoop is held until the CompAck of the grant.
+   * - Snoop and the core's own WriteBack or Evict of the line
+     - The WriteBack or Evict arrives first and supplies the data or clean
+       reply. The core answers the snoop SnpRespI.
+   * - Fill and a bus error
+     - The line is not installed and its way is released. Every requester
+       merged on the MSHR gets BUS_ERR, waiters replay, and a fill bus error
+       is logged.
+   * - Misses allocating in one set of one bank with every way pinned
+     - Each miss waits for a way. All waiters of the set are woken whenever a
+       pin on a way of that set is released (install, fill error, upgrade or
+       snoop completion, victim retirement) and on any partition mask write.
+       Woken waiters replay oldest first. One that finds no way waits again.
+   * - Partition mask write and a waiting miss
+     - The write wakes every waiting miss. A request entering the bank
+       pipeline two or more cycles after the APB access phase uses the new
+       mask. Earlier requests may use either. A zero mask means all ways.
+   * - AR or AW for a line with an outstanding write on the port
+     - Held until the B of that write.
+   * - Two banks of one AXI port miss in one cycle
+     - Both ARs are issued, one per cycle. The order between the banks is
+       free. The second AR is one cycle later than the first.
+   * - R beats of different reads
+     - Any order and any interleaving is accepted.
+   * - SRSP messages of several cores to one bank
+     - One message at a time per bank. The order between cores is free, the
+       order of one core's messages is kept.
+   * - Snoop responses and WriteBacks against MSHR installs and completions
+     - MSHR work gets at least one of every four non-read cycles while it
+       waits. SRSP messages still drain within a bound.
+   * - New requests against MSHR completions
+     - When both wait, new requests get three of every four read windows.
+   * - Error events in one cycle
+     - All are counted. The event of the lowest bank is logged, and on a tie
+       the lower error type.
+   * - ``ERR_CLEAR`` write and an error in the same cycle
+     - The clear happens first and the error is logged.
+   * - ``INT_STATUS`` clear and an event on the same bit in the same cycle
+     - The bit stays set.
+   * - Counter write and an event in the same cycle
+     - The written value is kept and the event is not counted.
+   * - Reset and traffic
+     - Every transaction is dropped. See Reset.
+   * - Request in the first cycle after reset
+     - The core holds no REQ credit yet, so the request waits for its
+       credits, which follow ``STATUS.INIT_DONE``.
+
+AXI master behaviour
+--------------------
+
+A miss reads its line with one WRAP burst of two 32-byte beats that starts at
+the critical half. A dirty victim is written with one INCR burst of two beats,
+half 0 first. The L2 never issues narrow, partial or exclusive accesses.
+
+- Every outstanding read on a port has its own ARID and every outstanding
+  write its own AWID. IDs are reused only after the last R beat or the B.
+  Memory may therefore return R and B in any order, and R beats of different
+  reads may interleave.
+- The first W beat of a write is never sent before the AW of that write has
+  been accepted, and writes send their W beats in AW order.
+- The port keeps every write in its write table from the AW until the B. An
+  AR or AW whose line matches a write in the table waits until that B. A read
+  and a write of one line, or two writes of one line, are therefore never
+  outstanding together on a port.
+- RREADY and BREADY are high whenever the block is out of reset.
+- RRESP and BRESP of EXOKAY are treated as OKAY.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - event
+     - outcome
+   * - SLVERR or DECERR on either beat of a fill
+     - Line not installed, way released, every requester merged on the MSHR
+       gets BUS_ERR, one fill bus error logged for the line.
+   * - SLVERR or DECERR on a write
+     - Write table entry freed, writeback bus error logged with the line
+       address. The data of that write is lost.
+   * - Uncorrectable error on a dirty victim
+     - Data written to memory as read, uncorrectable error logged with the
+       address.
+   * - Uncorrectable error on a read for a core
+     - Response status ECC_ERR, uncorrectable error logged. The line stays in
+       the L2 unchanged.
+   * - Corrected error on any read
+     - Corrected data used, one corrected error logged per line read.
+   * - WriteBack or Evict whose core holds nothing
+     - Dropped, WbAck sent, protocol error logged.
+
+AXI slave behaviour
+-------------------
+
+In this release the I/O port is a DECERR responder in every build. Every write
+burst is accepted and answered with one B of DECERR (BID equal to AWID) after
+its last W beat, with the bursts answered in AW order. W beats are counted by
+WLAST. Every read is answered with ARLEN+1 beats of zero data and DECERR
+(RID equal to ARID), with RLAST on the last beat. All ready signals stay low
+in reset and until ``STATUS.INIT_DONE`` is set.
+
+Registers
+---------
+
+Registers are 32 bits wide at byte offsets on the APB port. An access to an
+unmapped offset or a write to a read-only register gets PSLVERR and has no
+effect. A read of ``ERR_CLEAR`` returns zero without an error. Bits not listed
+read zero and ignore writes. A write takes effect at the end of its access
+phase and is seen by a read in the next transfer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 18 8 14 47
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x434C3200
+     - identification
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - release
+   * - 0x008
+     - ``BUILD``
+     - RO
+     - by build
+     - [2:0] BANKS, [7:4] log2(SETS), [8] prefetcher, [9] atomics, [10] I/O
+       port, [11] ECC, [12] counters. A unit bit is 1 when the unit is
+       present. In this release bits 8, 9, 10 and 12 read 0, so the default
+       build reads 0x00000894.
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] INIT_DONE, every bank has finished tag initialization
+   * - 0x010
+     - ``INT_STATUS``
+     - RW1C
+     - 0
+     - [0] ECC corrected, [1] ECC uncorrectable, [2] fill bus error, [3]
+       writeback bus error, [4] protocol error
+   * - 0x014
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - same bits as ``INT_STATUS``
+   * - 0x020 + 4\ *i*
+     - ``PART_MASK_CORE``\ *i*, *i* = 0..7
+     - RW
+     - 0
+     - [15:0] ways core *i* may allocate, 0 means all ways
+   * - 0x040
+     - ``PART_MASK_IO``
+     - RW
+     - 0
+     - [15:0] ways the I/O port may allocate, 0 means all ways
+   * - 0x080
+     - ``ERR_INFO``
+     - RO
+     - 0
+     - [0] VALID, [3:1] TYPE (1 corrected, 2 uncorrectable, 3 fill bus, 4
+       writeback bus, 5 protocol), [15:8] SYNDROME, [17:16] BANK
+   * - 0x084
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0
+     - PA[31:0] of the logged error, line aligned
+   * - 0x088
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0
+     - [11:0] PA[43:32] of the logged error
+   * - 0x08C
+     - ``ERR_CLEAR``
+     - WO
+     - 0
+     - writing 1 to bit 0 clears ``ERR_INFO.VALID``
+   * - 0x090
+     - ``CNT_ECC_CORR``
+     - RW
+     - 0
+     - corrected errors
+   * - 0x094
+     - ``CNT_ECC_UNCORR``
+     - RW
+     - 0
+     - uncorrectable errors
+   * - 0x098
+     - ``CNT_BUS_ERR``
+     - RW
+     - 0
+     - fill and writeback bus errors
+   * - 0x09C
+     - ``CNT_PROTO_ERR``
+     - RW
+     - 0
+     - protocol errors
+
+Every error event sets its ``INT_STATUS`` bit and increments its counter. The
+counters are 32 bits wide, saturate at 0xFFFFFFFF and take the written value
+on a write. The first event while ``ERR_INFO.VALID`` is 0 is logged in
+``ERR_INFO`` and ``ERR_ADDR``, and later events leave the log alone until
+``ERR_CLEAR`` is written. SYNDROME is the ECC syndrome of the lowest failing
+64-bit word for ECC events and 0 for the others. BANK is the bank of the line.
+``irq`` follows ``INT_STATUS & INT_ENABLE`` one cycle later.
+
+The register header in ``sw/`` gives the same offsets and fields to
+software.
+
+Reset
+-----
+
+The block has one clock domain and one reset, and a reset always covers the
+whole block. ``rst_n`` is asserted asynchronously and released through a
+two-flop synchronizer, so the block leaves reset on the second rising edge of
+``clk`` after ``rst_n`` is seen high. We call the first cycle out of reset
+cycle R.
+
+While in reset, every output is at its reset value:
+``core_link_l2_ready``, all valid and credit outputs, all AXI valid and ready
+outputs, ``apb_pready``, ``apb_pslverr`` and ``irq`` are low. No port accepts
+a transfer while the logic behind it is in reset.
+
+Reset clears all control state, drops every transaction in flight and leaves
+the cache empty. RAM contents are not reset. From cycle R each bank writes its
+tag and directory arrays invalid, one set per cycle, which takes ``SETS``
+cycles (512 at full size). ``STATUS.INIT_DONE`` reads 1 no later than cycle
+R + ``SETS`` + 3.
+
+- ``core_link_l2_ready`` is high from cycle R. SRSP and ACK credits are handed
+  out once ``core_link_core_ready`` is high too. REQ credits follow
+  ``STATUS.INIT_DONE``.
+- A core that wants to send a request in cycle R holds no credit, so the
+  request waits for its credits.
+- ``apb_pready`` is high from cycle R and an access phase in cycle R or later
+  completes normally. The registers hold their reset values.
+- RREADY and BREADY are high from cycle R. The I/O port's ready signals stay
+  low until ``STATUS.INIT_DONE``.
+- Cores, memory and the I/O master must be reset with the block. A reset in
+  the middle of traffic loses the contents of the cache, including dirty
+  lines. An R or B that belongs to a transaction issued before the reset is a
+  protocol violation by the memory.
+
+Performance targets
+-------------------
+
+The figures are the targets of the Chalcocite-L2 requirements, measured in
+clock cycles inside the simulation by ``make test``. They assume L1s that
+return RSP and SNP credits in the cycle after each message, and a memory with
+no backpressure for the miss figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 45 15
+
+   * - figure
+     - target
+     - measured from, to
+     - make target
+   * - unloaded hit
+     - 12 cycles
+     - ``core_req_valid`` to the first RSP beat, idle bank
+     - ``make test``
+   * - loaded hit
+     - at most 96 cycles
+     - same, with eight cores and the I/O port saturating one bank with hits.
+       The maximum is printed.
+     - ``make test``
+   * - throughput
+     - at least 90%
+     - lines delivered on uniform random hits across four banks, against one
+       line per bank every two cycles. The snooped fraction is printed.
+     - ``make test``
+   * - miss to AR
+     - at most 8 cycles
+     - ``core_req_valid`` to ``mem_axi_arvalid`` of that miss
+     - ``make test``
+   * - R to core data
+     - at most 3 cycles
+     - first R beat accepted to the first RSP beat, when the fill is
+       forwarded
+     - ``make test``
+
+An unloaded hit whose predicted way is read early takes 11 cycles. A port
+issues one AR per cycle, so when both banks of a port miss in the same cycle
+the second AR comes one cycle after the first.

@@ -1,0 +1,187 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into the mutant table, or run the table.
+
+draw: picks candidate lines with shuf, half in control logic, and appends
+rows to the table with a fault from the fixed operator list. Existing rows
+are never changed. run: applies each enabled row to a copy of the
+repository and runs the test named in its row; the mutant is killed when
+that test fails. A build failure is reported as such and is no kill.
+"""
+
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "tests" / "cases" / "mutants.tsv"
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "bench",
+           "test", "ci"]
+
+# Fixed operator list, tried in this order on a drawn line.
+CONTROL_OPERATORS = [
+    ("==", "!="), ("!=", "=="), ("&&", "||"), ("||", "&&"),
+    (">=", ">"), ("<=", "<"), ("!", ""), ("1'b1", "1'b0"), ("1'b0", "1'b1"),
+]
+DATA_OPERATORS = [
+    ("+", "-"), ("-", "+"), ("^", "|"), ("~", ""), ("&", "|"), ("|", "&"),
+    ("<<", ">>"), (">>", "<<"),
+]
+CONTROL_HINT = re.compile(r"\bif\b|==|!=|&&|\|\||\?|valid|ready|state|busy")
+SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|"
+                  r"localparam\b|parameter\b|wire\b|reg\b|integer\b|genvar\b|"
+                  r"function\b|endfunction|begin\s*$|end\b|else\s*$)")
+
+
+def read_table():
+    rows = []
+    if TABLE.exists():
+        for line in TABLE.read_text().splitlines():
+            if not line or line.startswith("#") or line.startswith("id\t"):
+                continue
+            rows.append(dict(zip(COLUMNS, line.split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    header = ("# Deliberate test bugs: one-line RTL faults applied to a copy "
+              "of the design, never to the product.\n"
+              "# Drawn by scripts/mutants.py draw; rows are only ever added.\n")
+    body = "\t".join(COLUMNS) + "\n"
+    for row in rows:
+        body += "\t".join(row[column] for column in COLUMNS) + "\n"
+    TABLE.write_text(header + body)
+
+
+def mutate(text, kind):
+    operators = CONTROL_OPERATORS if kind == "control" else DATA_OPERATORS
+    for old, new in operators:
+        if old == "!" and ("!=" in text or "!" not in text):
+            continue
+        if old in ("&", "|") and (old * 2 in text):
+            continue
+        if old in text:
+            code, sep, comment = text.partition("//")
+            if old not in code:
+                continue
+            return code.replace(old, new, 1) + sep + comment
+    return None
+
+
+def candidates(files):
+    pools = {"control": [], "data": []}
+    for path in files:
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            if SKIP.match(text) or "=" not in text and "?" not in text:
+                continue
+            kind = "control" if CONTROL_HINT.search(text) else "data"
+            if mutate(text, kind) is not None:
+                pools[kind].append(f"{path.relative_to(ROOT)}:{number}")
+    return pools
+
+
+def shuf(items, count, seed):
+    source = ROOT / "build" / "mutants" / "random_source"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((seed * 4096).encode())
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(items), capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    files = [ROOT / name for name in args.files]
+    pools = candidates(files)
+    half = args.count // 2
+    picks = []
+    for kind, count in (("control", half), ("data", args.count - half)):
+        pool = [item for item in pools[kind]
+                if tuple(item.split(":")) not in taken]
+        picks += [(kind, item) for item in shuf(pool, count, args.seed)]
+    next_id = len(rows) + 1
+    for kind, item in picks:
+        name, number = item.split(":")
+        text = (ROOT / name).read_text().splitlines()[int(number) - 1]
+        rows.append({
+            "id": f"M{next_id:02d}", "unit": args.unit, "kind": kind,
+            "file": name, "line": number, "old": text.strip(),
+            "new": mutate(text, kind).strip(), "bench": args.bench,
+            "test": args.test, "ci": "no"})
+        next_id += 1
+    write_table(rows)
+    print(f"{len(picks)} rows added to {TABLE.relative_to(ROOT)}")
+
+
+def run_one(row):
+    work = ROOT / "build" / "mutants" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    for part in ("rtl", "dv", "scripts"):
+        shutil.copytree(ROOT / part, work / part)
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row["id"], "LINE GONE", ""
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    result = subprocess.run(
+        [sys.executable, "scripts/run_tests.py", "--jobs", "2",
+         "--filter", row["test"], row["bench"]],
+        cwd=work, capture_output=True, text=True)
+    output = result.stdout
+    if "BUILD FAILED" in output:
+        return row["id"], "BUILD ERROR", output
+    if " 0 passed, 0 failed" in output or "passed," not in output:
+        return row["id"], "NOT RUN", output
+    return row["id"], ("KILLED" if result.returncode else "SURVIVED"), output
+
+
+def run(args):
+    rows = [row for row in read_table()
+            if row["ci"] == "yes" or args.all or row["id"] in args.ids]
+    if not rows:
+        print("no mutant rows enabled")
+        return 1
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(run_one, rows))
+    bad = 0
+    for (ident, state, _), row in zip(results, rows):
+        waived = row["ci"] == "waived"
+        print(f"{ident} {state:11} {row['file']}:{row['line']} "
+              f"[{row['old']}] -> [{row['new']}]  {row['test']}")
+        if state != "KILLED" and not waived:
+            bad += 1
+    print(f"{len(rows) - bad} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--unit", required=True)
+    draw_parser.add_argument("--bench", required=True)
+    draw_parser.add_argument("--test", required=True)
+    draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("files", nargs="+")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--all", action="store_true")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

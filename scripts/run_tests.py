@@ -1,0 +1,157 @@
+#!/usr/bin/env python3
+"""Build and run the Verilator testbenches listed under dv/."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shlex
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+SIM_FLAGS = [
+    "--binary", "--timing", "--assert", "-j", "0",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+]
+
+
+def read_lines(path):
+    lines = []
+    if not path.exists():
+        return lines
+    for raw in path.read_text().splitlines():
+        text = raw.split("#", 1)[0].strip()
+        if text:
+            lines.append(text)
+    return lines
+
+
+def find_benches(paths):
+    benches = []
+    for path in paths:
+        path = (ROOT / path).resolve()
+        for tests in sorted(path.rglob("tests.txt")):
+            benches.append(tests.parent)
+    return benches
+
+
+def top_module(bench):
+    words = shlex.split(" ".join(read_lines(bench / "sim.f")))
+    for index, word in enumerate(words):
+        if word == "--top-module":
+            return words[index + 1]
+    raise SystemExit(f"{bench}/sim.f names no --top-module")
+
+
+def bench_name(bench):
+    return str(bench.relative_to(ROOT / "dv")).replace("/", "_")
+
+
+def build(bench, variant, extra, coverage):
+    out = ROOT / os.environ.get("CL2_BUILD", "build/sim") / bench_name(bench) / variant
+    out.mkdir(parents=True, exist_ok=True)
+    top = top_module(bench)
+    cmd = ["verilator", *SIM_FLAGS, "-Mdir", str(out), "-o", f"V{top}",
+           "-f", str(bench / "sim.f"), *shlex.split(extra)]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
+    log = out / "build.log"
+    with log.open("w") as handle:
+        result = subprocess.run(cmd, cwd=ROOT, stdout=handle,
+                                stderr=subprocess.STDOUT)
+    return result.returncode == 0, out / f"V{top}", log
+
+
+def run(binary, name, plusargs, log):
+    cmd = [str(binary), *plusargs]
+    if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
+        cmd.append("+verilator+seed+1")
+    cmd.append("+verilator+rand+reset+2")
+    with log.open("w") as handle:
+        result = subprocess.run(cmd, cwd=ROOT, stdout=handle,
+                                stderr=subprocess.STDOUT)
+    text = log.read_text(errors="replace").strip().splitlines()
+    last = text[-1] if text else ""
+    passed = result.returncode == 0 and "TEST PASSED" in last
+    detail = next((line for line in text if "TEST FAILED" in line), last)
+    return passed, detail
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("paths", nargs="*", default=["dv"])
+    parser.add_argument("--filter", default="")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--coverage", action="store_true")
+    args = parser.parse_args()
+
+    jobs = []
+    for bench in find_benches(args.paths):
+        variants = {}
+        for line in read_lines(bench / "builds.txt"):
+            name, _, extra = line.partition(" ")
+            variants[name] = extra
+        for line in read_lines(bench / "tests.txt"):
+            words = shlex.split(line)
+            expected_fail = words[0] == "xfail"
+            if expected_fail:
+                words = words[1:]
+            name, variant, plusargs = words[0], words[1], words[2:]
+            label = f"{bench_name(bench)}.{name}"
+            if args.filter and args.filter not in label:
+                continue
+            if variant not in variants:
+                raise SystemExit(f"{label}: unknown build variant {variant}")
+            jobs.append((bench, variant, variants[variant], label, plusargs,
+                         expected_fail))
+
+    builds = {}
+    wanted = sorted({(job[0], job[1], job[2]) for job in jobs})
+    build_jobs = max(1, args.jobs // 4)
+    with concurrent.futures.ThreadPoolExecutor(build_jobs) as pool:
+        futures = {key: pool.submit(build, *key, args.coverage)
+                   for key in wanted}
+        for key, future in futures.items():
+            builds[key[:2]] = future.result()
+            if not builds[key[:2]][0]:
+                print(f"BUILD FAILED {bench_name(key[0])}/{key[1]}: "
+                      f"{builds[key[:2]][2].relative_to(ROOT)}")
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = []
+        for bench, variant, _, label, plusargs, expected_fail in jobs:
+            ok, binary, build_log = builds[(bench, variant)]
+            if not ok:
+                results.append((label, False, expected_fail,
+                                f"build failed, see {build_log.relative_to(ROOT)}"))
+                continue
+            log = binary.parent / f"{label}.log"
+            futures.append((label, expected_fail, log,
+                            pool.submit(run, binary, label, plusargs, log)))
+        for label, expected_fail, log, future in futures:
+            passed, detail = future.result()
+            results.append((label, passed, expected_fail,
+                            f"{detail} ({log.relative_to(ROOT)})"))
+
+    passed = failed = known = 0
+    for label, ok, expected_fail, detail in sorted(results):
+        if ok:
+            state = "XPASS" if expected_fail else "PASS"
+            passed += 1
+        elif expected_fail:
+            state = "XFAIL"
+            known += 1
+        else:
+            state = "FAIL"
+            failed += 1
+        print(f"{state:6} {label}" + ("" if ok else f"  {detail}"))
+    print(f"known failures (listed in README): {known}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
