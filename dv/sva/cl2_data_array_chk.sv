@@ -1,0 +1,83 @@
+module cl2_data_array_chk #(
+    parameter int SETS    = 512,
+    parameter int HAS_ECC = 1
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    pipe_dat_valid,
+    input logic                    pipe_dat_write,
+    input logic [$clog2(SETS)-1:0] pipe_dat_set,
+    input logic [             3:0] pipe_dat_way,
+    input logic                    dat_rd_valid,
+    input logic                    dat_rd_corrected,
+    input logic                    dat_rd_uncorrectable,
+    input logic [             7:0] dat_rd_syndrome,
+    input logic [             3:0] subbank_en
+);
+
+  localparam int READ_LATENCY = 4;
+
+  // COMMAND
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pipe_dat_valid))
+  else $error("cl2_data_array: pipe_dat_valid unknown");
+
+  a_command_known :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_dat_valid |-> !$isunknown(
+      {pipe_dat_write, pipe_dat_set, pipe_dat_way}
+  ))
+  else $error("cl2_data_array: command fields unknown");
+
+  a_one_subbank :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      subbank_en
+  ) && ((subbank_en != 0) == pipe_dat_valid))
+  else $error("cl2_data_array: sub-bank enables %b for valid %b", subbank_en, pipe_dat_valid);
+
+  // READ LATENCY
+  a_read_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_dat_valid && !pipe_dat_write |-> ##READ_LATENCY dat_rd_valid)
+  else $error("cl2_data_array: read result missing four cycles after the command");
+
+  a_no_spurious_result :
+  assert property (@(posedge clk) disable iff (!rst_n) dat_rd_valid |-> $past(
+      pipe_dat_valid && !pipe_dat_write, READ_LATENCY
+  ))
+  else $error("cl2_data_array: read result without a read command");
+
+  // ERROR FLAGS
+  a_flags_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !dat_rd_valid |-> !dat_rd_corrected && !dat_rd_uncorrectable && dat_rd_syndrome == 0)
+  else $error("cl2_data_array: error flags without a read result");
+
+  a_syndrome_matches_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dat_rd_valid |-> ((dat_rd_syndrome != 0) == (dat_rd_corrected || dat_rd_uncorrectable)))
+  else $error("cl2_data_array: syndrome %h disagrees with the error flags", dat_rd_syndrome);
+
+  if (HAS_ECC == 0) begin : g_no_ecc
+    a_no_flags :
+    assert property (@(posedge clk) disable iff (!rst_n) !dat_rd_corrected && !dat_rd_uncorrectable)
+    else $error("cl2_data_array: error flag in a build without ECC");
+  end
+
+endmodule
+
+bind cl2_data_array cl2_data_array_chk #(
+    .SETS   (SETS),
+    .HAS_ECC(HAS_ECC)
+) u_cl2_data_array_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .pipe_dat_valid      (pipe_dat_valid),
+    .pipe_dat_write      (pipe_dat_write),
+    .pipe_dat_set        (pipe_dat_set),
+    .pipe_dat_way        (pipe_dat_way),
+    .dat_rd_valid        (dat_rd_valid),
+    .dat_rd_corrected    (dat_rd_corrected),
+    .dat_rd_uncorrectable(dat_rd_uncorrectable),
+    .dat_rd_syndrome     (dat_rd_syndrome),
+    .subbank_en          (subbank_en)
+);

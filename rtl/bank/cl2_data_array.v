@@ -1,0 +1,207 @@
+// Bank data array, one line wide, sub-banked by way, with SECDED per 64-bit word.
+module cl2_data_array #(
+    parameter integer SETS    = 512,
+    parameter integer HAS_ECC = 1
+) (
+    clk,
+    rst_n,
+    pipe_dat_valid,
+    pipe_dat_write,
+    pipe_dat_set,
+    pipe_dat_way,
+    pipe_dat_wdata,
+    dat_rd_valid,
+    dat_rd_line,
+    dat_rd_corrected,
+    dat_rd_uncorrectable,
+    dat_rd_syndrome
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
+  `include "cl2_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SET_W = $clog2(SETS);
+  localparam integer WORD_W = 64;
+  localparam integer CHECK_W = CL2_SYNDROME_W;
+  localparam integer WORDS = CL2_LINE_W / WORD_W;
+  localparam integer SUBBANKS = 4;
+  localparam integer SUBBANK_W = 2;
+  localparam integer WAY_LOW_W = CL2_WAY_W - SUBBANK_W;
+  localparam integer ROWS = SETS * (CL2_WAYS / SUBBANKS);
+  localparam integer ROW_W = SET_W + WAY_LOW_W;
+  localparam integer STORED_W = (HAS_ECC != 0) ? CL2_LINE_W + CL2_ECC_W : CL2_LINE_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // COMMAND, CYCLE T
+  input wire pipe_dat_valid;
+  input wire pipe_dat_write;
+  input wire [SET_W-1:0] pipe_dat_set;
+  input wire [CL2_WAY_W-1:0] pipe_dat_way;
+  input wire [CL2_LINE_W-1:0] pipe_dat_wdata;
+
+  // READ RESULT, CYCLE T+4
+  output reg dat_rd_valid;
+  output reg [CL2_LINE_W-1:0] dat_rd_line;
+  output reg dat_rd_corrected;
+  output reg dat_rd_uncorrectable;
+  output reg [CL2_SYNDROME_W-1:0] dat_rd_syndrome;
+
+  // ROW LAYOUT
+  // Data word w is held in bits [64w+63:64w] and its check bits in
+  // [512+8w+7:512+8w].
+  wire [STORED_W-1:0] stored_wdata;
+
+  generate
+    if (HAS_ECC != 0) begin : g_encode
+      wire [CL2_ECC_W-1:0] check;
+      genvar w;
+      for (w = 0; w < WORDS; w = w + 1) begin : g_word
+        cl2_secded_enc u_enc (
+            .data (pipe_dat_wdata[w*WORD_W+:WORD_W]),
+            .check(check[w*CHECK_W+:CHECK_W])
+        );
+      end
+      assign stored_wdata = {check, pipe_dat_wdata};
+    end else begin : g_no_encode
+      assign stored_wdata = pipe_dat_wdata;
+    end
+  endgenerate
+
+  // SUB-BANKS
+  // Ways 4k to 4k+3 live in sub-bank k, one row per set and way. Only the
+  // addressed sub-bank is enabled.
+  wire [SUBBANK_W-1:0] subbank = pipe_dat_way[CL2_WAY_W-1-:SUBBANK_W];
+  wire [    ROW_W-1:0] row = {pipe_dat_set, pipe_dat_way[WAY_LOW_W-1:0]};
+  wire [ SUBBANKS-1:0] subbank_en;
+  wire [ STORED_W-1:0] subbank_rdata                                     [0:SUBBANKS-1];
+
+  genvar k;
+  generate
+    for (k = 0; k < SUBBANKS; k = k + 1) begin : g_subbank
+      assign subbank_en[k] = pipe_dat_valid && (subbank == k);
+
+      cl2_ram_sp #(
+          .DEPTH(ROWS),
+          .WIDTH(STORED_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (subbank_en[k]),
+          .we   (pipe_dat_write),
+          .addr (row),
+          .wdata(stored_wdata),
+          .rdata(subbank_rdata[k])
+      );
+    end
+  endgenerate
+
+  // READ TRACKING, CYCLES T+1 AND T+2
+  reg                 read_c1;
+  reg                 read_c2;
+  reg [SUBBANK_W-1:0] subbank_c1;
+  reg [SUBBANK_W-1:0] subbank_c2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_c1    <= 1'b0;
+      read_c2    <= 1'b0;
+      subbank_c1 <= {SUBBANK_W{1'b0}};
+      subbank_c2 <= {SUBBANK_W{1'b0}};
+    end else begin
+      read_c1    <= pipe_dat_valid && !pipe_dat_write;
+      read_c2    <= read_c1;
+      subbank_c1 <= subbank;
+      subbank_c2 <= subbank_c1;
+    end
+  end
+
+  wire [  STORED_W-1:0] raw_c2 = subbank_rdata[subbank_c2];
+
+  // WORD CHECK, CYCLE T+2
+  reg                   read_c3;
+  reg  [CL2_LINE_W-1:0] line_c3;
+  reg  [     WORDS-1:0] single_c3;
+  reg  [     WORDS-1:0] double_c3;
+  reg  [ CL2_ECC_W-1:0] syndrome_c3;
+  wire [CL2_LINE_W-1:0] line_c2;
+  wire [     WORDS-1:0] single_c2;
+  wire [     WORDS-1:0] double_c2;
+  wire [ CL2_ECC_W-1:0] syndrome_c2;
+
+  generate
+    if (HAS_ECC != 0) begin : g_decode
+      genvar w;
+      for (w = 0; w < WORDS; w = w + 1) begin : g_word
+        cl2_secded_dec u_dec (
+            .data      (raw_c2[w*WORD_W+:WORD_W]),
+            .check     (raw_c2[CL2_LINE_W+w*CHECK_W+:CHECK_W]),
+            .corrected (line_c2[w*WORD_W+:WORD_W]),
+            .single_err(single_c2[w]),
+            .double_err(double_c2[w]),
+            .syndrome  (syndrome_c2[w*CHECK_W+:CHECK_W])
+        );
+      end
+    end else begin : g_no_decode
+      assign line_c2     = raw_c2;
+      assign single_c2   = {WORDS{1'b0}};
+      assign double_c2   = {WORDS{1'b0}};
+      assign syndrome_c2 = {CL2_ECC_W{1'b0}};
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_c3   <= 1'b0;
+      single_c3 <= {WORDS{1'b0}};
+      double_c3 <= {WORDS{1'b0}};
+    end else begin
+      read_c3   <= read_c2;
+      single_c3 <= read_c2 ? single_c2 : {WORDS{1'b0}};
+      double_c3 <= read_c2 ? double_c2 : {WORDS{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_c2) begin
+      line_c3     <= line_c2;
+      syndrome_c3 <= syndrome_c2;
+    end
+  end
+
+  // LINE SUMMARY, CYCLE T+3
+  wire    [  WORDS-1:0] failing_c3 = single_c3 | double_c3;
+  reg     [CHECK_W-1:0] first_syndrome_c3;
+  integer               i;
+
+  always @(*) begin
+    first_syndrome_c3 = {CHECK_W{1'b0}};
+    for (i = WORDS - 1; i >= 0; i = i - 1) begin
+      if (failing_c3[i]) begin
+        first_syndrome_c3 = syndrome_c3[i*CHECK_W+:CHECK_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dat_rd_valid         <= 1'b0;
+      dat_rd_corrected     <= 1'b0;
+      dat_rd_uncorrectable <= 1'b0;
+      dat_rd_syndrome      <= {CL2_SYNDROME_W{1'b0}};
+    end else begin
+      dat_rd_valid         <= read_c3;
+      dat_rd_corrected     <= |single_c3;
+      dat_rd_uncorrectable <= |double_c3;
+      dat_rd_syndrome      <= first_syndrome_c3;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_c3) begin
+      dat_rd_line <= line_c3;
+    end
+  end
+
+endmodule
