@@ -1,0 +1,88 @@
+// Assertions for cl2_regs.
+module cl2_regs_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [11:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [ 3:0] pstrb,
+    input logic        pready,
+    input logic        pslverr,
+    input logic [31:0] prdata,
+    input logic        irq,
+    input logic [ 4:0] int_status,
+    input logic [ 4:0] int_enable,
+    input logic        ctl_mask_write
+);
+
+  // APB PROTOCOL
+  a_enable_needs_select :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel)
+  else $error("cl2_regs: PENABLE without PSEL");
+
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
+  else $error("cl2_regs: setup phase not followed by access phase");
+
+  a_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> $stable(
+      {paddr, pwrite, pwdata, pstrb}
+  ))
+  else $error("cl2_regs: address or data changed between setup and access");
+
+  a_access_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |=> !penable)
+  else $error("cl2_regs: access phase longer than one cycle with PREADY high");
+
+  // SLAVE RESPONSE
+  a_zero_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) pready)
+  else $error("cl2_regs: PREADY low");
+
+  a_error_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable)
+  else $error("cl2_regs: PSLVERR outside an access phase");
+
+  a_read_data_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(psel && penable && !pwrite) |-> prdata == 32'd0)
+  else $error("cl2_regs: PRDATA driven outside a read access");
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {pready, pslverr, prdata, irq, ctl_mask_write}
+  ))
+  else $error("cl2_regs: output unknown");
+
+  // INTERRUPT
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == $past(|(int_status & int_enable)))
+  else $error("cl2_regs: irq does not follow INT_STATUS and INT_ENABLE by one cycle");
+
+  a_mask_write_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_mask_write |-> $past(
+      psel && penable && pwrite
+  ))
+  else $error("cl2_regs: mask write pulse without an APB write");
+
+endmodule
+
+bind cl2_regs cl2_regs_chk u_cl2_regs_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .psel          (apb_psel),
+    .penable       (apb_penable),
+    .pwrite        (apb_pwrite),
+    .paddr         (apb_paddr),
+    .pwdata        (apb_pwdata),
+    .pstrb         (apb_pstrb),
+    .pready        (apb_pready),
+    .pslverr       (apb_pslverr),
+    .prdata        (apb_prdata),
+    .irq           (irq),
+    .int_status    (int_status_q),
+    .int_enable    (int_enable_q),
+    .ctl_mask_write(ctl_mask_write)
+);
