@@ -1,0 +1,247 @@
+Protocol models
+===============
+
+The coherence protocol of a bank and the bank pipeline that reads and writes
+its state are checked with rumur before the RTL is written. There are two
+Murphi models in ``model/``:
+
+- ``cl2_protocol.m`` is the message-level protocol of one bank, its L1s and
+  memory, with every transient state.
+- ``cl2_pipeline.m`` is the bank pipeline cycle by cycle, with its tag,
+  directory, MSHR and victim tables.
+
+``model/run.sh`` builds and runs both (``make model``). It fails when a model
+reports an error, a deadlock or a liveness failure, or does not finish. The
+rules that the models fixed are listed under `Protocol rules`_ and bind the RTL
+and the testbench alike.
+
+Message-level model
+-------------------
+
+The model has three cores, two line addresses and one bank whose cache is a
+single set of one way, so every miss to the second line evicts the first.
+Cores and addresses are scalarsets.
+
+The bank contains:
+
+- the tag and directory entry of the way (valid, line, L2-dirty, holder per
+  core as none, sharer or owner),
+- one active MSHR per line with its requesters, merge state, line buffer and
+  the directory state it holds until install,
+- a chain per line in which requests that cannot merge wait in arrival order,
+- a victim entry per line with the back-invalidation state of every holder,
+- the completion tracker as a count of grants without CompAck per line and
+  core,
+- memory, with the write table that holds a read of a line whose write has
+  not had its B response.
+
+The channels follow the ordering the design guarantees. REQ, SNP, RSP and ACK
+are unordered (one slot per core and line). SRSP is one FIFO per core, and the
+bank processes its head as the core's writeback slot without any MSHR.
+
+The L1s follow their obligations. A snoop is answered as soon as it arrives,
+whatever the core has outstanding. A core with a WriteBack or Evict
+outstanding answers "I, no data". E goes to M silently with a store. A
+CleanUnique is answered with UpgradeAck, or with DataUnique when the copy was
+lost to a snoop. Every grant is followed by a CompAck. Every message that a
+state does not expect is a model error, on the L1 side and the bank side.
+
+Data is tracked relative to the last write of each line. A store makes its
+copy ``LATEST`` and every other copy of the line (L1s, messages in flight,
+data array, line buffer, victim entry, write table, memory) ``OLD``. Two
+values are enough, because a stale copy that reaches a load or a grant is
+caught as ``OLD``.
+
+The model checks:
+
+- single writer or multiple readers for every line,
+- every grant carries the latest write, and every valid L1 copy holds it,
+- inclusion with a matching directory entry: every L1 copy is listed in the
+  tags, in an MSHR that has not installed yet, or in a victim entry that is
+  still back-invalidating that core, and an L1 in E or M is listed as owner,
+- at most one owner, and no sharer beside it,
+- no deadlock (rumur's stuttering check),
+- liveness: from every state each core can finish its transaction and each
+  line can drain its MSHR, chain and victim entry.
+
+Pipeline model
+--------------
+
+The pipeline model has three cores, three line addresses, one set of two ways
+and at most two requests per core. One rule is one clock cycle: the arbiter
+issues at most one operation into P0, P1 reads the tag and directory arrays,
+P3 compares the tags, P4 decides and writes the tables, and every stage moves
+on. A read in the cycle of a write returns the old row, as the one-read,
+one-write directory array does.
+
+Read windows open every other cycle. Requests, replays and snoop completions
+are issued in a read window. Installs are issued in the cycle between, and
+take the data array in the cycle after P4. The model contains exactly the
+hazard rules of the architecture:
+
+- the directory row written at P4 is forwarded to every younger operation
+  that has read it,
+- an install blocks issue to the set until its data write is done,
+- no operation is issued into the cycle in which an install writes the tag
+  array,
+- a hit on a line that is the victim chosen by an older miss is treated as a
+  miss, together with the extension found below (rule 14).
+
+A request that finds its line busy parks in its MSHR and replays when the line
+and its victim are free. Snoops, fills and back-invalidation are abstracted to
+single events that can happen in any cycle. The model checks that no two cores
+are granted ownership of one line, that every decision at P4 uses the current
+tag and directory row, that inclusion holds, that nothing deadlocks, and that
+every request retires.
+
+Left out
+--------
+
+The message-level model leaves out:
+
+- more than one transaction at a time per core (a core has at most one
+  request, WriteBack or Evict outstanding, across both lines),
+- ReadUnique stores with a value in the grant (a ReadUnique grant gives E,
+  and the store follows as E to M),
+- the second SRSP credit (the FIFO holds one message ahead of the writeback
+  slot, which keeps the WriteBack-before-snoop-response order),
+- ACK credits beyond one per core and line,
+- AMOs, the I/O port, prefetches, maintenance, ECC, partition masks and error
+  responses,
+- the fill forward from R beats (a grant before install is modelled, whatever
+  its data path).
+
+At three cores the model exceeds the five-minute budget, so ``run.sh`` checks
+it exhaustively at two cores and to a depth of 24 rules at three cores. The
+bounded run has no liveness check, because rumur cannot prove liveness at a
+bound.
+
+The pipeline model leaves out the data values, the way predictor and its
+early read, pLRU (an invalid way is taken first, otherwise the lowest unpinned
+way), SRSP operations in the pipeline, the maintenance slot and the response
+and tracker credits. The victim compare of the architecture is kept as a
+separate switch (``VICTIM_COMPARE``), but in this model it is covered by the
+reserved-way compare, because the way is reserved in the cycle its victim is
+chosen.
+
+Protocol rules
+--------------
+
+These are the decisions the architecture left open. The RTL and the testbench
+must follow them.
+
+#. A ReadShared merges only onto a ReadShared miss, and only until the MSHR
+   sends its first grant or installs, whichever comes first. The grant type is
+   fixed at that point (DataShared to every requester when there is more than
+   one, DataUnique otherwise).
+#. ReadUnique and CleanUnique never merge. They wait in the chain.
+#. A CleanUnique that misses, or whose requester is no longer a sharer, is
+   handled as a ReadUnique.
+#. The grant type of a snooped ReadShared is decided at P4 and kept, even when
+   the owner's reply shows that it no longer holds the line.
+#. A snoop response updates the directory when it is processed, not when the
+   MSHR completes.
+#. A WriteBack or Evict that meets an MSHR or victim entry whose snoop to the
+   same core is not yet sent still counts as that core's reply. The snoop is
+   sent anyway, and its "I, no data" response only closes it.
+#. A WriteBack or Evict that meets an MSHR whose fill is not installed updates
+   the MSHR's directory state and line buffer. The install writes the merged
+   result.
+#. An active MSHR pins the way of its line, a hit waiting for snoops as well
+   as a miss waiting for its fill. A miss finds no way while its set is fully
+   pinned and waits.
+#. A dirty victim entry that a miss of the same line is waiting for hands its
+   data to that miss and is freed without a memory write. The line installs as
+   L2-dirty. A clean victim entry leaves the miss to read memory.
+#. A victim entry with dirty data and no waiting miss writes memory only when
+   the write table holds no write of that line.
+#. An L1 answers a snoop in I, in a read transient, or with a WriteBack or
+   Evict outstanding with "I, no data". A SnpShared to a core in S is a
+   protocol error.
+#. A request from a core that the directory lists as a holder, other than a
+   CleanUnique from a sharer, is a protocol error and is asserted against in
+   the RTL.
+#. The directory may list a core as owner while its UpgradeAck is still in
+   flight and its L1 is in S. The testbench's inclusion check must accept this
+   (see counterexample 1).
+#. P4 treats a hit on a way reserved by a miss in flight as a miss, whether or
+   not that way's victim entry has already retired (see counterexample 3).
+
+Results
+-------
+
+From ``model/run.sh`` on the build machine, with two verifier threads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - configuration
+     - states
+     - rules fired
+     - time
+     - result
+   * - protocol
+     - 2 cores, 2 lines, exhaustive
+     - 2,359,518
+     - 11,138,552
+     - 156 s
+     - pass
+   * - protocol
+     - 3 cores, 2 lines, depth 24
+     - 2,504,920
+     - 10,433,303
+     - 97 s
+     - pass
+   * - pipeline
+     - 3 cores, 3 lines, 1 set of 2 ways
+     - 361,496
+     - 904,730
+     - 20 s
+     - pass
+
+The whole script took 5 minutes. The build machine was shared with other
+jobs while these numbers were taken, so the times are an upper bound. The
+state count of the bounded run varies slightly from run to run (2,473,005
+and 2,513,921 in two earlier runs), because the threads reach the depth
+bound in a different order.
+
+To see that the checks can fail, we removed the completion tracker's hold on
+snoops from the protocol model at two cores. The inclusion check then fails
+after 1770 states, with a back-invalidation that overtakes a grant.
+
+Counterexamples
+---------------
+
+Each counterexample is kept as a directed test input in ``dv/tests/cases``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test input
+     - found by
+     - sequence
+     - fix
+   * - ``model_cex_1.txt``
+     - protocol model, inclusion check
+     - Two sharers of A. Core 0 sends CleanUnique, core 1 evicts, and the bank
+       answers core 0 with UpgradeAck and lists it as owner while core 0 is
+       still in S.
+     - Not a protocol fault. The inclusion check accepts an owner in S with
+       its UpgradeAck in flight (rule 13).
+   * - ``model_cex_2.txt``
+     - pipeline model with row forwarding removed
+     - A snoop completion for A writes the directory row at P4. A ReadShared
+       of A issued one read window later has already read the row at P1.
+       Without forwarding the ReadShared decides on the old owner.
+     - None needed. The run shows that the forwarding rule of the
+       architecture is required, and the test keeps it covered.
+   * - ``model_cex_3.txt``
+     - pipeline model, victim compare alone
+     - A miss to A takes the way of B. B has no L1 copies, so its victim entry
+       retires at once. A request for B issued one read window after the
+       miss has read the old tag at P1, finds no victim entry at P4, and is
+       granted on a way now reserved for A. The install of A then drops B
+       while the core holds it.
+     - Rule 14: P4 also compares the hit way with every way reserved by a
+       miss in flight.
