@@ -41,8 +41,6 @@ function [CL2_TAG_W-1:0] cl2_tag_of;
   end
 endfunction
 
-/* verilator lint_on UNUSEDSIGNAL */
-
 function [CL2_LA_W-1:0] cl2_line_of;
   input [CL2_BANK_ID_W-1:0] bank;
   input [CL2_SET_W-1:0]     set;
@@ -58,3 +56,4 @@ function [CL2_LA_W-1:0] cl2_line_of;
     cl2_line_of = line_addr;
   end
 endfunction
+/* verilator lint_on UNUSEDSIGNAL */

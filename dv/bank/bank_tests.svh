@@ -1,0 +1,683 @@
+// HELPERS
+int tag_serial;
+int reset_cycles;
+bit passed;
+
+// Printed after the simulator's own $finish message, so that it is the last line
+final if (passed) $display("TEST PASSED");
+
+function automatic line_t fresh_line(int set);
+  line_t la;
+  tag_serial++;
+  la = cl2_line_of(CL2_BANK_ID_W'(BANK_ID), CL2_SET_W'(set), CL2_TAG_W'(tag_serial * 40503 + (tag_serial << 9)));
+  if (cl2_bank_of(la) != CL2_BANK_ID_W'(BANK_ID) || cl2_set_of(la) != CL2_SET_W'(set))
+    finish_fail($sformatf("line %h does not map back to bank %0d set %0d", la, BANK_ID, set));
+  return la;
+endfunction
+
+// A directed test that never reached its case fails instead of passing.
+function automatic void require(int count, int minimum, string what);
+  if (count < minimum) finish_fail($sformatf("scenario not reached: %s %0d times, at least %0d needed", what, count,
+                                             minimum));
+endfunction
+
+function automatic void build_pool();
+  for (int s = 0; s < cfg.sets_used; s++)
+    for (int k = 0; k < cfg.lines_per_set; k++) env.add_line(fresh_line(s), s);
+endfunction
+
+function automatic string list_text(int values[$]);
+  string text = "";
+  foreach (values[i]) text = {text, $sformatf(" %0d", values[i])};
+  return text;
+endfunction
+
+task automatic step(int cycles = 1);
+  repeat (cycles) @(negedge clk);
+endtask
+
+task automatic wait_quiet();
+  longint start = cycle;
+  step();
+  while (!env.quiet()) begin
+    step();
+    if (cycle - start > 4 * cfg.progress_limit) finish_fail("testbench never quiesced");
+  end
+endtask
+
+task automatic issue(int core, bit [1:0] opcode, line_t la, output bank_op op);
+  int tries = 0;
+  op = env.request(core, opcode, la, 1'($urandom_range(1, 0)));
+  while (op == null) begin
+    step();
+    if (++tries > cfg.progress_limit)
+      finish_fail($sformatf("core %0d could not issue %s %h", core, cl2_ref_model::req_name(opcode), la));
+    op = env.request(core, opcode, la, 1'($urandom_range(1, 0)));
+  end
+endtask
+
+task automatic wait_done(bank_op op);
+  while (!op.done) step();
+endtask
+
+task automatic wait_ar(bank_op op);
+  while (op.t_ar < 0) step();
+endtask
+
+task automatic drop_all();
+  while (env.release_all() != 0) step();
+  wait_quiet();
+endtask
+
+task automatic set_masks(bit [15:0] mask);
+  for (int c = 0; c < CL2_NCORE; c++) env.pins.part_mask[c*16+:16] = mask;
+  env.mask_write_request = 1;
+  step(2);
+endtask
+
+// A waiter whose own fill failed is answered with BUS_ERR without a way.
+task automatic expect_waiting(bank_op ops[$], string why);
+  foreach (ops[i])
+    if (ops[i].responded && ops[i].rsp_status == CL2_STATUS_OKAY)
+      finish_fail($sformatf("core %0d %h answered while %s", ops[i].core, ops[i].line, why));
+endtask
+
+task automatic wait_all(bank_op ops[$], int limit, string why);
+  longint start = cycle;
+  foreach (ops[i])
+    while (!ops[i].done) begin
+      step();
+      if (cycle - start > limit)
+        finish_fail($sformatf("core %0d %h not done %0d cycles after %s", ops[i].core, ops[i].line, limit, why));
+    end
+endtask
+
+task automatic reset_bank(int cycles);
+  rst_n = 0;
+  step(cycles);
+  rst_n = 1;
+  reset_release = cycle;
+  while (!bank_init_done) begin
+    step();
+    if (cycle - reset_release > SETS + 8) finish_fail("bank_init_done not set within SETS + 8 cycles of reset");
+  end
+  $display("bank_init_done %0d cycles after reset release", cycle - reset_release);
+endtask
+
+// RANDOM TRAFFIC
+task automatic run_random();
+  env.generating = 1;
+  while (env.generating) step();
+endtask
+
+task automatic test_smoke();
+  cfg.ops = 400;
+  cfg.issue_pm = 40;
+  run_random();
+endtask
+
+task automatic test_wb_cross_snoop();
+  cfg.cross_pct = 70;
+  env.cu_cross_pct = 0;
+  cfg.release_m_pct = 40;
+  run_random();
+  require(env.stat_cross_release, 20, "WriteBack or Evict crossing a snoop");
+endtask
+
+task automatic test_cu_cross_backinv();
+  cfg.cross_pct = 80;
+  env.cu_cross_pct = 90;
+  cfg.read_unique_pct = 10;
+  cfg.clean_unique_pct = 60;
+  run_random();
+  require(env.stat_cross_upgrade, 20, "CleanUnique crossing a SnpInvalidate");
+  require(env.stat_upgrade_data, 5, "CleanUnique answered with DataUnique");
+endtask
+
+task automatic test_srsp_load();
+  cfg.issue_pm = 300;
+  cfg.release_m_pct = 90;
+  cfg.release_s_pct = 90;
+  cfg.store_pct = 80;
+  cfg.read_unique_pct = 60;
+  cfg.r_lat_min = 20;
+  cfg.r_lat_max = 60;
+  cfg.snp_delay_max = 1;
+  cfg.rsp_delay_max = 1;
+  run_random();
+endtask
+
+task automatic test_dr03_mshr();
+  cfg.read_unique_pct = 100;
+  cfg.store_on_grant_pct = 100;
+  cfg.r_lat_min = 3;
+  cfg.r_lat_max = 8;
+  cfg.r_gap_pct = 0;
+  cfg.r_err_pct = 0;
+  cfg.rsp_delay_max = 0;
+  cfg.ack_delay_max = 0;
+  cfg.release_m_pct = 60;
+  env.release_after_ack_pct = 100;
+  run_random();
+endtask
+
+// UNLOADED LATENCY
+// A hit whose predicted way is right takes 7 cycles at the bank, any other
+// hit 8. Hits are grouped by whether the previous access to the set was to
+// the same line, which is where a most-recently-used predictor is right.
+task automatic measure_hit(int core, line_t la, bit [2:0] opcode, ref int hits[$]);
+  bank_op op;
+  step(30);
+  issue(core, CL2_REQ_READ_SHARED, la, op);
+  wait_done(op);
+  hits.push_back(int'(op.t_grant - op.t_p0));
+  if (op.rsp_opcode != opcode)
+    finish_fail($sformatf("ReadShared hit on %h answered %s, %s expected", la, cl2_ref_model::rsp_name(op.rsp_opcode),
+                          cl2_ref_model::rsp_name(opcode)));
+endtask
+
+task automatic test_hit_latency();
+  bank_op op;
+  int same_way[$];
+  int other_way[$];
+  int to_ar[$];
+  int r_to_rsp[$];
+  cfg.r_gap_pct = 0;
+  cfg.r_err_pct = 0;
+  cfg.ar_ready_pct = 100;
+  cfg.rsp_delay_max = 0;
+  cfg.ack_delay_max = 0;
+  cfg.snp_delay_max = 1;
+  cfg.srsp_idle_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  cfg.e_data_pct = 0;
+  cfg.cross_pct = 0;
+  env.fixed_latency = 20;
+  for (int k = 0; k < 8; k++) begin
+    int set = (k * 37) % SETS;
+    line_t la = fresh_line(set);
+    line_t lb = fresh_line(set);
+
+    // misses
+    for (int i = 0; i < 2; i++) begin
+      step(30);
+      env.r_to_rsp.delete();
+      issue(i, CL2_REQ_READ_SHARED, (i == 0) ? la : lb, op);
+      wait_done(op);
+      to_ar.push_back(int'(op.t_ar - op.t_p0));
+      r_to_rsp.push_back((env.r_to_rsp.size() != 0) ? int'(env.r_to_rsp[0]) : -1);
+      wait_quiet();
+    end
+    drop_all();
+
+    // uncached line, same way as the last access, then the other way
+    measure_hit(2, lb, CL2_RSP_DATA_UNIQUE, same_way);
+    drop_all();
+    measure_hit(3, la, CL2_RSP_DATA_UNIQUE, other_way);
+    drop_all();
+    measure_hit(4, lb, CL2_RSP_DATA_UNIQUE, other_way);
+    drop_all();
+
+    // shared line
+    issue(5, CL2_REQ_READ_SHARED, la, op);
+    wait_done(op);
+    issue(6, CL2_REQ_READ_SHARED, la, op);
+    wait_done(op);
+    wait_quiet();
+    measure_hit(7, la, CL2_RSP_DATA_SHARED, same_way);
+    drop_all();
+  end
+  $display("LATENCY hit after the same way, P0 to first beat:%s", list_text(same_way));
+  $display("LATENCY hit after another way, P0 to first beat:%s", list_text(other_way));
+  $display("LATENCY miss, P0 to AR handshake:%s", list_text(to_ar));
+  $display("LATENCY miss, R beat 0 to first beat:%s", list_text(r_to_rsp));
+  foreach (same_way[i])
+    if (same_way[i] > 8 || same_way[i] < 7)
+      finish_fail($sformatf("unloaded hits outside 7..8 cycles at the bank:%s", list_text(same_way)));
+  foreach (other_way[i])
+    if (other_way[i] > 8 || other_way[i] < 7)
+      finish_fail($sformatf("unloaded hits outside 7..8 cycles at the bank:%s", list_text(other_way)));
+  foreach (to_ar[i]) if (to_ar[i] > 4) finish_fail($sformatf("miss to AR %0d cycles, 4 allowed", to_ar[i]));
+  foreach (r_to_rsp[i])
+    if (r_to_rsp[i] != 1) finish_fail($sformatf("idle fill not forwarded in one cycle:%s", list_text(r_to_rsp)));
+endtask
+
+// LOADED HIT
+// Every core reads its own resident lines as fast as its credits allow, so
+// every request is a hit without snoops. Each grant is followed by an Evict,
+// or by a store and a WriteBack when dirty is set. The latency is counted as
+// the core would see it: the pool entry is cycle 1 and the core port adds one
+// cycle after the bank's first beat.
+task automatic loaded_round(bit dirty, ref int worst, ref int percent);
+  line_t own[CL2_NCORE][$];
+  bank_op op;
+  bank_op ops[$];
+  longint start;
+  int delivered = 0;
+  for (int c = 0; c < CL2_NCORE; c++)
+    for (int i = 0; i < 24; i++) begin
+      own[c].push_back(fresh_line((c * 24 + i) % SETS));
+      issue(c, CL2_REQ_READ_SHARED, own[c][i], op);
+    end
+  wait_quiet();
+  drop_all();
+
+  env.release_after_ack_pct = 100;
+  env.store_before_release = dirty;
+  start = env.now;
+  repeat (3000) begin
+    step();
+    for (int c = 0; c < CL2_NCORE; c++) begin
+      line_t la = own[c][$urandom_range(own[c].size() - 1, 0)];
+      if (env.agents[c].pool.size() >= CL2_REQ_CREDITS || env.agents[c].at(la).busy != null ||
+          env.agents[c].at(la).state != MESI_I)
+        continue;
+      op = env.request(c, CL2_REQ_READ_SHARED, la, 1'($urandom_range(1, 0)));
+      if (op != null) ops.push_back(op);
+    end
+  end
+  env.release_after_ack_pct = 0;
+  wait_quiet();
+  foreach (ops[i]) begin
+    int latency = int'(ops[i].t_grant - ops[i].t_create) + 2;
+    if (ops[i].t_grant >= start + 100 && ops[i].t_grant < start + 3000) delivered++;
+    if (latency > worst) worst = latency;
+    if (ops[i].rsp_opcode != CL2_RSP_DATA_UNIQUE)
+      finish_fail($sformatf("loaded hit on uncached %h answered %s", ops[i].line, cl2_ref_model::rsp_name(
+                            ops[i].rsp_opcode)));
+  end
+  // one line per two cycles is the data-array bandwidth
+  percent = delivered * 100 / ((3000 - 100) / 2);
+  if (dirty) $display("LOADED store hits with WriteBack: %0d hits, worst request to first beat %0d cycles, %0d%% of bandwidth",
+                      ops.size(), worst, percent);
+  else $display("LOADED read hits with Evict: %0d hits, worst request to first beat %0d cycles, %0d%% of bandwidth",
+                ops.size(), worst, percent);
+endtask
+
+task automatic test_loaded_hit();
+  int worst_clean = 0;
+  int worst_dirty = 0;
+  int percent_clean;
+  int percent_dirty;
+  cfg.rsp_delay_max = 0;
+  cfg.ack_delay_max = 0;
+  cfg.snp_delay_max = 0;
+  cfg.srsp_idle_pct = 0;
+  cfg.cross_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  cfg.r_err_pct = 0;
+  loaded_round(0, worst_clean, percent_clean);
+  loaded_round(1, worst_dirty, percent_dirty);
+  if (worst_clean > 96 || worst_dirty > 96)
+    finish_fail($sformatf("loaded hit over 96 cycles: %0d read, %0d store", worst_clean, worst_dirty));
+  if (percent_clean < 90 || percent_dirty < 90)
+    finish_fail($sformatf("hit bandwidth under 90%%: %0d%% read, %0d%% store", percent_clean, percent_dirty));
+endtask
+
+// DR-01: second ReadShared around the first grant of a miss
+task automatic test_dr01();
+  int offsets[$];
+  cfg.r_gap_pct = 0;
+  cfg.r_err_pct = 0;
+  cfg.ar_ready_pct = 100;
+  cfg.rsp_delay_max = 0;
+  cfg.ack_delay_max = 2;
+  cfg.store_on_grant_pct = 100;
+  env.fixed_latency = 12;
+  for (int rep = 0; rep < 3; rep++)
+    for (int k = -4; k <= 8; k++) begin
+      line_t la = fresh_line((k + 4) % SETS);
+      bank_op first, second;
+      longint target;
+      issue(0, CL2_REQ_READ_SHARED, la, first);
+      wait_ar(first);
+      // beat 0 of the fill is on axm_r 12 cycles after AR and forwarded one cycle later
+      target = first.t_ar + 13 + k;
+      while (env.now < target - 2) step();
+      issue(1 + rep, CL2_REQ_READ_SHARED, la, second);
+      wait_done(first);
+      wait_done(second);
+      offsets.push_back(int'(second.t_p0 - first.t_grant));
+      drop_all();
+    end
+  $display("DR-01 second request P0 minus first grant:%s", list_text(offsets));
+endtask
+
+// DR-02 and the pinned set: fills with gaps and errors while every allowed way is pinned
+task automatic pinned_round(int set, int misses, bit hold);
+  bank_op op;
+  bank_op ops[$];
+  line_t held[$];
+  line_t forced[$];
+  for (int i = 0; i < 16; i++) begin
+    issue(i % CL2_NCORE, CL2_REQ_READ_SHARED, fresh_line(set), op);
+  end
+  wait_quiet();
+  for (int n = 0; n < misses; n++) begin
+    line_t la = fresh_line(set);
+    int kind = $urandom_range(5, 0);
+    if (kind == 0) begin
+      env.force_err[la] = 2'b10;
+      forced.push_back(la);
+    end else if (kind == 1) begin
+      env.force_err[la] = 2'b01;
+      forced.push_back(la);
+    end
+    if (hold) begin
+      env.hold_line[la] = 1;
+      held.push_back(la);
+    end
+    issue(n % CL2_NCORE, $urandom_range(1, 0) ? CL2_REQ_READ_UNIQUE : CL2_REQ_READ_SHARED, la, op);
+    ops.push_back(op);
+  end
+  if (hold) begin
+    step(300);
+    held.shuffle();
+    foreach (held[i]) begin
+      env.hold_line.delete(held[i]);
+      step($urandom_range(30, 1));
+      // refill behind the returning fills so new misses wait for the pins
+      if (i % 2 == 0) begin
+        issue($urandom_range(CL2_NCORE - 1, 0), CL2_REQ_READ_UNIQUE, fresh_line(set), op);
+        ops.push_back(op);
+      end
+    end
+  end
+  wait_all(ops, cfg.progress_limit, "the pinned round started");
+  foreach (ops[i])
+    foreach (forced[j])
+      if (ops[i].line == forced[j] && ops[i].rsp_status != CL2_STATUS_BUS_ERR)
+        finish_fail($sformatf("core %0d %h: fill failed, status %0d", ops[i].core, forced[j], ops[i].rsp_status));
+  drop_all();
+endtask
+
+task automatic test_dr02();
+  cfg.r_lat_min = 20;
+  cfg.r_lat_max = 150;
+  cfg.r_gap_pct = 60;
+  cfg.r_gap_max = 8;
+  cfg.r_err_pct = 0;
+  cfg.interleave_pct = 60;
+  for (int round = 0; round < 8; round++) begin
+    set_masks((round % 2 == 0) ? 16'h0003 : 16'h0000);
+    pinned_round(round % SETS, (round % 2 == 0) ? 8 : 16, 0);
+  end
+  set_masks(0);
+  require(env.stat_err_beat1, 1, "fill with SLVERR on beat 1 only");
+  require(env.stat_r_gaps, 8, "fill with a gap between R beats");
+  require(env.stat_bus_err, 1, "BUS_ERR grant");
+endtask
+
+task automatic test_pinned_set();
+  cfg.r_lat_min = 5;
+  cfg.r_lat_max = 60;
+  cfg.r_gap_pct = 40;
+  cfg.interleave_pct = 60;
+  cfg.r_err_pct = 0;
+  for (int round = 0; round < 4; round++) pinned_round(round % SETS, 16, 1);
+endtask
+
+// DR-03: WriteBack crossing a back-invalidation
+task automatic test_dr03_backinv();
+  bank_op op;
+  cfg.cross_pct = 100;
+  env.cu_cross_pct = 0;
+  for (int round = 0; round < 8; round++) begin
+    int set = round % SETS;
+    line_t la = fresh_line(set);
+    issue(0, CL2_REQ_READ_UNIQUE, la, op);
+    wait_done(op);
+    env.store(0, la);
+    for (int i = 0; i < 24; i++) issue(1 + i % 7, (i % 3 == 0) ? CL2_REQ_READ_UNIQUE : CL2_REQ_READ_SHARED,
+                                       fresh_line(set), op);
+    wait_quiet();
+    issue(1, CL2_REQ_READ_SHARED, la, op);
+    wait_done(op);
+    drop_all();
+  end
+  require(env.stat_cross_release, 4, "WriteBack or Evict crossing a snoop");
+endtask
+
+// DR-04: CleanUnique and ReadShared racing the eviction of a clean shared line
+task automatic test_dr04();
+  bank_op op;
+  env.cu_cross_pct = 100;
+  cfg.r_err_pct = 0;
+  for (int round = 0; round < 8; round++) begin
+    int set = round % SETS;
+    line_t la = fresh_line(set);
+    cfg.cross_pct = 0;
+    issue(0, CL2_REQ_READ_SHARED, la, op);
+    wait_done(op);
+    issue(1, CL2_REQ_READ_SHARED, la, op);
+    wait_done(op);
+    wait_quiet();
+    if (env.agents[0].at(la).state != MESI_S || env.agents[1].at(la).state != MESI_S)
+      finish_fail($sformatf("set-up: %h not shared by cores 0 and 1", la));
+
+    // evict it with misses of cores 3..7, the sharers upgrading as the snoops arrive
+    cfg.cross_pct = 100;
+    env.race_reader = 2;
+    for (int i = 0; i < 20; i++) issue(3 + i % 5, CL2_REQ_READ_UNIQUE, fresh_line(set), op);
+    wait_quiet();
+    env.race_reader = -1;
+    cfg.cross_pct = 0;
+    drop_all();
+  end
+  require(env.stat_cross_upgrade, 4, "CleanUnique crossing a SnpInvalidate");
+  require(env.stat_upgrade_data, 1, "CleanUnique answered with DataUnique");
+endtask
+
+// DR-08: partition mask written through zero while misses wait on a pinned set
+task automatic test_dr08();
+  bank_op first;
+  bank_op op;
+  bank_op waiters[$];
+  bit [15:0] masks[3] = '{16'h0001, 16'h0002, 16'h8000};
+  cfg.r_lat_min = 5;
+  cfg.r_lat_max = 20;
+  for (int round = 0; round < 3; round++) begin
+    int set = round % SETS;
+    line_t la = fresh_line(set);
+    waiters.delete();
+    set_masks(masks[round]);
+    env.hold_line[la] = 1;
+    issue(0, CL2_REQ_READ_UNIQUE, la, first);
+    wait_ar(first);
+    for (int c = 1; c < CL2_NCORE; c++) begin
+      issue(c, CL2_REQ_READ_UNIQUE, fresh_line(set), op);
+      waiters.push_back(op);
+    end
+    step(400);
+    expect_waiting(waiters, "the only way its mask allows was pinned");
+
+    // through zero, then to another single way
+    set_masks(16'h0000);
+    if (round == 2) set_masks(16'h0004);
+    wait_all(waiters, 2000, "the mask write");
+    if (first.responded) finish_fail("held fill answered");
+    env.hold_line.delete(la);
+    wait_done(first);
+    drop_all();
+  end
+  set_masks(0);
+endtask
+
+// Fill error releasing the pin that waiters need
+task automatic test_pin_release_err();
+  bank_op first;
+  bank_op op;
+  bank_op waiters[$];
+  set_masks(16'h0001);
+  for (int round = 0; round < 4; round++) begin
+    int set = round % SETS;
+    line_t la = fresh_line(set);
+    waiters.delete();
+    env.hold_line[la] = 1;
+    env.force_err[la] = (round % 2 == 0) ? 2'b10 : 2'b11;
+    issue(0, CL2_REQ_READ_UNIQUE, la, first);
+    wait_ar(first);
+    for (int c = 1; c < 4; c++) begin
+      issue(c, CL2_REQ_READ_SHARED, fresh_line(set), op);
+      waiters.push_back(op);
+    end
+    step(200);
+    expect_waiting(waiters, "the only allowed way was pinned");
+    env.hold_line.delete(la);
+    wait_done(first);
+    if (first.rsp_status != CL2_STATUS_BUS_ERR) finish_fail($sformatf("failed fill of %h answered status %0d", la,
+                                                                      first.rsp_status));
+    wait_all(waiters, cfg.progress_limit, "the failed fill");
+    drop_all();
+  end
+  set_masks(0);
+endtask
+
+// Request hitting a way chosen as victim by the miss just ahead
+task automatic test_victim_hit();
+  bank_op op;
+  for (int round = 0; round < 12; round++) begin
+    int set = round % SETS;
+    line_t resident[$];
+    for (int i = 0; i < 16; i++) begin
+      line_t la = fresh_line(set);
+      resident.push_back(la);
+      issue(i % CL2_NCORE, CL2_REQ_READ_SHARED, la, op);
+    end
+    wait_quiet();
+    // half of the lines stay in an L1, half only in the L2
+    foreach (resident[i]) if (i % 2 == 0) void'(env.release_line(i % CL2_NCORE, resident[i]));
+    wait_quiet();
+    step(20);
+    issue(0, CL2_REQ_READ_UNIQUE, fresh_line(set), op);
+    resident.shuffle();
+    for (int i = 0; i < 14; i++) begin
+      int core = 1 + i % 7;
+      if (env.agents[core].at(resident[i]).state == MESI_I)
+        void'(env.request(core, (i % 2) ? CL2_REQ_READ_UNIQUE : CL2_REQ_READ_SHARED, resident[i], 1'(i)));
+    end
+    wait_quiet();
+    drop_all();
+  end
+endtask
+
+// Request one or more read windows behind a miss whose victim is its line.
+// The victim has no L1 copy, so its entry retires at once and only the way
+// reservation of the miss tells the request that its line is gone.
+task automatic test_reserved_way();
+  bank_op first;
+  bank_op second;
+  bank_op op;
+  bank_op waiters[$];
+  cfg.r_err_pct = 0;
+  for (int c = 1; c <= 2; c++) env.pins.part_mask[c*16+:16] = 16'h0001;
+  env.mask_write_request = 1;
+  step(2);
+  for (int round = 0; round < 16; round++) begin
+    int set = round % SETS;
+    int windows = round / 4;
+    line_t lb = fresh_line(set);
+    line_t la = fresh_line(set);
+    issue(1, CL2_REQ_READ_UNIQUE, lb, op);
+    wait_done(op);
+    void'(env.release_line(1, lb));
+    wait_quiet();
+    step(10);
+
+    env.hold_line[la] = 1;
+    issue(1, CL2_REQ_READ_SHARED, la, first);
+    step(2 * windows);
+    issue(2, CL2_REQ_READ_UNIQUE, lb, second);
+    wait_ar(first);
+    step(300);
+    waiters.delete();
+    waiters.push_back(second);
+    expect_waiting(waiters, "the only way its mask allows was reserved by a held miss");
+    env.hold_line.delete(la);
+    wait_done(first);
+    wait_done(second);
+    $display("RESERVED round %0d: second request P0 %0d cycles after the miss", round, second.t_p0 - first.t_p0);
+    drop_all();
+  end
+  for (int c = 1; c <= 2; c++) env.pins.part_mask[c*16+:16] = 16'h0000;
+  env.mask_write_request = 1;
+  step(2);
+endtask
+
+// Reset in the middle of traffic, then traffic again
+task automatic test_reset_mid();
+  bank_op op;
+  cfg.ops = 6000;
+  env.generating = 1;
+  step($urandom_range(4000, 2000));
+  env.generating = 0;
+  @(posedge clk);
+  #1 rst_n = 0;
+  step(3);
+  env.reset();
+  rst_n = 1;
+  reset_release = cycle;
+  issue(0, CL2_REQ_READ_SHARED, fresh_line(0), op);
+  while (!bank_init_done) begin
+    step();
+    if (cycle - reset_release > SETS + 8) finish_fail("bank_init_done not set within SETS + 8 cycles of reset");
+  end
+  wait_done(op);
+  $display("RESET request queued at release answered %0d cycles later", op.t_grant - reset_release);
+  env.issued_ops = 0;
+  cfg.ops = 2000;
+  run_random();
+endtask
+
+// END OF TEST
+task automatic end_of_test();
+  int core = 0;
+  env.generating = 0;
+  wait_quiet();
+  drop_all();
+  foreach (env.model.lines[la]) begin
+    bank_op op;
+    issue(core, CL2_REQ_READ_SHARED, la, op);
+    core = (core + 1) % CL2_NCORE;
+  end
+  wait_quiet();
+  env.final_checks();
+  if (env.failed) finish_fail(env.fail_text);
+  env.report();
+  passed = 1;
+  $finish(0);
+endtask
+
+task automatic run();
+  build_pool();
+  reset_bank(5);
+  case (cfg.test)
+    "smoke": test_smoke();
+    "random": run_random();
+    "amo_unsupp": begin
+      cfg.amo_pct = 15;
+      run_random();
+    end
+    "hit_latency": test_hit_latency();
+    "loaded_hit": test_loaded_hit();
+    "dr01": test_dr01();
+    "dr02": test_dr02();
+    "dr03_backinv": test_dr03_backinv();
+    "dr03_mshr": test_dr03_mshr();
+    "dr04": test_dr04();
+    "dr08": test_dr08();
+    "pinned_set": test_pinned_set();
+    "pin_release_err": test_pin_release_err();
+    "victim_hit": test_victim_hit();
+    "reserved_way": test_reserved_way();
+    "wb_cross_snoop": test_wb_cross_snoop();
+    "cu_cross_backinv": test_cu_cross_backinv();
+    "srsp_load": test_srsp_load();
+    "reset_mid": test_reset_mid();
+    default: finish_fail({"unknown test ", cfg.test});
+  endcase
+  end_of_test();
+endtask
+
+// In-reset output check, from the second cycle of reset on
+always @(posedge clk) reset_cycles <= rst_n ? 0 : reset_cycles + 1;

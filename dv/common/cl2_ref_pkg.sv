@@ -1,0 +1,557 @@
+package cl2_ref_pkg;
+
+  `include "cl2_defs.vh"
+
+  // TYPES
+  typedef bit [CL2_LA_W-1:0] line_t;
+  typedef bit [CL2_LINE_W-1:0] line_data_t;
+  typedef bit [63:0] word_t;
+
+  localparam int WORDS = CL2_LINE_W / 64;  // 64-bit words per line
+
+  typedef enum bit [1:0] {
+    MESI_I,
+    MESI_S,
+    MESI_E,
+    MESI_M
+  } mesi_t;
+
+  // GEOMETRY
+  // Mirrors the bank hash of the geometry include file so that tests can
+  // place lines in a chosen bank and set.
+  class cl2_geometry;
+    int banks;
+    int sets;
+    int bank_w;
+    int set_w;
+    int tag_lsb;
+
+    function new(int banks, int sets);
+      this.banks = banks;
+      this.sets = sets;
+      bank_w = (banks > 1) ? $clog2(banks) : 0;
+      set_w = $clog2(sets);
+      tag_lsb = bank_w + set_w;
+    endfunction
+
+    function int bank_of(line_t la);
+      int mask = (1 << bank_w) - 1;
+      if (bank_w == 0) return 0;
+      return (int'(la) ^ int'(la >> tag_lsb)) & mask;
+    endfunction
+
+    function int set_of(line_t la);
+      return int'(la >> bank_w) & (sets - 1);
+    endfunction
+
+    function longint tag_of(line_t la);
+      return longint'(la >> tag_lsb);
+    endfunction
+
+    // AXI master port serving a bank
+    function int port_of(line_t la);
+      return (banks == 4) ? bank_of(la) / 2 : bank_of(la);
+    endfunction
+
+    function line_t line_of(int bank, int set, longint tag);
+      line_t la = line_t'(tag) << tag_lsb;
+      la |= line_t'(set) << bank_w;
+      if (bank_w > 0) la |= line_t'((bank ^ int'(tag)) & ((1 << bank_w) - 1));
+      return la;
+    endfunction
+  endclass
+
+  // TRANSACTIONS
+  class cl2_request;
+    int core;
+    bit [1:0] opcode;
+    line_t line;
+    bit [5:0] txn;
+    longint cycle;  // REQ valid cycle
+    int fill_errors_at_issue;
+    bit [3:0] amo_op;
+    bit amo_size;
+    word_t amo_data;
+  endclass
+
+  class cl2_response;
+    int core;
+    bit [2:0] opcode;
+    bit [1:0] status;
+    bit [5:0] txn;
+    bit [6:0] ctag;
+    bit first_half;  // half of the first beat
+    line_data_t data;
+    longint first_cycle;
+  endclass
+
+  // PER-LINE RECORD
+  class cl2_line_record;
+    line_data_t latest;  // value of the last store in per-address order
+    mesi_t holder[CL2_NCORE];  // L1 state as the L2 directory must see it
+    bit release_pending[CL2_NCORE];  // WriteBack or Evict sent, no WbAck yet
+    bit released[CL2_NCORE];  // released and not granted again since
+    bit grant_open[CL2_NCORE];  // grant received, CompAck not yet sent
+    bit backinv_due[CL2_NCORE];  // memory write seen while this core held the line
+    longint backinv_since[CL2_NCORE];
+    int fill_errors;
+    int writes_outstanding;  // AXI writes between AW and B
+  endclass
+
+  // REFERENCE MODEL
+  // Transaction-level model of the cache, its directory and memory. Each
+  // method is called when the event is seen at a port; the method checks the
+  // event against the specification and updates the state. A failed check
+  // calls error(); callers stop the test when errors is non-zero.
+  class cl2_ref_model;
+    cl2_geometry geom;
+    longint cycle;
+    int errors;
+    string first_error;
+    int verbose;
+
+    line_data_t memory[line_t];
+    cl2_line_record lines[line_t];
+    cl2_request outstanding[CL2_NCORE][int];  // by txn
+    line_t releases[CL2_NCORE][int];  // WriteBack/Evict by txn
+    int backinv_limit = 4000;  // cycles a holder may keep a line after its memory write
+
+    // STATISTICS
+    int stat_grants[8];
+    int stat_snoops;
+    int stat_snoop_data;
+    int stat_writebacks;
+    int stat_evicts;
+    int stat_fills;
+    int stat_mem_writes;
+    int stat_loads;
+    int stat_stores;
+    int stat_error_grants;
+    int stat_unsupp;
+    int stat_snoop_crossing;  // snoop met the core's own WriteBack or Evict
+    int stat_upgrade_lost;  // CleanUnique answered with DataUnique
+    int stat_shared_uncached;  // DataShared with no other holder (merged fill or owner answered I)
+
+    function new(cl2_geometry geom);
+      this.geom = geom;
+    endfunction
+
+    // HELPERS
+    function void error(string message);
+      string text = $sformatf("[%0d] MODEL ERROR %s", cycle, message);
+      if (errors == 0) first_error = text;
+      errors++;
+      $display("%s", text);
+    endfunction
+
+    function void note(string message);
+      if (verbose > 0) $display("[%0d] %s", cycle, message);
+    endfunction
+
+    static function line_data_t initial_data(line_t la);
+      line_data_t data;
+      for (int w = 0; w < WORDS; w++) data[w*64+:64] = {4'hF, 6'd0, la, 16'(w)};
+      return data;
+    endfunction
+
+    static function word_t store_value(int core, longint serial);
+      return {4'(core + 1), 12'h5A5, 48'(serial)};
+    endfunction
+
+    function line_data_t memory_value(line_t la);
+      if (!memory.exists(la)) memory[la] = initial_data(la);
+      return memory[la];
+    endfunction
+
+    function cl2_line_record line(line_t la);
+      if (!lines.exists(la)) begin
+        cl2_line_record record = new();
+        record.latest = memory_value(la);
+        foreach (record.holder[c]) record.holder[c] = MESI_I;
+        lines[la] = record;
+      end
+      return lines[la];
+    endfunction
+
+    function mesi_t holder_state(int core, line_t la);
+      return line(la).holder[core];
+    endfunction
+
+    function line_data_t latest(line_t la);
+      return line(la).latest;
+    endfunction
+
+    function int holders(line_t la, int except = -1);
+      cl2_line_record record = line(la);
+      int count = 0;
+      foreach (record.holder[c]) if (c != except && record.holder[c] != MESI_I) count++;
+      return count;
+    endfunction
+
+    function int owners(line_t la, int except = -1);
+      cl2_line_record record = line(la);
+      int count = 0;
+      foreach (record.holder[c])
+        if (c != except && record.holder[c] inside {MESI_E, MESI_M}) count++;
+      return count;
+    endfunction
+
+    // Single writer or several readers for one line
+    function void check_line(line_t la);
+      if (owners(la) > 1 || (owners(la) == 1 && holders(la) > 1))
+        error($sformatf("line %h: %0d owners with %0d holders", la, owners(la), holders(la)));
+    endfunction
+
+    static function string req_name(bit [1:0] opcode);
+      case (opcode)
+        CL2_REQ_READ_SHARED: return "ReadShared";
+        CL2_REQ_READ_UNIQUE: return "ReadUnique";
+        CL2_REQ_CLEAN_UNIQUE: return "CleanUnique";
+        default: return "AMO";
+      endcase
+    endfunction
+
+    static function string rsp_name(bit [2:0] opcode);
+      case (opcode)
+        CL2_RSP_DATA_SHARED: return "DataShared";
+        CL2_RSP_DATA_UNIQUE: return "DataUnique";
+        CL2_RSP_UPGRADE_ACK: return "UpgradeAck";
+        CL2_RSP_WB_ACK: return "WbAck";
+        CL2_RSP_AMO_RESULT: return "AmoResult";
+        default: return $sformatf("rsp%0d", opcode);
+      endcase
+    endfunction
+
+    // CORE SIDE
+    function void request(cl2_request req);
+      cl2_line_record record = line(req.line);
+      if (outstanding[req.core].exists(int'(req.txn)))
+        error($sformatf("core %0d reuses txn %0d", req.core, req.txn));
+      if (req.opcode != CL2_REQ_AMO && record.release_pending[req.core])
+        error($sformatf("core %0d requests line %h with its release outstanding", req.core, req.line));
+      req.cycle = cycle;
+      req.fill_errors_at_issue = record.fill_errors;
+      outstanding[req.core][int'(req.txn)] = req;
+      note($sformatf("core %0d %s %h txn %0d", req.core, req_name(req.opcode), req.line, req.txn));
+    endfunction
+
+    function cl2_request lookup(int core, bit [5:0] txn);
+      if (!outstanding[core].exists(int'(txn))) return null;
+      return outstanding[core][int'(txn)];
+    endfunction
+
+    // Complete response (both beats for data). Returns the state the core
+    // installs, MESI_I when it must not install.
+    function mesi_t response(cl2_response rsp);
+      cl2_request req = lookup(rsp.core, rsp.txn);
+      cl2_line_record record;
+      mesi_t own;
+      string where;
+
+      if (rsp.opcode == CL2_RSP_WB_ACK) begin
+        stat_grants[CL2_RSP_WB_ACK]++;
+        wb_ack(rsp.core, rsp.txn, rsp.status);
+        return MESI_I;
+      end
+      if (req == null) begin
+        error($sformatf("core %0d %s txn %0d matches no request", rsp.core, rsp_name(rsp.opcode), rsp.txn));
+        return MESI_I;
+      end
+      outstanding[rsp.core].delete(int'(rsp.txn));
+      record = line(req.line);
+      own = record.holder[rsp.core];
+      where = $sformatf("core %0d %s %h txn %0d: %s status %0d", rsp.core, req_name(req.opcode),
+                        req.line, req.txn, rsp_name(rsp.opcode), rsp.status);
+      if (rsp.opcode < 8) stat_grants[rsp.opcode]++;
+
+      // AMO
+      if (req.opcode == CL2_REQ_AMO) begin
+        if (rsp.opcode != CL2_RSP_AMO_RESULT) error({where, " (AMO needs AmoResult)"});
+        else if (rsp.status != CL2_STATUS_UNSUPP) error({where, " (AMO unit not built, UNSUPP expected)"});
+        stat_unsupp++;
+        return MESI_I;
+      end
+
+      // Opcode for the request and the requester's state
+      case (req.opcode)
+        CL2_REQ_READ_SHARED:
+        if (!(rsp.opcode inside {CL2_RSP_DATA_SHARED, CL2_RSP_DATA_UNIQUE})) error({where, " (illegal opcode)"});
+        CL2_REQ_READ_UNIQUE:
+        if (rsp.opcode != CL2_RSP_DATA_UNIQUE) error({where, " (illegal opcode)"});
+        CL2_REQ_CLEAN_UNIQUE:
+        if (own == MESI_S && rsp.opcode != CL2_RSP_UPGRADE_ACK)
+          error({where, " (requester still a sharer, UpgradeAck expected)"});
+        else if (own == MESI_I && rsp.opcode != CL2_RSP_DATA_UNIQUE)
+          error({where, " (requester lost its copy, DataUnique expected)"});
+        else if (own == MESI_I) stat_upgrade_lost++;
+        default: ;
+      endcase
+      if (req.opcode != CL2_REQ_CLEAN_UNIQUE && own != MESI_I)
+        error({where, $sformatf(" (requester already holds %s)", own.name())});
+
+      // Status
+      if (rsp.status == CL2_STATUS_BUS_ERR) begin
+        stat_error_grants++;
+        if (rsp.opcode == CL2_RSP_UPGRADE_ACK) error({where, " (UpgradeAck has no fill to fail)"});
+        else if (record.fill_errors <= req.fill_errors_at_issue)
+          error({where, " (bus error without a failed fill since the request)"});
+        return MESI_I;
+      end
+      if (rsp.status != CL2_STATUS_OKAY) begin
+        error({where, " (unexpected status)"});
+        return MESI_I;
+      end
+
+      // Coherence at the moment of the grant
+      if (rsp.opcode == CL2_RSP_DATA_SHARED && owners(req.line, rsp.core) != 0)
+        error({where, " (another core holds the line E or M)"});
+      if (rsp.opcode inside {CL2_RSP_DATA_UNIQUE, CL2_RSP_UPGRADE_ACK} && holders(req.line, rsp.core) != 0)
+        error({where, $sformatf(" (%0d other holders)", holders(req.line, rsp.core))});
+      if (record.backinv_due[rsp.core])
+        error({where, " (line was written to memory while held and never back-invalidated)"});
+
+      if (rsp.opcode == CL2_RSP_DATA_SHARED && holders(req.line, rsp.core) == 0) stat_shared_uncached++;
+
+      // Data
+      if (rsp.opcode != CL2_RSP_UPGRADE_ACK && rsp.data != record.latest)
+        error({where, $sformatf(" data %h expected %h", rsp.data, record.latest)});
+
+      record.holder[rsp.core] = (rsp.opcode == CL2_RSP_DATA_SHARED) ? MESI_S : MESI_E;
+      record.grant_open[rsp.core] = 1;
+      record.released[rsp.core] = 0;
+      check_line(req.line);
+      return record.holder[rsp.core];
+    endfunction
+
+    function void comp_ack(int core, line_t la);
+      line(la).grant_open[core] = 0;
+    endfunction
+
+    function void load(int core, line_t la, int word, word_t value);
+      cl2_line_record record = line(la);
+      stat_loads++;
+      if (record.holder[core] == MESI_I) error($sformatf("core %0d loads %h without a copy", core, la));
+      if (value != record.latest[word*64+:64])
+        error($sformatf("core %0d load %h word %0d = %h, latest write %h", core, la, word, value,
+                        record.latest[word*64+:64]));
+    endfunction
+
+    function void store(int core, line_t la, int word, word_t value);
+      cl2_line_record record = line(la);
+      stat_stores++;
+      if (!(record.holder[core] inside {MESI_E, MESI_M}))
+        error($sformatf("core %0d stores to %h in %s", core, la, record.holder[core].name()));
+      record.holder[core] = MESI_M;
+      record.latest[word*64+:64] = value;
+      check_line(la);
+    endfunction
+
+    // Snoop received by a core
+    function void snoop(int core, bit opcode, line_t la);
+      cl2_line_record record = line(la);
+      string where = $sformatf("core %0d %s %h", core, opcode ? "SnpInvalidate" : "SnpShared", la);
+      stat_snoops++;
+      if (record.grant_open[core]) error({where, " crosses a grant awaiting its CompAck"});
+      if (record.release_pending[core] || record.released[core] && record.holder[core] == MESI_I)
+        stat_snoop_crossing++;
+      // A snoop overtaken by the core's WriteBack or Evict is still sent, and
+      // may reach the core after the WbAck.
+      if (record.holder[core] == MESI_I && !record.release_pending[core] && !record.released[core])
+        error({where, " to a core that holds no copy and has released none"});
+      if (opcode == CL2_SNP_SHARED && record.holder[core] == MESI_S)
+        error({where, " to a sharer (only an owner gets SnpShared)"});
+      if (opcode == CL2_SNP_INVALIDATE) record.backinv_due[core] = 0;
+    endfunction
+
+    // Snoop response sent by a core, with the state it moves to
+    function void snoop_response(int core, bit [2:0] opcode, line_t la, line_data_t data);
+      cl2_line_record record = line(la);
+      if (opcode inside {CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA}) begin
+        stat_snoop_data++;
+        if (data != record.latest) error($sformatf("core %0d snoop data for %h is stale", core, la));
+      end
+      record.holder[core] = (opcode inside {CL2_SRSP_SHARED, CL2_SRSP_SHARED_DATA}) ? MESI_S : MESI_I;
+      if (record.holder[core] == MESI_I) record.backinv_due[core] = 0;
+    endfunction
+
+    // WriteBack (dirty) or Evict (clean) sent by a core
+    function void release_line(int core, bit writeback, line_t la, bit [5:0] txn, line_data_t data);
+      cl2_line_record record = line(la);
+      if (writeback) stat_writebacks++;
+      else stat_evicts++;
+      if (writeback && record.holder[core] != MESI_M)
+        error($sformatf("core %0d WriteBack %h from %s", core, la, record.holder[core].name()));
+      if (!writeback && !(record.holder[core] inside {MESI_S, MESI_E}))
+        error($sformatf("core %0d Evict %h from %s", core, la, record.holder[core].name()));
+      if (writeback && data != record.latest) error($sformatf("core %0d WriteBack %h is stale", core, la));
+      if (releases[core].exists(int'(txn))) error($sformatf("core %0d reuses release txn %0d", core, txn));
+      record.holder[core] = MESI_I;
+      record.release_pending[core] = 1;
+      record.released[core] = 1;
+      record.backinv_due[core] = 0;
+      releases[core][int'(txn)] = la;
+    endfunction
+
+    function void wb_ack(int core, bit [5:0] txn, bit [1:0] status);
+      line_t la;
+      if (!releases[core].exists(int'(txn))) begin
+        error($sformatf("core %0d WbAck txn %0d matches no WriteBack or Evict", core, txn));
+        return;
+      end
+      la = releases[core][int'(txn)];
+      releases[core].delete(int'(txn));
+      line(la).release_pending[core] = 0;
+      if (status != CL2_STATUS_OKAY) error($sformatf("core %0d WbAck %h status %0d", core, la, status));
+    endfunction
+
+    // MEMORY SIDE
+    // Fill read accepted on AR. A line that some L1 holds must be in the L2,
+    // so a fill for it breaks inclusion.
+    function line_data_t mem_read(line_t la);
+      cl2_line_record record = line(la);
+      stat_fills++;
+      foreach (record.holder[c])
+        if (record.holder[c] != MESI_I)
+          error($sformatf("fill AR for %h while core %0d holds it %s (inclusion)", la, c, record.holder[c].name()));
+      if (record.writes_outstanding > 0) error($sformatf("fill AR for %h while its write awaits B", la));
+      return memory_value(la);
+    endfunction
+
+    function void fill_error(line_t la);
+      cl2_line_record record = line(la);
+      record.fill_errors++;
+    endfunction
+
+    function void mem_write_address(line_t la);
+      cl2_line_record record = line(la);
+      if (record.writes_outstanding > 0) error($sformatf("AW for %h while its previous write awaits B", la));
+      record.writes_outstanding++;
+    endfunction
+
+    // Last W beat accepted. A write to memory means the L2 gives the line
+    // up, so every remaining holder must be back-invalidated soon after.
+    function void mem_write(line_t la, line_data_t data);
+      cl2_line_record record = line(la);
+      bit dirty_above = 0;
+      stat_mem_writes++;
+      memory[la] = data;
+      foreach (record.holder[c]) begin
+        if (record.holder[c] == MESI_M || record.release_pending[c]) dirty_above = 1;
+        if (record.holder[c] != MESI_I && !record.backinv_due[c]) begin
+          record.backinv_due[c] = 1;
+          record.backinv_since[c] = cycle;
+        end
+      end
+      if (!dirty_above && data != record.latest)
+        error($sformatf("memory write %h data %h, latest %h", la, data, record.latest));
+    endfunction
+
+    function void mem_write_response(line_t la);
+      cl2_line_record record = line(la);
+      if (record.writes_outstanding == 0) error($sformatf("B for %h without a write", la));
+      else record.writes_outstanding--;
+    endfunction
+
+    // PERIODIC AND FINAL CHECKS
+    function void tick(longint now);
+      cycle = now;
+    endfunction
+
+    function void check_backinv(bit final_check);
+      foreach (lines[la])
+        foreach (lines[la].backinv_due[c])
+          if (lines[la].backinv_due[c] &&
+              (final_check || cycle - lines[la].backinv_since[c] > backinv_limit))
+            error($sformatf("core %0d still holds %h after its memory write at %0d (inclusion)", c, la,
+                            lines[la].backinv_since[c]));
+    endfunction
+
+    function int pending();
+      int count = 0;
+      foreach (outstanding[c]) count += outstanding[c].num();
+      foreach (releases[c]) count += releases[c].num();
+      return count;
+    endfunction
+
+    function void final_check();
+      foreach (outstanding[c])
+        foreach (outstanding[c][t])
+          error($sformatf("core %0d txn %0d %s %h never answered", c, t, req_name(outstanding[c][t].opcode),
+                          outstanding[c][t].line));
+      foreach (releases[c])
+        foreach (releases[c][t]) error($sformatf("core %0d release txn %0d of %h never got WbAck", c, t, releases[c][t]));
+      check_backinv(1);
+    endfunction
+
+    // Reset of the block: its content is lost and memory is what remains
+    function void reset();
+      lines.delete();
+      foreach (outstanding[c]) outstanding[c].delete();
+      foreach (releases[c]) releases[c].delete();
+    endfunction
+
+    function void report();
+      $display("MODEL grants DS=%0d DU=%0d UA=%0d WbAck=%0d AMO=%0d errgrants=%0d", stat_grants[0], stat_grants[1],
+               stat_grants[2], stat_grants[3], stat_grants[4], stat_error_grants);
+      $display("MODEL snoops=%0d snoopdata=%0d writebacks=%0d evicts=%0d fills=%0d memwrites=%0d loads=%0d stores=%0d",
+               stat_snoops, stat_snoop_data, stat_writebacks, stat_evicts, stat_fills, stat_mem_writes, stat_loads,
+               stat_stores);
+      $display("MODEL races: snoop_crossing_release=%0d upgrade_lost=%0d shared_without_holder=%0d",
+               stat_snoop_crossing, stat_upgrade_lost, stat_shared_uncached);
+    endfunction
+  endclass
+
+  // INVARIANT CHECKER
+  // Runs every cycle on the L1 states that the agents really hold, next to
+  // the reference model, and observes the three invariants as follows.
+  //
+  // Single writer or several readers: the agents report every line whose
+  // state changed in the cycle, and the states of all cores for that line
+  // are compared. An agent changes state when it sends a snoop response or a
+  // WriteBack/Evict and when the last beat of a grant arrives, so the check
+  // is never weaker than what the L2 can see.
+  //
+  // Latest write: every load is compared with the model's latest value of
+  // the word, and every grant's data with the model's latest line value.
+  //
+  // Inclusion: the design's tags are not visible, so inclusion is inferred
+  // from the memory port. A fill AR for a line that some L1 holds means the
+  // L2 lost a line an L1 still has. A memory write for a line means the L2
+  // gives it up, so every L1 that holds it then must receive a
+  // SnpInvalidate within a bound, and must not receive a grant for it
+  // first. After a test quiesces, every L1 releases its lines and the lines
+  // are read back through the L2 and compared with the latest values. The
+  // directory half is checked through snoops: a snoop to a core that holds
+  // no copy and has no release outstanding, or a SnpShared to a sharer, means
+  // the directory disagrees with the L1s.
+  class cl2_invariant_checker;
+    cl2_ref_model model;
+    line_t touched[$];
+    int checks;
+
+    function new(cl2_ref_model model);
+      this.model = model;
+    endfunction
+
+    function void touch(line_t la);
+      touched.push_back(la);
+    endfunction
+
+    function void check(line_t la, mesi_t states[CL2_NCORE]);
+      int owner_count = 0;
+      int holder_count = 0;
+      checks++;
+      foreach (states[c]) begin
+        if (states[c] != MESI_I) holder_count++;
+        if (states[c] inside {MESI_E, MESI_M}) owner_count++;
+        if (states[c] != model.holder_state(c, la))
+          model.error($sformatf("core %0d holds %h in %s, model expects %s", c, la, states[c].name(),
+                                model.holder_state(c, la).name()));
+      end
+      if (owner_count > 1 || (owner_count == 1 && holder_count > 1))
+        model.error($sformatf("line %h held by %0d cores with %0d in E or M (single writer)", la, holder_count,
+                              owner_count));
+    endfunction
+  endclass
+
+endpackage

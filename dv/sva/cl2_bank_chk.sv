@@ -1,0 +1,322 @@
+// Bound checker for the bank pipeline, arbiter and response output.
+module cl2_bank_chk #(
+    parameter integer BANKS   = 4,
+    parameter integer SETS    = 512,
+    parameter integer BANK_ID = 0
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        init_done,
+    input logic        bank_req_open,
+    input logic        xbar_req_valid,
+    input logic [ 3:0] xbar_req_src,
+    input logic [43:0] xbar_req_addr,
+    input logic        arb_pick_valid,
+    input logic        arb_pick_install,
+    input logic        pipe_p0_drop,
+    input logic        pipe_dat_valid,
+    input logic        pipe_dat_write,
+    input logic        pipe_p4_rspd,
+    input logic        pipe_p4_rspd_early,
+    input logic        pipe_p4_rspc,
+    input logic        pipe_p4_mshr_v,
+    input logic [ 4:0] pipe_p4_mshr,
+    input logic [37:0] pipe_p4_line,
+    input logic        pipe_p4_retire,
+    input logic        pipe_p4_wait_mshr,
+    input logic        pipe_p4_wait_victim,
+    input logic        pipe_p4_wait_way,
+    input logic        pipe_p4_replay,
+    input logic        pipe_p4_pin,
+    input logic        pipe_p4_miss,
+    input logic        pipe_p4_snp_new,
+    input logic        pipe_p4_vic_alloc,
+    input logic [37:0] pipe_p4_vic_line,
+    input logic        pipe_p4_srsp_done,
+    input logic        pipe_p4_srsp_retry,
+    input logic        pipe_p4_merge,
+    input logic        pipe_p4_installed,
+    input logic        pipe_p4_sent,
+    input logic        pipe_p3_ar,
+    input logic [37:0] pipe_p3_ar_line,
+    input logic        pipe_proto_err,
+    input logic        mshr_fwd_go,
+    input logic [ 7:0] rsp_busy,
+    input logic        bank_rspd_valid,
+    input logic        bank_rspc_valid,
+    input logic [29:0] arb_rsp_avail_flat,
+    input logic [31:0] mshr_valid,
+    input logic [31:0] mshr_linked,
+    input logic [31:0] mshr_tail,
+    input logic [31:0] mshr_pin_v,
+    input logic [ 7:0] vic_valid,
+    input logic        vic_retire,
+    input logic [23:0] trk_reserved,
+    input logic [23:0] trk_active,
+    input logic        bank_snp_valid,
+    input logic [ 2:0] bank_snp_core,
+    input logic [ 7:0] xbar_snp_ready,
+    input logic        pipe_p0_alloc_trk,
+    input logic [ 4:0] pipe_p0_alloc_trk_idx,
+    input logic        early_p4,
+    input logic        v_p0,
+    input logic        v_p4,
+    input logic        tag_we_p4
+);
+
+  bit trace;
+  longint cycle;
+
+  initial trace = $test$plusargs("cl2_bank_trace");
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // HANDSHAKES AND SCHEDULE
+  // A new request arrives only in the cycle after an open window.
+  property p_req_after_open;
+    @(posedge clk) disable iff (!rst_n) xbar_req_valid |-> $past(
+        bank_req_open
+    );
+  endproperty
+  a_req_after_open :
+  assert property (p_req_after_open);
+
+  // A read window never directly follows a new request at P0.
+  property p_open_alternates;
+    @(posedge clk) disable iff (!rst_n) xbar_req_valid |-> !bank_req_open;
+  endproperty
+  a_open_alternates :
+  assert property (p_open_alternates);
+
+  // The fixed P4 read always finds the data port free.
+  property p_rspd_slot_free;
+    @(posedge clk) disable iff (!rst_n)
+        (pipe_p4_rspd && !pipe_p4_rspd_early) |-> (!rsp_busy[4] || early_p4) && !rsp_busy[5];
+  endproperty
+  a_rspd_slot_free :
+  assert property (p_rspd_slot_free);
+
+  // Response slot counters never go above two.
+  generate
+    for (genvar d = 0; d < 10; d++) begin : g_slot
+      a_slot_range :
+      assert property (@(posedge clk) disable iff (!rst_n) arb_rsp_avail_flat[d*3+:3] <= 3'd2);
+    end
+  endgenerate
+
+  // Requests arrive only after initialization.
+  a_req_init :
+  assert property (@(posedge clk) disable iff (!rst_n) xbar_req_valid |-> init_done);
+
+  // A pick dropped for a new request was offered in a read window.
+  a_drop_read :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_p0_drop |-> !arb_pick_install);
+
+  // PIPELINE
+  // Every operation issued at P0 reaches P4 four cycles later, and no
+  // operation is issued in the cycle of a tag write.
+  a_no_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) v_p0 |-> ##4 v_p4);
+  a_tag_write_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_we_p4 |-> !v_p0);
+
+  // TABLE CONSISTENCY
+  a_linked_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (mshr_linked & ~mshr_valid) == 32'd0);
+  a_tail_linked :
+  assert property (@(posedge clk) disable iff (!rst_n) (mshr_tail & ~mshr_linked) == 32'd0);
+  a_pin_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (mshr_pin_v & ~mshr_valid) == 32'd0);
+  a_trk_active_resv :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_active & ~trk_reserved) == 24'd0);
+
+  // A tracker entry is reserved only when free.
+  a_trk_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_p0_alloc_trk |-> !trk_reserved[pipe_p0_alloc_trk_idx]);
+
+  // The snoop output holds until taken.
+  a_snp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_snp_valid && !xbar_snp_ready[bank_snp_core]) |=> bank_snp_valid);
+
+  // TRACE
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (xbar_req_valid)
+        $display(
+            "[%0d] BANK%0d P0 new src %0d line %h",
+            cycle,
+            BANK_ID,
+            xbar_req_src,
+            xbar_req_addr[43:6]
+        );
+      if (pipe_p3_ar) $display("[%0d] BANK%0d P3 AR line %h", cycle, BANK_ID, pipe_p3_ar_line);
+      if (pipe_p4_mshr_v)
+        $display(
+            "[%0d] BANK%0d P4 mshr %0d line %h ret %0d wm %0d wv %0d ww %0d rp %0d pin %0d miss %0d snp %0d inst %0d sent %0d",
+            cycle,
+            BANK_ID,
+            pipe_p4_mshr,
+            pipe_p4_line,
+            pipe_p4_retire,
+            pipe_p4_wait_mshr,
+            pipe_p4_wait_victim,
+            pipe_p4_wait_way,
+            pipe_p4_replay,
+            pipe_p4_pin,
+            pipe_p4_miss,
+            pipe_p4_snp_new,
+            pipe_p4_installed,
+            pipe_p4_sent
+        );
+      if (pipe_p4_mshr_v || pipe_p4_srsp_done)
+        $display(
+            "[%0d]     hitvec %h pins %h trow %h drow %h lm %h busy %0d vic %0d",
+            cycle,
+            u_pipe.hit_vec_p4,
+            u_pipe.pins_p4,
+            u_pipe.trow_p4,
+            u_pipe.drow_p4,
+            u_pipe.line_match_p4,
+            u_pipe.busy_p4,
+            u_pipe.vic_hit_p4
+        );
+      if (pipe_p4_vic_alloc)
+        $display("[%0d] BANK%0d P4 victim line %h", cycle, BANK_ID, pipe_p4_vic_line);
+      if (pipe_p4_srsp_done || pipe_p4_srsp_retry)
+        $display(
+            "[%0d] BANK%0d P4 srsp line %h done %0d retry %0d merge %0d proto %0d",
+            cycle,
+            BANK_ID,
+            pipe_p4_line,
+            pipe_p4_srsp_done,
+            pipe_p4_srsp_retry,
+            pipe_p4_merge,
+            pipe_proto_err
+        );
+      if (mshr_fwd_go) $display("[%0d] BANK%0d fill forwarded", cycle, BANK_ID);
+      if ($test$plusargs("cl2_snp_trace"))
+        $display(
+            "[%0d]   snp8 v %0d pend %b outst %b busy %b cand %0d/%0d send %0d",
+            cycle,
+            u_snoop.valid_q[8],
+            u_snoop.pending_q[8],
+            u_snoop.outst_q[8],
+            u_snoop.busy_q,
+            u_snoop.cand_q,
+            u_snoop.cand_idx_q,
+            u_snoop.send
+        );
+      if (pipe_dat_valid)
+        $display(
+            "[%0d] BANK%0d DAT %s set %0d way %0d early %0d wdata %h",
+            cycle,
+            BANK_ID,
+            pipe_dat_write ? "WR" : "RD",
+            u_pipe.pipe_dat_set,
+            u_pipe.pipe_dat_way,
+            u_pipe.early_p3,
+            u_pipe.pipe_dat_wdata[63:0]
+        );
+      if (bank_rspd_valid)
+        $display(
+            "[%0d] BANK%0d RSPD dest %0d half %0d last %0d data %h",
+            cycle,
+            BANK_ID,
+            u_rsp.bank_rspd_dest,
+            u_rsp.bank_rspd_half,
+            u_rsp.bank_rspd_last,
+            u_rsp.bank_rspd_data[63:0]
+        );
+      if (u_snoop.snp_done_v)
+        $display("[%0d] BANK%0d snoop done %0d", cycle, BANK_ID, u_snoop.snp_done_idx);
+      if (bank_snp_valid && xbar_snp_ready[bank_snp_core])
+        $display(
+            "[%0d] BANK%0d snoop sent core %0d line %h stag %h",
+            cycle,
+            BANK_ID,
+            bank_snp_core,
+            u_snoop.bank_snp_addr,
+            u_snoop.bank_snp_stag
+        );
+      if (u_wbslot.xbar_srsp_valid)
+        $display(
+            "[%0d] BANK%0d srsp in core %0d op %0d line %h stag %h",
+            cycle,
+            BANK_ID,
+            u_wbslot.xbar_srsp_core,
+            u_wbslot.xbar_srsp_opcode,
+            u_wbslot.xbar_srsp_addr,
+            u_wbslot.xbar_srsp_stag
+        );
+      if (vic_retire) $display("[%0d] BANK%0d victim retired", cycle, BANK_ID);
+    end
+  end
+
+endmodule
+
+bind cl2_bank cl2_bank_chk #(
+    .BANKS  (BANKS),
+    .SETS   (SETS),
+    .BANK_ID(BANK_ID)
+) u_cl2_bank_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .init_done            (init_done),
+    .bank_req_open        (bank_req_open),
+    .xbar_req_valid       (xbar_req_valid),
+    .xbar_req_src         (xbar_req_src),
+    .xbar_req_addr        (xbar_req_addr),
+    .arb_pick_valid       (arb_pick_valid),
+    .arb_pick_install     (arb_pick_install),
+    .pipe_p0_drop         (pipe_p0_drop),
+    .pipe_dat_valid       (pipe_dat_valid),
+    .pipe_dat_write       (pipe_dat_write),
+    .pipe_p4_rspd         (pipe_p4_rspd),
+    .pipe_p4_rspd_early   (pipe_p4_rspd_early),
+    .pipe_p4_rspc         (pipe_p4_rspc),
+    .pipe_p4_mshr_v       (pipe_p4_mshr_v),
+    .pipe_p4_mshr         (pipe_p4_mshr),
+    .pipe_p4_line         (pipe_p4_line),
+    .pipe_p4_retire       (pipe_p4_retire),
+    .pipe_p4_wait_mshr    (pipe_p4_wait_mshr),
+    .pipe_p4_wait_victim  (pipe_p4_wait_victim),
+    .pipe_p4_wait_way     (pipe_p4_wait_way),
+    .pipe_p4_replay       (pipe_p4_replay),
+    .pipe_p4_pin          (pipe_p4_pin),
+    .pipe_p4_miss         (pipe_p4_miss),
+    .pipe_p4_snp_new      (pipe_p4_snp_new),
+    .pipe_p4_vic_alloc    (pipe_p4_vic_alloc),
+    .pipe_p4_vic_line     (pipe_p4_vic_line),
+    .pipe_p4_srsp_done    (pipe_p4_srsp_done),
+    .pipe_p4_srsp_retry   (pipe_p4_srsp_retry),
+    .pipe_p4_merge        (pipe_p4_merge),
+    .pipe_p4_installed    (pipe_p4_installed),
+    .pipe_p4_sent         (pipe_p4_sent),
+    .pipe_p3_ar           (pipe_p3_ar),
+    .pipe_p3_ar_line      (pipe_p3_ar_line),
+    .pipe_proto_err       (pipe_proto_err),
+    .mshr_fwd_go          (mshr_fwd_go),
+    .rsp_busy             (rsp_busy),
+    .bank_rspd_valid      (bank_rspd_valid),
+    .bank_rspc_valid      (bank_rspc_valid),
+    .arb_rsp_avail_flat   (arb_rsp_avail_flat),
+    .mshr_valid           (mshr_valid),
+    .mshr_linked          (mshr_linked),
+    .mshr_tail            (mshr_tail),
+    .mshr_pin_v           (mshr_pin_v),
+    .vic_valid            (vic_valid),
+    .vic_retire           (vic_retire),
+    .trk_reserved         (trk_reserved),
+    .trk_active           (trk_active),
+    .bank_snp_valid       (bank_snp_valid),
+    .bank_snp_core        (bank_snp_core),
+    .xbar_snp_ready       (xbar_snp_ready),
+    .pipe_p0_alloc_trk    (pipe_p0_alloc_trk),
+    .pipe_p0_alloc_trk_idx(pipe_p0_alloc_trk_idx),
+    .early_p4             (u_pipe.early_p4),
+    .v_p0                 (u_pipe.v_p0),
+    .v_p4                 (u_pipe.v_p4),
+    .tag_we_p4            (u_pipe.tag_we_p4)
+);

@@ -1,0 +1,116 @@
+// Bound checker for the MSHR file, its AXI read port and fill forwarding.
+module cl2_mshr_chk (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          pipe_p0_alloc,
+    input logic [   4:0] pipe_p0_alloc_mshr,
+    input logic [  31:0] valid_q,
+    input logic [  31:0] linked_q,
+    input logic [  31:0] wait_m_q,
+    input logic [  31:0] tail_q,
+    input logic [  31:0] pin_q,
+    input logic [  31:0] miss_q,
+    input logic [  31:0] ar_done_q,
+    input logic [  31:0] got0_q,
+    input logic [  31:0] got1_q,
+    input logic [1215:0] mshr_line_flat,
+    input logic          retire,
+    input logic [   4:0] retire_idx,
+    input logic          bank_ar_valid,
+    input logic [  37:0] bank_ar_line,
+    input logic [   4:0] bank_ar_mshr,
+    input logic          axm_ar_ready,
+    input logic          axm_r_valid,
+    input logic [   4:0] axm_r_mshr,
+    input logic          axm_r_half,
+    input logic          mshr_fwd_go,
+    input logic [   4:0] fwd_mshr_q
+);
+
+  // ALLOCATION AND RETIREMENT
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_p0_alloc |-> !valid_q[pipe_p0_alloc_mshr]);
+  a_retire_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> valid_q[retire_idx]);
+
+  // LINKS
+  a_linked_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (linked_q & ~valid_q) == 0);
+  a_tail_linked :
+  assert property (@(posedge clk) disable iff (!rst_n) (tail_q & ~linked_q) == 0);
+  a_pin_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (pin_q & ~valid_q) == 0);
+
+  // One active MSHR per line: among the linked entries that wait on no other
+  // MSHR, no two hold the same line. One tail per line as well.
+  function automatic bit two_heads();
+    for (int i = 0; i < 32; i++) begin
+      for (int j = i + 1; j < 32; j++) begin
+        if (mshr_line_flat[i*38+:38] == mshr_line_flat[j*38+:38]) begin
+          if (linked_q[i] && linked_q[j] && !wait_m_q[i] && !wait_m_q[j]) return 1;
+          if (tail_q[i] && tail_q[j]) return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  a_one_active :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_heads());
+
+  // AXI READ
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_ar_valid && !axm_ar_ready) |=>
+      bank_ar_valid && $stable(
+      bank_ar_line
+  ) && $stable(
+      bank_ar_mshr
+  ));
+  a_ar_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_ar_valid |-> valid_q[bank_ar_mshr] && ar_done_q[bank_ar_mshr]);
+
+  // FILL BEATS
+  a_r_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axm_r_valid |-> valid_q[axm_r_mshr] && ar_done_q[axm_r_mshr]);
+  a_r_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axm_r_valid |-> !(axm_r_half ? got1_q[axm_r_mshr] : got0_q[axm_r_mshr]));
+
+  // A fill is forwarded only with its way held.
+  a_fwd_pinned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_fwd_go |-> pin_q[fwd_mshr_q] && miss_q[fwd_mshr_q]);
+
+endmodule
+
+bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .pipe_p0_alloc     (pipe_p0_alloc),
+    .pipe_p0_alloc_mshr(pipe_p0_alloc_mshr),
+    .valid_q           (valid_q),
+    .linked_q          (linked_q),
+    .wait_m_q          (wait_m_q),
+    .tail_q            (tail_q),
+    .pin_q             (pin_q),
+    .miss_q            (miss_q),
+    .ar_done_q         (ar_done_q),
+    .got0_q            (got0_q),
+    .got1_q            (got1_q),
+    .mshr_line_flat    (mshr_line_flat),
+    .retire            (retire),
+    .retire_idx        (retire_idx),
+    .bank_ar_valid     (bank_ar_valid),
+    .bank_ar_line      (bank_ar_line),
+    .bank_ar_mshr      (bank_ar_mshr),
+    .axm_ar_ready      (axm_ar_ready),
+    .axm_r_valid       (axm_r_valid),
+    .axm_r_mshr        (axm_r_mshr),
+    .axm_r_half        (axm_r_half),
+    .mshr_fwd_go       (mshr_fwd_go),
+    .fwd_mshr_q        (fwd_mshr_q)
+);

@@ -1,0 +1,915 @@
+// One L2 bank: pipeline, MSHRs, snoops, victims, writeback slots and data array.
+module cl2_bank #(
+    parameter integer BANKS = 4,
+    parameter integer SETS = 512,
+    parameter integer BANK_ID = 0,
+    parameter integer HAS_ECC = 1,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter integer HAS_ATOMICS = 1  // every AMO is answered UNSUPP until the AMO unit is built
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // REQUEST
+    output wire        bank_req_open,
+    output wire [ 9:0] bank_src_ok,
+    input  wire        xbar_req_valid,
+    input  wire [ 3:0] xbar_req_src,
+    input  wire [ 1:0] xbar_req_opcode,
+    input  wire [43:0] xbar_req_addr,
+    input  wire [ 5:0] xbar_req_txn,
+    /* verilator lint_off UNUSEDSIGNAL */  // AMO operands wait for the AMO unit
+    input  wire [ 3:0] xbar_req_amo_op,
+    input  wire        xbar_req_amo_size,
+    input  wire [63:0] xbar_req_amo_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // RESPONSE DATA PORT
+    output wire         bank_rspd_valid,
+    output wire [  3:0] bank_rspd_dest,
+    output wire [  2:0] bank_rspd_opcode,
+    output wire [  1:0] bank_rspd_status,
+    output wire [  5:0] bank_rspd_txn,
+    output wire [  6:0] bank_rspd_ctag,
+    output wire         bank_rspd_half,
+    output wire         bank_rspd_last,
+    output wire [255:0] bank_rspd_data,
+
+    // RESPONSE CONTROL PORT
+    output wire       bank_rspc_valid,
+    output wire [3:0] bank_rspc_dest,
+    output wire [2:0] bank_rspc_opcode,
+    output wire [1:0] bank_rspc_status,
+    output wire [5:0] bank_rspc_txn,
+    output wire [6:0] bank_rspc_ctag,
+    input  wire [9:0] xbar_rsp_free,
+
+    // SNOOP OUT
+    output wire        bank_snp_valid,
+    output wire [ 2:0] bank_snp_core,
+    output wire [ 0:0] bank_snp_opcode,
+    output wire [37:0] bank_snp_addr,
+    output wire [ 7:0] bank_snp_stag,
+    input  wire [ 7:0] xbar_snp_ready,
+
+    // SNOOP RESPONSE, WRITEBACK AND EVICT IN
+    output wire [  7:0] bank_srsp_ready,
+    input  wire         xbar_srsp_valid,
+    input  wire [  2:0] xbar_srsp_core,
+    input  wire [  2:0] xbar_srsp_opcode,
+    input  wire [ 37:0] xbar_srsp_addr,
+    input  wire [  7:0] xbar_srsp_stag,
+    input  wire [  5:0] xbar_srsp_txn,
+    input  wire         xbar_srsp_last,
+    input  wire [255:0] xbar_srsp_data,
+
+    // COMPACK IN
+    input wire [   7:0] xbar_ack_valid,
+    input wire [8*5-1:0] xbar_ack_tracker,
+
+    // AXI MASTER
+    output wire         bank_ar_valid,
+    output wire [ 37:0] bank_ar_line,
+    output wire         bank_ar_half,
+    output wire [  4:0] bank_ar_mshr,
+    input  wire         axm_ar_ready,
+    input  wire         axm_r_valid,
+    input  wire [  4:0] axm_r_mshr,
+    input  wire         axm_r_half,
+    input  wire         axm_r_last,
+    input  wire         axm_r_err,
+    input  wire [255:0] axm_r_data,
+    output wire         bank_aw_valid,
+    output wire [ 37:0] bank_aw_line,
+    input  wire         axm_aw_ready,
+    output wire         bank_w_valid,
+    output wire [255:0] bank_w_data,
+    output wire         bank_w_last,
+    input  wire         axm_w_ready,
+
+    // REGISTER BLOCK
+    input  wire [9*16-1:0] ctl_part_mask,
+    input  wire            ctl_mask_write,
+    output wire            bank_init_done,
+    output reg             bank_err_valid,
+    output reg  [     2:0] bank_err_type,
+    output reg  [    37:0] bank_err_line,
+    output reg  [     7:0] bank_err_syndrome
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
+  /* verilator lint_off UNUSEDSIGNAL */  // the bank hash ignores bank bits above the bank count
+  `include "cl2_defs.vh"
+  `include "cl2_geom.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDPARAM */
+
+  // PIPELINE TO TABLES
+  wire init_done;
+  wire pipe_p0_drop;
+  wire pipe_p0_alloc;
+  wire [CL2_MSHR_W-1:0] pipe_p0_alloc_mshr;
+  wire pipe_p0_alloc_trk;
+  wire [CL2_TRACKER_W-1:0] pipe_p0_alloc_trk_idx;
+  wire [CL2_LA_W-1:0] pipe_p0_line;
+  wire pipe_p0_crit;
+  wire [CL2_REQ_OP_W-1:0] pipe_p0_opcode;
+  wire [CL2_SRC_W-1:0] pipe_p0_src;
+  wire [CL2_TXN_W-1:0] pipe_p0_txn;
+  wire pipe_p3_early_resv;
+  wire pipe_p3_ar;
+  wire [CL2_MSHR_W-1:0] pipe_p3_ar_mshr;
+  wire [CL2_LA_W-1:0] pipe_p3_ar_line;
+  wire pipe_p3_ar_half;
+  wire pipe_p4_mshr_v;
+  wire [CL2_MSHR_W-1:0] pipe_p4_mshr;
+  wire pipe_p4_new;
+  wire pipe_p4_retire;
+  wire pipe_p4_wait_mshr;
+  wire [CL2_MSHR_W-1:0] pipe_p4_pred;
+  wire pipe_p4_wait_victim;
+  wire [CL2_VICTIM_W-1:0] pipe_p4_victim;
+  wire pipe_p4_wait_way;
+  wire pipe_p4_replay;
+  wire pipe_p4_pin;
+  wire pipe_p4_miss;
+  wire [CL2_WAY_W-1:0] pipe_p4_way;
+  wire [CL2_DIR_W-1:0] pipe_p4_dir_final;
+  wire pipe_p4_ar_defer;
+  wire pipe_p4_installed;
+  wire pipe_p4_sent;
+  wire pipe_p4_merge;
+  wire [CL2_MSHR_W-1:0] pipe_p4_merge_mshr;
+  wire pipe_p4_merge_data;
+  wire [CL2_CORE_W-1:0] pipe_p4_core;
+  wire pipe_p4_srsp_done;
+  wire pipe_p4_srsp_retry;
+  wire [CL2_CORE_W-1:0] pipe_p4_slot;
+  wire pipe_p4_trk_act;
+  wire [CL2_TRACKER_W-1:0] pipe_p4_trk_idx;
+  wire [CL2_LA_W-1:0] pipe_p4_line;
+  wire [CL2_CORE_W-1:0] pipe_p4_trk_core;
+  wire pipe_p4_trk_free;
+  wire pipe_p4_snp_new;
+  wire [CL2_STAG_IDX_W-1:0] pipe_p4_snp_idx;
+  wire [CL2_NCORE-1:0] pipe_p4_snp_targets;
+  wire [CL2_SNP_OP_W-1:0] pipe_p4_snp_opcode;
+  wire [CL2_LA_W-1:0] pipe_p4_snp_line;
+  wire pipe_p4_snp_close;
+  wire pipe_p4_snp_unsend;
+  wire [CL2_STAG_IDX_W-1:0] pipe_p4_snp_close_idx;
+  wire pipe_p4_vic_alloc;
+  wire [CL2_VICTIM_W-1:0] pipe_p4_vic_idx;
+  wire [CL2_LA_W-1:0] pipe_p4_vic_line;
+  wire [CL2_NCORE-1:0] pipe_p4_vic_holders;
+  wire pipe_p4_vic_dirty;
+  wire pipe_p4_vic_upd;
+  wire [CL2_VICTIM_W-1:0] pipe_p4_vic_upd_idx;
+  wire pipe_p4_vic_upd_data;
+  wire pipe_vic_rd_v;
+  wire [CL2_VICTIM_W-1:0] pipe_vic_rd_idx;
+  wire pipe_p4_rspd;
+  wire pipe_p4_rspd_early;
+  wire pipe_p4_rspd_lb;
+  wire pipe_p4_rspd_lbsel;
+  wire pipe_p4_rspd_err;
+  wire [CL2_RSP_OP_W-1:0] pipe_p4_rsp_opcode;
+  wire [CL2_TXN_W-1:0] pipe_p4_rsp_txn;
+  wire [CL2_CTAG_W-1:0] pipe_p4_rsp_ctag;
+  wire [CL2_SRC_W-1:0] pipe_p4_rsp_dest;
+  wire pipe_p4_rsp_crit;
+  wire pipe_p4_rspc;
+  wire [CL2_STATUS_W-1:0] pipe_p4_rspc_status;
+  wire pipe_p4_release_slot;
+  wire [CL2_SRC_W-1:0] pipe_p4_release_dest;
+  wire arb_fwd_slot_ok;
+  wire [CL2_SRC_W-1:0] mshr_fwd_query_dest;
+  wire [CL2_MSHRS*CL2_SRC_W-1:0] mshr_src_flat;
+  wire pipe_lb_re;
+  wire pipe_lb_rsel;
+  wire [CL2_MSHR_W:0] pipe_lb_raddr;
+  wire pipe_lbb_we;
+  wire [CL2_MSHR_W:0] pipe_lbb_waddr;
+  wire [CL2_BEAT_W-1:0] pipe_lbb_wdata;
+  wire pipe_dat_valid;
+  wire pipe_dat_write;
+  wire [CL2_SET_W-1:0] pipe_dat_set;
+  wire [CL2_WAY_W-1:0] pipe_dat_way;
+  wire [CL2_LINE_W-1:0] pipe_dat_wdata;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pipe_waypred_hit;  // observed by the testbench and the bound checkers
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire pipe_waypred_miss;
+  wire pipe_proto_err;
+  wire [CL2_LA_W-1:0] pipe_proto_err_line;
+
+  // ARBITER
+  wire arb_next_mshr_v;
+  wire [CL2_MSHR_W-1:0] arb_next_mshr;
+  wire arb_next_slot_v;
+  wire [CL2_CORE_W-1:0] arb_next_slot;
+  wire arb_pick_valid;
+  wire arb_pick_replay;
+  wire arb_pick_send;
+  wire arb_pick_install;
+  wire arb_pick_srsp;
+  wire [CL2_MSHR_W-1:0] arb_pick_mshr;
+  wire [CL2_CORE_W-1:0] arb_pick_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CL2_NSRC*3-1:0] arb_rsp_avail_flat;  // observed by the testbench and the bound checkers
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // MSHR FILE
+  wire [CL2_MSHR_W-1:0] mshr_free_idx;
+  wire mshr_free_ok;
+  wire [CL2_LA_W-1:0] mshr_rd_line;
+  wire mshr_rd_crit;
+  wire [CL2_REQ_OP_W-1:0] mshr_rd_opcode;
+  wire [CL2_SRC_W-1:0] mshr_rd_src;
+  wire [CL2_TXN_W-1:0] mshr_rd_txn;
+  wire [CL2_TRACKER_W-1:0] mshr_rd_tracker;
+  wire [CL2_WAY_W-1:0] mshr_rd_way;
+  wire mshr_rd_lbsel;
+  wire mshr_rd_fill_err;
+  wire [CL2_DIR_W-1:0] mshr_rd_dir;
+  wire [CL2_MSHRS-1:0] mshr_want_replay;
+  wire [CL2_MSHRS-1:0] mshr_want_send;
+  wire [CL2_MSHRS-1:0] mshr_want_install;
+  wire [CL2_MSHRS-1:0] mshr_lbsel;
+  wire [CL2_MSHRS*CL2_LA_W-1:0] mshr_line_flat;
+  wire [CL2_MSHRS-1:0] mshr_valid;
+  wire [CL2_MSHRS-1:0] mshr_linked;
+  wire [CL2_MSHRS-1:0] mshr_tail;
+  wire [CL2_MSHRS-1:0] mshr_pin_v;
+  wire [CL2_MSHRS*CL2_WAY_W-1:0] mshr_pin_way_flat;
+  wire [CL2_MSHRS-1:0] mshr_miss;
+  wire [CL2_MSHRS-1:0] mshr_sent;
+  wire [CL2_MSHRS-1:0] mshr_installed;
+  wire [CL2_MSHRS-1:0] mshr_inpipe;
+  wire [CL2_MSHRS-1:0] mshr_ar_done;
+  wire mshr_ar_free;
+  wire mshr_lba_we;
+  wire [CL2_MSHR_W:0] mshr_lba_waddr;
+  wire [CL2_BEAT_W-1:0] mshr_lba_wdata;
+  wire mshr_fill_err;
+  wire [CL2_LA_W-1:0] mshr_fill_err_line;
+  wire mshr_fwd_resv;
+  wire mshr_fwd_cancel;
+  wire mshr_fwd_go;
+  wire [CL2_BEAT_W-1:0] mshr_fwd_data0;
+  wire [CL2_BEAT_W-1:0] mshr_fwd_data1;
+  wire [CL2_SRC_W-1:0] mshr_fwd_dest;
+  wire [CL2_TXN_W-1:0] mshr_fwd_txn;
+  wire [CL2_TRACKER_W-1:0] mshr_fwd_tracker;
+  wire mshr_fwd_crit;
+  wire [CL2_LA_W-1:0] mshr_fwd_line;
+
+  // TRACKER, SNOOPS, VICTIMS, SLOTS, RESPONSES
+  wire [CL2_TRACKER_W-1:0] trk_free_idx;
+  wire trk_free_ok;
+  wire [CL2_NCORE-1:0] trk_block;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CL2_TRACKERS-1:0] trk_reserved;  // observed by the testbench and the bound checkers
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CL2_TRACKERS-1:0] trk_active;  // observed by the testbench and the bound checkers
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire snp_done_v;
+  wire [CL2_STAG_IDX_W-1:0] snp_done_idx;
+  wire [CL2_LA_W-1:0] snp_query_line;
+  wire [CL2_NCORE-1:0] snp_core_busy;
+  wire [CL2_NCORE*CL2_LA_W-1:0] snp_busy_line_flat;
+  wire [CL2_VICTIMS*CL2_LA_W-1:0] vic_line_flat;
+  wire [CL2_VICTIMS-1:0] vic_valid;
+  wire vic_any_free;
+  wire [CL2_VICTIM_W-1:0] vic_free_idx;
+  wire vic_retire;
+  wire vic_ecc_v;
+  wire vic_ecc_uncorr;
+  wire [CL2_SYNDROME_W-1:0] vic_ecc_syndrome;
+  wire [CL2_LA_W-1:0] vic_ecc_line;
+  wire [CL2_NCORE-1:0] wb_want;
+  wire [CL2_NCORE-1:0] wb_need_ack;
+  wire [CL2_SRSP_OP_W-1:0] wb_rd_opcode;
+  wire [CL2_LA_W-1:0] wb_rd_line;
+  wire [CL2_STAG_W-1:0] wb_rd_stag;
+  wire [CL2_TXN_W-1:0] wb_rd_txn;
+  wire [CL2_LINE_W-1:0] wb_p4_data;
+  wire rsp_early_ok;
+  wire rsp_fwd_ok;
+  wire rsp_lb_re;
+  wire rsp_lb_rsel;
+  wire [CL2_MSHR_W:0] rsp_lb_raddr;
+  wire rsp_ecc_v;
+  wire rsp_ecc_uncorr;
+  wire [CL2_SYNDROME_W-1:0] rsp_ecc_syndrome;
+  wire [CL2_LA_W-1:0] rsp_ecc_line;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [7:0] rsp_busy;  // observed by the testbench and the bound checkers
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // DATA ARRAY AND LINE BUFFERS
+  wire dat_rd_valid;
+  wire [CL2_LINE_W-1:0] dat_rd_line;
+  wire dat_rd_corrected;
+  wire dat_rd_uncorrectable;
+  wire [CL2_SYNDROME_W-1:0] dat_rd_syndrome;
+  wire [CL2_BEAT_W-1:0] lba_rdata;
+  wire [CL2_BEAT_W-1:0] lbb_rdata;
+
+  assign bank_init_done = init_done;
+
+  // ARBITER
+  cl2_bank_arb #(
+      .BANKS(BANKS),
+      .SETS (SETS)
+  ) u_arb (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_done           (init_done),
+      .bank_req_open       (bank_req_open),
+      .bank_src_ok         (bank_src_ok),
+      .xbar_req_valid      (xbar_req_valid),
+      .xbar_req_src        (xbar_req_src),
+      .xbar_rsp_free       (xbar_rsp_free),
+      .mshr_free_ok        (mshr_free_ok),
+      .trk_free_ok         (trk_free_ok),
+      .mshr_want_replay    (mshr_want_replay),
+      .mshr_want_send      (mshr_want_send),
+      .mshr_want_install   (mshr_want_install),
+      .mshr_lbsel          (mshr_lbsel),
+      .wb_want             (wb_want),
+      .wb_need_ack         (wb_need_ack),
+      .pipe_p4_release_slot(pipe_p4_release_slot),
+      .pipe_p4_release_dest(pipe_p4_release_dest),
+      .mshr_src_flat       (mshr_src_flat),
+      .mshr_fwd_resv       (mshr_fwd_resv),
+      .mshr_fwd_cancel     (mshr_fwd_cancel),
+      .mshr_fwd_dest       (mshr_fwd_dest),
+      .mshr_fwd_query_dest (mshr_fwd_query_dest),
+      .arb_fwd_slot_ok     (arb_fwd_slot_ok),
+      .pipe_p0_drop        (pipe_p0_drop),
+      .arb_next_mshr_v     (arb_next_mshr_v),
+      .arb_next_mshr       (arb_next_mshr),
+      .arb_next_slot_v     (arb_next_slot_v),
+      .arb_next_slot       (arb_next_slot),
+      .arb_pick_valid      (arb_pick_valid),
+      .arb_pick_replay     (arb_pick_replay),
+      .arb_pick_send       (arb_pick_send),
+      .arb_pick_install    (arb_pick_install),
+      .arb_pick_srsp       (arb_pick_srsp),
+      .arb_pick_mshr       (arb_pick_mshr),
+      .arb_pick_slot       (arb_pick_slot),
+      .arb_rsp_avail_flat  (arb_rsp_avail_flat)
+  );
+
+  // PIPELINE
+  cl2_bank_pipe #(
+      .BANKS  (BANKS),
+      .SETS   (SETS),
+      .BANK_ID(BANK_ID)
+  ) u_pipe (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pipe_init_done       (init_done),
+      .xbar_req_valid       (xbar_req_valid),
+      .xbar_req_src         (xbar_req_src),
+      .xbar_req_opcode      (xbar_req_opcode),
+      .xbar_req_addr        (xbar_req_addr),
+      .xbar_req_txn         (xbar_req_txn),
+      .arb_pick_valid       (arb_pick_valid),
+      .arb_pick_replay      (arb_pick_replay),
+      .arb_pick_send        (arb_pick_send),
+      .arb_pick_install     (arb_pick_install),
+      .arb_pick_srsp        (arb_pick_srsp),
+      .arb_pick_mshr        (arb_pick_mshr),
+      .arb_pick_slot        (arb_pick_slot),
+      .pipe_p0_drop         (pipe_p0_drop),
+      .mshr_free_idx        (mshr_free_idx),
+      .trk_free_idx         (trk_free_idx),
+      .pipe_p0_alloc        (pipe_p0_alloc),
+      .pipe_p0_alloc_mshr   (pipe_p0_alloc_mshr),
+      .pipe_p0_alloc_trk    (pipe_p0_alloc_trk),
+      .pipe_p0_alloc_trk_idx(pipe_p0_alloc_trk_idx),
+      .pipe_p0_line         (pipe_p0_line),
+      .pipe_p0_crit         (pipe_p0_crit),
+      .pipe_p0_opcode       (pipe_p0_opcode),
+      .pipe_p0_src          (pipe_p0_src),
+      .pipe_p0_txn          (pipe_p0_txn),
+      .mshr_rd_line         (mshr_rd_line),
+      .mshr_rd_crit         (mshr_rd_crit),
+      .mshr_rd_opcode       (mshr_rd_opcode),
+      .mshr_rd_src          (mshr_rd_src),
+      .mshr_rd_txn          (mshr_rd_txn),
+      .mshr_rd_tracker      (mshr_rd_tracker),
+      .mshr_rd_way          (mshr_rd_way),
+      .mshr_rd_lbsel        (mshr_rd_lbsel),
+      .mshr_rd_fill_err     (mshr_rd_fill_err),
+      .mshr_rd_dir          (mshr_rd_dir),
+      .wb_rd_opcode         (wb_rd_opcode),
+      .wb_rd_line           (wb_rd_line),
+      .wb_rd_stag           (wb_rd_stag),
+      .wb_rd_txn            (wb_rd_txn),
+      .pipe_p4_slot         (pipe_p4_slot),
+      .wb_p4_data           (wb_p4_data),
+      .mshr_line_flat       (mshr_line_flat),
+      .mshr_valid           (mshr_valid),
+      .mshr_linked          (mshr_linked),
+      .mshr_tail            (mshr_tail),
+      .mshr_pin_v           (mshr_pin_v),
+      .mshr_pin_way_flat    (mshr_pin_way_flat),
+      .mshr_miss            (mshr_miss),
+      .mshr_sent            (mshr_sent),
+      .mshr_installed       (mshr_installed),
+      .mshr_inpipe          (mshr_inpipe),
+      .mshr_ar_done         (mshr_ar_done),
+      .mshr_ar_free         (mshr_ar_free),
+      .snp_core_busy        (snp_core_busy),
+      .snp_busy_line_flat   (snp_busy_line_flat),
+      .vic_line_flat        (vic_line_flat),
+      .vic_valid            (vic_valid),
+      .vic_any_free         (vic_any_free),
+      .vic_free_idx         (vic_free_idx),
+      .vic_retire           (vic_retire),
+      .ctl_part_mask        (ctl_part_mask),
+      .ctl_mask_write       (ctl_mask_write),
+      .rsp_early_ok         (rsp_early_ok),
+      .pipe_p3_early_resv   (pipe_p3_early_resv),
+      .pipe_p3_ar           (pipe_p3_ar),
+      .pipe_p3_ar_mshr      (pipe_p3_ar_mshr),
+      .pipe_p3_ar_line      (pipe_p3_ar_line),
+      .pipe_p3_ar_half      (pipe_p3_ar_half),
+      .pipe_p4_mshr_v       (pipe_p4_mshr_v),
+      .pipe_p4_mshr         (pipe_p4_mshr),
+      .pipe_p4_new          (pipe_p4_new),
+      .pipe_p4_retire       (pipe_p4_retire),
+      .pipe_p4_wait_mshr    (pipe_p4_wait_mshr),
+      .pipe_p4_pred         (pipe_p4_pred),
+      .pipe_p4_wait_victim  (pipe_p4_wait_victim),
+      .pipe_p4_victim       (pipe_p4_victim),
+      .pipe_p4_wait_way     (pipe_p4_wait_way),
+      .pipe_p4_replay       (pipe_p4_replay),
+      .pipe_p4_pin          (pipe_p4_pin),
+      .pipe_p4_miss         (pipe_p4_miss),
+      .pipe_p4_way          (pipe_p4_way),
+      .pipe_p4_dir_final    (pipe_p4_dir_final),
+      .pipe_p4_ar_defer     (pipe_p4_ar_defer),
+      .pipe_p4_installed    (pipe_p4_installed),
+      .pipe_p4_sent         (pipe_p4_sent),
+      .pipe_p4_merge        (pipe_p4_merge),
+      .pipe_p4_merge_mshr   (pipe_p4_merge_mshr),
+      .pipe_p4_merge_data   (pipe_p4_merge_data),
+      .pipe_p4_core         (pipe_p4_core),
+      .pipe_p4_srsp_done    (pipe_p4_srsp_done),
+      .pipe_p4_srsp_retry   (pipe_p4_srsp_retry),
+      .pipe_p4_trk_act      (pipe_p4_trk_act),
+      .pipe_p4_trk_idx      (pipe_p4_trk_idx),
+      .pipe_p4_line         (pipe_p4_line),
+      .pipe_p4_trk_core     (pipe_p4_trk_core),
+      .pipe_p4_trk_free     (pipe_p4_trk_free),
+      .pipe_p4_snp_new      (pipe_p4_snp_new),
+      .pipe_p4_snp_idx      (pipe_p4_snp_idx),
+      .pipe_p4_snp_targets  (pipe_p4_snp_targets),
+      .pipe_p4_snp_opcode   (pipe_p4_snp_opcode),
+      .pipe_p4_snp_line     (pipe_p4_snp_line),
+      .pipe_p4_snp_close    (pipe_p4_snp_close),
+      .pipe_p4_snp_unsend   (pipe_p4_snp_unsend),
+      .pipe_p4_snp_close_idx(pipe_p4_snp_close_idx),
+      .pipe_p4_vic_alloc    (pipe_p4_vic_alloc),
+      .pipe_p4_vic_idx      (pipe_p4_vic_idx),
+      .pipe_p4_vic_line     (pipe_p4_vic_line),
+      .pipe_p4_vic_holders  (pipe_p4_vic_holders),
+      .pipe_p4_vic_dirty    (pipe_p4_vic_dirty),
+      .pipe_p4_vic_upd      (pipe_p4_vic_upd),
+      .pipe_p4_vic_upd_idx  (pipe_p4_vic_upd_idx),
+      .pipe_p4_vic_upd_data (pipe_p4_vic_upd_data),
+      .pipe_vic_rd_v        (pipe_vic_rd_v),
+      .pipe_vic_rd_idx      (pipe_vic_rd_idx),
+      .pipe_p4_rspd         (pipe_p4_rspd),
+      .pipe_p4_rspd_early   (pipe_p4_rspd_early),
+      .pipe_p4_rspd_lb      (pipe_p4_rspd_lb),
+      .pipe_p4_rspd_lbsel   (pipe_p4_rspd_lbsel),
+      .pipe_p4_rspd_err     (pipe_p4_rspd_err),
+      .pipe_p4_rsp_opcode   (pipe_p4_rsp_opcode),
+      .pipe_p4_rsp_txn      (pipe_p4_rsp_txn),
+      .pipe_p4_rsp_ctag     (pipe_p4_rsp_ctag),
+      .pipe_p4_rsp_dest     (pipe_p4_rsp_dest),
+      .pipe_p4_rsp_crit     (pipe_p4_rsp_crit),
+      .pipe_p4_rspc         (pipe_p4_rspc),
+      .pipe_p4_rspc_status  (pipe_p4_rspc_status),
+      .pipe_p4_release_slot (pipe_p4_release_slot),
+      .pipe_p4_release_dest (pipe_p4_release_dest),
+      .pipe_lb_re           (pipe_lb_re),
+      .pipe_lb_rsel         (pipe_lb_rsel),
+      .pipe_lb_raddr        (pipe_lb_raddr),
+      .lba_rdata            (lba_rdata),
+      .lbb_rdata            (lbb_rdata),
+      .pipe_lbb_we          (pipe_lbb_we),
+      .pipe_lbb_waddr       (pipe_lbb_waddr),
+      .pipe_lbb_wdata       (pipe_lbb_wdata),
+      .pipe_dat_valid       (pipe_dat_valid),
+      .pipe_dat_write       (pipe_dat_write),
+      .pipe_dat_set         (pipe_dat_set),
+      .pipe_dat_way         (pipe_dat_way),
+      .pipe_dat_wdata       (pipe_dat_wdata),
+      .pipe_waypred_hit     (pipe_waypred_hit),
+      .pipe_waypred_miss    (pipe_waypred_miss),
+      .pipe_proto_err       (pipe_proto_err),
+      .pipe_proto_err_line  (pipe_proto_err_line)
+  );
+
+  // MSHR FILE
+  cl2_mshr #(
+      .BANKS(BANKS),
+      .SETS (SETS)
+  ) u_mshr (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pipe_p0_alloc        (pipe_p0_alloc),
+      .pipe_p0_alloc_mshr   (pipe_p0_alloc_mshr),
+      .pipe_p0_line         (pipe_p0_line),
+      .pipe_p0_crit         (pipe_p0_crit),
+      .pipe_p0_opcode       (pipe_p0_opcode),
+      .pipe_p0_src          (pipe_p0_src),
+      .pipe_p0_txn          (pipe_p0_txn),
+      .pipe_p0_alloc_trk_idx(pipe_p0_alloc_trk_idx),
+      .mshr_free_idx        (mshr_free_idx),
+      .mshr_free_ok         (mshr_free_ok),
+      .arb_next_mshr_v      (arb_next_mshr_v),
+      .arb_next_mshr        (arb_next_mshr),
+      .pipe_p0_drop         (pipe_p0_drop),
+      .arb_pick_mshr        (arb_pick_mshr),
+      .mshr_rd_line         (mshr_rd_line),
+      .mshr_rd_crit         (mshr_rd_crit),
+      .mshr_rd_opcode       (mshr_rd_opcode),
+      .mshr_rd_src          (mshr_rd_src),
+      .mshr_rd_txn          (mshr_rd_txn),
+      .mshr_rd_tracker      (mshr_rd_tracker),
+      .mshr_rd_way          (mshr_rd_way),
+      .mshr_rd_lbsel        (mshr_rd_lbsel),
+      .mshr_rd_fill_err     (mshr_rd_fill_err),
+      .mshr_rd_dir          (mshr_rd_dir),
+      .mshr_want_replay     (mshr_want_replay),
+      .mshr_want_send       (mshr_want_send),
+      .mshr_want_install    (mshr_want_install),
+      .mshr_lbsel           (mshr_lbsel),
+      .mshr_line_flat       (mshr_line_flat),
+      .mshr_valid           (mshr_valid),
+      .mshr_linked          (mshr_linked),
+      .mshr_tail            (mshr_tail),
+      .mshr_pin_v           (mshr_pin_v),
+      .mshr_pin_way_flat    (mshr_pin_way_flat),
+      .mshr_miss            (mshr_miss),
+      .mshr_sent            (mshr_sent),
+      .mshr_installed       (mshr_installed),
+      .mshr_inpipe          (mshr_inpipe),
+      .mshr_ar_done         (mshr_ar_done),
+      .pipe_p4_mshr_v       (pipe_p4_mshr_v),
+      .pipe_p4_mshr         (pipe_p4_mshr),
+      .pipe_p4_new          (pipe_p4_new),
+      .pipe_p4_retire       (pipe_p4_retire),
+      .pipe_p4_wait_mshr    (pipe_p4_wait_mshr),
+      .pipe_p4_pred         (pipe_p4_pred),
+      .pipe_p4_wait_victim  (pipe_p4_wait_victim),
+      .pipe_p4_victim       (pipe_p4_victim),
+      .pipe_p4_wait_way     (pipe_p4_wait_way),
+      .pipe_p4_replay       (pipe_p4_replay),
+      .pipe_p4_pin          (pipe_p4_pin),
+      .pipe_p4_miss         (pipe_p4_miss),
+      .pipe_p4_way          (pipe_p4_way),
+      .pipe_p4_dir_final    (pipe_p4_dir_final),
+      .pipe_p4_ar_defer     (pipe_p4_ar_defer),
+      .pipe_p4_installed    (pipe_p4_installed),
+      .pipe_p4_sent         (pipe_p4_sent),
+      .pipe_p4_merge        (pipe_p4_merge),
+      .pipe_p4_merge_mshr   (pipe_p4_merge_mshr),
+      .pipe_p4_merge_data   (pipe_p4_merge_data),
+      .pipe_p4_core         (pipe_p4_core),
+      .snp_done_v           (snp_done_v),
+      .snp_done_idx         (snp_done_idx),
+      .vic_valid            (vic_valid),
+      .vic_retire           (vic_retire),
+      .ctl_mask_write       (ctl_mask_write),
+      .pipe_p3_ar           (pipe_p3_ar),
+      .pipe_p3_ar_mshr      (pipe_p3_ar_mshr),
+      .pipe_p3_ar_line      (pipe_p3_ar_line),
+      .pipe_p3_ar_half      (pipe_p3_ar_half),
+      .mshr_ar_free         (mshr_ar_free),
+      .bank_ar_valid        (bank_ar_valid),
+      .bank_ar_line         (bank_ar_line),
+      .bank_ar_half         (bank_ar_half),
+      .bank_ar_mshr         (bank_ar_mshr),
+      .axm_ar_ready         (axm_ar_ready),
+      .axm_r_valid          (axm_r_valid),
+      .axm_r_mshr           (axm_r_mshr),
+      .axm_r_half           (axm_r_half),
+      .axm_r_last           (axm_r_last),
+      .axm_r_err            (axm_r_err),
+      .axm_r_data           (axm_r_data),
+      .mshr_lba_we          (mshr_lba_we),
+      .mshr_lba_waddr       (mshr_lba_waddr),
+      .mshr_lba_wdata       (mshr_lba_wdata),
+      .mshr_fill_err        (mshr_fill_err),
+      .mshr_fill_err_line   (mshr_fill_err_line),
+      .rsp_fwd_ok           (rsp_fwd_ok),
+      .arb_fwd_slot_ok      (arb_fwd_slot_ok),
+      .mshr_fwd_query_dest  (mshr_fwd_query_dest),
+      .mshr_src_flat        (mshr_src_flat),
+      .mshr_fwd_resv        (mshr_fwd_resv),
+      .mshr_fwd_cancel      (mshr_fwd_cancel),
+      .mshr_fwd_go          (mshr_fwd_go),
+      .mshr_fwd_data0       (mshr_fwd_data0),
+      .mshr_fwd_data1       (mshr_fwd_data1),
+      .mshr_fwd_dest        (mshr_fwd_dest),
+      .mshr_fwd_txn         (mshr_fwd_txn),
+      .mshr_fwd_tracker     (mshr_fwd_tracker),
+      .mshr_fwd_crit        (mshr_fwd_crit),
+      .mshr_fwd_line        (mshr_fwd_line)
+  );
+
+  // COMPLETION TRACKER
+  cl2_ctrack #(
+      .BANKS(BANKS),
+      .SETS (SETS)
+  ) u_ctrack (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pipe_p0_alloc_trk    (pipe_p0_alloc_trk),
+      .pipe_p0_alloc_trk_idx(pipe_p0_alloc_trk_idx),
+      .trk_free_idx         (trk_free_idx),
+      .trk_free_ok          (trk_free_ok),
+      .pipe_p4_trk_act      (pipe_p4_trk_act),
+      .pipe_p4_trk_idx      (pipe_p4_trk_idx),
+      .pipe_p4_line         (pipe_p4_line),
+      .pipe_p4_trk_core     (pipe_p4_trk_core),
+      .pipe_p4_trk_free     (pipe_p4_trk_free),
+      .mshr_fwd_go          (mshr_fwd_go),
+      .mshr_fwd_tracker     (mshr_fwd_tracker),
+      .mshr_fwd_line        (mshr_fwd_line),
+      .mshr_fwd_core        (mshr_fwd_dest[CL2_CORE_W-1:0]),
+      .xbar_ack_valid       (xbar_ack_valid),
+      .xbar_ack_tracker     (xbar_ack_tracker),
+      .snp_query_line       (snp_query_line),
+      .trk_block            (trk_block),
+      .trk_reserved         (trk_reserved),
+      .trk_active           (trk_active)
+  );
+
+  // SNOOP ENGINE
+  cl2_snoop #(
+      .BANKS  (BANKS),
+      .SETS   (SETS),
+      .BANK_ID(BANK_ID)
+  ) u_snoop (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pipe_p4_snp_new      (pipe_p4_snp_new),
+      .pipe_p4_snp_idx      (pipe_p4_snp_idx),
+      .pipe_p4_snp_targets  (pipe_p4_snp_targets),
+      .pipe_p4_snp_opcode   (pipe_p4_snp_opcode),
+      .pipe_p4_snp_line     (pipe_p4_snp_line),
+      .pipe_p4_snp_close    (pipe_p4_snp_close),
+      .pipe_p4_snp_unsend   (pipe_p4_snp_unsend),
+      .pipe_p4_snp_close_idx(pipe_p4_snp_close_idx),
+      .pipe_p4_core         (pipe_p4_core),
+      .snp_done_v           (snp_done_v),
+      .snp_done_idx         (snp_done_idx),
+      .snp_query_line       (snp_query_line),
+      .trk_block            (trk_block),
+      .bank_snp_valid       (bank_snp_valid),
+      .bank_snp_core        (bank_snp_core),
+      .bank_snp_opcode      (bank_snp_opcode),
+      .bank_snp_addr        (bank_snp_addr),
+      .bank_snp_stag        (bank_snp_stag),
+      .xbar_snp_ready       (xbar_snp_ready),
+      .snp_core_busy        (snp_core_busy),
+      .snp_busy_line_flat   (snp_busy_line_flat)
+  );
+
+  // VICTIM BUFFER
+  cl2_victim #(
+      .BANKS(BANKS),
+      .SETS (SETS)
+  ) u_victim (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pipe_p4_vic_alloc   (pipe_p4_vic_alloc),
+      .pipe_p4_vic_idx     (pipe_p4_vic_idx),
+      .pipe_p4_vic_line    (pipe_p4_vic_line),
+      .pipe_p4_vic_holders (pipe_p4_vic_holders),
+      .pipe_p4_vic_dirty   (pipe_p4_vic_dirty),
+      .pipe_p4_vic_upd     (pipe_p4_vic_upd),
+      .pipe_p4_vic_upd_idx (pipe_p4_vic_upd_idx),
+      .pipe_p4_vic_upd_data(pipe_p4_vic_upd_data),
+      .wb_p4_data          (wb_p4_data),
+      .pipe_vic_rd_v       (pipe_vic_rd_v),
+      .pipe_vic_rd_idx     (pipe_vic_rd_idx),
+      .dat_rd_valid        (dat_rd_valid),
+      .dat_rd_line         (dat_rd_line),
+      .dat_rd_uncorrectable(dat_rd_uncorrectable),
+      .dat_rd_corrected    (dat_rd_corrected),
+      .dat_rd_syndrome     (dat_rd_syndrome),
+      .snp_done_v          (snp_done_v),
+      .snp_done_idx        (snp_done_idx),
+      .vic_line_flat       (vic_line_flat),
+      .vic_valid           (vic_valid),
+      .vic_any_free        (vic_any_free),
+      .vic_free_idx        (vic_free_idx),
+      .vic_retire          (vic_retire),
+      .bank_aw_valid       (bank_aw_valid),
+      .bank_aw_line        (bank_aw_line),
+      .axm_aw_ready        (axm_aw_ready),
+      .bank_w_valid        (bank_w_valid),
+      .bank_w_data         (bank_w_data),
+      .bank_w_last         (bank_w_last),
+      .axm_w_ready         (axm_w_ready),
+      .vic_ecc_v           (vic_ecc_v),
+      .vic_ecc_uncorr      (vic_ecc_uncorr),
+      .vic_ecc_syndrome    (vic_ecc_syndrome),
+      .vic_ecc_line        (vic_ecc_line)
+  );
+
+  // WRITEBACK SLOTS
+  cl2_wbslot #(
+      .BANKS(BANKS),
+      .SETS (SETS)
+  ) u_wbslot (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (init_done),
+      .bank_srsp_ready   (bank_srsp_ready),
+      .xbar_srsp_valid   (xbar_srsp_valid),
+      .xbar_srsp_core    (xbar_srsp_core),
+      .xbar_srsp_opcode  (xbar_srsp_opcode),
+      .xbar_srsp_addr    (xbar_srsp_addr),
+      .xbar_srsp_stag    (xbar_srsp_stag),
+      .xbar_srsp_txn     (xbar_srsp_txn),
+      .xbar_srsp_last    (xbar_srsp_last),
+      .xbar_srsp_data    (xbar_srsp_data),
+      .wb_want           (wb_want),
+      .wb_need_ack       (wb_need_ack),
+      .arb_next_slot_v   (arb_next_slot_v),
+      .arb_next_slot     (arb_next_slot),
+      .arb_pick_slot     (arb_pick_slot),
+      .wb_rd_opcode      (wb_rd_opcode),
+      .wb_rd_line        (wb_rd_line),
+      .wb_rd_stag        (wb_rd_stag),
+      .wb_rd_txn         (wb_rd_txn),
+      .pipe_p4_slot      (pipe_p4_slot),
+      .pipe_p4_srsp_done (pipe_p4_srsp_done),
+      .pipe_p4_srsp_retry(pipe_p4_srsp_retry),
+      .wb_p4_data        (wb_p4_data)
+  );
+
+  // RESPONSE OUTPUT
+  cl2_bank_rsp #(
+      .BANKS  (BANKS),
+      .SETS   (SETS),
+      .BANK_ID(BANK_ID)
+  ) u_rsp (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pipe_p3_early_resv  (pipe_p3_early_resv),
+      .pipe_waypred_miss   (pipe_waypred_miss),
+      .rsp_early_ok        (rsp_early_ok),
+      .mshr_fwd_resv       (mshr_fwd_resv),
+      .mshr_fwd_cancel     (mshr_fwd_cancel),
+      .rsp_fwd_ok          (rsp_fwd_ok),
+      .pipe_p4_rspd        (pipe_p4_rspd),
+      .pipe_p4_rspd_early  (pipe_p4_rspd_early),
+      .pipe_p4_rspd_lb     (pipe_p4_rspd_lb),
+      .pipe_p4_rspd_lbsel  (pipe_p4_rspd_lbsel),
+      .pipe_p4_rspd_err    (pipe_p4_rspd_err),
+      .pipe_p4_rsp_opcode  (pipe_p4_rsp_opcode),
+      .pipe_p4_rsp_txn     (pipe_p4_rsp_txn),
+      .pipe_p4_rsp_ctag    (pipe_p4_rsp_ctag),
+      .pipe_p4_rsp_dest    (pipe_p4_rsp_dest),
+      .pipe_p4_rsp_crit    (pipe_p4_rsp_crit),
+      .pipe_p4_mshr        (pipe_p4_mshr),
+      .pipe_p4_line        (pipe_p4_line),
+      .pipe_p4_rspc        (pipe_p4_rspc),
+      .pipe_p4_rspc_status (pipe_p4_rspc_status),
+      .mshr_fwd_go         (mshr_fwd_go),
+      .mshr_fwd_data0      (mshr_fwd_data0),
+      .mshr_fwd_data1      (mshr_fwd_data1),
+      .mshr_fwd_dest       (mshr_fwd_dest),
+      .mshr_fwd_txn        (mshr_fwd_txn),
+      .mshr_fwd_tracker    (mshr_fwd_tracker),
+      .mshr_fwd_crit       (mshr_fwd_crit),
+      .dat_rd_valid        (dat_rd_valid),
+      .dat_rd_line         (dat_rd_line),
+      .dat_rd_corrected    (dat_rd_corrected),
+      .dat_rd_uncorrectable(dat_rd_uncorrectable),
+      .dat_rd_syndrome     (dat_rd_syndrome),
+      .rsp_lb_re           (rsp_lb_re),
+      .rsp_lb_rsel         (rsp_lb_rsel),
+      .rsp_lb_raddr        (rsp_lb_raddr),
+      .lba_rdata           (lba_rdata),
+      .lbb_rdata           (lbb_rdata),
+      .bank_rspd_valid     (bank_rspd_valid),
+      .bank_rspd_dest      (bank_rspd_dest),
+      .bank_rspd_opcode    (bank_rspd_opcode),
+      .bank_rspd_status    (bank_rspd_status),
+      .bank_rspd_txn       (bank_rspd_txn),
+      .bank_rspd_ctag      (bank_rspd_ctag),
+      .bank_rspd_half      (bank_rspd_half),
+      .bank_rspd_last      (bank_rspd_last),
+      .bank_rspd_data      (bank_rspd_data),
+      .bank_rspc_valid     (bank_rspc_valid),
+      .bank_rspc_dest      (bank_rspc_dest),
+      .bank_rspc_opcode    (bank_rspc_opcode),
+      .bank_rspc_status    (bank_rspc_status),
+      .bank_rspc_txn       (bank_rspc_txn),
+      .bank_rspc_ctag      (bank_rspc_ctag),
+      .rsp_ecc_v           (rsp_ecc_v),
+      .rsp_ecc_uncorr      (rsp_ecc_uncorr),
+      .rsp_ecc_syndrome    (rsp_ecc_syndrome),
+      .rsp_ecc_line        (rsp_ecc_line),
+      .rsp_busy            (rsp_busy)
+  );
+
+  // DATA ARRAY
+  cl2_data_array #(
+      .SETS   (SETS),
+      .HAS_ECC(HAS_ECC)
+  ) u_data (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pipe_dat_valid      (pipe_dat_valid),
+      .pipe_dat_write      (pipe_dat_write),
+      .pipe_dat_set        (pipe_dat_set),
+      .pipe_dat_way        (pipe_dat_way),
+      .pipe_dat_wdata      (pipe_dat_wdata),
+      .dat_rd_valid        (dat_rd_valid),
+      .dat_rd_line         (dat_rd_line),
+      .dat_rd_corrected    (dat_rd_corrected),
+      .dat_rd_uncorrectable(dat_rd_uncorrectable),
+      .dat_rd_syndrome     (dat_rd_syndrome)
+  );
+
+  // LINE BUFFER A, FILL BEATS
+  wire lba_re_pipe = pipe_lb_re && !pipe_lb_rsel;
+  wire lba_re_rsp = rsp_lb_re && !rsp_lb_rsel;
+  wire lbb_re_pipe = pipe_lb_re && pipe_lb_rsel;
+  wire lbb_re_rsp = rsp_lb_re && rsp_lb_rsel;
+
+  cl2_ram_1r1w #(
+      .DEPTH(CL2_MSHRS * 2),
+      .WIDTH(CL2_BEAT_W)
+  ) u_lba (
+      .clk  (clk),
+      .re   (lba_re_pipe || lba_re_rsp),
+      .raddr(lba_re_pipe ? pipe_lb_raddr : rsp_lb_raddr),
+      .rdata(lba_rdata),
+      .we   (mshr_lba_we),
+      .waddr(mshr_lba_waddr),
+      .wdata(mshr_lba_wdata)
+  );
+
+  // LINE BUFFER B, MERGED WRITEBACK DATA
+  cl2_ram_1r1w #(
+      .DEPTH(CL2_MSHRS * 2),
+      .WIDTH(CL2_BEAT_W)
+  ) u_lbb (
+      .clk  (clk),
+      .re   (lbb_re_pipe || lbb_re_rsp),
+      .raddr(lbb_re_pipe ? pipe_lb_raddr : rsp_lb_raddr),
+      .rdata(lbb_rdata),
+      .we   (pipe_lbb_we),
+      .waddr(pipe_lbb_waddr),
+      .wdata(pipe_lbb_wdata)
+  );
+
+  // ERROR EVENTS
+  // One event per cycle. Fill errors come first, then uncorrectable and
+  // corrected reads, then protocol errors.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_err_valid <= 1'b0;
+    end else begin
+      bank_err_valid <= mshr_fill_err || rsp_ecc_v || vic_ecc_v || pipe_proto_err;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mshr_fill_err) begin
+      bank_err_type     <= CL2_ERR_FILL_BUS;
+      bank_err_line     <= mshr_fill_err_line;
+      bank_err_syndrome <= {CL2_SYNDROME_W{1'b0}};
+    end else if (rsp_ecc_v) begin
+      bank_err_type     <= rsp_ecc_uncorr ? CL2_ERR_ECC_UNCORR : CL2_ERR_ECC_CORR;
+      bank_err_line     <= rsp_ecc_line;
+      bank_err_syndrome <= rsp_ecc_syndrome;
+    end else if (vic_ecc_v) begin
+      bank_err_type     <= vic_ecc_uncorr ? CL2_ERR_ECC_UNCORR : CL2_ERR_ECC_CORR;
+      bank_err_line     <= vic_ecc_line;
+      bank_err_syndrome <= vic_ecc_syndrome;
+    end else begin
+      bank_err_type     <= CL2_ERR_PROTOCOL;
+      bank_err_line     <= pipe_proto_err_line;
+      bank_err_syndrome <= {CL2_SYNDROME_W{1'b0}};
+    end
+  end
+
+endmodule

@@ -1,0 +1,380 @@
+// Bank arbiter choosing one pipeline operation per cycle.
+module cl2_bank_arb #(
+    parameter integer BANKS = 4,
+    parameter integer SETS  = 512
+) (
+    clk,
+    rst_n,
+    init_done,
+    bank_req_open,
+    bank_src_ok,
+    xbar_req_valid,
+    xbar_req_src,
+    xbar_rsp_free,
+    mshr_free_ok,
+    trk_free_ok,
+    mshr_want_replay,
+    mshr_want_send,
+    mshr_want_install,
+    mshr_lbsel,
+    wb_want,
+    wb_need_ack,
+    pipe_p4_release_slot,
+    pipe_p4_release_dest,
+    mshr_src_flat,
+    mshr_fwd_resv,
+    mshr_fwd_cancel,
+    mshr_fwd_dest,
+    mshr_fwd_query_dest,
+    arb_fwd_slot_ok,
+    pipe_p0_drop,
+    arb_next_mshr_v,
+    arb_next_mshr,
+    arb_next_slot_v,
+    arb_next_slot,
+    arb_pick_valid,
+    arb_pick_replay,
+    arb_pick_send,
+    arb_pick_install,
+    arb_pick_srsp,
+    arb_pick_mshr,
+    arb_pick_slot,
+    arb_rsp_avail_flat
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
+  /* verilator lint_off UNUSEDSIGNAL */  // the bank hash ignores bank bits above the bank count
+  `include "cl2_defs.vh"
+  `include "cl2_geom.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDPARAM */
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire init_done;
+
+  // REQUEST WINDOWS AND ELIGIBILITY
+  output wire bank_req_open;
+  output reg [CL2_NSRC-1:0] bank_src_ok;
+  input wire xbar_req_valid;
+  input wire [CL2_SRC_W-1:0] xbar_req_src;
+  input wire [CL2_NSRC-1:0] xbar_rsp_free;
+  input wire mshr_free_ok;
+  input wire trk_free_ok;
+
+  // WORK OFFERED
+  input wire [CL2_MSHRS-1:0] mshr_want_replay;
+  input wire [CL2_MSHRS-1:0] mshr_want_send;
+  input wire [CL2_MSHRS-1:0] mshr_want_install;
+  input wire [CL2_MSHRS-1:0] mshr_lbsel;
+  input wire [CL2_NCORE-1:0] wb_want;
+  input wire [CL2_NCORE-1:0] wb_need_ack;
+
+  // RESPONSE SLOT RETURNED BY A RETRIED WRITEBACK
+  input wire pipe_p4_release_slot;
+  input wire [CL2_SRC_W-1:0] pipe_p4_release_dest;
+  input wire [CL2_MSHRS*CL2_SRC_W-1:0] mshr_src_flat;
+  input wire mshr_fwd_resv;
+  input wire mshr_fwd_cancel;
+  input wire [CL2_SRC_W-1:0] mshr_fwd_dest;
+  input wire [CL2_SRC_W-1:0] mshr_fwd_query_dest;
+  output wire arb_fwd_slot_ok;
+  input wire pipe_p0_drop;
+
+  // PICK FOR THE NEXT CYCLE
+  output wire arb_next_mshr_v;
+  output wire [CL2_MSHR_W-1:0] arb_next_mshr;
+  output wire arb_next_slot_v;
+  output wire [CL2_CORE_W-1:0] arb_next_slot;
+
+  // PICK AT P0
+  output reg arb_pick_valid;
+  output reg arb_pick_replay;
+  output reg arb_pick_send;
+  output reg arb_pick_install;
+  output reg arb_pick_srsp;
+  output reg [CL2_MSHR_W-1:0] arb_pick_mshr;
+  output reg [CL2_CORE_W-1:0] arb_pick_slot;
+
+  // STATE FOR CHECKERS
+  output wire [CL2_NSRC*3-1:0] arb_rsp_avail_flat;
+
+  localparam [2:0] SLOTS = CL2_RSP_SLOTS[2:0];
+  localparam [1:0] TURN_LIMIT = 2'd3;
+
+  // CYCLE KIND AT P0
+  // A read window may follow any cycle whose P0 holds no read operation, so a
+  // request on an idle bank never waits for a phase. Reads are still at least
+  // two cycles apart, which keeps the data port and the array free for them.
+  wire read_p0 = xbar_req_valid || (arb_pick_valid && (arb_pick_replay || arb_pick_send));
+  wire nonread_p0 = arb_pick_valid && (arb_pick_install || arb_pick_srsp);
+
+  // ROTATING PICKS
+  function [CL2_MSHR_W:0] pick32;
+    input [CL2_MSHRS-1:0] vector;
+    input [CL2_MSHR_W-1:0] start;
+    integer k;
+    begin
+      pick32 = {(CL2_MSHR_W + 1) {1'b0}};
+      for (k = CL2_MSHRS - 1; k >= 0; k = k - 1) begin
+        if (vector[k]) begin
+          pick32 = {1'b1, k[CL2_MSHR_W-1:0]};
+        end
+      end
+      for (k = CL2_MSHRS - 1; k >= 0; k = k - 1) begin
+        if (vector[k] && (k[CL2_MSHR_W-1:0] >= start)) begin
+          pick32 = {1'b1, k[CL2_MSHR_W-1:0]};
+        end
+      end
+    end
+  endfunction
+
+  function [CL2_CORE_W:0] pick8;
+    input [CL2_NCORE-1:0] vector;
+    input [CL2_CORE_W-1:0] start;
+    integer k;
+    begin
+      pick8 = {(CL2_CORE_W + 1) {1'b0}};
+      for (k = CL2_NCORE - 1; k >= 0; k = k - 1) begin
+        if (vector[k]) begin
+          pick8 = {1'b1, k[CL2_CORE_W-1:0]};
+        end
+      end
+      for (k = CL2_NCORE - 1; k >= 0; k = k - 1) begin
+        if (vector[k] && (k[CL2_CORE_W-1:0] >= start)) begin
+          pick8 = {1'b1, k[CL2_CORE_W-1:0]};
+        end
+      end
+    end
+  endfunction
+
+  // RESPONSE SLOTS
+  // A slot is taken only by an operation that will answer: a new request at
+  // P0, an MSHR operation at its pick, a forwarded fill when armed and a
+  // WriteBack or Evict at its pick. An operation that parks at P4 gives its
+  // slot back, so a parked request never holds one that a WbAck needs.
+  reg [2:0] avail_q[0:CL2_NSRC-1];
+  reg [2:0] avail_p0[0:CL2_NSRC-1];
+  reg [2:0] avail_mid[0:CL2_NSRC-1];
+  reg [2:0] avail_next[0:CL2_NSRC-1];
+  reg [CL2_NSRC-1:0] slot_ok;
+  reg [CL2_MSHRS-1:0] mshr_slot_ok;
+  wire r_take;
+  wire [CL2_MSHR_W-1:0] r_take_mshr;
+  wire wb_take;
+  wire [CL2_CORE_W-1:0] wb_take_core;
+  wire [CL2_SRC_W-1:0] drop_src = mshr_src_flat[arb_pick_mshr*CL2_SRC_W+:CL2_SRC_W];
+  wire [CL2_SRC_W-1:0] take_src = mshr_src_flat[r_take_mshr*CL2_SRC_W+:CL2_SRC_W];
+  integer d;
+
+  // Slots promised by the registered eligibility stay free for the request
+  // that may arrive in the next cycle.
+  always @(*) begin
+    for (d = 0; d < CL2_NSRC; d = d + 1) begin
+      avail_p0[d] = avail_q[d];
+      if (xbar_req_valid && (xbar_req_src == d[CL2_SRC_W-1:0])) begin
+        avail_p0[d] = avail_p0[d] - 3'd1;
+      end
+      slot_ok[d] = (avail_p0[d] > ((!read_p0 && bank_src_ok[d]) ? 3'd1 : 3'd0));
+    end
+    for (d = 0; d < CL2_MSHRS; d = d + 1) begin
+      mshr_slot_ok[d] = slot_ok[mshr_src_flat[d*CL2_SRC_W+:CL2_SRC_W]];
+    end
+  end
+
+  always @(*) begin
+    for (d = 0; d < CL2_NSRC; d = d + 1) begin
+      avail_mid[d] = avail_p0[d];
+      if (r_take && (take_src == d[CL2_SRC_W-1:0])) begin
+        avail_mid[d] = avail_mid[d] - 3'd1;
+      end
+      if (wb_take && (wb_take_core == d[CL2_CORE_W-1:0]) && (d < CL2_NCORE)) begin
+        avail_mid[d] = avail_mid[d] - 3'd1;
+      end
+    end
+  end
+
+  always @(*) begin
+    for (d = 0; d < CL2_NSRC; d = d + 1) begin
+      avail_next[d] = avail_mid[d];
+      if (mshr_fwd_resv && (mshr_fwd_query_dest == d[CL2_SRC_W-1:0])) begin
+        avail_next[d] = avail_next[d] - 3'd1;
+      end
+      if (pipe_p0_drop && (drop_src == d[CL2_SRC_W-1:0])) begin
+        avail_next[d] = avail_next[d] + 3'd1;
+      end
+      if (mshr_fwd_cancel && (mshr_fwd_dest == d[CL2_SRC_W-1:0])) begin
+        avail_next[d] = avail_next[d] + 3'd1;
+      end
+      if (pipe_p4_release_slot && (pipe_p4_release_dest == d[CL2_SRC_W-1:0])) begin
+        avail_next[d] = avail_next[d] + 3'd1;
+      end
+      if (xbar_rsp_free[d]) begin
+        avail_next[d] = avail_next[d] + 3'd1;
+      end
+    end
+  end
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < CL2_NSRC; gs = gs + 1) begin : g_slot
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          avail_q[gs] <= SLOTS;
+        end else begin
+          avail_q[gs] <= avail_next[gs];
+        end
+      end
+    end
+  endgenerate
+
+  // A forwarded fill is armed only while its destination has a slot left
+  // after every other reservation of the cycle.
+  assign arb_fwd_slot_ok = (avail_mid[mshr_fwd_query_dest] >
+      ((!read_p0 && bank_src_ok[mshr_fwd_query_dest]) ? 3'd1 : 3'd0));
+
+  genvar g;
+  generate
+    for (g = 0; g < CL2_NSRC; g = g + 1) begin : g_avail
+      assign arb_rsp_avail_flat[g*3+:3] = avail_q[g];
+    end
+  endgenerate
+
+  // ELIGIBILITY
+  // Sources 8 and 9 have no operations in this release and stay ineligible.
+  reg [CL2_NSRC-1:0] src_ok_next;
+
+  always @(*) begin
+    for (d = 0; d < CL2_NSRC; d = d + 1) begin
+      src_ok_next[d] = init_done && (d < CL2_NCORE) && (avail_next[d] != 3'd0) && mshr_free_ok &&
+          trk_free_ok;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_src_ok <= {CL2_NSRC{1'b0}};
+    end else begin
+      bank_src_ok <= src_ok_next;
+    end
+  end
+
+  // HISTORY OF ISSUED INSTALLS AND LINE BUFFER SENDS
+  // An install issued four cycles ago writes the tag array in the next cycle,
+  // and a send issued four cycles ago reads its line buffer in the two cycles
+  // an install issued next would read.
+  reg [2:0] inst_hist_q;
+  reg [5:0] send_hist_q;
+  reg [5:0] send_sel_q;
+
+  wire p0_install = arb_pick_valid && arb_pick_install;
+  wire p0_send = arb_pick_valid && arb_pick_send && !pipe_p0_drop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inst_hist_q <= 3'd0;
+      send_hist_q <= 6'd0;
+      send_sel_q  <= 6'd0;
+    end else begin
+      inst_hist_q <= {inst_hist_q[1:0], p0_install};
+      send_hist_q <= {send_hist_q[4:0], p0_send};
+      send_sel_q  <= {send_sel_q[4:0], p0_send && mshr_lbsel[arb_pick_mshr]};
+    end
+  end
+
+  wire tag_blocked = inst_hist_q[2];
+  // Sends issued three to seven cycles before the install's P0 use the same
+  // line buffer read register while the install needs it.
+  wire send_on_a = |(send_hist_q & ~send_sel_q & 6'b111110);
+  wire send_on_b = |(send_hist_q & send_sel_q & 6'b111110);
+
+  // READ WINDOW PICK
+  reg [CL2_MSHR_W-1:0] rptr_q;
+  reg [CL2_MSHR_W-1:0] wptr_q;
+  reg [CL2_CORE_W-1:0] sptr_q;
+  reg [1:0] turn_q;
+  reg [1:0] wturn_q;
+  wire [CL2_MSHRS-1:0] want_read = (mshr_want_replay | mshr_want_send) & mshr_slot_ok;
+  wire [CL2_MSHR_W:0] rpick = pick32(want_read, rptr_q);
+  wire read_work = rpick[CL2_MSHR_W];
+  wire req_turn = !read_work || (turn_q != TURN_LIMIT);
+
+
+  // NON-READ PICK
+  wire [CL2_MSHRS-1:0] inst_ok = mshr_want_install &
+      ~(send_on_a ? ~mshr_lbsel : {CL2_MSHRS{1'b0}}) & ~(send_on_b ? mshr_lbsel : {CL2_MSHRS{1'b0}});
+  wire [CL2_MSHR_W:0] ipick = pick32(inst_ok, wptr_q);
+  wire [CL2_NCORE-1:0] wb_ok = wb_want & (~wb_need_ack | slot_ok[CL2_NCORE-1:0]);
+  wire [CL2_CORE_W:0] spick = pick8(wb_ok, sptr_q);
+  wire w_work = ipick[CL2_MSHR_W] || spick[CL2_CORE_W];
+
+  // The next cycle is a read window unless P0 holds a read, a tag write takes
+  // the next cycle, or non-read work waits and did not get this cycle.
+  wire read_slot = init_done && !read_p0 && !tag_blocked && !(w_work && !nonread_p0);
+
+  assign bank_req_open = read_slot && req_turn;
+  assign r_take        = read_slot && read_work;
+  assign r_take_mshr   = rpick[CL2_MSHR_W-1:0];
+
+  wire w_slot = init_done && !read_slot && !tag_blocked;
+  wire force_install = ipick[CL2_MSHR_W] && (wturn_q == TURN_LIMIT);
+  wire i_take = w_slot && ipick[CL2_MSHR_W] && (!spick[CL2_CORE_W] || force_install);
+  wire s_take = w_slot && spick[CL2_CORE_W] && !i_take;
+
+  assign wb_take         = s_take && wb_need_ack[spick[CL2_CORE_W-1:0]];
+  assign wb_take_core    = spick[CL2_CORE_W-1:0];
+
+  assign arb_next_mshr_v = r_take || i_take;
+  assign arb_next_mshr   = r_take ? rpick[CL2_MSHR_W-1:0] : ipick[CL2_MSHR_W-1:0];
+  assign arb_next_slot_v = s_take;
+  assign arb_next_slot   = spick[CL2_CORE_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_pick_valid   <= 1'b0;
+      arb_pick_replay  <= 1'b0;
+      arb_pick_send    <= 1'b0;
+      arb_pick_install <= 1'b0;
+      arb_pick_srsp    <= 1'b0;
+      rptr_q           <= {CL2_MSHR_W{1'b0}};
+      wptr_q           <= {CL2_MSHR_W{1'b0}};
+      sptr_q           <= {CL2_CORE_W{1'b0}};
+      turn_q           <= 2'd0;
+      wturn_q          <= 2'd0;
+    end else begin
+      arb_pick_valid   <= r_take || i_take || s_take;
+      arb_pick_replay  <= r_take && mshr_want_replay[rpick[CL2_MSHR_W-1:0]];
+      arb_pick_send    <= r_take && !mshr_want_replay[rpick[CL2_MSHR_W-1:0]];
+      arb_pick_install <= i_take;
+      arb_pick_srsp    <= s_take;
+      if (r_take) begin
+        rptr_q <= rpick[CL2_MSHR_W-1:0] + 1'b1;
+      end
+      if (i_take) begin
+        wptr_q <= ipick[CL2_MSHR_W-1:0] + 1'b1;
+      end
+      if (s_take) begin
+        sptr_q <= spick[CL2_CORE_W-1:0] + 1'b1;
+      end
+      // three of four read windows to new requests while MSHR work waits
+      if (p0_send || (arb_pick_valid && arb_pick_replay && !pipe_p0_drop)) begin
+        turn_q <= 2'd0;
+      end else if (xbar_req_valid && (turn_q != TURN_LIMIT)) begin
+        turn_q <= turn_q + 2'd1;
+      end
+      // one of four non-read windows to installs while SRSP messages wait
+      if (i_take) begin
+        wturn_q <= 2'd0;
+      end else if (s_take && ipick[CL2_MSHR_W] && (wturn_q != TURN_LIMIT)) begin
+        wturn_q <= wturn_q + 2'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    arb_pick_mshr <= arb_next_mshr;
+    arb_pick_slot <= arb_next_slot;
+  end
+
+endmodule

@@ -1,0 +1,262 @@
+// Snoop engine, one table entry per MSHR and per victim entry.
+module cl2_snoop #(
+    parameter integer BANKS   = 4,
+    parameter integer SETS    = 512,
+    parameter integer BANK_ID = 0
+) (
+    clk,
+    rst_n,
+    pipe_p4_snp_new,
+    pipe_p4_snp_idx,
+    pipe_p4_snp_targets,
+    pipe_p4_snp_opcode,
+    pipe_p4_snp_line,
+    pipe_p4_snp_close,
+    pipe_p4_snp_unsend,
+    pipe_p4_snp_close_idx,
+    pipe_p4_core,
+    snp_done_v,
+    snp_done_idx,
+    snp_query_line,
+    trk_block,
+    bank_snp_valid,
+    bank_snp_core,
+    bank_snp_opcode,
+    bank_snp_addr,
+    bank_snp_stag,
+    xbar_snp_ready,
+    snp_core_busy,
+    snp_busy_line_flat
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
+  /* verilator lint_off UNUSEDSIGNAL */  // the bank hash ignores bank bits above the bank count
+  `include "cl2_defs.vh"
+  `include "cl2_geom.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDPARAM */
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+
+  // NEW SNOOP SET AND RESPONSES FROM P4
+  input wire pipe_p4_snp_new;
+  input wire [CL2_STAG_IDX_W-1:0] pipe_p4_snp_idx;
+  input wire [CL2_NCORE-1:0] pipe_p4_snp_targets;
+  input wire [CL2_SNP_OP_W-1:0] pipe_p4_snp_opcode;
+  input wire [CL2_LA_W-1:0] pipe_p4_snp_line;
+  input wire pipe_p4_snp_close;
+  input wire pipe_p4_snp_unsend;
+  input wire [CL2_STAG_IDX_W-1:0] pipe_p4_snp_close_idx;
+  input wire [CL2_CORE_W-1:0] pipe_p4_core;
+
+  // COMPLETION
+  output wire snp_done_v;
+  output wire [CL2_STAG_IDX_W-1:0] snp_done_idx;
+
+  // TRACKER HOLD
+  output wire [CL2_LA_W-1:0] snp_query_line;
+  input wire [CL2_NCORE-1:0] trk_block;
+
+  // SNOOP OUT
+  output wire bank_snp_valid;
+  output wire [CL2_CORE_W-1:0] bank_snp_core;
+  output wire [CL2_SNP_OP_W-1:0] bank_snp_opcode;
+  output wire [CL2_LA_W-1:0] bank_snp_addr;
+  output wire [CL2_STAG_W-1:0] bank_snp_stag;
+  input wire [CL2_NCORE-1:0] xbar_snp_ready;
+
+  // STATE FOR CHECKERS
+  output wire [CL2_NCORE-1:0] snp_core_busy;
+  output wire [CL2_NCORE*CL2_LA_W-1:0] snp_busy_line_flat;
+
+  localparam integer ENTRIES = CL2_MSHRS + CL2_VICTIMS;
+  localparam integer LAST_ENTRY_I = ENTRIES - 1;
+  localparam [CL2_STAG_IDX_W-1:0] LAST_ENTRY = LAST_ENTRY_I[CL2_STAG_IDX_W-1:0];
+  localparam [CL2_BANK_ID_W-1:0] MY_BANK = BANK_ID[CL2_BANK_ID_W-1:0];
+
+  // TABLE
+  reg     [       ENTRIES-1:0] valid_q;
+  reg     [  CL2_SNP_OP_W-1:0] opcode_q   [0:ENTRIES-1];
+  reg     [      CL2_LA_W-1:0] line_q     [0:ENTRIES-1];
+  reg     [     CL2_NCORE-1:0] pending_q  [0:ENTRIES-1];
+  reg     [     CL2_NCORE-1:0] outst_q    [0:ENTRIES-1];
+  reg     [     CL2_NCORE-1:0] busy_q;
+
+  // CANDIDATE ENTRY
+  // An entry with work for a core that is free and ready is registered first,
+  // and its tracker hold is checked in the next cycle.
+  reg     [       ENTRIES-1:0] eligible;
+  reg     [CL2_STAG_IDX_W-1:0] ptr_q;
+  reg                          pick_v;
+  reg     [CL2_STAG_IDX_W-1:0] pick;
+  reg                          cand_q;
+  reg     [CL2_STAG_IDX_W-1:0] cand_idx_q;
+  integer                      e;
+
+  always @(*) begin
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      eligible[e] = valid_q[e] && |(pending_q[e] & ~busy_q & xbar_snp_ready);
+    end
+    pick_v = 1'b0;
+    pick   = {CL2_STAG_IDX_W{1'b0}};
+    for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
+      if (eligible[e]) begin
+        pick_v = 1'b1;
+        pick   = e[CL2_STAG_IDX_W-1:0];
+      end
+    end
+    for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
+      if (eligible[e] && (e[CL2_STAG_IDX_W-1:0] >= ptr_q)) begin
+        pick = e[CL2_STAG_IDX_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_q <= 1'b0;
+      ptr_q  <= {CL2_STAG_IDX_W{1'b0}};
+    end else begin
+      cand_q <= pick_v;
+      if (pick_v) begin
+        ptr_q <= (pick == LAST_ENTRY) ? {CL2_STAG_IDX_W{1'b0}} : pick + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cand_idx_q <= pick;
+  end
+
+  assign snp_query_line = line_q[cand_idx_q];
+
+  // CORE CHOICE AND OUTPUT REGISTER
+  reg out_v_q;
+  reg [CL2_CORE_W-1:0] out_core_q;
+  reg [CL2_SNP_OP_W-1:0] out_opcode_q;
+  reg [CL2_LA_W-1:0] out_line_q;
+  reg [CL2_STAG_IDX_W-1:0] out_idx_q;
+  reg [CL2_CORE_W-1:0] send_core;
+  wire out_taken = out_v_q && xbar_snp_ready[out_core_q];
+  wire out_free = !out_v_q || out_taken;
+  wire [   CL2_NCORE-1:0] sendable = (cand_q && valid_q[cand_idx_q]) ?
+      (pending_q[cand_idx_q] & ~busy_q & xbar_snp_ready & ~trk_block) : {CL2_NCORE{1'b0}};
+  wire                   send = out_free && |sendable &&
+      !((pipe_p4_snp_close || pipe_p4_snp_unsend) && (pipe_p4_snp_close_idx == cand_idx_q));
+
+  always @(*) begin
+    send_core = {CL2_CORE_W{1'b0}};
+    for (e = CL2_NCORE - 1; e >= 0; e = e - 1) begin
+      if (sendable[e]) begin
+        send_core = e[CL2_CORE_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_v_q <= 1'b0;
+    end else if (send) begin
+      out_v_q <= 1'b1;
+    end else if (out_taken) begin
+      out_v_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send) begin
+      out_core_q   <= send_core;
+      out_opcode_q <= opcode_q[cand_idx_q];
+      out_line_q   <= line_q[cand_idx_q];
+      out_idx_q    <= cand_idx_q;
+    end
+  end
+
+  assign bank_snp_valid  = out_v_q;
+  assign bank_snp_core   = out_core_q;
+  assign bank_snp_opcode = out_opcode_q;
+  assign bank_snp_addr   = out_line_q;
+  assign bank_snp_stag   = {MY_BANK, out_idx_q};
+
+  // COMPLETION PICK
+  reg [       ENTRIES-1:0] finished;
+  reg                      done_v;
+  reg [CL2_STAG_IDX_W-1:0] done_idx;
+
+  always @(*) begin
+    done_v   = 1'b0;
+    done_idx = {CL2_STAG_IDX_W{1'b0}};
+    for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
+      finished[e] = valid_q[e] && (pending_q[e] == {CL2_NCORE{1'b0}}) &&
+          (outst_q[e] == {CL2_NCORE{1'b0}});
+      if (finished[e]) begin
+        done_v   = 1'b1;
+        done_idx = e[CL2_STAG_IDX_W-1:0];
+      end
+    end
+  end
+
+  assign snp_done_v   = done_v;
+  assign snp_done_idx = done_idx;
+
+  // TABLE UPDATE
+  wire [CL2_NCORE-1:0] core_bit = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << pipe_p4_core;
+  wire [CL2_NCORE-1:0] send_bit = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << send_core;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= {ENTRIES{1'b0}};
+      busy_q  <= {CL2_NCORE{1'b0}};
+    end else begin
+      if (done_v) begin
+        valid_q[done_idx] <= 1'b0;
+      end
+      if (pipe_p4_snp_new) begin
+        valid_q[pipe_p4_snp_idx] <= 1'b1;
+      end
+      busy_q <= (busy_q | (send ? send_bit : {CL2_NCORE{1'b0}})) &
+          ~(pipe_p4_snp_close ? core_bit : {CL2_NCORE{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send) begin
+      pending_q[cand_idx_q] <= pending_q[cand_idx_q] & ~send_bit;
+      outst_q[cand_idx_q]   <= outst_q[cand_idx_q] | send_bit;
+    end
+    if (pipe_p4_snp_close) begin
+      pending_q[pipe_p4_snp_close_idx] <= pending_q[pipe_p4_snp_close_idx] & ~core_bit;
+      outst_q[pipe_p4_snp_close_idx]   <= outst_q[pipe_p4_snp_close_idx] & ~core_bit;
+    end
+    if (pipe_p4_snp_unsend) begin
+      pending_q[pipe_p4_snp_close_idx] <= pending_q[pipe_p4_snp_close_idx] & ~core_bit;
+    end
+    if (pipe_p4_snp_new) begin
+      opcode_q[pipe_p4_snp_idx]  <= pipe_p4_snp_opcode;
+      line_q[pipe_p4_snp_idx]    <= pipe_p4_snp_line;
+      pending_q[pipe_p4_snp_idx] <= pipe_p4_snp_targets;
+      outst_q[pipe_p4_snp_idx]   <= {CL2_NCORE{1'b0}};
+    end
+  end
+
+  assign snp_core_busy = busy_q;
+
+  // LINE OF THE OUTSTANDING SNOOP PER CORE
+  reg [CL2_LA_W-1:0] busy_line_q[0:CL2_NCORE-1];
+
+  always @(posedge clk) begin
+    if (send) begin
+      busy_line_q[send_core] <= line_q[cand_idx_q];
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < CL2_NCORE; g = g + 1) begin : g_busy_line
+      assign snp_busy_line_flat[g*CL2_LA_W+:CL2_LA_W] = busy_line_q[g];
+    end
+  endgenerate
+
+endmodule

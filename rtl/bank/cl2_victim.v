@@ -1,0 +1,279 @@
+// Victim buffer holding evicted lines through back-invalidation and writeback.
+module cl2_victim #(
+    parameter integer BANKS = 4,
+    parameter integer SETS  = 512
+) (
+    clk,
+    rst_n,
+    pipe_p4_vic_alloc,
+    pipe_p4_vic_idx,
+    pipe_p4_vic_line,
+    pipe_p4_vic_holders,
+    pipe_p4_vic_dirty,
+    pipe_p4_vic_upd,
+    pipe_p4_vic_upd_idx,
+    pipe_p4_vic_upd_data,
+    wb_p4_data,
+    pipe_vic_rd_v,
+    pipe_vic_rd_idx,
+    dat_rd_valid,
+    dat_rd_line,
+    dat_rd_uncorrectable,
+    dat_rd_corrected,
+    dat_rd_syndrome,
+    snp_done_v,
+    snp_done_idx,
+    vic_line_flat,
+    vic_valid,
+    vic_any_free,
+    vic_free_idx,
+    vic_retire,
+    bank_aw_valid,
+    bank_aw_line,
+    axm_aw_ready,
+    bank_w_valid,
+    bank_w_data,
+    bank_w_last,
+    axm_w_ready,
+    vic_ecc_v,
+    vic_ecc_uncorr,
+    vic_ecc_syndrome,
+    vic_ecc_line
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
+  /* verilator lint_off UNUSEDSIGNAL */  // the bank hash ignores bank bits above the bank count
+  `include "cl2_defs.vh"
+  `include "cl2_geom.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDPARAM */
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+
+  // ALLOCATION AND UPDATES FROM P4
+  input wire pipe_p4_vic_alloc;
+  input wire [CL2_VICTIM_W-1:0] pipe_p4_vic_idx;
+  input wire [CL2_LA_W-1:0] pipe_p4_vic_line;
+  input wire [CL2_NCORE-1:0] pipe_p4_vic_holders;
+  input wire pipe_p4_vic_dirty;
+  input wire pipe_p4_vic_upd;
+  input wire [CL2_VICTIM_W-1:0] pipe_p4_vic_upd_idx;
+  input wire pipe_p4_vic_upd_data;
+  input wire [CL2_LINE_W-1:0] wb_p4_data;
+
+  // ARRAY READ OF THE VICTIM
+  input wire pipe_vic_rd_v;
+  input wire [CL2_VICTIM_W-1:0] pipe_vic_rd_idx;
+  input wire dat_rd_valid;
+  input wire [CL2_LINE_W-1:0] dat_rd_line;
+  input wire dat_rd_uncorrectable;
+  input wire dat_rd_corrected;
+  input wire [CL2_SYNDROME_W-1:0] dat_rd_syndrome;
+
+  // BACK-INVALIDATION DONE
+  input wire snp_done_v;
+  input wire [CL2_STAG_IDX_W-1:0] snp_done_idx;
+
+  // STATE
+  output wire [CL2_VICTIMS*CL2_LA_W-1:0] vic_line_flat;
+  output wire [CL2_VICTIMS-1:0] vic_valid;
+  output wire vic_any_free;
+  output reg [CL2_VICTIM_W-1:0] vic_free_idx;
+  output wire vic_retire;
+
+  // WRITEBACK
+  output wire bank_aw_valid;
+  output wire [CL2_LA_W-1:0] bank_aw_line;
+  input wire axm_aw_ready;
+  output wire bank_w_valid;
+  output wire [CL2_BEAT_W-1:0] bank_w_data;
+  output wire bank_w_last;
+  input wire axm_w_ready;
+
+  // ECC EVENTS ON VICTIM READS
+  output wire vic_ecc_v;
+  output wire vic_ecc_uncorr;
+  output wire [CL2_SYNDROME_W-1:0] vic_ecc_syndrome;
+  output wire [CL2_LA_W-1:0] vic_ecc_line;
+
+  // ENTRY STATE
+  reg [CL2_VICTIMS-1:0] valid_q;
+  reg [CL2_VICTIMS-1:0] bi_done_q;
+  reg [CL2_VICTIMS-1:0] dirty_q;
+  reg [CL2_VICTIMS-1:0] data_v_q;
+  reg [CL2_VICTIMS-1:0] newer_q;  // data came from an L1 after the array read
+  reg [CL2_VICTIMS-1:0] writing_q;
+  reg [   CL2_LA_W-1:0] line_q  [0:CL2_VICTIMS-1];
+  reg [ CL2_LINE_W-1:0] data_q  [0:CL2_VICTIMS-1];
+
+  integer i;
+
+  always @(*) begin
+    vic_free_idx = {CL2_VICTIM_W{1'b0}};
+    for (i = CL2_VICTIMS - 1; i >= 0; i = i - 1) begin
+      if (!valid_q[i]) begin
+        vic_free_idx = i[CL2_VICTIM_W-1:0];
+      end
+    end
+  end
+
+  assign vic_any_free = !(&valid_q);
+
+  // WRITEBACK ENGINE
+  reg                    wr_v_q;
+  reg [CL2_VICTIM_W-1:0] wr_idx_q;
+  reg                    aw_done_q;
+  reg                    beat_q;
+  reg [ CL2_VICTIMS-1:0] ready_vec;
+  reg [ CL2_VICTIMS-1:0] clean_vec;
+  reg                    start_v;
+  reg [CL2_VICTIM_W-1:0] start_idx;
+  reg                    clean_v;
+  reg [CL2_VICTIM_W-1:0] clean_idx;
+
+  always @(*) begin
+    ready_vec = valid_q & bi_done_q & data_v_q & dirty_q & ~writing_q;
+    clean_vec = valid_q & bi_done_q & data_v_q & ~dirty_q;
+    start_v   = 1'b0;
+    start_idx = {CL2_VICTIM_W{1'b0}};
+    clean_v   = 1'b0;
+    clean_idx = {CL2_VICTIM_W{1'b0}};
+    for (i = CL2_VICTIMS - 1; i >= 0; i = i - 1) begin
+      if (ready_vec[i]) begin
+        start_v   = 1'b1;
+        start_idx = i[CL2_VICTIM_W-1:0];
+      end
+      if (clean_vec[i]) begin
+        clean_v   = 1'b1;
+        clean_idx = i[CL2_VICTIM_W-1:0];
+      end
+    end
+  end
+
+  wire aw_fire = wr_v_q && !aw_done_q && axm_aw_ready;
+  wire w_fire = wr_v_q && aw_done_q && axm_w_ready;
+  wire w_last_fire = w_fire && beat_q;
+  wire start = start_v && !wr_v_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_v_q    <= 1'b0;
+      aw_done_q <= 1'b0;
+      beat_q    <= 1'b0;
+    end else begin
+      if (start) begin
+        wr_v_q    <= 1'b1;
+        aw_done_q <= 1'b0;
+        beat_q    <= 1'b0;
+      end else begin
+        if (aw_fire) begin
+          aw_done_q <= 1'b1;
+        end
+        if (w_fire) begin
+          beat_q <= 1'b1;
+        end
+        if (w_last_fire) begin
+          wr_v_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      wr_idx_q <= start_idx;
+    end
+  end
+
+  assign bank_aw_valid = wr_v_q && !aw_done_q;
+  assign bank_aw_line = line_q[wr_idx_q];
+  assign bank_w_valid = wr_v_q && aw_done_q;
+  assign bank_w_data   = beat_q ? data_q[wr_idx_q][CL2_LINE_W-1:CL2_BEAT_W] :
+      data_q[wr_idx_q][CL2_BEAT_W-1:0];
+  assign bank_w_last = beat_q;
+
+  // RETIREMENT
+  // A dirty entry frees at its last W beat, a clean one as soon as its
+  // back-invalidation is over. One retirement per cycle, dirty first.
+  wire                    retire_dirty = w_last_fire;
+  wire                    retire_clean = clean_v && !retire_dirty;
+  wire [CL2_VICTIM_W-1:0] retire_idx = retire_dirty ? wr_idx_q : clean_idx;
+  wire                    retire = retire_dirty || retire_clean;
+
+  assign vic_retire = retire;
+
+  // ARRAY CAPTURE
+  wire capture = pipe_vic_rd_v && dat_rd_valid;
+
+  assign vic_ecc_v        = capture && (dat_rd_uncorrectable || dat_rd_corrected);
+  assign vic_ecc_uncorr   = dat_rd_uncorrectable;
+  assign vic_ecc_syndrome = dat_rd_syndrome;
+  assign vic_ecc_line     = line_q[pipe_vic_rd_idx];
+
+  // ENTRY UPDATE
+  wire vic_snp_done = snp_done_v && snp_done_idx[CL2_MSHR_W];
+  wire [CL2_VICTIM_W-1:0] done_vic = snp_done_idx[CL2_VICTIM_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q   <= {CL2_VICTIMS{1'b0}};
+      bi_done_q <= {CL2_VICTIMS{1'b0}};
+      dirty_q   <= {CL2_VICTIMS{1'b0}};
+      data_v_q  <= {CL2_VICTIMS{1'b0}};
+      newer_q   <= {CL2_VICTIMS{1'b0}};
+      writing_q <= {CL2_VICTIMS{1'b0}};
+    end else begin
+      if (retire) begin
+        valid_q[retire_idx]   <= 1'b0;
+        writing_q[retire_idx] <= 1'b0;
+      end
+      if (start) begin
+        writing_q[start_idx] <= 1'b1;
+      end
+      if (vic_snp_done) begin
+        bi_done_q[done_vic] <= 1'b1;
+      end
+      if (capture) begin
+        data_v_q[pipe_vic_rd_idx] <= 1'b1;
+      end
+      if (pipe_p4_vic_upd && pipe_p4_vic_upd_data) begin
+        dirty_q[pipe_p4_vic_upd_idx] <= 1'b1;
+        newer_q[pipe_p4_vic_upd_idx] <= 1'b1;
+      end
+      if (pipe_p4_vic_alloc) begin
+        valid_q[pipe_p4_vic_idx]   <= 1'b1;
+        bi_done_q[pipe_p4_vic_idx] <= (pipe_p4_vic_holders == {CL2_NCORE{1'b0}});
+        dirty_q[pipe_p4_vic_idx]   <= pipe_p4_vic_dirty;
+        data_v_q[pipe_p4_vic_idx]  <= 1'b0;
+        newer_q[pipe_p4_vic_idx]   <= 1'b0;
+        writing_q[pipe_p4_vic_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_p4_vic_alloc) begin
+      line_q[pipe_p4_vic_idx] <= pipe_p4_vic_line;
+    end
+    if (capture && !newer_q[pipe_vic_rd_idx] &&
+        !(pipe_p4_vic_upd && pipe_p4_vic_upd_data && (pipe_p4_vic_upd_idx == pipe_vic_rd_idx))) begin
+      data_q[pipe_vic_rd_idx] <= dat_rd_line;
+    end
+    if (pipe_p4_vic_upd && pipe_p4_vic_upd_data) begin
+      data_q[pipe_p4_vic_upd_idx] <= wb_p4_data;
+    end
+  end
+
+  // STATE OUT
+  genvar g;
+  generate
+    for (g = 0; g < CL2_VICTIMS; g = g + 1) begin : g_flat
+      assign vic_line_flat[g*CL2_LA_W+:CL2_LA_W] = line_q[g];
+    end
+  endgenerate
+
+  assign vic_valid = valid_q;
+
+endmodule

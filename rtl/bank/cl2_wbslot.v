@@ -1,0 +1,149 @@
+// Writeback slots, one SRSP message with its data per core.
+module cl2_wbslot #(
+    parameter integer BANKS = 4,
+    parameter integer SETS  = 512
+) (
+    clk,
+    rst_n,
+    init_done,
+    bank_srsp_ready,
+    xbar_srsp_valid,
+    xbar_srsp_core,
+    xbar_srsp_opcode,
+    xbar_srsp_addr,
+    xbar_srsp_stag,
+    xbar_srsp_txn,
+    xbar_srsp_last,
+    xbar_srsp_data,
+    wb_want,
+    wb_need_ack,
+    arb_next_slot_v,
+    arb_next_slot,
+    arb_pick_slot,
+    wb_rd_opcode,
+    wb_rd_line,
+    wb_rd_stag,
+    wb_rd_txn,
+    pipe_p4_slot,
+    pipe_p4_srsp_done,
+    pipe_p4_srsp_retry,
+    wb_p4_data
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
+  /* verilator lint_off UNUSEDSIGNAL */  // the bank hash ignores bank bits above the bank count
+  `include "cl2_defs.vh"
+  `include "cl2_geom.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDPARAM */
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire init_done;
+
+  // SRSP IN
+  output wire [CL2_NCORE-1:0] bank_srsp_ready;
+  input wire xbar_srsp_valid;
+  input wire [CL2_CORE_W-1:0] xbar_srsp_core;
+  input wire [CL2_SRSP_OP_W-1:0] xbar_srsp_opcode;
+  input wire [CL2_LA_W-1:0] xbar_srsp_addr;
+  input wire [CL2_STAG_W-1:0] xbar_srsp_stag;
+  input wire [CL2_TXN_W-1:0] xbar_srsp_txn;
+  input wire xbar_srsp_last;
+  input wire [CL2_BEAT_W-1:0] xbar_srsp_data;
+
+  // WORK OFFERED TO THE ARBITER
+  output wire [CL2_NCORE-1:0] wb_want;
+  output wire [CL2_NCORE-1:0] wb_need_ack;
+  input wire arb_next_slot_v;
+  input wire [CL2_CORE_W-1:0] arb_next_slot;
+
+  // P0 READ
+  input wire [CL2_CORE_W-1:0] arb_pick_slot;
+  output wire [CL2_SRSP_OP_W-1:0] wb_rd_opcode;
+  output wire [CL2_LA_W-1:0] wb_rd_line;
+  output wire [CL2_STAG_W-1:0] wb_rd_stag;
+  output wire [CL2_TXN_W-1:0] wb_rd_txn;
+
+  // P4
+  input wire [CL2_CORE_W-1:0] pipe_p4_slot;
+  input wire pipe_p4_srsp_done;
+  input wire pipe_p4_srsp_retry;
+  output wire [CL2_LINE_W-1:0] wb_p4_data;
+
+  // SLOT STATE
+  reg [CL2_NCORE-1:0] busy_q;
+  reg [CL2_NCORE-1:0] full_q;
+  reg [CL2_NCORE-1:0] inpipe_q;
+  reg [CL2_NCORE-1:0] ready_q;
+  reg [CL2_SRSP_OP_W-1:0] opcode_q[0:CL2_NCORE-1];
+  reg [CL2_LA_W-1:0] line_q[0:CL2_NCORE-1];
+  reg [CL2_STAG_W-1:0] stag_q[0:CL2_NCORE-1];
+  reg [CL2_TXN_W-1:0] txn_q[0:CL2_NCORE-1];
+  reg [CL2_BEAT_W-1:0] half0_q[0:CL2_NCORE-1];
+  reg [CL2_BEAT_W-1:0] half1_q[0:CL2_NCORE-1];
+
+  wire [CL2_NCORE-1:0] in_bit = xbar_srsp_valid ?
+      ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << xbar_srsp_core) : {CL2_NCORE{1'b0}};
+  wire [CL2_NCORE-1:0] done_bit = pipe_p4_srsp_done ?
+      ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << pipe_p4_slot) : {CL2_NCORE{1'b0}};
+  wire [CL2_NCORE-1:0] retry_bit = pipe_p4_srsp_retry ?
+      ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << pipe_p4_slot) : {CL2_NCORE{1'b0}};
+  wire [CL2_NCORE-1:0] pick_bit = arb_next_slot_v ?
+      ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << arb_next_slot) : {CL2_NCORE{1'b0}};
+  wire [CL2_NCORE-1:0] last_bit = xbar_srsp_last ? in_bit : {CL2_NCORE{1'b0}};
+  wire [CL2_NCORE-1:0] busy_next = (busy_q | in_bit) & ~done_bit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q   <= {CL2_NCORE{1'b0}};
+      full_q   <= {CL2_NCORE{1'b0}};
+      inpipe_q <= {CL2_NCORE{1'b0}};
+      ready_q  <= {CL2_NCORE{1'b0}};
+    end else begin
+      busy_q   <= busy_next;
+      full_q   <= (full_q | last_bit) & ~done_bit;
+      inpipe_q <= (inpipe_q | pick_bit) & ~done_bit & ~retry_bit;
+      ready_q  <= init_done ? ~busy_next : {CL2_NCORE{1'b0}};
+    end
+  end
+
+  // PAYLOAD
+  // The first data beat is half 0, the last beat of a data message half 1.
+  wire first_beat = !xbar_srsp_last;
+
+  always @(posedge clk) begin
+    if (xbar_srsp_valid) begin
+      opcode_q[xbar_srsp_core] <= xbar_srsp_opcode;
+      line_q[xbar_srsp_core]   <= xbar_srsp_addr;
+      stag_q[xbar_srsp_core]   <= xbar_srsp_stag;
+      txn_q[xbar_srsp_core]    <= xbar_srsp_txn;
+      if (first_beat) begin
+        half0_q[xbar_srsp_core] <= xbar_srsp_data;
+      end else begin
+        half1_q[xbar_srsp_core] <= xbar_srsp_data;
+      end
+    end
+  end
+
+  // WORK OFFERED
+  genvar g;
+  generate
+    for (g = 0; g < CL2_NCORE; g = g + 1) begin : g_need
+      assign wb_need_ack[g] = (opcode_q[g] == CL2_SRSP_WRITEBACK) ||
+          (opcode_q[g] == CL2_SRSP_EVICT);
+    end
+  endgenerate
+
+  assign wb_want         = full_q & ~inpipe_q;
+  assign bank_srsp_ready = ready_q;
+
+  // READS
+  assign wb_rd_opcode    = opcode_q[arb_pick_slot];
+  assign wb_rd_line      = line_q[arb_pick_slot];
+  assign wb_rd_stag      = stag_q[arb_pick_slot];
+  assign wb_rd_txn       = txn_q[arb_pick_slot];
+  assign wb_p4_data      = {half1_q[pipe_p4_slot], half0_q[pipe_p4_slot]};
+
+endmodule
