@@ -376,7 +376,7 @@ APB4 slave port
    * - ``apb_pready``
      - out
      - 1
-     - High out of reset (no wait states), low in reset
+     - Low in reset. High out of reset (no wait states), except one wait state for an access whose setup phase fell inside reset
    * - ``apb_pslverr``
      - out
      - 1
@@ -540,6 +540,18 @@ A DataShared or DataUnique with BUS_ERR or ECC_ERR still has two beats,
 still carries a completion tag and still needs a CompAck. The core does not
 install the line, and the directory does not record it as a holder.
 UpgradeAck and WbAck are always OKAY.
+
+Request service order
+~~~~~~~~~~~~~~~~~~~~~
+
+Each bank serves the requests offered to it in rotations. Within a rotation
+the oldest eligible request among the sources not yet served in that rotation
+is taken, and a new rotation starts when every waiting source has been served.
+Requests of two cores that reach the L2 port in the same cycle count the lower
+core as older. A request that stays eligible therefore waits for at most 19
+requests of other sources (two rotations over the ten sources) before it is
+taken. A request is eligible when the bank has a free MSHR, a response slot
+for the requester and, for a core, a free completion-tracker entry.
 
 L1 obligations
 ~~~~~~~~~~~~~~
@@ -1092,7 +1104,9 @@ R + ``SETS`` + 3.
 - A core that wants to send a request in cycle R holds no credit, so the
   request waits for its credits.
 - ``apb_pready`` is high from cycle R and an access phase in cycle R or later
-  completes normally. The registers hold their reset values.
+  completes. An access phase whose setup phase fell before cycle R gets one
+  wait state (``apb_pready`` low for one cycle) while its read data is
+  registered. The registers hold their reset values.
 - RREADY and BREADY are high from cycle R. The I/O port's ready signals stay
   low until ``STATUS.INIT_DONE``.
 - Cores, memory and the I/O master must be reset with the block. A reset in

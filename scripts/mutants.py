@@ -30,6 +30,23 @@ DATA_OPERATORS = [
     ("+", "-"), ("-", "+"), ("^", "|"), ("~", ""), ("&", "|"), ("|", "&"),
     ("<<", ">>"), (">>", "<<"),
 ]
+# Unit of each RTL file and the testbench and tests that exercise it.
+UNITS = [
+    ("rtl/lib/cl2_secded", "secded", "dv/unit/secded", "unit_secded."),
+    ("rtl/lib/cl2_ram", "ram", "dv/unit/data_array", "unit_data_array."),
+    ("rtl/lib/cl2_fifo", "fifo", "dv/unit/fifo", "unit_fifo."),
+    ("rtl/lib/cl2_rst_sync", "rst_sync", "dv/unit/rst_sync", "unit_rst_sync."),
+    ("rtl/bank/cl2_data_array", "data_array", "dv/unit/data_array",
+     "unit_data_array."),
+    ("rtl/bank/cl2_amo_alu", "amo_alu", "dv/unit/amo_alu", "unit_amo_alu."),
+    ("rtl/bank/", "bank", "dv/bank", "bank.random_s4"),
+    ("rtl/port/cl2_req_arb", "req_arb", "dv/unit/req_arb", "unit_req_arb."),
+    ("rtl/port/", "port", "dv/unit/port", "unit_port."),
+    ("rtl/mem/", "axi_master", "dv/unit/axi_master", "unit_axi_master."),
+    ("rtl/ctl/", "regs", "dv/unit/regs", "unit_regs."),
+    ("rtl/io/", "io_decerr", "dv/unit/io_decerr", "unit_io_decerr."),
+    ("rtl/top/", "top", "dv/top", "top.random_b4"),
+]
 CONTROL_HINT = re.compile(r"\bif\b|==|!=|&&|\|\||\?|valid|ready|state|busy")
 SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|"
                   r"localparam\b|parameter\b|wire\b|reg\b|integer\b|genvar\b|"
@@ -93,10 +110,17 @@ def shuf(items, count, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def unit_of(name):
+    for prefix, unit, bench, test in UNITS:
+        if name.startswith(prefix):
+            return unit, bench, test
+    raise SystemExit(f"{name}: no unit")
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    files = [ROOT / name for name in args.files]
+    files = sorted(path for path in (ROOT / "rtl").rglob("*.v"))
     pools = candidates(files)
     half = args.count // 2
     picks = []
@@ -108,11 +132,12 @@ def draw(args):
     for kind, item in picks:
         name, number = item.split(":")
         text = (ROOT / name).read_text().splitlines()[int(number) - 1]
+        unit, bench, test = unit_of(name)
         rows.append({
-            "id": f"M{next_id:02d}", "unit": args.unit, "kind": kind,
+            "id": f"M{next_id:02d}", "unit": unit, "kind": kind,
             "file": name, "line": number, "old": text.strip(),
-            "new": mutate(text, kind).strip(), "bench": args.bench,
-            "test": args.test, "ci": "no"})
+            "new": mutate(text, kind).strip(), "bench": bench,
+            "test": test, "ci": "no"})
         next_id += 1
     write_table(rows)
     print(f"{len(picks)} rows added to {TABLE.relative_to(ROOT)}")
@@ -127,7 +152,12 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "LINE GONE", ""
+        # the line may have moved; it counts only while its text is unique
+        matches = [number for number, text in enumerate(lines)
+                   if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row["id"], "LINE GONE", ""
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
@@ -166,12 +196,8 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
-    draw_parser.add_argument("--unit", required=True)
-    draw_parser.add_argument("--bench", required=True)
-    draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", type=int, default=1)
-    draw_parser.add_argument("files", nargs="+")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--jobs", type=int, default=4)

@@ -68,7 +68,7 @@ def run(binary, name, plusargs, log):
     cmd = [str(binary), *plusargs]
     if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
         cmd.append("+verilator+seed+1")
-    cmd.append("+verilator+rand+reset+2")
+    cmd += ["+verilator+rand+reset+2", "+verilator+quiet"]
     with log.open("w") as handle:
         result = subprocess.run(cmd, cwd=ROOT, stdout=handle,
                                 stderr=subprocess.STDOUT)

@@ -211,27 +211,32 @@ module cl2_regs #(
   end
 
   // APB RESPONSE
+  // An access phase whose setup phase fell inside reset has no registered
+  // read data yet, so it gets one wait state while the data is registered.
   wire setup = apb_psel && !apb_penable;
   wire access = apb_psel && apb_penable;
-  wire write_ok = access && apb_pwrite && mapped && !read_only;
+  reg setup_seen_q;
+  wire late_access = access && !setup_seen_q;
+  wire capture = setup || late_access;
+  wire write_ok = access && apb_pready && apb_pwrite && mapped && !read_only;
   reg [DATA_W-1:0] prdata_q;
   reg pslverr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prdata_q  <= {DATA_W{1'b0}};
-      pslverr_q <= 1'b0;
+      setup_seen_q <= 1'b0;
+      prdata_q     <= {DATA_W{1'b0}};
+      pslverr_q    <= 1'b0;
     end else begin
-      prdata_q  <= (setup && !apb_pwrite) ? read_value : {DATA_W{1'b0}};
-      pslverr_q <= setup && (!mapped || (apb_pwrite && read_only));
+      setup_seen_q <= capture || (setup_seen_q && !(access && apb_pready));
+      prdata_q     <= (capture && !apb_pwrite) ? read_value : {DATA_W{1'b0}};
+      pslverr_q    <= capture && (!mapped || (apb_pwrite && read_only));
     end
   end
 
   assign apb_prdata  = prdata_q;
-  assign apb_pslverr = pslverr_q;
-  // PREADY follows the synchronized reset, so it is low in reset and high
-  // from the first cycle out of it.
-  assign apb_pready  = rst_n;
+  assign apb_pslverr = pslverr_q && apb_pready;
+  assign apb_pready  = rst_n && !late_access;
 
   // BYTE LANES
   reg [DATA_W-1:0] lane_mask;

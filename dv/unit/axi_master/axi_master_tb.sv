@@ -29,6 +29,8 @@ module axi_master_tb;
   int    issue_pct;
   int    write_pct;
   int    interleave_pct;
+  int    w_valid_pct;
+  int    min_w_rate;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -47,6 +49,8 @@ module axi_master_tb;
     if (!$value$plusargs("issue=%d", issue_pct)) issue_pct = 40;
     if (!$value$plusargs("write=%d", write_pct)) write_pct = 25;
     if (!$value$plusargs("interleave=%d", interleave_pct)) interleave_pct = 30;
+    if (!$value$plusargs("w_valid=%d", w_valid_pct)) w_valid_pct = 70;
+    if (!$value$plusargs("min_w_rate=%d", min_w_rate)) min_w_rate = 0;
   end
 
   // CLOCK, RESET AND WATCHDOG
@@ -197,6 +201,9 @@ module axi_master_tb;
   int in_flight_writes[logic [LA_W-1:0]];  // bank AW handshake to memory B
   logic [LA_W-1:0] line_pool[NBANK][$];
   int reads_done = 0;
+  int w_beats = 0;
+  longint first_w_cycle = -1;
+  longint last_w_cycle = 0;
   int reads_completed[NBANK];
   int writes_completed[NBANK];
   int writes_done = 0;
@@ -318,6 +325,9 @@ module axi_master_tb;
       end
       if (wvalid && wready) begin
         w_beat_t beat;
+        w_beats++;
+        if (first_w_cycle < 0) first_w_cycle = now;
+        last_w_cycle = now;
         if (aw_earlier * 2 <= w_queue.size())
           mismatch("W beat before the AW of its burst was accepted");
         beat.data = wdata;
@@ -428,11 +438,17 @@ module axi_master_tb;
       r_sent_q <= 1'b0;
       reset_cycles++;
       // The first edge in reset applies the asynchronous reset in simulation.
-      if (reset_cycles > 1 && {arvalid, awvalid, wvalid, rready, bready, axm_err_valid} !== '0
-          || {axm_ar_ready, axm_aw_ready, axm_w_ready, axm_r_valid} !== '0)
-        mismatch($sformatf("valid or ready output high in reset: %b %b", {arvalid, awvalid,
-                           wvalid, rready, bready, axm_err_valid}, {axm_ar_ready, axm_aw_ready,
-                           axm_w_ready, axm_r_valid}));
+      if (reset_cycles > 1 && ({arvalid, awvalid, wvalid, rready, bready, axm_err_valid} !== '0
+          || {axm_ar_ready, axm_aw_ready, axm_w_ready, axm_r_valid} !== '0))
+        mismatch($sformatf(
+                 "valid or ready output high in reset: %b %b",
+                 {
+                   arvalid, awvalid, wvalid, rready, bready, axm_err_valid
+                 },
+                 {
+                   axm_ar_ready, axm_aw_ready, axm_w_ready, axm_r_valid
+                 }
+                 ));
     end else begin
       reset_cycles = 0;
       if (r_sent_q) begin
@@ -680,7 +696,7 @@ module axi_master_tb;
         // W driver
         if (w_free) begin
           w_valid_q[bank] <= 1'b0;
-          if (bank_writes[bank].size() > 0 && chance(70)) begin
+          if (bank_writes[bank].size() > 0 && chance(w_valid_pct)) begin
             write_t write = bank_writes[bank][0];
             w_valid_q[bank] <= 1'b1;
             bank_w_data[bank*BEAT_W+:BEAT_W] <= pattern(
@@ -918,9 +934,15 @@ module axi_master_tb;
       wait_quiet(20000);
       if (reads_done < read_target * NBANK || writes_done < write_target * NBANK)
         mismatch($sformatf("only %0d reads and %0d writes completed", reads_done, writes_done));
-      if (hazard_reads == 0 || hazard_writes == 0)
+      if (read_target > 0 && write_target > 0 && (hazard_reads == 0 || hazard_writes == 0))
         mismatch("random traffic made no read or write hazard");
       if (r_error_pct > 0 && read_errors == 0) mismatch("no read error was injected");
+      if (w_beats > 0) begin
+        int rate;
+        rate = int'((100 * longint'(w_beats)) / (last_w_cycle - first_w_cycle + 1));
+        $display("W channel busy %0d%% of the cycles from the first to the last beat", rate);
+        if (rate < min_w_rate) mismatch($sformatf("W channel below %0d%%", min_w_rate));
+      end
       if (b_error_pct > 0 && write_errors == 0) mismatch("no write error was injected");
     end
 

@@ -1,0 +1,497 @@
+package cl2_env_pkg;
+
+  import cl2_ref_pkg::*;
+  import cl2_axi_pkg::*;
+  import cl2_l1_pkg::*;
+
+  // I/O MASTER
+  // Drives random bursts into the I/O slave port. This release answers every
+  // read with ARLEN+1 zero beats of DECERR and every write with one DECERR B
+  // after its last W beat.
+  class cl2_io_burst;
+    bit [5:0] id;
+    int len;
+    int beats;
+  endclass
+
+  class cl2_io_master;
+    virtual cl2_axi_if vif;
+    cl2_ref_model model;
+    longint cycle;
+    int reads_to_issue;
+    int writes_to_issue;
+    int ready_pct = 70;
+    cl2_io_burst ar_current;
+    cl2_io_burst aw_current;
+    cl2_io_burst w_queue[$];
+    cl2_io_burst w_current;
+    cl2_io_burst reads[int];
+    cl2_io_burst writes_sent[int];  // every W beat sent, B awaited
+    int write_ids_open[int];
+    int reads_done;
+    int writes_done;
+    longint first_ready_cycle = -1;
+
+    function new(virtual cl2_axi_if vif, cl2_ref_model model);
+      this.vif = vif;
+      this.model = model;
+      reset();
+    endfunction
+
+    function void reset();
+      ar_current = null;
+      aw_current = null;
+      w_queue.delete();
+      w_current = null;
+      reads.delete();
+      writes_sent.delete();
+      write_ids_open.delete();
+      vif.arvalid = 0;
+      vif.awvalid = 0;
+      vif.wvalid = 0;
+      vif.rready = 0;
+      vif.bready = 0;
+      first_ready_cycle = -1;
+    endfunction
+
+    function bit idle();
+      return reads_to_issue == 0 && writes_to_issue == 0 && ar_current == null && aw_current == null &&
+          w_queue.size() == 0 && w_current == null && reads.num() == 0 && writes_sent.num() == 0;
+    endfunction
+
+    function void check(bit condition, string message);
+      if (!condition) model.error({"I/O port: ", message});
+    endfunction
+
+    function cl2_io_burst new_burst(int base);
+      cl2_io_burst burst = new();
+      int tries = 0;
+      do begin
+        burst.id = 6'(base + $urandom_range(31));
+        tries++;
+      end while ((reads.exists(int'(burst.id)) || write_ids_open.exists(int'(burst.id))) && tries < 100);
+      if (tries >= 100) return null;
+      burst.len = $urandom_range(7);
+      return burst;
+    endfunction
+
+    function void drive(longint now);
+      cycle = now;
+      if (ar_current == null && reads_to_issue > 0 && $urandom_range(3) == 0) begin
+        ar_current = new_burst(0);
+        if (ar_current != null) begin
+          vif.araddr = {$urandom(), $urandom()} & 44'hFFF_FFFF_FFE0;
+          vif.arid = ar_current.id;
+          vif.arlen = 8'(ar_current.len);
+          vif.arsize = 3'd5;
+          vif.arburst = 2'b01;
+          vif.arlock = 0;
+          vif.arcache = 4'b0011;
+          vif.arprot = 0;
+        end
+      end
+      vif.arvalid = (ar_current != null);
+      if (aw_current == null && writes_to_issue > 0 && $urandom_range(3) == 0) begin
+        aw_current = new_burst(32);
+        if (aw_current != null) begin
+          write_ids_open[int'(aw_current.id)] = 1;
+          vif.awaddr = {$urandom(), $urandom()} & 44'hFFF_FFFF_FFE0;
+          vif.awid = aw_current.id;
+          vif.awlen = 8'(aw_current.len);
+          vif.awsize = 3'd5;
+          vif.awburst = 2'b01;
+          vif.awlock = 0;
+          vif.awcache = 4'b0011;
+          vif.awprot = 0;
+        end
+      end
+      vif.awvalid = (aw_current != null);
+      if (w_current == null && w_queue.size() > 0) w_current = w_queue.pop_front();
+      vif.wvalid = (w_current != null) && $urandom_range(99) < 80;
+      if (w_current != null) begin
+        vif.wdata = {8{$urandom()}};
+        vif.wstrb = '1;
+        vif.wlast = (w_current.beats == w_current.len);
+      end
+      vif.rready = $urandom_range(99) < ready_pct;
+      vif.bready = $urandom_range(99) < ready_pct;
+    endfunction
+
+    function void sample(bit in_reset);
+      if (in_reset) begin
+        check(!vif.arready && !vif.awready && !vif.wready, "ready high in reset");
+        return;
+      end
+      if (first_ready_cycle < 0 && (vif.arready || vif.awready || vif.wready)) first_ready_cycle = cycle;
+
+      if (vif.arvalid && vif.arready) begin
+        reads[int'(ar_current.id)] = ar_current;
+        ar_current = null;
+        reads_to_issue--;
+      end
+      if (vif.awvalid && vif.awready) begin
+        w_queue.push_back(aw_current);
+        aw_current = null;
+        writes_to_issue--;
+      end
+      if (vif.wvalid && vif.wready) begin
+        w_current.beats++;
+        if (w_current.beats > w_current.len) begin
+          writes_sent[int'(w_current.id)] = w_current;
+          w_current = null;
+        end
+      end
+
+      if (vif.rvalid && vif.rready) begin
+        if (!reads.exists(int'(vif.rid))) check(0, $sformatf("R with unknown RID %0d", vif.rid));
+        else begin
+          cl2_io_burst burst = reads[int'(vif.rid)];
+          check(vif.rresp == 2'b11, $sformatf("RRESP %0d, DECERR expected", vif.rresp));
+          check(vif.rdata == 0, "R data not zero");
+          check(vif.rlast == (burst.beats == burst.len),
+                $sformatf("RLAST %0d on beat %0d of %0d", vif.rlast, burst.beats, burst.len + 1));
+          burst.beats++;
+          if (vif.rlast || burst.beats > burst.len) begin
+            reads.delete(int'(vif.rid));
+            reads_done++;
+          end
+        end
+      end
+      if (vif.bvalid && vif.bready) begin
+        if (!writes_sent.exists(int'(vif.bid)))
+          check(0, $sformatf("B for BID %0d before its last W beat or never written", vif.bid));
+        else begin
+          check(vif.bresp == 2'b11, $sformatf("BRESP %0d, DECERR expected", vif.bresp));
+          writes_sent.delete(int'(vif.bid));
+          write_ids_open.delete(int'(vif.bid));
+          writes_done++;
+        end
+      end
+    endfunction
+  endclass
+
+  // APB DRIVER
+  class cl2_apb_driver;
+    virtual cl2_apb_if vif;
+    cl2_ref_model model;
+    bit trace;
+
+    function new(virtual cl2_apb_if vif, cl2_ref_model model);
+      this.vif = vif;
+      this.model = model;
+      vif.psel = 0;
+      vif.penable = 0;
+      vif.pwrite = 0;
+      vif.paddr = 0;
+      vif.pwdata = 0;
+      vif.pstrb = 0;
+      vif.pprot = 0;
+      trace = $test$plusargs("trace_apb");
+    endfunction
+
+    task automatic access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                          output bit slverr, input bit [3:0] strobe = 4'hF);
+      bit ready;
+      @(negedge vif.clk);
+      vif.psel = 1;
+      vif.penable = 0;
+      vif.pwrite = write;
+      vif.paddr = addr;
+      vif.pwdata = wdata;
+      vif.pstrb = write ? strobe : 4'h0;
+      vif.pprot = 0;
+      @(negedge vif.clk);
+      vif.penable = 1;
+      do begin
+        #4;
+        ready = vif.pready;
+        rdata = vif.prdata;
+        slverr = vif.pslverr;
+        if (!ready) model.error($sformatf("APB %h: PREADY low, zero wait states expected", addr));
+        if (trace) $display("[%0d] APB %s %h data %h slverr %0d", $time / 10, write ? "write" : "read", addr,
+                            write ? wdata : rdata, slverr);
+        @(negedge vif.clk);
+      end while (!ready);
+      vif.psel = 0;
+      vif.penable = 0;
+    endtask
+
+    task automatic read(bit [11:0] addr, output bit [31:0] rdata, input bit expect_error = 0);
+      bit slverr;
+      access(0, addr, 0, rdata, slverr);
+      if (slverr != expect_error) model.error($sformatf("APB read %h: PSLVERR %0d", addr, slverr));
+    endtask
+
+    task automatic write(bit [11:0] addr, bit [31:0] wdata, input bit expect_error = 0, input bit [3:0] strobe = 4'hF);
+      bit [31:0] unused;
+      bit slverr;
+      access(1, addr, wdata, unused, slverr, strobe);
+      if (slverr != expect_error) model.error($sformatf("APB write %h: PSLVERR %0d", addr, slverr));
+    endtask
+  endclass
+
+  // REGISTER OFFSETS
+  localparam bit [11:0] REG_ID = 12'h000;
+  localparam bit [11:0] REG_VERSION = 12'h004;
+  localparam bit [11:0] REG_BUILD = 12'h008;
+  localparam bit [11:0] REG_STATUS = 12'h00C;
+  localparam bit [11:0] REG_INT_STATUS = 12'h010;
+  localparam bit [11:0] REG_INT_ENABLE = 12'h014;
+  localparam bit [11:0] REG_PART_MASK_CORE = 12'h020;
+  localparam bit [11:0] REG_PART_MASK_IO = 12'h040;
+  localparam bit [11:0] REG_ERR_INFO = 12'h080;
+  localparam bit [11:0] REG_ERR_ADDR_LO = 12'h084;
+  localparam bit [11:0] REG_ERR_ADDR_HI = 12'h088;
+  localparam bit [11:0] REG_ERR_CLEAR = 12'h08C;
+  localparam bit [11:0] REG_CNT_BUS_ERR = 12'h098;
+
+  string passed_message = "";
+
+  class cl2_build;
+    int banks;
+    int sets;
+    bit has_prefetch;
+    bit has_atomics;
+    bit has_io;
+    bit has_ecc;
+    bit has_counters;
+  endclass
+
+  // ENVIRONMENT
+  class cl2_env;
+    virtual cl2_sys_if sys;
+    cl2_build build;
+    cl2_geometry geom;
+    cl2_ref_model model;
+    cl2_invariant_checker invariants;
+    cl2_l1_knobs knobs;
+    cl2_l1_agent agents[CL2_NCORE];
+    cl2_axi_memory mems[2];
+    cl2_io_master io;
+    cl2_apb_driver apb;
+
+    longint cycle;
+    longint watchdog = 300000;
+    longint stall_limit = 30000;
+    longint last_progress;
+    bit in_reset;
+    int reset_cycles;
+    bit core_ready[CL2_NCORE];
+    longint init_zero_cycle = -1;  // last STATUS read with INIT_DONE low
+    string test_name;
+
+    function new(string test_name, cl2_build build, virtual cl2_sys_if sys, virtual cl2_core_if cores[CL2_NCORE],
+                 virtual cl2_axi_if mem_ports[2], virtual cl2_axi_if io_port, virtual cl2_apb_if apb_port);
+      this.test_name = test_name;
+      this.build = build;
+      this.sys = sys;
+      geom = new(build.banks, build.sets);
+      model = new(geom);
+      invariants = new(model);
+      knobs = new();
+      foreach (agents[c]) agents[c] = new(c, cores[c], model, invariants, knobs);
+      begin
+        int traced;
+        if ($value$plusargs("trace_core=%d", traced)) agents[traced].trace = 1;
+      end
+      foreach (mems[p]) mems[p] = new(mem_ports[p], p, build.banks > p, model);
+      io = new(io_port, model);
+      apb = new(apb_port, model);
+      foreach (core_ready[c]) core_ready[c] = 1;
+      void'($value$plusargs("watchdog=%d", watchdog));
+      sys.rst_n = 0;
+    endfunction
+
+    function void fail(string reason);
+      $display("[%0d] TEST FAILED: %s", cycle, reason);
+      $fatal(1, "%s failed", test_name);
+    endfunction
+
+    // CYCLE LOOP
+    task run();
+      forever begin
+        @(negedge sys.clk);
+        cycle++;
+        model.tick(cycle);
+        foreach (agents[c]) begin
+          agents[c].vif.link_core_ready = core_ready[c];
+          agents[c].drive(cycle);
+        end
+        foreach (mems[p]) if (!in_reset) mems[p].drive(cycle);
+        if (!in_reset) io.drive(cycle);
+
+        #4;
+        foreach (agents[c]) agents[c].sample(cycle);
+        foreach (mems[p]) mems[p].sample(in_reset);
+        io.sample(in_reset);
+        check_cycle();
+      end
+    endtask
+
+    // Outputs at their reset values while the block is in reset
+    function void check_reset_outputs();
+      foreach (agents[c]) begin
+        cl2_l1_agent agent = agents[c];
+        if (agent.vif.link_l2_ready || agent.vif.req_credit || agent.vif.srsp_credit || agent.vif.ack_credit ||
+            agent.vif.rsp_valid || agent.vif.snp_valid)
+          model.error($sformatf("core %0d port outputs not at reset values in reset", c));
+      end
+      foreach (mems[p])
+        if (mems[p].vif.arvalid || mems[p].vif.awvalid || mems[p].vif.wvalid)
+          model.error($sformatf("AXI port %0d valid high in reset", p));
+      if (apb.vif.pready || apb.vif.pslverr || sys.irq) model.error("APB outputs or irq high in reset");
+    endfunction
+
+    function void check_cycle();
+      mesi_t states[CL2_NCORE];
+      if (in_reset) reset_cycles++;
+      else reset_cycles = 0;
+      if (reset_cycles > 2) check_reset_outputs();
+      while (invariants.touched.size() > 0) begin
+        line_t la = invariants.touched.pop_front();
+        foreach (agents[c]) states[c] = agents[c].get_state(la);
+        invariants.check(la, states);
+      end
+      if (cycle % 256 == 0) model.check_backinv(0);
+      foreach (agents[c]) if (agents[c].vif.rsp_valid || agents[c].vif.snp_valid) last_progress = cycle;
+      if (model.errors > 0) fail(model.first_error);
+      if (cycle > watchdog) fail($sformatf("watchdog: %0d cycles", watchdog));
+      if (!all_idle() && cycle - last_progress > stall_limit)
+        fail($sformatf("no response or snoop for %0d cycles with work outstanding", stall_limit));
+      if (all_idle()) last_progress = cycle;
+    endfunction
+
+    function bit all_idle();
+      foreach (agents[c]) if (!agents[c].idle()) return 0;
+      foreach (mems[p]) if (!mems[p].idle()) return 0;
+      return io.idle();
+    endfunction
+
+    // SEQUENCING
+    task wait_cycles(int count);
+      repeat (count) @(negedge sys.clk);
+    endtask
+
+    task wait_idle();
+      do wait_cycles(1); while (!all_idle());
+      wait_cycles(4);
+    endtask
+
+    task wait_credits();
+      bit ready;
+      do begin
+        wait_cycles(1);
+        ready = 1;
+        foreach (agents[c]) if (core_ready[c] && agents[c].req_credits < CL2_REQ_CREDITS) ready = 0;
+      end while (!ready);
+    endtask
+
+    task start(int reset_cycles = 8);
+      in_reset = 1;
+      sys.rst_n = 0;
+      foreach (mems[p]) mems[p].reset();
+      io.reset();
+      wait_cycles(reset_cycles);
+      sys.rst_n = 1;
+      in_reset = 0;
+      if (apb.trace) $display("[%0d] reset released", $time / 10);
+    endtask
+
+    // Reset of the block with everything in flight. Memory keeps what was
+    // written, the cache content and every transaction are lost.
+    task reset_block(int hold);
+      @(negedge sys.clk);
+      in_reset = 1;
+      sys.rst_n = 0;
+      foreach (mems[p]) mems[p].reset();
+      io.reset();
+      model.reset();
+      foreach (agents[c]) agents[c].drop_all();
+      wait_cycles(hold);
+      sys.rst_n = 1;
+      in_reset = 0;
+      last_progress = cycle;
+    endtask
+
+    task write_masks(bit [15:0] mask);
+      for (int c = 0; c < CL2_NCORE; c++) apb.write(REG_PART_MASK_CORE + 12'(4 * c), {16'h0, mask});
+    endtask
+
+    // Every L1 gives up its lines, then each touched line is read back
+    // through the L2 and compared with the latest value.
+    task flush_and_read_back();
+      line_t touched[$];
+      int core = 0;
+      wait_idle();
+      foreach (agents[c]) foreach (agents[c].state[la]) agents[c].push(l1_op(OP_EVICT, la));
+      wait_idle();
+      foreach (model.lines[la]) touched.push_back(la);
+      foreach (touched[i]) begin
+        for (int w = 0; w < WORDS; w++) agents[core].push(l1_op(OP_LOAD, touched[i], w));
+        agents[core].push(l1_op(OP_EVICT, touched[i]));
+        core = (core + 1) % CL2_NCORE;
+        if (i % 32 == 31) wait_idle();
+      end
+      wait_idle();
+      $display("readback of %0d lines done", touched.size());
+    endtask
+
+    task finish(bit read_back = 1);
+      foreach (mems[p]) begin
+        mems[p].fill_error_pct = 0;
+        mems[p].write_error_pct = 0;
+      end
+      if (read_back) flush_and_read_back();
+      else wait_idle();
+      model.final_check();
+      model.report();
+      foreach (mems[p])
+        $display("AXI port %0d fills=%0d writes=%0d fill_errors=%0d write_errors=%0d max_reads_in_flight=%0d", p,
+                 mems[p].fills, mems[p].writes_done, mems[p].fill_errors_injected, mems[p].write_errors_injected,
+                 mems[p].max_reads_in_flight);
+      if (model.errors > 0) fail(model.first_error);
+      // Printed from the final block, after the simulator's own $finish line
+      passed_message = $sformatf("[%0d] %s: TEST PASSED", cycle, test_name);
+      $finish;
+    endtask
+
+    // TRAFFIC
+    function void make_pool(ref line_t pool[$], input int count, int sets_used, int banks_used, int tag_base = 1);
+      bit seen[line_t];
+      pool.delete();
+      while (pool.size() < count) begin
+        int bank = $urandom_range(banks_used - 1);
+        int set = $urandom_range(sets_used - 1);
+        line_t la = geom.line_of(bank, set, longint'(tag_base + $urandom_range(4095)));
+        if (seen.exists(la)) continue;
+        seen[la] = 1;
+        pool.push_back(la);
+      end
+    endfunction
+
+    task random_traffic(line_t pool[$], int ops_per_core, int store_pct = 35, int evict_pct = 8, int amo_pct = 0);
+      int issued[CL2_NCORE];
+      bit more;
+      do begin
+        more = 0;
+        foreach (agents[c]) begin
+          if (issued[c] >= ops_per_core) continue;
+          more = 1;
+          if (agents[c].ops.size() < 3 && $urandom_range(1) == 0) begin
+            int roll = $urandom_range(99);
+            line_t la = pool[$urandom_range(pool.size() - 1)];
+            int word = $urandom_range(WORDS - 1);
+            op_kind_t kind = OP_LOAD;
+            if (roll < amo_pct) kind = OP_AMO;
+            else if (roll < amo_pct + evict_pct) kind = OP_EVICT;
+            else if (roll < amo_pct + evict_pct + store_pct) kind = OP_STORE;
+            agents[c].push(l1_op(kind, la, word));
+            issued[c]++;
+          end
+        end
+        wait_cycles(1);
+      end while (more);
+    endtask
+  endclass
+
+endpackage

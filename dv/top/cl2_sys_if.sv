@@ -1,0 +1,8 @@
+interface cl2_sys_if (
+  input logic clk
+);
+
+  logic rst_n;
+  logic irq;
+
+endinterface

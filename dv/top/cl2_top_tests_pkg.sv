@@ -1,0 +1,744 @@
+package cl2_top_tests_pkg;
+
+  import cl2_ref_pkg::*;
+  import cl2_axi_pkg::*;
+  import cl2_l1_pkg::*;
+  import cl2_env_pkg::*;
+
+  class cl2_top_tests;
+    cl2_env env;
+    cl2_geometry geom;
+    int next_tag = 1000;
+    bit traffic_on;
+
+    function new(cl2_env env);
+      this.env = env;
+      geom = env.geom;
+    endfunction
+
+    task run(string name);
+      case (name)
+        "random": test_random();
+        "targets": test_targets();
+        "dr13": test_dr13();
+        "dr01": test_dr01();
+        "dr02": test_dr02();
+        "wb_cross_snoop": test_wb_cross_snoop();
+        "wb_cross_backinv": test_wb_cross_backinv();
+        "upgrade_backinv": test_upgrade_backinv();
+        "pinned_set": test_pinned_set();
+        "dr08": test_dr08();
+        "reset": test_reset();
+        "link": test_link();
+        "io": test_io();
+        "regs": test_regs();
+        "amo": test_amo();
+        default: env.fail({"unknown test ", name});
+      endcase
+    endtask
+
+    // HELPERS
+    function int arg(string name, int fallback);
+      int value;
+      if ($value$plusargs({name, "=%d"}, value)) return value;
+      return fallback;
+    endfunction
+
+    function line_t fresh_line(int bank, int set);
+      return geom.line_of(bank, set, longint'(next_tag++));
+    endfunction
+
+    function void set_latency(int low, int high);
+      foreach (env.mems[p]) begin
+        env.mems[p].min_latency = low;
+        env.mems[p].max_latency = high;
+      end
+    endfunction
+
+    task bring_up();
+      env.start();
+      env.wait_credits();
+    endtask
+
+    task load(int core, line_t la, int word = 0);
+      env.agents[core].push(l1_op(OP_LOAD, la, word));
+    endtask
+
+    task store(int core, line_t la, int word = 0);
+      env.agents[core].push(l1_op(OP_STORE, la, word));
+    endtask
+
+    task evict(int core, line_t la);
+      env.agents[core].push(l1_op(OP_EVICT, la));
+    endtask
+
+    task evict_all();
+      foreach (env.agents[c]) foreach (env.agents[c].state[la]) evict(c, la);
+      env.wait_idle();
+    endtask
+
+    function cl2_axi_read find_fill(line_t la);
+      cl2_axi_memory mem = env.mems[geom.port_of(la)];
+      for (int i = mem.completed.size() - 1; i >= 0; i--) if (mem.completed[i].line == la) return mem.completed[i];
+      return null;
+    endfunction
+
+    function longint fill_count();
+      return env.mems[0].fills + env.mems[1].fills;
+    endfunction
+
+    function bit fill_requested(line_t la);
+      cl2_axi_memory mem = env.mems[geom.port_of(la)];
+      foreach (mem.reads[i]) if (mem.reads[i].line == la) return 1;
+      return fill_started(la) || (mem.current != null && mem.current.line == la);
+    endfunction
+
+    // The memory port that a fill of this line is on has its first R beat
+    function bit fill_started(line_t la);
+      cl2_axi_memory mem = env.mems[geom.port_of(la)];
+      if (mem.current != null && mem.current.line == la && mem.current.beat > 0) return 1;
+      return find_fill(la) != null;
+    endfunction
+
+    task read_reg(bit [11:0] addr, output bit [31:0] value);
+      env.apb.read(addr, value);
+    endtask
+
+    // Error registers against what the memory models injected
+    task check_error_registers();
+      bit [31:0] status, info, addr_lo, addr_hi, count;
+      int fill_errors = env.mems[0].fill_errors_injected + env.mems[1].fill_errors_injected;
+      int write_errors = env.mems[0].write_errors_injected + env.mems[1].write_errors_injected;
+      int error_grants = 0;
+      bit found = 0;
+      line_t logged;
+      env.wait_idle();
+      foreach (env.agents[c]) error_grants += env.agents[c].error_grants;
+      read_reg(REG_INT_STATUS, status);
+      read_reg(REG_ERR_INFO, info);
+      read_reg(REG_ERR_ADDR_LO, addr_lo);
+      read_reg(REG_ERR_ADDR_HI, addr_hi);
+      read_reg(REG_CNT_BUS_ERR, count);
+      $display("errors injected: fill %0d write %0d; error grants %0d; INT_STATUS %h ERR_INFO %h CNT_BUS_ERR %0d",
+               fill_errors, write_errors, error_grants, status, info, count);
+      if (status[2] != (fill_errors > 0)) env.fail($sformatf("INT_STATUS fill bus error bit %0d", status[2]));
+      if (status[3] != (write_errors > 0)) env.fail($sformatf("INT_STATUS writeback bus error bit %0d", status[3]));
+      if (status[4]) env.fail("protocol error flagged");
+      if (error_grants < fill_errors) env.fail("fewer error responses than failed fills");
+      if (fill_errors + write_errors > 0) begin
+        if (!info[0]) env.fail("ERR_INFO not valid after bus errors");
+        if (!(info[3:1] inside {3'd3, 3'd4})) env.fail($sformatf("ERR_INFO type %0d", info[3:1]));
+        if (fill_errors == 0 && info[3:1] != 3'd4) env.fail("ERR_INFO type is not writeback bus error");
+        if (write_errors == 0 && info[3:1] != 3'd3) env.fail("ERR_INFO type is not fill bus error");
+        logged = line_t'({addr_hi[11:0], addr_lo} >> 6);
+        foreach (env.mems[p]) foreach (env.mems[p].error_lines[i]) if (env.mems[p].error_lines[i] == logged) found = 1;
+        if (!found) env.fail($sformatf("ERR_ADDR %h is no line with an injected error", {addr_hi[11:0], addr_lo}));
+        if (count != fill_errors + write_errors)
+          env.fail($sformatf("CNT_BUS_ERR %0d, %0d bus error events", count, fill_errors + write_errors));
+        env.apb.write(REG_CNT_BUS_ERR, 32'h0);
+        read_reg(REG_CNT_BUS_ERR, count);
+        if (count != 0) env.fail($sformatf("CNT_BUS_ERR %0d after writing zero", count));
+        if (!env.sys.irq) env.fail("irq low with enabled error bits set");
+        env.apb.write(REG_INT_STATUS, 32'h1F);
+        env.apb.write(REG_ERR_CLEAR, 32'h1);
+        read_reg(REG_INT_STATUS, status);
+        read_reg(REG_ERR_INFO, info);
+        if (status != 0) env.fail($sformatf("INT_STATUS %h after clearing", status));
+        if (info[0]) env.fail("ERR_INFO still valid after ERR_CLEAR");
+        env.wait_cycles(2);
+        if (env.sys.irq) env.fail("irq high after clearing INT_STATUS");
+      end
+    endtask
+
+    task check_no_errors();
+      bit [31:0] status;
+      read_reg(REG_INT_STATUS, status);
+      if (status != 0) env.fail($sformatf("INT_STATUS %h without injected errors", status));
+    endtask
+
+    // RANDOM TRAFFIC
+    task test_random();
+      line_t pool[$];
+      int ops = arg("ops", 400);
+      int pool_size = arg("pool", 64);
+      int sets_used = arg("sets_used", geom.sets < 4 ? geom.sets : 4);
+      bit masks = arg("masks", 0);
+      bit backpressure = arg("bp", 0);
+      bit errors = arg("errors", 0);
+
+      set_latency(arg("min_latency", 2), arg("max_latency", 86));
+      foreach (env.mems[p]) begin
+        env.mems[p].r_gap_pct = arg("rgaps", 0);
+        env.mems[p].beat1_error_only = arg("beat1", 0);
+      end
+      env.knobs.evict_permille = arg("evict", 4);
+      env.knobs.capacity = arg("capacity", 6);
+      env.knobs.credit_delay = 2;
+      env.knobs.ack_delay = 3;
+      env.knobs.snoop_delay = 2;
+      env.knobs.drop_on_shared_pct = 20;
+      if (backpressure) begin
+        env.knobs.snp_credits = 1;
+        env.knobs.rsp_credits = 1;
+        env.knobs.credit_delay = 6;
+        env.knobs.ack_delay = 10;
+        env.knobs.snoop_delay = 5;
+        env.knobs.req_pct = 60;
+        env.knobs.srsp_pct = 50;
+        foreach (env.mems[p]) begin
+          env.mems[p].ar_ready_pct = 40;
+          env.mems[p].aw_ready_pct = 40;
+          env.mems[p].w_ready_pct = 50;
+          env.mems[p].r_gap_pct = 30;
+        end
+      end
+      foreach (env.agents[c]) env.agents[c].drop_all();
+      bring_up();
+      env.apb.write(REG_INT_ENABLE, 32'h1F);
+      if (masks) for (int c = 0; c < CL2_NCORE; c++) env.apb.write(REG_PART_MASK_CORE + 12'(4 * c), 32'h3 << (2 * c));
+      if (errors) begin
+        foreach (env.mems[p]) begin
+          env.mems[p].fill_error_pct = arg("fill_err", 8);
+          env.mems[p].write_error_pct = arg("write_err", 8);
+        end
+      end
+      env.make_pool(pool, pool_size, sets_used, geom.banks);
+
+      if (masks) begin
+        fork
+          env.random_traffic(pool, ops);
+          begin
+            // Masks change under traffic, through zero
+            env.wait_cycles(2000);
+            env.write_masks(16'h0000);
+            env.wait_cycles(1500);
+            for (int c = 0; c < CL2_NCORE; c++) env.apb.write(REG_PART_MASK_CORE + 12'(4 * c), 32'h1 << c);
+          end
+        join
+      end else env.random_traffic(pool, ops);
+
+      env.wait_idle();
+      foreach (env.mems[p]) begin
+        env.mems[p].fill_error_pct = 0;
+        env.mems[p].write_error_pct = 0;
+      end
+      if (errors) check_error_registers();
+      else check_no_errors();
+      env.finish();
+    endtask
+
+    // TARGETS
+    // Unloaded figures with one request at a time and memory always ready.
+    task test_targets();
+      int hit_latency[$];
+      int miss_to_arvalid[$];
+      int r_to_data[$];
+      int count11 = 0, count12 = 0, other = 0;
+      int worst_hit = 0, worst_ar = 0, worst_r = 0;
+      cl2_l1_request entry;
+      set_latency(20, 40);
+      bring_up();
+
+      for (int i = 0; i < 32; i++) begin
+        int core = i % CL2_NCORE;
+        line_t la = fresh_line(i % geom.banks, (i * 37) % geom.sets);
+        cl2_axi_read fill;
+        longint fills;
+
+        // Miss with a forwarded fill
+        load(core, la, i % WORDS);
+        env.wait_idle();
+        entry = env.agents[core].done[$];
+        fill = find_fill(la);
+        if (fill == null) env.fail($sformatf("no fill for miss %h", la));
+        miss_to_arvalid.push_back(int'(fill.arvalid_cycle - entry.req_cycle));
+        r_to_data.push_back(int'(entry.first_beat_cycle - fill.first_r_cycle));
+        evict(core, la);
+        env.wait_idle();
+
+        // Hits on a line no L1 holds, from this and other cores
+        for (int k = 0; k < 3; k++) begin
+          int other_core = (core + k) % CL2_NCORE;
+          fills = fill_count();
+          load(other_core, la, (i + k) % WORDS);
+          env.wait_idle();
+          if (fill_count() != fills) env.fail($sformatf("line %h was not kept by the L2", la));
+          entry = env.agents[other_core].done[$];
+          hit_latency.push_back(int'(entry.first_beat_cycle - entry.req_cycle));
+          if (entry.first_beat_cycle - entry.req_cycle > 12)
+            $display("hit %h took %0d cycles from REQ cycle %0d", la, entry.first_beat_cycle - entry.req_cycle,
+                     entry.req_cycle);
+          evict(other_core, la);
+          env.wait_idle();
+        end
+      end
+
+      // Two lines of one set taken in turn, so the predicted way is wrong
+      begin
+        line_t pair[2];
+        pair[0] = fresh_line(0, 1);
+        pair[1] = fresh_line(0, 1);
+        foreach (pair[j]) begin
+          load(0, pair[j]);
+          env.wait_idle();
+          evict(0, pair[j]);
+          env.wait_idle();
+        end
+        for (int k = 0; k < 16; k++) begin
+          load(k % CL2_NCORE, pair[k%2]);
+          env.wait_idle();
+          entry = env.agents[k%CL2_NCORE].done[$];
+          hit_latency.push_back(int'(entry.first_beat_cycle - entry.req_cycle));
+          if (entry.first_beat_cycle - entry.req_cycle > 12)
+            $display("hit %h (set shared with %h) took %0d cycles from REQ cycle %0d", pair[k%2], pair[1-k%2],
+                     entry.first_beat_cycle - entry.req_cycle, entry.req_cycle);
+          evict(k % CL2_NCORE, pair[k%2]);
+          env.wait_idle();
+        end
+      end
+
+      foreach (hit_latency[i]) begin
+        if (hit_latency[i] == 11) count11++;
+        else if (hit_latency[i] == 12) count12++;
+        else other++;
+        if (hit_latency[i] > worst_hit) worst_hit = hit_latency[i];
+      end
+      foreach (miss_to_arvalid[i]) if (miss_to_arvalid[i] > worst_ar) worst_ar = miss_to_arvalid[i];
+      foreach (r_to_data[i]) if (r_to_data[i] > worst_r) worst_r = r_to_data[i];
+      $display("TARGET unloaded_hit max=%0d (limit 12) hits=%0d at11=%0d at12=%0d other=%0d", worst_hit,
+               hit_latency.size(), count11, count12, other);
+      $display("TARGET miss_to_arvalid max=%0d (limit 8) misses=%0d", worst_ar, miss_to_arvalid.size());
+      $display("TARGET fill_r_to_core_data max=%0d (limit 3) fills=%0d", worst_r, r_to_data.size());
+      if (worst_hit > 12) env.fail($sformatf("unloaded hit took %0d cycles", worst_hit));
+      if (worst_ar > 8) env.fail($sformatf("request to ARVALID took %0d cycles", worst_ar));
+      if (worst_r > 3) env.fail($sformatf("first R beat to core data took %0d cycles", worst_r));
+      env.finish();
+    endtask
+
+    // DR-13: misses in both banks of one port in the same cycle
+    task test_dr13();
+      int worst = 0;
+      int worst_gap = 0;
+      set_latency(20, 30);
+      bring_up();
+      if (geom.banks != 4) env.fail("needs four banks");
+      for (int trial = 0; trial < 8; trial++) begin
+        int port = trial % 2;
+        line_t la[2];
+        cl2_l1_request entries[2];
+        cl2_axi_read fills[2];
+        la[0] = fresh_line(2 * port, trial * 3 % geom.sets);
+        la[1] = fresh_line(2 * port + 1, trial * 3 % geom.sets);
+        load(2 * trial % CL2_NCORE, la[0]);
+        load((2 * trial + 1) % CL2_NCORE, la[1]);
+        env.wait_idle();
+        for (int j = 0; j < 2; j++) begin
+          entries[j] = env.agents[(2 * trial + j) % CL2_NCORE].done[$];
+          fills[j] = find_fill(la[j]);
+          if (fills[j] == null) env.fail($sformatf("no fill for %h", la[j]));
+        end
+        if (entries[0].req_cycle != entries[1].req_cycle) env.fail("requests did not leave in the same cycle");
+        $display("DR13 port %0d: REQ cycle %0d, bank %0d ARVALID cycle %0d (+%0d), bank %0d ARVALID cycle %0d (+%0d)",
+                 port, entries[0].req_cycle, 2 * port, fills[0].arvalid_cycle,
+                 fills[0].arvalid_cycle - entries[0].req_cycle, 2 * port + 1, fills[1].arvalid_cycle,
+                 fills[1].arvalid_cycle - entries[1].req_cycle);
+        // One AR per cycle: the first meets the target, the second follows it
+        begin
+          longint first = fills[0].arvalid_cycle < fills[1].arvalid_cycle ? fills[0].arvalid_cycle : fills[1].arvalid_cycle;
+          longint second = fills[0].arvalid_cycle < fills[1].arvalid_cycle ? fills[1].arvalid_cycle : fills[0].arvalid_cycle;
+          if (first - entries[0].req_cycle > worst) worst = int'(first - entries[0].req_cycle);
+          if (second - first > worst_gap) worst_gap = int'(second - first);
+        end
+        evict_all();
+      end
+      $display("TARGET miss_to_arvalid_first_of_two max=%0d (limit 8)", worst);
+      $display("TARGET second_ar_after_first max=%0d (limit 1)", worst_gap);
+      if (worst > 8) env.fail($sformatf("simultaneous misses: request to first ARVALID %0d cycles", worst));
+      if (worst_gap > 1) env.fail($sformatf("simultaneous misses: second AR %0d cycles after the first", worst_gap));
+      env.finish();
+    endtask
+
+    // DR-01: a second ReadShared close behind the first grant of a miss
+    task test_dr01();
+      set_latency(20, 40);
+      bring_up();
+      for (int mode = 0; mode < 3; mode++) begin
+        for (int delay = 0; delay < (mode == 2 ? 40 : 10); delay++) begin
+          line_t la = fresh_line(0, delay % geom.sets);
+          load(0, la);
+          if (mode == 2) begin
+            // relative to the AR, sweeping the merge window and the first grant
+            while (!fill_requested(la)) env.wait_cycles(1);
+          end else if (mode == 0) begin
+            // relative to the first R beat of the fill
+            while (!fill_started(la)) env.wait_cycles(1);
+          end else begin
+            // relative to the first grant beat at core 0
+            while (!(env.agents[0].busy.exists(la) && env.agents[0].busy[la].first_beat_cycle >= 0) &&
+                   env.agents[0].get_state(la) == MESI_I)
+            env.wait_cycles(1);
+          end
+          env.wait_cycles(delay);
+          load(1, la);
+          env.wait_idle();
+          store(0, la, 1);
+          load(1, la, 1);
+          load(2, la, 1);
+          env.wait_idle();
+          evict_all();
+        end
+      end
+      env.finish();
+    endtask
+
+    // DR-02: R-beat gaps, SLVERR on the second beat only, every way pinned
+    task test_dr02();
+      line_t pool[$];
+      set_latency(40, 86);
+      foreach (env.mems[p]) begin
+        env.mems[p].r_gap_pct = 50;
+        env.mems[p].beat1_error_only = 1;
+      end
+      env.knobs.max_outstanding = 4;
+      env.knobs.capacity = 8;
+      bring_up();
+      env.apb.write(REG_INT_ENABLE, 32'h1F);
+      foreach (env.mems[p]) env.mems[p].fill_error_pct = 25;
+      for (int round = 0; round < 3; round++) begin
+        // 24 misses on one set of 16 ways
+        for (int c = 0; c < CL2_NCORE; c++)
+          for (int k = 0; k < 3; k++) begin
+            line_t la = fresh_line(0, round % geom.sets);
+            if (round == 1) store(c, la, k);
+            else load(c, la, k);
+          end
+        env.wait_idle();
+        evict_all();
+      end
+      env.make_pool(pool, 40, 1, 1);
+      env.random_traffic(pool, 150);
+      env.wait_idle();
+      foreach (env.mems[p]) env.mems[p].fill_error_pct = 0;
+      check_error_registers();
+      env.finish();
+    endtask
+
+    // WriteBack crossing a snoop from a request to the same line (the
+    // WriteBack merges into the MSHR that snoops it)
+    task test_wb_cross_snoop();
+      set_latency(10, 30);
+      bring_up();
+      for (int round = 0; round < 2; round++) begin
+        for (int delay = 0; delay < 14; delay++) begin
+          line_t la = fresh_line(0, delay % geom.sets);
+          store(0, la, 2);
+          env.wait_idle();
+          if (round == 0) load(1, la, 2);
+          else store(1, la, 3);
+          env.wait_cycles(delay);
+          evict(0, la);
+          env.wait_idle();
+          load(2, la, 2);
+          load(3, la, 3);
+          env.wait_idle();
+          evict_all();
+        end
+      end
+      env.finish();
+    endtask
+
+    // DR-03: WriteBack crossing the back-invalidation of its line. With one
+    // way allowed, a miss in the set always evicts the line held dirty.
+    task test_wb_cross_backinv();
+      set_latency(10, 30);
+      bring_up();
+      env.write_masks(16'h0001);
+      for (int delay = 0; delay < 20; delay++) begin
+        int set = delay % geom.sets;
+        line_t victim = fresh_line(0, set);
+        line_t other = fresh_line(0, set);
+        store(0, victim, 1);
+        env.wait_idle();
+        load(1, other);
+        env.wait_cycles(delay);
+        evict(0, victim);
+        env.wait_idle();
+        load(2, victim, 1);
+        env.wait_idle();
+        evict_all();
+      end
+      env.write_masks(16'h0000);
+      env.finish();
+    endtask
+
+    // DR-04: a sharer upgrading (and another core reading) while the clean
+    // shared line is evicted and back-invalidated
+    task test_upgrade_backinv();
+      set_latency(10, 30);
+      bring_up();
+      env.write_masks(16'h0001);
+      for (int round = 0; round < 2; round++) begin
+        for (int delay = 0; delay < 20; delay++) begin
+          int set = delay % geom.sets;
+          line_t shared_line = fresh_line(0, set);
+          line_t other = fresh_line(0, set);
+          load(0, shared_line);
+          env.wait_idle();
+          load(1, shared_line);
+          env.wait_idle();
+          if (round == 1) begin
+            // L2-dirty copy: a third core wrote it back before the sharers read
+            evict_all();
+            store(5, shared_line, 4);
+            env.wait_idle();
+            evict(5, shared_line);
+            env.wait_idle();
+            load(0, shared_line);
+            load(1, shared_line);
+            env.wait_idle();
+          end
+          load(2, other);
+          env.wait_cycles(delay);
+          store(0, shared_line, 5);
+          load(3, shared_line, 5);
+          env.wait_idle();
+          load(4, shared_line, 5);
+          env.wait_idle();
+          evict_all();
+        end
+      end
+      env.write_masks(16'h0000);
+      env.finish();
+    endtask
+
+    // Every way of a set pinned by misses in flight
+    task test_pinned_set();
+      set_latency(80, 86);
+      env.knobs.max_outstanding = 4;
+      env.knobs.capacity = 8;
+      bring_up();
+      for (int round = 0; round < 4; round++) begin
+        for (int c = 0; c < CL2_NCORE; c++)
+          for (int k = 0; k < 3; k++) begin
+            line_t la = fresh_line(0, round % 2);
+            if ((c + k + round) % 3 == 0) store(c, la, k);
+            else load(c, la, k);
+          end
+        env.wait_idle();
+        if (round % 2 == 1) evict_all();
+      end
+      env.finish();
+    endtask
+
+    // DR-08: masks rewritten through zero while misses wait for a way
+    task test_dr08();
+      bit [15:0] first_mask[3] = '{16'h0003, 16'h0001, 16'h0100};
+      bit [15:0] last_mask[3] = '{16'h00F0, 16'h0001, 16'h0200};
+      set_latency(80, 86);
+      env.knobs.max_outstanding = 3;
+      env.knobs.capacity = 8;
+      bring_up();
+      for (int round = 0; round < 3; round++) begin
+        env.write_masks(first_mask[round]);
+        for (int c = 0; c < CL2_NCORE; c++)
+          for (int k = 0; k < 2; k++) load(c, fresh_line(0, round % geom.sets), k);
+        env.wait_cycles(40);
+        env.write_masks(16'h0000);
+        env.wait_cycles(10);
+        env.write_masks(last_mask[round]);
+        env.wait_idle();
+        evict_all();
+      end
+      env.write_masks(16'h0000);
+      env.finish();
+    endtask
+
+    // RESET
+    task poll_init(input longint release_cycle);
+      bit [31:0] value;
+      longint read_cycle;
+      env.init_zero_cycle = -1;
+      env.wait_cycles(arg("apb_delay", 0));
+      env.apb.read(REG_ID, value);
+      if (value != 32'h434C3200) env.fail($sformatf("ID %h in the first access after reset", value));
+      do begin
+        env.apb.read(REG_STATUS, value);
+        read_cycle = env.cycle - 1;
+        if (!value[0]) env.init_zero_cycle = read_cycle;
+        // Cycle R is at most three edges after release, INIT_DONE by R + SETS + 3
+        if (!value[0] && read_cycle > release_cycle + 3 + geom.sets + 3)
+          env.fail($sformatf("INIT_DONE still low %0d cycles after release", read_cycle - release_cycle));
+      end while (!value[0]);
+      $display("INIT_DONE read high %0d cycles after reset release", env.cycle - release_cycle);
+    endtask
+
+    task check_credits_after_init(longint release_cycle);
+      foreach (env.agents[c]) begin
+        if (env.agents[c].first_req_credit_cycle < 0) env.fail($sformatf("core %0d got no REQ credit", c));
+        if (env.agents[c].first_req_credit_cycle <= env.init_zero_cycle)
+          env.fail($sformatf("core %0d REQ credit at %0d, STATUS.INIT_DONE still low at %0d", c,
+                             env.agents[c].first_req_credit_cycle, env.init_zero_cycle));
+      end
+      if (env.io.first_ready_cycle >= 0 && env.io.first_ready_cycle <= env.init_zero_cycle)
+        env.fail("I/O port ready before STATUS.INIT_DONE");
+      $display("first REQ credit %0d cycles after release, last STATUS read with INIT_DONE=0 at %0d (release %0d)",
+               env.agents[0].first_req_credit_cycle - release_cycle, env.init_zero_cycle, release_cycle);
+    endtask
+
+    task test_reset();
+      line_t pool[$];
+      longint release_cycle;
+      set_latency(2, 86);
+      env.knobs.evict_permille = 4;
+      bring_up();
+      env.make_pool(pool, 48, geom.sets < 4 ? geom.sets : 4, geom.banks);
+      for (int round = 0; round < 3; round++) begin
+        // The inner fork keeps disable fork away from the cycle loop
+        fork
+          begin
+            fork
+              env.random_traffic(pool, 400);
+              env.wait_cycles(300 + $urandom_range(700));
+            join_any
+            disable fork;
+          end
+        join
+        $display("[%0d] reset in mid-traffic", env.cycle);
+        env.io.reads_to_issue = 4;
+        env.io.writes_to_issue = 4;
+        env.reset_block(3 + round);
+        release_cycle = env.cycle;
+        // Offered in the first cycle after release, they wait for credits
+        foreach (env.agents[c]) load(c, pool[c], c % WORDS);
+        poll_init(release_cycle);
+        env.wait_credits();
+        check_credits_after_init(release_cycle);
+        env.random_traffic(pool, 100);
+        env.wait_idle();
+      end
+      env.finish();
+    endtask
+
+    // Link levels rising at different times on each side
+    task test_link();
+      line_t pool[$];
+      longint release_cycle;
+      for (int c = 4; c < CL2_NCORE; c++) env.core_ready[c] = 0;
+      env.start();
+      release_cycle = env.cycle;
+      env.make_pool(pool, 32, geom.sets < 4 ? geom.sets : 4, geom.banks);
+      foreach (env.agents[c]) load(c, pool[c]);
+      for (int c = 4; c < CL2_NCORE; c++) begin
+        env.wait_cycles(c == 4 ? 1 : 150 * (c - 4));
+        env.core_ready[c] = 1;
+        $display("core %0d link level raised %0d cycles after reset release", c, env.cycle - release_cycle);
+      end
+      env.wait_credits();
+      foreach (env.agents[c])
+        $display("core %0d first REQ credit at +%0d", c, env.agents[c].first_req_credit_cycle - release_cycle);
+      env.random_traffic(pool, 150);
+      env.finish();
+    endtask
+
+    // I/O PORT
+    task test_io();
+      line_t pool[$];
+      longint release_cycle;
+      env.io.reads_to_issue = 80;
+      env.io.writes_to_issue = 80;
+      env.start();
+      release_cycle = env.cycle;
+      poll_init(release_cycle);
+      env.wait_credits();
+      check_credits_after_init(release_cycle);
+      env.make_pool(pool, 64, geom.sets < 8 ? geom.sets : 8, geom.banks);
+      env.random_traffic(pool, 100);
+      env.wait_idle();
+      $display("I/O reads %0d writes %0d answered with DECERR", env.io.reads_done, env.io.writes_done);
+      if (env.io.reads_done != 80 || env.io.writes_done != 80) env.fail("I/O bursts missing");
+      env.finish();
+    endtask
+
+    // REGISTERS
+    task test_regs();
+      bit [31:0] value;
+      int log_sets = $clog2(geom.sets);
+      env.start();
+      env.wait_cycles(arg("apb_delay", 0));
+      env.apb.read(REG_ID, value);
+      if (value != 32'h434C3200) env.fail($sformatf("ID %h", value));
+      env.apb.read(REG_VERSION, value);
+      if (value != 32'h00010000) env.fail($sformatf("VERSION %h", value));
+      env.apb.read(REG_BUILD, value);
+      $display("BUILD %h", value);
+      // Only ECC is built in this release among the optional units
+      if (value != (32'(geom.banks) | 32'(log_sets) << 4 | 32'(env.build.has_ecc) << 11))
+        env.fail($sformatf("BUILD %h", value));
+      env.apb.read(REG_ERR_CLEAR, value);
+      if (value != 0) env.fail($sformatf("ERR_CLEAR reads %h", value));
+      env.apb.write(REG_PART_MASK_CORE, 32'h0000_A5A5);
+      env.apb.write(REG_PART_MASK_CORE, 32'h0000_3C3C, 0, 4'b0010);
+      env.apb.read(REG_PART_MASK_CORE, value);
+      if (value != 32'h0000_3CA5) env.fail($sformatf("mask after a one-lane write %h", value));
+      env.apb.write(REG_PART_MASK_CORE, 32'hFFFF_0000);
+      env.apb.read(REG_PART_MASK_CORE, value);
+      if (value != 0) env.fail($sformatf("mask reserved bits read %h", value));
+      poll_init(env.cycle);
+      env.apb.read(REG_INT_STATUS, value);
+      if (value != 0) env.fail($sformatf("INT_STATUS %h after reset", value));
+      env.apb.read(REG_ERR_INFO, value);
+      if (value[0]) env.fail("ERR_INFO valid after reset");
+      for (int i = 0; i < CL2_NCORE + 1; i++) begin
+        bit [11:0] addr = (i < CL2_NCORE) ? REG_PART_MASK_CORE + 12'(4 * i) : REG_PART_MASK_IO;
+        bit [15:0] pattern = 16'h1234 * 16'(i + 1) ^ 16'hA5C3;
+        env.apb.read(addr, value);
+        if (value[15:0] != 0) env.fail($sformatf("mask %h reset value %h", addr, value));
+        env.apb.write(addr, {16'h0, pattern});
+        env.apb.read(addr, value);
+        if (value[15:0] != pattern) env.fail($sformatf("mask %h read %h wrote %h", addr, value, pattern));
+        env.apb.write(addr, 0);
+      end
+      env.apb.write(REG_INT_ENABLE, 32'h1F);
+      env.apb.read(REG_INT_ENABLE, value);
+      if (value[4:0] != 5'h1F) env.fail($sformatf("INT_ENABLE %h", value));
+      if (env.sys.irq) env.fail("irq with no error");
+      env.apb.write(REG_INT_ENABLE, 0);
+      env.apb.write(REG_ID, 32'hFFFF_FFFF, 1);
+      env.apb.write(REG_STATUS, 32'h1, 1);
+      env.apb.read(12'hFFC, value, 1);
+      env.apb.write(12'hFFC, 32'h1, 1);
+      env.apb.read(12'h050, value, 1);
+      env.apb.read(REG_ID, value);
+      if (value != 32'h434C3200) env.fail("ID changed by a write");
+      env.wait_credits();
+      env.finish(0);
+    endtask
+
+    // AMO: the far-atomic unit is not built in this release
+    task test_amo();
+      line_t pool[$];
+      int amos = 0;
+      set_latency(2, 60);
+      bring_up();
+      // AMO to a line held exclusive and modified by another core
+      for (int i = 0; i < 8; i++) begin
+        line_t la = fresh_line(i % geom.banks, i % geom.sets);
+        load(i, la);
+        env.wait_idle();
+        if (i % 2 == 1) store(i, la, 1);
+        env.agents[(i + 1) % CL2_NCORE].push(l1_op(OP_AMO, la, i % WORDS));
+        env.wait_idle();
+        load((i + 2) % CL2_NCORE, la, 1);
+        env.wait_idle();
+      end
+      env.make_pool(pool, 48, geom.sets < 4 ? geom.sets : 4, geom.banks);
+      env.random_traffic(pool, 200, 30, 8, 15);
+      env.wait_idle();
+      foreach (env.agents[c]) amos += env.agents[c].amo_results;
+      $display("AMO results %0d, all UNSUPP", amos);
+      if (amos < 20) env.fail("too few AMOs answered");
+      env.finish();
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,31 @@
++incdir+rtl/include
+rtl/lib/cl2_rst_sync.v
+rtl/lib/cl2_ram_sp.v
+rtl/lib/cl2_ram_1r1w.v
+rtl/lib/cl2_fifo.v
+rtl/lib/cl2_secded_enc.v
+rtl/lib/cl2_secded_dec.v
+rtl/bank/cl2_data_array.v
+rtl/bank/cl2_plru.v
+rtl/bank/cl2_bank_arb.v
+rtl/bank/cl2_bank_rows.v
+rtl/bank/cl2_bank_pipe.v
+rtl/bank/cl2_mshr.v
+rtl/bank/cl2_ctrack.v
+rtl/bank/cl2_snoop.v
+rtl/bank/cl2_victim.v
+rtl/bank/cl2_wbslot.v
+rtl/bank/cl2_bank_rsp.v
+rtl/bank/cl2_bank.v
+rtl/port/cl2_credit_return.v
+rtl/port/cl2_req_pool.v
+rtl/port/cl2_rsp_queue.v
+rtl/port/cl2_snp_queue.v
+rtl/port/cl2_srsp_fifo.v
+rtl/port/cl2_core_adapter.v
+rtl/port/cl2_req_arb.v
+rtl/port/cl2_xbar.v
+rtl/mem/cl2_axi_master.v
+rtl/ctl/cl2_regs.v
+rtl/io/cl2_io_decerr.v
+rtl/top/cl2_top.v
