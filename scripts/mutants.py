@@ -10,6 +10,7 @@ that test fails. A build failure is reported as such and is no kill.
 
 import argparse
 import concurrent.futures
+import hashlib
 import pathlib
 import re
 import shutil
@@ -21,14 +22,20 @@ TABLE = ROOT / "dv" / "tests" / "cases" / "mutants.tsv"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "bench",
            "test", "ci"]
 
-# Fixed operator list, tried in this order on a drawn line.
+# Fixed operator list, tried in this order on a drawn line. Each entry is a
+# pattern and its replacement; the first that matches the code part of the
+# line is applied once. Non-blocking assignments and part selects are never
+# touched.
 CONTROL_OPERATORS = [
-    ("==", "!="), ("!=", "=="), ("&&", "||"), ("||", "&&"),
-    (">=", ">"), ("<=", "<"), ("!", ""), ("1'b1", "1'b0"), ("1'b0", "1'b1"),
+    (r"==", "!="), (r"!=", "=="), (r"&&", "||"), (r"\|\|", "&&"),
+    (r"(?<=[\w)\]] )>=(?= )", ">"), (r"(?<=[\w)\]] )<(?= )", "<="),
+    (r"(?<=[\w)\]] )>(?= )", ">="), (r"!(?!=)", ""),
+    (r"1'b1", "1'b0"), (r"1'b0", "1'b1"),
 ]
 DATA_OPERATORS = [
-    ("+", "-"), ("-", "+"), ("^", "|"), ("~", ""), ("&", "|"), ("|", "&"),
-    ("<<", ">>"), (">>", "<<"),
+    (r"(?<=[\w)\]] )\+(?= )", "-"), (r"(?<=[\w)\]] )-(?= )", "+"),
+    (r"\^", "|"), (r"~", ""), (r"(?<![&|])&(?![&|])", "|"),
+    (r"(?<![&|])\|(?![&|])", "&"), (r"<<(?!=)", ">>"), (r">>(?!=)", "<<"),
 ]
 # Unit of each RTL file and the testbench and tests that exercise it.
 UNITS = [
@@ -45,10 +52,10 @@ UNITS = [
     ("rtl/mem/", "axi_master", "dv/unit/axi_master", "unit_axi_master."),
     ("rtl/ctl/", "regs", "dv/unit/regs", "unit_regs."),
     ("rtl/io/", "io_decerr", "dv/unit/io_decerr", "unit_io_decerr."),
-    ("rtl/top/", "top", "dv/top", "top.random_b4"),
+    ("rtl/top/", "top", "dv/top", "top.random_b"),
 ]
 CONTROL_HINT = re.compile(r"\bif\b|==|!=|&&|\|\||\?|valid|ready|state|busy")
-SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|input\b|output\b|"
+SKIP = re.compile(r"^\s*(//|`|for\b|module\b|endmodule|input\b|output\b|"
                   r"localparam\b|parameter\b|wire\b|reg\b|integer\b|genvar\b|"
                   r"function\b|endfunction|begin\s*$|end\b|else\s*$)")
 
@@ -75,16 +82,10 @@ def write_table(rows):
 
 def mutate(text, kind):
     operators = CONTROL_OPERATORS if kind == "control" else DATA_OPERATORS
-    for old, new in operators:
-        if old == "!" and ("!=" in text or "!" not in text):
-            continue
-        if old in ("&", "|") and (old * 2 in text):
-            continue
-        if old in text:
-            code, sep, comment = text.partition("//")
-            if old not in code:
-                continue
-            return code.replace(old, new, 1) + sep + comment
+    code, sep, comment = text.partition("//")
+    for pattern, new in operators:
+        if re.search(pattern, code):
+            return re.sub(pattern, new, code, count=1) + sep + comment
     return None
 
 
@@ -103,7 +104,9 @@ def candidates(files):
 def shuf(items, count, seed):
     source = ROOT / "build" / "mutants" / "random_source"
     source.parent.mkdir(parents=True, exist_ok=True)
-    source.write_bytes((seed * 4096).encode())
+    stream = b"".join(hashlib.sha256(f"{seed}:{block}".encode()).digest()
+                      for block in range(4096))
+    source.write_bytes(stream)
     result = subprocess.run(
         ["shuf", "-n", str(count), f"--random-source={source}"],
         input="\n".join(items), capture_output=True, text=True, check=True)
