@@ -175,6 +175,7 @@ package cl2_env_pkg;
     virtual cl2_apb_if vif;
     cl2_ref_model model;
     bit trace;
+    longint release_time;
 
     function new(virtual cl2_apb_if vif, cl2_ref_model model);
       this.vif = vif;
@@ -207,7 +208,9 @@ package cl2_env_pkg;
         ready = vif.pready;
         rdata = vif.prdata;
         slverr = vif.pslverr;
-        if (!ready) model.error($sformatf("APB %h: PREADY low, zero wait states expected", addr));
+        // PREADY may be low until cycle R, at most three edges after release
+        if (!ready && $time / 10 > release_time + 3)
+          model.error($sformatf("APB %h: PREADY low, zero wait states expected", addr));
         if (trace) $display("[%0d] APB %s %h data %h slverr %0d", $time / 10, write ? "write" : "read", addr,
                             write ? wdata : rdata, slverr);
         @(negedge vif.clk);
@@ -356,8 +359,13 @@ package cl2_env_pkg;
       foreach (agents[c]) if (agents[c].vif.rsp_valid || agents[c].vif.snp_valid) last_progress = cycle;
       if (model.errors > 0) fail(model.first_error);
       if (cycle > watchdog) fail($sformatf("watchdog: %0d cycles", watchdog));
-      if (!all_idle() && cycle - last_progress > stall_limit)
+      if (!all_idle() && cycle - last_progress > stall_limit) begin
+        foreach (agents[c]) if (!agents[c].idle()) agents[c].dump();
+        foreach (mems[p])
+          $display("AXI port %0d: reads waiting %0d, writes waiting %0d, B waiting %0d", p, mems[p].reads.size(),
+                   mems[p].writes.size(), mems[p].responses.size());
         fail($sformatf("no response or snoop for %0d cycles with work outstanding", stall_limit));
+      end
       if (all_idle()) last_progress = cycle;
     endfunction
 
@@ -394,6 +402,7 @@ package cl2_env_pkg;
       wait_cycles(reset_cycles);
       sys.rst_n = 1;
       in_reset = 0;
+      apb.release_time = $time / 10;
       if (apb.trace) $display("[%0d] reset released", $time / 10);
     endtask
 
@@ -410,6 +419,7 @@ package cl2_env_pkg;
       wait_cycles(hold);
       sys.rst_n = 1;
       in_reset = 0;
+      apb.release_time = $time / 10;
       last_progress = cycle;
     endtask
 

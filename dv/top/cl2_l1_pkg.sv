@@ -211,6 +211,16 @@ package cl2_l1_pkg;
       return state.num() + count;
     endfunction
 
+    function void dump();
+      $display("core %0d: ops %0d, credits req %0d srsp %0d ack %0d, at L2 snp %0d rsp %0d, queues req %0d srsp %0d snp %0d ack %0d",
+               id, ops.size(), req_credits, srsp_credits, ack_credits, snp_credits_at_l2, rsp_credits_at_l2,
+               req_queue.size(), srsp_queue.size(), snoops.size(), acks.size());
+      foreach (busy[la])
+        $display("  %s %h txn %0d sent at %0d, first beat %0d", cl2_ref_model::req_name(busy[la].req.opcode), la,
+                 busy[la].req.txn, busy[la].req_cycle, busy[la].first_beat_cycle);
+      foreach (releasing[la]) $display("  release of %h awaits WbAck", la);
+    endfunction
+
     function bit idle();
       return ops.size() == 0 && busy.num() == 0 && releasing.num() == 0 && req_queue.size() == 0 &&
           srsp_queue.size() == 0 && srsp_current == null && snoops.size() == 0 && acks.size() == 0 &&
