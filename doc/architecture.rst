@@ -736,4 +736,116 @@ prints its maximum.
 Bank internals
 --------------
 
-The bank's internal interfaces are described with the bank RTL.
+Every bank operation enters the tag and directory pipeline at P0 and takes
+effect at P4. All tag, directory and pLRU writes happen at P4, and the MSHR,
+tracker, snoop and victim tables are updated from the P4 outcome, so P4 is the
+one point where operations take effect in issue order. The pipeline never
+stalls. An operation that finds its line busy parks in its MSHR and is
+replayed later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - unit
+     - file
+     - job
+   * - arbiter
+     - ``cl2_bank_arb``
+     - read and non-read windows, MSHR and writeback-slot picks, response
+       slots, ``bank_req_open`` and ``bank_src_ok``
+   * - pipeline
+     - ``cl2_bank_pipe``
+     - P0 to P4, way predictor, P4 decision, tag initialization
+   * - rows
+     - ``cl2_bank_rows``
+     - tag, directory and pLRU arrays with row forwarding
+   * - pLRU
+     - ``cl2_plru``
+     - masked tree walk and touch update
+   * - MSHR file
+     - ``cl2_mshr``
+     - 32 entries, chains, way pins, AR register, fill beats, fill forwarding
+   * - tracker
+     - ``cl2_ctrack``
+     - 24 entries, reserved at P0, active from the grant to the CompAck,
+       snoop hold
+   * - snoop engine
+     - ``cl2_snoop``
+     - 40-entry table (0 to 31 for MSHRs, 32 to 39 for victims), one
+       outstanding snoop per core
+   * - victim buffer
+     - ``cl2_victim``
+     - 8 entries with their data, back-invalidation, AW and W
+   * - writeback slots
+     - ``cl2_wbslot``
+     - one SRSP message with its data per core
+   * - response unit
+     - ``cl2_bank_rsp``
+     - data-port schedule, beats from the array, line buffers and fills,
+       control port
+
+Read windows open dynamically. An operation that sends data (a new request, a
+replay or a send from a line buffer) may issue in any cycle unless one issued
+in the cycle before, because each read uses the output for two beats. The
+other cycles take SRSP messages and installs. While MSHR read work waits, the
+window is closed to new requests once in every four windows, and installs get
+at least one non-read window in four while SRSP messages wait. No operation is
+issued in the cycle an install writes the tag array.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - stage
+     - work
+   * - P0
+     - payload mux (crossbar, MSHR read port, writeback slot read port), MSHR
+       and tracker allocation, tag, directory and pLRU read, way predictor
+       read
+   * - P1
+     - an install reads half 0 of its line buffer
+   * - P2
+     - rows in the read registers with forwarded rows applied, an install
+       reads half 1
+   * - P3
+     - tag compare, address match against MSHRs and victim entries, AR
+       launch, early read of the predicted way
+   * - P4
+     - decision, tag, directory and pLRU writes, data array command, table
+       updates, response scheduling
+
+At P4 a request is decided in this order:
+
+1. An AMO is answered with AmoResult UNSUPP and its MSHR and tracker entry are
+   freed.
+2. A request whose line has an active MSHR waits at the tail of that line's
+   chain.
+3. A request whose line is held by a victim entry waits until the entry
+   retires. Memory is then current, because the AXI master holds the read
+   until the writeback's B.
+4. A hit on a way pinned by another MSHR (a way chosen as a victim, or
+   reserved by a miss in flight) waits for a way.
+5. A hit is granted from the data array (or with UpgradeAck), or sets up its
+   snoops, pins its way and parks. After the snoops the MSHR replays and
+   decides again from the directory.
+6. A miss chooses its victim (an invalid way first, then pLRU over the
+   partition mask minus pinned ways). A valid victim takes a victim entry, is
+   read from the data array in the same P4 slot and is back-invalidated. With
+   no way or no victim entry the miss waits for a way and is woken by any pin
+   release in the set, any victim retirement or a mask write.
+
+A miss MSHR retires at the later of its install and its grant, and its way
+stays pinned until then. The response slot of a request is reserved at P0,
+given back at P4 when the request parks, and reserved again when its replay,
+send or forwarded fill is picked. A WriteBack or Evict reserves the slot for
+its WbAck when it is picked. A WbAck for a WriteBack that overtook a snoop
+already sent to its core is held until that core's snoop response, so the
+core never sees the snoop after its WbAck.
+
+Line buffer A takes the R beats of fills. Line buffer B takes WriteBack data
+merged into an MSHR that has not installed. Array reads do not go into a line
+buffer in this release. Their read ports are
+shared by installs (P1 and P2) and sends (two and three cycles after P4), and
+the arbiter does not issue an install on the line buffer of a send issued
+three to seven cycles earlier.

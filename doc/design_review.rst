@@ -4,8 +4,11 @@ Chalcocite-L2 design review
 The plan was reviewed twice before design work, each time by reviewers who had
 no part in it, who worked concrete cases through it and recomputed its
 budgets. Every fault they showed is listed below with the fix that went into
-the plan. DR rows come from the first review and PR rows from the second. Tests
-named here live in ``dv/top`` or ``dv/bank`` and run under ``make test``.
+the plan. DR rows come from the first review and PR rows from the second. The
+SR row is a fault found while the specification was written, which changed the
+architecture in the same way. Tests are named as ``bench.test`` (``dv/bank``,
+``dv/top`` and ``dv/unit``) and run under ``make test``. The results are those
+of the last ``make test`` run.
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +26,9 @@ named here live in ``dv/top`` or ``dv/bank`` and run under ``make test``.
      - coherence violation
      - Merging only before the first grant. A fill with several requesters
        grants DataShared to all. Later requests chain and replay.
-     - ``dr01_merge_after_grant`` (top), ``make model``. Not yet run.
+     - ``bank.dr01_merge_window``, ``top.dr01_merge_after_grant``: pass.
+       Merging is not built yet, so every later request chains, which the
+       rule allows.
    * - DR-02
      - The first R beat is forwarded before the MSHR holds a way, or the
        second beat comes late or with SLVERR after the first went out as
@@ -32,8 +37,8 @@ named here live in ``dv/top`` or ``dv/bank`` and run under ``make test``.
      - Victim chosen in the first pass. Forwarding only with the way held and
        both beats OKAY on consecutive cycles, otherwise from the line buffer
        at install.
-     - ``dr02_fill_beat_gap_error`` (top), ``dr02_fill_all_ways_pinned``
-       (bank). Not yet run.
+     - ``bank.dr02_fill_gaps``, ``bank.pinned_set``,
+       ``top.dr02_beat_errors``: pass.
    * - DR-03
      - A WriteBack that names an L2 way crosses the back-invalidation of its
        line. The way already holds the new line, so the WriteBack is dropped
@@ -41,8 +46,8 @@ named here live in ``dv/top`` or ``dv/bank`` and run under ``make test``.
      - data corruption
      - No way index on WriteBack and Evict. They are matched by address
        against MSHRs and victim entries first, then the tags.
-     - ``dr03_writeback_cross_backinval`` (top), ``make model``. Not yet
-       run.
+     - ``bank.dr03_wb_backinv``, ``bank.dr03_wb_into_mshr``,
+       ``top.dr03_wb_cross_backinv``: pass.
    * - DR-04
      - A clean line with two sharers is evicted with no data in its victim
        entry. A sharer's CleanUnique misses on it and waits for data from the
@@ -50,7 +55,9 @@ named here live in ``dv/top`` or ``dv/bank`` and run under ``make test``.
      - hang or data corruption
      - After the back-invalidation the miss takes the entry's data if it has
        any, otherwise it reads memory.
-     - ``dr04_clean_victim_race`` (top), ``make model``. Not yet run.
+     - ``bank.dr04_clean_evict``, ``top.dr04_clean_shared_eviction``: pass.
+       The miss waits for the victim entry to retire and reads memory, so the
+       entry's data is not used yet.
    * - DR-05
      - Eight cores store into one bank with L1s full of dirty lines of that
        bank. WriteBacks take read windows ahead of requests and the oldest
@@ -58,7 +65,9 @@ named here live in ``dv/top`` or ``dv/bank`` and run under ``make test``.
      - target miss (loaded hit)
      - Writes use the cycles between read windows. Requests and completions
        share read windows, and queued requests per source are bounded.
-     - ``perf_loaded_hit``, ``perf_loaded_hit_stores`` (top). Not yet run.
+     - ``bank.loaded_hit`` (one bank, read hits with Evicts and store hits
+       with WriteBacks): worst 63 cycles, pass. The top-level test with the
+       I/O port is not written, because the I/O port is not built.
    * - DR-06
      - A word with a double-bit error is merged by an AMO, a partial I/O
        write or the scrubber and written back with fresh check bits, so later
@@ -66,16 +75,17 @@ named here live in ``dv/top`` or ``dv/bank`` and run under ``make test``.
      - data corruption
      - An uncorrectable word is never re-encoded. The line is left
        unchanged, the operation returns an error and the event is logged.
-     - ``dr06_uncorrectable_merge`` (top). Not yet run. The AMO unit, I/O
-       port and scrubber are not built in this release.
+     - Not run. The AMO unit, the I/O port and the scrubber are not built.
+       ``unit_data_array`` checks that a double-bit word is flagged and
+       passed as read.
    * - DR-07
      - A set-and-way clean or a flush started just after reset reads tags
        that are not yet initialized and writes random data to memory.
      - data corruption in memory
      - Maintenance, flush and scrub report busy until every bank has finished
        tag initialization.
-     - ``dr07_reset_first_cycle`` (top). Not yet run. Maintenance is not
-       built in this release, so only the request part runs.
+     - ``top.reset_mid_traffic``, ``top.apb_first_cycle``: pass for the
+       request and register parts. Maintenance is not built.
    * - DR-08
      - A partition mask passes through zero while a miss waits for a way.
        Nothing in the set installs or retires, so the miss and its chain
@@ -83,15 +93,15 @@ named here live in ``dv/top`` or ``dv/bank`` and run under ``make test``.
      - hang
      - A zero mask means all ways, and a mask write wakes every miss waiting
        for a way.
-     - ``dr08_mask_through_zero`` (bank). Not yet run.
+     - ``bank.dr08_mask_zero``, ``top.dr08_mask_through_zero``: pass.
    * - DR-09
      - The way predictor is wrong on most random hits, and a relaunched read
        collides with the next operation's data window.
      - target miss or structural hazard
      - Every data read is launched from the registered hit way at P4. The
        predicted read uses only an idle array cycle.
-     - ``perf_unloaded_hit`` (top), reporting predicted and mispredicted hits.
-       Not yet run.
+     - ``top.targets``: every unloaded hit within 12 cycles, predicted hits
+       at 11, pass. ``bank.hit_latency``: 7 and 8 cycles from P0.
    * - DR-10
      - An L2-dirty bit in the tag row forces a tag write on every writeback,
        and line buffers written one beat at a time have no write mask.
@@ -99,36 +109,39 @@ named here live in ``dv/top`` or ``dv/bank`` and run under ``make test``.
      - The dirty bit lives in the directory entry. SRAM timing is one access
        per cycle with a read register a cycle later. Line buffers hold one
        row per beat.
-     - ``perf_throughput`` (top), ``make synth``. Not yet run.
+     - ``bank.loaded_hit`` bandwidth figure (one bank): pass. The four-bank
+       throughput test and ``make synth`` have not run.
    * - DR-11
      - Victim entries held until the write response carry 0.09 lines per
        cycle per bank against the 0.25 that a dirty streaming miss needs.
      - target miss (memory parallelism)
      - The victim entry frees at its last W beat. The AXI master's write
        table holds the line until B and stalls any AR or AW for it.
-     - ``perf_dirty_stream``, ``dr11_refetch_during_writeback`` (top). Not
-       yet run.
+     - ``unit_axi_master.hazard``: pass (held AR and AW). The streaming
+       dirty-miss test is not written.
    * - DR-12
      - The cycle-2 arbiter and the fill route each need about 2 ns against
        the 1739 ps clock.
      - timing failure
      - Eligibility from registered state, registered one-hot grant, payload
        mux in P0, requester copied into the AXI ID table.
-     - ``make synth`` slow-corner timing. Not yet run.
+     - ``make synth`` has not completed a timing report.
    * - DR-13
      - Two banks of one AXI port miss in the same cycle, and with one AR
        register the second AR issues late.
      - target miss (minor)
      - The AR is driven from both banks' registered requests through a 2:1
        mux.
-     - ``dr13_two_bank_miss`` (top), printing both AR cycles. Not yet run.
+     - ``unit_axi_master.dr13``, ``top.dr13_two_bank_misses`` (ARs at cycles
+       7 and 8): pass.
    * - DR-14
      - A hit that needs a snoop wastes its read window and needs a second
        one, which pushes throughput toward the 90% floor.
      - target risk
      - The P4 read goes into the MSHR line buffer and the completion sends
        from there. The throughput test prints the snooped fraction.
-     - ``perf_throughput`` (top). Not yet run.
+     - Not met yet. A snooped hit replays to read the array after its snoop.
+       The four-bank throughput test is not written.
    * - PR-01
      - A request hits a way that an older miss, one or two cycles ahead in the
        pipeline, has just chosen as its victim. The request is granted while
@@ -137,14 +150,15 @@ named here live in ``dv/top`` or ``dv/bank`` and run under ``make test``.
      - P4 compares set and hit way with every victim chosen and not retired,
        including those of the two operations ahead. A match is a miss behind
        that eviction.
-     - ``pr01_hit_on_chosen_victim`` (bank), ``make model``. Not yet run.
+     - ``bank.victim_hit``, ``bank.reserved_way_hit``, ``make model``
+       (pipeline model, rule 14): pass.
    * - PR-02
      - One side leaves reset and hands out credits while the other is still
        in reset. The credits are lost and the channel never starts.
      - hang
      - Link-ready levels on every core port. Credits flow only while both are
        high.
-     - ``pr02_link_ready_reset`` (top). Not yet run.
+     - ``top.link_levels``: pass.
    * - PR-03
      - A miss waits for a way in a fully pinned set. The pin is released by
        a fill error or an upgrade, not an install, and the miss is never
@@ -152,21 +166,22 @@ named here live in ``dv/top`` or ``dv/bank`` and run under ``make test``.
      - hang
      - Every release of a pin in the set wakes every waiting miss, as does a
        partition mask write.
-     - ``pr03_wake_on_release`` (bank). Not yet run.
+     - ``bank.pin_release_err``: pass.
    * - PR-04
      - A steady flow of snoop responses and evicts takes every non-read
        cycle, and MSHR installs never issue.
      - hang (starvation)
      - MSHR work gets at least one of every four non-read cycles while it
        waits. SRSP messages still drain within a bound.
-     - ``pr04_install_starvation`` (bank). Not yet run.
+     - ``bank.srsp_load``: pass.
    * - PR-05
      - R beats and data-array reads or snoop data write the same line buffer
        in one cycle through its single write port.
      - data corruption
      - Two line-buffer arrays per bank, one written only by R beats. A bit
        per MSHR names the array that holds its line.
-     - ``pr05_line_buffer_writers`` (bank). Not yet run.
+     - Covered by construction (two arrays) and by every bank random test
+       with fills and WriteBacks. No dedicated test.
    * - PR-06
      - Two REQ credits per core leave too little slack in the credit loop to
        reach 90% throughput. A third credit alone raises the loaded-hit bound
@@ -175,4 +190,15 @@ named here live in ``dv/top`` or ``dv/bank`` and run under ``make test``.
      - Three REQ credits, and requests get three of every four read windows
        when completions wait, which gives 25 x 8/3 + 12 = 79 cycles plus
        maintenance slots.
-     - ``perf_throughput``, ``perf_loaded_hit`` (top). Not yet run.
+     - ``bank.loaded_hit``: pass at one bank. The four-bank throughput test
+       is not written.
+   * - SR-01
+     - While the specification was written: two cores each hold both of
+       their response slots with requests waiting for the other core's
+       snoop response, and each snoop response waits behind a WriteBack whose
+       WbAck needs a slot.
+     - deadlock
+     - A request that misses or needs a snoop gives its slot back at P4 and
+       takes one again when it completes. A WriteBack or Evict reserves its
+       WbAck slot when it issues.
+     - Every bank and top random test with snoops and WriteBacks: pass.

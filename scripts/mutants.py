@@ -177,8 +177,11 @@ def run_one(row):
 
 
 def run(args):
-    rows = [row for row in read_table()
-            if row["ci"] == "yes" or args.all or row["id"] in args.ids]
+    if args.ids:
+        rows = [row for row in read_table() if row["id"] in args.ids]
+    else:
+        rows = [row for row in read_table()
+                if row["ci"] in ("yes", "waived") or args.all]
     if not rows:
         print("no mutant rows enabled")
         return 1
