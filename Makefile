@@ -5,6 +5,7 @@ BUILD       := build
 TOP         := cl2_top
 FILELIST    := rtl/cl2.f
 NPROC       := $(shell nproc 2>/dev/null || echo 2)
+MUTANT_JOBS := $(shell expr $(NPROC) / 2 + 1)
 
 # Shipped builds: the default build and every option left out
 BUILD_DEFAULT := -GBANKS=4 -GSETS=512
@@ -43,7 +44,7 @@ model:
 
 # MUTANTS
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
 synth:
 	bash syn/synth.sh

@@ -399,11 +399,12 @@ The per-bank head updates in cycle 4, so one bank never grants a source in two
 consecutive cycles. The response queue holds two message slots per bank and
 drains one beat per cycle under the core's RSP credits. A beat offered in
 cycle *N* reaches the core port in cycle *N*\ +1 when the queue is empty and a
-credit is held. Snoop slots drain round-robin under SNP credits. SRSP is one
-FIFO of two messages, and its head goes to its bank (by address for WriteBack
-and Evict, by the tag's bank field for snoop responses) when that bank's
-writeback slot for the core is free. CompAcks are routed by the tag's bank
-field and always taken.
+credit is held. Snoop slots drain round-robin under SNP credits, and a
+snoop waiting in its slot is sent before any other bank has two snoops sent.
+SRSP is one FIFO of two messages, and its head goes to its bank (by address
+for WriteBack and Evict, by the tag's bank field for snoop responses) when
+that bank's writeback slot for the core is free. CompAcks are routed by the
+tag's bank field and always taken.
 
 Crossbar and bank
 ~~~~~~~~~~~~~~~~~
@@ -480,6 +481,10 @@ Sources 0 to 7 are the cores, 8 the I/O port and 9 the prefetcher.
      - in
      - 8, 8 x 5
      - CompAcks, always taken
+
+Every bank picks among the cores' SRSP heads round-robin. A core whose head
+is offered while the bank's writeback slot for it is free is taken before
+the bank takes two messages from any other core.
 
 Bank and AXI master
 ~~~~~~~~~~~~~~~~~~~

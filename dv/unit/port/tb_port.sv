@@ -304,6 +304,13 @@ module tb_port;
     return {$urandom_range(255), $urandom(), $urandom_range(63)};
   endfunction
 
+  function automatic logic [37:0] line_for_bank(input int bank);
+    logic [37:0] line;
+    line = random_line();
+    for (int i = 0; i < BANK_W; i++) line[i] = bank[i] ^ line[TAG_LSB+i];
+    return line;
+  endfunction
+
   int errors;
   bit passed;
 
@@ -320,6 +327,11 @@ module tb_port;
   int open_mode;  // 0 every other cycle, 1 random
   int ok_pct;
   int rsp_credit_init;
+  string flood;  // srsp or snoop, empty for mixed traffic
+  int flood_target;  // bank of an SRSP flood, core of a snoop flood
+  int flood_messages;
+  int slot_hold;  // extra cycles a bank writeback slot stays busy
+  int snp_credit_pct;
 
   // CORE MODEL STATE
   typedef struct {
@@ -384,6 +396,19 @@ module tb_port;
   bit pending_snoop[BANKS];
   int pending_snoop_idx[BANKS];
 
+  // FAIRNESS STATE
+  bit srsp_waiting[N];
+  int srsp_overtaken[N][N];  // messages of core d taken while core c waits
+  int srsp_wait_messages[N];
+  int srsp_served[N];
+  int srsp_wait_max;
+  int snoop_wait_start[BANKS];  // cycle the snoop entered its slot, -1 when none
+  int snoop_overtaken[BANKS][BANKS];
+  int snoop_served[BANKS];
+  int snoop_wait_max;
+  int snoop_wait_cycles_max;
+  int flood_sent;
+
   // CORE SIDE
   task automatic core_step(input int c);
     // credits returned by the L2 at the last edge
@@ -445,6 +470,7 @@ module tb_port;
       s.bank = snp_stag[c*8+6+:2];
       srsp_pending[c].push_back(s);
       snp_credit_owed[c]++;
+      if (flood == "snoop") snoop_arrival(c, s.bank);
     end
 
     // credit returns toward the L2
@@ -454,7 +480,9 @@ module tb_port;
       rsp_credit_owed[c]--;
     end
     snp_credit[c] = 1'b0;
-    if (snp_credit_owed[c] > 0) begin
+    if (snp_credit_owed[c] > 0 && (snp_credit_pct >= 100 || $urandom_range(
+            99
+        ) < snp_credit_pct)) begin
       snp_credit[c] = 1'b1;
       snp_credit_owed[c]--;
     end
@@ -477,6 +505,17 @@ module tb_port;
       srsp_data[c*BEAT+:BEAT] = line_data(s.line, 1'b1, c + 1);
       srsp_beat[c] = 0;
     end else begin
+      if (flood == "srsp" && srsp_pending[c].size() == 0 && flood_sent < flood_messages) begin
+        srsp_t s;
+        s.opcode = ($urandom_range(1)) ? SRSP_WB : SRSP_EVICT;
+        s.line = line_for_bank(flood_target);
+        s.stag = 8'd0;
+        s.txn = 6'($urandom());
+        s.bank = flood_target;
+        srsp_pending[c].push_back(s);
+        wb_outstanding[c]++;
+        flood_sent++;
+      end
       if (srsp_pending[c].size() == 0 && wb_outstanding[c] < 2 && $urandom_range(
               999
           ) < writeback_pct && requests_sent[c] < requests_target) begin
@@ -601,7 +640,7 @@ module tb_port;
       if (srsp_sent[c].size() == 0) fail("SRSP beat that no core sent");
       s = srsp_sent[c][0];
       if (s.bank != b) fail($sformatf("SRSP for bank %0d reached bank %0d", s.bank, b));
-      if (srsp_beat_seen[b] == 0) srsp_slot_busy[b][c] = $urandom_range(4) + 2;
+      if (srsp_beat_seen[b] == 0) srsp_slot_busy[b][c] = $urandom_range(slot_hold) + 2;
       if (xbar_srsp_opcode[b*3+:3] != s.opcode || xbar_srsp_addr[b*38+:38] != s.line)
         fail($sformatf("bank %0d SRSP from core %0d out of order", b, c));
       if (xbar_srsp_data[b*BEAT+:BEAT] != line_data(
@@ -639,14 +678,17 @@ module tb_port;
     end
 
     // snoop offer held until the adapter slot is free
-    if (!pending_snoop[b] && $urandom_range(999) < snoop_pct) begin
+    if (!pending_snoop[b] && $urandom_range(
+            999
+        ) < snoop_pct && (flood != "snoop" || flood_sent < flood_messages)) begin
       int idx;
       idx = $urandom_range(63);
       if (!snoop_busy[b][idx]) begin
         logic [37:0] line;
         line = random_line();
         snoop_busy[b][idx] = 1;
-        snoop_core[b][idx] = $urandom_range(N - 1);
+        snoop_core[b][idx] = (flood == "snoop") ? flood_target : $urandom_range(N - 1);
+        if (flood == "snoop") flood_sent++;
         snoop_line[b][idx] = line;
         pending_snoop[b] = 1;
         pending_snoop_core[b] = 3'(snoop_core[b][idx]);
@@ -661,6 +703,10 @@ module tb_port;
     if (pending_snoop[b] && xbar_snp_ready[b*N+pending_snoop_core[b]]) begin
       pending_snoop[b] = 0;
       total_snoops++;
+      if (flood == "snoop") begin
+        snoop_wait_start[b] = cycle;
+        for (int j = 0; j < BANKS; j++) snoop_overtaken[b][j] = 0;
+      end
     end
 
     // data port, beats planned at P0
@@ -722,6 +768,63 @@ module tb_port;
     end
   endtask
 
+  // SRSP FAIRNESS
+  // A core counts as waiting while its FIFO head is offered to the bank and
+  // the bank's writeback slot for it is free. It must be taken before any
+  // other core is taken twice.
+  task automatic srsp_fairness(input int b);
+    int winner;
+    winner = (xbar_srsp_valid[b] && srsp_beat_seen[b] == 0) ? int'(xbar_srsp_core[b*3+:3]) : -1;
+    for (int c = 0; c < N; c++) begin
+      bit offered;
+      offered = adp_srsp_valid[c] && adp_srsp_bank[c*2+:2] == 2'(b) && bank_srsp_ready[b*N+c];
+      if (c == winner) begin
+        if (!offered) fail($sformatf("bank %0d took core %0d without an offer", b, c));
+        srsp_served[c]++;
+        if (srsp_waiting[c] && srsp_wait_messages[c] > srsp_wait_max)
+          srsp_wait_max = srsp_wait_messages[c];
+        srsp_waiting[c] = 0;
+      end else if (!offered) begin
+        srsp_waiting[c] = 0;
+      end else begin
+        if (!srsp_waiting[c]) begin
+          srsp_waiting[c] = 1;
+          srsp_wait_messages[c] = 0;
+          for (int d = 0; d < N; d++) srsp_overtaken[c][d] = 0;
+        end
+        if (winner >= 0) begin
+          srsp_overtaken[c][winner]++;
+          srsp_wait_messages[c]++;
+          if (srsp_overtaken[c][winner] > 1)
+            fail($sformatf("bank %0d took core %0d twice while core %0d waited", b, winner, c));
+        end
+      end
+    end
+  endtask
+
+  // SNOOP FAIRNESS
+  // A snoop that entered its slot in cycle t can first be picked in t+1 and
+  // reach the core in t+2, so only arrivals from then on count against it.
+  task automatic snoop_arrival(input int c, input int bank);
+    int overtaken;
+    if (snoop_wait_start[bank] < 0)
+      fail($sformatf("core %0d got a snoop bank %0d did not send", c, bank));
+    for (int b = 0; b < BANKS; b++) begin
+      if (b != bank && snoop_wait_start[b] >= 0 && cycle >= snoop_wait_start[b] + 2) begin
+        snoop_overtaken[b][bank]++;
+        if (snoop_overtaken[b][bank] > 1)
+          fail($sformatf("core %0d got two snoops of bank %0d while bank %0d waited", c, bank, b));
+      end
+    end
+    overtaken = 0;
+    for (int b = 0; b < BANKS; b++) overtaken += snoop_overtaken[bank][b];
+    if (overtaken > snoop_wait_max) snoop_wait_max = overtaken;
+    if (cycle - snoop_wait_start[bank] > snoop_wait_cycles_max)
+      snoop_wait_cycles_max = cycle - snoop_wait_start[bank];
+    snoop_served[bank]++;
+    snoop_wait_start[bank] = -1;
+  endtask
+
   // DIRECTED HIT LATENCY
   // One request on an idle crossbar must reach P0 three cycles after it is
   // sent and its first beat must reach the core twelve cycles after.
@@ -737,6 +840,23 @@ module tb_port;
     if (!$value$plusargs("open=%d", open_mode)) open_mode = 0;
     if (!$value$plusargs("ok=%d", ok_pct)) ok_pct = 90;
     if (!$value$plusargs("rsp_credits=%d", rsp_credit_init)) rsp_credit_init = 2;
+    if (!$value$plusargs("flood=%s", flood)) flood = "";
+    if (!$value$plusargs("target=%d", flood_target)) flood_target = 0;
+    if (!$value$plusargs("messages=%d", flood_messages)) flood_messages = 4000;
+    if (!$value$plusargs("slot_hold=%d", slot_hold)) slot_hold = 4;
+    if (!$value$plusargs("snp_credit_pct=%d", snp_credit_pct)) snp_credit_pct = 100;
+    if (flood != "") begin
+      requests_target = 0;
+      writeback_pct   = 0;
+      if (flood == "srsp") snoop_pct = 0;
+      else if (flood != "snoop") fail($sformatf("unknown flood %s", flood));
+      if ((flood == "srsp" && flood_target >= BANKS) || (flood == "snoop" && flood_target >= N))
+        fail("flood target out of range");
+    end
+    flood_sent = 0;
+    srsp_wait_max = 0;
+    snoop_wait_max = 0;
+    snoop_wait_cycles_max = 0;
 
     errors = 0;
     passed = 0;
@@ -765,6 +885,8 @@ module tb_port;
       wb_outstanding[c] = 0;
       srsp_beat[c] = 0;
       rsp_beats[c] = 0;
+      srsp_waiting[c] = 0;
+      srsp_served[c] = 0;
       for (int t = 0; t < 64; t++) txn_busy[c][t] = 0;
     end
     for (int b = 0; b < BANKS; b++) begin
@@ -777,6 +899,8 @@ module tb_port;
       srsp_beat_seen[b] = 0;
       pending_snoop[b] = 0;
       pending_snoop_idx[b] = 0;
+      snoop_wait_start[b] = -1;
+      snoop_served[b] = 0;
     end
 
     repeat (3) @(negedge clk);
@@ -886,6 +1010,7 @@ module tb_port;
       for (int c = 0; c < N; c++) core_step(c);
       for (int b = 0; b < BANKS; b++) bank_drive_ready(b);
       #1;
+      if (flood == "srsp") srsp_fairness(flood_target);
       for (int b = 0; b < BANKS; b++) bank_step(b);
       cycles++;
       done = 1;
@@ -895,6 +1020,7 @@ module tb_port;
             || srsp_sent[c].size() != 0 || ack_pending[c].size() != 0)
           done = 0;
       end
+      if (flood != "" && flood_sent < flood_messages) done = 0;
       for (int b = 0; b < BANKS; b++) begin
         if (pending_snoop[b]) done = 0;
         for (int t = 0; t < 64; t++) if (snoop_busy[b][t]) done = 0;
@@ -911,6 +1037,31 @@ module tb_port;
         "port: directed hit %0d cycles to P0, %0d to the first beat; loaded first beat %0d..%0d cycles",
         directed_p0 - directed_sent, directed_first - directed_sent, hit_latency_min,
         hit_latency_max);
+    if (flood == "srsp") begin
+      int least;
+      least = flood_messages;
+      for (int c = 0; c < N; c++) begin
+        $display("port: core %0d had %0d messages taken by bank %0d", c, srsp_served[c],
+                 flood_target);
+        if (srsp_served[c] < least) least = srsp_served[c];
+      end
+      $display("port: at most %0d messages of other cores taken while one waited", srsp_wait_max);
+      if (least * N * 2 < flood_messages)
+        fail($sformatf("a core had only %0d messages taken", least));
+    end
+    if (flood == "snoop") begin
+      int least;
+      least = flood_messages;
+      for (int b = 0; b < BANKS; b++) begin
+        $display("port: bank %0d had %0d snoops taken by core %0d", b, snoop_served[b],
+                 flood_target);
+        if (snoop_served[b] < least) least = snoop_served[b];
+      end
+      $display("port: at most %0d snoops of other banks and %0d cycles while one waited",
+               snoop_wait_max, snoop_wait_cycles_max);
+      if (least * BANKS * 2 < flood_messages)
+        fail($sformatf("a bank had only %0d snoops taken", least));
+    end
     passed = errors == 0;
     $finish;
   end

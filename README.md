@@ -35,40 +35,113 @@ the testbenches are SystemVerilog for Verilator.
 
 ## Features
 
-The table lists what the RTL in this repository contains.
-
 | feature | state |
 | --- | --- |
 | eight five-channel core ports with credits and link-ready levels | built |
-| four banks (1, 2 or 4 by parameter), bank hash, crossbar | built |
-| tag and directory pipeline, pLRU with partition masks, way predictor | built |
-| 32 MSHRs per bank, completion tracker, snoop engine, victim buffer | built |
+| bank hash, 1, 2 or 4 banks by parameter, age-ordered crossbar | built |
+| tag and directory pipeline, 12-cycle hit, way predictor, pLRU with partition masks | built |
+| 32 MSHRs per bank with chains and wake-ups, completion tracker, snoop engine, victim buffer, writeback slots | built |
+| secondary-miss merging, victim data forwarding to a waiting miss | not built, see known issues |
 | data array with SECDED per 64 bits | built |
-| two AXI4 master ports with out-of-order completion and error recovery | built |
-| APB4 register block (ID, build, partition masks, error log, interrupts) | built |
-| I/O-coherent AXI4 slave port | not built, the port answers DECERR |
-| far atomics | ALU built and unit tested, not yet wired, AMOs answer UNSUPP |
+| two AXI4 master ports with ID table, write-address hazard table, SLVERR and DECERR recovery | built |
+| APB4 register block (ID, build, partition masks, error log, interrupts) and C header `sw/cl2_regs.h` | built |
+| I/O-coherent AXI4 slave port | not built, the slave answers DECERR |
+| far atomics | ALU built and unit tested (`rtl/bank/cl2_amo_alu.v`), not wired, AMOs answer UNSUPP |
 | prefetcher, maintenance, flush, scrubber, performance counters | not built |
+
+The specification is in `doc/`: `interface.rst` (ports, messages, coherence,
+registers, reset), `architecture.rst` (units, pipeline, budgets),
+`protocol_model.rst` (the Murphi models and the rules they settled) and
+`design_review.rst` (review findings and the tests that cover them).
+
+## Layout
+
+| folder | contents |
+| --- | --- |
+| `rtl/` | Verilog-2005 RTL, `rtl/cl2.f` file list, `rtl/include/` localparam files |
+| `dv/` | testbenches: `unit/` per unit, `bank/` bank level, `top/` top level, `common/` reference model and AXI memory model, `sva/` bound checkers, `tests/cases/` test inputs and the mutant table |
+| `model/` | Murphi models run by `make model` |
+| `doc/` | specification (reStructuredText) |
+| `syn/` | SDC, OpenROAD flow configs, macro-mapped RAM wrappers for synthesis |
+| `sw/` | register header |
+| `scripts/` | test runner, elaboration check, mutant script |
 
 ## Running
 
 The test command is:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
-`make model` runs the Murphi protocol models (it installs rumur from Debian's
-packages). `make mutants` runs the mutant table. `make synth` and `make pnr`
-are not set up yet.
+It needs Verilator 5.052 or later, slang, Yosys with `read_slang`, Python 3
+and a C++ compiler. `.ci/run` installs what is missing from Debian's packages
+and then runs this command.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default build and the build with every option left out |
-| `make test` | every unit, bank and top-level testbench in `dv/`, each test on a fixed seed |
-| `make elab` | Yosys reads the whole design and fails on latches, loops, undriven or multiply driven nets |
-| `make model` | rumur on `model/` |
+| `make test` | every unit, bank and top-level testbench in `dv/`, each test on a fixed seed, with assertions on |
+| `make elab` | Yosys reads the whole design (both builds) and fails on latches, loops, undriven or multiply driven nets |
+| `make mutants` | applies each row of `dv/tests/cases/mutants.tsv` (deliberate test bugs) to a copy and runs its test |
+| `make model` | rumur on `model/` (outside CI, installs rumur) |
+| `make synth` | OpenROAD flow synthesis and slow-corner timing of the full design (outside CI) |
+| `make pnr` | the two-bank, 128 KiB-per-bank layout build (outside CI) |
+
+A single bench or test runs with `python3 scripts/run_tests.py dv/bank` or
+`python3 scripts/run_tests.py --filter top.targets dv/top`.
 
 ## Measured results
 
+All figures are clock cycles counted inside the simulation. Each names the
+test that measured it; every test runs under `make test`.
+
+| figure | target | measured | test |
+| --- | --- | --- | --- |
+| unloaded hit, request valid to first data beat | 12 | 12 (11 when the predicted way's early read is used) | `top.targets` |
+| request to ARVALID on a miss | at most 8 | 7 | `top.targets` |
+| two banks of one port missing in one cycle, second ARVALID | at most 8 | 8 | `top.dr13_two_bank_misses` |
+| first R beat to first core data beat (forwarded fill) | at most 3 | 3 | `top.targets` |
+| loaded hit, eight cores saturating one bank, worst | at most 96 | 63 (reads with Evicts), 59 (stores with WriteBacks), one bank without the I/O port | `bank.loaded_hit` |
+| hit bandwidth of one bank under that load | at least 90% | 92% (reads), 98% (stores) | `bank.loaded_hit` |
+| hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
+
+`make model` (outside CI) checks the protocol model with two cores and two
+lines over its whole state space, and with three cores and two lines to a
+depth of 24 rules. The pipeline model runs to completion. States and times
+are in `doc/protocol_model.rst`.
+
 ## Known issues
+
+- The I/O-coherent port is not built. The AXI slave port answers DECERR, so
+  the loaded-hit target with the I/O port and the I/O corner case (partial
+  write to a line dirty in an L1) are not measured.
+- The far-atomic ALU is not wired into the banks. Every AMO is answered with
+  AmoResult and status UNSUPP, and the corner case of an AMO to a line held
+  exclusive by a core is not run.
+- The prefetcher, maintenance operations, full flush, ECC scrubber and
+  performance counters are not built. DR-06 and the maintenance part of DR-07
+  are not covered.
+- Secondary-miss merging is not built. A ReadShared behind an active miss
+  waits in the chain and replays, which is correct but slower.
+- A miss that meets a victim entry waits for the entry to retire and reads
+  memory instead of taking the entry's data (DR-04 is safe, the latency is
+  longer).
+- A snooped hit replays to read the data array after its snoop instead of
+  reading into a line buffer at P4 (DR-14), so it costs a second read window.
+- The four-bank throughput test and the top-level loaded-hit test are not
+  written. Both figures above come from one bank.
+- ECC errors are not injected at bank or top level, and the double-bit error
+  on a dirty victim corner case is not run. Only the data array's unit test
+  injects errors.
+- Only one bank error event is reported per cycle. A second event in the
+  same cycle is lost from the log and counters.
+- In the AXI master an AR held for an outstanding write to its line also
+  holds back the younger ARs of the same bank.
+- A core cannot be reset alone while the L2 runs.
+- The three-core protocol model runs to a depth of 24 rules only, because
+  the full state space takes more than five minutes.
+- Coverage and formal targets are not set up yet.
+- `make synth` and `make pnr` have not produced a timing report or a layout.
+- CI takes longer than the ten minutes aimed at, because the top-level
+  testbench is built in four variants.
