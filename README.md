@@ -142,6 +142,15 @@ are in `doc/protocol_model.rst`.
 - The three-core protocol model runs to a depth of 24 rules only, because
   the full state space takes more than five minutes.
 - Coverage and formal targets are not set up yet.
-- `make synth` and `make pnr` have not produced a timing report or a layout.
+- Timing is not met. `bash syn/synth.sh 1` (one bank and all port logic at
+  full size, slow corner, before placement) gives a worst setup slack of
+  -2416 ps, on the path from the registered hit way at P4 to the data array
+  macros' address pins (about 800 ps of logic plus unbuffered fan-out to 60
+  macros). Other failing paths: crossbar grant to the bank arbiter's response
+  slot count (-155 ps) and `mem_axi_bid` to `mem_axi_arvalid` (-254 ps).
+- `make synth` on the full 2 MiB design ran out of memory on a shared
+  machine and has not produced a report. The two-bank layout build has about
+  628,000 cells, too many to route here, and unit-by-unit layout configs are
+  not written, so `make pnr` has not run.
 - CI takes longer than the ten minutes aimed at, because the top-level
   testbench is built in four variants.
