@@ -604,6 +604,212 @@ task automatic test_reserved_way();
   step(2);
 endtask
 
+// SECONDARY-MISS MERGING
+// Read launches and ReadShared joins per line, seen at the bank boundary and
+// at P4.
+int ar_count  [line_t];
+int join_count[line_t];
+int take_count[line_t];
+
+always @(posedge clk)
+  if (rst_n) begin
+    if (bank_ar_valid && axm_ar_ready) ar_count[bank_ar_line]++;
+    if (dut.pipe_p4_join) join_count[dut.pipe_p4_line]++;
+    if (dut.pipe_p4_take) take_count[dut.pipe_p4_line]++;
+  end
+
+// ReadShared misses of several cores held before the fill, optionally with a
+// ReadUnique behind them and an error on the fill.
+task automatic merge_round(int set, int readers, bit unique_after, bit [1:0] err);
+  line_t la = fresh_line(set);
+  bank_op op;
+  bank_op readers_ops[$];
+  bank_op ru;
+  env.hold_line[la] = 1;
+  if (err != 0) env.force_err[la] = err;
+  for (int c = 0; c < readers; c++) begin
+    issue(c, CL2_REQ_READ_SHARED, la, op);
+    readers_ops.push_back(op);
+  end
+  if (unique_after) issue(readers, CL2_REQ_READ_UNIQUE, la, ru);
+  foreach (readers_ops[i]) while (readers_ops[i].t_p0 < 0) step();
+  if (unique_after) while (ru.t_p0 < 0) step();
+  step(100);
+  expect_waiting(readers_ops, "the fill is held");
+  env.hold_line.delete(la);
+  wait_all(readers_ops, cfg.progress_limit, "the fill was released");
+  if (unique_after) wait_done(ru);
+
+  // a ReadUnique behind a failed fill reads memory again
+  if (ar_count[la] != ((unique_after && err != 0) ? 2 : 1))
+    finish_fail($sformatf("%h: %0d ARs for %0d merged readers", la, ar_count[la], readers));
+  if (join_count[la] != readers - 1)
+    finish_fail($sformatf("%h: %0d joins for %0d readers", la, join_count[la], readers));
+  foreach (readers_ops[i]) begin
+    bit [2:0] want = (readers > 1) ? CL2_RSP_DATA_SHARED : CL2_RSP_DATA_UNIQUE;
+    bit [1:0] status = (err != 0) ? CL2_STATUS_BUS_ERR : CL2_STATUS_OKAY;
+    string got = cl2_ref_model::rsp_name(readers_ops[i].rsp_opcode);
+    string wanted = cl2_ref_model::rsp_name(want);
+    int core = readers_ops[i].core;
+    if (readers_ops[i].rsp_status != status)
+      finish_fail($sformatf("core %0d %h: status %0d, %0d expected", core, la, readers_ops[i].rsp_status, status));
+    if (err == 0 && readers_ops[i].rsp_opcode != want)
+      finish_fail($sformatf("core %0d %h: %s, %s expected", core, la, got, wanted));
+  end
+  if (unique_after && ru.rsp_opcode != CL2_RSP_DATA_UNIQUE) begin
+    string got = cl2_ref_model::rsp_name(ru.rsp_opcode);
+    finish_fail($sformatf("core %0d %h: ReadUnique behind merged readers answered %s", ru.core, la, got));
+  end
+  begin
+    string behind = unique_after ? " + ReadUnique" : "";
+    $display("MERGE %0d readers%s err %b: %0d AR, %0d joins, %s", readers, behind, err, ar_count[la], join_count[la],
+             cl2_ref_model::rsp_name(readers_ops[0].rsp_opcode));
+  end
+  drop_all();
+endtask
+
+task automatic test_merge();
+  cfg.r_err_pct = 0;
+  cfg.store_on_grant_pct = 100;
+  for (int round = 0; round < 4; round++) begin
+    merge_round(round % SETS, 1, 0, 2'b00);
+    merge_round(round % SETS, 2, 0, 2'b00);
+    merge_round(round % SETS, 2, 1, 2'b00);
+    merge_round(round % SETS, CL2_NCORE, 0, 2'b00);
+  end
+endtask
+
+task automatic test_merge_err();
+  cfg.r_err_pct = 0;
+  for (int round = 0; round < 4; round++) begin
+    merge_round(round % SETS, 3, 0, 2'b01);
+    merge_round(round % SETS, CL2_NCORE, 0, 2'b10);
+    merge_round(round % SETS, 2, 1, 2'b11);
+  end
+  require(env.stat_bus_err, 4 * (3 + CL2_NCORE + 2), "BUS_ERR to a merged reader");
+endtask
+
+// A second ReadShared swept across the first grant of a miss. One whose P4
+// comes after the first data beat has left the bank must chain.
+task automatic test_merge_window();
+  int joined = 0;
+  int chained_after = 0;
+  int offsets[$];
+  cfg.r_gap_pct = 0;
+  cfg.r_err_pct = 0;
+  cfg.ar_ready_pct = 100;
+  cfg.rsp_delay_max = 0;
+  cfg.ack_delay_max = 2;
+  cfg.store_on_grant_pct = 100;
+  env.fixed_latency = 12;
+  for (int rep = 0; rep < 4; rep++)
+    for (int k = -8; k <= 6; k++) begin
+      line_t la = fresh_line((k + 8) % SETS);
+      bank_op first, second;
+      longint target;
+      int offset;
+      issue(0, CL2_REQ_READ_SHARED, la, first);
+      wait_ar(first);
+      target = first.t_ar + 13 + k;
+      while (env.now < target - 2) step();
+      issue(1 + rep, CL2_REQ_READ_SHARED, la, second);
+      wait_done(first);
+      wait_done(second);
+      offset = int'(second.t_p0 + 4 - first.t_grant);
+      offsets.push_back(offset);
+      if (ar_count[la] != 1) finish_fail($sformatf("%h: %0d ARs", la, ar_count[la]));
+      if (join_count[la] != 0) begin
+        joined++;
+        if (offset >= 0)
+          finish_fail($sformatf("%h: ReadShared joined with its P4 %0d cycles after the first grant", la, offset));
+        if (first.rsp_opcode != CL2_RSP_DATA_SHARED || second.rsp_opcode != CL2_RSP_DATA_SHARED) begin
+          string got = {cl2_ref_model::rsp_name(first.rsp_opcode), " and ", cl2_ref_model::rsp_name(second.rsp_opcode)};
+          finish_fail($sformatf("%h: merged fill answered %s", la, got));
+        end
+      end else begin
+        if (first.rsp_opcode != CL2_RSP_DATA_UNIQUE) begin
+          string got = cl2_ref_model::rsp_name(first.rsp_opcode);
+          finish_fail($sformatf("%h: single-requester fill answered %s", la, got));
+        end
+        if (offset == 1) chained_after++;
+      end
+      drop_all();
+    end
+  $display("MERGE WINDOW second request P4 minus first grant:%s", list_text(offsets));
+  require(joined, 4, "ReadShared joined before the first grant");
+  require(chained_after, 1, "ReadShared chained one cycle after the first grant");
+endtask
+
+// DR-04: a miss on a line whose dirty victim entry has not started its write
+// takes the entry's data. Writes are stalled on AW behind an older dirty
+// victim, so the entry keeps its data. With a slow L1 the miss arrives while
+// the back-invalidation is still open.
+task automatic take_round(int set, bit l1_dirty, bit early);
+  line_t x = fresh_line(set);
+  line_t y = fresh_line(set);
+  bank_op op;
+  bank_op evictor;
+  int ars;
+  int takes;
+  bit [15:0] masks[4] = '{16'h0001, 16'h0002, 16'h0001, 16'h0002};
+  foreach (masks[c]) env.pins.part_mask[c*16+:16] = masks[c];
+  env.mask_write_request = 1;
+  step(2);
+
+  issue(0, CL2_REQ_READ_UNIQUE, x, op);
+  wait_done(op);
+  env.store(0, x);
+  issue(1, CL2_REQ_READ_UNIQUE, y, op);
+  wait_done(op);
+  env.store(1, y);
+  void'(env.release_line(1, y));
+  if (!l1_dirty) void'(env.release_line(0, x));
+  wait_quiet();
+
+  cfg.aw_ready_pct  = 0;
+  cfg.snp_delay_max = early ? 150 : 5;
+  issue(3, CL2_REQ_READ_SHARED, fresh_line(set), op);
+  wait_done(op);
+  issue(2, CL2_REQ_READ_SHARED, fresh_line(set), evictor);
+  wait_done(evictor);
+  step(early ? 10 : 200);
+
+  ars   = ar_count[x];
+  takes = take_count[x];
+  issue(4, CL2_REQ_READ_SHARED, x, op);
+  wait_done(op);
+  if (ar_count[x] != ars) finish_fail($sformatf("%h: miss on a dirty victim entry read memory", x));
+  if (take_count[x] != takes + 1) finish_fail($sformatf("%h: miss did not take the victim entry's data", x));
+  if (op.rsp_status != CL2_STATUS_OKAY || op.rsp_opcode != CL2_RSP_DATA_UNIQUE) begin
+    string got = cl2_ref_model::rsp_name(op.rsp_opcode);
+    finish_fail($sformatf("%h: %s status %0d after taking victim data", x, got, op.rsp_status));
+  end
+  begin
+    string where = l1_dirty ? "L1-dirty" : "L2-dirty";
+    string when = early ? ", back-invalidation open" : "";
+    $display("TAKE %s%s: answered %0d cycles after P0, no AR", where, when, op.t_grant - op.t_p0);
+  end
+
+  cfg.aw_ready_pct  = 100;
+  cfg.snp_delay_max = 5;
+  for (int c = 0; c < 4; c++) env.pins.part_mask[c*16+:16] = 16'h0000;
+  env.mask_write_request = 1;
+  step(2);
+  wait_quiet();
+  drop_all();
+endtask
+
+task automatic test_victim_take();
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 0;
+  env.fixed_latency = 12;
+  for (int round = 0; round < 6; round++) begin
+    take_round(round % SETS, 0, 0);
+    take_round(round % SETS, 1, 0);
+    take_round(round % SETS, 1, 1);
+  end
+endtask
+
 // Reset in the middle of traffic, then traffic again
 task automatic test_reset_mid();
   bank_op op;
@@ -661,6 +867,10 @@ task automatic run();
     "hit_latency": test_hit_latency();
     "loaded_hit": test_loaded_hit();
     "dr01": test_dr01();
+    "merge": test_merge();
+    "merge_err": test_merge_err();
+    "merge_window": test_merge_window();
+    "victim_take": test_victim_take();
     "dr02": test_dr02();
     "dr03_backinv": test_dr03_backinv();
     "dr03_mshr": test_dr03_mshr();

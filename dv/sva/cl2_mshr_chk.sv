@@ -13,6 +13,9 @@ module cl2_mshr_chk (
     input logic [  31:0] ar_done_q,
     input logic [  31:0] got0_q,
     input logic [  31:0] got1_q,
+    input logic [  31:0] vsrc_q,
+    input logic [ 255:0] join_vec_q,
+    input logic [ 255:0] join_vec_d,
     input logic [1215:0] mshr_line_flat,
     input logic          retire,
     input logic [   4:0] retire_idx,
@@ -85,6 +88,27 @@ module cl2_mshr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       mshr_fwd_go |-> pin_q[fwd_mshr_q] && miss_q[fwd_mshr_q]);
 
+  // JOINED REQUESTERS AND VICTIM HAND-OVER
+  // Joiners sit only on a pinned miss that reads memory, a fill with joiners
+  // is never forwarded, and no entry retires with a joiner unanswered. The
+  // last joiner is answered in the retirement cycle, so the check looks at
+  // the next state.
+  function automatic bit stray_join();
+    for (int i = 0; i < 32; i++) begin
+      if (join_vec_q[i*8+:8] != 0 && !(valid_q[i] && miss_q[i] && pin_q[i] && !vsrc_q[i])) return 1;
+    end
+    return 0;
+  endfunction
+
+  a_join_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !stray_join());
+  a_join_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> join_vec_d[retire_idx*8+:8] == 0);
+  a_fwd_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_fwd_go |-> join_vec_q[fwd_mshr_q*8+:8] == 0);
+  a_take_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) (vsrc_q & ar_done_q) == 0);
+
 endmodule
 
 bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
@@ -101,6 +125,9 @@ bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
     .ar_done_q         (ar_done_q),
     .got0_q            (got0_q),
     .got1_q            (got1_q),
+    .vsrc_q            (vsrc_q),
+    .join_vec_q        (join_vec_q),
+    .join_vec_d        (join_vec_d),
     .mshr_line_flat    (mshr_line_flat),
     .retire            (retire),
     .retire_idx        (retire_idx),

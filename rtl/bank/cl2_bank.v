@@ -143,6 +143,19 @@ module cl2_bank #(
   wire [CL2_MSHR_W-1:0] pipe_p4_merge_mshr;
   wire pipe_p4_merge_data;
   wire [CL2_CORE_W-1:0] pipe_p4_core;
+  wire pipe_p4_join;
+  wire [CL2_MSHR_W-1:0] pipe_p4_join_mshr;
+  wire [CL2_MSHRS-1:0] mshr_join_ok;
+  wire mshr_rd_vsrc;
+  wire [CL2_VICTIM_W-1:0] mshr_rd_victim;
+  wire [CL2_VICTIMS-1:0] vic_takeable;
+  wire [CL2_LINE_W-1:0] vic_take_data;
+  wire pipe_p4_wait_take;
+  wire pipe_p4_take;
+  wire pipe_p4_vic_claim;
+  wire [CL2_VICTIM_W-1:0] pipe_p4_vic_claim_idx;
+  wire pipe_p4_vic_drop;
+  wire [CL2_VICTIM_W-1:0] pipe_p4_vic_drop_idx;
   wire pipe_p4_srsp_done;
   wire pipe_p4_srsp_retry;
   wire [CL2_CORE_W-1:0] pipe_p4_slot;
@@ -461,6 +474,19 @@ module cl2_bank #(
       .pipe_p4_merge_mshr   (pipe_p4_merge_mshr),
       .pipe_p4_merge_data   (pipe_p4_merge_data),
       .pipe_p4_core         (pipe_p4_core),
+      .pipe_p4_join         (pipe_p4_join),
+      .pipe_p4_join_mshr    (pipe_p4_join_mshr),
+      .mshr_join_ok         (mshr_join_ok),
+      .mshr_rd_vsrc         (mshr_rd_vsrc),
+      .mshr_rd_victim       (mshr_rd_victim),
+      .vic_takeable         (vic_takeable),
+      .vic_take_data        (vic_take_data),
+      .pipe_p4_wait_take    (pipe_p4_wait_take),
+      .pipe_p4_take         (pipe_p4_take),
+      .pipe_p4_vic_claim    (pipe_p4_vic_claim),
+      .pipe_p4_vic_claim_idx(pipe_p4_vic_claim_idx),
+      .pipe_p4_vic_drop     (pipe_p4_vic_drop),
+      .pipe_p4_vic_drop_idx (pipe_p4_vic_drop_idx),
       .pipe_p4_srsp_done    (pipe_p4_srsp_done),
       .pipe_p4_srsp_retry   (pipe_p4_srsp_retry),
       .pipe_p4_trk_act      (pipe_p4_trk_act),
@@ -550,6 +576,8 @@ module cl2_bank #(
       .mshr_rd_lbsel        (mshr_rd_lbsel),
       .mshr_rd_fill_err     (mshr_rd_fill_err),
       .mshr_rd_dir          (mshr_rd_dir),
+      .mshr_rd_vsrc         (mshr_rd_vsrc),
+      .mshr_rd_victim       (mshr_rd_victim),
       .mshr_want_replay     (mshr_want_replay),
       .mshr_want_send       (mshr_want_send),
       .mshr_want_install    (mshr_want_install),
@@ -573,6 +601,8 @@ module cl2_bank #(
       .pipe_p4_pred         (pipe_p4_pred),
       .pipe_p4_wait_victim  (pipe_p4_wait_victim),
       .pipe_p4_victim       (pipe_p4_victim),
+      .pipe_p4_wait_take    (pipe_p4_wait_take),
+      .pipe_p4_take         (pipe_p4_take),
       .pipe_p4_wait_way     (pipe_p4_wait_way),
       .pipe_p4_replay       (pipe_p4_replay),
       .pipe_p4_pin          (pipe_p4_pin),
@@ -586,9 +616,13 @@ module cl2_bank #(
       .pipe_p4_merge_mshr   (pipe_p4_merge_mshr),
       .pipe_p4_merge_data   (pipe_p4_merge_data),
       .pipe_p4_core         (pipe_p4_core),
+      .pipe_p4_join         (pipe_p4_join),
+      .pipe_p4_join_mshr    (pipe_p4_join_mshr),
+      .mshr_join_ok         (mshr_join_ok),
       .snp_done_v           (snp_done_v),
       .snp_done_idx         (snp_done_idx),
       .vic_valid            (vic_valid),
+      .vic_takeable         (vic_takeable),
       .vic_retire           (vic_retire),
       .ctl_mask_write       (ctl_mask_write),
       .pipe_p3_ar           (pipe_p3_ar),
@@ -692,42 +726,48 @@ module cl2_bank #(
       .BANKS(BANKS),
       .SETS (SETS)
   ) u_victim (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .pipe_p4_vic_alloc   (pipe_p4_vic_alloc),
-      .pipe_p4_vic_idx     (pipe_p4_vic_idx),
-      .pipe_p4_vic_line    (pipe_p4_vic_line),
-      .pipe_p4_vic_holders (pipe_p4_vic_holders),
-      .pipe_p4_vic_dirty   (pipe_p4_vic_dirty),
-      .pipe_p4_vic_upd     (pipe_p4_vic_upd),
-      .pipe_p4_vic_upd_idx (pipe_p4_vic_upd_idx),
-      .pipe_p4_vic_upd_data(pipe_p4_vic_upd_data),
-      .wb_p4_data          (wb_p4_data),
-      .pipe_vic_rd_v       (pipe_vic_rd_v),
-      .pipe_vic_rd_idx     (pipe_vic_rd_idx),
-      .dat_rd_valid        (dat_rd_valid),
-      .dat_rd_line         (dat_rd_line),
-      .dat_rd_uncorrectable(dat_rd_uncorrectable),
-      .dat_rd_corrected    (dat_rd_corrected),
-      .dat_rd_syndrome     (dat_rd_syndrome),
-      .snp_done_v          (snp_done_v),
-      .snp_done_idx        (snp_done_idx),
-      .vic_line_flat       (vic_line_flat),
-      .vic_valid           (vic_valid),
-      .vic_any_free        (vic_any_free),
-      .vic_free_idx        (vic_free_idx),
-      .vic_retire          (vic_retire),
-      .bank_aw_valid       (bank_aw_valid),
-      .bank_aw_line        (bank_aw_line),
-      .axm_aw_ready        (axm_aw_ready),
-      .bank_w_valid        (bank_w_valid),
-      .bank_w_data         (bank_w_data),
-      .bank_w_last         (bank_w_last),
-      .axm_w_ready         (axm_w_ready),
-      .vic_ecc_v           (vic_ecc_v),
-      .vic_ecc_uncorr      (vic_ecc_uncorr),
-      .vic_ecc_syndrome    (vic_ecc_syndrome),
-      .vic_ecc_line        (vic_ecc_line)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pipe_p4_vic_alloc    (pipe_p4_vic_alloc),
+      .pipe_p4_vic_idx      (pipe_p4_vic_idx),
+      .pipe_p4_vic_line     (pipe_p4_vic_line),
+      .pipe_p4_vic_holders  (pipe_p4_vic_holders),
+      .pipe_p4_vic_dirty    (pipe_p4_vic_dirty),
+      .pipe_p4_vic_upd      (pipe_p4_vic_upd),
+      .pipe_p4_vic_upd_idx  (pipe_p4_vic_upd_idx),
+      .pipe_p4_vic_upd_data (pipe_p4_vic_upd_data),
+      .wb_p4_data           (wb_p4_data),
+      .pipe_vic_rd_v        (pipe_vic_rd_v),
+      .pipe_vic_rd_idx      (pipe_vic_rd_idx),
+      .pipe_p4_vic_claim    (pipe_p4_vic_claim),
+      .pipe_p4_vic_claim_idx(pipe_p4_vic_claim_idx),
+      .pipe_p4_vic_drop     (pipe_p4_vic_drop),
+      .pipe_p4_vic_drop_idx (pipe_p4_vic_drop_idx),
+      .vic_takeable         (vic_takeable),
+      .vic_take_data        (vic_take_data),
+      .dat_rd_valid         (dat_rd_valid),
+      .dat_rd_line          (dat_rd_line),
+      .dat_rd_uncorrectable (dat_rd_uncorrectable),
+      .dat_rd_corrected     (dat_rd_corrected),
+      .dat_rd_syndrome      (dat_rd_syndrome),
+      .snp_done_v           (snp_done_v),
+      .snp_done_idx         (snp_done_idx),
+      .vic_line_flat        (vic_line_flat),
+      .vic_valid            (vic_valid),
+      .vic_any_free         (vic_any_free),
+      .vic_free_idx         (vic_free_idx),
+      .vic_retire           (vic_retire),
+      .bank_aw_valid        (bank_aw_valid),
+      .bank_aw_line         (bank_aw_line),
+      .axm_aw_ready         (axm_aw_ready),
+      .bank_w_valid         (bank_w_valid),
+      .bank_w_data          (bank_w_data),
+      .bank_w_last          (bank_w_last),
+      .axm_w_ready          (axm_w_ready),
+      .vic_ecc_v            (vic_ecc_v),
+      .vic_ecc_uncorr       (vic_ecc_uncorr),
+      .vic_ecc_syndrome     (vic_ecc_syndrome),
+      .vic_ecc_line         (vic_ecc_line)
   );
 
   // WRITEBACK SLOTS

@@ -95,6 +95,19 @@ module cl2_bank_pipe #(
     pipe_p4_merge_mshr,
     pipe_p4_merge_data,
     pipe_p4_core,
+    pipe_p4_join,
+    pipe_p4_join_mshr,
+    mshr_join_ok,
+    mshr_rd_vsrc,
+    mshr_rd_victim,
+    vic_takeable,
+    vic_take_data,
+    pipe_p4_wait_take,
+    pipe_p4_take,
+    pipe_p4_vic_claim,
+    pipe_p4_vic_claim_idx,
+    pipe_p4_vic_drop,
+    pipe_p4_vic_drop_idx,
     pipe_p4_srsp_done,
     pipe_p4_srsp_retry,
     pipe_p4_trk_act,
@@ -229,6 +242,11 @@ module cl2_bank_pipe #(
   input wire [CL2_MSHRS-1:0] mshr_installed;
   input wire [CL2_MSHRS-1:0] mshr_inpipe;
   input wire [CL2_MSHRS-1:0] mshr_ar_done;
+  input wire [CL2_MSHRS-1:0] mshr_join_ok;
+  input wire mshr_rd_vsrc;
+  input wire [CL2_VICTIM_W-1:0] mshr_rd_victim;
+  input wire [CL2_VICTIMS-1:0] vic_takeable;
+  input wire [CL2_LINE_W-1:0] vic_take_data;
   input wire mshr_ar_free;
   input wire [CL2_NCORE-1:0] snp_core_busy;
   input wire [CL2_NCORE*CL2_LA_W-1:0] snp_busy_line_flat;
@@ -274,6 +292,14 @@ module cl2_bank_pipe #(
   output wire [CL2_MSHR_W-1:0] pipe_p4_merge_mshr;
   output wire pipe_p4_merge_data;
   output wire [CL2_CORE_W-1:0] pipe_p4_core;
+  output wire pipe_p4_join;
+  output wire [CL2_MSHR_W-1:0] pipe_p4_join_mshr;
+  output wire pipe_p4_wait_take;
+  output wire pipe_p4_take;
+  output wire pipe_p4_vic_claim;
+  output wire [CL2_VICTIM_W-1:0] pipe_p4_vic_claim_idx;
+  output wire pipe_p4_vic_drop;
+  output wire [CL2_VICTIM_W-1:0] pipe_p4_vic_drop_idx;
 
   // P4 DECISION TO THE WRITEBACK SLOTS
   output wire pipe_p4_srsp_done;
@@ -435,6 +461,8 @@ module cl2_bank_pipe #(
   reg lbsel_p1, lbsel_p2, lbsel_p3, lbsel_p4;
   reg ferr_p1, ferr_p2, ferr_p3, ferr_p4;
   reg [CL2_DIR_W-1:0] dfin_p1, dfin_p2, dfin_p3, dfin_p4;
+  reg vsrc_p1, vsrc_p2, vsrc_p3, vsrc_p4;
+  reg [CL2_VICTIM_W-1:0] vidx_p1, vidx_p2, vidx_p3, vidx_p4;
   reg [CL2_SRSP_OP_W-1:0] sop_p1, sop_p2, sop_p3, sop_p4;
   reg [CL2_STAG_IDX_W-1:0] stag_p1, stag_p2, stag_p3, stag_p4;  // bank field dropped
   reg [CL2_WAY_W-1:0] pred_p1, pred_p2, pred_p3;
@@ -497,6 +525,8 @@ module cl2_bank_pipe #(
     lbsel_p1  <= mshr_rd_lbsel;
     ferr_p1   <= mshr_rd_fill_err;
     dfin_p1   <= mshr_rd_dir;
+    vsrc_p1   <= mshr_rd_vsrc;
+    vidx_p1   <= mshr_rd_victim;
     sop_p1    <= wb_rd_opcode;
     stag_p1   <= wb_rd_stag[CL2_STAG_IDX_W-1:0];
     pred_p1   <= mru_q[set_p0];
@@ -518,6 +548,8 @@ module cl2_bank_pipe #(
     lbsel_p2  <= lbsel_p1;
     ferr_p2   <= ferr_p1;
     dfin_p2   <= dfin_p1;
+    vsrc_p2   <= vsrc_p1;
+    vidx_p2   <= vidx_p1;
     sop_p2    <= sop_p1;
     stag_p2   <= stag_p1;
     pred_p2   <= pred_p1;
@@ -539,6 +571,8 @@ module cl2_bank_pipe #(
     lbsel_p3  <= lbsel_p2;
     ferr_p3   <= ferr_p2;
     dfin_p3   <= dfin_p2;
+    vsrc_p3   <= vsrc_p2;
+    vidx_p3   <= vidx_p2;
     sop_p3    <= sop_p2;
     stag_p3   <= stag_p2;
     pred_p3   <= pred_p2;
@@ -560,6 +594,8 @@ module cl2_bank_pipe #(
     lbsel_p4  <= lbsel_p3;
     ferr_p4   <= ferr_p3;
     dfin_p4   <= dfin_p3;
+    vsrc_p4   <= vsrc_p3;
+    vidx_p4   <= vidx_p3;
     sop_p4    <= sop_p3;
     stag_p4   <= stag_p3;
   end
@@ -777,6 +813,9 @@ module cl2_bank_pipe #(
     end
   endfunction
 
+  // A line taken from a victim entry installs dirty with no L1 copy.
+  wire [CL2_DIR_W-1:0] taken_dir = {{(CL2_DIR_W - 1) {1'b0}}, 1'b1} << CL2_DIR_DIRTY;
+
   wire [CL2_DIR_W-1:0] grant_dir_p4 = give_shared_p4 ?
       (hdir_p4 | ({{(CL2_DIR_W - CL2_NCORE) {1'b0}}, self_bit_p4} << CL2_DIR_SHARER_LSB)) :
       dir_owner(
@@ -824,9 +863,16 @@ module cl2_bank_pipe #(
   // P4 REQUEST OUTCOME
   wire rq_p4 = v_p4 && req_p4;
   wire rq_amo_p4 = rq_p4 && op_amo_p4;
-  wire rq_chain_p4 = rq_p4 && !op_amo_p4 && new_p4 && busy_p4;
-  wire rq_vic_p4 = rq_p4 && !op_amo_p4 && !(new_p4 && busy_p4) && vic_hit_p4;
-  wire rq_go_p4 = rq_p4 && !op_amo_p4 && !(new_p4 && busy_p4) && !vic_hit_p4;
+  wire rq_behind_p4 = rq_p4 && !op_amo_p4 && new_p4 && busy_p4;
+  wire rq_join_p4 = rq_behind_p4 && op_rs_p4 && (src_p4 < CL2_SRC_IO) && mshr_join_ok[tail_p4];
+  wire rq_chain_p4 = rq_behind_p4 && !rq_join_p4;
+  // A victim entry whose line is no longer in the tags hands its dirty data
+  // to the miss once its back-invalidation is over. While the evicting miss
+  // has not installed, the old tag still hits on its pinned way, so the miss
+  // waits for that pin to go and never puts the line into a second way.
+  wire vic_take_p4 = vic_hit_p4 && !vfix_p4 && !hit_p4 && vic_takeable[vic_hit_idx_p4];
+  wire rq_vic_p4 = rq_p4 && !op_amo_p4 && !(new_p4 && busy_p4) && vic_hit_p4 && !vic_take_p4;
+  wire rq_go_p4 = rq_p4 && !op_amo_p4 && !(new_p4 && busy_p4) && (!vic_hit_p4 || vic_take_p4);
   wire rq_blocked_p4 = rq_go_p4 && hit_p4 && pins_p4[hit_way_p4];
   wire rq_hit_p4 = rq_go_p4 && hit_p4 && !pins_p4[hit_way_p4];
   wire rq_snoop_p4 = rq_hit_p4 && need_snoop_p4;
@@ -837,6 +883,7 @@ module cl2_bank_pipe #(
   wire rq_noway_p4 = rq_miss_p4 && (!vfound_p4 || (vvalid_p4 && !vic_any_free));
   wire rq_alloc_p4 = rq_miss_p4 && !rq_noway_p4;
   wire rq_evict_p4 = rq_alloc_p4 && vvalid_p4;
+  wire rq_take_p4 = rq_alloc_p4 && vic_take_p4;
   wire rq_waitway_p4 = (rq_blocked_p4 || rq_noway_p4) && !wake_now_p4;
   wire rq_vwait_p4 = rq_vic_p4 && !vic_retire;
   wire early_use_p4 = rq_data_p4 && early_p4 && (early_way_p4 == hit_way_p4);
@@ -929,7 +976,8 @@ module cl2_bank_pipe #(
   assign pipe_dat_set = (dat_read_p4 || dat_write_p4) ? set_p4 : set_p3;
   assign pipe_dat_way   = !(dat_read_p4 || dat_write_p4) ? pred_p3 : in_p4 ? way_p4 :
       rq_evict_p4 ? vway_p4 : hit_way_p4;
-  assign pipe_dat_wdata = in_p4 ? {lb_half1_p4, lb_half0_p4} : wb_p4_data;
+  assign pipe_dat_wdata = !in_p4 ? wb_p4_data : vsrc_p4 ? vic_take_data :
+      {lb_half1_p4, lb_half0_p4};
 
   // VICTIM DATA CAPTURE, ALIGNED WITH THE ARRAY READ
   reg [3:0] vrd_v_q;
@@ -999,7 +1047,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_mshr_v = v_p4 && (req_p4 || send_p4 || inst_p4);
   assign pipe_p4_mshr = mshr_p4;
   assign pipe_p4_new = new_p4;
-  assign pipe_p4_retire = rq_amo_p4 || rq_grant_p4;
+  assign pipe_p4_retire = rq_amo_p4 || rq_grant_p4 || rq_join_p4;
   assign pipe_p4_wait_mshr = rq_chain_p4;
   assign pipe_p4_pred = tail_p4;
   assign pipe_p4_wait_victim = rq_vwait_p4;
@@ -1010,14 +1058,18 @@ module cl2_bank_pipe #(
   assign pipe_p4_pin = rq_snoop_p4 || rq_alloc_p4;
   assign pipe_p4_miss = rq_alloc_p4 || rq_noway_p4;
   assign pipe_p4_way = rq_alloc_p4 ? vway_p4 : hit_way_p4;
-  assign pipe_p4_dir_final = dir_owner(1'b0, core_p4);
-  assign pipe_p4_ar_defer = (rq_alloc_p4 || rq_noway_p4) && !ar_p4;
+  assign pipe_p4_dir_final = rq_take_p4 ? taken_dir : dir_owner(1'b0, core_p4);
+  assign pipe_p4_ar_defer = (rq_alloc_p4 || rq_noway_p4) && !ar_p4 && !vic_take_p4;
+  assign pipe_p4_wait_take = !hit_p4;
+  assign pipe_p4_take = rq_take_p4;
   assign pipe_p4_installed = in_p4;
   assign pipe_p4_sent = sd_p4;
   assign pipe_p4_merge = sr_wb_merge_p4 && !sr_retry_p4;
   assign pipe_p4_merge_mshr = merge_mshr_p4;
   assign pipe_p4_merge_data = (sop_p4 == CL2_SRSP_WRITEBACK);
   assign pipe_p4_core = core_p4;
+  assign pipe_p4_join = rq_join_p4;
+  assign pipe_p4_join_mshr = tail_p4;
 
   assign pipe_p4_srsp_done = sr_p4 && !sr_retry_p4;
   assign pipe_p4_srsp_retry = sr_retry_p4;
@@ -1051,6 +1103,11 @@ module cl2_bank_pipe #(
   assign pipe_p4_vic_upd_idx = sr_vsnp_p4 ? svic_p4 : vic_hit_idx_p4;
   assign pipe_p4_vic_upd_data = sr_data_p4;
 
+  assign pipe_p4_vic_claim = rq_take_p4;
+  assign pipe_p4_vic_claim_idx = vic_hit_idx_p4;
+  assign pipe_p4_vic_drop = in_p4 && vsrc_p4;
+  assign pipe_p4_vic_drop_idx = vidx_p4;
+
   // OUTCOMES TO THE RESPONSE UNIT
   assign pipe_p4_rspd = rq_data_p4 || sd_p4;
   assign pipe_p4_rspd_early = early_use_p4;
@@ -1059,7 +1116,8 @@ module cl2_bank_pipe #(
   assign pipe_p4_rspd_err = sd_p4 && ferr_p4;
   assign pipe_p4_rsp_opcode = rq_upgrade_p4 ? CL2_RSP_UPGRADE_ACK :
       rq_amo_p4 ? CL2_RSP_AMO_RESULT : sr_p4 ? CL2_RSP_WB_ACK :
-      (rq_data_p4 && give_shared_p4) ? CL2_RSP_DATA_SHARED : CL2_RSP_DATA_UNIQUE;
+      ((rq_data_p4 && give_shared_p4) || (sd_p4 && !dfin_p4[CL2_DIR_OWNER_V])) ?
+      CL2_RSP_DATA_SHARED : CL2_RSP_DATA_UNIQUE;
   assign pipe_p4_rsp_txn = wback_release_p4 ? wback_txn_q[core_p4] : txn_p4;
   assign pipe_p4_rsp_ctag = (rq_amo_p4 || sr_p4) ? {CL2_CTAG_W{1'b0}} : {MY_BANK, trk_p4};
   assign pipe_p4_rsp_dest = src_p4;

@@ -29,6 +29,8 @@ module cl2_mshr #(
     mshr_rd_lbsel,
     mshr_rd_fill_err,
     mshr_rd_dir,
+    mshr_rd_vsrc,
+    mshr_rd_victim,
     mshr_want_replay,
     mshr_want_send,
     mshr_want_install,
@@ -52,6 +54,8 @@ module cl2_mshr #(
     pipe_p4_pred,
     pipe_p4_wait_victim,
     pipe_p4_victim,
+    pipe_p4_wait_take,
+    pipe_p4_take,
     pipe_p4_wait_way,
     pipe_p4_replay,
     pipe_p4_pin,
@@ -65,9 +69,13 @@ module cl2_mshr #(
     pipe_p4_merge_mshr,
     pipe_p4_merge_data,
     pipe_p4_core,
+    pipe_p4_join,
+    pipe_p4_join_mshr,
+    mshr_join_ok,
     snp_done_v,
     snp_done_idx,
     vic_valid,
+    vic_takeable,
     vic_retire,
     ctl_mask_write,
     pipe_p3_ar,
@@ -145,6 +153,8 @@ module cl2_mshr #(
   output wire mshr_rd_lbsel;
   output wire mshr_rd_fill_err;
   output wire [CL2_DIR_W-1:0] mshr_rd_dir;
+  output wire mshr_rd_vsrc;
+  output wire [CL2_VICTIM_W-1:0] mshr_rd_victim;
 
   // WORK OFFERED TO THE ARBITER
   output wire [CL2_MSHRS-1:0] mshr_want_replay;
@@ -174,6 +184,8 @@ module cl2_mshr #(
   input wire [CL2_MSHR_W-1:0] pipe_p4_pred;
   input wire pipe_p4_wait_victim;
   input wire [CL2_VICTIM_W-1:0] pipe_p4_victim;
+  input wire pipe_p4_wait_take;
+  input wire pipe_p4_take;
   input wire pipe_p4_wait_way;
   input wire pipe_p4_replay;
   input wire pipe_p4_pin;
@@ -187,11 +199,15 @@ module cl2_mshr #(
   input wire [CL2_MSHR_W-1:0] pipe_p4_merge_mshr;
   input wire pipe_p4_merge_data;
   input wire [CL2_CORE_W-1:0] pipe_p4_core;
+  input wire pipe_p4_join;
+  input wire [CL2_MSHR_W-1:0] pipe_p4_join_mshr;
+  output wire [CL2_MSHRS-1:0] mshr_join_ok;
 
   // WAKE-UP SOURCES
   input wire snp_done_v;
   input wire [CL2_STAG_IDX_W-1:0] snp_done_idx;
   input wire [CL2_VICTIMS-1:0] vic_valid;
+  input wire [CL2_VICTIMS-1:0] vic_takeable;
   input wire vic_retire;
   input wire ctl_mask_write;
 
@@ -255,6 +271,9 @@ module cl2_mshr #(
   reg     [    CL2_MSHRS-1:0] lbsel_q;
   reg     [    CL2_MSHRS-1:0] installed_q;
   reg     [    CL2_MSHRS-1:0] sent_q;
+  reg     [    CL2_MSHRS-1:0] first_q;
+  reg     [    CL2_MSHRS-1:0] wait_t_q;
+  reg     [    CL2_MSHRS-1:0] vsrc_q;
 
   reg     [     CL2_LA_W-1:0] line_q                      [0:CL2_MSHRS-1];
   reg                         crit_q                      [0:CL2_MSHRS-1];
@@ -285,11 +304,42 @@ module cl2_mshr #(
 
   assign mshr_free_idx = free_idx;
 
+  // JOINED READSHARED REQUESTERS, ONE PER CORE
+  reg [CL2_MSHRS*CL2_NCORE-1:0] join_vec_q;
+  reg [CL2_TXN_W-1:0] join_txn_q[0:CL2_MSHRS*CL2_NCORE-1];
+  reg [CL2_TRACKER_W-1:0] join_trk_q[0:CL2_MSHRS*CL2_NCORE-1];
+  reg join_crit_q[0:CL2_MSHRS*CL2_NCORE-1];
+
+  // CURRENT REQUESTER
+  // Once the first grant has gone, the entry answers its joined requesters
+  // one send at a time, lowest core first.
+  reg [CL2_CORE_W-1:0] next_core[0:CL2_MSHRS-1];
+  reg [CL2_SRC_W-1:0] cur_src[0:CL2_MSHRS-1];
+  integer c;
+
+  always @(*) begin
+    for (i = 0; i < CL2_MSHRS; i = i + 1) begin
+      next_core[i] = {CL2_CORE_W{1'b0}};
+      for (c = CL2_NCORE - 1; c >= 0; c = c - 1) begin
+        if (join_vec_q[i*CL2_NCORE+c]) begin
+          next_core[i] = c[CL2_CORE_W-1:0];
+        end
+      end
+      cur_src[i] = (first_q[i] && (join_vec_q[i*CL2_NCORE+:CL2_NCORE] != {CL2_NCORE{1'b0}})) ?
+          {{(CL2_SRC_W - CL2_CORE_W) {1'b0}}, next_core[i]} : src_q[i];
+    end
+  end
+
   // RETIREMENT
   wire p4_sent_evt = pipe_p4_mshr_v && pipe_p4_sent;
   wire p4_inst_evt = pipe_p4_mshr_v && pipe_p4_installed;
+  wire [CL2_NCORE-1:0] p4_join_left = join_vec_q[pipe_p4_mshr*CL2_NCORE+:CL2_NCORE] &
+      ~((first_q[pipe_p4_mshr] ? {{(CL2_NCORE - 1) {1'b0}}, 1'b1} : {CL2_NCORE{1'b0}}) <<
+      next_core[pipe_p4_mshr]);
+  wire p4_last_send = (p4_join_left == {CL2_NCORE{1'b0}});
   wire retire = pipe_p4_mshr_v && (pipe_p4_retire ||
-      (p4_inst_evt && sent_q[pipe_p4_mshr]) || (p4_sent_evt && installed_q[pipe_p4_mshr]));
+      (p4_inst_evt && sent_q[pipe_p4_mshr]) ||
+      (p4_sent_evt && p4_last_send && installed_q[pipe_p4_mshr]));
   wire [CL2_MSHR_W-1:0] retire_idx = pipe_p4_mshr;
 
   // Entries counted free exclude the one allocated this cycle, so the
@@ -315,11 +365,15 @@ module cl2_mshr #(
   reg fwd_q;
   reg [CL2_MSHR_W-1:0] fwd_mshr_q;
   reg [CL2_BEAT_W-1:0] fwd_data0_q;
+  // A fill with joined requesters is answered from the line buffer, and a
+  // join in this cycle wins over the forward.
   wire r_entry_ok = valid_q[axm_r_mshr] && miss_q[axm_r_mshr] && pin_q[axm_r_mshr] &&
       !sent_q[axm_r_mshr] && !got0_q[axm_r_mshr] && !got1_q[axm_r_mshr] &&
-      !inpipe_q[axm_r_mshr] && (axm_r_half == crit_q[axm_r_mshr]);
-  wire fwd_arm = axm_r_valid && !axm_r_err && !axm_r_last && r_entry_ok && rsp_fwd_ok &&
-      arb_fwd_slot_ok && !fwd_q;
+      !inpipe_q[axm_r_mshr] && (axm_r_half == crit_q[axm_r_mshr]) &&
+      (join_vec_q[axm_r_mshr*CL2_NCORE+:CL2_NCORE] == {CL2_NCORE{1'b0}});
+  wire r_join_now = pipe_p4_join && (pipe_p4_join_mshr == axm_r_mshr);
+  wire fwd_arm = axm_r_valid && !axm_r_err && !axm_r_last && r_entry_ok && !r_join_now &&
+      rsp_fwd_ok && arb_fwd_slot_ok && !fwd_q;
   wire fwd_go = fwd_q && axm_r_valid && (axm_r_mshr == fwd_mshr_q) && !axm_r_err;
 
   always @(posedge clk or negedge rst_n) begin
@@ -414,7 +468,8 @@ module cl2_mshr #(
   // same cycle wins.
   reg [CL2_MSHRS-1:0] valid_d, inpipe_d, linked_d, tail_d, wait_m_d, wait_v_d, wait_w_d;
   reg [CL2_MSHRS-1:0] replay_d, miss_d, pin_d, ar_need_d, ar_done_d, got0_d, got1_d;
-  reg [CL2_MSHRS-1:0] ferr_d, lbsel_d, installed_d, sent_d;
+  reg [CL2_MSHRS-1:0] ferr_d, lbsel_d, installed_d, sent_d, first_d, wait_t_d, vsrc_d;
+  reg [CL2_MSHRS*CL2_NCORE-1:0] join_vec_d;
   reg [CL2_DIR_W-1:0] merged_dir;
   integer j;
 
@@ -437,11 +492,21 @@ module cl2_mshr #(
     lbsel_d     = lbsel_q;
     installed_d = installed_q;
     sent_d      = sent_q;
+    first_d     = first_q;
+    wait_t_d    = wait_t_q;
+    vsrc_d      = vsrc_q;
+    join_vec_d  = join_vec_q;
 
     for (j = 0; j < CL2_MSHRS; j = j + 1) begin
-      // victim retired
-      if (wait_v_q[j] && !vic_valid[wait_vi_q[j]]) begin
+      // victim retired, its data can be taken, or the old tag of its line has
+      // been replaced
+      if (wait_v_q[j] && (!vic_valid[wait_vi_q[j]] ||
+          (wait_t_q[j] && vic_takeable[wait_vi_q[j]]) ||
+          (!wait_t_q[j] && pin_release && (cl2_set_of(
+              line_q[j]
+          ) == release_set)))) begin
         wait_v_d[j] = 1'b0;
+        wait_t_d[j] = 1'b0;
         replay_d[j] = 1'b1;
       end
       // way released in the set, victim entry freed or mask written
@@ -481,7 +546,13 @@ module cl2_mshr #(
       end
     end
     if (fwd_go) begin
-      sent_d[fwd_mshr_q] = 1'b1;
+      sent_d[fwd_mshr_q]  = 1'b1;
+      first_d[fwd_mshr_q] = 1'b1;
+    end
+
+    // ReadShared joined
+    if (pipe_p4_join) begin
+      join_vec_d[{pipe_p4_join_mshr, pipe_p4_core}] = 1'b1;
     end
 
     // AXI read launched
@@ -523,6 +594,13 @@ module cl2_mshr #(
       end
       if (pipe_p4_wait_victim) begin
         wait_v_d[pipe_p4_mshr] = 1'b1;
+        wait_t_d[pipe_p4_mshr] = pipe_p4_wait_take;
+      end
+      // the victim data stands in for both fill beats
+      if (pipe_p4_take) begin
+        vsrc_d[pipe_p4_mshr] = 1'b1;
+        got0_d[pipe_p4_mshr] = 1'b1;
+        got1_d[pipe_p4_mshr] = 1'b1;
       end
       if (pipe_p4_wait_way) begin
         wait_w_d[pipe_p4_mshr] = 1'b1;
@@ -546,8 +624,17 @@ module cl2_mshr #(
       if (pipe_p4_installed) begin
         installed_d[pipe_p4_mshr] = 1'b1;
       end
+      // installed from a victim entry, answered by a replay that hits
+      if (pipe_p4_installed && vsrc_q[pipe_p4_mshr]) begin
+        miss_d[pipe_p4_mshr]   = 1'b0;
+        replay_d[pipe_p4_mshr] = 1'b1;
+      end
       if (pipe_p4_sent) begin
-        sent_d[pipe_p4_mshr] = 1'b1;
+        first_d[pipe_p4_mshr] = 1'b1;
+        join_vec_d[pipe_p4_mshr*CL2_NCORE+:CL2_NCORE] = p4_join_left;
+        if (p4_last_send) begin
+          sent_d[pipe_p4_mshr] = 1'b1;
+        end
       end
     end
 
@@ -571,6 +658,9 @@ module cl2_mshr #(
       lbsel_d[retire_idx]     = 1'b0;
       installed_d[retire_idx] = 1'b0;
       sent_d[retire_idx]      = 1'b0;
+      first_d[retire_idx]     = 1'b0;
+      wait_t_d[retire_idx]    = 1'b0;
+      vsrc_d[retire_idx]      = 1'b0;
     end
 
     // allocation at P0
@@ -593,6 +683,9 @@ module cl2_mshr #(
       lbsel_d[pipe_p0_alloc_mshr]     = 1'b0;
       installed_d[pipe_p0_alloc_mshr] = 1'b0;
       sent_d[pipe_p0_alloc_mshr]      = 1'b0;
+      first_d[pipe_p0_alloc_mshr]     = 1'b0;
+      wait_t_d[pipe_p0_alloc_mshr]    = 1'b0;
+      vsrc_d[pipe_p0_alloc_mshr]      = 1'b0;
     end
   end
 
@@ -616,6 +709,10 @@ module cl2_mshr #(
       lbsel_q     <= {CL2_MSHRS{1'b0}};
       installed_q <= {CL2_MSHRS{1'b0}};
       sent_q      <= {CL2_MSHRS{1'b0}};
+      first_q     <= {CL2_MSHRS{1'b0}};
+      wait_t_q    <= {CL2_MSHRS{1'b0}};
+      vsrc_q      <= {CL2_MSHRS{1'b0}};
+      join_vec_q  <= {(CL2_MSHRS * CL2_NCORE) {1'b0}};
     end else begin
       valid_q     <= valid_d;
       inpipe_q    <= inpipe_d;
@@ -635,10 +732,28 @@ module cl2_mshr #(
       lbsel_q     <= lbsel_d;
       installed_q <= installed_d;
       sent_q      <= sent_d;
+      first_q     <= first_d;
+      wait_t_q    <= wait_t_d;
+      vsrc_q      <= vsrc_d;
+      join_vec_q  <= join_vec_d;
     end
   end
 
   // ENTRY PAYLOAD
+  // A join turns the single owner into sharers, so every requester gets
+  // DataShared.
+  reg  [CL2_DIR_W-1:0] joined_dir;
+  wire [CL2_DIR_W-1:0] join_base_dir = dir_q[pipe_p4_join_mshr];
+
+  always @(*) begin
+    joined_dir = join_base_dir;
+    joined_dir[CL2_DIR_OWNER_V] = 1'b0;
+    joined_dir[CL2_DIR_SHARER_LSB+:CL2_NCORE] = join_base_dir[CL2_DIR_SHARER_LSB+:CL2_NCORE] |
+        ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << pipe_p4_core) |
+        ({{(CL2_NCORE - 1) {1'b0}}, join_base_dir[CL2_DIR_OWNER_V]} <<
+        join_base_dir[CL2_DIR_OWNER_LSB+:CL2_CORE_W]);
+  end
+
   always @(*) begin
     merged_dir = dir_q[pipe_p4_merge_mshr];
     merged_dir[CL2_DIR_SHARER_LSB+:CL2_NCORE] = merged_dir[CL2_DIR_SHARER_LSB+:CL2_NCORE] &
@@ -663,7 +778,7 @@ module cl2_mshr #(
     if (pipe_p4_mshr_v && pipe_p4_wait_mshr) begin
       wait_mi_q[pipe_p4_mshr] <= pipe_p4_pred;
     end
-    if (pipe_p4_mshr_v && pipe_p4_wait_victim) begin
+    if (pipe_p4_mshr_v && (pipe_p4_wait_victim || pipe_p4_take)) begin
       wait_vi_q[pipe_p4_mshr] <= pipe_p4_victim;
     end
     if (pipe_p4_mshr_v && pipe_p4_pin) begin
@@ -675,25 +790,56 @@ module cl2_mshr #(
     if (pipe_p4_merge) begin
       dir_q[pipe_p4_merge_mshr] <= merged_dir;
     end
+    if (pipe_p4_join) begin
+      dir_q[pipe_p4_join_mshr] <= joined_dir;
+      join_txn_q[{pipe_p4_join_mshr, pipe_p4_core}] <= txn_q[pipe_p4_mshr];
+      join_trk_q[{pipe_p4_join_mshr, pipe_p4_core}] <= trk_q[pipe_p4_mshr];
+      join_crit_q[{pipe_p4_join_mshr, pipe_p4_core}] <= crit_q[pipe_p4_mshr];
+    end
   end
 
+  // JOIN WINDOW
+  // Open on a ReadShared miss holding its way until its first grant, its
+  // install or a fill error, and never while an operation of the entry is in
+  // the pipeline or its fill forward is armed.
+  reg [CL2_MSHRS-1:0] join_ok;
+
+  always @(*) begin
+    for (i = 0; i < CL2_MSHRS; i = i + 1) begin
+      join_ok[i] = valid_q[i] && miss_q[i] && pin_q[i] && !first_q[i] && !installed_q[i] &&
+          !inpipe_q[i] && !ferr_q[i] && !vsrc_q[i] && (opcode_q[i] == CL2_REQ_READ_SHARED) &&
+          !(fwd_q && (fwd_mshr_q == i[CL2_MSHR_W-1:0])) &&
+          !join_vec_q[{i[CL2_MSHR_W-1:0], pipe_p4_core}] &&
+          (src_q[i] != {{(CL2_SRC_W - CL2_CORE_W) {1'b0}}, pipe_p4_core});
+    end
+  end
+
+  assign mshr_join_ok = join_ok;
+
   // P0 READ
-  assign mshr_rd_line     = line_q[arb_pick_mshr];
-  assign mshr_rd_crit     = crit_q[arb_pick_mshr];
+  assign mshr_rd_line = line_q[arb_pick_mshr];
+  wire [CL2_MSHR_W+CL2_CORE_W-1:0] rd_join = {arb_pick_mshr, next_core[arb_pick_mshr]};
+  wire rd_joined = first_q[arb_pick_mshr] &&
+      (join_vec_q[arb_pick_mshr*CL2_NCORE+:CL2_NCORE] != {CL2_NCORE{1'b0}});
+
+  assign mshr_rd_crit     = rd_joined ? join_crit_q[rd_join] : crit_q[arb_pick_mshr];
   assign mshr_rd_opcode   = opcode_q[arb_pick_mshr];
-  assign mshr_rd_src      = src_q[arb_pick_mshr];
-  assign mshr_rd_txn      = txn_q[arb_pick_mshr];
-  assign mshr_rd_tracker  = trk_q[arb_pick_mshr];
+  assign mshr_rd_src      = cur_src[arb_pick_mshr];
+  assign mshr_rd_txn      = rd_joined ? join_txn_q[rd_join] : txn_q[arb_pick_mshr];
+  assign mshr_rd_tracker  = rd_joined ? join_trk_q[rd_join] : trk_q[arb_pick_mshr];
   assign mshr_rd_way      = way_q[arb_pick_mshr];
   assign mshr_rd_lbsel    = lbsel_q[arb_pick_mshr];
   assign mshr_rd_fill_err = ferr_q[arb_pick_mshr];
   assign mshr_rd_dir      = dir_q[arb_pick_mshr];
+  assign mshr_rd_vsrc     = vsrc_q[arb_pick_mshr];
+  assign mshr_rd_victim   = wait_vi_q[arb_pick_mshr];
 
   // WORK OFFERED
   wire [CL2_MSHRS-1:0] idle = valid_q & ~inpipe_q;
 
   assign mshr_want_replay = idle & replay_q;
-  assign mshr_want_send = idle & ~replay_q & miss_q & fill_done & ~sent_q & (pin_q | installed_q);
+  assign mshr_want_send = idle & ~replay_q & miss_q & fill_done & ~sent_q & ~vsrc_q &
+      (pin_q | installed_q);
   assign mshr_want_install = idle & ~replay_q & miss_q & fill_done & pin_q & ~installed_q;
   assign mshr_lbsel = lbsel_q;
 
@@ -703,7 +849,7 @@ module cl2_mshr #(
     for (g = 0; g < CL2_MSHRS; g = g + 1) begin : g_flat
       assign mshr_line_flat[g*CL2_LA_W+:CL2_LA_W]      = line_q[g];
       assign mshr_pin_way_flat[g*CL2_WAY_W+:CL2_WAY_W] = way_q[g];
-      assign mshr_src_flat[g*CL2_SRC_W+:CL2_SRC_W]     = src_q[g];
+      assign mshr_src_flat[g*CL2_SRC_W+:CL2_SRC_W]     = cur_src[g];
     end
   endgenerate
 
@@ -712,7 +858,7 @@ module cl2_mshr #(
   assign mshr_tail      = tail_q;
   assign mshr_pin_v     = pin_q;
   assign mshr_miss      = miss_q;
-  assign mshr_sent      = sent_q;
+  assign mshr_sent      = first_q;
   assign mshr_installed = installed_q;
   assign mshr_inpipe    = inpipe_q;
   assign mshr_ar_done   = ar_done_q | ar_need_q;

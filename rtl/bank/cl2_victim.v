@@ -16,6 +16,12 @@ module cl2_victim #(
     wb_p4_data,
     pipe_vic_rd_v,
     pipe_vic_rd_idx,
+    pipe_p4_vic_claim,
+    pipe_p4_vic_claim_idx,
+    pipe_p4_vic_drop,
+    pipe_p4_vic_drop_idx,
+    vic_takeable,
+    vic_take_data,
     dat_rd_valid,
     dat_rd_line,
     dat_rd_uncorrectable,
@@ -66,6 +72,14 @@ module cl2_victim #(
   // ARRAY READ OF THE VICTIM
   input wire pipe_vic_rd_v;
   input wire [CL2_VICTIM_W-1:0] pipe_vic_rd_idx;
+
+  // DATA HANDED TO A MISS OF THE SAME LINE
+  input wire pipe_p4_vic_claim;
+  input wire [CL2_VICTIM_W-1:0] pipe_p4_vic_claim_idx;
+  input wire pipe_p4_vic_drop;
+  input wire [CL2_VICTIM_W-1:0] pipe_p4_vic_drop_idx;
+  output wire [CL2_VICTIMS-1:0] vic_takeable;
+  output wire [CL2_LINE_W-1:0] vic_take_data;
   input wire dat_rd_valid;
   input wire [CL2_LINE_W-1:0] dat_rd_line;
   input wire dat_rd_uncorrectable;
@@ -105,6 +119,8 @@ module cl2_victim #(
   reg [CL2_VICTIMS-1:0] data_v_q;
   reg [CL2_VICTIMS-1:0] newer_q;  // data came from an L1 after the array read
   reg [CL2_VICTIMS-1:0] writing_q;
+  reg [CL2_VICTIMS-1:0] claim_q;  // data promised to a miss, no memory write
+  reg [CL2_VICTIMS-1:0] bad_q;  // uncorrectable array read, never handed over
   reg [   CL2_LA_W-1:0] line_q  [0:CL2_VICTIMS-1];
   reg [ CL2_LINE_W-1:0] data_q  [0:CL2_VICTIMS-1];
 
@@ -134,11 +150,13 @@ module cl2_victim #(
   reg [CL2_VICTIM_W-1:0] clean_idx;
 
   always @(*) begin
-    ready_vec = valid_q & bi_done_q & data_v_q & dirty_q & ~writing_q;
+    ready_vec = valid_q & bi_done_q & data_v_q & dirty_q & ~writing_q & ~claim_q &
+        ~(pipe_p4_vic_claim ? ({{(CL2_VICTIMS - 1) {1'b0}}, 1'b1} << pipe_p4_vic_claim_idx) :
+        {CL2_VICTIMS{1'b0}});
     clean_vec = valid_q & bi_done_q & data_v_q & ~dirty_q;
-    start_v   = 1'b0;
+    start_v = 1'b0;
     start_idx = {CL2_VICTIM_W{1'b0}};
-    clean_v   = 1'b0;
+    clean_v = 1'b0;
     clean_idx = {CL2_VICTIM_W{1'b0}};
     for (i = CL2_VICTIMS - 1; i >= 0; i = i - 1) begin
       if (ready_vec[i]) begin
@@ -202,7 +220,13 @@ module cl2_victim #(
   wire [CL2_VICTIM_W-1:0] retire_idx = retire_dirty ? wr_idx_q : clean_idx;
   wire                    retire = retire_dirty || retire_clean;
 
-  assign vic_retire = retire;
+  assign vic_retire = retire || pipe_p4_vic_drop;
+
+  // HAND-OVER
+  // Only a dirty entry whose back-invalidation is over and whose write has
+  // not started can be handed to a miss. It then leaves at the miss's install.
+  assign vic_takeable = valid_q & bi_done_q & data_v_q & dirty_q & ~writing_q & ~claim_q & ~bad_q;
+  assign vic_take_data = data_q[pipe_p4_vic_drop_idx];
 
   // ARRAY CAPTURE
   wire capture = pipe_vic_rd_v && dat_rd_valid;
@@ -224,10 +248,19 @@ module cl2_victim #(
       data_v_q  <= {CL2_VICTIMS{1'b0}};
       newer_q   <= {CL2_VICTIMS{1'b0}};
       writing_q <= {CL2_VICTIMS{1'b0}};
+      claim_q   <= {CL2_VICTIMS{1'b0}};
+      bad_q     <= {CL2_VICTIMS{1'b0}};
     end else begin
       if (retire) begin
         valid_q[retire_idx]   <= 1'b0;
         writing_q[retire_idx] <= 1'b0;
+      end
+      if (pipe_p4_vic_claim) begin
+        claim_q[pipe_p4_vic_claim_idx] <= 1'b1;
+      end
+      if (pipe_p4_vic_drop) begin
+        valid_q[pipe_p4_vic_drop_idx] <= 1'b0;
+        claim_q[pipe_p4_vic_drop_idx] <= 1'b0;
       end
       if (start) begin
         writing_q[start_idx] <= 1'b1;
@@ -237,10 +270,14 @@ module cl2_victim #(
       end
       if (capture) begin
         data_v_q[pipe_vic_rd_idx] <= 1'b1;
+        if (!newer_q[pipe_vic_rd_idx]) begin
+          bad_q[pipe_vic_rd_idx] <= dat_rd_uncorrectable;
+        end
       end
       if (pipe_p4_vic_upd && pipe_p4_vic_upd_data) begin
         dirty_q[pipe_p4_vic_upd_idx] <= 1'b1;
         newer_q[pipe_p4_vic_upd_idx] <= 1'b1;
+        bad_q[pipe_p4_vic_upd_idx]   <= 1'b0;
       end
       if (pipe_p4_vic_alloc) begin
         valid_q[pipe_p4_vic_idx]   <= 1'b1;
@@ -249,6 +286,8 @@ module cl2_victim #(
         data_v_q[pipe_p4_vic_idx]  <= 1'b0;
         newer_q[pipe_p4_vic_idx]   <= 1'b0;
         writing_q[pipe_p4_vic_idx] <= 1'b0;
+        claim_q[pipe_p4_vic_idx]   <= 1'b0;
+        bad_q[pipe_p4_vic_idx]     <= 1'b0;
       end
     end
   end
