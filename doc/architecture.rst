@@ -825,10 +825,15 @@ At P4 a request is decided in this order:
 1. An AMO is answered with AmoResult UNSUPP and its MSHR and tracker entry are
    freed.
 2. A request whose line has an active MSHR waits at the tail of that line's
-   chain.
-3. A request whose line is held by a victim entry waits until the entry
-   retires. Memory is then current, because the AXI master holds the read
-   until the writeback's B.
+   chain, except that a core's new ReadShared joins the tail when its merge
+   window is open (see below).
+3. A request whose line is held by a victim entry takes the entry's data
+   when the entry holds dirty data, its back-invalidation is over, its write
+   has not started and the line no longer hits in the tags. It then pins a
+   way, sends no AR, installs the data as dirty and the entry is freed
+   without a memory write. Otherwise the request waits until the entry
+   retires (memory is then current, because the AXI master holds the read
+   until the writeback's B) or until it can hand its data over.
 4. A hit on a way pinned by another MSHR (a way chosen as a victim, or
    reserved by a miss in flight) waits for a way.
 5. A hit is granted from the data array (or with UpgradeAck), or sets up its
@@ -839,6 +844,17 @@ At P4 a request is decided in this order:
    read from the data array in the same P4 slot and is back-invalidated. With
    no way or no victim entry the miss waits for a way and is woken by any pin
    release in the set, any victim retirement or a mask write.
+
+A ReadShared merges onto the chain tail while that MSHR is a ReadShared
+miss with its way pinned that has not sent a grant, installed, had a fill
+error or taken victim data, and while none of its operations is in the
+pipeline. Each MSHR records up to seven merged cores besides the first
+requester (one bit per core with its transaction ID, tracker entry and
+critical half). The merged request's own MSHR retires at P4 and gives its
+response slot back. A fill with merged requesters is never forwarded. It
+installs with every requester as a sharer and sends DataShared once per
+requester from the line buffer, and a fill error answers every requester
+with BUS_ERR. A core that is already a requester of the MSHR chains instead.
 
 A miss MSHR retires at the later of its install and its grant, and its way
 stays pinned until then. The response slot of a request is reserved at P0,

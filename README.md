@@ -41,7 +41,7 @@ the testbenches are SystemVerilog for Verilator.
 | bank hash, 1, 2 or 4 banks by parameter, age-ordered crossbar | built |
 | tag and directory pipeline, 12-cycle hit, way predictor, pLRU with partition masks | built |
 | 32 MSHRs per bank with chains and wake-ups, completion tracker, snoop engine, victim buffer, writeback slots | built |
-| secondary-miss merging, victim data forwarding to a waiting miss | not built, see known issues |
+| secondary-miss merging of ReadShared before the first grant, victim data handed to a waiting miss | built |
 | data array with SECDED per 64 bits | built |
 | two AXI4 master ports with ID table, write-address hazard table, SLVERR and DECERR recovery | built |
 | APB4 register block (ID, build, partition masks, error log, interrupts) and C header `sw/cl2_regs.h` | built |
@@ -122,11 +122,10 @@ are in `doc/protocol_model.rst`.
 - The prefetcher, maintenance operations, full flush, ECC scrubber and
   performance counters are not built. DR-06 and the maintenance part of DR-07
   are not covered.
-- Secondary-miss merging is not built. A ReadShared behind an active miss
-  waits in the chain and replays, which is correct but slower.
-- A miss that meets a victim entry waits for the entry to retire and reads
-  memory instead of taking the entry's data (DR-04 is safe, the latency is
-  longer).
+- Only a new ReadShared merges, and only onto the chain tail. A ReadShared
+  behind a chained waiter, or a replayed one, waits in the chain.
+- A dirty victim entry whose memory write has started does not hand its data
+  over. The miss reads memory after the write completes.
 - A snooped hit replays to read the data array after its snoop instead of
   reading into a line buffer at P4 (DR-14), so it costs a second read window.
 - The four-bank throughput test and the top-level loaded-hit test are not
