@@ -26,9 +26,9 @@ of the last ``make test`` run.
      - coherence violation
      - Merging only before the first grant. A fill with several requesters
        grants DataShared to all. Later requests chain and replay.
-     - ``bank.dr01_merge_window``, ``top.dr01_merge_after_grant``: pass.
-       Merging is not built yet, so every later request chains, which the
-       rule allows.
+     - ``bank.merge_readers``, ``bank.merge_after_grant``,
+       ``bank.merge_fill_err``, ``bank.dr01_merge_window``,
+       ``top.dr01_merge_after_grant``: pass.
    * - DR-02
      - The first R beat is forwarded before the MSHR holds a way, or the
        second beat comes late or with SLVERR after the first went out as
@@ -55,9 +55,8 @@ of the last ``make test`` run.
      - hang or data corruption
      - After the back-invalidation the miss takes the entry's data if it has
        any, otherwise it reads memory.
-     - ``bank.dr04_clean_evict``, ``top.dr04_clean_shared_eviction``: pass.
-       The miss waits for the victim entry to retire and reads memory, so the
-       entry's data is not used yet.
+     - ``bank.dr04_clean_evict``, ``bank.dr04_victim_take``,
+       ``top.dr04_clean_shared_eviction``: pass.
    * - DR-05
      - Eight cores store into one bank with L1s full of dirty lines of that
        bank. WriteBacks take read windows ahead of requests and the oldest
