@@ -214,7 +214,9 @@ WbAck, and with it the writeback slots, free of any wait on a request:
 - A request reserves a slot at P0 because it may hit.
 - A request that misses or needs a snoop gives its slot back at P4. Its
   completion, or its forwarded fill, reserves a slot again when it is issued.
-- An SRSP message reserves the slot for its WbAck when it is issued.
+- An SRSP message reserves the slot for its WbAck when it is issued. A
+  WriteBack or Evict whose WbAck is held for the core's snoop response gives
+  its slot back at P4.
 
 A slot is therefore only ever held by an operation that answers within a
 fixed time. Without the second rule two cores with both slots held by
@@ -862,7 +864,10 @@ given back at P4 when the request parks, and reserved again when its replay,
 send or forwarded fill is picked. A WriteBack or Evict reserves the slot for
 its WbAck when it is picked. A WbAck for a WriteBack that overtook a snoop
 already sent to its core is held until that core's snoop response, so the
-core never sees the snoop after its WbAck.
+core never sees the snoop after its WbAck. The held WbAck keeps no response
+slot. While a WbAck of a core is held, every SRSP message of that core to the
+bank reserves a slot when it is picked, so the snoop response that releases
+the WbAck brings its own slot.
 
 Line buffer A takes the R beats of fills. Line buffer B takes WriteBack data
 merged into an MSHR that has not installed. Array reads do not go into a line

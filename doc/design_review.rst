@@ -4,9 +4,9 @@ Chalcocite-L2 design review
 The plan was reviewed twice before design work, each time by reviewers who had
 no part in it, who worked concrete cases through it and recomputed its
 budgets. Every fault they showed is listed below with the fix that went into
-the plan. DR rows come from the first review and PR rows from the second. The
-SR row is a fault found while the specification was written, which changed the
-architecture in the same way. Tests are named as ``bench.test`` (``dv/bank``,
+the plan. DR rows come from the first review and PR rows from the second. SR
+rows are faults that changed the architecture later, one found while the
+specification was written and one found by a top-level test. Tests are named as ``bench.test`` (``dv/bank``,
 ``dv/top`` and ``dv/unit``) and run under ``make test``. The results are those
 of the last ``make test`` run.
 
@@ -201,3 +201,13 @@ of the last ``make test`` run.
        takes one again when it completes. A WriteBack or Evict reserves its
        WbAck slot when it issues.
      - Every bank and top random test with snoops and WriteBacks: pass.
+   * - SR-02
+     - Found by ``top.random_lean``: a WbAck held for the core's snoop
+       response keeps its response slot. The core's next Evict to that bank
+       then cannot get a slot and stays in the writeback slot, and the snoop
+       response that would release the WbAck waits behind it.
+     - deadlock
+     - A held WbAck gives its slot back at P4. While a WbAck of a core is
+       held, every SRSP message of that core reserves a slot when it is
+       picked.
+     - ``top.random_lean`` (seed 21): pass after the fix.

@@ -304,6 +304,7 @@ module cl2_bank #(
   wire [CL2_LA_W-1:0] vic_ecc_line;
   wire [CL2_NCORE-1:0] wb_want;
   wire [CL2_NCORE-1:0] wb_need_ack;
+  wire [CL2_NCORE-1:0] pipe_wback_held;
   wire [CL2_SRSP_OP_W-1:0] wb_rd_opcode;
   wire [CL2_LA_W-1:0] wb_rd_line;
   wire [CL2_STAG_W-1:0] wb_rd_stag;
@@ -526,6 +527,7 @@ module cl2_bank #(
       .pipe_p4_rspc_status  (pipe_p4_rspc_status),
       .pipe_p4_release_slot (pipe_p4_release_slot),
       .pipe_p4_release_dest (pipe_p4_release_dest),
+      .pipe_wback_held      (pipe_wback_held),
       .pipe_lb_re           (pipe_lb_re),
       .pipe_lb_rsel         (pipe_lb_rsel),
       .pipe_lb_raddr        (pipe_lb_raddr),
@@ -789,6 +791,7 @@ module cl2_bank #(
       .xbar_srsp_data    (xbar_srsp_data),
       .wb_want           (wb_want),
       .wb_need_ack       (wb_need_ack),
+      .pipe_wback_held   (pipe_wback_held),
       .arb_next_slot_v   (arb_next_slot_v),
       .arb_next_slot     (arb_next_slot),
       .arb_pick_slot     (arb_pick_slot),

@@ -147,6 +147,7 @@ module cl2_bank_pipe #(
     pipe_p4_rspc_status,
     pipe_p4_release_slot,
     pipe_p4_release_dest,
+    pipe_wback_held,
     pipe_lb_re,
     pipe_lb_rsel,
     pipe_lb_raddr,
@@ -349,6 +350,7 @@ module cl2_bank_pipe #(
   output wire [CL2_STATUS_W-1:0] pipe_p4_rspc_status;
   output wire pipe_p4_release_slot;
   output wire [CL2_SRC_W-1:0] pipe_p4_release_dest;
+  output wire [CL2_NCORE-1:0] pipe_wback_held;
 
   // LINE BUFFER READ AND WRITE FOR INSTALLS AND MERGES
   output wire pipe_lb_re;
@@ -1017,7 +1019,10 @@ module cl2_bank_pipe #(
   // HELD WBACK
   // A WriteBack or Evict that overtook a snoop already sent to its core gets
   // its WbAck only after that core's snoop response, so the core never sees
-  // the snoop after its WbAck. The writeback slot itself is freed at once.
+  // the snoop after its WbAck. The writeback slot and the response slot are
+  // freed at once, and the snoop response reserves a response slot again at
+  // its pick. A held WbAck must not keep its slot, because the snoop response
+  // can queue behind a later WriteBack of the same core that needs that slot.
   reg [CL2_NCORE-1:0] wback_v_q;
   reg [CL2_TXN_W-1:0] wback_txn_q[0:CL2_NCORE-1];
   wire wback_hold_p4 = sr_wbe_p4 && !sr_retry_p4 && snp_core_busy[core_p4] &&
@@ -1125,9 +1130,10 @@ module cl2_bank_pipe #(
   assign pipe_p4_rspc = rq_upgrade_p4 || rq_amo_p4 || (sr_wbe_p4 && !sr_retry_p4 && !wback_hold_p4) ||
       wback_release_p4;
   assign pipe_p4_rspc_status = rq_amo_p4 ? CL2_STATUS_UNSUPP : CL2_STATUS_OKAY;
-  assign pipe_p4_release_slot = sr_retry_p4 || (rq_p4 && !rq_amo_p4 && !rq_grant_p4);
+  assign pipe_p4_release_slot = sr_retry_p4 || wback_hold_p4 ||
+      (rq_p4 && !rq_amo_p4 && !rq_grant_p4);
   assign pipe_p4_release_dest = src_p4;
-  assign pipe_p4_release_dest = src_p4;
+  assign pipe_wback_held = wback_v_q;
 
   // MERGE INTO A LINE BUFFER
   // A WriteBack that meets a forwarded but not yet installed fill lands in

@@ -17,6 +17,7 @@ module cl2_wbslot #(
     xbar_srsp_data,
     wb_want,
     wb_need_ack,
+    pipe_wback_held,
     arb_next_slot_v,
     arb_next_slot,
     arb_pick_slot,
@@ -56,6 +57,7 @@ module cl2_wbslot #(
   // WORK OFFERED TO THE ARBITER
   output wire [CL2_NCORE-1:0] wb_want;
   output wire [CL2_NCORE-1:0] wb_need_ack;
+  input wire [CL2_NCORE-1:0] pipe_wback_held;
   input wire arb_next_slot_v;
   input wire [CL2_CORE_W-1:0] arb_next_slot;
 
@@ -128,11 +130,13 @@ module cl2_wbslot #(
   end
 
   // WORK OFFERED
+  // While a WbAck of the core is held, its next message may be the snoop
+  // response that releases it, so every message then takes a response slot.
   genvar g;
   generate
     for (g = 0; g < CL2_NCORE; g = g + 1) begin : g_need
       assign wb_need_ack[g] = (opcode_q[g] == CL2_SRSP_WRITEBACK) ||
-          (opcode_q[g] == CL2_SRSP_EVICT);
+          (opcode_q[g] == CL2_SRSP_EVICT) || pipe_wback_held[g];
     end
   endgenerate
 
