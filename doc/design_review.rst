@@ -65,7 +65,7 @@ of the last ``make test`` run.
      - Writes use the cycles between read windows. Requests and completions
        share read windows, and queued requests per source are bounded.
      - ``bank.loaded_hit`` (one bank, read hits with Evicts and store hits
-       with WriteBacks): worst 63 cycles, pass. The top-level test with the
+       with WriteBacks): worst 62 cycles (reads) and 63 (stores), pass. The top-level test with the
        I/O port is not written, because the I/O port is not built.
    * - DR-06
      - A word with a double-bit error is merged by an AMO, a partial I/O

@@ -170,7 +170,7 @@ must follow them.
 Results
 -------
 
-From ``model/run.sh`` on the build machine, with two verifier threads:
+From ``model/run.sh`` on the build machine, with two checking threads:
 
 .. list-table::
    :header-rows: 1

@@ -194,7 +194,7 @@ def run(args):
               f"[{row['old']}] -> [{row['new']}]  {row['test']}")
         if state != "KILLED" and not waived:
             bad += 1
-    print(f"{len(rows) - bad} passed, {bad} failed")
+    print(f"mutants: {len(rows) - bad} killed or waived, {bad} not killed")
     return 1 if bad else 0
 
 

@@ -71,7 +71,7 @@ registers, reset), `architecture.rst` (units, pipeline, budgets),
 The test command is:
 
 ```
-make lint test elab mutants
+make lint elab mutants test
 ```
 
 It needs Verilator 5.052 or later, slang, Yosys with `read_slang`, Python 3
@@ -100,9 +100,9 @@ test that measured it; every test runs under `make test`.
 | --- | --- | --- | --- |
 | unloaded hit, request valid to first data beat | 12 | 12 (11 when the predicted way's early read is used) | `top.targets` |
 | request to ARVALID on a miss | at most 8 | 7 | `top.targets` |
-| two banks of one port missing in one cycle, second ARVALID | at most 8 | 8 | `top.dr13_two_bank_misses` |
+| two banks of one port missing in one cycle, first and second ARVALID | at most 8 | 7 and 8 | `top.dr13_two_bank_misses` |
 | first R beat to first core data beat (forwarded fill) | at most 3 | 3 | `top.targets` |
-| loaded hit, eight cores saturating one bank, worst | at most 96 | 63 (reads with Evicts), 59 (stores with WriteBacks), one bank without the I/O port | `bank.loaded_hit` |
+| loaded hit, eight cores saturating one bank, worst | at most 96 | 62 (reads with Evicts), 63 (stores with WriteBacks), one bank without the I/O port | `bank.loaded_hit` |
 | hit bandwidth of one bank under that load | at least 90% | 92% (reads), 98% (stores) | `bank.loaded_hit` |
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
 
@@ -151,5 +151,12 @@ are in `doc/protocol_model.rst`.
   machine and has not produced a report. The two-bank layout build has about
   628,000 cells, too many to route here, and unit-by-unit layout configs are
   not written, so `make pnr` has not run.
-- CI takes longer than the ten minutes aimed at, because the top-level
-  testbench is built in four variants.
+- CI (`.ci/run`) took 18 minutes on an 8-core machine, longer than the ten
+  minutes aimed at. Most of it is building the top-level testbench in four
+  variants and the 30 mutant builds.
+- Counterexamples 1 and 2 of the Murphi models (`dv/tests/cases/model_cex_1.txt`
+  and `model_cex_2.txt`) have no directed test of their own. The first was a
+  fault in the model's inclusion check, the second is covered only by random
+  traffic through directory row forwarding. Counterexample 3 is
+  `bank.reserved_way_hit`.
+- `cl2_fifo` is a library FIFO with its own test that no unit uses yet.
