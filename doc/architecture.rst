@@ -688,6 +688,151 @@ Library
 ports of the three bank tables above. ``cl2_top`` has exactly the ports and
 parameters of the interface document.
 
+Feature units
+-------------
+
+The far-atomic unit, the I/O-coherent port, maintenance, the scrubber, the
+prefetcher and the performance counters attach to the bank through the
+interfaces below. Operation codes are ``CL2_BOP_*`` (crossbar and bank
+requests, 3 bits) and ``CL2_MOP_*`` (maintenance, 3 bits) in
+``cl2_defs.vh``.
+
+Read-modify-write path
+~~~~~~~~~~~~~~~~~~~~~~
+
+One merge path per bank (``cl2_bank_rmw``) serves AMOs, I/O partial writes
+(``CL2_BOP_IO_MERGE``) and scrub rewrites. The operation holds its line's MSHR
+and the set interlock from P4 until its write is issued, so no younger
+operation reads the stale line.
+
+- The line is read in a read window at P4, like a hit. The corrected line
+  and one uncorrectable flag per 64-bit word reach the merge unit instead of
+  the response port.
+- The merge unit has a fixed latency of two cycles. It applies the AMO to its
+  naturally aligned word, or the strobed bytes of an I/O write, or nothing
+  for a scrub, and registers the new line.
+- The new line is written in the next write slot the arbiter grants to MSHR
+  work. Check bits are generated in the data array as for any write.
+- If any word of the line is uncorrectable, nothing is written, the line
+  stays as it was, the operation answers with an error status, and an
+  uncorrectable error is logged. Such a word is never re-encoded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - ``cl2_bank_rmw`` port
+     - dir
+     - width
+     - meaning
+   * - ``rmw_in_valid``
+     - in
+     - 1
+     - line read for an RMW operation
+   * - ``rmw_in_kind``
+     - in
+     - 2
+     - 0 AMO, 1 byte merge, 2 scrub
+   * - ``rmw_in_mshr``
+     - in
+     - 5
+     - owning MSHR, returned unchanged
+   * - ``rmw_in_line``, ``rmw_in_uncorr``
+     - in
+     - 512, 8
+     - corrected line, uncorrectable flag per word
+   * - ``rmw_in_amo_op``, ``_amo_size``, ``_offset``, ``_amo_data``
+     - in
+     - 4, 1, 6, 64
+     - AMO operation, 1 for 64 bits, byte offset in the line, operand
+   * - ``rmw_in_wdata``, ``rmw_in_wstrb``
+     - in
+     - 512, 64
+     - I/O write data and byte strobes
+   * - ``rmw_out_valid``, ``_kind``, ``_mshr``
+     - out
+     - 1, 2, 5
+     - two cycles after ``rmw_in_valid``
+   * - ``rmw_out_line``
+     - out
+     - 512
+     - line to write
+   * - ``rmw_out_write``
+     - out
+     - 1
+     - the line must be written (no uncorrectable word, and for an AMO a
+       naturally aligned operand)
+   * - ``rmw_out_err``
+     - out
+     - 2
+     - status for the requester (``CL2_STATUS_*``)
+   * - ``rmw_out_old``
+     - out
+     - 64
+     - AMO old value, sign-extended for 32 bits
+
+Maintenance port
+~~~~~~~~~~~~~~~~
+
+Each bank takes maintenance operations in its maintenance slot, one cycle in
+every ``CL2_MAINT_PERIOD``, and in any cycle in which the arbiter has nothing
+else to issue. The maintenance sequencer (``cl2_maint``, one for the block)
+and the bank's scrubber (``cl2_scrub``) share the port, the sequencer first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - signal
+     - at bank
+     - width
+     - meaning
+   * - ``mnt_req_valid``
+     - in
+     - 1
+     - operation offered, held until taken
+   * - ``mnt_req_op``
+     - in
+     - 3
+     - ``CL2_MOP_*``
+   * - ``mnt_req_line``
+     - in
+     - 38
+     - line address for the by-address operations
+   * - ``mnt_req_set``, ``mnt_req_way``
+     - in
+     - SET_W, 4
+     - row for the by-way operations
+   * - ``bank_mnt_take``
+     - out
+     - 1
+     - the operation enters P0 in this cycle
+   * - ``bank_mnt_done``, ``bank_mnt_status``
+     - out
+     - 1, 2
+     - operation finished (memory written where it had to be), status
+
+I/O port and prefetcher at the crossbar
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The I/O port is request source 8 and the prefetcher source 9. Each presents
+one head per bank to the crossbar, as a core port adapter does, with the
+opcode widened to ``CL2_BOP_W``. An I/O write head also carries the line's
+data and byte strobes (512 and 64 bits), which the bank stores with the
+operation at P0. I/O operations are answered to destination 8 with
+``CL2_RSP_IO_DATA`` (two beats on the data port, critical half first) or
+``CL2_RSP_IO_DONE`` (control port). A prefetch gets no response. The
+prefetcher trains on demand misses (``bank_miss_valid``, ``_core``,
+``_line``, from P4) and sends to a bank only while that bank's MSHR count
+(``bank_mshr_used``, registered) is below its programmed threshold.
+
+Performance events
+~~~~~~~~~~~~~~~~~~
+
+Each bank drives ``bank_perf_event`` with one pulse per ``CL2_PEV_*`` event
+and cycle. The counter block counts them, the requests of each core and the
+AR and AW handshakes of each memory port.
+
 Budgets
 -------
 

@@ -59,6 +59,27 @@ localparam [1:0] CL2_REQ_READ_UNIQUE  = 2'd1;
 localparam [1:0] CL2_REQ_CLEAN_UNIQUE = 2'd2;
 localparam [1:0] CL2_REQ_AMO          = 2'd3;
 
+// BANK OPERATION OPCODES
+// Opcode of a request at the crossbar and in the bank. Core requests keep
+// their REQ code in the low bits.
+localparam integer CL2_BOP_W            = 3;
+localparam [2:0]   CL2_BOP_READ_SHARED  = 3'd0;
+localparam [2:0]   CL2_BOP_READ_UNIQUE  = 3'd1;
+localparam [2:0]   CL2_BOP_CLEAN_UNIQUE = 3'd2;
+localparam [2:0]   CL2_BOP_AMO          = 3'd3;
+localparam [2:0]   CL2_BOP_IO_READ      = 3'd4;
+localparam [2:0]   CL2_BOP_IO_WRITE     = 3'd5;
+localparam [2:0]   CL2_BOP_IO_MERGE     = 3'd6;
+localparam [2:0]   CL2_BOP_PREFETCH     = 3'd7;
+
+// MAINTENANCE OPCODES
+localparam integer CL2_MOP_W              = 3;
+localparam [2:0]   CL2_MOP_CLEAN_ADDR     = 3'd0;
+localparam [2:0]   CL2_MOP_CLEAN_INV_ADDR = 3'd1;
+localparam [2:0]   CL2_MOP_CLEAN_WAY      = 3'd2;
+localparam [2:0]   CL2_MOP_CLEAN_INV_WAY  = 3'd3;
+localparam [2:0]   CL2_MOP_SCRUB_WAY      = 3'd4;
+
 // SNP OPCODES
 localparam [0:0] CL2_SNP_SHARED     = 1'b0;
 localparam [0:0] CL2_SNP_INVALIDATE = 1'b1;
@@ -77,12 +98,16 @@ localparam [2:0] CL2_RSP_DATA_UNIQUE = 3'd1;
 localparam [2:0] CL2_RSP_UPGRADE_ACK = 3'd2;
 localparam [2:0] CL2_RSP_WB_ACK      = 3'd3;
 localparam [2:0] CL2_RSP_AMO_RESULT  = 3'd4;
+localparam [2:0] CL2_RSP_IO_DATA     = 3'd5;
+localparam [2:0] CL2_RSP_IO_DONE     = 3'd6;
 
 // RESPONSE STATUS
 localparam [1:0] CL2_STATUS_OKAY    = 2'd0;
 localparam [1:0] CL2_STATUS_BUS_ERR = 2'd1;
 localparam [1:0] CL2_STATUS_ECC_ERR = 2'd2;
 localparam [1:0] CL2_STATUS_UNSUPP  = 2'd3;
+// On I/O responses code 3 carries a DECERR from memory.
+localparam [1:0] CL2_STATUS_DEC_ERR = 2'd3;
 
 // AMO OPERATIONS
 localparam [3:0] CL2_AMO_SWAP = 4'd0;
@@ -94,6 +119,10 @@ localparam [3:0] CL2_AMO_MIN  = 4'd5;
 localparam [3:0] CL2_AMO_MAX  = 4'd6;
 localparam [3:0] CL2_AMO_MINU = 4'd7;
 localparam [3:0] CL2_AMO_MAXU = 4'd8;
+
+// BYTE-MERGE AND AMO OPERAND FIELDS
+localparam integer CL2_STRB_W      = 64;
+localparam integer CL2_WORDS       = 8;
 
 // DIRECTORY ENTRY (dirty, sharers, owner valid, owner)
 localparam integer CL2_DIR_W         = 13;
@@ -111,6 +140,23 @@ localparam [2:0]   CL2_ERR_FILL_BUS    = 3'd3;
 localparam [2:0]   CL2_ERR_WB_BUS      = 3'd4;
 localparam [2:0]   CL2_ERR_PROTOCOL    = 3'd5;
 localparam integer CL2_SYNDROME_W      = 8;
+
+// PERFORMANCE EVENTS OF A BANK (one pulse each per cycle)
+localparam integer CL2_PEV_HIT        = 0;
+localparam integer CL2_PEV_MISS       = 1;
+localparam integer CL2_PEV_EVICT      = 2;
+localparam integer CL2_PEV_DIRTY_WB   = 3;
+localparam integer CL2_PEV_SNOOP      = 4;
+localparam integer CL2_PEV_C2C        = 5;
+localparam integer CL2_PEV_WP_RIGHT   = 6;
+localparam integer CL2_PEV_WP_WRONG   = 7;
+localparam integer CL2_PEV_MSHR_FULL  = 8;
+localparam integer CL2_PEV_PF_ISSUE   = 9;
+localparam integer CL2_PEV_PF_USEFUL  = 10;
+localparam integer CL2_PEV_ECC_CORR   = 11;
+localparam integer CL2_PEV_ECC_UNCORR = 12;
+localparam integer CL2_PEV_N          = 13;
+localparam integer CL2_PERF_CNT_W     = 48;
 
 // AXI
 localparam integer CL2_AXI_ID_W     = 6;
