@@ -706,16 +706,25 @@ and the set interlock from P4 until its write is issued, so no younger
 operation reads the stale line.
 
 - The line is read in a read window at P4, like a hit. The corrected line
-  and one uncorrectable flag per 64-bit word reach the merge unit instead of
-  the response port.
-- The merge unit has a fixed latency of two cycles. It applies the AMO to its
-  naturally aligned word, or the strobed bytes of an I/O write, or nothing
-  for a scrub, and registers the new line.
+  and the corrected and uncorrectable flags of each 64-bit word reach the
+  merge unit instead of the response port.
+- The merge unit has a fixed latency of two cycles and takes a new operation
+  in every cycle. It applies the AMO to its naturally aligned word, or the
+  strobed bytes of an I/O write, or nothing for a scrub, and registers the
+  new line.
 - The new line is written in the next write slot the arbiter grants to MSHR
   work. Check bits are generated in the data array as for any write.
 - If any word of the line is uncorrectable, nothing is written, the line
-  stays as it was, the operation answers with an error status, and an
-  uncorrectable error is logged. Such a word is never re-encoded.
+  stays as it was, the operation answers with ECC_ERR, and an uncorrectable
+  error is logged. Such a word is never re-encoded.
+
+The inputs are expected straight from registers: the line and its flags
+from the data array's read register, the operation fields from the bank's
+own. In the first cycle the unit selects the AMO operand, computes the low 32
+bits of the add and the compares, and merges the strobed bytes. In the second
+it finishes the upper half, picks the ALU result and places the word in the
+line. Splitting the 64-bit add and compares at bit 32 keeps both cycles well
+inside the 1739 ps period at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -737,10 +746,10 @@ operation reads the stale line.
      - in
      - 5
      - owning MSHR, returned unchanged
-   * - ``rmw_in_line``, ``rmw_in_uncorr``
+   * - ``rmw_in_line``, ``rmw_in_uncorr``, ``rmw_in_corr``
      - in
-     - 512, 8
-     - corrected line, uncorrectable flag per word
+     - 512, 8, 8
+     - corrected line, uncorrectable and corrected flag per word
    * - ``rmw_in_amo_op``, ``_amo_size``, ``_offset``, ``_amo_data``
      - in
      - 4, 1, 6, 64
@@ -756,12 +765,11 @@ operation reads the stale line.
    * - ``rmw_out_line``
      - out
      - 512
-     - line to write
+     - line to write, ``rmw_in_line`` unchanged when ``rmw_out_write`` is 0
    * - ``rmw_out_write``
      - out
      - 1
-     - the line must be written (no uncorrectable word, and for an AMO a
-       naturally aligned operand)
+     - the line must be written
    * - ``rmw_out_err``
      - out
      - 2
@@ -769,7 +777,56 @@ operation reads the stale line.
    * - ``rmw_out_old``
      - out
      - 64
-     - AMO old value, sign-extended for 32 bits
+     - AMO old value, sign-extended for 32 bits, 0 unless the AMO was
+       written
+
+We added ``rmw_in_corr`` because a scrub writes its line back only when a
+word was corrected. The outcome of each kind is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 14 36
+
+   * - kind
+     - condition
+     - status
+     - write
+   * - AMO
+     - offset not a multiple of the operand size
+     - BUS_ERR
+     - no, whatever the flags
+   * - AMO
+     - aligned, an uncorrectable word in the line
+     - ECC_ERR
+     - no
+   * - AMO
+     - aligned, no uncorrectable word
+     - OKAY
+     - yes, one word changed
+   * - byte merge
+     - an uncorrectable word in the line
+     - ECC_ERR
+     - no
+   * - byte merge
+     - no uncorrectable word
+     - OKAY
+     - yes, strobed bytes of ``rmw_in_wdata`` replace those of the line
+   * - scrub
+     - an uncorrectable word in the line
+     - ECC_ERR
+     - no
+   * - scrub
+     - no uncorrectable word
+     - OKAY
+     - only if a word was corrected, line unchanged
+
+A misaligned AMO gets BUS_ERR because the core turns it into an access
+fault, which the A extension allows for a misaligned AMO. It is decided on
+the address alone, so a misaligned AMO never reports ECC_ERR. A 32-bit AMO
+uses bits 31:0 of ``rmw_in_amo_data`` and changes only its four bytes. An
+uncorrectable word blocks the write even when the operation does not touch
+it, because the data array writes whole lines and would give that word fresh
+check bits.
 
 Maintenance port
 ~~~~~~~~~~~~~~~~

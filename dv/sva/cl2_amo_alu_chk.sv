@@ -5,10 +5,10 @@ module cl2_amo_alu_chk (
     input logic [3:0] pipe_amo_op,
     input logic       pipe_amo_size,
     input logic [3:0] pipe_amo_index,
-    input logic       amo_valid
+    input logic       amo_valid_c1
 );
 
-  localparam int LATENCY = 2;
+  localparam int LATENCY = 1;
   localparam logic [3:0] LAST_OP = 4'd8;
 
   // OPERATION
@@ -29,11 +29,13 @@ module cl2_amo_alu_chk (
 
   // LATENCY
   a_result_returns :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_amo_valid |-> ##LATENCY amo_valid)
-  else $error("cl2_amo_alu: result missing two cycles after the operation");
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_amo_valid |-> ##LATENCY amo_valid_c1)
+  else $error("cl2_amo_alu: result missing one cycle after the operation");
 
   a_no_spurious_result :
-  assert property (@(posedge clk) disable iff (!rst_n) amo_valid |-> $past(pipe_amo_valid, LATENCY))
+  assert property (@(posedge clk) disable iff (!rst_n) amo_valid_c1 |-> $past(
+      pipe_amo_valid, LATENCY
+  ))
   else $error("cl2_amo_alu: result without an operation");
 
 endmodule
@@ -45,5 +47,5 @@ bind cl2_amo_alu cl2_amo_alu_chk u_cl2_amo_alu_chk (
     .pipe_amo_op   (pipe_amo_op),
     .pipe_amo_size (pipe_amo_size),
     .pipe_amo_index(pipe_amo_index),
-    .amo_valid     (amo_valid)
+    .amo_valid_c1  (amo_valid_c1)
 );

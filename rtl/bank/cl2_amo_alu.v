@@ -8,10 +8,10 @@ module cl2_amo_alu (
     pipe_amo_index,
     pipe_amo_data,
     pipe_amo_line,
-    amo_valid,
-    amo_old,
-    amo_word,
-    amo_word_index
+    amo_valid_c1,
+    amo_old_c1,
+    amo_word_c1,
+    amo_word_index_c1
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
@@ -34,11 +34,13 @@ module cl2_amo_alu (
   input wire [CL2_AMO_W-1:0] pipe_amo_data;
   input wire [CL2_LINE_W-1:0] pipe_amo_line;
 
-  // RESULT, CYCLE 2
-  output reg amo_valid;
-  output reg [CL2_AMO_W-1:0] amo_old;  // 32-bit results sign-extended
-  output reg [WORD_W-1:0] amo_word;  // new value of the whole 64-bit word
-  output reg [WORD_INDEX_W-1:0] amo_word_index;
+  // RESULT, CYCLE 1
+  // Combinational from the stage registers, so the caller can merge the word
+  // into its line before registering it.
+  output reg amo_valid_c1;
+  output wire [CL2_AMO_W-1:0] amo_old_c1;  // 32-bit results sign-extended
+  output wire [WORD_W-1:0] amo_word_c1;  // new value of the whole 64-bit word
+  output wire [WORD_INDEX_W-1:0] amo_word_index_c1;
 
   // OPERAND SELECT
   // A 32-bit operation works on sign-extended operands. This also gives the
@@ -60,7 +62,6 @@ module cl2_amo_alu (
   wire low_less = old_value[HALF_W-1:0] < operand[HALF_W-1:0];
 
   // STAGE 1
-  reg valid_c1;
   reg [CL2_AMO_OP_W-1:0] op_c1;
   reg size_c1;
   reg upper_half_c1;
@@ -73,9 +74,9 @@ module cl2_amo_alu (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_c1 <= 1'b0;
+      amo_valid_c1 <= 1'b0;
     end else begin
-      valid_c1 <= pipe_amo_valid;
+      amo_valid_c1 <= pipe_amo_valid;
     end
   end
 
@@ -126,25 +127,10 @@ module cl2_amo_alu (
   end
 
   // WORD MERGE
-  wire [WORD_W-1:0] new_word_c1 = size_c1 ? result_c1
-                                : upper_half_c1 ? {result_c1[HALF_W-1:0], word_c1[HALF_W-1:0]}
-                                : {word_c1[WORD_W-1:HALF_W], result_c1[HALF_W-1:0]};
-
-  // STAGE 2
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      amo_valid <= 1'b0;
-    end else begin
-      amo_valid <= valid_c1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (valid_c1) begin
-      amo_old        <= old_c1;
-      amo_word       <= new_word_c1;
-      amo_word_index <= word_index_c1;
-    end
-  end
+  assign amo_word_c1 = size_c1 ? result_c1
+                     : upper_half_c1 ? {result_c1[HALF_W-1:0], word_c1[HALF_W-1:0]}
+                     : {word_c1[WORD_W-1:HALF_W], result_c1[HALF_W-1:0]};
+  assign amo_old_c1 = old_c1;
+  assign amo_word_index_c1 = word_index_c1;
 
 endmodule

@@ -1,7 +1,7 @@
 module amo_alu_tb;
 
   localparam int LINE_W = 512;
-  localparam int LATENCY = 2;
+  localparam int LATENCY = 1;
   localparam int OPS = 9;
   localparam int MAX_REPORTS = 10;
   localparam string OP_NAME[OPS] = '{
@@ -48,24 +48,24 @@ module amo_alu_tb;
   logic [       3:0] pipe_amo_index;
   logic [      63:0] pipe_amo_data;
   logic [LINE_W-1:0] pipe_amo_line;
-  logic              amo_valid;
-  logic [      63:0] amo_old;
-  logic [      63:0] amo_word;
-  logic [       2:0] amo_word_index;
+  logic              amo_valid_c1;
+  logic [      63:0] amo_old_c1;
+  logic [      63:0] amo_word_c1;
+  logic [       2:0] amo_word_index_c1;
 
   cl2_amo_alu dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .pipe_amo_valid(pipe_amo_valid),
-      .pipe_amo_op   (pipe_amo_op),
-      .pipe_amo_size (pipe_amo_size),
-      .pipe_amo_index(pipe_amo_index),
-      .pipe_amo_data (pipe_amo_data),
-      .pipe_amo_line (pipe_amo_line),
-      .amo_valid     (amo_valid),
-      .amo_old       (amo_old),
-      .amo_word      (amo_word),
-      .amo_word_index(amo_word_index)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pipe_amo_valid   (pipe_amo_valid),
+      .pipe_amo_op      (pipe_amo_op),
+      .pipe_amo_size    (pipe_amo_size),
+      .pipe_amo_index   (pipe_amo_index),
+      .pipe_amo_data    (pipe_amo_data),
+      .pipe_amo_line    (pipe_amo_line),
+      .amo_valid_c1     (amo_valid_c1),
+      .amo_old_c1       (amo_old_c1),
+      .amo_word_c1      (amo_word_c1),
+      .amo_word_index_c1(amo_word_index_c1)
   );
 
   // REFERENCE
@@ -151,10 +151,10 @@ module amo_alu_tb;
     bit due = expected.size() != 0 && expected[0].due == cycle;
     result_t want;
     if (expected.size() != 0 && expected[0].due < cycle) fail("expected result lost");
-    if (amo_valid !== due) begin
+    if (amo_valid_c1 !== due) begin
       errors++;
       if (errors <= MAX_REPORTS)
-        $display("ERROR cycle %0d: amo_valid %b, expected %b", cycle, amo_valid, due);
+        $display("ERROR cycle %0d: amo_valid_c1 %b, expected %b", cycle, amo_valid_c1, due);
       if (due) void'(expected.pop_front());
       return;
     end
@@ -162,8 +162,8 @@ module amo_alu_tb;
     want = expected.pop_front();
     checked++;
     op_count[want.op][want.size64]++;
-    if (amo_old !== want.old_value || amo_word !== want.new_word
-        || amo_word_index !== 3'(want.index / 2)) begin
+    if (amo_old_c1 !== want.old_value || amo_word_c1 !== want.new_word
+        || amo_word_index_c1 !== 3'(want.index / 2)) begin
       errors++;
       if (errors <= MAX_REPORTS)
         $display(
@@ -173,9 +173,9 @@ module amo_alu_tb;
             want.size64 ? "d" : "w",
             want.index,
             want.operand,
-            amo_old,
-            amo_word,
-            amo_word_index,
+            amo_old_c1,
+            amo_word_c1,
+            amo_word_index_c1,
             want.old_value,
             want.new_word,
             want.index / 2
