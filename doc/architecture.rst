@@ -869,6 +869,81 @@ and the bank's scrubber (``cl2_scrub``) share the port, the sequencer first.
      - 1, 2
      - operation finished (memory written where it had to be), status
 
+Scrubber
+~~~~~~~~
+
+Each bank has a patrol scrubber (``cl2_scrub``) that walks every row of its
+data array and offers one ``CL2_MOP_SCRUB_WAY`` operation per row on the
+maintenance port. Rows are taken in the order set 0 way 0, set 0 way 1, and
+so on to the last way of the last set, and the walk then starts again. A
+reset restarts it at set 0 way 0. At P4 the bank reads a valid way into the
+merge path as a scrub, so the line is written back only when a word was
+corrected, and an uncorrectable word is logged and left as it is. An invalid
+way, or a line that an MSHR or victim entry is working on, needs no scrub and
+is passed over.
+
+The scrubber waits for ``bank_init_done``. After that it offers an operation
+exactly ``ctl_scrub_interval`` cycles after the previous one was taken (the
+first one that long after ``bank_init_done`` rises), provided the port is
+free. An offer is held until the bank takes it. Writing 0 to the interval
+stops new offers, but an operation already offered stays on the port until
+it is taken. A full pass over the 8192 rows of a full-size bank takes
+8192 x ``ctl_scrub_interval`` cycles, so an interval of 65536 gives a pass
+in 0.93 s at 575 MHz.
+
+The port mux sits in the scrubber. The sequencer's operation goes to the
+bank whenever no scrub is already on the port, so the sequencer waits for
+at most one scrub operation. The sequencer never issues
+``CL2_MOP_SCRUB_WAY`` itself, and ``mnt_req_line`` always carries the
+sequencer's line. ``bank_mnt_done`` and ``bank_mnt_status`` carry no source,
+so the bank raises them only for the sequencer's operations and never for a
+scrub.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - ``cl2_scrub`` port
+     - dir
+     - width
+     - meaning
+   * - ``SETS``, ``INTERVAL_W``, ``PASS_W``
+     - param
+     -
+     - sets of the bank, interval width (24), pass counter width (16)
+   * - ``bank_init_done``
+     - in
+     - 1
+     - the bank has initialized its tags
+   * - ``ctl_scrub_interval``
+     - in
+     - ``INTERVAL_W``
+     - cycles between operations, 0 stops new offers
+   * - ``seq_req_valid``, ``_op``, ``_line``, ``_set``, ``_way``
+     - in
+     - 1, 3, 38, SET_W, 4
+     - the sequencer's operation, held until taken
+   * - ``scr_seq_take``
+     - out
+     - 1
+     - the sequencer's operation was taken in this cycle
+   * - ``mnt_req_valid``, ``_op``, ``_line``, ``_set``, ``_way``
+     - out
+     - 1, 3, 38, SET_W, 4
+     - the bank's maintenance port
+   * - ``bank_mnt_take``
+     - in
+     - 1
+     - the offered operation enters P0 in this cycle
+   * - ``scr_pass_count``
+     - out
+     - ``PASS_W``
+     - passes completed since reset, wrapping. It steps in the cycle after
+       the last row is taken.
+
+``bank_mnt_take`` only selects between precomputed values inside the
+scrubber, so it may arrive late in the cycle.
+
 I/O port and prefetcher at the crossbar
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
