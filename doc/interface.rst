@@ -715,20 +715,91 @@ access.
      - DataUnique
      - owner *r*
    * - AMO
-     - any
+     - any, no AMO unit
      - none
-     - AmoResult UNSUPP (no AMO unit)
+     - AmoResult UNSUPP
      - unchanged
    * - AMO
-     - any (AMO unit built)
-     - SnpInvalidate to every holder, *r* included
-     - AmoResult OKAY with the old value, after a fill if Absent
+     - Absent
+     - none
+     - fill, AmoResult with the old value
+     - no L1 holder, dirty set
+   * - AMO
+     - Uncached
+     - none
+     - AmoResult with the old value
+     - no L1 holder, dirty set
+   * - AMO
+     - Shared
+     - SnpInvalidate to every sharer, *r* included
+     - AmoResult after every snoop response
+     - no L1 holder, dirty set
+   * - AMO
+     - Owned by any core, *r* included
+     - SnpInvalidate to the owner
+     - AmoResult, applied to the owner's data if it sent any
      - no L1 holder, dirty set
 
 A compliant L1 never sends a ReadShared for a line it holds, nor a ReadUnique
 or CleanUnique for a line it owns. If it does, the L2 answers from its own copy
 without a snoop (DataShared to a sharer, DataUnique or UpgradeAck to the
 owner) and leaves the directory unchanged. The data may then be stale.
+
+Far atomics
+~~~~~~~~~~~
+
+An AMO (REQ opcode 3) is executed in the L2, in the bank that holds the line.
+It carries one of the nine RISC-V A-extension operations in
+``core_req_amo_op``, a size in ``core_req_amo_size`` and an operand in
+``core_req_amo_data``. The answer is one AmoResult beat with the value the
+memory word held before the operation in ``core_rsp_data[63:0]``. A 32-bit
+AMO takes its operand from bits 31:0, changes only its four bytes, and returns
+the old value sign-extended to 64 bits. The compares of min and max are
+signed, those of minu and maxu unsigned. AmoResult carries no completion tag
+and needs no CompAck.
+
+Before an AMO changes its line, the bank makes the L2 copy the only one:
+
+- If any L1 holds the line, the requester included, every copy is
+  invalidated with SnpInvalidate first, and dirty data returned by the owner
+  is what the AMO works on.
+- On a miss the line is filled from memory first, evicting a victim as for
+  any miss.
+- The line ends dirty in the L2, with no owner and no sharers.
+
+AMOs never merge. AMOs to one line, and every other request to that line,
+take effect one at a time in the order they reach the bank, and a request
+that reaches the bank after an AMO sees its result. No other request to the
+line is served between the read and the write of an AMO.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - case
+     - status
+     - effect
+   * - aligned, no uncorrectable word in the line
+     - OKAY
+     - old value returned, line written
+   * - build with ``HAS_ATOMICS`` = 0, or ``core_req_amo_op`` above 8
+     - UNSUPP
+     - no snoop, no fill, line and directory unchanged
+   * - address not a multiple of the size (PA[1:0] for 32 bits, PA[2:0]
+       for 64 bits)
+     - BUS_ERR
+     - no snoop, no fill, line and directory unchanged, no error logged
+   * - fill returned SLVERR or DECERR
+     - BUS_ERR
+     - line not installed, nothing written, fill bus error logged
+   * - uncorrectable word anywhere in the line
+     - ECC_ERR
+     - L1 copies already invalidated, line kept as it was, nothing written,
+       uncorrectable error logged
+
+With a status other than OKAY, ``core_rsp_data`` carries no value. A
+corrected word is repaired by the AMO's write, because the whole line is
+written back with fresh check bits.
 
 WriteBack and Evict
 ~~~~~~~~~~~~~~~~~~~
@@ -948,8 +1019,18 @@ half 0 first. The L2 never issues narrow, partial or exclusive accesses.
    * - Uncorrectable error on a read for a core
      - Response status ECC_ERR, uncorrectable error logged. The line stays in
        the L2 unchanged.
+   * - Uncorrectable error on the line of an AMO
+     - AmoResult ECC_ERR, uncorrectable error logged. Nothing is written and
+       the line stays in the L2 unchanged.
+   * - Uncorrectable error found by the scrubber
+     - Uncorrectable error logged, line left unchanged. Every later pass logs
+       it again until the line is rewritten or evicted.
    * - Corrected error on any read
-     - Corrected data used, one corrected error logged per line read.
+     - Corrected data used, one corrected error logged per line read. The
+       array keeps the error until the line is next written.
+   * - Corrected error found by the scrubber or on the line of an AMO
+     - Corrected error logged, and the line is written back with fresh check
+       bits (for an AMO with its new word).
    * - WriteBack or Evict whose core holds nothing
      - Dropped, WbAck sent, protocol error logged.
 
