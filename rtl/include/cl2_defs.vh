@@ -120,6 +120,13 @@ localparam [3:0] CL2_AMO_MAX  = 4'd6;
 localparam [3:0] CL2_AMO_MINU = 4'd7;
 localparam [3:0] CL2_AMO_MAXU = 4'd8;
 
+// MERGE PATH KINDS
+localparam integer CL2_RMW_KIND_W       = 2;
+localparam [1:0]   CL2_RMW_AMO          = 2'd0;
+localparam [1:0]   CL2_RMW_MERGE        = 2'd1;
+localparam [1:0]   CL2_RMW_SCRUB        = 2'd2;
+localparam integer CL2_SCRUB_INTERVAL_W = 24;
+
 // BYTE-MERGE AND AMO OPERAND FIELDS
 localparam integer CL2_STRB_W      = 64;
 localparam integer CL2_WORDS       = 8;
