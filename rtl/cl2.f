@@ -28,4 +28,10 @@ rtl/port/cl2_xbar.v
 rtl/mem/cl2_axi_master.v
 rtl/ctl/cl2_regs.v
 rtl/io/cl2_io_decerr.v
+rtl/io/cl2_io_decode.v
+rtl/io/cl2_io_step.v
+rtl/io/cl2_io_age.v
+rtl/io/cl2_io_rd.v
+rtl/io/cl2_io_wr.v
+rtl/io/cl2_io_port.v
 rtl/top/cl2_top.v

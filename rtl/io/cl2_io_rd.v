@@ -1,0 +1,655 @@
+// Read half of the I/O port: read bursts, line splitter, read slots and the R sequencer.
+module cl2_io_rd #(
+    parameter integer BANKS = 4,
+    parameter integer SETS  = 512
+) (
+    clk,
+    rst_n,
+    ar_valid,
+    ar_id,
+    ar_addr,
+    ar_len,
+    ar_size,
+    ar_burst,
+    ar_pop,
+    head_slot,
+    rd_issue,
+    rd_cand_valid,
+    rd_cand_slot,
+    rd_head_addr,
+    xbar_rspd_valid,
+    bank_rspd_status,
+    bank_rspd_txn,
+    bank_rspd_half,
+    bank_rspd_data,
+    io_axi_rvalid,
+    io_axi_rready,
+    io_axi_rid,
+    io_axi_rdata,
+    io_axi_rresp,
+    io_axi_rlast
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, each unit uses a few
+  /* verilator lint_off UNUSEDSIGNAL */  // hash helpers read only some address bits
+  `include "cl2_defs.vh"
+  `include "cl2_geom.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SLOTS = 16;  // read line operations, one line of buffer each
+  localparam integer SLOTS_PER_BANK = SLOTS / BANKS;
+  localparam integer SLOT_W = $clog2(SLOTS_PER_BANK);
+  localparam integer GID_W = $clog2(SLOTS);
+  localparam integer BANK_IDX_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam integer BURSTS = 8;
+  localparam integer BURST_W = 3;
+  localparam integer OFFSET_W = 12;
+  localparam integer PAGE_W = CL2_PA_W - OFFSET_W;
+  localparam integer LINE_IDX_W = OFFSET_W - CL2_OFFSET_W;
+  localparam integer LINES_W = 6;
+  localparam integer ROWS = 2 * SLOTS_PER_BANK;
+  localparam integer ROW_W = SLOT_W + 1;
+  localparam integer R_DEPTH = 4;
+  localparam integer R_COUNT_W = 3;
+  localparam integer AXI_LEN_W = 8;
+  localparam integer AXI_SIZE_W = 3;
+  localparam integer AXI_BURST_W = 2;
+  localparam integer AXI_RESP_W = 2;
+  localparam integer R_W = CL2_IO_ID_W + AXI_RESP_W + 1 + CL2_BEAT_W;
+  localparam integer HALF_LSB = CL2_OFFSET_W - 1;
+  localparam [R_COUNT_W-1:0] R_FULL = R_DEPTH[R_COUNT_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  // AR QUEUE HEAD
+  input wire ar_valid;
+  input wire [CL2_IO_ID_W-1:0] ar_id;
+  input wire [CL2_PA_W-1:0] ar_addr;
+  input wire [AXI_LEN_W-1:0] ar_len;
+  input wire [AXI_SIZE_W-1:0] ar_size;
+  input wire [AXI_BURST_W-1:0] ar_burst;
+  output wire ar_pop;
+
+  // HEADS
+  input wire [BANKS*SLOT_W-1:0] head_slot;
+  input wire [BANKS-1:0] rd_issue;  // the read head of the bank is granted
+  output wire [BANKS-1:0] rd_cand_valid;
+  output wire [BANKS*SLOT_W-1:0] rd_cand_slot;
+  output reg [BANKS*CL2_PA_W-1:0] rd_head_addr;
+
+  // READ DATA FROM THE BANKS
+  input wire [BANKS-1:0] xbar_rspd_valid;
+  input wire [BANKS*CL2_STATUS_W-1:0] bank_rspd_status;
+  input wire [BANKS*CL2_TXN_W-1:0] bank_rspd_txn;
+  input wire [BANKS-1:0] bank_rspd_half;
+  input wire [BANKS*CL2_BEAT_W-1:0] bank_rspd_data;
+
+  // R CHANNEL
+  output wire io_axi_rvalid;
+  input wire io_axi_rready;
+  output wire [CL2_IO_ID_W-1:0] io_axi_rid;
+  output wire [CL2_BEAT_W-1:0] io_axi_rdata;
+  output wire [AXI_RESP_W-1:0] io_axi_rresp;
+  output wire io_axi_rlast;
+
+  // SLOT NUMBER FROM BANK AND SLOT IN BANK
+  /* verilator lint_off UNUSEDSIGNAL */  // only the low bits of the sums
+  function automatic [GID_W-1:0] gid_of;
+    input [BANK_IDX_W-1:0] bank;
+    input [SLOT_W-1:0] slot;
+    integer number;
+    begin
+      number = 0;
+      number[SLOT_W-1:0] = slot;
+      number = number + bank * SLOTS_PER_BANK;
+      gid_of = number[GID_W-1:0];
+    end
+  endfunction
+
+  function automatic [BANK_IDX_W-1:0] bank_of_gid;
+    input [GID_W-1:0] gid;
+    integer number;
+    begin
+      number = 0;
+      number[GID_W-1:0] = gid;
+      number = number >> SLOT_W;
+      bank_of_gid = number[BANK_IDX_W-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function [AXI_RESP_W-1:0] resp_of;
+    input [CL2_STATUS_W-1:0] status;
+    begin
+      case (status)
+        CL2_STATUS_OKAY: resp_of = CL2_AXI_OKAY;
+        CL2_STATUS_DEC_ERR: resp_of = CL2_AXI_DECERR;
+        default: resp_of = CL2_AXI_SLVERR;
+      endcase
+    end
+  endfunction
+
+  // READ BURSTS
+  reg [BURSTS-1:0] rb_valid;
+  reg [BURSTS-1:0] rb_err;
+  reg [BURSTS-1:0] rb_tail;  // youngest burst of its ID
+  reg [BURSTS-1:0] rb_pred_valid;  // an older burst of the ID still sends R
+  reg [BURSTS*BURST_W-1:0] rb_pred;
+  reg [BURSTS-1:0] rb_head_valid;
+  reg [BURSTS*GID_W-1:0] rb_head;  // slot of the line of the next beat
+  reg [BURSTS*CL2_IO_ID_W-1:0] rb_id;
+  reg [BURSTS*OFFSET_W-1:0] rb_cur;  // next beat
+  reg [BURSTS*OFFSET_W-1:0] rb_next;  // beat after it
+  reg [BURSTS*OFFSET_W-1:0] rb_mask;
+  reg [BURSTS*AXI_SIZE_W-1:0] rb_size;
+  reg [BURSTS*AXI_LEN_W-1:0] rb_left;  // beats after the next one
+  wire [BURSTS*OFFSET_W-1:0] rb_step;
+
+  // READ SLOTS
+  wire [SLOTS-1:0] rs_busy;
+  reg [SLOTS-1:0] rs_issued;
+  reg [2*SLOTS-1:0] rs_arrived;  // [slot*2+half]
+  reg [2*SLOTS*CL2_STATUS_W-1:0] rs_status;
+  reg [SLOTS*CL2_LA_W-1:0] rs_line;
+  reg [SLOTS-1:0] rs_crit;
+  reg [SLOTS-1:0] rs_next_valid;  // the next line of the burst has a slot
+  reg [SLOTS*GID_W-1:0] rs_next;
+
+  reg [BANKS*GID_W-1:0] head_gid;
+  reg [BANKS*GID_W-1:0] rsp_gid;
+
+  // SPLITTER
+  reg sp_active;
+  reg sp_first;
+  reg [BURST_W-1:0] sp_burst;
+  reg [PAGE_W-1:0] sp_page;
+  reg [LINE_IDX_W-1:0] sp_line;
+  reg [LINE_IDX_W-1:0] sp_line_mask;
+  reg [LINES_W-1:0] sp_left;  // lines after the current one
+  reg sp_crit;
+  reg [GID_W-1:0] sp_prev;
+
+  wire [CL2_LA_W-1:0] sp_la;
+  /* verilator lint_off UNUSEDSIGNAL */  // bank numbers above BANKS are zero
+  wire [CL2_BANK_ID_W-1:0] sp_bank_id;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BANK_IDX_W-1:0] sp_bank;
+  wire sp_alloc;
+  wire sp_done;
+  wire [GID_W-1:0] sp_gid;
+  wire [LINE_IDX_W-1:0] sp_line_next;
+
+  // POOLS
+  wire [BANKS-1:0] pool_free_any;
+  wire [BANKS*SLOT_W-1:0] pool_free_slot;
+  reg [SLOTS-1:0] pool_free;
+  reg [SLOTS-1:0] pool_eligible;
+
+  // AR DECODE
+  wire ar_err;
+  wire [AXI_SIZE_W-1:0] ar_size_clamped;
+  wire [OFFSET_W-1:0] ar_mask;
+  wire [LINES_W-1:0] ar_lines;
+  wire [OFFSET_W-1:0] ar_next;
+  reg rb_any_free;
+  reg [BURST_W-1:0] rb_new;
+  reg [BURSTS-1:0] pred_match;
+  reg pred_found;
+  reg [BURST_W-1:0] pred_idx;
+  wire ar_take;
+
+  // R SEQUENCER
+  reg [BURSTS-1:0] beat_ready;
+  reg [BURSTS-1:0] beat_line_end;
+  reg [BURSTS-1:0] beat_last;
+  reg [BURSTS-1:0] beat_frees;  // the beat is the last one of its slot
+  reg [BURSTS*GID_W-1:0] beat_next_head;
+  reg [BURSTS*AXI_RESP_W-1:0] beat_resp;
+  reg [BURSTS-1:0] sent;
+  reg [GID_W-1:0] beat_head;
+  reg beat_half;
+  reg [BURST_W-1:0] sel;
+  reg [BURST_W-1:0] sel_q;  // burst that sent the last beat
+  reg credit_ok;
+  wire go;
+  reg [BURSTS-1:0] retire;
+  wire [GID_W-1:0] sel_head;
+  wire sel_half;
+  wire sel_err;
+  wire [BANK_IDX_W-1:0] sel_bank;
+  reg [BANKS-1:0] ram_re;
+  wire [ROW_W-1:0] ram_raddr;
+  wire [BANKS*CL2_BEAT_W-1:0] ram_rdata;
+
+  reg s1_valid;
+  reg s1_err;
+  reg s1_last;
+  reg [BANK_IDX_W-1:0] s1_bank;
+  reg [CL2_IO_ID_W-1:0] s1_id;
+  reg [AXI_RESP_W-1:0] s1_resp;
+  reg s2_valid;
+  reg s2_err;
+  reg s2_last;
+  reg [BANK_IDX_W-1:0] s2_bank;
+  reg [CL2_IO_ID_W-1:0] s2_id;
+  reg [AXI_RESP_W-1:0] s2_resp;
+  wire [CL2_BEAT_W-1:0] s2_data;
+  wire [R_COUNT_W-1:0] r_count;
+  /* verilator lint_off UNUSEDSIGNAL */  // checked by the bound assertions
+  wire r_fifo_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [R_W-1:0] r_fifo_out;
+
+  genvar gb;
+  genvar gk;
+
+  // AR DECODE
+  cl2_io_decode u_decode (
+      .axi_addr   (ar_addr[OFFSET_W-1:0]),
+      .axi_len    (ar_len),
+      .axi_size   (ar_size),
+      .axi_burst  (ar_burst),
+      .burst_err  (ar_err),
+      .burst_size (ar_size_clamped),
+      .burst_mask (ar_mask),
+      .burst_lines(ar_lines)
+  );
+
+  cl2_io_step u_ar_step (
+      .beat_addr(ar_addr[OFFSET_W-1:0]),
+      .beat_size(ar_size_clamped),
+      .beat_mask(ar_mask),
+      .next_addr(ar_next)
+  );
+
+  // BURST ALLOCATION AND ID ORDER
+  // The youngest burst of an ID is its tail, and a new burst of that ID
+  // waits for it. A tail that sends its last beat in this cycle is no longer
+  // waited for.
+  always @(*) begin : burst_alloc
+    integer k;
+
+    rb_any_free = 1'b0;
+    rb_new      = {BURST_W{1'b0}};
+    for (k = BURSTS - 1; k >= 0; k = k - 1) begin
+      if (!rb_valid[k]) begin
+        rb_any_free = 1'b1;
+        rb_new      = k[BURST_W-1:0];
+      end
+    end
+
+    pred_found = 1'b0;
+    pred_idx   = {BURST_W{1'b0}};
+    for (k = 0; k < BURSTS; k = k + 1) begin
+      pred_match[k] = rb_valid[k] && rb_tail[k] && !retire[k]
+          && rb_id[k*CL2_IO_ID_W+:CL2_IO_ID_W] == ar_id;
+      if (pred_match[k]) begin
+        pred_found = 1'b1;
+        pred_idx   = k[BURST_W-1:0];
+      end
+    end
+  end
+
+  assign ar_take = ar_valid && rb_any_free && (!sp_active || sp_done);
+  assign ar_pop = ar_take;
+
+  // SPLITTER
+  // One line per cycle into a free slot of the line's bank, in burst order.
+  // The next burst is loaded in the cycle its predecessor allocates its last
+  // line.
+  assign sp_la = {sp_page, sp_line};
+  assign sp_bank_id = cl2_bank_of(sp_la);
+  assign sp_bank = sp_bank_id[BANK_IDX_W-1:0];
+  assign sp_alloc = sp_active && pool_free_any[sp_bank];
+  assign sp_done = sp_alloc && sp_left == {LINES_W{1'b0}};
+  assign sp_gid = gid_of(sp_bank, pool_free_slot[sp_bank*SLOT_W+:SLOT_W]);
+  assign sp_line_next = (sp_line & ~sp_line_mask) | ((sp_line + 1'b1) & sp_line_mask);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sp_active <= 1'b0;
+      sp_first  <= 1'b0;
+    end else if (ar_take) begin
+      sp_active <= !ar_err;
+      sp_first  <= 1'b1;
+    end else if (sp_alloc) begin
+      sp_active <= !sp_done;
+      sp_first  <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_take) begin
+      sp_burst     <= rb_new;
+      sp_page      <= ar_addr[CL2_PA_W-1:OFFSET_W];
+      sp_line      <= ar_addr[OFFSET_W-1:CL2_OFFSET_W];
+      sp_line_mask <= ar_mask[OFFSET_W-1:CL2_OFFSET_W];
+      sp_left      <= ar_lines;
+      sp_crit      <= ar_addr[HALF_LSB];
+    end else if (sp_alloc) begin
+      sp_line <= sp_line_next;
+      sp_left <= sp_left - 1'b1;
+      sp_prev <= sp_gid;
+    end
+  end
+
+  // SLOT POOLS
+  always @(*) begin : pool_masks
+    integer b;
+    integer s;
+
+    for (b = 0; b < BANKS; b = b + 1) begin
+      for (s = 0; s < SLOTS_PER_BANK; s = s + 1) begin
+        pool_eligible[b*SLOTS_PER_BANK+s] = rs_busy[b*SLOTS_PER_BANK+s]
+            && !rs_issued[b*SLOTS_PER_BANK+s]
+            && !(rd_issue[b] && head_slot[b*SLOT_W+:SLOT_W] == s[SLOT_W-1:0]);
+      end
+    end
+  end
+
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_pool
+      cl2_io_age #(
+          .SLOTS (SLOTS_PER_BANK),
+          .SLOT_W(SLOT_W)
+      ) u_pool (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .alloc_valid(sp_alloc && sp_bank == gb),
+          .free_mask  (pool_free[gb*SLOTS_PER_BANK+:SLOTS_PER_BANK]),
+          .eligible   (pool_eligible[gb*SLOTS_PER_BANK+:SLOTS_PER_BANK]),
+          .slot_busy  (rs_busy[gb*SLOTS_PER_BANK+:SLOTS_PER_BANK]),
+          .free_any   (pool_free_any[gb]),
+          .free_slot  (pool_free_slot[gb*SLOT_W+:SLOT_W]),
+          .pick_valid (rd_cand_valid[gb]),
+          .pick_slot  (rd_cand_slot[gb*SLOT_W+:SLOT_W])
+      );
+    end
+  endgenerate
+
+  // HEAD ADDRESS AND RESPONSE SLOTS
+  // The head address is the line address with the critical half in bit 5.
+  always @(*) begin : slot_numbers
+    integer b;
+
+    for (b = 0; b < BANKS; b = b + 1) begin
+      head_gid[b*GID_W+:GID_W] = gid_of(b[BANK_IDX_W-1:0], head_slot[b*SLOT_W+:SLOT_W]);
+      rsp_gid[b*GID_W+:GID_W] = gid_of(b[BANK_IDX_W-1:0], bank_rspd_txn[b*CL2_TXN_W+:SLOT_W]);
+      rd_head_addr[b*CL2_PA_W+:CL2_PA_W] = {
+        rs_line[head_gid[b*GID_W+:GID_W]*CL2_LA_W+:CL2_LA_W],
+        rs_crit[head_gid[b*GID_W+:GID_W]],
+        {(CL2_OFFSET_W - 1) {1'b0}}
+      };
+    end
+  end
+
+  // SLOT STATE
+  // A slot freed by the sequencer can be allocated again in the next cycle.
+  // Its old row is read in the cycle after the free, long before a new line
+  // can come back from a bank.
+  always @(posedge clk or negedge rst_n) begin : slot_control
+    integer b;
+
+    if (!rst_n) begin
+      rs_issued     <= {SLOTS{1'b0}};
+      rs_arrived    <= {(2 * SLOTS) {1'b0}};
+      rs_next_valid <= {SLOTS{1'b0}};
+    end else begin
+      if (sp_alloc) begin
+        rs_issued[sp_gid]       <= 1'b0;
+        rs_arrived[sp_gid*2+:2] <= 2'b00;
+        rs_next_valid[sp_gid]   <= 1'b0;
+        if (!sp_first) begin
+          rs_next_valid[sp_prev] <= 1'b1;
+        end
+      end
+      for (b = 0; b < BANKS; b = b + 1) begin
+        if (rd_issue[b]) begin
+          rs_issued[head_gid[b*GID_W+:GID_W]] <= 1'b1;
+        end
+        if (xbar_rspd_valid[b]) begin
+          rs_arrived[{rsp_gid[b*GID_W+:GID_W], bank_rspd_half[b]}] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : slot_payload
+    integer b;
+
+    if (sp_alloc) begin
+      rs_line[sp_gid*CL2_LA_W+:CL2_LA_W] <= sp_la;
+      rs_crit[sp_gid] <= sp_first && sp_crit;
+      if (!sp_first) begin
+        rs_next[sp_prev*GID_W+:GID_W] <= sp_gid;
+      end
+    end
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (xbar_rspd_valid[b]) begin
+        rs_status[{rsp_gid[b*GID_W+:GID_W], bank_rspd_half[b]}*CL2_STATUS_W+:CL2_STATUS_W]
+            <= bank_rspd_status[b*CL2_STATUS_W+:CL2_STATUS_W];
+      end
+    end
+  end
+
+  // READ BUFFER
+  // One array per bank, so every bank can deliver a beat in every cycle.
+  // Row {slot, half}.
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_buffer
+      cl2_ram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(CL2_BEAT_W)
+      ) u_buffer (
+          .clk  (clk),
+          .re   (ram_re[gb]),
+          .raddr(ram_raddr),
+          .rdata(ram_rdata[gb*CL2_BEAT_W+:CL2_BEAT_W]),
+          .we   (xbar_rspd_valid[gb]),
+          .waddr({bank_rspd_txn[gb*CL2_TXN_W+:SLOT_W], bank_rspd_half[gb]}),
+          .wdata(bank_rspd_data[gb*CL2_BEAT_W+:CL2_BEAT_W])
+      );
+    end
+  endgenerate
+
+  // NEXT BEAT OF EVERY BURST
+  generate
+    for (gk = 0; gk < BURSTS; gk = gk + 1) begin : g_step
+      cl2_io_step u_step (
+          .beat_addr(rb_next[gk*OFFSET_W+:OFFSET_W]),
+          .beat_size(rb_size[gk*AXI_SIZE_W+:AXI_SIZE_W]),
+          .beat_mask(rb_mask[gk*OFFSET_W+:OFFSET_W]),
+          .next_addr(rb_step[gk*OFFSET_W+:OFFSET_W])
+      );
+    end
+  endgenerate
+
+  // BEAT READINESS
+  // Every burst looks up its head slot in parallel. The last beat of a line
+  // also waits until the next line of the burst has a slot, so the head can
+  // move on in the same cycle.
+  always @(*) begin : readiness
+    integer k;
+
+    for (k = 0; k < BURSTS; k = k + 1) begin
+      beat_head = rb_head[k*GID_W+:GID_W];
+      beat_half = rb_cur[k*OFFSET_W+HALF_LSB];
+      beat_line_end[k] = rb_cur[k*OFFSET_W+CL2_OFFSET_W+:LINE_IDX_W]
+          != rb_next[k*OFFSET_W+CL2_OFFSET_W+:LINE_IDX_W];
+      beat_last[k] = rb_left[k*AXI_LEN_W+:AXI_LEN_W] == {AXI_LEN_W{1'b0}};
+      beat_ready[k] = rb_valid[k] && !rb_pred_valid[k] && (rb_err[k] || (rb_head_valid[k]
+          && rs_arrived[{beat_head, beat_half}]
+          && (!beat_line_end[k] || beat_last[k] || rs_next_valid[beat_head])));
+      beat_frees[k] = !rb_err[k] && (beat_line_end[k] || beat_last[k]);
+      beat_next_head[k*GID_W+:GID_W] = rs_next[beat_head*GID_W+:GID_W];
+      beat_resp[k*AXI_RESP_W+:AXI_RESP_W] = rb_err[k] ? CL2_AXI_SLVERR :
+          resp_of(rs_status[{beat_head, beat_half}*CL2_STATUS_W+:CL2_STATUS_W]);
+    end
+  end
+
+  // BURST SELECTION
+  // The burst that sent the last beat keeps the channel while it is ready,
+  // so bursts of different IDs interleave only when one has to wait.
+  always @(*) begin : selection
+    integer k;
+
+    credit_ok = {1'b0, r_count} + {{R_COUNT_W{1'b0}}, s1_valid} + {{R_COUNT_W{1'b0}}, s2_valid}
+        < {1'b0, R_FULL};
+    sel = sel_q;
+    if (!beat_ready[sel_q]) begin
+      for (k = BURSTS - 1; k >= 0; k = k - 1) begin
+        if (beat_ready[k]) begin
+          sel = k[BURST_W-1:0];
+        end
+      end
+    end
+    sent = {BURSTS{1'b0}};
+    sent[sel] = beat_ready != {BURSTS{1'b0}} && credit_ok;
+    retire = sent & beat_last;
+  end
+
+  assign go = sent != {BURSTS{1'b0}};
+  assign sel_head = rb_head[sel*GID_W+:GID_W];
+  assign sel_half = rb_cur[sel*OFFSET_W+HALF_LSB];
+  assign sel_err = rb_err[sel];
+  assign sel_bank = bank_of_gid(sel_head);
+  assign ram_raddr = {sel_head[SLOT_W-1:0], sel_half};
+
+  always @(*) begin : read_enables
+    integer b;
+    integer k;
+
+    for (b = 0; b < BANKS; b = b + 1) begin
+      ram_re[b] = go && !sel_err && sel_bank == b[BANK_IDX_W-1:0];
+    end
+    pool_free = {SLOTS{1'b0}};
+    for (k = 0; k < BURSTS; k = k + 1) begin
+      if (sent[k] && beat_frees[k]) begin
+        pool_free[rb_head[k*GID_W+:GID_W]] = 1'b1;
+      end
+    end
+  end
+
+  // BURST STATE
+  always @(posedge clk or negedge rst_n) begin : burst_control
+    integer k;
+
+    if (!rst_n) begin
+      rb_valid      <= {BURSTS{1'b0}};
+      rb_err        <= {BURSTS{1'b0}};
+      rb_tail       <= {BURSTS{1'b0}};
+      rb_pred_valid <= {BURSTS{1'b0}};
+      rb_head_valid <= {BURSTS{1'b0}};
+      rb_left       <= {(BURSTS * AXI_LEN_W) {1'b0}};
+      sel_q         <= {BURST_W{1'b0}};
+    end else begin
+      for (k = 0; k < BURSTS; k = k + 1) begin
+        if (rb_pred_valid[k] && retire[rb_pred[k*BURST_W+:BURST_W]]) begin
+          rb_pred_valid[k] <= 1'b0;
+        end
+        if (ar_take && pred_match[k]) begin
+          rb_tail[k] <= 1'b0;
+        end
+        if (sent[k]) begin
+          rb_left[k*AXI_LEN_W+:AXI_LEN_W] <= rb_left[k*AXI_LEN_W+:AXI_LEN_W] - 1'b1;
+        end
+        if (retire[k]) begin
+          rb_valid[k] <= 1'b0;
+        end
+      end
+      if (go) begin
+        sel_q <= sel;
+      end
+      if (sp_alloc && sp_first) begin
+        rb_head_valid[sp_burst] <= 1'b1;
+      end
+      if (ar_take) begin
+        rb_valid[rb_new]                     <= 1'b1;
+        rb_err[rb_new]                       <= ar_err;
+        rb_tail[rb_new]                      <= 1'b1;
+        rb_pred_valid[rb_new]                <= pred_found;
+        rb_head_valid[rb_new]                <= 1'b0;
+        rb_left[rb_new*AXI_LEN_W+:AXI_LEN_W] <= ar_len;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : burst_payload
+    integer k;
+
+    for (k = 0; k < BURSTS; k = k + 1) begin
+      if (sent[k]) begin
+        rb_cur[k*OFFSET_W+:OFFSET_W]  <= rb_next[k*OFFSET_W+:OFFSET_W];
+        rb_next[k*OFFSET_W+:OFFSET_W] <= rb_step[k*OFFSET_W+:OFFSET_W];
+        if (beat_frees[k] && !beat_last[k]) begin
+          rb_head[k*GID_W+:GID_W] <= beat_next_head[k*GID_W+:GID_W];
+        end
+      end
+    end
+    if (sp_alloc && sp_first) begin
+      rb_head[sp_burst*GID_W+:GID_W] <= sp_gid;
+    end
+    if (ar_take) begin
+      rb_id[rb_new*CL2_IO_ID_W+:CL2_IO_ID_W] <= ar_id;
+      rb_pred[rb_new*BURST_W+:BURST_W]       <= pred_idx;
+      rb_cur[rb_new*OFFSET_W+:OFFSET_W]      <= ar_addr[OFFSET_W-1:0];
+      rb_next[rb_new*OFFSET_W+:OFFSET_W]     <= ar_next;
+      rb_mask[rb_new*OFFSET_W+:OFFSET_W]     <= ar_mask;
+      rb_size[rb_new*AXI_SIZE_W+:AXI_SIZE_W] <= ar_size_clamped;
+    end
+  end
+
+  // R PIPELINE
+  // Selection in S0, buffer read in S1, data in S2. Beats are started only
+  // while the R queue has room for every beat in flight.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+    end else begin
+      s1_valid <= go;
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (go) begin
+      s1_err  <= sel_err;
+      s1_last <= beat_last[sel];
+      s1_bank <= sel_bank;
+      s1_id   <= rb_id[sel*CL2_IO_ID_W+:CL2_IO_ID_W];
+      s1_resp <= beat_resp[sel*AXI_RESP_W+:AXI_RESP_W];
+    end
+    if (s1_valid) begin
+      s2_err  <= s1_err;
+      s2_last <= s1_last;
+      s2_bank <= s1_bank;
+      s2_id   <= s1_id;
+      s2_resp <= s1_resp;
+    end
+  end
+
+  // Error bursts read no line, so their beats carry zeros rather than stale
+  // buffer contents.
+  assign s2_data = s2_err ? {CL2_BEAT_W{1'b0}} : ram_rdata[s2_bank*CL2_BEAT_W+:CL2_BEAT_W];
+
+  cl2_fifo #(
+      .DEPTH(R_DEPTH),
+      .WIDTH(R_W)
+  ) u_r_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s2_valid),
+      .in_ready (r_fifo_ready),
+      .in_data  ({s2_id, s2_resp, s2_last, s2_data}),
+      .out_valid(io_axi_rvalid),
+      .out_ready(io_axi_rready),
+      .out_data (r_fifo_out),
+      .count    (r_count)
+  );
+
+  assign {io_axi_rid, io_axi_rresp, io_axi_rlast, io_axi_rdata} = r_fifo_out;
+
+endmodule
