@@ -69,8 +69,8 @@ module cl2_io_port_chk #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) messages <= 0;
       else
-        messages <= messages + int'(xbar_rspd_valid[b] && bank_rspd_last[b]) + int'(xbar_rspc_valid[b])
-            - int'(iop_rsp_free[b]);
+        messages <= messages + int'(xbar_rspd_valid[b] && bank_rspd_last[b])
+            + int'(xbar_rspc_valid[b]) - int'(iop_rsp_free[b]);
     end
 
     // Head held until granted. Write data is undefined for a read.
@@ -90,7 +90,7 @@ module cl2_io_port_chk #(
 
     a_head_opcode :
     assert property (@(posedge clk) disable iff (!rst_n)
-      iop_req_valid[b] |-> opcode == BOP_IO_READ || opcode == BOP_IO_WRITE || opcode == BOP_IO_MERGE)
+      iop_req_valid[b] |-> opcode inside {BOP_IO_READ, BOP_IO_WRITE, BOP_IO_MERGE})
     else $error("cl2_io_port: head of bank %0d with opcode %0d", b, opcode);
 
     a_head_strobes :

@@ -36,6 +36,7 @@ module cl2_io_decode (
 
   reg [LANE_W-1:0] size_mask;
   reg [SPAN_W-1:0] span;  // bytes from the aligned start to the last byte
+  reg [OFFSET_W-1:0] aligned;
   reg [SPAN_W-1:0] last_byte;
   reg wrap_len_ok;
   reg wrap_align_ok;
@@ -48,8 +49,8 @@ module cl2_io_decode (
     // (len + 1) << size, minus one, needs no adder
     span = ({{(SPAN_W - AXI_LEN_W) {1'b0}}, axi_len} << burst_size)
         | {{(SPAN_W - LANE_W) {1'b0}}, size_mask};
-    last_byte = {{(SPAN_W - OFFSET_W) {1'b0}}, axi_addr & ~{{(OFFSET_W - LANE_W) {1'b0}}, size_mask}}
-        + span;
+    aligned = axi_addr & ~{{(OFFSET_W - LANE_W) {1'b0}}, size_mask};
+    last_byte = {{(SPAN_W - OFFSET_W) {1'b0}}, aligned} + span;
 
     wrap_len_ok = (axi_len == 8'd1) || (axi_len == 8'd3) || (axi_len == 8'd7) || (axi_len == 8'd15);
     wrap_align_ok = (axi_addr[LANE_W-1:0] & size_mask) == {LANE_W{1'b0}};

@@ -383,7 +383,8 @@ module cl2_io_port #(
 
     for (b = 0; b < BANKS; b = b + 1) begin
       if (head_write[b]) begin
-        iop_req_opcode[b*CL2_BOP_W+:CL2_BOP_W] = wr_head_full[b] ? CL2_BOP_IO_WRITE : CL2_BOP_IO_MERGE;
+        iop_req_opcode[b*CL2_BOP_W+:CL2_BOP_W] = wr_head_full[b] ? CL2_BOP_IO_WRITE
+            : CL2_BOP_IO_MERGE;
         iop_req_addr[b*CL2_PA_W+:CL2_PA_W] = wr_head_addr[b*CL2_PA_W+:CL2_PA_W];
         iop_req_txn[b*CL2_TXN_W+:CL2_TXN_W] = {
           {(CL2_TXN_W - BURST_W) {1'b0}}, wr_head_burst[b*BURST_W+:BURST_W]

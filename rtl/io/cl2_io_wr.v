@@ -181,7 +181,9 @@ module cl2_io_wr #(
   wire [GID_W-1:0] beat_slot;
   wire [CL2_STRB_W-1:0] line_strb;
 
+  /* verilator lint_off UNUSEDSIGNAL */  // checked by the bound assertions
   reg [BANKS*GID_W-1:0] head_gid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // POOLS
   wire [BANKS-1:0] pool_free_any;
@@ -428,16 +430,16 @@ module cl2_io_wr #(
   // HEAD PAYLOAD
   always @(*) begin : head_payload
     integer b;
+    reg [GID_W-1:0] g;
 
     for (b = 0; b < BANKS; b = b + 1) begin
-      head_gid[b*GID_W+:GID_W] = gid_of(b[BANK_IDX_W-1:0], head_slot[b*SLOT_W+:SLOT_W]);
-      wr_head_full[b] = ws_full[head_gid[b*GID_W+:GID_W]];
-      wr_head_addr[b*CL2_PA_W+:CL2_PA_W] = {
-        ws_line[head_gid[b*GID_W+:GID_W]*CL2_LA_W+:CL2_LA_W], {CL2_OFFSET_W{1'b0}}
-      };
-      wr_head_burst[b*BURST_W+:BURST_W] = ws_burst[head_gid[b*GID_W+:GID_W]*BURST_W+:BURST_W];
-      wr_head_data[b*CL2_LINE_W+:CL2_LINE_W] = ws_data[head_gid[b*GID_W+:GID_W]*CL2_LINE_W+:CL2_LINE_W];
-      wr_head_strb[b*CL2_STRB_W+:CL2_STRB_W] = ws_strb[head_gid[b*GID_W+:GID_W]*CL2_STRB_W+:CL2_STRB_W];
+      g = gid_of(b[BANK_IDX_W-1:0], head_slot[b*SLOT_W+:SLOT_W]);
+      head_gid[b*GID_W+:GID_W] = g;
+      wr_head_full[b] = ws_full[g];
+      wr_head_addr[b*CL2_PA_W+:CL2_PA_W] = {ws_line[g*CL2_LA_W+:CL2_LA_W], {CL2_OFFSET_W{1'b0}}};
+      wr_head_burst[b*BURST_W+:BURST_W] = ws_burst[g*BURST_W+:BURST_W];
+      wr_head_data[b*CL2_LINE_W+:CL2_LINE_W] = ws_data[g*CL2_LINE_W+:CL2_LINE_W];
+      wr_head_strb[b*CL2_STRB_W+:CL2_STRB_W] = ws_strb[g*CL2_STRB_W+:CL2_STRB_W];
     end
   end
 

@@ -210,9 +210,10 @@ package io_port_tb_pkg;
     endfunction
 
     function string describe();
+      string kind_name = write ? "write" : "read";
       return $sformatf(
           "%s seq %0d id %0d addr %h len %0d size %0d burst %0d",
-          write ? "write" : "read",
+          kind_name,
           seq,
           id,
           addr,
@@ -526,6 +527,7 @@ package io_port_tb_pkg;
     longint first_ar = -1;
     longint first_aw = -1;
     longint last_r = -1;
+    longint first_r = -1;
     longint last_b = -1;
     int lines_read;
     int lines_written;
@@ -556,8 +558,9 @@ package io_port_tb_pkg;
     endfunction
 
     function bit idle();
-      return reads_made == reads_total && writes_made == writes_total && ar_todo.size() == 0 &&
-          aw_todo.size() == 0 && w_todo.size() == 0 && ar_cur == null && aw_cur == null && sb.idle();
+      bit made_all = reads_made == reads_total && writes_made == writes_total;
+      bit sent_all = ar_todo.size() == 0 && aw_todo.size() == 0 && w_todo.size() == 0;
+      return made_all && sent_all && ar_cur == null && aw_cur == null && sb.idle();
     endfunction
 
     function io_burst random_burst(bit write);
@@ -763,6 +766,7 @@ package io_port_tb_pkg;
       end
       if (vif.rvalid && vif.rready) begin
         sb.r_beat(vif.rid, vif.rdata, vif.rresp, vif.rlast);
+        if (first_r < 0) first_r = cycle;
         last_r = cycle;
       end
       if (vif.bvalid && vif.bready) begin
@@ -939,8 +943,8 @@ package io_port_tb_pkg;
       end
       if (pause > 0) pause--;
       else if (chance(pause_pct)) pause = $urandom_range(30, 1);
-      grant_next = vif.req_valid && !vif.grant && pause == 0 && pending.size() < max_pending && chance(
-          grant_pct);
+      grant_next = vif.req_valid && !vif.grant && pause == 0 && pending.size() < max_pending;
+      grant_next = grant_next && chance(grant_pct);
     endfunction
   endclass
 
@@ -1096,8 +1100,9 @@ package io_port_tb_pkg;
              ));
       if ($isunknown({axi.arready, axi.awready, axi.wready, axi.rvalid, axi.bvalid}))
         fail("AXI handshake output unknown out of reset");
-      progress = (axi.arvalid && axi.arready) || (axi.awvalid && axi.awready) || (axi.wvalid && axi.wready) ||
-          (axi.rvalid && axi.rready) || (axi.bvalid && axi.bready);
+      progress = (axi.arvalid && axi.arready) || (axi.awvalid && axi.awready);
+      progress = progress || (axi.wvalid && axi.wready) || (axi.rvalid && axi.rready);
+      progress = progress || (axi.bvalid && axi.bready);
       foreach (stubs[b]) progress = progress || stubs[b].vif.grant;
       master.sample();
       foreach (stubs[b]) stubs[b].sample();
@@ -1129,54 +1134,55 @@ package io_port_tb_pkg;
     function void report();
       real read_rate = 0;
       real write_rate = 0;
-      if (master.last_r > master.first_ar && master.first_ar >= 0)
-        read_rate = real'(master.lines_read) / real'(master.last_r - master.first_ar + 1);
-      if (master.last_b > master.first_aw && master.first_aw >= 0)
-        write_rate = real'(master.lines_written) / real'(master.last_b - master.first_aw + 1);
+      longint read_cycles = master.last_r - master.first_ar + 1;
+      longint write_cycles = master.last_b - master.first_aw + 1;
+      bit errors_on = stubs[0].error_permille > 0;
+
+      if (master.first_ar >= 0 && read_cycles > 1)
+        read_rate = real'(master.lines_read) / real'(read_cycles);
+      if (master.first_aw >= 0 && write_cycles > 1)
+        write_rate = real'(master.lines_written) / real'(write_cycles);
       $display("reads %0d (%0d line operations), writes %0d (%0d full, %0d merge), resets %0d",
                sb.reads_done, sb.read_ops, sb.writes_done, sb.full_ops, sb.merge_ops, resets_done);
-      $display(
-          "error bursts %0d read %0d write, exclusive %0d, writes behind their ID %0d, R interleaves %0d",
-          sb.err_reads, sb.err_writes, sb.lock_bursts, sb.writes_behind, sb.interleaves);
-      $display("RRESP okay %0d slverr %0d decerr %0d, BRESP okay %0d slverr %0d decerr %0d",
-               sb.r_resp_seen[0], sb.r_resp_seen[2], sb.r_resp_seen[3], sb.b_resp_seen[0],
-               sb.b_resp_seen[2], sb.b_resp_seen[3]);
+      $display("error bursts %0d read %0d write, exclusive %0d", sb.err_reads, sb.err_writes,
+               sb.lock_bursts);
+      $display("writes behind their ID %0d, R interleaves %0d", sb.writes_behind, sb.interleaves);
+      $display("RRESP okay %0d slverr %0d decerr %0d", sb.r_resp_seen[0], sb.r_resp_seen[2],
+               sb.r_resp_seen[3]);
+      $display("BRESP okay %0d slverr %0d decerr %0d", sb.b_resp_seen[0], sb.b_resp_seen[2],
+               sb.b_resp_seen[3]);
       $display("accesses valid in cycle R %0d, in the first open cycle %0d", cycle_r_accesses,
                init_accesses);
+
       if (stream) begin
-        if (master.reads_total > 0)
-          $display(
-              "throughput: streaming read %0.3f lines per cycle (%0d lines)",
-              read_rate,
-              master.lines_read
-          );
-        if (master.writes_total > 0)
-          $display(
-              "throughput: streaming write %0.3f lines per cycle (%0d lines)",
-              write_rate,
-              master.lines_written
-          );
-        if (master.reads_total > 0 && read_rate < min_rate)
-          fail($sformatf("streaming read %0.3f lines per cycle, below %0.3f", read_rate, min_rate));
-        if (master.writes_total > 0 && write_rate < min_rate)
-          fail($sformatf("streaming write %0.3f lines per cycle, below %0.3f", write_rate, min_rate
-               ));
-      end else begin
-        // The run must have reached the cases it is meant to check
-        if (sb.reads_done >= 100 && master.ids > 1 && sb.interleaves == 0)
-          fail("no read reordering seen");
-        if (sb.writes_done >= 100 && (sb.full_ops == 0 || sb.merge_ops == 0))
-          fail("no full or no merge writes");
-        if (sb.writes_done >= 100 && master.same_id_pct > 0 && sb.writes_behind == 0)
-          fail("no write waited for an older write of its ID");
-        if (stubs[0].error_permille > 0 && sb.reads_done >= 100 && (sb.r_resp_seen[2] == 0 || sb.r_resp_seen[3] == 0))
-          fail("not every error response was seen on R");
-        if (stubs[0].error_permille > 0 && sb.writes_done >= 100 && (sb.b_resp_seen[2] == 0 || sb.b_resp_seen[3] == 0))
-          fail("not every error response was seen on B");
-        if ((sb.reads_done >= 100 && sb.err_reads == 0) || (sb.writes_done >= 100 && sb.err_writes == 0))
-          fail("no FIXED or illegal burst");
-        if (cycle_r_accesses == 0) fail("no access valid in cycle R");
+        if (master.reads_total > 0) begin
+          $display("throughput: streaming read %0.3f lines per cycle (%0d lines)", read_rate,
+                   master.lines_read);
+          $display("first R beat %0d cycles after the first AR", master.first_r - master.first_ar);
+          if (read_rate < min_rate) fail($sformatf("streaming read below %0.3f", min_rate));
+        end
+        if (master.writes_total > 0) begin
+          $display("throughput: streaming write %0.3f lines per cycle (%0d lines)", write_rate,
+                   master.lines_written);
+          if (write_rate < min_rate) fail($sformatf("streaming write below %0.3f", min_rate));
+        end
+        return;
       end
+
+      // The run must have reached the cases it is meant to check
+      if (sb.reads_done >= 100 && master.ids > 1 && sb.interleaves == 0)
+        fail("no read reordering seen");
+      if (sb.writes_done >= 100 && (sb.full_ops == 0 || sb.merge_ops == 0))
+        fail("no full or no merge writes");
+      if (sb.writes_done >= 100 && master.same_id_pct > 0 && sb.writes_behind == 0)
+        fail("no write waited for an older write of its ID");
+      if (errors_on && sb.reads_done >= 100 && (sb.r_resp_seen[2] == 0 || sb.r_resp_seen[3] == 0))
+        fail("not every error response was seen on R");
+      if (errors_on && sb.writes_done >= 100 && (sb.b_resp_seen[2] == 0 || sb.b_resp_seen[3] == 0))
+        fail("not every error response was seen on B");
+      if (sb.reads_done >= 100 && sb.err_reads == 0) fail("no FIXED or illegal read");
+      if (sb.writes_done >= 100 && sb.err_writes == 0) fail("no FIXED or illegal write");
+      if (cycle_r_accesses == 0) fail("no access valid in cycle R");
     endfunction
   endclass
 
