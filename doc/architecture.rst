@@ -826,6 +826,170 @@ prefetcher trains on demand misses (``bank_miss_valid``, ``_core``,
 ``_line``, from P4) and sends to a bank only while that bank's MSHR count
 (``bank_mshr_used``, registered) is below its programmed threshold.
 
+I/O port
+~~~~~~~~
+
+``cl2_io_port`` turns AXI bursts into line operations and is request source 8
+of the crossbar. A read half (``cl2_io_rd``) and a write half
+(``cl2_io_wr``) share one head per bank. Lines of different bursts, and the
+lines of one burst, travel through the four banks in parallel. We keep the
+AXI order rules in the port, so the banks may answer in any order.
+
+- AR, AW and W enter two-entry queues. A ready is high while its queue has
+  room and the port is open after ``ctl_init_done``.
+- A read burst takes one of 8 read burst entries. The splitter then gives
+  one line per cycle a read slot in the bank of that line, in burst order,
+  and links the slots of the burst. The 16 read slots are split evenly over
+  the banks, 4 each with four banks, and each bank has its own buffer array
+  (``cl2_ram_1r1w``, two rows of 256 bits per slot, row {slot, half}), so
+  every bank can deliver a beat in every cycle.
+- The R sequencer sends a beat of a burst whose beat is in the buffer and
+  that has no older burst of its ARID still sending. It picks in S0, reads
+  the array in S1 and queues the beat in S2 into a four-entry R queue, and
+  it starts a beat only when the queue has room for every beat in flight.
+  A slot is freed with the last beat taken from it.
+- The write assembler takes W beats in AW order and writes the strobed bytes
+  of each beat straight into the write slot of its line. A line takes a slot
+  in its bank at its first strobed byte and is closed by its last beat. The
+  16 write slots are split over the banks like the read slots and hold a
+  line of data and its 64 strobes in flops.
+- A write burst takes one of 8 write burst entries when its first beat is
+  assembled. The entry counts the burst's operations in flight. The burst is
+  complete when its last beat is in, every operation is done and the older
+  burst of its AWID is complete. Then it queues its B.
+- Every burst records the youngest older burst of its ID that is not yet
+  finished. Read beats and closed write lines wait until that burst is
+  finished, which passes completion down the chain in ID order.
+- Each half offers its oldest waiting slot per bank. The head register holds
+  an offer until it is granted, and a new head alternates between reads and
+  writes when both wait.
+- Every response is taken in the cycle it arrives. A bank can end a data
+  message and a control message in one cycle, so the port counts the slots
+  it owes each bank and hands them back one per cycle.
+
+A read line operation asks for the half that holds the first beat the burst
+reads from that line, so it is PA[5] for the first line of a burst and 0 for
+the others. The port sends:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - field
+     - value
+   * - opcode
+     - ``CL2_BOP_IO_READ``, ``CL2_BOP_IO_WRITE`` when all 64 bytes are
+       strobed, ``CL2_BOP_IO_MERGE`` otherwise
+   * - address
+     - line address, with the critical half in bit 5 for a read. Bits 4:0
+       are zero, and bit 5 is zero for a write.
+   * - transaction ID
+     - read slot in the bank for a read, write burst entry (0 to 7) for a
+       write. The bank copies it to the response.
+   * - data, strobes
+     - line data with byte *i* at bits 8\ *i*\ +7:8\ *i*, and one strobe bit per
+       byte. The strobes are zero and the data undefined for a read.
+
+The port relies on the crossbar and the bank for the following:
+
+- ``xbar_req_grant`` is a registered one-hot grant, high only while the head
+  is valid and never in two consecutive cycles for one bank. The crossbar
+  takes the payload in the grant cycle, and the head changes in the next
+  cycle.
+- The bank makes source 8 eligible (``bank_src_ok``) when it has a response
+  slot for destination 8 and a free MSHR. I/O operations take no
+  completion-tracker entry and get no CompAck.
+- An IO_READ is answered with ``CL2_RSP_IO_DATA``, two beats on the data
+  port in consecutive cycles, critical half first, ``last`` on the second
+  and the same status on both.
+- An IO_WRITE or IO_MERGE is answered with one ``CL2_RSP_IO_DONE`` on the
+  control port, sent once the write is visible to every core. A write that
+  ends with an error leaves the line unchanged.
+- The status is OKAY, BUS_ERR (the fill got SLVERR), ECC_ERR (uncorrectable
+  word) or DEC_ERR (the fill got DECERR). The port turns DEC_ERR into
+  DECERR and the other errors into SLVERR.
+- The bank holds two response slots for destination 8, reserves one before
+  it issues an operation that answers, and gets it back with a pulse on
+  ``iop_rsp_free``.
+
+The slot counts follow from the R and W channels, which carry one line every
+two cycles. A read line holds its slot from the split to its last beat, which
+is the bank latency plus 6 cycles, so 14 cycles when the bank sends its first
+beat 8 cycles after the grant. Seven lines in flight therefore keep R busy,
+and 16 slots keep it busy up to about 24 cycles of bank latency. A write line
+holds its slot only until its grant, normally a few cycles. The other write
+slots hold lines of bursts that wait for an older write of their AWID, so a
+following burst of another AWID can still deliver its data. Eight burst
+entries per direction are enough for one-line bursts at full rate.
+
+In the unit testbench, with banks that grant at once and send the first
+beat 8 cycles after the grant, a stream of 64-beat bursts moves 0.498 lines
+per cycle on R and on W, and the first R beat comes 17 cycles after the AR.
+The streaming tests fail below 0.45 lines per cycle, 90% of the channel
+rate. With 28 cycles of bank latency the read stream falls to 0.45 lines per
+cycle.
+
+Because a write burst waits for the completion of the older burst of its
+AWID, one-line writes that all use one AWID run at one burst per round trip
+to the bank, 0.083 lines per cycle with the 8-cycle bank. Eight AWIDs bring
+them to 0.492 lines per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 14 48
+
+   * - ``cl2_io_port`` port
+     - dir
+     - width
+     - meaning
+   * - ``clk``, ``rst_n``, ``ctl_init_done``
+     - in
+     - 1 each
+     - clock, reset, every bank has finished tag initialization
+   * - ``io_axi_*``
+     - in, out
+     - as listed
+     - AXI4 slave port of the interface document
+   * - ``iop_req_valid``
+     - out
+     - BANKS
+     - registered, head for bank *b* valid
+   * - ``iop_req_opcode``, ``_addr``, ``_txn``
+     - out
+     - BANKS x 3, 44, 6
+     - head fields, stable until granted
+   * - ``iop_req_wdata``, ``iop_req_wstrb``
+     - out
+     - BANKS x 512, 64
+     - line data and byte strobes of a write head
+   * - ``xbar_req_grant``
+     - in
+     - BANKS
+     - grant of the I/O head of bank *b*, seen in the cycle the payload is
+       taken
+   * - ``xbar_rspd_valid``
+     - in
+     - BANKS
+     - data response of bank *b* for destination 8
+   * - ``bank_rspd_opcode``, ``_status``, ``_txn``, ``_half``, ``_last``,
+       ``_data``
+     - in
+     - BANKS x 3, 2, 6, 1, 1, 256
+     - data response fields of bank *b*
+   * - ``xbar_rspc_valid``
+     - in
+     - BANKS
+     - control response of bank *b* for destination 8
+   * - ``bank_rspc_opcode``, ``_status``, ``_txn``
+     - in
+     - BANKS x 3, 2, 6
+     - control response fields of bank *b*
+   * - ``iop_rsp_free``
+     - out
+     - BANKS
+     - registered pulse, a response slot of bank *b* for destination 8 is
+       free
+
 Performance events
 ~~~~~~~~~~~~~~~~~~
 

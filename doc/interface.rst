@@ -956,12 +956,66 @@ half 0 first. The L2 never issues narrow, partial or exclusive accesses.
 AXI slave behaviour
 -------------------
 
-In this release the I/O port is a DECERR responder in every build. Every write
-burst is accepted and answered with one B of DECERR (BID equal to AWID) after
-its last W beat, with the bursts answered in AW order. W beats are counted by
-WLAST. Every read is answered with ARLEN+1 beats of zero data and DECERR
-(RID equal to ARID), with RLAST on the last beat. All ready signals stay low
-in reset and until ``STATUS.INIT_DONE`` is set.
+With ``HAS_IO`` = 1 the slave port is I/O coherent. A read returns the
+current value of every byte it covers, also when a core holds the line dirty,
+and a write is seen by every core once its B has been sent. Each burst is
+split into line operations, one for every run of consecutive beats that fall
+in one 64-byte line, and every operation goes to the bank of its line. The
+lines of one burst are served in parallel.
+
+- INCR bursts of 1 to 256 beats and WRAP bursts of 2, 4, 8 or 16 beats are
+  served with any AxSIZE up to 5 (32 bytes), with narrow transfers and with
+  an unaligned INCR start address.
+- An R beat carries the 32-byte half of the line that holds the beat, so the
+  bytes of a narrow or unaligned beat are on their AXI byte lanes.
+- A write takes the strobed bytes of each beat. Strobes outside the byte
+  lanes of the beat are ignored. A line in which the burst strobes no byte
+  is not accessed.
+- Reads keep AR order within an ARID. Reads with different ARIDs finish in any
+  order and their R beats may interleave. A burst that is sending keeps the R
+  channel while its data is ready.
+- Writes keep AW order within an AWID, both for their B and for when their
+  data becomes visible. No line of a write burst is written before every
+  earlier write burst with the same AWID has been completed, in every bank.
+  Writes with different AWIDs proceed in parallel.
+- Reads and writes are not ordered against each other. A read issued after
+  the B of a write returns the written data.
+- A write burst gets its B once every line of it has been written. The B
+  carries the worst response over its lines, ranking DECERR above SLVERR and
+  SLVERR above OKAY.
+- AxLOCK = 1 is an ordinary access answered OKAY, so an exclusive access
+  always fails. AxCACHE and AxPROT are ignored.
+- The number of W beats of a burst is AWLEN+1, and WLAST is not checked. W
+  beats may be sent before their AW.
+- All ready signals stay low in reset and until ``STATUS.INIT_DONE`` is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - outcome
+   * - FIXED burst, AxBURST of 3, AxSIZE above 5, WRAP of another length or
+       with an address not aligned to AxSIZE, INCR that crosses a 4 KB
+       boundary
+     - No access. A read gets ARLEN+1 beats of zero data with SLVERR. A write
+       takes its W beats and gets one B with SLVERR.
+   * - The fill of a line from memory returns DECERR
+     - DECERR on the R beats of that line. A write leaves the line unchanged
+       and its burst gets DECERR.
+   * - The fill of a line returns SLVERR, or the line has an uncorrectable
+       ECC error
+     - SLVERR on the R beats of that line. A write leaves the line unchanged
+       and its burst gets at least SLVERR.
+
+The data of an R beat that carries the error of its line is undefined.
+
+With ``HAS_IO`` = 0 the port is a DECERR responder. Every write burst is
+accepted and answered with one B of DECERR (BID equal to AWID) after its last
+W beat, with the bursts answered in AW order. W beats are counted by WLAST.
+Every read is answered with ARLEN+1 beats of zero data and DECERR (RID equal
+to ARID), with RLAST on the last beat. All ready signals stay low in reset and
+until ``STATUS.INIT_DONE`` is set.
 
 Registers
 ---------
