@@ -977,6 +977,7 @@ package io_port_tb_pkg;
     longint last_progress;
     int cycle_r_accesses;
     int init_accesses;
+    int busy_resets;  // resets with bursts in flight
 
     function new(virtual io_sys_if sys, virtual cl2_axi_if axi, io_memory mem, io_scoreboard sb,
                  io_master master);
@@ -1003,8 +1004,12 @@ package io_port_tb_pkg;
       sys.init_done = 0;
     endfunction
 
+    // Every reset starts the burst budget again, so traffic runs into every
+    // reset and the last interval finishes a whole budget.
     function void clear();
       master.reset();
+      master.reads_made = 0;
+      master.writes_made = 0;
       foreach (stubs[b]) stubs[b].reset();
       sb.clear();
       init_seen = 0;
@@ -1030,6 +1035,7 @@ package io_port_tb_pkg;
         end else if (resets_done < resets && cycle >= next_reset) begin
           // Reset in the middle of traffic, asserted inside the cycle
           #($urandom_range(3, 1) * 1ns);
+          if (!sb.idle()) busy_resets++;
           enter_reset();
           #0.5ns;
           check_reset_outputs();
@@ -1062,7 +1068,7 @@ package io_port_tb_pkg;
       foreach (stubs[b]) stubs[b].drive(cycle);
       if (init_wait == 0 && !sys.init_done) begin
         sys.init_done = 1;
-        // An access in the first cycle the port may take it
+        // An access valid in the cycle initialization ends
         if (!stream && chance(50)) begin
           master.kick();
           master.drive(cycle);
@@ -1151,8 +1157,9 @@ package io_port_tb_pkg;
                sb.r_resp_seen[3]);
       $display("BRESP okay %0d slverr %0d decerr %0d", sb.b_resp_seen[0], sb.b_resp_seen[2],
                sb.b_resp_seen[3]);
-      $display("accesses valid in cycle R %0d, in the first open cycle %0d", cycle_r_accesses,
+      $display("accesses valid in cycle R %0d, when initialization ends %0d", cycle_r_accesses,
                init_accesses);
+      $display("resets with bursts in flight %0d", busy_resets);
 
       if (stream) begin
         if (master.reads_total > 0) begin
@@ -1183,6 +1190,8 @@ package io_port_tb_pkg;
       if (sb.reads_done >= 100 && sb.err_reads == 0) fail("no FIXED or illegal read");
       if (sb.writes_done >= 100 && sb.err_writes == 0) fail("no FIXED or illegal write");
       if (cycle_r_accesses == 0) fail("no access valid in cycle R");
+      if (resets >= 4 && init_accesses == 0) fail("no access valid when initialization ends");
+      if (resets >= 4 && busy_resets == 0) fail("no reset with bursts in flight");
     endfunction
   endclass
 
