@@ -146,7 +146,7 @@ module cl2_io_rd_chk #(
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic                   s2_valid,
+    input logic                   beat_valid_s2,
     input logic                   r_fifo_ready,
     input logic [      SLOTS-1:0] rs_busy,
     input logic [      SLOTS-1:0] rs_issued,
@@ -174,7 +174,7 @@ module cl2_io_rd_chk #(
   endfunction
 
   a_r_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> r_fifo_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_s2 |-> r_fifo_ready)
   else $error("cl2_io_rd: beat pushed into a full R queue");
 
   a_one_tail :
@@ -332,7 +332,7 @@ bind cl2_io_rd cl2_io_rd_chk #(
 ) u_cl2_io_rd_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .s2_valid       (s2_valid),
+    .beat_valid_s2  (beat_valid_s2),
     .r_fifo_ready   (r_fifo_ready),
     .rs_busy        (rs_busy),
     .rs_issued      (rs_issued),

@@ -212,6 +212,7 @@ module cl2_io_rd #(
   reg beat_half;
   reg [BURST_W-1:0] sel;
   reg [BURST_W-1:0] sel_q;  // burst that sent the last beat
+  reg [R_COUNT_W:0] in_flight;  // beats queued or in S1 and S2
   reg credit_ok;
   wire go;
   reg [BURSTS-1:0] retire;
@@ -223,19 +224,19 @@ module cl2_io_rd #(
   wire [ROW_W-1:0] ram_raddr;
   wire [BANKS*CL2_BEAT_W-1:0] ram_rdata;
 
-  reg s1_valid;
-  reg s1_err;
-  reg s1_last;
-  reg [BANK_IDX_W-1:0] s1_bank;
-  reg [CL2_IO_ID_W-1:0] s1_id;
-  reg [AXI_RESP_W-1:0] s1_resp;
-  reg s2_valid;
-  reg s2_err;
-  reg s2_last;
-  reg [BANK_IDX_W-1:0] s2_bank;
-  reg [CL2_IO_ID_W-1:0] s2_id;
-  reg [AXI_RESP_W-1:0] s2_resp;
-  wire [CL2_BEAT_W-1:0] s2_data;
+  reg beat_valid_s1;
+  reg beat_err_s1;
+  reg beat_last_s1;
+  reg [BANK_IDX_W-1:0] beat_bank_s1;
+  reg [CL2_IO_ID_W-1:0] beat_id_s1;
+  reg [AXI_RESP_W-1:0] beat_resp_s1;
+  reg beat_valid_s2;
+  reg beat_err_s2;
+  reg beat_last_s2;
+  reg [BANK_IDX_W-1:0] beat_bank_s2;
+  reg [CL2_IO_ID_W-1:0] beat_id_s2;
+  reg [AXI_RESP_W-1:0] beat_resp_s2;
+  wire [CL2_BEAT_W-1:0] beat_data_s2;
   wire [R_COUNT_W-1:0] r_count;
   /* verilator lint_off UNUSEDSIGNAL */  // checked by the bound assertions
   wire r_fifo_ready;
@@ -495,8 +496,9 @@ module cl2_io_rd #(
   always @(*) begin : selection
     integer k;
 
-    credit_ok = {1'b0, r_count} + {{R_COUNT_W{1'b0}}, s1_valid} + {{R_COUNT_W{1'b0}}, s2_valid}
-        < {1'b0, R_FULL};
+    in_flight = {1'b0, r_count} + {{R_COUNT_W{1'b0}}, beat_valid_s1}
+        + {{R_COUNT_W{1'b0}}, beat_valid_s2};
+    credit_ok = in_flight < {1'b0, R_FULL};
     sel = sel_q;
     if (!beat_ready[sel_q]) begin
       for (k = BURSTS - 1; k >= 0; k = k - 1) begin
@@ -606,34 +608,35 @@ module cl2_io_rd #(
   // while the R queue has room for every beat in flight.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s2_valid <= 1'b0;
+      beat_valid_s1 <= 1'b0;
+      beat_valid_s2 <= 1'b0;
     end else begin
-      s1_valid <= go;
-      s2_valid <= s1_valid;
+      beat_valid_s1 <= go;
+      beat_valid_s2 <= beat_valid_s1;
     end
   end
 
   always @(posedge clk) begin
     if (go) begin
-      s1_err  <= sel_err;
-      s1_last <= beat_last[sel];
-      s1_bank <= sel_bank;
-      s1_id   <= rb_id[sel*CL2_IO_ID_W+:CL2_IO_ID_W];
-      s1_resp <= beat_resp[sel*AXI_RESP_W+:AXI_RESP_W];
+      beat_err_s1  <= sel_err;
+      beat_last_s1 <= beat_last[sel];
+      beat_bank_s1 <= sel_bank;
+      beat_id_s1   <= rb_id[sel*CL2_IO_ID_W+:CL2_IO_ID_W];
+      beat_resp_s1 <= beat_resp[sel*AXI_RESP_W+:AXI_RESP_W];
     end
-    if (s1_valid) begin
-      s2_err  <= s1_err;
-      s2_last <= s1_last;
-      s2_bank <= s1_bank;
-      s2_id   <= s1_id;
-      s2_resp <= s1_resp;
+    if (beat_valid_s1) begin
+      beat_err_s2  <= beat_err_s1;
+      beat_last_s2 <= beat_last_s1;
+      beat_bank_s2 <= beat_bank_s1;
+      beat_id_s2   <= beat_id_s1;
+      beat_resp_s2 <= beat_resp_s1;
     end
   end
 
   // Error bursts read no line, so their beats carry zeros rather than stale
   // buffer contents.
-  assign s2_data = s2_err ? {CL2_BEAT_W{1'b0}} : ram_rdata[s2_bank*CL2_BEAT_W+:CL2_BEAT_W];
+  assign beat_data_s2 = beat_err_s2 ? {CL2_BEAT_W{1'b0}}
+      : ram_rdata[beat_bank_s2*CL2_BEAT_W+:CL2_BEAT_W];
 
   cl2_fifo #(
       .DEPTH(R_DEPTH),
@@ -641,9 +644,9 @@ module cl2_io_rd #(
   ) u_r_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s2_valid),
+      .in_valid (beat_valid_s2),
       .in_ready (r_fifo_ready),
-      .in_data  ({s2_id, s2_resp, s2_last, s2_data}),
+      .in_data  ({beat_id_s2, beat_resp_s2, beat_last_s2, beat_data_s2}),
       .out_valid(io_axi_rvalid),
       .out_ready(io_axi_rready),
       .out_data (r_fifo_out),
