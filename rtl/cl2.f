@@ -28,4 +28,8 @@ rtl/port/cl2_xbar.v
 rtl/mem/cl2_axi_master.v
 rtl/ctl/cl2_regs.v
 rtl/io/cl2_io_decerr.v
+rtl/pf/cl2_pf_train.v
+rtl/pf/cl2_pf_gen.v
+rtl/pf/cl2_pf_issue.v
+rtl/pf/cl2_prefetch.v
 rtl/top/cl2_top.v
