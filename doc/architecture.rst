@@ -826,6 +826,194 @@ prefetcher trains on demand misses (``bank_miss_valid``, ``_core``,
 ``_line``, from P4) and sends to a bank only while that bank's MSHR count
 (``bank_mshr_used``, registered) is below its programmed threshold.
 
+Prefetcher
+~~~~~~~~~~
+
+The prefetcher (``cl2_prefetch``, built with ``HAS_PREFETCH``) watches the
+demand misses of each core and requests the lines that a stride or a stream
+of that core will need next. A prefetch fills the L2 only. It installs with
+no L1 holder, gets no response and is never retried. Each core has its own
+training queue, region table and line generator, and each bank has its own
+pick stage, recent-issue filter and request queue, whose head goes to the
+crossbar as source 9.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``ctl_init_done``
+     - in
+     - 1
+     - nothing is trained, queued or offered while low
+   * - ``ctl_pf_enable``
+     - in
+     - 8
+     - per core
+   * - ``ctl_pf_degree``
+     - in
+     - 8 x 3
+     - lines per window, 1 to 7 (0 counts as 1)
+   * - ``ctl_pf_distance``
+     - in
+     - 8 x 4
+     - strides from the miss to the first line of a window, 1 to 15 (0
+       counts as 1)
+   * - ``ctl_pf_threshold``
+     - in
+     - 6
+     - a bank is offered prefetches only while its MSHR count is below this
+   * - ``bank_miss_valid``, ``_core``, ``_line``
+     - in
+     - BANKS x (1, 3, 38)
+     - demand miss of a core, a pulse from P4
+   * - ``bank_mshr_used``
+     - in
+     - BANKS x 6
+     - MSHRs in use, registered in the bank
+   * - ``pf_req_valid``
+     - out
+     - BANKS
+     - head for bank *b* offered
+   * - ``pf_req_opcode``
+     - out
+     - BANKS x 3
+     - ``CL2_BOP_PREFETCH``
+   * - ``pf_req_addr``
+     - out
+     - BANKS x 44
+     - line-aligned physical address
+   * - ``pf_req_core``
+     - out
+     - BANKS x 3
+     - core whose misses trained the prefetch, for its partition mask
+   * - ``xbar_pf_grant``
+     - in
+     - BANKS
+     - registered grant, seen in P0 as ``xbar_req_grant``
+
+Training
+^^^^^^^^
+
+A stride is a constant distance in lines between consecutive misses of one
+core inside one 4 KiB page (64 lines), from -63 to 63. A stream is a stride
+of one line up or down. We train on misses only, one page per region entry:
+
+- Misses of a core enter its training queue of four, in bank order when
+  several arrive in one cycle. The queue gives one miss per cycle to the
+  table and drops misses that do not fit. A core issues at most one request
+  per cycle, so the queue overflows only in bursts.
+- Each core has four region entries, each holding a page number, the offset
+  of the last miss, the stride, a 2-bit confidence and the cover (strides past
+  the last miss that earlier windows already requested). A miss to a page
+  with no entry takes the lowest invalid entry, else the least recently used
+  one, with stride and confidence 0. It requests nothing.
+- A miss at the same offset as the last one changes nothing.
+- While an entry holds a stream with a confidence of at least 1, a miss up
+  to four lines ahead in its direction advances it, and a miss up to three
+  lines behind is a late miss of the stream and is ignored. Misses of a
+  stream reach the banks out of order, and this window absorbs that.
+- A miss at the entry's stride from the last one also advances the entry.
+  An advance moves the last offset to the miss, adds one to the confidence
+  (saturating at 3) and lowers the cover by the strides advanced (one, or
+  the lines moved in a stream), not below 0.
+- Any other miss makes its distance the new stride, with confidence 0 and
+  cover 0.
+
+An advance triggers a window when the entry holds a stream, which is after
+three misses in sequence, or when the confidence reaches 2, which is after
+four misses at equal distance. Misses that arrive together in an order other
+than their address order can therefore keep a stream from training, until
+its misses arrive one at a time.
+
+The window of a trigger is the lines at *k* strides past the miss for *k*
+from the distance to distance + degree - 1. Steps up to the cover are
+skipped, because an earlier window requested them, and the cover then
+becomes distance + degree - 1. A window ends at the page boundary, so a
+prefetch never leaves the 4 KiB page of the miss that triggered it. We stop
+there because the next physical page of a core's data is unknown.
+
+For example, with distance 2 and degree 3, misses at offsets 4, 7 and 10
+train a stride of 3, the miss at 13 requests 19, 22 and 25, and a miss at 16
+requests 28 only. A stream of misses at 4, 5 and 6 requests 8, 9 and 10, and
+a miss at 7 then requests 11.
+
+Degree and distance are read when a window is computed. A change while the
+core is training affects the windows from then on.
+
+Generation and issue
+^^^^^^^^^^^^^^^^^^^^
+
+A window becomes a job of the core's generator: first line, stride and line
+count. A job that continues a queued job of the same page and stride, as the
+windows of a steady stride do, is added to it. Otherwise the job takes the
+second of two slots, or is dropped when both are busy. The generator offers
+one line per cycle, from its oldest job, to the bank of that line.
+
+Each bank picks one offered line per cycle, round-robin over the cores. The
+picked line is dropped when it is among the last eight lines queued for the
+bank (the recent-issue filter) or when the bank's queue of two is full.
+Otherwise it is queued and enters the filter. A line that leaves the
+generator is never offered again, so nothing is retried and a full queue
+never holds up another bank.
+
+The head of a bank's queue is offered while ``ctl_init_done`` is high and
+``bank_mshr_used`` is below ``ctl_pf_threshold``. A threshold of 0 offers
+nothing. The head stays in place until it is granted, and a grant removes
+it, so the next head is offered the cycle after, as in the core port
+adapter. With an idle queue the first line of a window is offered nine
+cycles after the miss pulse.
+
+Disabling a core clears its queue, table and jobs at once. Lines already
+queued toward the banks, at most two per bank, are still offered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - storage
+     - instances
+     - size
+   * - training queue
+     - per core
+     - 4 x 38 bits
+   * - region table
+     - per core
+     - 4 x (page 32, last 6, stride 7, confidence 2, cover 5, valid) and an
+       LRU order
+   * - job slots
+     - per core
+     - 2 x (page 32, line 6, stride 7, count 5, follow line 7, bank 2)
+   * - recent-issue filter
+     - per bank
+     - 8 x 38 bits
+   * - request queue
+     - per bank
+     - 2 x (line 38, core 3)
+
+Crossbar and bank
+^^^^^^^^^^^^^^^^^
+
+We want the crossbar to grant source 9 only when no other source has an
+eligible head for the bank. A prefetch granted in a rotation takes a request
+slot from a waiting demand request, and the loaded-hit budget counts no
+prefetches. Prefetches lose nothing by waiting, because their queue drops
+new lines rather than holding them back.
+
+The banks must raise ``bank_miss_valid`` once for each core request that
+misses the tags, at its first P4 and not on replays, with the requesting
+core. Prefetch and I/O operations are not reported. Source 9 needs a free
+MSHR to be eligible and no response slot.
+
+Because only misses train, the demand accesses of a stream that its windows
+cover hit and train nothing, and the stream has to train again after its
+last prefetched line. A bank that also reports the first demand hit on a line
+installed by a prefetch, on the same port, keeps such a stream trained with
+no change to the prefetcher.
+
 Performance events
 ~~~~~~~~~~~~~~~~~~
 

@@ -125,6 +125,20 @@ module cl2_prefetch_chk #(
     end
 
     for (gc = 0; gc < NCORE; gc = gc + 1) begin : g_core
+      // ROUND-ROBIN WAIT
+      // A core's line waits at most for the seven other cores at its bank.
+      logic [3:0] waited;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) waited <= '0;
+        else if (gen_valid[gc] && !gen_take[gc]) waited <= waited + 1'b1;
+        else waited <= '0;
+      end
+
+      a_pick_fair :
+      assert property (@(posedge clk) disable iff (!rst_n) waited < NCORE)
+      else $error("cl2_prefetch: core %0d line waited %0d cycles for its bank", gc, waited);
+
       // GENERATOR AND TRAINING QUEUE
       a_take_valid :
       assert property (@(posedge clk) disable iff (!rst_n) gen_take[gc] |-> gen_valid[gc])

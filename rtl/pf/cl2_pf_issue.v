@@ -162,8 +162,9 @@ module cl2_pf_issue #(
   );
 
   // HEAD TO THE CROSSBAR
-  // The head is offered only while the bank's MSHR count is under the
-  // threshold. A grant always refers to the head offered the cycle before.
+  // The throttle only hides the head. The crossbar registers its grant from
+  // the cycle before, so a grant can arrive in a cycle the head is hidden,
+  // and it still takes that head.
   assign pf_req_valid  = iss_queued && ctl_init_done && bank_mshr_used < ctl_pf_threshold;
   assign pf_req_opcode = CL2_BOP_PREFETCH;
   assign pf_req_addr   = {head[LA_W-1:0], {CL2_OFFSET_W{1'b0}}};

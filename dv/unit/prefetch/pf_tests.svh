@@ -84,8 +84,8 @@ task automatic t_stream(bit down);
 endtask
 
 // STREAM OUT OF ORDER
-// After an ordered start each line is swapped with a neighbour or skipped,
-// as misses arrive from four banks.
+// After an ordered start, lines are swapped, skipped or delayed, as misses
+// reach the prefetcher from four banks.
 task automatic t_stream_reorder();
   int cores = knob("cores", 2);
   int gap = knob("gap", 4);
@@ -100,16 +100,29 @@ task automatic t_stream_reorder();
     longint at = cycle + 1 + c;
     triggers0[c] = model[c].triggers;
     for (int i = 0; i < 200; i++) order.push_back(line_t'(longint'(base) + step * i));
-    for (int i = 4; i + 1 < order.size(); i += 2) begin
+    for (int i = 4; i + 4 < order.size(); i += 3) begin
+      line_t late;
       case ($urandom_range(
-          3
+          4
       ))
         0: begin
-          line_t t = order[i];
-          order[i]   = order[i+1];
-          order[i+1] = t;
+          late = order[i];
+          order[i] = order[i+1];
+          order[i+1] = late;
         end
         1: order.delete(i);
+        2: begin
+          // three lines skipped, a jump of four
+          order.delete(i);
+          order.delete(i);
+          order.delete(i);
+        end
+        3: begin
+          // a line three behind the newest miss
+          late = order[i];
+          order.delete(i);
+          order.insert(i + 3, late);
+        end
         default: ;
       endcase
     end
