@@ -865,7 +865,8 @@ crossbar as source 9.
    * - ``ctl_pf_threshold``
      - in
      - 6
-     - a bank is offered prefetches only while its MSHR count is below this
+     - a bank is offered prefetches only while its MSHR count is below this,
+       as seen the cycle before
    * - ``bank_miss_valid``, ``_core``, ``_line``
      - in
      - BANKS x (1, 3, 38)
@@ -961,11 +962,12 @@ generator is never offered again, so nothing is retried and a full queue
 never holds up another bank.
 
 The head of a bank's queue is offered while ``ctl_init_done`` is high and
-``bank_mshr_used`` is below ``ctl_pf_threshold``. A threshold of 0 offers
-nothing. The head stays in place until it is granted, and a grant removes
-it, so the next head is offered the cycle after, as in the core port
-adapter. With an idle queue the first line of a window is offered nine
-cycles after the miss pulse.
+``bank_mshr_used`` was below ``ctl_pf_threshold`` in the cycle before. The
+comparison is registered so that ``pf_req_valid`` leaves flops, as the
+adapters' heads do. A threshold of 0 offers nothing. The head stays in place
+until it is granted, and a grant removes it, so the next head is offered the
+cycle after, as in the core port adapter. With an idle queue the first line
+of a window is offered nine cycles after the miss pulse.
 
 Disabling a core clears its queue, table and jobs at once. Lines already
 queued toward the banks, at most two per bank, are still offered.

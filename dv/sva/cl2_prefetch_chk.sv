@@ -59,16 +59,20 @@ module cl2_prefetch_chk #(
       wire [ 7:0] offered = gen_valid_bank[gb*8+:8];
 
       // THROTTLE
+      // The head is offered exactly when it is queued and the MSHR count of
+      // the cycle before was below the threshold.
       a_below_threshold :
+      assert property (@(posedge clk) disable iff (!rst_n) ##1 pf_req_valid[gb] |-> $past(
+          bank_mshr_used[gb*6+:6] < ctl_pf_threshold
+      ))
+      else $error("cl2_prefetch: bank %0d offered after an MSHR count at the threshold", gb);
+
+      a_offered_when_room :
       assert property (@(posedge clk) disable iff (!rst_n)
-        pf_req_valid[gb] |-> bank_mshr_used[gb*6+:6] < ctl_pf_threshold)
-      else
-        $error(
-            "cl2_prefetch: bank %0d offered at MSHR count %0d, threshold %0d",
-            gb,
-            bank_mshr_used[gb*6+:6],
-            ctl_pf_threshold
-        );
+        ##1 iss_queued[gb] && ctl_init_done && $past(
+          bank_mshr_used[gb*6+:6] < ctl_pf_threshold
+      ) |-> pf_req_valid[gb])
+      else $error("cl2_prefetch: bank %0d held back a head under the threshold", gb);
 
       // HEAD FIELDS
       a_opcode :

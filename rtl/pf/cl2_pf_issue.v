@@ -71,6 +71,7 @@ module cl2_pf_issue #(
 
   wire queue_ready;
   wire [ENTRY_W-1:0] head;
+  reg room;  // MSHR count below the threshold in the cycle before
 
 
   // CORE PICK
@@ -162,10 +163,18 @@ module cl2_pf_issue #(
   );
 
   // HEAD TO THE CROSSBAR
-  // The throttle only hides the head. The crossbar registers its grant from
-  // the cycle before, so a grant can arrive in a cycle the head is hidden,
-  // and it still takes that head.
-  assign pf_req_valid  = iss_queued && ctl_init_done && bank_mshr_used < ctl_pf_threshold;
+  // The MSHR count is compared a cycle ahead, so the head goes to the
+  // crossbar from flops. The throttle only hides the head. A grant from the
+  // cycle before can arrive while it is hidden, and it still takes the head.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room <= 1'b0;
+    end else begin
+      room <= bank_mshr_used < ctl_pf_threshold;
+    end
+  end
+
+  assign pf_req_valid  = iss_queued && ctl_init_done && room;
   assign pf_req_opcode = CL2_BOP_PREFETCH;
   assign pf_req_addr   = {head[LA_W-1:0], {CL2_OFFSET_W{1'b0}}};
   assign pf_req_core   = head[LA_W+:CORE_W];

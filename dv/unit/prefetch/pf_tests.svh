@@ -368,6 +368,8 @@ task automatic t_throttle();
   @(posedge clk);
   #1;
   ctl_pf_threshold = 6'd0;
+  // A head offered under the old threshold may still be granted.
+  repeat (3) @(posedge clk);
   granted0 = sb.granted;
   for (int c = 0; c < 4; c++) void'(plan_run(c, page_line(130 + c), 1, 60, 4, 1 + c));
   while (plan_line.num() != 0) @(posedge clk);

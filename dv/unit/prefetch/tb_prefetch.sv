@@ -103,12 +103,6 @@ module tb_prefetch;
     return c;
   endfunction
 
-  function automatic longint plan_last();
-    longint last = cycle;
-    foreach (plan_line[k]) if (k / SLOTS > last) last = k / SLOTS;
-    return last;
-  endfunction
-
   // Misses at start + i * stride, one every gap cycles from now + delay.
   function automatic longint plan_run(int core, line_t start, int stride, int n, int gap,
                                       int delay = 1);
@@ -195,21 +189,20 @@ module tb_prefetch;
   end
 
   // MONITOR
+  // A head may be offered only when the MSHR count of the cycle before was
+  // below the threshold.
+  logic [BANKS-1:0] room_before;
+
   always @(posedge clk) begin : monitor
     for (int b = 0; b < BANKS; b++) begin
       if (pf_req_valid[b]) begin
         if (!rst_n) fail($sformatf("bank %0d offered in reset", b));
         if (!ctl_init_done) fail($sformatf("bank %0d offered before init done", b));
-        if (bank_mshr_used[b*6+:6] >= ctl_pf_threshold)
-          fail($sformatf(
-               "bank %0d offered at MSHR count %0d, threshold %0d",
-               b,
-               bank_mshr_used[b*6+:6],
-               ctl_pf_threshold
-               ));
+        if (!room_before[b]) fail($sformatf("bank %0d offered after a count at the threshold", b));
       end else if (rst_n && dut.iss_queued[b]) begin
         throttled_cycles++;
       end
+      room_before[b] <= rst_n && bank_mshr_used[b*6+:6] < ctl_pf_threshold;
     end
   end
 
