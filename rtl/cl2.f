@@ -37,4 +37,8 @@ rtl/io/cl2_io_age.v
 rtl/io/cl2_io_rd.v
 rtl/io/cl2_io_wr.v
 rtl/io/cl2_io_port.v
+rtl/pf/cl2_pf_train.v
+rtl/pf/cl2_pf_gen.v
+rtl/pf/cl2_pf_issue.v
+rtl/pf/cl2_prefetch.v
 rtl/top/cl2_top.v
