@@ -143,15 +143,16 @@ Bank pipeline
      - tag, directory and pLRU SRAM access
    * - 5
      - P2
-     - rows in the read registers
+     - rows in the read registers, early read of the predicted way registered
+       when the data array is free at P3
    * - 6
      - P3
-     - tag compare, hit way registered, miss detected, AR request register
-       loaded, early read of the predicted way when the data array is idle
+     - tag compare, miss detected, AR request register loaded, victim chosen,
+       data command for the P4 slot registered per sub-bank
    * - 7
      - P4
-     - directory decision, victim compare, data command from the registered
-       hit way
+     - directory decision, data array macros driven from the command
+       registers
    * - 8
      - data
      - data SRAM access
@@ -171,10 +172,20 @@ Bank pipeline
 The second beat leaves the bank in cycle 12 and reaches the core in cycle 13.
 Every SRAM returns its data in a read register one cycle after the access, so
 a read takes two cycles from the address register. No SRAM address depends on
-a compare made in the same cycle.
+a compare made in the same cycle, and the data array macros are driven only
+from their sub-bank's command registers.
 
-The way predictor keeps the most recently used way of each set in flops. When
-the data array is idle in P3 the predicted way is read early, and a confirmed
+The data command for the P4 slot is therefore decided at P3. A request reads
+its hit way, or the victim way when it misses, before P4 has decided whether
+it needs the line, and an unused read is dropped. Writes are exact at P3:
+installs, snoop responses with data for an MSHR snoop, and a WriteBack from
+the owner, whose directory entry is read at P3 with the P4 write of that cycle
+applied.
+
+The way predictor keeps the most recently used way of each set beside the
+pLRU bits in the same RAM row, read at P0. At P2 the predicted way's tag is
+compared in the row, and when the operation at P3 leaves the array free and
+the response port is free the early read is registered for P3. A confirmed
 prediction puts the first beat at the core in cycle 11. The fixed read at P4
 is still reserved, so a wrong prediction costs nothing.
 
@@ -345,8 +356,8 @@ RAMs
    * - directory
      - 512 x 16 x 13 bits
      - one read, one write (``cl2_ram_1r1w``)
-   * - pLRU
-     - 512 x 15 bits
+   * - pLRU and MRU way
+     - 512 x (15 + 4) bits
      - one read, one write (``cl2_ram_1r1w``)
    * - fill line buffer
      - 64 x 256 bits
@@ -355,9 +366,10 @@ RAMs
      - 64 x 256 bits
      - one read, one write (``cl2_ram_1r1w``)
 
-The way predictor, victim data, queues and tables are flops. With
-``HAS_ECC`` = 0 the data array is 512 bits wide. The layout flow maps the
-large arrays to ASAP7 fakeram and fakeregfile macros.
+Victim data, queues and tables are flops. The initialization zeroes the
+pLRU row with its MRU way, which is only a hint. With ``HAS_ECC`` = 0 the data
+array is 512 bits wide. The layout flow maps the large arrays to ASAP7 fakeram
+and fakeregfile macros.
 
 Unit interfaces
 ---------------
@@ -606,10 +618,11 @@ bank and ``axm_err_*`` of both AXI masters. ``cl2_io_decerr`` has ``clk``,
 Data array
 ~~~~~~~~~~
 
-``cl2_data_array`` has the parameters ``SETS`` and ``HAS_ECC``. A command in
-cycle *t* loads the address register at the end of *t*, the SRAM is accessed
-in *t*\ +1 and the read result is registered in *t*\ +4. One access per cycle
-is allowed in total.
+``cl2_data_array`` has the parameters ``SETS`` and ``HAS_ECC``. The command
+for an access in cycle *t* arrives in cycle *t*\ -1 and is registered per
+sub-bank, so each sub-bank's macros are driven from their own flops. The write
+data arrives in cycle *t*. The SRAM is accessed in *t*\ +1 and the read result
+is registered in *t*\ +4. One access per cycle is allowed in total.
 
 .. list-table::
    :header-rows: 1
@@ -623,22 +636,22 @@ is allowed in total.
      - in
      - 1
      -
-   * - ``pipe_dat_valid``
+   * - ``pipe_dcmd_valid``
      - in
      - 1
-     - command this cycle
-   * - ``pipe_dat_write``
+     - command for an access in the next cycle
+   * - ``pipe_dcmd_write``
      - in
      - 1
      - 1 writes the full line, 0 reads
-   * - ``pipe_dat_set``, ``pipe_dat_way``
+   * - ``pipe_dcmd_set``, ``pipe_dcmd_way``
      - in
      - SET_W, 4
      - row
    * - ``pipe_dat_wdata``
      - in
      - 512
-     - line to write, check bits generated inside
+     - line to write, in the access cycle, check bits generated inside
    * - ``dat_rd_valid``
      - out
      - 1
@@ -763,10 +776,23 @@ replayed later.
        slots, ``bank_req_open`` and ``bank_src_ok``
    * - pipeline
      - ``cl2_bank_pipe``
-     - P0 to P4, way predictor, P4 decision, tag initialization
+     - P0 to P4 stage registers, tag initialization, early read, data array
+       command, tag, directory and pLRU write rows, outcomes to the tables
    * - rows
      - ``cl2_bank_rows``
-     - tag, directory and pLRU arrays with row forwarding
+     - tag, directory and pLRU arrays with row forwarding (instances
+       ``u_tag_ram``, ``u_dir_ram`` and ``u_plru_ram`` under ``u_pipe.u_rows``)
+   * - match
+     - ``cl2_bank_match``
+     - P3 tag compare, address match against MSHRs and victim entries, victim
+       choice, P4 pins, chain and victim-entry state
+   * - request decision
+     - ``cl2_bank_decide``
+     - P4 outcome of a request and its directory entry
+   * - SRSP handling
+     - ``cl2_bank_srsp``
+     - P3 write decision and P4 outcome of snoop responses, WriteBacks and
+       Evicts, held WbAcks
    * - pLRU
      - ``cl2_plru``
      - masked tree walk and touch update
@@ -808,19 +834,19 @@ issued in the cycle an install writes the tag array.
      - work
    * - P0
      - payload mux (crossbar, MSHR read port, writeback slot read port), MSHR
-       and tracker allocation, tag, directory and pLRU read, way predictor
-       read
+       and tracker allocation, tag, directory and pLRU read (with the MRU way)
    * - P1
      - an install reads half 0 of its line buffer
    * - P2
      - rows in the read registers with forwarded rows applied, an install
-       reads half 1
+       reads half 1, set match against MSHRs, early read of the predicted way
+       registered
    * - P3
      - tag compare, address match against MSHRs and victim entries, AR
-       launch, early read of the predicted way
+       launch, victim choice, data array command registered
    * - P4
-     - decision, tag, directory and pLRU writes, data array command, table
-       updates, response scheduling
+     - decision, tag, directory and pLRU writes, data array access with the
+       write data, table updates, response scheduling
 
 At P4 a request is decided in this order:
 
@@ -841,11 +867,18 @@ At P4 a request is decided in this order:
 5. A hit is granted from the data array (or with UpgradeAck), or sets up its
    snoops, pins its way and parks. After the snoops the MSHR replays and
    decides again from the directory.
-6. A miss chooses its victim (an invalid way first, then pLRU over the
-   partition mask minus pinned ways). A valid victim takes a victim entry, is
-   read from the data array in the same P4 slot and is back-invalidated. With
-   no way or no victim entry the miss waits for a way and is woken by any pin
-   release in the set, any victim retirement or a mask write.
+6. A miss takes the victim chosen at P3 (an invalid way first, then pLRU
+   over the partition mask minus pinned ways). A valid victim takes a victim
+   entry, is read from the data array in the same P4 slot and is
+   back-invalidated. With no way or no victim entry the miss waits for a way
+   and is woken by any pin release in the set, any victim retirement or a
+   mask write.
+
+The victim choice at P3 counts a pin released at P4 in the same cycle as
+still held, and the way that a request at P4 in the same set may pin as
+taken. A miss that found no way at P3 while P4 sees a free one replays at
+once instead of waiting, and a mask write while the request is at P3 or P4
+wakes it.
 
 A ReadShared merges onto the chain tail while that MSHR is a ReadShared
 miss with its way pinned that has not sent a grant, installed, had a fill

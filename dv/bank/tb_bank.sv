@@ -97,12 +97,12 @@ module tb_bank #(
   cl2_bank #(
       .BANKS      (BANKS),
       .SETS       (SETS),
-      .BANK_ID    (BANK_ID),
       .HAS_ECC    (HAS_ECC),
       .HAS_ATOMICS(HAS_ATOMICS)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
+      .cfg_bank_id      (2'(BANK_ID)),
       .bank_req_open    (bank_req_open),
       .bank_src_ok      (bank_src_ok),
       .xbar_req_valid   (xbar_req_valid),

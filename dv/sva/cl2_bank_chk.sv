@@ -1,11 +1,11 @@
 // Bound checker for the bank pipeline, arbiter and response output.
 module cl2_bank_chk #(
-    parameter integer BANKS   = 4,
-    parameter integer SETS    = 512,
-    parameter integer BANK_ID = 0
+    parameter integer BANKS = 4,
+    parameter integer SETS  = 512
 ) (
     input logic        clk,
     input logic        rst_n,
+    input logic [ 1:0] cfg_bank_id,
     input logic        init_done,
     input logic        bank_req_open,
     input logic        xbar_req_valid,
@@ -14,8 +14,8 @@ module cl2_bank_chk #(
     input logic        arb_pick_valid,
     input logic        arb_pick_install,
     input logic        pipe_p0_drop,
-    input logic        pipe_dat_valid,
-    input logic        pipe_dat_write,
+    input logic        pipe_dcmd_valid,
+    input logic        pipe_dcmd_write,
     input logic        pipe_p4_rspd,
     input logic        pipe_p4_rspd_early,
     input logic        pipe_p4_rspc,
@@ -140,6 +140,27 @@ module cl2_bank_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (bank_snp_valid && !xbar_snp_ready[bank_snp_core]) |=> bank_snp_valid);
 
+  // DATA ARRAY COMMAND FROM P3
+  // The command for the P4 slot is registered at P3. A WriteBack write
+  // decided there must be the one the P4 decision would make, a miss never
+  // takes a pinned way, and every array read that P4 answers from was issued.
+  a_wb_write_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_pipe.u_srsp.wb_write_p4 == (u_pipe.u_srsp.sr_wb_tag_p4 && u_pipe.u_srsp.hit_p4 &&
+      u_pipe.u_srsp.self_owner_p4 && (u_pipe.u_srsp.sop_p4 == 3'd4)));
+  a_victim_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_pipe.dec_alloc |-> !u_pipe.pins_p4[u_pipe.vway_p4]);
+  a_read_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((u_pipe.dec_data && !u_pipe.dec_early_use) || u_pipe.dec_evict) |-> $past(
+      u_pipe.cmd_read_p3
+  ));
+  a_early_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) u_pipe.dec_early_use |-> $past(
+      u_pipe.early_go_p2, 2
+  ));
+
   // TRACE
   always @(posedge clk) begin
     if (trace && rst_n) begin
@@ -147,16 +168,16 @@ module cl2_bank_chk #(
         $display(
             "[%0d] BANK%0d P0 new src %0d line %h",
             cycle,
-            BANK_ID,
+            cfg_bank_id,
             xbar_req_src,
             xbar_req_addr[43:6]
         );
-      if (pipe_p3_ar) $display("[%0d] BANK%0d P3 AR line %h", cycle, BANK_ID, pipe_p3_ar_line);
+      if (pipe_p3_ar) $display("[%0d] BANK%0d P3 AR line %h", cycle, cfg_bank_id, pipe_p3_ar_line);
       if (pipe_p4_mshr_v)
         $display(
             "[%0d] BANK%0d P4 mshr %0d line %h ret %0d wm %0d wv %0d ww %0d rp %0d pin %0d miss %0d snp %0d inst %0d sent %0d",
             cycle,
-            BANK_ID,
+            cfg_bank_id,
             pipe_p4_mshr,
             pipe_p4_line,
             pipe_p4_retire,
@@ -174,28 +195,28 @@ module cl2_bank_chk #(
         $display(
             "[%0d]     hitvec %h pins %h trow %h drow %h lm %h busy %0d vic %0d",
             cycle,
-            u_pipe.hit_vec_p4,
+            u_pipe.u_match.hit_vec_p4,
             u_pipe.pins_p4,
             u_pipe.trow_p4,
             u_pipe.drow_p4,
-            u_pipe.line_match_p4,
+            u_pipe.u_match.line_match_p4,
             u_pipe.busy_p4,
             u_pipe.vic_hit_p4
         );
       if (pipe_p4_vic_alloc)
-        $display("[%0d] BANK%0d P4 victim line %h", cycle, BANK_ID, pipe_p4_vic_line);
+        $display("[%0d] BANK%0d P4 victim line %h", cycle, cfg_bank_id, pipe_p4_vic_line);
       if (pipe_p4_srsp_done || pipe_p4_srsp_retry)
         $display(
             "[%0d] BANK%0d P4 srsp line %h done %0d retry %0d merge %0d proto %0d",
             cycle,
-            BANK_ID,
+            cfg_bank_id,
             pipe_p4_line,
             pipe_p4_srsp_done,
             pipe_p4_srsp_retry,
             pipe_p4_merge,
             pipe_proto_err
         );
-      if (mshr_fwd_go) $display("[%0d] BANK%0d fill forwarded", cycle, BANK_ID);
+      if (mshr_fwd_go) $display("[%0d] BANK%0d fill forwarded", cycle, cfg_bank_id);
       if ($test$plusargs("cl2_snp_trace"))
         $display(
             "[%0d]   snp8 v %0d pend %b outst %b busy %b cand %0d/%0d send %0d",
@@ -208,34 +229,33 @@ module cl2_bank_chk #(
             u_snoop.cand_idx_q,
             u_snoop.send
         );
-      if (pipe_dat_valid)
+      if (pipe_dcmd_valid)
         $display(
-            "[%0d] BANK%0d DAT %s set %0d way %0d early %0d wdata %h",
+            "[%0d] BANK%0d DAT %s set %0d way %0d early %0d",
             cycle,
-            BANK_ID,
-            pipe_dat_write ? "WR" : "RD",
-            u_pipe.pipe_dat_set,
-            u_pipe.pipe_dat_way,
-            u_pipe.early_p3,
-            u_pipe.pipe_dat_wdata[63:0]
+            cfg_bank_id,
+            pipe_dcmd_write ? "WR" : "RD",
+            u_pipe.pipe_dcmd_set,
+            u_pipe.pipe_dcmd_way,
+            u_pipe.early_go_p2
         );
       if (bank_rspd_valid)
         $display(
             "[%0d] BANK%0d RSPD dest %0d half %0d last %0d data %h",
             cycle,
-            BANK_ID,
+            cfg_bank_id,
             u_rsp.bank_rspd_dest,
             u_rsp.bank_rspd_half,
             u_rsp.bank_rspd_last,
             u_rsp.bank_rspd_data[63:0]
         );
       if (u_snoop.snp_done_v)
-        $display("[%0d] BANK%0d snoop done %0d", cycle, BANK_ID, u_snoop.snp_done_idx);
+        $display("[%0d] BANK%0d snoop done %0d", cycle, cfg_bank_id, u_snoop.snp_done_idx);
       if (bank_snp_valid && xbar_snp_ready[bank_snp_core])
         $display(
             "[%0d] BANK%0d snoop sent core %0d line %h stag %h",
             cycle,
-            BANK_ID,
+            cfg_bank_id,
             bank_snp_core,
             u_snoop.bank_snp_addr,
             u_snoop.bank_snp_stag
@@ -244,25 +264,25 @@ module cl2_bank_chk #(
         $display(
             "[%0d] BANK%0d srsp in core %0d op %0d line %h stag %h",
             cycle,
-            BANK_ID,
+            cfg_bank_id,
             u_wbslot.xbar_srsp_core,
             u_wbslot.xbar_srsp_opcode,
             u_wbslot.xbar_srsp_addr,
             u_wbslot.xbar_srsp_stag
         );
-      if (vic_retire) $display("[%0d] BANK%0d victim retired", cycle, BANK_ID);
+      if (vic_retire) $display("[%0d] BANK%0d victim retired", cycle, cfg_bank_id);
     end
   end
 
 endmodule
 
 bind cl2_bank cl2_bank_chk #(
-    .BANKS  (BANKS),
-    .SETS   (SETS),
-    .BANK_ID(BANK_ID)
+    .BANKS(BANKS),
+    .SETS (SETS)
 ) u_cl2_bank_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .cfg_bank_id          (cfg_bank_id),
     .init_done            (init_done),
     .bank_req_open        (bank_req_open),
     .xbar_req_valid       (xbar_req_valid),
@@ -271,8 +291,8 @@ bind cl2_bank cl2_bank_chk #(
     .arb_pick_valid       (arb_pick_valid),
     .arb_pick_install     (arb_pick_install),
     .pipe_p0_drop         (pipe_p0_drop),
-    .pipe_dat_valid       (pipe_dat_valid),
-    .pipe_dat_write       (pipe_dat_write),
+    .pipe_dcmd_valid      (pipe_dcmd_valid),
+    .pipe_dcmd_write      (pipe_dcmd_write),
     .pipe_p4_rspd         (pipe_p4_rspd),
     .pipe_p4_rspd_early   (pipe_p4_rspd_early),
     .pipe_p4_rspc         (pipe_p4_rspc),

@@ -4,10 +4,10 @@ module cl2_data_array_chk #(
 ) (
     input logic                    clk,
     input logic                    rst_n,
-    input logic                    pipe_dat_valid,
-    input logic                    pipe_dat_write,
-    input logic [$clog2(SETS)-1:0] pipe_dat_set,
-    input logic [             3:0] pipe_dat_way,
+    input logic                    pipe_dcmd_valid,
+    input logic                    pipe_dcmd_write,
+    input logic [$clog2(SETS)-1:0] pipe_dcmd_set,
+    input logic [             3:0] pipe_dcmd_way,
     input logic                    dat_rd_valid,
     input logic                    dat_rd_corrected,
     input logic                    dat_rd_uncorrectable,
@@ -15,34 +15,38 @@ module cl2_data_array_chk #(
     input logic [             3:0] subbank_en
 );
 
-  localparam int READ_LATENCY = 4;
+  // The command comes one cycle ahead of the access, and the result four
+  // cycles after the access.
+  localparam int READ_LATENCY = 5;
 
   // COMMAND
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pipe_dat_valid))
-  else $error("cl2_data_array: pipe_dat_valid unknown");
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pipe_dcmd_valid))
+  else $error("cl2_data_array: pipe_dcmd_valid unknown");
 
   a_command_known :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_dat_valid |-> !$isunknown(
-      {pipe_dat_write, pipe_dat_set, pipe_dat_way}
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_dcmd_valid |-> !$isunknown(
+      {pipe_dcmd_write, pipe_dcmd_set, pipe_dcmd_way}
   ))
   else $error("cl2_data_array: command fields unknown");
 
   a_one_subbank :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       subbank_en
-  ) && ((subbank_en != 0) == pipe_dat_valid))
-  else $error("cl2_data_array: sub-bank enables %b for valid %b", subbank_en, pipe_dat_valid);
+  ) && ((subbank_en != 0) == $past(
+      pipe_dcmd_valid
+  )))
+  else $error("cl2_data_array: sub-bank enables %b for valid %b", subbank_en, pipe_dcmd_valid);
 
   // READ LATENCY
   a_read_returns :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pipe_dat_valid && !pipe_dat_write |-> ##READ_LATENCY dat_rd_valid)
-  else $error("cl2_data_array: read result missing four cycles after the command");
+    pipe_dcmd_valid && !pipe_dcmd_write |-> ##READ_LATENCY dat_rd_valid)
+  else $error("cl2_data_array: read result missing five cycles after the command");
 
   a_no_spurious_result :
   assert property (@(posedge clk) disable iff (!rst_n) dat_rd_valid |-> $past(
-      pipe_dat_valid && !pipe_dat_write, READ_LATENCY
+      pipe_dcmd_valid && !pipe_dcmd_write, READ_LATENCY
   ))
   else $error("cl2_data_array: read result without a read command");
 
@@ -71,10 +75,10 @@ bind cl2_data_array cl2_data_array_chk #(
 ) u_cl2_data_array_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .pipe_dat_valid      (pipe_dat_valid),
-    .pipe_dat_write      (pipe_dat_write),
-    .pipe_dat_set        (pipe_dat_set),
-    .pipe_dat_way        (pipe_dat_way),
+    .pipe_dcmd_valid     (pipe_dcmd_valid),
+    .pipe_dcmd_write     (pipe_dcmd_write),
+    .pipe_dcmd_set       (pipe_dcmd_set),
+    .pipe_dcmd_way       (pipe_dcmd_way),
     .dat_rd_valid        (dat_rd_valid),
     .dat_rd_corrected    (dat_rd_corrected),
     .dat_rd_uncorrectable(dat_rd_uncorrectable),

@@ -2,7 +2,6 @@
 module cl2_bank #(
     parameter integer BANKS = 4,
     parameter integer SETS = 512,
-    parameter integer BANK_ID = 0,
     parameter integer HAS_ECC = 1,
     /* verilator lint_off UNUSEDPARAM */
     parameter integer HAS_ATOMICS = 1  // every AMO is answered UNSUPP until the AMO unit is built
@@ -10,6 +9,7 @@ module cl2_bank #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire [1:0] cfg_bank_id,  // tie-off, the bank number
 
     // REQUEST
     output wire        bank_req_open,
@@ -100,8 +100,10 @@ module cl2_bank #(
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
   /* verilator lint_off UNUSEDSIGNAL */  // the bank hash ignores bank bits above the bank count
+  /* verilator lint_off VARHIDDEN */  // the same functions in the units, seen when inlined
   `include "cl2_defs.vh"
   `include "cl2_geom.vh"
+  /* verilator lint_on VARHIDDEN */
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
@@ -117,7 +119,7 @@ module cl2_bank #(
   wire [CL2_REQ_OP_W-1:0] pipe_p0_opcode;
   wire [CL2_SRC_W-1:0] pipe_p0_src;
   wire [CL2_TXN_W-1:0] pipe_p0_txn;
-  wire pipe_p3_early_resv;
+  wire pipe_p2_early_resv;
   wire pipe_p3_ar;
   wire [CL2_MSHR_W-1:0] pipe_p3_ar_mshr;
   wire [CL2_LA_W-1:0] pipe_p3_ar_line;
@@ -205,10 +207,10 @@ module cl2_bank #(
   wire pipe_lbb_we;
   wire [CL2_MSHR_W:0] pipe_lbb_waddr;
   wire [CL2_BEAT_W-1:0] pipe_lbb_wdata;
-  wire pipe_dat_valid;
-  wire pipe_dat_write;
-  wire [CL2_SET_W-1:0] pipe_dat_set;
-  wire [CL2_WAY_W-1:0] pipe_dat_way;
+  wire pipe_dcmd_valid;
+  wire pipe_dcmd_write;
+  wire [CL2_SET_W-1:0] pipe_dcmd_set;
+  wire [CL2_WAY_W-1:0] pipe_dcmd_way;
   wire [CL2_LINE_W-1:0] pipe_dat_wdata;
   /* verilator lint_off UNUSEDSIGNAL */
   wire pipe_waypred_hit;  // observed by the testbench and the bound checkers
@@ -380,12 +382,12 @@ module cl2_bank #(
 
   // PIPELINE
   cl2_bank_pipe #(
-      .BANKS  (BANKS),
-      .SETS   (SETS),
-      .BANK_ID(BANK_ID)
+      .BANKS(BANKS),
+      .SETS (SETS)
   ) u_pipe (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .cfg_bank_id          (cfg_bank_id),
       .pipe_init_done       (init_done),
       .xbar_req_valid       (xbar_req_valid),
       .xbar_req_src         (xbar_req_src),
@@ -449,7 +451,7 @@ module cl2_bank #(
       .ctl_part_mask        (ctl_part_mask),
       .ctl_mask_write       (ctl_mask_write),
       .rsp_early_ok         (rsp_early_ok),
-      .pipe_p3_early_resv   (pipe_p3_early_resv),
+      .pipe_p2_early_resv   (pipe_p2_early_resv),
       .pipe_p3_ar           (pipe_p3_ar),
       .pipe_p3_ar_mshr      (pipe_p3_ar_mshr),
       .pipe_p3_ar_line      (pipe_p3_ar_line),
@@ -536,10 +538,10 @@ module cl2_bank #(
       .pipe_lbb_we          (pipe_lbb_we),
       .pipe_lbb_waddr       (pipe_lbb_waddr),
       .pipe_lbb_wdata       (pipe_lbb_wdata),
-      .pipe_dat_valid       (pipe_dat_valid),
-      .pipe_dat_write       (pipe_dat_write),
-      .pipe_dat_set         (pipe_dat_set),
-      .pipe_dat_way         (pipe_dat_way),
+      .pipe_dcmd_valid      (pipe_dcmd_valid),
+      .pipe_dcmd_write      (pipe_dcmd_write),
+      .pipe_dcmd_set        (pipe_dcmd_set),
+      .pipe_dcmd_way        (pipe_dcmd_way),
       .pipe_dat_wdata       (pipe_dat_wdata),
       .pipe_waypred_hit     (pipe_waypred_hit),
       .pipe_waypred_miss    (pipe_waypred_miss),
@@ -694,12 +696,12 @@ module cl2_bank #(
 
   // SNOOP ENGINE
   cl2_snoop #(
-      .BANKS  (BANKS),
-      .SETS   (SETS),
-      .BANK_ID(BANK_ID)
+      .BANKS(BANKS),
+      .SETS (SETS)
   ) u_snoop (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .cfg_bank_id          (cfg_bank_id),
       .pipe_p4_snp_new      (pipe_p4_snp_new),
       .pipe_p4_snp_idx      (pipe_p4_snp_idx),
       .pipe_p4_snp_targets  (pipe_p4_snp_targets),
@@ -807,13 +809,13 @@ module cl2_bank #(
 
   // RESPONSE OUTPUT
   cl2_bank_rsp #(
-      .BANKS  (BANKS),
-      .SETS   (SETS),
-      .BANK_ID(BANK_ID)
+      .BANKS(BANKS),
+      .SETS (SETS)
   ) u_rsp (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .pipe_p3_early_resv  (pipe_p3_early_resv),
+      .cfg_bank_id         (cfg_bank_id),
+      .pipe_p2_early_resv  (pipe_p2_early_resv),
       .pipe_waypred_miss   (pipe_waypred_miss),
       .rsp_early_ok        (rsp_early_ok),
       .mshr_fwd_resv       (mshr_fwd_resv),
@@ -879,10 +881,10 @@ module cl2_bank #(
   ) u_data (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .pipe_dat_valid      (pipe_dat_valid),
-      .pipe_dat_write      (pipe_dat_write),
-      .pipe_dat_set        (pipe_dat_set),
-      .pipe_dat_way        (pipe_dat_way),
+      .pipe_dcmd_valid     (pipe_dcmd_valid),
+      .pipe_dcmd_write     (pipe_dcmd_write),
+      .pipe_dcmd_set       (pipe_dcmd_set),
+      .pipe_dcmd_way       (pipe_dcmd_way),
       .pipe_dat_wdata      (pipe_dat_wdata),
       .dat_rd_valid        (dat_rd_valid),
       .dat_rd_line         (dat_rd_line),

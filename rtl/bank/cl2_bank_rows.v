@@ -1,4 +1,4 @@
-// Tag, directory and pLRU arrays with forwarding of P4 writes into younger operations.
+// Tag, directory and hint arrays with forwarding of P4 writes into younger operations.
 module cl2_bank_rows #(
     parameter integer BANKS = 4,
     parameter integer SETS  = 512
@@ -18,9 +18,14 @@ module cl2_bank_rows #(
     tag_entry_p4,
     dir_we_p4,
     dir_wrow_p4,
-    plru_we_p4,
-    plru_wrow_p4,
+    hint_we_p4,
+    hint_early_we_p4,
+    hint_wrow_p4,
+    trow_p2,
+    mru_p2,
     trow_cmp_p3,
+    drow_cmp_p3,
+    prow_cmp_p3,
     trow_p4,
     drow_p4,
     prow_p4
@@ -36,6 +41,7 @@ module cl2_bank_rows #(
   localparam integer TAGE_W = CL2_TAG_W + 1;
   localparam integer TROW_W = CL2_WAYS * TAGE_W;
   localparam integer DROW_W = CL2_WAYS * CL2_DIR_W;
+  localparam integer HROW_W = CL2_WAY_W + CL2_PLRU_W;
 
   // PORTS
   input wire clk;
@@ -59,14 +65,19 @@ module cl2_bank_rows #(
   input wire [TAGE_W-1:0] tag_entry_p4;
   input wire dir_we_p4;
   input wire [DROW_W-1:0] dir_wrow_p4;
-  input wire plru_we_p4;
-  input wire [CL2_PLRU_W-1:0] plru_wrow_p4;
+  input wire hint_we_p4;
+  input wire hint_early_we_p4;  // the install part of hint_we_p4, from registers only
+  input wire [HROW_W-1:0] hint_wrow_p4;  // {MRU way, pLRU bits}
 
   // ROWS
-  output wire [TROW_W-1:0] trow_cmp_p3;  // includes the install at P4 in this cycle
+  output wire [TROW_W-1:0] trow_p2;  // without the writes of P3 and P4
+  output wire [CL2_WAY_W-1:0] mru_p2;
+  output wire [TROW_W-1:0] trow_cmp_p3;  // includes the P4 write of this cycle
+  output wire [DROW_W-1:0] drow_cmp_p3;  // includes the P4 write of this cycle
+  output wire [CL2_PLRU_W-1:0] prow_cmp_p3;  // includes an install at P4 only
   output reg [TROW_W-1:0] trow_p4;
   output reg [DROW_W-1:0] drow_p4;
-  output reg [CL2_PLRU_W-1:0] prow_p4;
+  output wire [CL2_PLRU_W-1:0] prow_p4;
 
   function [TROW_W-1:0] patch_row;
     input [TROW_W-1:0] row;
@@ -82,16 +93,18 @@ module cl2_bank_rows #(
 
   // Installs write one way of the tag row, known at issue, so younger
   // operations patch that way instead of taking the whole row.
-  wire [    TROW_W-1:0] tag_wrow_p4 = patch_row(trow_p4, tag_way_p4, tag_entry_p4);
+  wire [TROW_W-1:0] tag_wrow_p4 = patch_row(trow_p4, tag_way_p4, tag_entry_p4);
 
   // ARRAYS
-  wire [    TROW_W-1:0] tag_rdata;
-  wire [    DROW_W-1:0] dir_rdata;
-  wire [CL2_PLRU_W-1:0] plru_rdata;
-  wire                  tag_en = !init_done || tag_we_p4 || v_p0;
-  wire                  tag_we = !init_done || tag_we_p4;
-  wire [ CL2_SET_W-1:0] tag_addr = !init_done ? init_set : tag_we_p4 ? set_p4 : set_p0;
-  wire [    TROW_W-1:0] tag_wdata = !init_done ? {TROW_W{1'b0}} : tag_wrow_p4;
+  // The hint row keeps the most recently used way beside the pLRU bits. Both
+  // are written together and zeroed by the initialization.
+  wire [TROW_W-1:0] tag_rdata;
+  wire [DROW_W-1:0] dir_rdata;
+  wire [HROW_W-1:0] hint_rdata;
+  wire tag_en = !init_done || tag_we_p4 || v_p0;
+  wire tag_we = !init_done || tag_we_p4;
+  wire [CL2_SET_W-1:0] tag_addr = !init_done ? init_set : tag_we_p4 ? set_p4 : set_p0;
+  wire [TROW_W-1:0] tag_wdata = !init_done ? {TROW_W{1'b0}} : tag_wrow_p4;
 
   cl2_ram_sp #(
       .DEPTH(SETS),
@@ -120,15 +133,15 @@ module cl2_bank_rows #(
 
   cl2_ram_1r1w #(
       .DEPTH(SETS),
-      .WIDTH(CL2_PLRU_W)
+      .WIDTH(HROW_W)
   ) u_plru_ram (
       .clk  (clk),
       .re   (v_p0 && init_done),
       .raddr(set_p0),
-      .rdata(plru_rdata),
-      .we   (!init_done || plru_we_p4),
+      .rdata(hint_rdata),
+      .we   (!init_done || hint_we_p4),
       .waddr(init_done ? set_p4 : init_set),
-      .wdata(init_done ? plru_wrow_p4 : {CL2_PLRU_W{1'b0}})
+      .wdata(init_done ? hint_wrow_p4 : {HROW_W{1'b0}})
   );
 
   // FORWARDING OF P4 WRITES INTO YOUNGER OPERATIONS
@@ -137,11 +150,14 @@ module cl2_bank_rows #(
   reg [TAGE_W-1:0] tpat_ent_p1, tpat_ent_p2;
   reg dfw_v_p1, dfw_v_p2;
   reg [DROW_W-1:0] dfw_p1, dfw_p2;
-  reg pfw_v_p1, pfw_v_p2;
-  reg [CL2_PLRU_W-1:0] pfw_p1, pfw_p2;
+  reg hfw_v_p1, hfw_v_p2;
+  reg [HROW_W-1:0] hfw_p1, hfw_p2;
   reg [TROW_W-1:0] trow_p3;
   reg [DROW_W-1:0] drow_p3;
-  reg [CL2_PLRU_W-1:0] prow_p3;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [HROW_W-1:0] hrow_p3;  // the MRU way is not used past P2
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [CL2_PLRU_W-1:0] plru_p4;
 
   wire tw_hit_p0 = tag_we_p4 && init_done && (set_p4 == set_p0);
   wire tw_hit_p1 = tag_we_p4 && (set_p4 == set_p1);
@@ -151,20 +167,28 @@ module cl2_bank_rows #(
   wire dw_hit_p1 = dir_we_p4 && (set_p4 == set_p1);
   wire dw_hit_p2 = dir_we_p4 && (set_p4 == set_p2);
   wire dw_hit_p3 = dir_we_p4 && (set_p4 == set_p3);
-  wire pw_hit_p0 = plru_we_p4 && init_done && (set_p4 == set_p0);
-  wire pw_hit_p1 = plru_we_p4 && (set_p4 == set_p1);
-  wire pw_hit_p2 = plru_we_p4 && (set_p4 == set_p2);
-  wire pw_hit_p3 = plru_we_p4 && (set_p4 == set_p3);
-
+  wire hw_hit_p0 = hint_we_p4 && init_done && (set_p4 == set_p0);
+  wire hw_hit_p1 = hint_we_p4 && (set_p4 == set_p1);
+  wire hw_hit_p2 = hint_we_p4 && (set_p4 == set_p2);
+  wire hw_hit_p3 = hint_we_p4 && (set_p4 == set_p3);
+  wire hw_early_p3 = hint_early_we_p4 && (set_p4 == set_p3);
 
   wire [TROW_W-1:0] trow_eff_p2 = tpat_v_p2 ? patch_row(
       tag_rdata, tpat_way_p2, tpat_ent_p2
   ) : tag_rdata;
   wire [DROW_W-1:0] drow_eff_p2 = dfw_v_p2 ? dfw_p2 : dir_rdata;
-  wire [CL2_PLRU_W-1:0] prow_eff_p2 = pfw_v_p2 ? pfw_p2 : plru_rdata;
+  wire [HROW_W-1:0] hrow_eff_p2 = hfw_v_p2 ? hfw_p2 : hint_rdata;
 
-  // Rows at P3 including the install at P4 in this very cycle.
+  assign trow_p2 = trow_eff_p2;
+  assign mru_p2 = hrow_eff_p2[CL2_PLRU_W+:CL2_WAY_W];
+
+  // Rows at P3 including the P4 write in this very cycle. The pLRU row takes
+  // only an install, which comes from registers. A grant at P4 never sits
+  // directly ahead of a request, so the victim walk at P3 loses nothing.
   assign trow_cmp_p3 = tw_hit_p3 ? patch_row(trow_p3, tag_way_p4, tag_entry_p4) : trow_p3;
+  assign drow_cmp_p3 = dw_hit_p3 ? dir_wrow_p4 : drow_p3;
+  assign prow_cmp_p3 = hw_early_p3 ? hint_wrow_p4[CL2_PLRU_W-1:0] : hrow_p3[CL2_PLRU_W-1:0];
+  assign prow_p4 = plru_p4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,15 +196,15 @@ module cl2_bank_rows #(
       tpat_v_p2 <= 1'b0;
       dfw_v_p1  <= 1'b0;
       dfw_v_p2  <= 1'b0;
-      pfw_v_p1  <= 1'b0;
-      pfw_v_p2  <= 1'b0;
+      hfw_v_p1  <= 1'b0;
+      hfw_v_p2  <= 1'b0;
     end else begin
       tpat_v_p1 <= tw_hit_p0;
       tpat_v_p2 <= tw_hit_p1 || tpat_v_p1;
       dfw_v_p1  <= dw_hit_p0;
       dfw_v_p2  <= dw_hit_p1 || dfw_v_p1;
-      pfw_v_p1  <= pw_hit_p0;
-      pfw_v_p2  <= pw_hit_p1 || pfw_v_p1;
+      hfw_v_p1  <= hw_hit_p0;
+      hfw_v_p2  <= hw_hit_p1 || hfw_v_p1;
     end
   end
 
@@ -191,14 +215,14 @@ module cl2_bank_rows #(
     tpat_ent_p2 <= tw_hit_p1 ? tag_entry_p4 : tpat_ent_p1;
     dfw_p1      <= dir_wrow_p4;
     dfw_p2      <= dw_hit_p1 ? dir_wrow_p4 : dfw_p1;
-    pfw_p1      <= plru_wrow_p4;
-    pfw_p2      <= pw_hit_p1 ? plru_wrow_p4 : pfw_p1;
+    hfw_p1      <= hint_wrow_p4;
+    hfw_p2      <= hw_hit_p1 ? hint_wrow_p4 : hfw_p1;
     trow_p3     <= tw_hit_p2 ? patch_row(trow_eff_p2, tag_way_p4, tag_entry_p4) : trow_eff_p2;
     drow_p3     <= dw_hit_p2 ? dir_wrow_p4 : drow_eff_p2;
-    prow_p3     <= pw_hit_p2 ? plru_wrow_p4 : prow_eff_p2;
+    hrow_p3     <= hw_hit_p2 ? hint_wrow_p4 : hrow_eff_p2;
     trow_p4     <= trow_cmp_p3;
-    drow_p4     <= dw_hit_p3 ? dir_wrow_p4 : drow_p3;
-    prow_p4     <= pw_hit_p3 ? plru_wrow_p4 : prow_p3;
+    drow_p4     <= drow_cmp_p3;
+    plru_p4     <= hw_hit_p3 ? hint_wrow_p4[CL2_PLRU_W-1:0] : hrow_p3[CL2_PLRU_W-1:0];
   end
 
 endmodule

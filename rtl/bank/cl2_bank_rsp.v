@@ -1,12 +1,12 @@
 // Response output, data beats from the array, line buffers and fills.
 module cl2_bank_rsp #(
-    parameter integer BANKS   = 4,
-    parameter integer SETS    = 512,
-    parameter integer BANK_ID = 0
+    parameter integer BANKS = 4,
+    parameter integer SETS  = 512
 ) (
     clk,
     rst_n,
-    pipe_p3_early_resv,
+    cfg_bank_id,
+    pipe_p2_early_resv,
     pipe_waypred_miss,
     rsp_early_ok,
     mshr_fwd_resv,
@@ -75,9 +75,10 @@ module cl2_bank_rsp #(
   // PORTS
   input wire clk;
   input wire rst_n;
+  input wire [CL2_BANK_ID_W-1:0] cfg_bank_id;
 
   // DATA PORT SCHEDULE
-  input wire pipe_p3_early_resv;
+  input wire pipe_p2_early_resv;
   input wire pipe_waypred_miss;
   output wire rsp_early_ok;
   input wire mshr_fwd_resv;
@@ -150,11 +151,11 @@ module cl2_bank_rsp #(
   output wire [7:0] rsp_busy;
 
   localparam integer DEPTH = 4;
-  localparam [CL2_BANK_ID_W-1:0] MY_BANK = BANK_ID[CL2_BANK_ID_W-1:0];
 
   // DATA PORT SCHEDULE
   // Bit k is set when the data port is taken k cycles from now. P4 reads
-  // take cycles 4 and 5, early reads from P3 also 4 and 5, fills 1 and 2.
+  // take cycles 4 and 5, early reads decided at P2 take 5 and 6, fills 1
+  // and 2.
   reg [7:0] busy_q;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [7:0] busy_now;  // bit 0 is the current cycle and is not carried on
@@ -170,9 +171,13 @@ module cl2_bank_rsp #(
       busy_now[0] = 1'b0;
       busy_now[1] = 1'b0;
     end
-    if ((pipe_p4_rspd && !pipe_p4_rspd_early) || pipe_p3_early_resv) begin
+    if (pipe_p4_rspd && !pipe_p4_rspd_early) begin
       busy_now[4] = 1'b1;
       busy_now[5] = 1'b1;
+    end
+    if (pipe_p2_early_resv) begin
+      busy_now[5] = 1'b1;
+      busy_now[6] = 1'b1;
     end
     if (mshr_fwd_resv) begin
       busy_now[1] = 1'b1;
@@ -188,7 +193,7 @@ module cl2_bank_rsp #(
     end
   end
 
-  assign rsp_early_ok = !busy_q[4] && !busy_q[5];
+  assign rsp_early_ok = !busy_q[5] && !busy_q[6];
   assign rsp_fwd_ok   = !busy_q[1] && !busy_q[2];
   assign rsp_busy     = busy_q;
 
@@ -311,7 +316,7 @@ module cl2_bank_rsp #(
       b1_opcode_q <= CL2_RSP_DATA_UNIQUE;
       b1_status_q <= CL2_STATUS_OKAY;
       b1_txn_q    <= mshr_fwd_txn;
-      b1_ctag_q   <= {MY_BANK, mshr_fwd_tracker};
+      b1_ctag_q   <= {cfg_bank_id, mshr_fwd_tracker};
       b1_half_q   <= !mshr_fwd_crit;
       b1_data_q   <= mshr_fwd_data1;
     end
@@ -325,7 +330,7 @@ module cl2_bank_rsp #(
   assign bank_rspd_opcode = beat0 ? pend_opcode_q[0] : b1_v_q ? b1_opcode_q : CL2_RSP_DATA_UNIQUE;
   assign bank_rspd_status = beat0 ? beat0_status : b1_v_q ? b1_status_q : CL2_STATUS_OKAY;
   assign bank_rspd_txn = beat0 ? pend_txn_q[0] : b1_v_q ? b1_txn_q : mshr_fwd_txn;
-  assign bank_rspd_ctag = beat0 ? pend_ctag_q[0] : b1_v_q ? b1_ctag_q : {MY_BANK, mshr_fwd_tracker};
+  assign bank_rspd_ctag = beat0 ? pend_ctag_q[0] : b1_v_q ? b1_ctag_q : {cfg_bank_id, mshr_fwd_tracker};
   assign bank_rspd_half = beat0 ? pend_crit_q[0] : b1_v_q ? b1_half_q : mshr_fwd_crit;
   assign bank_rspd_last = !beat0 && b1_v_q;
   assign bank_rspd_data = beat0 ? (pend_lb_q[0] ? lb_rdata0 : arr_crit) :

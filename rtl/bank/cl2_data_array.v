@@ -5,10 +5,10 @@ module cl2_data_array #(
 ) (
     clk,
     rst_n,
-    pipe_dat_valid,
-    pipe_dat_write,
-    pipe_dat_set,
-    pipe_dat_way,
+    pipe_dcmd_valid,
+    pipe_dcmd_write,
+    pipe_dcmd_set,
+    pipe_dcmd_way,
     pipe_dat_wdata,
     dat_rd_valid,
     dat_rd_line,
@@ -35,11 +35,11 @@ module cl2_data_array #(
   input wire clk;
   input wire rst_n;
 
-  // COMMAND, CYCLE T
-  input wire pipe_dat_valid;
-  input wire pipe_dat_write;
-  input wire [SET_W-1:0] pipe_dat_set;
-  input wire [CL2_WAY_W-1:0] pipe_dat_way;
+  // COMMAND IN CYCLE T-1, WRITE DATA IN CYCLE T
+  input wire pipe_dcmd_valid;
+  input wire pipe_dcmd_write;
+  input wire [SET_W-1:0] pipe_dcmd_set;
+  input wire [CL2_WAY_W-1:0] pipe_dcmd_way;
   input wire [CL2_LINE_W-1:0] pipe_dat_wdata;
 
   // READ RESULT, CYCLE T+4
@@ -70,18 +70,36 @@ module cl2_data_array #(
     end
   endgenerate
 
-  // SUB-BANKS
-  // Ways 4k to 4k+3 live in sub-bank k, one row per set and way. Only the
-  // addressed sub-bank is enabled.
-  wire [SUBBANK_W-1:0] subbank = pipe_dat_way[CL2_WAY_W-1-:SUBBANK_W];
-  wire [    ROW_W-1:0] row = {pipe_dat_set, pipe_dat_way[WAY_LOW_W-1:0]};
-  wire [ SUBBANKS-1:0] subbank_en;
-  wire [ STORED_W-1:0] subbank_rdata                                     [0:SUBBANKS-1];
+  // COMMAND REGISTERS, ONE SET PER SUB-BANK
+  // Ways 4k to 4k+3 live in sub-bank k, one row per set and way. The command
+  // arrives a cycle ahead and is registered per sub-bank, so the macros of a
+  // sub-bank are driven straight from their own flops in cycle t.
+  wire [SUBBANK_W-1:0] cmd_subbank = pipe_dcmd_way[CL2_WAY_W-1-:SUBBANK_W];
+  wire [ROW_W-1:0] cmd_row = {pipe_dcmd_set, pipe_dcmd_way[WAY_LOW_W-1:0]};
+  reg [SUBBANKS-1:0] subbank_en;
+  reg [SUBBANKS-1:0] subbank_we;
+  reg [ROW_W-1:0] subbank_row[0:SUBBANKS-1];
+  reg read_c0;
+  reg [SUBBANK_W-1:0] subbank_c0;
+  wire [STORED_W-1:0] subbank_rdata[0:SUBBANKS-1];
 
   genvar k;
   generate
     for (k = 0; k < SUBBANKS; k = k + 1) begin : g_subbank
-      assign subbank_en[k] = pipe_dat_valid && (subbank == k);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          subbank_en[k] <= 1'b0;
+        end else begin
+          subbank_en[k] <= pipe_dcmd_valid && (cmd_subbank == k);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (pipe_dcmd_valid && (cmd_subbank == k)) begin
+          subbank_we[k]  <= pipe_dcmd_write;
+          subbank_row[k] <= cmd_row;
+        end
+      end
 
       cl2_ram_sp #(
           .DEPTH(ROWS),
@@ -89,13 +107,23 @@ module cl2_data_array #(
       ) u_ram (
           .clk  (clk),
           .en   (subbank_en[k]),
-          .we   (pipe_dat_write),
-          .addr (row),
+          .we   (subbank_we[k]),
+          .addr (subbank_row[k]),
           .wdata(stored_wdata),
           .rdata(subbank_rdata[k])
       );
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_c0    <= 1'b0;
+      subbank_c0 <= {SUBBANK_W{1'b0}};
+    end else begin
+      read_c0    <= pipe_dcmd_valid && !pipe_dcmd_write;
+      subbank_c0 <= cmd_subbank;
+    end
+  end
 
   // READ TRACKING, CYCLES T+1 AND T+2
   reg                 read_c1;
@@ -110,9 +138,9 @@ module cl2_data_array #(
       subbank_c1 <= {SUBBANK_W{1'b0}};
       subbank_c2 <= {SUBBANK_W{1'b0}};
     end else begin
-      read_c1    <= pipe_dat_valid && !pipe_dat_write;
+      read_c1    <= read_c0;
       read_c2    <= read_c1;
-      subbank_c1 <= subbank;
+      subbank_c1 <= subbank_c0;
       subbank_c2 <= subbank_c1;
     end
   end

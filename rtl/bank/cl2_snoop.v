@@ -1,11 +1,11 @@
 // Snoop engine, one table entry per MSHR and per victim entry.
 module cl2_snoop #(
-    parameter integer BANKS   = 4,
-    parameter integer SETS    = 512,
-    parameter integer BANK_ID = 0
+    parameter integer BANKS = 4,
+    parameter integer SETS  = 512
 ) (
     clk,
     rst_n,
+    cfg_bank_id,
     pipe_p4_snp_new,
     pipe_p4_snp_idx,
     pipe_p4_snp_targets,
@@ -39,6 +39,7 @@ module cl2_snoop #(
   // PORTS
   input wire clk;
   input wire rst_n;
+  input wire [CL2_BANK_ID_W-1:0] cfg_bank_id;
 
   // NEW SNOOP SET AND RESPONSES FROM P4
   input wire pipe_p4_snp_new;
@@ -74,7 +75,6 @@ module cl2_snoop #(
   localparam integer ENTRIES = CL2_MSHRS + CL2_VICTIMS;
   localparam integer LAST_ENTRY_I = ENTRIES - 1;
   localparam [CL2_STAG_IDX_W-1:0] LAST_ENTRY = LAST_ENTRY_I[CL2_STAG_IDX_W-1:0];
-  localparam [CL2_BANK_ID_W-1:0] MY_BANK = BANK_ID[CL2_BANK_ID_W-1:0];
 
   // TABLE
   reg     [       ENTRIES-1:0] valid_q;
@@ -178,7 +178,7 @@ module cl2_snoop #(
   assign bank_snp_core   = out_core_q;
   assign bank_snp_opcode = out_opcode_q;
   assign bank_snp_addr   = out_line_q;
-  assign bank_snp_stag   = {MY_BANK, out_idx_q};
+  assign bank_snp_stag   = {cfg_bank_id, out_idx_q};
 
   // COMPLETION PICK
   reg [       ENTRIES-1:0] finished;

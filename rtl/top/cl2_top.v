@@ -561,15 +561,17 @@ module cl2_top #(
   // BANKS
   generate
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
+      localparam [CL2_BANK_ID_W-1:0] BANK_NUMBER = gb;
+
       cl2_bank #(
           .BANKS      (BANKS),
           .SETS       (SETS),
-          .BANK_ID    (gb),
           .HAS_ECC    (HAS_ECC),
           .HAS_ATOMICS(HAS_ATOMICS)
       ) u_bank (
           .clk              (clk),
           .rst_n            (sys_rst_n),
+          .cfg_bank_id      (BANK_NUMBER),
           .bank_req_open    (bank_req_open[gb]),
           .bank_src_ok      (bank_src_ok[gb*NSRC+:NSRC]),
           .xbar_req_valid   (xbar_req_valid[gb]),

@@ -81,12 +81,12 @@ module tb_bank_smoke;
   cl2_bank #(
       .BANKS      (BANKS),
       .SETS       (SETS),
-      .BANK_ID    (0),
       .HAS_ECC    (1),
       .HAS_ATOMICS(1)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
+      .cfg_bank_id      (2'd0),
       .bank_req_open    (bank_req_open),
       .bank_src_ok      (bank_src_ok),
       .xbar_req_valid   (xbar_req_valid),

@@ -29,10 +29,10 @@ module data_array_tb #(
   end
 
   // DUT
-  logic              pipe_dat_valid;
-  logic              pipe_dat_write;
-  logic [ SET_W-1:0] pipe_dat_set;
-  logic [ WAY_W-1:0] pipe_dat_way;
+  logic              pipe_dcmd_valid;
+  logic              pipe_dcmd_write;
+  logic [ SET_W-1:0] pipe_dcmd_set;
+  logic [ WAY_W-1:0] pipe_dcmd_way;
   logic [LINE_W-1:0] pipe_dat_wdata;
   logic              dat_rd_valid;
   logic [LINE_W-1:0] dat_rd_line;
@@ -46,10 +46,10 @@ module data_array_tb #(
   ) dut (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .pipe_dat_valid      (pipe_dat_valid),
-      .pipe_dat_write      (pipe_dat_write),
-      .pipe_dat_set        (pipe_dat_set),
-      .pipe_dat_way        (pipe_dat_way),
+      .pipe_dcmd_valid     (pipe_dcmd_valid),
+      .pipe_dcmd_write     (pipe_dcmd_write),
+      .pipe_dcmd_set       (pipe_dcmd_set),
+      .pipe_dcmd_way       (pipe_dcmd_way),
       .pipe_dat_wdata      (pipe_dat_wdata),
       .dat_rd_valid        (dat_rd_valid),
       .dat_rd_line         (dat_rd_line),
@@ -224,16 +224,27 @@ module data_array_tb #(
     end
   endfunction
 
+  // The command goes out a cycle ahead of its access, and its write data
+  // goes out in the access cycle.
+  bit ahead_valid = 1'b0;
+  bit ahead_write;
+  int ahead_row;
+  logic [LINE_W-1:0] ahead_wdata;
+
   task automatic drive(bit valid, bit write, int row);
-    pipe_dat_valid = valid;
-    pipe_dat_write = write;
-    pipe_dat_set   = SET_W'(row / WAYS);
-    pipe_dat_way   = WAY_W'(row % WAYS);
-    pipe_dat_wdata = random_line();
-    last_valid     = valid;
-    last_write     = write;
-    last_row       = row;
-    last_wdata     = pipe_dat_wdata;
+    last_valid      = ahead_valid;
+    last_write      = ahead_write;
+    last_row        = ahead_row;
+    last_wdata      = ahead_wdata;
+    pipe_dat_wdata  = ahead_wdata;
+    pipe_dcmd_valid = valid;
+    pipe_dcmd_write = write;
+    pipe_dcmd_set   = SET_W'(row / WAYS);
+    pipe_dcmd_way   = WAY_W'(row % WAYS);
+    ahead_valid     = valid;
+    ahead_write     = write;
+    ahead_row       = row;
+    ahead_wdata     = random_line();
     if (valid) begin
       recent[$urandom_range(0, 3)] = row;
     end
@@ -285,7 +296,7 @@ module data_array_tb #(
     if (reference_error != "") fail(reference_error);
     foreach (recent[i]) recent[i] = 0;
     drive(1'b0, 1'b0, 0);
-    last_valid = 1'b0;
+    drive(1'b0, 1'b0, 0);
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -306,6 +317,8 @@ module data_array_tb #(
     repeat (20) step(100, 30, 0);
     rst_n = 1'b0;
     expected.delete();
+    // the command still ahead of its access is dropped by the reset
+    ahead_valid = 1'b0;
     #1ns;
     repeat (3) step(0, 0, 0);
     rst_n = 1'b1;
@@ -318,7 +331,7 @@ module data_array_tb #(
     repeat (commands / 4) step(100, 50, 2);
 
     // Drain
-    repeat (READ_LATENCY + 2) step(0, 0, 0);
+    repeat (READ_LATENCY + 3) step(0, 0, 0);
 
     $display(
         "data_array: %0d reads checked, %0d with injected flips, %0d corrected, %0d uncorrectable, %0d errors",

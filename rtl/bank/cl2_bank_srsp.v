@@ -1,0 +1,223 @@
+// Snoop responses, WriteBacks and Evicts in the pipeline, with held WbAcks.
+module cl2_bank_srsp (
+    clk,
+    rst_n,
+    v_p3,
+    srsp_p3,
+    sop_p3,
+    stag_p3,
+    core_p3,
+    hit_p3,
+    hit_way_p3,
+    drow_cmp_p3,
+    vic_match_any_p3,
+    vfix_p3,
+    v_p4,
+    srsp_p4,
+    sop_p4,
+    stag_p4,
+    core_p4,
+    line_p4,
+    txn_p4,
+    hit_p4,
+    hdir_p4,
+    vic_hit_p4,
+    merge_hit_p4,
+    merge_mshr_p4,
+    snooper_hit_p4,
+    mshr_inpipe,
+    snp_core_busy,
+    snp_busy_line_flat,
+    srp_write_p3,
+    srp_go_p4,
+    srp_retry_p4,
+    srp_snp_p4,
+    srp_vsnp_p4,
+    srp_data_p4,
+    srp_dir_we_p4,
+    srp_leave_dir_p4,
+    srp_wb_vic_p4,
+    srp_unsend_p4,
+    srp_merge_p4,
+    srp_wback_p4,
+    srp_wback_hold_p4,
+    srp_wback_txn_p4,
+    srp_wback_held,
+    srp_proto_err_p4
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
+  `include "cl2_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer DROW_W = CL2_WAYS * CL2_DIR_W;
+  localparam [CL2_STAG_IDX_W-1:0] VIC_BASE = CL2_MSHRS[CL2_STAG_IDX_W-1:0];
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+
+  // MESSAGE AT P3
+  input wire v_p3;
+  input wire srsp_p3;
+  input wire [CL2_SRSP_OP_W-1:0] sop_p3;
+  input wire [CL2_STAG_IDX_W-1:0] stag_p3;
+  input wire [CL2_CORE_W-1:0] core_p3;
+  input wire hit_p3;
+  input wire [CL2_WAY_W-1:0] hit_way_p3;
+  input wire [DROW_W-1:0] drow_cmp_p3;
+  input wire vic_match_any_p3;
+  input wire vfix_p3;
+
+  // MESSAGE AT P4
+  input wire v_p4;
+  input wire srsp_p4;
+  input wire [CL2_SRSP_OP_W-1:0] sop_p4;
+  input wire [CL2_STAG_IDX_W-1:0] stag_p4;
+  input wire [CL2_CORE_W-1:0] core_p4;
+  input wire [CL2_LA_W-1:0] line_p4;
+  input wire [CL2_TXN_W-1:0] txn_p4;
+  input wire hit_p4;
+  input wire [CL2_DIR_W-1:0] hdir_p4;
+  input wire vic_hit_p4;
+  input wire merge_hit_p4;
+  input wire [CL2_MSHR_W-1:0] merge_mshr_p4;
+  input wire snooper_hit_p4;
+  input wire [CL2_MSHRS-1:0] mshr_inpipe;
+  input wire [CL2_NCORE-1:0] snp_core_busy;
+  input wire [CL2_NCORE*CL2_LA_W-1:0] snp_busy_line_flat;
+
+  // DATA ARRAY WRITE, DECIDED AT P3 FOR THE P4 SLOT
+  output wire srp_write_p3;
+
+  // OUTCOMES AT P4
+  output wire srp_go_p4;  // the message takes effect
+  output wire srp_retry_p4;
+  output wire srp_snp_p4;
+  output wire srp_vsnp_p4;
+  output wire srp_data_p4;
+  output wire srp_dir_we_p4;
+  output wire [CL2_DIR_W-1:0] srp_leave_dir_p4;
+  output wire srp_wb_vic_p4;
+  output wire srp_unsend_p4;
+  output wire srp_merge_p4;
+  output wire srp_wback_p4;  // WbAck on the control port now
+  output wire srp_wback_hold_p4;
+  output wire [CL2_TXN_W-1:0] srp_wback_txn_p4;
+  output wire [CL2_NCORE-1:0] srp_wback_held;
+  output wire srp_proto_err_p4;
+
+  function carries_data;
+    input [CL2_SRSP_OP_W-1:0] opcode;
+    begin
+      carries_data = (opcode == CL2_SRSP_WRITEBACK) || (opcode == CL2_SRSP_INV_DATA) ||
+          (opcode == CL2_SRSP_SHARED_DATA);
+    end
+  endfunction
+
+  // P3 ARRAY WRITE
+  // The data array command is registered at P3, so the write of a WriteBack
+  // into its own line is decided here from the directory row with the P4
+  // write of this cycle applied. A snoop response with data to an MSHR snoop
+  // writes whenever its line hits.
+  wire [CL2_DIR_W-1:0] hdir_p3 = drow_cmp_p3[hit_way_p3*CL2_DIR_W+:CL2_DIR_W];
+  wire owner_self_p3 = hdir_p3[CL2_DIR_OWNER_V] &&
+      (hdir_p3[CL2_DIR_OWNER_LSB+:CL2_CORE_W] == core_p3);
+  wire wb_write_p3 = v_p3 && srsp_p3 && (sop_p3 == CL2_SRSP_WRITEBACK) && hit_p3 &&
+      owner_self_p3 && !vic_match_any_p3 && !vfix_p3;
+  wire msnp_write_p3 = v_p3 && srsp_p3 && (sop_p3 < CL2_SRSP_WRITEBACK) &&
+      (stag_p3 < VIC_BASE) && hit_p3 && carries_data(
+      sop_p3
+  );
+  reg wb_write_p4;
+
+  assign srp_write_p3 = wb_write_p3 || msnp_write_p3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_write_p4 <= 1'b0;
+    end else begin
+      wb_write_p4 <= wb_write_p3;
+    end
+  end
+
+  // P4 CLASSIFICATION
+  wire sr_p4 = v_p4 && srsp_p4;
+  wire sr_snp_p4 = sr_p4 && (sop_p4 < CL2_SRSP_WRITEBACK);
+  wire sr_wbe_p4 = sr_p4 && !(sop_p4 < CL2_SRSP_WRITEBACK);
+  wire sr_to_s_p4 = (sop_p4 == CL2_SRSP_SHARED) || (sop_p4 == CL2_SRSP_SHARED_DATA);
+  wire sr_msnp_p4 = sr_snp_p4 && (stag_p4 < VIC_BASE);
+  wire sr_wb_merge_p4 = sr_wbe_p4 && !vic_hit_p4 && merge_hit_p4;
+  wire sr_wb_tag_p4 = sr_wbe_p4 && !vic_hit_p4 && !merge_hit_p4;
+
+  assign srp_retry_p4 = sr_wb_merge_p4 && mshr_inpipe[merge_mshr_p4];
+  assign srp_go_p4 = sr_p4 && !srp_retry_p4;
+  assign srp_snp_p4 = sr_snp_p4;
+  assign srp_vsnp_p4 = sr_snp_p4 && (stag_p4 >= VIC_BASE);
+  assign srp_data_p4 = carries_data(sop_p4);
+  assign srp_wb_vic_p4 = sr_wbe_p4 && vic_hit_p4;
+  assign srp_unsend_p4 = srp_wb_vic_p4 || (sr_wb_tag_p4 && snooper_hit_p4);
+  assign srp_merge_p4 = sr_wb_merge_p4 && !srp_retry_p4;
+
+  // DIRECTORY AFTER A HOLDER LEAVES OR DROPS TO SHARED
+  wire [CL2_NCORE-1:0] self_bit_p4 = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << core_p4;
+  wire [CL2_NCORE-1:0] sharers_p4 = hdir_p4[CL2_DIR_SHARER_LSB+:CL2_NCORE];
+  wire owner_v_p4 = hdir_p4[CL2_DIR_OWNER_V];
+  wire [CL2_CORE_W-1:0] owner_p4 = hdir_p4[CL2_DIR_OWNER_LSB+:CL2_CORE_W];
+  wire [CL2_NCORE-1:0] owner_bit_p4 = owner_v_p4 ?
+      ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << owner_p4) : {CL2_NCORE{1'b0}};
+  wire self_owner_p4 = owner_v_p4 && (owner_p4 == core_p4);
+  wire self_holds_p4 = |((sharers_p4 | owner_bit_p4) & self_bit_p4);
+  wire sr_holder_p4 = hit_p4 && self_holds_p4;
+  wire sr_msnp_write_p4 = sr_msnp_p4 && hit_p4 && srp_data_p4;
+
+  assign srp_leave_dir_p4[CL2_DIR_SHARER_LSB+:CL2_NCORE] = (sharers_p4 & ~self_bit_p4) |
+      ((sr_snp_p4 && sr_to_s_p4 && self_holds_p4) ? self_bit_p4 : {CL2_NCORE{1'b0}});
+  assign srp_leave_dir_p4[CL2_DIR_OWNER_V] = owner_v_p4 && !self_owner_p4;
+  assign srp_leave_dir_p4[CL2_DIR_OWNER_LSB+:CL2_CORE_W] = owner_p4;
+  assign srp_leave_dir_p4[CL2_DIR_DIRTY] = hdir_p4[CL2_DIR_DIRTY] || wb_write_p4 ||
+      sr_msnp_write_p4;
+  assign srp_dir_we_p4 = (sr_msnp_p4 && hit_p4) || (sr_wb_tag_p4 && sr_holder_p4);
+
+  // A WriteBack from a core that does not hold the line, or from a sharer,
+  // is a protocol error.
+  assign srp_proto_err_p4 = sr_wb_tag_p4 && (!sr_holder_p4 ||
+      ((sop_p4 == CL2_SRSP_WRITEBACK) && !self_owner_p4));
+
+  // HELD WBACK
+  // A WriteBack or Evict that overtook a snoop already sent to its core gets
+  // its WbAck only after that core's snoop response, so the core never sees
+  // the snoop after its WbAck. The writeback slot and the response slot are
+  // freed at once, and the snoop response reserves a response slot again at
+  // its pick. A held WbAck must not keep its slot, because the snoop response
+  // can queue behind a later WriteBack of the same core that needs that slot.
+  reg [CL2_NCORE-1:0] wback_v_q;
+  reg [CL2_TXN_W-1:0] wback_txn_q[0:CL2_NCORE-1];
+
+  assign srp_wback_hold_p4 = sr_wbe_p4 && !srp_retry_p4 && snp_core_busy[core_p4] &&
+      (snp_busy_line_flat[core_p4*CL2_LA_W+:CL2_LA_W] == line_p4);
+  wire wback_release_p4 = sr_snp_p4 && wback_v_q[core_p4];
+  assign srp_wback_p4 = (sr_wbe_p4 && !srp_retry_p4 && !srp_wback_hold_p4) || wback_release_p4;
+  assign srp_wback_txn_p4 = wback_release_p4 ? wback_txn_q[core_p4] : txn_p4;
+  assign srp_wback_held = wback_v_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wback_v_q <= {CL2_NCORE{1'b0}};
+    end else begin
+      if (wback_release_p4) begin
+        wback_v_q[core_p4] <= 1'b0;
+      end
+      if (srp_wback_hold_p4) begin
+        wback_v_q[core_p4] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (srp_wback_hold_p4) begin
+      wback_txn_q[core_p4] <= txn_p4;
+    end
+  end
+
+endmodule
