@@ -27,5 +27,9 @@ rtl/port/cl2_req_arb.v
 rtl/port/cl2_xbar.v
 rtl/mem/cl2_axi_master.v
 rtl/ctl/cl2_regs.v
+rtl/ctl/cl2_errlog.v
+rtl/ctl/cl2_perf.v
+rtl/ctl/cl2_maint_walk.v
+rtl/ctl/cl2_maint.v
 rtl/io/cl2_io_decerr.v
 rtl/top/cl2_top.v

@@ -12,8 +12,8 @@ module cl2_regs_chk (
     input logic        pslverr,
     input logic [31:0] prdata,
     input logic        irq,
-    input logic [ 4:0] int_status,
-    input logic [ 4:0] int_enable,
+    input logic [ 6:0] int_status,
+    input logic [ 6:0] int_enable,
     input logic        ctl_mask_write
 );
 
@@ -63,9 +63,9 @@ module cl2_regs_chk (
 
   a_mask_write_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_mask_write |-> $past(
-      psel && penable && pwrite
+      psel && penable && pwrite && pready && !pslverr
   ))
-  else $error("cl2_regs: mask write pulse without an APB write");
+  else $error("cl2_regs: mask write pulse without an APB write that was answered OKAY");
 
 endmodule
 

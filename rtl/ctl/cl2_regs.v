@@ -1,16 +1,12 @@
-// APB4 control and status registers with the error log.
+// APB4 register block with the error log, counters and maintenance sequencer.
 module cl2_regs #(
     parameter integer BANKS        = 4,
     parameter integer SETS         = 512,
-    /* verilator lint_off UNUSEDPARAM */  // units not built in this release read 0 in BUILD
     parameter integer HAS_PREFETCH = 1,
     parameter integer HAS_ATOMICS  = 1,
     parameter integer HAS_IO       = 1,
-    /* verilator lint_on UNUSEDPARAM */
     parameter integer HAS_ECC      = 1,
-    /* verilator lint_off UNUSEDPARAM */  // performance counters are not built in this release
     parameter integer HAS_COUNTERS = 1
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
@@ -28,6 +24,11 @@ module cl2_regs #(
     ctl_part_mask,
     ctl_mask_write,
     ctl_init_done,
+    ctl_scrub_interval,
+    ctl_pf_enable,
+    ctl_pf_degree,
+    ctl_pf_distance,
+    ctl_pf_threshold,
     bank_init_done,
     bank_err_valid,
     bank_err_type,
@@ -35,34 +36,49 @@ module cl2_regs #(
     bank_err_syndrome,
     axm_err_valid,
     axm_err_line,
-    axm_err_bank
+    axm_err_bank,
+    bank_scrub_pass,
+    bank_perf_event,
+    adp_req_event,
+    axm_ar_event,
+    axm_aw_event,
+    mnt_req_valid,
+    mnt_req_op,
+    mnt_req_line,
+    mnt_req_set,
+    mnt_req_way,
+    bank_mnt_take,
+    bank_mnt_done,
+    bank_mnt_status
 );
 
-  /* verilator lint_off UNUSEDPARAM */  // shared constants, most are unused here
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
+  /* verilator lint_off UNUSEDSIGNAL */  // the bank hash ignores bank bits above the bank count
   `include "cl2_defs.vh"
+  `include "cl2_geom.vh"
   `include "cl2_regs.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
   // CONSTANTS
   localparam integer PORTS = 2;  // AXI master ports
   localparam integer DATA_W = CL2_APB_DATA_W;
   localparam integer STRB_W = DATA_W / 8;
-  localparam integer EVENT_W = 3;  // events of one kind in one cycle, at most BANKS + PORTS
-  localparam integer CNT_ECC_CORR = 0;
-  localparam integer CNT_ECC_UNCORR = 1;
-  localparam integer CNT_BUS_ERR = 2;
-  localparam integer CNT_PROTO_ERR = 3;
-  localparam integer COUNTERS = 4;
+  localparam integer PASS_W = $clog2(BANKS + 1);  // scrub passes ending in one cycle
   localparam [CL2_BUILD_BANKS_W-1:0] BUILD_BANKS = BANKS[CL2_BUILD_BANKS_W-1:0];
   localparam integer SETS_LOG2 = $clog2(SETS);
   localparam [CL2_BUILD_SETS_W-1:0] BUILD_SETS = SETS_LOG2[CL2_BUILD_SETS_W-1:0];
-
-  // The prefetcher, far atomics, I/O port and performance counters are not
-  // built in this release whatever their parameters, so their BUILD bits
-  // read 0.
   localparam [DATA_W-1:0] BUILD_VALUE = ({{(DATA_W - CL2_BUILD_BANKS_W) {1'b0}}, BUILD_BANKS}
       << CL2_BUILD_BANKS_LSB) | ({{(DATA_W - CL2_BUILD_SETS_W) {1'b0}}, BUILD_SETS}
-      << CL2_BUILD_SETS_LSB) | ((HAS_ECC != 0) ? (32'd1 << CL2_BUILD_ECC) : 32'd0);
+      << CL2_BUILD_SETS_LSB) | ((HAS_PREFETCH != 0) ? (32'd1 << CL2_BUILD_PREFETCH) : 32'd0)
+      | ((HAS_ATOMICS != 0) ? (32'd1 << CL2_BUILD_ATOMICS) : 32'd0)
+      | ((HAS_IO != 0) ? (32'd1 << CL2_BUILD_IO) : 32'd0)
+      | ((HAS_ECC != 0) ? (32'd1 << CL2_BUILD_ECC) : 32'd0)
+      | ((HAS_COUNTERS != 0) ? (32'd1 << CL2_BUILD_COUNTERS) : 32'd0);
+  localparam [CL2_PF_DEGREE_W-1:0] PF_DEGREE_RESET = 3'd1;
+  localparam [CL2_PF_DISTANCE_W-1:0] PF_DISTANCE_RESET = 4'd1;
+  localparam [CL2_PF_THRESHOLD_W-1:0] PF_THRESHOLD_RESET = CL2_PF_THRESHOLD_RESET[CL2_PF_THRESHOLD_W-1:0];
+  localparam [CL2_PF_THRESHOLD_W-1:0] PF_THRESHOLD_MAX = CL2_PF_THRESHOLD_MAX[CL2_PF_THRESHOLD_W-1:0];
 
   // PORTS
   input wire clk;
@@ -87,15 +103,60 @@ module cl2_regs #(
   output wire [CL2_PART_MASKS*CL2_PART_MASK_W-1:0] ctl_part_mask;
   output wire ctl_mask_write;
   output wire ctl_init_done;
+  output wire [CL2_SCRUB_INTERVAL_W-1:0] ctl_scrub_interval;
+  output wire [CL2_NCORE-1:0] ctl_pf_enable;
+  output wire [CL2_NCORE*CL2_PF_DEGREE_W-1:0] ctl_pf_degree;
+  output wire [CL2_NCORE*CL2_PF_DISTANCE_W-1:0] ctl_pf_distance;
+  output wire [CL2_PF_THRESHOLD_W-1:0] ctl_pf_threshold;
 
   input wire [BANKS-1:0] bank_init_done;
-  input wire [BANKS-1:0] bank_err_valid;
-  input wire [BANKS*CL2_ERR_TYPE_W-1:0] bank_err_type;
-  input wire [BANKS*CL2_LA_W-1:0] bank_err_line;
-  input wire [BANKS*CL2_SYNDROME_W-1:0] bank_err_syndrome;
+  input wire [BANKS*CL2_ERR_PORTS-1:0] bank_err_valid;
+  input wire [BANKS*CL2_ERR_PORTS*CL2_ERR_TYPE_W-1:0] bank_err_type;
+  input wire [BANKS*CL2_ERR_PORTS*CL2_LA_W-1:0] bank_err_line;
+  input wire [BANKS*CL2_ERR_PORTS*CL2_SYNDROME_W-1:0] bank_err_syndrome;
   input wire [PORTS-1:0] axm_err_valid;
   input wire [PORTS*CL2_LA_W-1:0] axm_err_line;
   input wire [PORTS*CL2_BANK_ID_W-1:0] axm_err_bank;
+  /* verilator lint_off UNUSEDSIGNAL */  // no scrubber without HAS_ECC
+  input wire [BANKS-1:0] bank_scrub_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  input wire [BANKS*CL2_PEV_N-1:0] bank_perf_event;
+  input wire [CL2_NCORE-1:0] adp_req_event;
+  input wire [PORTS-1:0] axm_ar_event;
+  input wire [PORTS-1:0] axm_aw_event;
+
+  output wire [BANKS-1:0] mnt_req_valid;
+  output wire [BANKS*CL2_MOP_W-1:0] mnt_req_op;
+  output wire [BANKS*CL2_LA_W-1:0] mnt_req_line;
+  output wire [BANKS*CL2_SET_W-1:0] mnt_req_set;
+  output wire [BANKS*CL2_WAY_W-1:0] mnt_req_way;
+  input wire [BANKS-1:0] bank_mnt_take;
+  input wire [BANKS-1:0] bank_mnt_done;
+  input wire [BANKS*CL2_STATUS_W-1:0] bank_mnt_status;
+
+  reg [CL2_INT_W-1:0] int_status_q;
+  reg [CL2_INT_W-1:0] int_enable_q;
+  reg [CL2_PART_MASK_W-1:0] part_mask_q[0:CL2_PART_MASKS-1];
+  reg init_done_q;
+  wire [CL2_SCRUB_INTERVAL_W-1:0] scrub_interval;
+  wire [CL2_CNT_W-1:0] scrub_passes;
+  wire [CL2_NCORE-1:0] pf_enable;
+  wire [CL2_NCORE*CL2_PF_DEGREE_W-1:0] pf_degree;
+  wire [CL2_NCORE*CL2_PF_DISTANCE_W-1:0] pf_distance;
+  wire [CL2_PF_THRESHOLD_W-1:0] pf_threshold;
+
+  // UNIT RESPONSES
+  wire [DATA_W-1:0] elg_reg_rdata;
+  wire elg_reg_hit;
+  wire elg_reg_err;
+  wire [CL2_INT_ERR_W-1:0] elg_int_set;
+  wire [DATA_W-1:0] prf_reg_rdata;
+  wire prf_reg_hit;
+  wire [DATA_W-1:0] mnt_reg_rdata;
+  wire mnt_reg_hit;
+  wire mnt_reg_err;
+  wire [CL2_INT_W-CL2_INT_ERR_W-1:0] mnt_int_set;
 
   // APB DECODE
   // The same decode serves the setup cycle, where read data and PSLVERR are
@@ -106,39 +167,44 @@ module cl2_regs #(
   reg select_int_status;
   reg select_int_enable;
   reg [CL2_PART_MASKS-1:0] select_part_mask;
-  reg select_err_clear;
-  reg [COUNTERS-1:0] select_counter;
-
-  reg [CL2_INT_W-1:0] int_status_q;
-  reg [CL2_INT_W-1:0] int_enable_q;
-  reg [CL2_PART_MASK_W-1:0] part_mask_q[0:CL2_PART_MASKS-1];
-  reg init_done_q;
-  reg log_valid_q;
-  reg [CL2_ERR_TYPE_W-1:0] log_type_q;
-  reg [CL2_SYNDROME_W-1:0] log_syndrome_q;
-  reg [CL2_BANK_ID_W-1:0] log_bank_q;
-  reg [CL2_LA_W-1:0] log_line_q;
-  reg [CL2_CNT_W-1:0] counter_q[0:COUNTERS-1];
+  /* verilator lint_off UNUSEDSIGNAL */  // the scrubber and prefetcher may be left out
+  reg select_scrub_interval;
+  reg select_scrub_passes;
+  reg [CL2_NCORE-1:0] select_pf_ctrl;
+  reg select_pf_threshold;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam [CL2_APB_ADDR_W-1:0] PART_CORE_END = CL2_REG_PART_MASK_CORE
       + CL2_REG_STRIDE[CL2_APB_ADDR_W-1:0] * CL2_NCORE[CL2_APB_ADDR_W-1:0];
+  localparam [CL2_APB_ADDR_W-1:0] PF_CTRL_END = CL2_REG_PF_CTRL
+      + CL2_REG_STRIDE[CL2_APB_ADDR_W-1:0] * CL2_NCORE[CL2_APB_ADDR_W-1:0];
   wire [CL2_APB_ADDR_W-1:0] word_addr = {apb_paddr[CL2_APB_ADDR_W-1:2], 2'b00};
   wire in_part_core = (word_addr >= CL2_REG_PART_MASK_CORE) && (word_addr < PART_CORE_END);
-  wire [3:0] part_core_index = {1'b0, word_addr[4:2]};
+  wire in_pf_ctrl = (word_addr >= CL2_REG_PF_CTRL) && (word_addr < PF_CTRL_END);
+  wire [3:0] core_index = {1'b0, word_addr[4:2]};
 
   always @* begin
-    read_value        = {DATA_W{1'b0}};
-    mapped            = 1'b1;
-    read_only         = 1'b0;
-    select_int_status = 1'b0;
-    select_int_enable = 1'b0;
-    select_part_mask  = {CL2_PART_MASKS{1'b0}};
-    select_err_clear  = 1'b0;
-    select_counter    = {COUNTERS{1'b0}};
+    read_value            = {DATA_W{1'b0}};
+    mapped                = 1'b1;
+    read_only             = 1'b0;
+    select_int_status     = 1'b0;
+    select_int_enable     = 1'b0;
+    select_part_mask      = {CL2_PART_MASKS{1'b0}};
+    select_scrub_interval = 1'b0;
+    select_scrub_passes   = 1'b0;
+    select_pf_ctrl        = {CL2_NCORE{1'b0}};
+    select_pf_threshold   = 1'b0;
 
     if (in_part_core) begin
-      select_part_mask[part_core_index] = 1'b1;
-      read_value[CL2_PART_MASK_W-1:0]   = part_mask_q[part_core_index];
+      select_part_mask[core_index]    = 1'b1;
+      read_value[CL2_PART_MASK_W-1:0] = part_mask_q[core_index];
+    end else if (in_pf_ctrl) begin
+      select_pf_ctrl[core_index[2:0]] = 1'b1;
+      read_value[CL2_PF_ENABLE] = pf_enable[core_index[2:0]];
+      read_value[CL2_PF_DEGREE_LSB+:CL2_PF_DEGREE_W] =
+          pf_degree[core_index[2:0]*CL2_PF_DEGREE_W+:CL2_PF_DEGREE_W];
+      read_value[CL2_PF_DISTANCE_LSB+:CL2_PF_DISTANCE_W] =
+          pf_distance[core_index[2:0]*CL2_PF_DISTANCE_W+:CL2_PF_DISTANCE_W];
     end else begin
       case (word_addr)
         CL2_REG_ID: begin
@@ -169,58 +235,40 @@ module cl2_regs #(
           read_value[CL2_PART_MASK_W-1:0] = part_mask_q[CL2_NCORE];
           select_part_mask[CL2_NCORE] = 1'b1;
         end
-        CL2_REG_ERR_INFO: begin
-          read_value[CL2_ERR_INFO_VALID] = log_valid_q;
-          read_value[CL2_ERR_INFO_TYPE_LSB+:CL2_ERR_INFO_TYPE_W] = log_type_q;
-          read_value[CL2_ERR_INFO_SYNDROME_LSB+:CL2_ERR_INFO_SYNDROME_W] = log_syndrome_q;
-          read_value[CL2_ERR_INFO_BANK_LSB+:CL2_ERR_INFO_BANK_W] = log_bank_q;
-          read_only = 1'b1;
+        CL2_REG_SCRUB_INTERVAL: begin
+          read_value[CL2_SCRUB_INTERVAL_W-1:0] = scrub_interval;
+          select_scrub_interval = 1'b1;
         end
-        CL2_REG_ERR_ADDR_LO: begin
-          read_value = {log_line_q[DATA_W-CL2_OFFSET_W-1:0], {CL2_OFFSET_W{1'b0}}};
-          read_only  = 1'b1;
+        CL2_REG_SCRUB_PASSES: begin
+          read_value = scrub_passes;
+          select_scrub_passes = 1'b1;
         end
-        CL2_REG_ERR_ADDR_HI: begin
-          read_value[CL2_ERR_ADDR_HI_W-1:0] = log_line_q[CL2_LA_W-1:DATA_W-CL2_OFFSET_W];
-          read_only = 1'b1;
-        end
-        CL2_REG_ERR_CLEAR: begin
-          select_err_clear = 1'b1;
-        end
-        CL2_REG_CNT_ECC_CORR: begin
-          read_value = counter_q[CNT_ECC_CORR];
-          select_counter[CNT_ECC_CORR] = 1'b1;
-        end
-        CL2_REG_CNT_ECC_UNCORR: begin
-          read_value = counter_q[CNT_ECC_UNCORR];
-          select_counter[CNT_ECC_UNCORR] = 1'b1;
-        end
-        CL2_REG_CNT_BUS_ERR: begin
-          read_value = counter_q[CNT_BUS_ERR];
-          select_counter[CNT_BUS_ERR] = 1'b1;
-        end
-        CL2_REG_CNT_PROTO_ERR: begin
-          read_value = counter_q[CNT_PROTO_ERR];
-          select_counter[CNT_PROTO_ERR] = 1'b1;
+        CL2_REG_PF_THRESHOLD: begin
+          read_value[CL2_PF_THRESHOLD_W-1:0] = pf_threshold;
+          select_pf_threshold = 1'b1;
         end
         default: begin
-          mapped = 1'b0;
+          read_value = elg_reg_rdata | prf_reg_rdata | mnt_reg_rdata;
+          mapped = elg_reg_hit || prf_reg_hit || mnt_reg_hit;
         end
       endcase
     end
   end
 
+  wire access_error = !mapped || (apb_pwrite && read_only) || elg_reg_err || mnt_reg_err;
+
   // APB RESPONSE
   // An access phase whose setup phase fell inside reset has no registered
   // read data yet, so it gets one wait state while the data is registered.
+  // A write takes effect only if its setup phase found no error.
   wire setup = apb_psel && !apb_penable;
   wire access = apb_psel && apb_penable;
   reg setup_seen_q;
   wire late_access = access && !setup_seen_q;
   wire capture = setup || late_access;
-  wire write_ok = access && apb_pready && apb_pwrite && mapped && !read_only;
   reg [DATA_W-1:0] prdata_q;
   reg pslverr_q;
+  wire write_ok = access && apb_pready && apb_pwrite && !pslverr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,7 +278,7 @@ module cl2_regs #(
     end else begin
       setup_seen_q <= capture || (setup_seen_q && !(access && apb_pready));
       prdata_q     <= (capture && !apb_pwrite) ? read_value : {DATA_W{1'b0}};
-      pslverr_q    <= capture && (!mapped || (apb_pwrite && read_only));
+      pslverr_q    <= capture && access_error;
     end
   end
 
@@ -248,134 +296,15 @@ module cl2_regs #(
     end
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */  // only the scrub pass count is 32 bits wide
   wire [DATA_W-1:0] write_bits = apb_pwdata & lane_mask;
-
-  // EVENT INPUT REGISTERS
-  reg [BANKS-1:0] bank_event_q;
-  reg [BANKS*CL2_ERR_TYPE_W-1:0] bank_type_q;
-  reg [BANKS*CL2_LA_W-1:0] bank_line_q;
-  reg [BANKS*CL2_SYNDROME_W-1:0] bank_syndrome_q;
-  reg [PORTS-1:0] axm_event_q;
-  reg [PORTS*CL2_LA_W-1:0] axm_line_q;
-  reg [PORTS*CL2_BANK_ID_W-1:0] axm_bank_q;
-  reg [EVENT_W-1:0] event_count_q[0:COUNTERS-1];
-  reg [EVENT_W-1:0] event_count[0:COUNTERS-1];
-
-  always @* begin : event_tally
-    integer source;
-    integer kind;
-    for (kind = 0; kind < COUNTERS; kind = kind + 1) begin
-      event_count[kind] = {EVENT_W{1'b0}};
-    end
-    for (source = 0; source < BANKS; source = source + 1) begin
-      if (bank_err_valid[source]) begin
-        case (bank_err_type[source*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W])
-          CL2_ERR_ECC_CORR: event_count[CNT_ECC_CORR] = event_count[CNT_ECC_CORR] + 1'b1;
-          CL2_ERR_ECC_UNCORR: event_count[CNT_ECC_UNCORR] = event_count[CNT_ECC_UNCORR] + 1'b1;
-          CL2_ERR_FILL_BUS, CL2_ERR_WB_BUS:
-          event_count[CNT_BUS_ERR] = event_count[CNT_BUS_ERR] + 1'b1;
-          CL2_ERR_PROTOCOL: event_count[CNT_PROTO_ERR] = event_count[CNT_PROTO_ERR] + 1'b1;
-          default: ;
-        endcase
-      end
-    end
-    for (source = 0; source < PORTS; source = source + 1) begin
-      if (axm_err_valid[source]) begin
-        event_count[CNT_BUS_ERR] = event_count[CNT_BUS_ERR] + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin : event_capture
-    integer kind;
-    if (!rst_n) begin
-      bank_event_q <= {BANKS{1'b0}};
-      axm_event_q  <= {PORTS{1'b0}};
-      for (kind = 0; kind < COUNTERS; kind = kind + 1) begin
-        event_count_q[kind] <= {EVENT_W{1'b0}};
-      end
-    end else begin
-      bank_event_q <= bank_err_valid;
-      axm_event_q  <= axm_err_valid;
-      for (kind = 0; kind < COUNTERS; kind = kind + 1) begin
-        event_count_q[kind] <= event_count[kind];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    bank_type_q     <= bank_err_type;
-    bank_line_q     <= bank_err_line;
-    bank_syndrome_q <= bank_err_syndrome;
-    axm_line_q      <= axm_err_line;
-    axm_bank_q      <= axm_err_bank;
-  end
-
-  // EVENT DECODE
-  // Among events in one cycle the lowest bank is logged, and on a tie the
-  // lower type. A write error of a bank is reported by its AXI master.
-  reg [CL2_INT_W-1:0] int_set;
-  reg log_hit;
-  reg [CL2_ERR_TYPE_W-1:0] log_type;
-  reg [CL2_SYNDROME_W-1:0] log_syndrome;
-  reg [CL2_BANK_ID_W-1:0] log_bank;
-  reg [CL2_LA_W-1:0] log_line;
-
-  always @* begin : event_decode
-    integer source;
-    integer port;
-    reg [CL2_ERR_TYPE_W-1:0] kind;
-    reg axm_hit;
-    reg bank_hit;
-    reg [CL2_LA_W-1:0] axm_line;
-    int_set      = {CL2_INT_W{1'b0}};
-    log_hit      = 1'b0;
-    log_type     = CL2_ERR_NONE;
-    log_syndrome = {CL2_SYNDROME_W{1'b0}};
-    log_bank     = {CL2_BANK_ID_W{1'b0}};
-    log_line     = {CL2_LA_W{1'b0}};
-    for (port = 0; port < PORTS; port = port + 1) begin
-      if (axm_event_q[port]) begin
-        int_set[CL2_INT_WB_BUS] = 1'b1;
-      end
-    end
-    for (source = 0; source < BANKS; source = source + 1) begin
-      kind = bank_type_q[source*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W];
-      if (bank_event_q[source] && (kind != CL2_ERR_NONE) && (kind <= CL2_ERR_PROTOCOL)) begin
-        int_set[kind-1'b1] = 1'b1;
-      end
-    end
-    for (source = BANKS - 1; source >= 0; source = source - 1) begin
-      axm_hit  = 1'b0;
-      axm_line = {CL2_LA_W{1'b0}};
-      for (port = PORTS - 1; port >= 0; port = port - 1) begin
-        if (axm_event_q[port]
-            && (axm_bank_q[port*CL2_BANK_ID_W+:CL2_BANK_ID_W] == source[CL2_BANK_ID_W-1:0])) begin
-          axm_hit  = 1'b1;
-          axm_line = axm_line_q[port*CL2_LA_W+:CL2_LA_W];
-        end
-      end
-      kind = bank_type_q[source*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W];
-      bank_hit = bank_event_q[source] && (kind != CL2_ERR_NONE) && (kind <= CL2_ERR_PROTOCOL);
-      if (bank_hit && (!axm_hit || (kind <= CL2_ERR_WB_BUS))) begin
-        log_hit      = 1'b1;
-        log_type     = kind;
-        log_syndrome = bank_syndrome_q[source*CL2_SYNDROME_W+:CL2_SYNDROME_W];
-        log_bank     = source[CL2_BANK_ID_W-1:0];
-        log_line     = bank_line_q[source*CL2_LA_W+:CL2_LA_W];
-      end else if (axm_hit) begin
-        log_hit      = 1'b1;
-        log_type     = CL2_ERR_WB_BUS;
-        log_syndrome = {CL2_SYNDROME_W{1'b0}};
-        log_bank     = source[CL2_BANK_ID_W-1:0];
-        log_line     = axm_line;
-      end
-    end
-  end
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // INTERRUPTS
   // A new event wins over a write-1-to-clear in the same cycle, so no event
   // is lost.
+  wire [CL2_INT_W-1:0] int_set = {mnt_int_set, elg_int_set};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       int_status_q <= {CL2_INT_W{1'b0}};
@@ -403,51 +332,6 @@ module cl2_regs #(
   end
 
   assign irq = irq_q;
-
-  // ERROR LOG
-  // An error in the cycle that ERR_CLEAR is written is logged.
-  wire log_clear = write_ok && select_err_clear && write_bits[CL2_ERR_CLEAR_VALID];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_valid_q    <= 1'b0;
-      log_type_q     <= CL2_ERR_NONE;
-      log_syndrome_q <= {CL2_SYNDROME_W{1'b0}};
-      log_bank_q     <= {CL2_BANK_ID_W{1'b0}};
-      log_line_q     <= {CL2_LA_W{1'b0}};
-    end else if (log_hit && (!log_valid_q || log_clear)) begin
-      log_valid_q    <= 1'b1;
-      log_type_q     <= log_type;
-      log_syndrome_q <= log_syndrome;
-      log_bank_q     <= log_bank;
-      log_line_q     <= log_line;
-    end else if (log_clear) begin
-      log_valid_q <= 1'b0;
-    end
-  end
-
-  // ERROR COUNTERS
-  // A write sets the counter and drops the events counted in that cycle.
-  always @(posedge clk or negedge rst_n) begin : counter_update
-    integer kind;
-    reg [CL2_CNT_W:0] sum;
-    if (!rst_n) begin
-      for (kind = 0; kind < COUNTERS; kind = kind + 1) begin
-        counter_q[kind] <= {CL2_CNT_W{1'b0}};
-      end
-    end else begin
-      for (kind = 0; kind < COUNTERS; kind = kind + 1) begin
-        sum = {1'b0, counter_q[kind]} + {{(CL2_CNT_W + 1 - EVENT_W) {1'b0}}, event_count_q[kind]};
-        if (write_ok && select_counter[kind]) begin
-          counter_q[kind] <= (counter_q[kind] & ~lane_mask) | write_bits;
-        end else if (sum[CL2_CNT_W]) begin
-          counter_q[kind] <= {CL2_CNT_W{1'b1}};
-        end else begin
-          counter_q[kind] <= sum[CL2_CNT_W-1:0];
-        end
-      end
-    end
-  end
 
   // PARTITION MASKS
   reg mask_write_q;
@@ -479,6 +363,127 @@ module cl2_regs #(
 
   assign ctl_mask_write = mask_write_q;
 
+  // SCRUBBER
+  // Several banks can end a pass in one cycle, so the pulses are added up
+  // and registered before the count adds them.
+  generate
+    if (HAS_ECC != 0) begin : g_scrub
+      reg [CL2_SCRUB_INTERVAL_W-1:0] interval_q;
+      reg [CL2_CNT_W-1:0] passes_q;
+      reg [PASS_W-1:0] pass_count;
+      reg [PASS_W-1:0] pass_count_q;
+
+      always @* begin : pass_tally
+        integer bank;
+        pass_count = {PASS_W{1'b0}};
+        for (bank = 0; bank < BANKS; bank = bank + 1) begin
+          pass_count = pass_count + {{(PASS_W - 1) {1'b0}}, bank_scrub_pass[bank]};
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin : scrub_update
+        reg [CL2_CNT_W:0] sum;
+        if (!rst_n) begin
+          interval_q   <= {CL2_SCRUB_INTERVAL_W{1'b0}};
+          passes_q     <= {CL2_CNT_W{1'b0}};
+          pass_count_q <= {PASS_W{1'b0}};
+        end else begin
+          pass_count_q <= pass_count;
+          if (write_ok && select_scrub_interval) begin
+            interval_q <= (interval_q & ~lane_mask[CL2_SCRUB_INTERVAL_W-1:0])
+                | write_bits[CL2_SCRUB_INTERVAL_W-1:0];
+          end
+          sum = {1'b0, passes_q} + {{(CL2_CNT_W + 1 - PASS_W) {1'b0}}, pass_count_q};
+          if (write_ok && select_scrub_passes) begin
+            passes_q <= (passes_q & ~lane_mask) | write_bits;
+          end else if (sum[CL2_CNT_W]) begin
+            passes_q <= {CL2_CNT_W{1'b1}};
+          end else begin
+            passes_q <= sum[CL2_CNT_W-1:0];
+          end
+        end
+      end
+
+      assign scrub_interval = interval_q;
+      assign scrub_passes   = passes_q;
+    end else begin : g_no_scrub
+      assign scrub_interval = {CL2_SCRUB_INTERVAL_W{1'b0}};
+      assign scrub_passes   = {CL2_CNT_W{1'b0}};
+    end
+  endgenerate
+
+  assign ctl_scrub_interval = scrub_interval;
+
+  // PREFETCHER
+  // A degree or distance written as 0 is kept as 1, and a threshold above
+  // the MSHR count is kept as the MSHR count.
+  generate
+    if (HAS_PREFETCH != 0) begin : g_pf
+      reg [CL2_NCORE-1:0] enable_q;
+      reg [CL2_PF_DEGREE_W-1:0] degree_q[0:CL2_NCORE-1];
+      reg [CL2_PF_DISTANCE_W-1:0] distance_q[0:CL2_NCORE-1];
+      reg [CL2_PF_THRESHOLD_W-1:0] threshold_q;
+      wire [CL2_PF_THRESHOLD_W-1:0] threshold_new = (threshold_q
+          & ~lane_mask[CL2_PF_THRESHOLD_W-1:0]) | write_bits[CL2_PF_THRESHOLD_W-1:0];
+
+      always @(posedge clk or negedge rst_n) begin : pf_update
+        integer core;
+        reg [DATA_W-1:0] merged;
+        if (!rst_n) begin
+          enable_q    <= {CL2_NCORE{1'b0}};
+          threshold_q <= PF_THRESHOLD_RESET;
+          for (core = 0; core < CL2_NCORE; core = core + 1) begin
+            degree_q[core]   <= PF_DEGREE_RESET;
+            distance_q[core] <= PF_DISTANCE_RESET;
+          end
+        end else begin
+          for (core = 0; core < CL2_NCORE; core = core + 1) begin
+            if (write_ok && select_pf_ctrl[core]) begin
+              merged = {DATA_W{1'b0}};
+              merged[CL2_PF_ENABLE] = enable_q[core];
+              merged[CL2_PF_DEGREE_LSB+:CL2_PF_DEGREE_W] = degree_q[core];
+              merged[CL2_PF_DISTANCE_LSB+:CL2_PF_DISTANCE_W] = distance_q[core];
+              merged = (merged & ~lane_mask) | write_bits;
+              enable_q[core] <= merged[CL2_PF_ENABLE];
+              if (merged[CL2_PF_DEGREE_LSB+:CL2_PF_DEGREE_W] == {CL2_PF_DEGREE_W{1'b0}}) begin
+                degree_q[core] <= PF_DEGREE_RESET;
+              end else begin
+                degree_q[core] <= merged[CL2_PF_DEGREE_LSB+:CL2_PF_DEGREE_W];
+              end
+              if (merged[CL2_PF_DISTANCE_LSB+:CL2_PF_DISTANCE_W] == {CL2_PF_DISTANCE_W{1'b0}}) begin
+                distance_q[core] <= PF_DISTANCE_RESET;
+              end else begin
+                distance_q[core] <= merged[CL2_PF_DISTANCE_LSB+:CL2_PF_DISTANCE_W];
+              end
+            end
+          end
+          if (write_ok && select_pf_threshold) begin
+            threshold_q <= (threshold_new > PF_THRESHOLD_MAX) ? PF_THRESHOLD_MAX : threshold_new;
+          end
+        end
+      end
+
+      genvar core_slot;
+      for (core_slot = 0; core_slot < CL2_NCORE; core_slot = core_slot + 1) begin : g_core
+        assign pf_degree[core_slot*CL2_PF_DEGREE_W+:CL2_PF_DEGREE_W] = degree_q[core_slot];
+        assign pf_distance[core_slot*CL2_PF_DISTANCE_W+:CL2_PF_DISTANCE_W] = distance_q[core_slot];
+      end
+
+      assign pf_enable    = enable_q;
+      assign pf_threshold = threshold_q;
+    end else begin : g_no_pf
+      assign pf_enable    = {CL2_NCORE{1'b0}};
+      assign pf_degree    = {(CL2_NCORE * CL2_PF_DEGREE_W) {1'b0}};
+      assign pf_distance  = {(CL2_NCORE * CL2_PF_DISTANCE_W) {1'b0}};
+      assign pf_threshold = {CL2_PF_THRESHOLD_W{1'b0}};
+    end
+  endgenerate
+
+  assign ctl_pf_enable    = pf_enable;
+  assign ctl_pf_degree    = pf_degree;
+  assign ctl_pf_distance  = pf_distance;
+  assign ctl_pf_threshold = pf_threshold;
+
   // INIT DONE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -489,5 +494,76 @@ module cl2_regs #(
   end
 
   assign ctl_init_done = init_done_q;
+
+  // UNITS
+  cl2_errlog #(
+      .BANKS(BANKS)
+  ) u_errlog (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_reg_addr     (word_addr),
+      .ctl_reg_pwrite   (apb_pwrite),
+      .ctl_reg_wdata    (apb_pwdata),
+      .ctl_reg_wmask    (lane_mask),
+      .ctl_reg_write    (write_ok),
+      .elg_reg_rdata    (elg_reg_rdata),
+      .elg_reg_hit      (elg_reg_hit),
+      .elg_reg_err      (elg_reg_err),
+      .elg_int_set      (elg_int_set),
+      .bank_err_valid   (bank_err_valid),
+      .bank_err_type    (bank_err_type),
+      .bank_err_line    (bank_err_line),
+      .bank_err_syndrome(bank_err_syndrome),
+      .axm_err_valid    (axm_err_valid),
+      .axm_err_line     (axm_err_line),
+      .axm_err_bank     (axm_err_bank)
+  );
+
+  cl2_perf #(
+      .BANKS       (BANKS),
+      .HAS_PREFETCH(HAS_PREFETCH),
+      .HAS_ECC     (HAS_ECC),
+      .HAS_COUNTERS(HAS_COUNTERS)
+  ) u_perf (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_reg_addr   (word_addr),
+      .ctl_reg_wdata  (apb_pwdata),
+      .ctl_reg_wmask  (lane_mask),
+      .ctl_reg_read   (capture && !apb_pwrite),
+      .ctl_reg_write  (write_ok),
+      .prf_reg_rdata  (prf_reg_rdata),
+      .prf_reg_hit    (prf_reg_hit),
+      .bank_perf_event(bank_perf_event),
+      .adp_req_event  (adp_req_event),
+      .axm_ar_event   (axm_ar_event),
+      .axm_aw_event   (axm_aw_event)
+  );
+
+  cl2_maint #(
+      .BANKS(BANKS),
+      .SETS (SETS)
+  ) u_maint (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_reg_addr   (word_addr),
+      .ctl_reg_pwrite (apb_pwrite),
+      .ctl_reg_wdata  (apb_pwdata),
+      .ctl_reg_wmask  (lane_mask),
+      .ctl_reg_write  (write_ok),
+      .ctl_init_done  (init_done_q),
+      .mnt_reg_rdata  (mnt_reg_rdata),
+      .mnt_reg_hit    (mnt_reg_hit),
+      .mnt_reg_err    (mnt_reg_err),
+      .mnt_int_set    (mnt_int_set),
+      .mnt_req_valid  (mnt_req_valid),
+      .mnt_req_op     (mnt_req_op),
+      .mnt_req_line   (mnt_req_line),
+      .mnt_req_set    (mnt_req_set),
+      .mnt_req_way    (mnt_req_way),
+      .bank_mnt_take  (bank_mnt_take),
+      .bank_mnt_done  (bank_mnt_done),
+      .bank_mnt_status(bank_mnt_status)
+  );
 
 endmodule

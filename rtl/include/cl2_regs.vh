@@ -17,6 +17,22 @@ localparam [11:0] CL2_REG_CNT_ECC_CORR = 12'h090;
 localparam [11:0] CL2_REG_CNT_ECC_UNCORR = 12'h094;
 localparam [11:0] CL2_REG_CNT_BUS_ERR = 12'h098;
 localparam [11:0] CL2_REG_CNT_PROTO_ERR = 12'h09C;
+localparam [11:0] CL2_REG_ERR_OVERFLOW = 12'h0A0;
+localparam [11:0] CL2_REG_SCRUB_INTERVAL = 12'h0C0;
+localparam [11:0] CL2_REG_SCRUB_PASSES = 12'h0C4;
+localparam [11:0] CL2_REG_MNT_CMD = 12'h100;
+localparam [11:0] CL2_REG_MNT_STATUS = 12'h104;
+localparam [11:0] CL2_REG_MNT_ADDR_LO = 12'h108;
+localparam [11:0] CL2_REG_MNT_ADDR_HI = 12'h10C;
+localparam [11:0] CL2_REG_MNT_ROW = 12'h110;
+localparam [11:0] CL2_REG_FLUSH_CTRL = 12'h120;
+localparam [11:0] CL2_REG_FLUSH_PROGRESS = 12'h124;
+localparam [11:0] CL2_REG_PF_CTRL = 12'h200;  // core i at +4*i, i = 0..7
+localparam [11:0] CL2_REG_PF_THRESHOLD = 12'h220;
+localparam [11:0] CL2_REG_PERF_CTRL = 12'h400;
+localparam [11:0] CL2_REG_PERF_CORE_REQ = 12'h480;  // core c at +8*c
+localparam [11:0] CL2_REG_PERF_AXI = 12'h4C0;  // port p reads at +16*p, writes at +16*p+8
+localparam [11:0] CL2_REG_PERF_BANK = 12'h600;  // bank b, event e at +0x80*b+8*e
 
 // FIXED VALUES
 localparam [31:0] CL2_ID_VALUE = 32'h434C_3200;
@@ -37,12 +53,15 @@ localparam integer CL2_BUILD_COUNTERS = 12;
 localparam integer CL2_STATUS_INIT_DONE = 0;
 
 // INT_STATUS AND INT_ENABLE
-localparam integer CL2_INT_W = 5;
+localparam integer CL2_INT_W = 7;
 localparam integer CL2_INT_ECC_CORR = 0;
 localparam integer CL2_INT_ECC_UNCORR = 1;
 localparam integer CL2_INT_FILL_BUS = 2;
 localparam integer CL2_INT_WB_BUS = 3;
 localparam integer CL2_INT_PROTOCOL = 4;
+localparam integer CL2_INT_ERR_W = 5;  // bits 4:0 are the error events
+localparam integer CL2_INT_MNT_DONE = 5;
+localparam integer CL2_INT_FLUSH_DONE = 6;
 
 // PARTITION MASKS
 localparam integer CL2_PART_MASK_W = 16;
@@ -60,5 +79,47 @@ localparam integer CL2_ERR_INFO_BANK_W = 2;
 localparam integer CL2_ERR_ADDR_HI_W = 12;
 localparam integer CL2_ERR_CLEAR_VALID = 0;
 
+// ERROR EVENT PORTS OF A BANK
+// Every port carries its own valid, type, line and syndrome, so a bank can
+// report one event per port in the same cycle.
+localparam integer CL2_ERR_PORTS = 3;
+localparam integer CL2_ERR_PORT_ARRAY = 0;  // data-array reads, ECC events
+localparam integer CL2_ERR_PORT_FILL = 1;  // fill bus errors
+localparam integer CL2_ERR_PORT_PROTOCOL = 2;  // protocol errors
+
 // ERROR COUNTERS
 localparam integer CL2_CNT_W = 32;
+
+// SCRUBBER
+localparam integer CL2_SCRUB_INTERVAL_W = 24;
+
+// MAINTENANCE
+localparam integer CL2_MNT_CMD_OP_LSB = 0;
+localparam integer CL2_MNT_STATUS_BUSY = 0;
+localparam integer CL2_MNT_STATUS_FLUSH = 1;
+localparam integer CL2_MNT_STATUS_OP_LSB = 4;  // status of the last operation, 2 bits
+localparam integer CL2_MNT_STATUS_FLUSH_ERR = 6;
+localparam integer CL2_MNT_ADDR_HI_W = 12;
+localparam integer CL2_MNT_ROW_WAY_LSB = 0;
+localparam integer CL2_MNT_ROW_SET_LSB = 4;
+localparam integer CL2_MNT_ROW_SET_W = 16;
+localparam integer CL2_MNT_ROW_BANK_LSB = 24;
+localparam integer CL2_FLUSH_CTRL_START = 0;
+
+// PREFETCHER
+localparam integer CL2_PF_ENABLE = 0;
+localparam integer CL2_PF_DEGREE_LSB = 4;
+localparam integer CL2_PF_DEGREE_W = 3;
+localparam integer CL2_PF_DISTANCE_LSB = 8;
+localparam integer CL2_PF_DISTANCE_W = 4;
+localparam integer CL2_PF_THRESHOLD_W = 6;
+localparam integer CL2_PF_THRESHOLD_MAX = 32;
+localparam integer CL2_PF_THRESHOLD_RESET = 24;
+
+// PERFORMANCE COUNTERS
+localparam integer CL2_PERF_CTRL_FREEZE = 0;
+localparam integer CL2_PERF_CTRL_CLEAR = 1;
+localparam integer CL2_PERF_LOW_W = 32;  // bits 31:0 at +0, bits 47:32 at +4
+localparam integer CL2_PERF_STRIDE = 8;
+localparam integer CL2_PERF_AXI_STRIDE = 16;
+localparam integer CL2_PERF_BANK_STRIDE = 128;
