@@ -346,7 +346,7 @@ module perf_tb;
   logic [SLOTS-1:0] hot = '0;
 
   always @(negedge clk) begin
-    logic [SLOTS-1:0] fire = '0;
+    automatic logic [SLOTS-1:0] fire = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       fire[slot] = hot[slot] || (events_on && chance(rate[slot]));
     end
