@@ -561,7 +561,7 @@ Bank and registers
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 10 10 56
+   :widths: 24 10 12 54
 
    * - signal
      - at bank
@@ -575,33 +575,134 @@ Bank and registers
      - in
      - 1
      - pulse when any mask is written, wakes waiting misses
+   * - ``ctl_scrub_interval``
+     - in
+     - 24
+     - cycles between two scrub operations, 0 stops the scrubber
    * - ``bank_init_done``
      - out
      - 1
      - level, tag and directory initialization finished
    * - ``bank_err_valid``
      - out
-     - 1
-     - error event pulse
+     - 3
+     - one error event per port and cycle
    * - ``bank_err_type``
      - out
-     - 3
-     - ``CL2_ERR_*`` type
+     - 3 x 3
+     - ``CL2_ERR_*`` type of each port
    * - ``bank_err_line``
      - out
-     - 38
-     - line address
+     - 3 x 38
+     - line address of each port
    * - ``bank_err_syndrome``
      - out
-     - 8
-     - ECC syndrome, 0 for other types
+     - 3 x 8
+     - ECC syndrome of each port, 0 for other types
+   * - ``bank_scrub_pass``
+     - out
+     - 1
+     - pulse when the scrubber has finished a pass over every row
+   * - ``bank_perf_event``
+     - out
+     - 13
+     - one pulse per ``CL2_PEV_*`` event and cycle
+   * - ``mnt_req_*``, ``bank_mnt_*``
+     - in, out
+     -
+     - maintenance port, see Maintenance port
+
+Every output is driven from a register in the bank. The three error ports
+have fixed sources (``CL2_ERR_PORT_*`` in ``cl2_regs.vh``):
+
+- Port 0 carries the ECC events of data-array reads (reads for a core, victim
+  reads, scrub and merge reads). The array reads one line per cycle, so one
+  port is enough. An uncorrectable word in a line ranks above a corrected
+  one.
+- Port 1 carries fill bus errors.
+- Port 2 carries protocol errors.
+
+The register block counts every event on every port in the cycle it
+arrives, so a bank never has to drop or delay an event.
 
 ``cl2_regs`` has the parameters ``BANKS``, ``SETS`` and the five ``HAS_*``
-options. Besides the APB port and ``irq`` it drives ``ctl_part_mask``,
-``ctl_mask_write`` and ``ctl_init_done`` (registered AND of
-``bank_init_done``), and takes ``bank_init_done``, ``bank_err_*`` of every
-bank and ``axm_err_*`` of both AXI masters. ``cl2_io_decerr`` has ``clk``,
-``rst_n``, ``ctl_init_done`` and every ``io_axi_*`` port.
+options. It contains the APB decode, the interrupt, mask, scrubber and
+prefetcher registers, and three units: the error log (``cl2_errlog``), the
+performance counters (``cl2_perf``) and the maintenance sequencer
+(``cl2_maint``, with one ``cl2_maint_walk`` per bank).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 22 44
+
+   * - ``cl2_regs`` port
+     - dir
+     - width
+     - source or sink
+   * - ``apb_*``, ``irq``
+     - both
+     - as the interface
+     - top-level pins
+   * - ``ctl_part_mask``, ``ctl_mask_write``, ``ctl_init_done``
+     - out
+     - 144, 1, 1
+     - banks, I/O port
+   * - ``ctl_scrub_interval``
+     - out
+     - 24
+     - banks
+   * - ``ctl_pf_enable``, ``ctl_pf_degree``, ``ctl_pf_distance``,
+       ``ctl_pf_threshold``
+     - out
+     - 8, 8 x 3, 8 x 4, 6
+     - prefetcher, fields of core *c* at ``[c*W +: W]``
+   * - ``bank_init_done``, ``bank_scrub_pass``
+     - in
+     - BANKS each
+     - banks
+   * - ``bank_err_valid``, ``_type``, ``_line``, ``_syndrome``
+     - in
+     - BANKS x 3 x (1, 3, 38, 8)
+     - banks, port *k* of bank *b* at field 3\ *b* + *k*
+   * - ``axm_err_valid``, ``_line``, ``_bank``
+     - in
+     - 2 x (1, 38, 2)
+     - AXI masters, B with SLVERR or DECERR
+   * - ``bank_perf_event``
+     - in
+     - BANKS x 13
+     - banks, event *e* of bank *b* at bit 13\ *b* + *e*
+   * - ``adp_req_event``
+     - in
+     - 8
+     - core port adapters, one pulse per request taken from the core's REQ
+       channel
+   * - ``axm_ar_event``, ``axm_aw_event``
+     - in
+     - 2, 2
+     - top level, ``mem_axi_arvalid & mem_axi_arready`` and
+       ``mem_axi_awvalid & mem_axi_awready`` of each port
+   * - ``mnt_req_valid``, ``_op``, ``_line``, ``_set``, ``_way``
+     - out
+     - BANKS x (1, 3, 38, SET_W, 4)
+     - banks
+   * - ``bank_mnt_take``, ``bank_mnt_done``, ``bank_mnt_status``
+     - in
+     - BANKS x (1, 1, 2)
+     - banks
+
+Read data and PSLVERR are registered in the setup phase of a transfer, and a
+write takes effect in its access phase. The units share an internal register
+port from ``cl2_regs``: the word address, ``PWRITE``, ``PWDATA`` and the byte
+mask in both phases, a read pulse in the setup phase and a write pulse in the
+access phase of a write that got no PSLVERR. Each unit answers with its read
+data, a hit for its own offsets and an error flag. A unit's read data is zero
+outside its offsets, so the block ORs them.
+
+Every event input is registered or tallied in its first cycle. An event at an
+input in cycle *t* is in the counts and the log at the end of *t*\ +1 and is
+seen by a read whose setup phase is in *t*\ +2. ``cl2_io_decerr`` has
+``clk``, ``rst_n``, ``ctl_init_done`` and every ``io_axi_*`` port.
 
 Data array
 ~~~~~~~~~~
@@ -832,6 +933,97 @@ Performance events
 Each bank drives ``bank_perf_event`` with one pulse per ``CL2_PEV_*`` event
 and cycle. The counter block counts them, the requests of each core and the
 AR and AW handshakes of each memory port.
+
+Error log
+~~~~~~~~~
+
+``cl2_errlog`` takes the three error ports of every bank and the error report
+of each AXI master, up to ``BANKS`` x 3 + 2 events per cycle.
+
+- A tally counts the events of each counter kind straight from the input
+  registers of the sources and registers the counts, their total and the
+  total less one. The counters add the registered counts one cycle later,
+  so the 32-bit adds start from flops.
+- In parallel the inputs are registered, and the decode picks the event to
+  log, lowest bank first, then lowest type, then lowest port with the AXI
+  master last.
+- ``ERR_OVERFLOW`` adds the total, or the total less one when the log takes
+  an event in that cycle.
+
+An event with type 0, 6 or 7 is not an error event. It is neither counted nor
+logged and sets no interrupt bit.
+
+Maintenance sequencer
+~~~~~~~~~~~~~~~~~~~~~
+
+``cl2_maint`` holds the maintenance registers and one ``cl2_maint_walk`` per
+bank. A walk unit drives its bank's ``mnt_req_*`` from registers and has two
+jobs:
+
+- A single operation is loaded into the offer register of its bank when
+  ``MNT_CMD`` is written. The bank of a by-address operation comes from
+  ``cl2_bank_of`` of ``MNT_ADDR``, and its ``mnt_req_set`` is ``cl2_set_of``
+  of the line with way 0. A by-way operation takes bank, set and way from
+  ``MNT_ROW`` and sends line 0.
+- A flush loads row 0 (set 0, way 0) with ``CL2_MOP_CLEAN_INV_WAY`` into
+  every bank at once. In the cycle a row is taken the next one is loaded, so
+  a bank that takes every cycle gets one operation per cycle. The walk never
+  waits for completions.
+
+Each walk unit counts the operations taken and not yet done, and the
+operations done during the flush. ``bank_mnt_done`` carries no tag, so only
+numbers are kept and a bank may finish operations in any order.
+``FLUSH_PROGRESS`` is the sum over banks of the done count without its four
+low bits, registered. The flush ends in the cycle in which no bank has an
+offer or an outstanding operation. That cycle clears ``MNT_STATUS.FLUSH``,
+sets the interrupt bit and loads the last progress value. A single operation
+ends with the first ``bank_mnt_done`` of its bank.
+
+Commands are refused in the setup phase of the write. Nothing else can start
+an operation, so a command not refused finds the sequencer idle in its access
+phase.
+
+The bank must meet the following for the sequencer and the guarantees of the
+Maintenance section in the interface document:
+
+- ``bank_mnt_take`` is high only while ``mnt_req_valid`` is high. The offer
+  does not change until it is taken.
+- Every taken operation gives exactly one ``bank_mnt_done``, at the earliest
+  in the cycle after ``bank_mnt_take``. ``bank_mnt_status`` is valid with it.
+  Operations of the bank's scrubber give no ``bank_mnt_done``.
+- ``bank_mnt_done`` follows the last snoop response of the operation and the
+  last W beat of its memory write, if it has one.
+- A by-way operation also waits for every victim entry of its set that was
+  allocated before it was taken to send its last W beat. A line evicted just
+  ahead of the walk therefore reaches its AXI port before the flush ends.
+- An operation on a line that has an active MSHR waits in that line's chain
+  like a request.
+- A line brought back into a way after the walk has passed it is not
+  cleaned again.
+
+Performance counters
+~~~~~~~~~~~~~~~~~~~~
+
+``cl2_perf`` keeps 76 counter slots: bank *b* event *e* at 16\ *b* + *e*,
+core *c* at 64 + *c*, and AXI port *p* reads and writes at 72 + 2\ *p* and
+73 + 2\ *p*. Only the slots of the build have flops. Each counter has an
+event register, a 32-bit low half, a carry register and a 16-bit high half.
+The event is counted into the low half one cycle after it arrives, and the
+carry out of the low half is added to the high half one cycle later. The
+longest add is therefore a 32-bit increment from flops.
+
+The count of a cycle is the high half plus the pending carry, joined to the
+low half, and that is what a read returns. A low-half read registers the high
+half plus carry of its slot in a snapshot register with the slot number, and
+a high-half read of the same slot as the next read returns the snapshot. A
+write to either half drops the slot's event of that cycle, and a write to the
+high half also drops a pending carry, so the written value is kept exactly.
+FREEZE gates the counting, and pending carries still move, which leaves the
+counts unchanged.
+
+The event inputs must be one-cycle pulses from registers. A bank pulses each
+``CL2_PEV_*`` bit at most once per cycle, and hit and miss count requests of
+the cores and the I/O port at their first pass through P4, not replays.
 
 Budgets
 -------

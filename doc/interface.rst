@@ -968,9 +968,19 @@ Registers
 
 Registers are 32 bits wide at byte offsets on the APB port. An access to an
 unmapped offset or a write to a read-only register gets PSLVERR and has no
-effect. A read of ``ERR_CLEAR`` returns zero without an error. Bits not listed
-read zero and ignore writes. A write takes effect at the end of its access
-phase and is seen by a read in the next transfer.
+effect, and so does a maintenance command that is refused (see Maintenance).
+Reads of the write-only registers ``ERR_CLEAR``, ``MNT_CMD`` and
+``FLUSH_CTRL`` return zero without an error. Bits not listed read zero and
+ignore writes. A write takes effect at the end of its access phase and is seen
+by a read in the next transfer.
+
+The registers of a unit left out of the build stay mapped. They read zero and
+ignore writes, and they never answer PSLVERR. This covers ``SCRUB_INTERVAL``
+and ``SCRUB_PASSES`` with ``HAS_ECC`` = 0, ``PF_CTRL``\ *i* and
+``PF_THRESHOLD`` with ``HAS_PREFETCH`` = 0, and every register from 0x400 to
+0x7FF with ``HAS_COUNTERS`` = 0. The counters of banks at or above ``BANKS``
+behave the same way, as do the ECC event counters without ECC and the
+prefetch event counters without the prefetcher.
 
 .. list-table::
    :header-rows: 1
@@ -996,9 +1006,9 @@ phase and is seen by a read in the next transfer.
      - RO
      - by build
      - [2:0] BANKS, [7:4] log2(SETS), [8] prefetcher, [9] atomics, [10] I/O
-       port, [11] ECC, [12] counters. A unit bit is 1 when the unit is
-       present. In this release bits 8, 9, 10 and 12 read 0, so the default
-       build reads 0x00000894.
+       port, [11] ECC, [12] counters. Each unit bit is the value of its
+       ``HAS_*`` parameter, so the default build reads 0x00001F94 and the
+       build with every option left out reads 0x00000094.
    * - 0x00C
      - ``STATUS``
      - RO
@@ -1009,7 +1019,8 @@ phase and is seen by a read in the next transfer.
      - RW1C
      - 0
      - [0] ECC corrected, [1] ECC uncorrectable, [2] fill bus error, [3]
-       writeback bus error, [4] protocol error
+       writeback bus error, [4] protocol error, [5] maintenance operation
+       done, [6] flush done
    * - 0x014
      - ``INT_ENABLE``
      - RW
@@ -1066,17 +1077,268 @@ phase and is seen by a read in the next transfer.
      - RW
      - 0
      - protocol errors
+   * - 0x0A0
+     - ``ERR_OVERFLOW``
+     - RW
+     - 0
+     - error events counted but not logged
+   * - 0x0C0
+     - ``SCRUB_INTERVAL``
+     - RW
+     - 0
+     - [23:0] cycles between two scrub operations of a bank, 0 stops the
+       scrubber
+   * - 0x0C4
+     - ``SCRUB_PASSES``
+     - RW
+     - 0
+     - scrub passes finished, one for each bank that has scrubbed all its
+       rows
+   * - 0x100
+     - ``MNT_CMD``
+     - WO
+     - 0
+     - [2:0] OP, a write starts a maintenance operation
+   * - 0x104
+     - ``MNT_STATUS``
+     - RO
+     - 0x00000001
+     - [0] BUSY, a command would be refused now, [1] FLUSH, a flush is
+       running, [5:4] OP_STATUS, status of the last operation, [6]
+       FLUSH_ERR, an operation of the last flush ended with a status other
+       than OKAY
+   * - 0x108
+     - ``MNT_ADDR_LO``
+     - RW
+     - 0
+     - [31:6] PA[31:6] for the by-address operations
+   * - 0x10C
+     - ``MNT_ADDR_HI``
+     - RW
+     - 0
+     - [11:0] PA[43:32] for the by-address operations
+   * - 0x110
+     - ``MNT_ROW``
+     - RW
+     - 0
+     - [3:0] WAY, [19:4] SET, [25:24] BANK for the by-way operations. SET
+       bits from log2(SETS) up and BANK bits from log2(BANKS) up read 0.
+   * - 0x120
+     - ``FLUSH_CTRL``
+     - WO
+     - 0
+     - writing 1 to bit 0 starts a flush
+   * - 0x124
+     - ``FLUSH_PROGRESS``
+     - RO
+     - 0
+     - sets finished by the running or last flush, 0 to ``BANKS`` x
+       ``SETS``
+   * - 0x200 + 4\ *i*
+     - ``PF_CTRL``\ *i*, *i* = 0..7
+     - RW
+     - 0x00000110
+     - [0] ENABLE, prefetch for core *i*, [6:4] DEGREE, lines per trigger,
+       1 to 7, [11:8] DISTANCE, lines ahead of the miss, 1 to 15
+   * - 0x220
+     - ``PF_THRESHOLD``
+     - RW
+     - 24
+     - [5:0] a bank takes prefetches while fewer of its MSHRs than this are
+       busy, 0 to 32
+   * - 0x400
+     - ``PERF_CTRL``
+     - RW
+     - 0
+     - [0] FREEZE, [1] CLEAR (write 1, reads 0)
+   * - 0x480 + 8\ *c*
+     - ``PERF_CORE_REQ``\ *c*, *c* = 0..7
+     - RW
+     - 0
+     - requests taken from core *c*
+   * - 0x4C0 + 16\ *p*
+     - ``PERF_AXI_RD``\ *p*, *p* = 0..1
+     - RW
+     - 0
+     - AR handshakes on AXI master port *p*
+   * - 0x4C8 + 16\ *p*
+     - ``PERF_AXI_WR``\ *p*, *p* = 0..1
+     - RW
+     - 0
+     - AW handshakes on AXI master port *p*
+   * - 0x600 + 0x80\ *b* + 8\ *e*
+     - ``PERF_BANK``\ *b*\ ``_``\ *e*, *b* = 0..3, *e* = 0..12
+     - RW
+     - 0
+     - event *e* of bank *b* (table below)
 
-Every error event sets its ``INT_STATUS`` bit and increments its counter. The
-counters are 32 bits wide, saturate at 0xFFFFFFFF and take the written value
-on a write. The first event while ``ERR_INFO.VALID`` is 0 is logged in
-``ERR_INFO`` and ``ERR_ADDR``, and later events leave the log alone until
-``ERR_CLEAR`` is written. SYNDROME is the ECC syndrome of the lowest failing
-64-bit word for ECC events and 0 for the others. BANK is the bank of the line.
-``irq`` follows ``INT_STATUS & INT_ENABLE`` one cycle later.
+A DEGREE or DISTANCE written as 0 is stored as 1, and a PF_THRESHOLD above 32
+is stored as 32. The register header in ``sw/`` gives the same offsets and
+fields to software.
 
-The register header in ``sw/`` gives the same offsets and fields to
-software.
+Error log
+~~~~~~~~~
+
+Every error event sets its ``INT_STATUS`` bit and increments its counter.
+Each bank can report up to three events in one cycle and each AXI master one,
+and all of them are counted. The first event while ``ERR_INFO.VALID`` is 0 is
+logged in ``ERR_INFO`` and ``ERR_ADDR``, and later events leave the log alone
+until ``ERR_CLEAR`` is written. Among the events of one cycle the lowest bank
+is logged, then the lowest TYPE, and at equal TYPE an event of the bank ahead
+of a writeback error reported by its AXI master. An event in the cycle that
+``ERR_CLEAR`` is written is logged.
+
+Every event that is not logged adds one to ``ERR_OVERFLOW``. As long as no
+count was written or saturated, the number of events logged plus
+``ERR_OVERFLOW`` therefore equals the sum of the four ``CNT_*`` counters.
+SYNDROME is the ECC syndrome of the lowest failing 64-bit word for ECC events
+and 0 for the others. BANK is the bank of the line. ``irq`` follows
+``INT_STATUS & INT_ENABLE`` one cycle later.
+
+Counts
+~~~~~~
+
+The error counters, ``ERR_OVERFLOW`` and ``SCRUB_PASSES`` are 32 bits wide and
+saturate at 0xFFFFFFFF. The performance counters are 48 bits wide and wrap to
+zero. Every count takes the written value on a write, byte lanes included. A
+write to a count in the cycle it would add an event keeps the written value,
+and that event is not counted. For a performance counter this holds for a
+write to either half.
+
+Each performance counter sits at two offsets, bits 31:0 at +0 and bits 47:32
+in [15:0] at +4. A read of the low half keeps bits 47:32 of the same count.
+A read of the high half that directly follows it, with no other register read
+in between, returns the kept bits, so the two reads give the count of a single
+cycle. A read of the high half at any other time returns the current bits
+47:32.
+
+While ``PERF_CTRL.FREEZE`` is 1 no performance counter counts. Counting stops
+with the write that sets FREEZE and resumes with the write that clears it.
+Writing 1 to CLEAR sets every performance counter to zero at the end of the
+write. FREEZE and CLEAR do not touch the error counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - *e*
+     - bank event
+     - counted once per
+   * - 0
+     - hit
+     - request that hits at P4
+   * - 1
+     - miss
+     - request that misses at P4
+   * - 2
+     - eviction
+     - valid line chosen as a victim
+   * - 3
+     - dirty writeback
+     - victim or maintenance write to memory
+   * - 4
+     - snoop
+     - snoop sent to a core
+   * - 5
+     - cache-to-cache forward
+     - request answered with data returned by another core's snoop
+   * - 6
+     - way prediction right
+     - early read of the predicted way that is used
+   * - 7
+     - way prediction wrong
+     - early read of the predicted way that is not used
+   * - 8
+     - MSHRs full
+     - cycle with every MSHR of the bank busy
+   * - 9
+     - prefetch issued
+     - prefetch taken by the bank
+   * - 10
+     - prefetch hit
+     - demand request that hits a line brought in by a prefetch
+   * - 11
+     - ECC corrected
+     - line read with a corrected word, in this bank
+   * - 12
+     - ECC uncorrectable
+     - line read with an uncorrectable word, in this bank
+
+Maintenance
+-----------
+
+Software cleans and invalidates lines through the maintenance registers. An
+operation works on one line, named by its address or by its bank, set and
+way, and a flush works on every line of every bank. The cores see maintenance
+only through snoops, which follow the Coherence rules like any other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - OP
+     - operation
+     - effect
+   * - 0
+     - clean by address
+     - The line at ``MNT_ADDR``. A core that holds it in E or M gets
+       SnpShared and keeps it in S. If the line is dirty in the L2, or the
+       snoop returns data, the line is written to memory. The line stays in
+       the L2, clean.
+   * - 1
+     - clean and invalidate by address
+     - The line at ``MNT_ADDR``. Every core that holds it gets
+       SnpInvalidate. Dirty data, from the L2 or a snoop, is written to
+       memory and the line leaves the L2.
+   * - 2
+     - clean by way
+     - As operation 0, for the line held in ``MNT_ROW``
+   * - 3
+     - clean and invalidate by way
+     - As operation 1, for the line held in ``MNT_ROW``
+
+A by-address operation goes to the bank of its line (see Addresses and
+banks). A line that is not in the L2, or a way that holds no line, needs no
+work and the operation ends with OKAY.
+
+Only one operation or flush runs at a time. Writing ``MNT_CMD``, or
+``FLUSH_CTRL`` with bit 0 set, gets PSLVERR and has no effect while an
+operation or a flush runs and until ``STATUS.INIT_DONE`` is 1. An OP above 3
+always gets PSLVERR. ``MNT_STATUS.BUSY`` reads 1 whenever a command would be
+refused. Commands ignore PSTRB.
+
+An operation has ended when every snoop it sent has been answered and every
+memory write it needs has been issued on its AXI master port (last W beat
+accepted). Then ``MNT_STATUS.BUSY`` falls, ``OP_STATUS`` takes the status of
+the operation and ``INT_STATUS`` bit 5 is set, all in the same cycle. The
+status is OKAY, BUS_ERR when the memory write was answered SLVERR or DECERR,
+or ECC_ERR when the line held an uncorrectable word. It was then written as
+read, and the error is also logged as usual.
+
+Flush
+~~~~~
+
+Writing 1 to ``FLUSH_CTRL`` bit 0 starts a flush. Every bank cleans and
+invalidates all of its sets and ways (operation 3), set 0 first and ways 0 to
+15 within a set, and the banks work in parallel. Requests from the cores and
+the I/O port are served as usual during the flush.
+
+``FLUSH_PROGRESS`` is set to 0 at the start. It then counts the finished
+operations of each bank in units of 16, added over the banks, so it never
+decreases during a flush and reads exactly ``BANKS`` x ``SETS`` at the end.
+When the last operation has ended, ``MNT_STATUS.FLUSH`` and ``BUSY`` fall and
+``INT_STATUS`` bit 6 is set in the same cycle. ``FLUSH_ERR`` tells whether
+any operation of the flush ended with a status other than OKAY.
+
+A flush guarantees the following. Take every line that was dirty anywhere in
+the block, in the L2 or in a core, when the flush started, and that no core
+has stored to or run an AMO on since. When ``INT_STATUS`` bit 6 is set, the
+latest data of each such line is in memory or in a memory write already
+issued, and once memory has answered every write issued before that cycle,
+memory holds it. A line fetched into a way after the flush has passed that
+way may still be cached at the end. A line written during the flush may or
+may not have reached memory. With no traffic during the flush the L2 and the
+cores hold no line at the end.
 
 Reset
 -----
