@@ -699,9 +699,9 @@ access phase of a write that got no PSLVERR. Each unit answers with its read
 data, a hit for its own offsets and an error flag. A unit's read data is zero
 outside its offsets, so the block ORs them.
 
-Every event input is registered or tallied in its first cycle. An event at an
-input in cycle *t* is in the counts and the log at the end of *t*\ +1 and is
-seen by a read whose setup phase is in *t*\ +2. ``cl2_io_decerr`` has
+Error, scrub and performance events are registered or tallied in the cycle
+they arrive. An event at an input in cycle *t* is in the counts and the log at
+the end of *t*\ +1 and is seen by a read whose setup phase is in *t*\ +2. ``cl2_io_decerr`` has
 ``clk``, ``rst_n``, ``ctl_init_done`` and every ``io_axi_*`` port.
 
 Data array

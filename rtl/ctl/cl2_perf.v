@@ -44,6 +44,8 @@ module cl2_perf #(
   localparam integer BANK_BASE_W = 9;  // 0x600 to 0x7FF
   localparam integer HALF_BIT = 2;  // high half at +4
   localparam integer SLOT_LSB = 3;
+  localparam integer AXI_INDEX_W = 2;  // port and direction
+  localparam integer BANK_INDEX_W = 2;
 
   // PORTS
   /* verilator lint_off UNUSEDSIGNAL */  // nothing is clocked without HAS_COUNTERS
@@ -142,15 +144,15 @@ module cl2_perf #(
     end else if (ctl_reg_addr[CL2_APB_ADDR_W-1:CORE_BASE_W]
         == CORE_BASE[CL2_APB_ADDR_W-1:CORE_BASE_W]) begin
       select_counter = 1'b1;
-      read_slot = CORE_SLOT[SLOT_W-1:0] + {4'd0, ctl_reg_addr[SLOT_LSB+:3]};
+      read_slot = CORE_SLOT[SLOT_W-1:0] + {{(SLOT_W - CL2_CORE_W) {1'b0}}, ctl_reg_addr[SLOT_LSB+:CL2_CORE_W]};
     end else if (ctl_reg_addr[CL2_APB_ADDR_W-1:AXI_BASE_W]
         == AXI_BASE[CL2_APB_ADDR_W-1:AXI_BASE_W]) begin
       select_counter = 1'b1;
-      read_slot = AXI_SLOT[SLOT_W-1:0] + {5'd0, ctl_reg_addr[SLOT_LSB+:2]};
+      read_slot = AXI_SLOT[SLOT_W-1:0] + {{(SLOT_W - AXI_INDEX_W) {1'b0}}, ctl_reg_addr[SLOT_LSB+:AXI_INDEX_W]};
     end else if (ctl_reg_addr[CL2_APB_ADDR_W-1:BANK_BASE_W]
         == BANK_BASE[CL2_APB_ADDR_W-1:BANK_BASE_W]) begin
       select_counter = bank_event_index < CL2_PEV_N[EVENT_SLOT_W-1:0];
-      read_slot = {1'b0, ctl_reg_addr[BANK_BASE_W-2+:2], bank_event_index};
+      read_slot = {1'b0, ctl_reg_addr[BANK_BASE_W-BANK_INDEX_W+:BANK_INDEX_W], bank_event_index};
     end
     prf_reg_hit = select_ctrl || select_counter;
   end
@@ -204,7 +206,7 @@ module cl2_perf #(
         wire write_low = write_this && !high_half;
         wire write_high = write_this && high_half;
         wire count = event_q && !freeze && !write_this;
-        wire [LOW_W:0] low_next = {1'b0, low_q} + {{LOW_W{1'b0}}, count};
+        wire [LOW_W:0] low_next = {1'b0, low_q} + 1'b1;
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
@@ -221,10 +223,10 @@ module cl2_perf #(
             end else begin
               if (write_low) begin
                 low_q <= (low_q & ~ctl_reg_wmask) | write_bits;
-              end else begin
+              end else if (count) begin
                 low_q <= low_next[LOW_W-1:0];
               end
-              carry_q <= low_next[LOW_W];
+              carry_q <= count && low_next[LOW_W];
               if (write_high) begin
                 high_q <= (high_q & ~ctl_reg_wmask[HIGH_W-1:0]) | write_bits[HIGH_W-1:0];
               end else begin
