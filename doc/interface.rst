@@ -1184,8 +1184,8 @@ Each bank can report up to three events in one cycle and each AXI master one,
 and all of them are counted. The first event while ``ERR_INFO.VALID`` is 0 is
 logged in ``ERR_INFO`` and ``ERR_ADDR``, and later events leave the log alone
 until ``ERR_CLEAR`` is written. Among the events of one cycle the lowest bank
-is logged, then the lowest TYPE, and at equal TYPE an event of the bank ahead
-of a writeback error reported by its AXI master. An event in the cycle that
+is logged, then the lowest type, and at equal type an event reported by the
+bank ahead of a writeback error reported by its AXI master. An event in the cycle that
 ``ERR_CLEAR`` is written is logged.
 
 Every event that is not logged adds one to ``ERR_OVERFLOW``. As long as no
@@ -1195,8 +1195,8 @@ SYNDROME is the ECC syndrome of the lowest failing 64-bit word for ECC events
 and 0 for the others. BANK is the bank of the line. ``irq`` follows
 ``INT_STATUS & INT_ENABLE`` one cycle later.
 
-Counts
-~~~~~~
+Counters
+~~~~~~~~
 
 The error counters, ``ERR_OVERFLOW`` and ``SCRUB_PASSES`` are 32 bits wide and
 saturate at 0xFFFFFFFF. The performance counters are 48 bits wide and wrap to
@@ -1226,10 +1226,10 @@ write. FREEZE and CLEAR do not touch the error counts.
      - counted once per
    * - 0
      - hit
-     - request that hits at P4
+     - core or I/O request that hits on its first pass through the pipeline
    * - 1
      - miss
-     - request that misses at P4
+     - core or I/O request that misses on its first pass through the pipeline
    * - 2
      - eviction
      - valid line chosen as a victim
