@@ -143,15 +143,16 @@ Bank pipeline
      - tag, directory and pLRU SRAM access
    * - 5
      - P2
-     - rows in the read registers
+     - rows in the read registers, early read of the predicted way registered
+       when the data array is free at P3
    * - 6
      - P3
-     - tag compare, hit way registered, miss detected, AR request register
-       loaded, early read of the predicted way when the data array is idle
+     - tag compare, miss detected, AR request register loaded, victim chosen,
+       data command for the P4 slot registered per sub-bank
    * - 7
      - P4
-     - directory decision, victim compare, data command from the registered
-       hit way
+     - directory decision, data array macros driven from the command
+       registers
    * - 8
      - data
      - data SRAM access
@@ -171,10 +172,20 @@ Bank pipeline
 The second beat leaves the bank in cycle 12 and reaches the core in cycle 13.
 Every SRAM returns its data in a read register one cycle after the access, so
 a read takes two cycles from the address register. No SRAM address depends on
-a compare made in the same cycle.
+a compare made in the same cycle, and the data array macros are driven only
+from their sub-bank's command registers.
 
-The way predictor keeps the most recently used way of each set in flops. When
-the data array is idle in P3 the predicted way is read early, and a confirmed
+The data command for the P4 slot is therefore decided at P3. A request reads
+its hit way, or the victim way when it misses, before P4 has decided whether
+it needs the line, and an unused read is dropped. Writes are exact at P3:
+installs, snoop responses with data for an MSHR snoop, and a WriteBack from
+the owner, whose directory entry is read at P3 with the P4 write of that cycle
+applied.
+
+The way predictor keeps the most recently used way of each set beside the
+pLRU bits in the same RAM row, read at P0. At P2 the predicted way's tag is
+compared in the row, and when the operation at P3 leaves the array free and
+the response port is free the early read is registered for P3. A confirmed
 prediction puts the first beat at the core in cycle 11. The fixed read at P4
 is still reserved, so a wrong prediction costs nothing.
 
@@ -345,8 +356,8 @@ RAMs
    * - directory
      - 512 x 16 x 13 bits
      - one read, one write (``cl2_ram_1r1w``)
-   * - pLRU
-     - 512 x 15 bits
+   * - pLRU and MRU way
+     - 512 x (15 + 4) bits
      - one read, one write (``cl2_ram_1r1w``)
    * - fill line buffer
      - 64 x 256 bits
@@ -355,9 +366,10 @@ RAMs
      - 64 x 256 bits
      - one read, one write (``cl2_ram_1r1w``)
 
-The way predictor, victim data, queues and tables are flops. With
-``HAS_ECC`` = 0 the data array is 512 bits wide. The layout flow maps the
-large arrays to ASAP7 fakeram and fakeregfile macros.
+Victim data, queues and tables are flops. The initialization zeroes the
+pLRU row with its MRU way, which is only a hint. With ``HAS_ECC`` = 0 the data
+array is 512 bits wide. The layout flow maps the large arrays to ASAP7 fakeram
+and fakeregfile macros.
 
 Unit interfaces
 ---------------
@@ -707,10 +719,11 @@ the end of *t*\ +1 and is seen by a read whose setup phase is in *t*\ +2. ``cl2_
 Data array
 ~~~~~~~~~~
 
-``cl2_data_array`` has the parameters ``SETS`` and ``HAS_ECC``. A command in
-cycle *t* loads the address register at the end of *t*, the SRAM is accessed
-in *t*\ +1 and the read result is registered in *t*\ +4. One access per cycle
-is allowed in total.
+``cl2_data_array`` has the parameters ``SETS`` and ``HAS_ECC``. The command
+for an access in cycle *t* arrives in cycle *t*\ -1 and is registered per
+sub-bank, so each sub-bank's macros are driven from their own flops. The write
+data arrives in cycle *t*. The SRAM is accessed in *t*\ +1 and the read result
+is registered in *t*\ +4. One access per cycle is allowed in total.
 
 .. list-table::
    :header-rows: 1
@@ -724,22 +737,22 @@ is allowed in total.
      - in
      - 1
      -
-   * - ``pipe_dat_valid``
+   * - ``pipe_dcmd_valid``
      - in
      - 1
-     - command this cycle
-   * - ``pipe_dat_write``
+     - command for an access in the next cycle
+   * - ``pipe_dcmd_write``
      - in
      - 1
      - 1 writes the full line, 0 reads
-   * - ``pipe_dat_set``, ``pipe_dat_way``
+   * - ``pipe_dcmd_set``, ``pipe_dcmd_way``
      - in
      - SET_W, 4
      - row
    * - ``pipe_dat_wdata``
      - in
      - 512
-     - line to write, check bits generated inside
+     - line to write, in the access cycle, check bits generated inside
    * - ``dat_rd_valid``
      - out
      - 1
@@ -807,16 +820,25 @@ and the set interlock from P4 until its write is issued, so no younger
 operation reads the stale line.
 
 - The line is read in a read window at P4, like a hit. The corrected line
-  and one uncorrectable flag per 64-bit word reach the merge unit instead of
-  the response port.
-- The merge unit has a fixed latency of two cycles. It applies the AMO to its
-  naturally aligned word, or the strobed bytes of an I/O write, or nothing
-  for a scrub, and registers the new line.
+  and the corrected and uncorrectable flags of each 64-bit word reach the
+  merge unit instead of the response port.
+- The merge unit has a fixed latency of two cycles and takes a new operation
+  in every cycle. It applies the AMO to its naturally aligned word, or the
+  strobed bytes of an I/O write, or nothing for a scrub, and registers the
+  new line.
 - The new line is written in the next write slot the arbiter grants to MSHR
   work. Check bits are generated in the data array as for any write.
 - If any word of the line is uncorrectable, nothing is written, the line
-  stays as it was, the operation answers with an error status, and an
-  uncorrectable error is logged. Such a word is never re-encoded.
+  stays as it was, the operation answers with ECC_ERR, and an uncorrectable
+  error is logged. Such a word is never re-encoded.
+
+The inputs are expected straight from registers: the line and its flags
+from the data array's read register, the operation fields from the bank's
+own. In the first cycle the unit selects the AMO operand, computes the low 32
+bits of the add and the compares, and merges the strobed bytes. In the second
+it finishes the upper half, picks the ALU result and places the word in the
+line. Splitting the 64-bit add and compares at bit 32 keeps both cycles well
+inside the 1739 ps period at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -838,10 +860,10 @@ operation reads the stale line.
      - in
      - 5
      - owning MSHR, returned unchanged
-   * - ``rmw_in_line``, ``rmw_in_uncorr``
+   * - ``rmw_in_line``, ``rmw_in_uncorr``, ``rmw_in_corr``
      - in
-     - 512, 8
-     - corrected line, uncorrectable flag per word
+     - 512, 8, 8
+     - corrected line, uncorrectable and corrected flag per word
    * - ``rmw_in_amo_op``, ``_amo_size``, ``_offset``, ``_amo_data``
      - in
      - 4, 1, 6, 64
@@ -857,12 +879,11 @@ operation reads the stale line.
    * - ``rmw_out_line``
      - out
      - 512
-     - line to write
+     - line to write, ``rmw_in_line`` unchanged when ``rmw_out_write`` is 0
    * - ``rmw_out_write``
      - out
      - 1
-     - the line must be written (no uncorrectable word, and for an AMO a
-       naturally aligned operand)
+     - the line must be written
    * - ``rmw_out_err``
      - out
      - 2
@@ -870,7 +891,56 @@ operation reads the stale line.
    * - ``rmw_out_old``
      - out
      - 64
-     - AMO old value, sign-extended for 32 bits
+     - AMO old value, sign-extended for 32 bits, 0 unless the AMO was
+       written
+
+We added ``rmw_in_corr`` because a scrub writes its line back only when a
+word was corrected. The outcome of each kind is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 14 36
+
+   * - kind
+     - condition
+     - status
+     - write
+   * - AMO
+     - offset not a multiple of the operand size
+     - BUS_ERR
+     - no, whatever the flags
+   * - AMO
+     - aligned, an uncorrectable word in the line
+     - ECC_ERR
+     - no
+   * - AMO
+     - aligned, no uncorrectable word
+     - OKAY
+     - yes, one word changed
+   * - byte merge
+     - an uncorrectable word in the line
+     - ECC_ERR
+     - no
+   * - byte merge
+     - no uncorrectable word
+     - OKAY
+     - yes, strobed bytes of ``rmw_in_wdata`` replace those of the line
+   * - scrub
+     - an uncorrectable word in the line
+     - ECC_ERR
+     - no
+   * - scrub
+     - no uncorrectable word
+     - OKAY
+     - only if a word was corrected, line unchanged
+
+A misaligned AMO gets BUS_ERR because the core turns it into an access
+fault, which the A extension allows for a misaligned AMO. It is decided on
+the address alone, so a misaligned AMO never reports ECC_ERR. A 32-bit AMO
+uses bits 31:0 of ``rmw_in_amo_data`` and changes only its four bytes. An
+uncorrectable word blocks the write even when the operation does not touch
+it, because the data array writes whole lines and would give that word fresh
+check bits.
 
 Maintenance port
 ~~~~~~~~~~~~~~~~
@@ -913,6 +983,81 @@ and the bank's scrubber (``cl2_scrub``) share the port, the sequencer first.
      - 1, 2
      - operation finished (memory written where it had to be), status
 
+Scrubber
+~~~~~~~~
+
+Each bank has a patrol scrubber (``cl2_scrub``) that walks every row of its
+data array and offers one ``CL2_MOP_SCRUB_WAY`` operation per row on the
+maintenance port. Rows are taken in the order set 0 way 0, set 0 way 1, and
+so on to the last way of the last set, and the walk then starts again. A
+reset restarts it at set 0 way 0. At P4 the bank reads a valid way into the
+merge path as a scrub, so the line is written back only when a word was
+corrected, and an uncorrectable word is logged and left as it is. An invalid
+way, or a line that an MSHR or victim entry is working on, needs no scrub and
+is passed over.
+
+The scrubber waits for ``bank_init_done``. After that it offers an operation
+exactly ``ctl_scrub_interval`` cycles after the previous one was taken (the
+first one that long after ``bank_init_done`` rises), provided the port is
+free. An offer is held until the bank takes it. Writing 0 to the interval
+stops new offers, but an operation already offered stays on the port until
+it is taken. A full pass over the 8192 rows of a full-size bank takes
+8192 x ``ctl_scrub_interval`` cycles, so an interval of 65536 gives a pass
+in 0.93 s at 575 MHz.
+
+The port mux sits in the scrubber. The sequencer's operation goes to the
+bank whenever no scrub is already on the port, so the sequencer waits for
+at most one scrub operation. The sequencer never issues
+``CL2_MOP_SCRUB_WAY`` itself, and ``mnt_req_line`` always carries the
+sequencer's line. ``bank_mnt_done`` and ``bank_mnt_status`` carry no source,
+so the bank raises them only for the sequencer's operations and never for a
+scrub.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - ``cl2_scrub`` port
+     - dir
+     - width
+     - meaning
+   * - ``SETS``, ``INTERVAL_W``, ``PASS_W``
+     - param
+     -
+     - sets of the bank, interval width (24), pass counter width (16)
+   * - ``bank_init_done``
+     - in
+     - 1
+     - the bank has initialized its tags
+   * - ``ctl_scrub_interval``
+     - in
+     - ``INTERVAL_W``
+     - cycles between operations, 0 stops new offers
+   * - ``seq_req_valid``, ``_op``, ``_line``, ``_set``, ``_way``
+     - in
+     - 1, 3, 38, SET_W, 4
+     - the sequencer's operation, held until taken
+   * - ``scr_seq_take``
+     - out
+     - 1
+     - the sequencer's operation was taken in this cycle
+   * - ``mnt_req_valid``, ``_op``, ``_line``, ``_set``, ``_way``
+     - out
+     - 1, 3, 38, SET_W, 4
+     - the bank's maintenance port
+   * - ``bank_mnt_take``
+     - in
+     - 1
+     - the offered operation enters P0 in this cycle
+   * - ``scr_pass_count``
+     - out
+     - ``PASS_W``
+     - passes completed since reset, wrapping. It steps in the cycle after
+       the last row is taken.
+
+``bank_mnt_take`` only selects between precomputed values inside the
+scrubber, so it may arrive late in the cycle.
+
 I/O port and prefetcher at the crossbar
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -926,6 +1071,360 @@ operation at P0. I/O operations are answered to destination 8 with
 prefetcher trains on demand misses (``bank_miss_valid``, ``_core``,
 ``_line``, from P4) and sends to a bank only while that bank's MSHR count
 (``bank_mshr_used``, registered) is below its programmed threshold.
+
+I/O port
+~~~~~~~~
+
+``cl2_io_port`` turns AXI bursts into line operations and is request source 8
+of the crossbar. A read half (``cl2_io_rd``) and a write half
+(``cl2_io_wr``) share one head per bank. Lines of different bursts, and the
+lines of one burst, travel through the four banks in parallel. We keep the
+AXI order rules in the port, so the banks may answer in any order.
+
+- AR, AW and W enter two-entry queues. A ready is high while its queue has
+  room and the port is open after ``ctl_init_done``.
+- A read burst takes one of 8 read burst entries. The splitter then gives
+  one line per cycle a read slot in the bank of that line, in burst order,
+  and links the slots of the burst. The 16 read slots are split evenly over
+  the banks, 4 each with four banks, and each bank has its own buffer array
+  (``cl2_ram_1r1w``, two rows of 256 bits per slot, row {slot, half}), so
+  every bank can deliver a beat in every cycle.
+- The R sequencer sends a beat of a burst whose beat is in the buffer and
+  that has no older burst of its ARID still sending. It picks in S0, reads
+  the array in S1 and queues the beat in S2 into a four-entry R queue, and
+  it starts a beat only when the queue has room for every beat in flight.
+  A slot is freed with the last beat taken from it.
+- The write assembler takes W beats in AW order and writes the strobed bytes
+  of each beat straight into the write slot of its line. A line takes a slot
+  in its bank at its first strobed byte and is closed by its last beat. The
+  16 write slots are split over the banks like the read slots and hold a
+  line of data and its 64 strobes in flops.
+- A write burst takes one of 8 write burst entries when its first beat is
+  assembled. The entry counts the burst's operations in flight. The burst is
+  complete when its last beat is in, every operation is done and the older
+  burst of its AWID is complete. Then it queues its B.
+- Every burst records the youngest older burst of its ID that is not yet
+  finished. Read beats and closed write lines wait until that burst is
+  finished, which passes completion down the chain in ID order.
+- Each half offers its oldest waiting slot per bank. The head register holds
+  an offer until it is granted, and a new head alternates between reads and
+  writes when both wait.
+- Every response is taken in the cycle it arrives. A bank can end a data
+  message and a control message in one cycle, so the port counts the slots
+  it owes each bank and hands them back one per cycle.
+
+A read line operation asks for the half that holds the first beat the burst
+reads from that line, so it is PA[5] for the first line of a burst and 0 for
+the others. The port sends:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - field
+     - value
+   * - opcode
+     - ``CL2_BOP_IO_READ``, ``CL2_BOP_IO_WRITE`` when all 64 bytes are
+       strobed, ``CL2_BOP_IO_MERGE`` otherwise
+   * - address
+     - line address, with the critical half in bit 5 for a read. Bits 4:0
+       are zero, and bit 5 is zero for a write.
+   * - transaction ID
+     - read slot in the bank for a read, write burst entry (0 to 7) for a
+       write. The bank copies it to the response.
+   * - data, strobes
+     - line data with byte *i* at bits 8\ *i*\ +7:8\ *i*, and one strobe bit per
+       byte. The strobes are zero and the data undefined for a read.
+
+The port relies on the crossbar and the bank for the following:
+
+- ``xbar_req_grant`` is a registered one-hot grant, high only while the head
+  is valid and never in two consecutive cycles for one bank. The crossbar
+  takes the payload in the grant cycle, and the head changes in the next
+  cycle.
+- The bank makes source 8 eligible (``bank_src_ok``) when it has a response
+  slot for destination 8 and a free MSHR. I/O operations take no
+  completion-tracker entry and get no CompAck.
+- An IO_READ is answered with ``CL2_RSP_IO_DATA``, two beats on the data
+  port in consecutive cycles, critical half first, ``last`` on the second
+  and the same status on both.
+- An IO_WRITE or IO_MERGE is answered with one ``CL2_RSP_IO_DONE`` on the
+  control port, sent once the write is visible to every core. A write that
+  ends with an error leaves the line unchanged.
+- The status is OKAY, BUS_ERR (the fill got SLVERR), ECC_ERR (uncorrectable
+  word) or DEC_ERR (the fill got DECERR). The port turns DEC_ERR into
+  DECERR and the other errors into SLVERR.
+- The bank holds two response slots for destination 8, reserves one before
+  it issues an operation that answers, and gets it back with a pulse on
+  ``iop_rsp_free``.
+
+The slot counts follow from the R and W channels, which carry one line every
+two cycles. A read line holds its slot from the split to its last beat, which
+is the bank latency plus 6 cycles, so 14 cycles when the bank sends its first
+beat 8 cycles after the grant. Seven lines in flight therefore keep R busy,
+and 16 slots keep it busy up to about 24 cycles of bank latency. A write line
+holds its slot only until its grant, normally a few cycles. The other write
+slots hold lines of bursts that wait for an older write of their AWID, so a
+following burst of another AWID can still deliver its data. Eight burst
+entries per direction are enough for one-line bursts at full rate.
+
+In the unit testbench, with banks that grant at once and send the first
+beat 8 cycles after the grant, a stream of 64-beat bursts moves 0.498 lines
+per cycle on R and on W, and the first R beat comes 17 cycles after the AR.
+The streaming tests fail below 0.45 lines per cycle, 90% of the channel
+rate. With 28 cycles of bank latency the read stream falls to 0.45 lines per
+cycle.
+
+Because a write burst waits for the completion of the older burst of its
+AWID, one-line writes that all use one AWID run at one burst per round trip
+to the bank, 0.083 lines per cycle with the 8-cycle bank. Eight AWIDs bring
+them to 0.492 lines per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 14 48
+
+   * - ``cl2_io_port`` port
+     - dir
+     - width
+     - meaning
+   * - ``clk``, ``rst_n``, ``ctl_init_done``
+     - in
+     - 1 each
+     - clock, reset, every bank has finished tag initialization
+   * - ``io_axi_*``
+     - in, out
+     - as listed
+     - AXI4 slave port of the interface document
+   * - ``iop_req_valid``
+     - out
+     - BANKS
+     - registered, head for bank *b* valid
+   * - ``iop_req_opcode``, ``_addr``, ``_txn``
+     - out
+     - BANKS x 3, 44, 6
+     - head fields, stable until granted
+   * - ``iop_req_wdata``, ``iop_req_wstrb``
+     - out
+     - BANKS x 512, 64
+     - line data and byte strobes of a write head
+   * - ``xbar_req_grant``
+     - in
+     - BANKS
+     - grant of the I/O head of bank *b*, seen in the cycle the payload is
+       taken
+   * - ``xbar_rspd_valid``
+     - in
+     - BANKS
+     - data response of bank *b* for destination 8
+   * - ``bank_rspd_opcode``, ``_status``, ``_txn``, ``_half``, ``_last``,
+       ``_data``
+     - in
+     - BANKS x 3, 2, 6, 1, 1, 256
+     - data response fields of bank *b*
+   * - ``xbar_rspc_valid``
+     - in
+     - BANKS
+     - control response of bank *b* for destination 8
+   * - ``bank_rspc_opcode``, ``_status``, ``_txn``
+     - in
+     - BANKS x 3, 2, 6
+     - control response fields of bank *b*
+   * - ``iop_rsp_free``
+     - out
+     - BANKS
+     - registered pulse, a response slot of bank *b* for destination 8 is
+       free
+
+Prefetcher
+~~~~~~~~~~
+
+The prefetcher (``cl2_prefetch``, built with ``HAS_PREFETCH``) watches the
+demand misses of each core and requests the lines that a stride or a stream
+of that core will need next. A prefetch fills the L2 only. It installs with
+no L1 holder, gets no response and is never retried. Each core has its own
+training queue, region table and line generator, and each bank has its own
+pick stage, recent-issue filter and request queue, whose head goes to the
+crossbar as source 9.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``ctl_init_done``
+     - in
+     - 1
+     - nothing is trained, queued or offered while low
+   * - ``ctl_pf_enable``
+     - in
+     - 8
+     - per core
+   * - ``ctl_pf_degree``
+     - in
+     - 8 x 3
+     - lines per window, 1 to 7 (0 counts as 1)
+   * - ``ctl_pf_distance``
+     - in
+     - 8 x 4
+     - strides from the miss to the first line of a window, 1 to 15 (0
+       counts as 1)
+   * - ``ctl_pf_threshold``
+     - in
+     - 6
+     - a bank is offered prefetches only while its MSHR count is below this,
+       as seen the cycle before
+   * - ``bank_miss_valid``, ``_core``, ``_line``
+     - in
+     - BANKS x (1, 3, 38)
+     - demand miss of a core, a pulse from P4
+   * - ``bank_mshr_used``
+     - in
+     - BANKS x 6
+     - MSHRs in use, registered in the bank
+   * - ``pf_req_valid``
+     - out
+     - BANKS
+     - head for bank *b* offered
+   * - ``pf_req_opcode``
+     - out
+     - BANKS x 3
+     - ``CL2_BOP_PREFETCH``
+   * - ``pf_req_addr``
+     - out
+     - BANKS x 44
+     - line-aligned physical address
+   * - ``pf_req_core``
+     - out
+     - BANKS x 3
+     - core whose misses trained the prefetch, for its partition mask
+   * - ``xbar_pf_grant``
+     - in
+     - BANKS
+     - registered grant, seen in P0 as ``xbar_req_grant``
+
+Training
+^^^^^^^^
+
+A stride is a constant distance in lines between consecutive misses of one
+core inside one 4 KiB page (64 lines), from -63 to 63. A stream is a stride
+of one line up or down. We train on misses only, one page per region entry:
+
+- Misses of a core enter its training queue of four, in bank order when
+  several arrive in one cycle. The queue gives one miss per cycle to the
+  table and drops misses that do not fit. A core issues at most one request
+  per cycle, so the queue overflows only in bursts.
+- Each core has four region entries, each holding a page number, the offset
+  of the last miss, the stride, a 2-bit confidence and the cover (strides past
+  the last miss that earlier windows already requested). A miss to a page
+  with no entry takes the lowest invalid entry, else the least recently used
+  one, with stride and confidence 0. It requests nothing.
+- A miss at the same offset as the last one changes nothing.
+- While an entry holds a stream with a confidence of at least 1, a miss up
+  to four lines ahead in its direction advances it, and a miss up to three
+  lines behind is a late miss of the stream and is ignored. Misses of a
+  stream reach the banks out of order, and this window absorbs that.
+- A miss at the entry's stride from the last one also advances the entry.
+  An advance moves the last offset to the miss, adds one to the confidence
+  (saturating at 3) and lowers the cover by the strides advanced (one, or
+  the lines moved in a stream), not below 0.
+- Any other miss makes its distance the new stride, with confidence 0 and
+  cover 0.
+
+An advance triggers a window when the entry holds a stream, which is after
+three misses in sequence, or when the confidence reaches 2, which is after
+four misses at equal distance. Misses that arrive together in an order other
+than their address order can therefore keep a stream from training, until
+its misses arrive one at a time.
+
+The window of a trigger is the lines at *k* strides past the miss for *k*
+from the distance to distance + degree - 1. Steps up to the cover are
+skipped, because an earlier window requested them, and the cover then
+becomes distance + degree - 1. A window ends at the page boundary, so a
+prefetch never leaves the 4 KiB page of the miss that triggered it. We stop
+there because the next physical page of a core's data is unknown.
+
+For example, with distance 2 and degree 3, misses at offsets 4, 7 and 10
+train a stride of 3, the miss at 13 requests 19, 22 and 25, and a miss at 16
+requests 28 only. A stream of misses at 4, 5 and 6 requests 8, 9 and 10, and
+a miss at 7 then requests 11.
+
+Degree and distance are read when a window is computed. A change while the
+core is training affects the windows from then on.
+
+Generation and issue
+^^^^^^^^^^^^^^^^^^^^
+
+A window becomes a job of the core's generator: first line, stride and line
+count. A job that continues a queued job of the same page and stride, as the
+windows of a steady stride do, is added to it. Otherwise the job takes the
+second of two slots, or is dropped when both are busy. The generator offers
+one line per cycle, from its oldest job, to the bank of that line.
+
+Each bank picks one offered line per cycle, round-robin over the cores. The
+picked line is dropped when it is among the last eight lines queued for the
+bank (the recent-issue filter) or when the bank's queue of two is full.
+Otherwise it is queued and enters the filter. A line that leaves the
+generator is never offered again, so nothing is retried and a full queue
+never holds up another bank.
+
+The head of a bank's queue is offered while ``ctl_init_done`` is high and
+``bank_mshr_used`` was below ``ctl_pf_threshold`` in the cycle before. The
+comparison is registered so that ``pf_req_valid`` leaves flops, as the
+adapters' heads do. A threshold of 0 offers nothing. The head stays in place
+until it is granted, and a grant removes it, so the next head is offered the
+cycle after, as in the core port adapter. With an idle queue the first line
+of a window is offered nine cycles after the miss pulse.
+
+Disabling a core clears its queue, table and jobs at once. Lines already
+queued toward the banks, at most two per bank, are still offered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - storage
+     - instances
+     - size
+   * - training queue
+     - per core
+     - 4 x 38 bits
+   * - region table
+     - per core
+     - 4 x (page 32, last 6, stride 7, confidence 2, cover 5, valid) and an
+       LRU order
+   * - job slots
+     - per core
+     - 2 x (page 32, line 6, stride 7, count 5, follow line 7, bank 2)
+   * - recent-issue filter
+     - per bank
+     - 8 x 38 bits
+   * - request queue
+     - per bank
+     - 2 x (line 38, core 3)
+
+Crossbar and bank
+^^^^^^^^^^^^^^^^^
+
+We want the crossbar to grant source 9 only when no other source has an
+eligible head for the bank. A prefetch granted in a rotation takes a request
+slot from a waiting demand request, and the loaded-hit budget counts no
+prefetches. Prefetches lose nothing by waiting, because their queue drops
+new lines rather than holding them back.
+
+The banks must raise ``bank_miss_valid`` once for each core request that
+misses the tags, at its first P4 and not on replays, with the requesting
+core. Prefetch and I/O operations are not reported. Source 9 needs a free
+MSHR to be eligible and no response slot.
+
+Because only misses train, the demand accesses of a stream that its windows
+cover hit and train nothing, and the stream has to train again after its
+last prefetched line. A bank that also reports the first demand hit on a line
+installed by a prefetch, on the same port, keeps such a stream trained with
+no change to the prefetcher.
 
 Performance events
 ~~~~~~~~~~~~~~~~~~
@@ -1100,10 +1599,23 @@ replayed later.
        slots, ``bank_req_open`` and ``bank_src_ok``
    * - pipeline
      - ``cl2_bank_pipe``
-     - P0 to P4, way predictor, P4 decision, tag initialization
+     - P0 to P4 stage registers, tag initialization, early read, data array
+       command, tag, directory and pLRU write rows, outcomes to the tables
    * - rows
      - ``cl2_bank_rows``
-     - tag, directory and pLRU arrays with row forwarding
+     - tag, directory and pLRU arrays with row forwarding (instances
+       ``u_tag_ram``, ``u_dir_ram`` and ``u_plru_ram`` under ``u_pipe.u_rows``)
+   * - match
+     - ``cl2_bank_match``
+     - P3 tag compare, address match against MSHRs and victim entries, victim
+       choice, P4 pins, chain and victim-entry state
+   * - request decision
+     - ``cl2_bank_decide``
+     - P4 outcome of a request and its directory entry
+   * - SRSP handling
+     - ``cl2_bank_srsp``
+     - P3 write decision and P4 outcome of snoop responses, WriteBacks and
+       Evicts, held WbAcks
    * - pLRU
      - ``cl2_plru``
      - masked tree walk and touch update
@@ -1145,19 +1657,19 @@ issued in the cycle an install writes the tag array.
      - work
    * - P0
      - payload mux (crossbar, MSHR read port, writeback slot read port), MSHR
-       and tracker allocation, tag, directory and pLRU read, way predictor
-       read
+       and tracker allocation, tag, directory and pLRU read (with the MRU way)
    * - P1
      - an install reads half 0 of its line buffer
    * - P2
      - rows in the read registers with forwarded rows applied, an install
-       reads half 1
+       reads half 1, set match against MSHRs, early read of the predicted way
+       registered
    * - P3
      - tag compare, address match against MSHRs and victim entries, AR
-       launch, early read of the predicted way
+       launch, victim choice, data array command registered
    * - P4
-     - decision, tag, directory and pLRU writes, data array command, table
-       updates, response scheduling
+     - decision, tag, directory and pLRU writes, data array access with the
+       write data, table updates, response scheduling
 
 At P4 a request is decided in this order:
 
@@ -1178,11 +1690,18 @@ At P4 a request is decided in this order:
 5. A hit is granted from the data array (or with UpgradeAck), or sets up its
    snoops, pins its way and parks. After the snoops the MSHR replays and
    decides again from the directory.
-6. A miss chooses its victim (an invalid way first, then pLRU over the
-   partition mask minus pinned ways). A valid victim takes a victim entry, is
-   read from the data array in the same P4 slot and is back-invalidated. With
-   no way or no victim entry the miss waits for a way and is woken by any pin
-   release in the set, any victim retirement or a mask write.
+6. A miss takes the victim chosen at P3 (an invalid way first, then pLRU
+   over the partition mask minus pinned ways). A valid victim takes a victim
+   entry, is read from the data array in the same P4 slot and is
+   back-invalidated. With no way or no victim entry the miss waits for a way
+   and is woken by any pin release in the set, any victim retirement or a
+   mask write.
+
+The victim choice at P3 counts a pin released at P4 in the same cycle as
+still held, and the way that a request at P4 in the same set may pin as
+taken. A miss that found no way at P3 while P4 sees a free one replays at
+once instead of waiting, and a mask write while the request is at P3 or P4
+wakes it.
 
 A ReadShared merges onto the chain tail while that MSHR is a ReadShared
 miss with its way pinned that has not sent a grant, installed, had a fill

@@ -715,20 +715,91 @@ access.
      - DataUnique
      - owner *r*
    * - AMO
-     - any
+     - any, no AMO unit
      - none
-     - AmoResult UNSUPP (no AMO unit)
+     - AmoResult UNSUPP
      - unchanged
    * - AMO
-     - any (AMO unit built)
-     - SnpInvalidate to every holder, *r* included
-     - AmoResult OKAY with the old value, after a fill if Absent
+     - Absent
+     - none
+     - fill, AmoResult with the old value
+     - no L1 holder, dirty set
+   * - AMO
+     - Uncached
+     - none
+     - AmoResult with the old value
+     - no L1 holder, dirty set
+   * - AMO
+     - Shared
+     - SnpInvalidate to every sharer, *r* included
+     - AmoResult after every snoop response
+     - no L1 holder, dirty set
+   * - AMO
+     - Owned by any core, *r* included
+     - SnpInvalidate to the owner
+     - AmoResult, applied to the owner's data if it sent any
      - no L1 holder, dirty set
 
 A compliant L1 never sends a ReadShared for a line it holds, nor a ReadUnique
 or CleanUnique for a line it owns. If it does, the L2 answers from its own copy
 without a snoop (DataShared to a sharer, DataUnique or UpgradeAck to the
 owner) and leaves the directory unchanged. The data may then be stale.
+
+Far atomics
+~~~~~~~~~~~
+
+An AMO (REQ opcode 3) is executed in the L2, in the bank that holds the line.
+It carries one of the nine RISC-V A-extension operations in
+``core_req_amo_op``, a size in ``core_req_amo_size`` and an operand in
+``core_req_amo_data``. The answer is one AmoResult beat with the value the
+memory word held before the operation in ``core_rsp_data[63:0]``. A 32-bit
+AMO takes its operand from bits 31:0, changes only its four bytes, and returns
+the old value sign-extended to 64 bits. The compares of min and max are
+signed, those of minu and maxu unsigned. AmoResult carries no completion tag
+and needs no CompAck.
+
+Before an AMO changes its line, the bank makes the L2 copy the only one:
+
+- If any L1 holds the line, the requester included, every copy is
+  invalidated with SnpInvalidate first, and dirty data returned by the owner
+  is what the AMO works on.
+- On a miss the line is filled from memory first, evicting a victim as for
+  any miss.
+- The line ends dirty in the L2, with no owner and no sharers.
+
+AMOs never merge. AMOs to one line, and every other request to that line,
+take effect one at a time in the order they reach the bank, and a request
+that reaches the bank after an AMO sees its result. No other request to the
+line is served between the read and the write of an AMO.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - case
+     - status
+     - effect
+   * - aligned, no uncorrectable word in the line
+     - OKAY
+     - old value returned, line written
+   * - build with ``HAS_ATOMICS`` = 0, or ``core_req_amo_op`` above 8
+     - UNSUPP
+     - no snoop, no fill, line and directory unchanged
+   * - address not a multiple of the size (PA[1:0] for 32 bits, PA[2:0]
+       for 64 bits)
+     - BUS_ERR
+     - no snoop, no fill, line and directory unchanged, no error logged
+   * - fill returned SLVERR or DECERR
+     - BUS_ERR
+     - line not installed, nothing written, fill bus error logged
+   * - uncorrectable word anywhere in the line
+     - ECC_ERR
+     - L1 copies already invalidated, line kept as it was, nothing written,
+       uncorrectable error logged
+
+With a status other than OKAY, ``core_rsp_data`` carries no value. A
+corrected word is repaired by the AMO's write, because the whole line is
+written back with fresh check bits.
 
 WriteBack and Evict
 ~~~~~~~~~~~~~~~~~~~
@@ -948,20 +1019,84 @@ half 0 first. The L2 never issues narrow, partial or exclusive accesses.
    * - Uncorrectable error on a read for a core
      - Response status ECC_ERR, uncorrectable error logged. The line stays in
        the L2 unchanged.
+   * - Uncorrectable error on the line of an AMO
+     - AmoResult ECC_ERR, uncorrectable error logged. Nothing is written and
+       the line stays in the L2 unchanged.
+   * - Uncorrectable error found by the scrubber
+     - Uncorrectable error logged, line left unchanged. Every later pass logs
+       it again until the line is rewritten or evicted.
    * - Corrected error on any read
-     - Corrected data used, one corrected error logged per line read.
+     - Corrected data used, one corrected error logged per line read. The
+       array keeps the error until the line is next written.
+   * - Corrected error found by the scrubber or on the line of an AMO
+     - Corrected error logged, and the line is written back with fresh check
+       bits (for an AMO with its new word).
    * - WriteBack or Evict whose core holds nothing
      - Dropped, WbAck sent, protocol error logged.
 
 AXI slave behaviour
 -------------------
 
-In this release the I/O port is a DECERR responder in every build. Every write
-burst is accepted and answered with one B of DECERR (BID equal to AWID) after
-its last W beat, with the bursts answered in AW order. W beats are counted by
-WLAST. Every read is answered with ARLEN+1 beats of zero data and DECERR
-(RID equal to ARID), with RLAST on the last beat. All ready signals stay low
-in reset and until ``STATUS.INIT_DONE`` is set.
+With ``HAS_IO`` = 1 the slave port is I/O coherent. A read returns the
+current value of every byte it covers, also when a core holds the line dirty,
+and a write is seen by every core once its B has been sent. Each burst is
+split into line operations, one for every run of consecutive beats that fall
+in one 64-byte line, and every operation goes to the bank of its line. The
+lines of one burst are served in parallel.
+
+- INCR bursts of 1 to 256 beats and WRAP bursts of 2, 4, 8 or 16 beats are
+  served with any AxSIZE up to 5 (32 bytes), with narrow transfers and with
+  an unaligned INCR start address.
+- An R beat carries the 32-byte half of the line that holds the beat, so the
+  bytes of a narrow or unaligned beat are on their AXI byte lanes.
+- A write takes the strobed bytes of each beat. Strobes outside the byte
+  lanes of the beat are ignored. A line in which the burst strobes no byte
+  is not accessed.
+- Reads keep AR order within an ARID. Reads with different ARIDs finish in any
+  order and their R beats may interleave. A burst that is sending keeps the R
+  channel while its data is ready.
+- Writes keep AW order within an AWID, both for their B and for when their
+  data becomes visible. No line of a write burst is written before every
+  earlier write burst with the same AWID has been completed, in every bank.
+  Writes with different AWIDs proceed in parallel.
+- Reads and writes are not ordered against each other. A read issued after
+  the B of a write returns the written data.
+- A write burst gets its B once every line of it has been written. The B
+  carries the worst response over its lines, ranking DECERR above SLVERR and
+  SLVERR above OKAY.
+- AxLOCK = 1 is an ordinary access answered OKAY, so an exclusive access
+  always fails. AxCACHE and AxPROT are ignored.
+- The number of W beats of a burst is AWLEN+1, and WLAST is not checked. W
+  beats may be sent before their AW.
+- All ready signals stay low in reset and until ``STATUS.INIT_DONE`` is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - outcome
+   * - FIXED burst, AxBURST of 3, AxSIZE above 5, WRAP of another length or
+       with an address not aligned to AxSIZE, INCR that crosses a 4 KB
+       boundary
+     - No access. A read gets ARLEN+1 beats of zero data with SLVERR. A write
+       takes its W beats and gets one B with SLVERR.
+   * - The fill of a line from memory returns DECERR
+     - DECERR on the R beats of that line. A write leaves the line unchanged
+       and its burst gets DECERR.
+   * - The fill of a line returns SLVERR, or the line has an uncorrectable
+       ECC error
+     - SLVERR on the R beats of that line. A write leaves the line unchanged
+       and its burst gets at least SLVERR.
+
+The data of an R beat that carries the error of its line is undefined.
+
+With ``HAS_IO`` = 0 the port is a DECERR responder. Every write burst is
+accepted and answered with one B of DECERR (BID equal to AWID) after its last
+W beat, with the bursts answered in AW order. W beats are counted by WLAST.
+Every read is answered with ARLEN+1 beats of zero data and DECERR (RID equal
+to ARID), with RLAST on the last beat. All ready signals stay low in reset and
+until ``STATUS.INIT_DONE`` is set.
 
 Registers
 ---------
