@@ -1273,8 +1273,9 @@ prefetch event counters without the prefetcher.
      - ``PF_CTRL``\ *i*, *i* = 0..7
      - RW
      - 0x00000110
-     - [0] ENABLE, prefetch for core *i*, [6:4] DEGREE, lines per trigger,
-       1 to 7, [11:8] DISTANCE, lines ahead of the miss, 1 to 15
+     - [0] ENABLE, prefetch for core *i*, [6:4] DEGREE, lines per window,
+       1 to 7, [11:8] DISTANCE, strides from the miss to the first line of a
+       window, 1 to 15
    * - 0x220
      - ``PF_THRESHOLD``
      - RW

@@ -90,9 +90,6 @@ localparam integer CL2_ERR_PORT_PROTOCOL = 2;  // protocol errors
 // ERROR COUNTERS
 localparam integer CL2_CNT_W = 32;
 
-// SCRUBBER
-localparam integer CL2_SCRUB_INTERVAL_W = 24;
-
 // MAINTENANCE
 localparam integer CL2_MNT_CMD_OP_LSB = 0;
 localparam integer CL2_MNT_STATUS_BUSY = 0;
