@@ -501,6 +501,41 @@ package cl2_ref_pkg;
     endfunction
   endclass
 
+  // L2 ARRAY VIEW
+  // The top-level inclusion checker copies the valid ways of a bank's tag
+  // and directory arrays here at the clock edge after its capture flag is
+  // set, and clears the flag when the copy is done.
+  class cl2_l2_way;
+    int bank;
+    int set;
+    int way;
+    longint tag;
+    bit [CL2_DIR_W-1:0] dir;
+  endclass
+
+  class cl2_l2_view;
+    bit bound;  // set at time zero by a bound checker
+    bit capture[4];
+    cl2_l2_way ways[$];
+
+    function void add(int bank, int set, int way, longint tag, bit [CL2_DIR_W-1:0] dir);
+      cl2_l2_way entry = new();
+      entry.bank = bank;
+      entry.set = set;
+      entry.way = way;
+      entry.tag = tag;
+      entry.dir = dir;
+      ways.push_back(entry);
+    endfunction
+
+    function bit busy();
+      foreach (capture[b]) if (capture[b]) return 1;
+      return 0;
+    endfunction
+  endclass
+
+  cl2_l2_view l2_view = new();
+
   // INVARIANT CHECKER
   // Runs every cycle on the L1 states that the agents really hold, next to
   // the reference model, and observes the three invariants as follows.
@@ -514,16 +549,16 @@ package cl2_ref_pkg;
   // Latest write: every load is compared with the model's latest value of
   // the word, and every grant's data with the model's latest line value.
   //
-  // Inclusion: the design's tags are not visible, so inclusion is inferred
-  // from the memory port. A fill AR for a line that some L1 holds means the
-  // L2 lost a line an L1 still has. A memory write for a line means the L2
-  // gives it up, so every L1 that holds it then must receive a
-  // SnpInvalidate within a bound, and must not receive a grant for it
-  // first. After a test quiesces, every L1 releases its lines and the lines
-  // are read back through the L2 and compared with the latest values. The
-  // directory half is checked through snoops: a snoop to a core that holds
-  // no copy and has no release outstanding, or a SnpShared to a sharer, means
-  // the directory disagrees with the L1s.
+  // Inclusion: between quiescent points it is inferred from the memory
+  // port. A fill AR for a line that some L1 holds means the L2 lost a line
+  // an L1 still has. A memory write for a line means the L2 gives it up, so
+  // every L1 that holds it then must receive a SnpInvalidate within a bound,
+  // and must not receive a grant for it first. The directory half is checked
+  // through snoops: a snoop to a core that holds no copy and has no release
+  // outstanding, or a SnpShared to a sharer, means the directory disagrees
+  // with the L1s. At quiescent points and at the end of a top-level test the
+  // design's tag and directory arrays are read (cl2_l2_view) and compared
+  // with the L1 states entry by entry.
   class cl2_invariant_checker;
     cl2_ref_model model;
     line_t touched[$];

@@ -283,6 +283,18 @@ package cl2_env_pkg;
     longint init_zero_cycle = -1;  // last STATUS read with INIT_DONE low
     string test_name;
 
+    // INCLUSION CHECK STATE
+    typedef enum {
+      INCL_IDLE,
+      INCL_REQUESTED,
+      INCL_CAPTURING
+    } incl_state_t;
+    incl_state_t incl_state;
+    string incl_where;
+    mesi_t incl_held[CL2_NCORE][line_t];  // L1 states when the arrays were read
+    int incl_quiet = 100;  // idle cycles before the arrays are read
+    int incl_checks;
+
     function new(string test_name, cl2_build build, virtual cl2_sys_if sys, virtual cl2_core_if cores[CL2_NCORE],
                  virtual cl2_axi_if mem_ports[2], virtual cl2_axi_if io_port, virtual cl2_apb_if apb_port);
       this.test_name = test_name;
@@ -316,6 +328,14 @@ package cl2_env_pkg;
         @(negedge sys.clk);
         cycle++;
         model.tick(cycle);
+        // L1 states are taken before the agents act, and the arrays are read
+        // at the next edge, so both sides show the same moment.
+        if (incl_state == INCL_REQUESTED) begin
+          foreach (agents[c]) incl_held[c] = agents[c].state;
+          l2_view.ways.delete();
+          for (int b = 0; b < build.banks; b++) l2_view.capture[b] = 1;
+          incl_state = INCL_CAPTURING;
+        end
         foreach (agents[c]) begin
           agents[c].vif.link_core_ready = core_ready[c];
           agents[c].drive(cycle);
@@ -356,6 +376,10 @@ package cl2_env_pkg;
         invariants.check(la, states);
       end
       if (cycle % 256 == 0) model.check_backinv(0);
+      if (incl_state == INCL_CAPTURING && !l2_view.busy()) begin
+        compare_inclusion();
+        incl_state = INCL_IDLE;
+      end
       foreach (agents[c]) if (agents[c].vif.rsp_valid || agents[c].vif.snp_valid) last_progress = cycle;
       if (model.errors > 0) fail(model.first_error);
       if (cycle > watchdog) fail($sformatf("watchdog: %0d cycles", watchdog));
@@ -374,6 +398,106 @@ package cl2_env_pkg;
       foreach (mems[p]) if (!mems[p].idle()) return 0;
       return io.idle();
     endfunction
+
+    // INCLUSION
+    // Every L1 copy must be in the tags with a matching directory entry, and
+    // every directory entry must name only cores whose L1 holds the line in
+    // the named state. An L1 never drops a line silently, so at a quiescent
+    // point the directory is exact. A clean entry with no L1 copy in M must
+    // also hold what memory holds.
+    function string dir_text(bit [CL2_DIR_W-1:0] dir);
+      return $sformatf("dirty %0d sharers %b owner %0d valid %0d", dir[CL2_DIR_DIRTY],
+                       dir[CL2_DIR_SHARER_LSB+:CL2_NCORE], dir[CL2_DIR_OWNER_LSB+:3], dir[CL2_DIR_OWNER_V]);
+    endfunction
+
+    function void compare_inclusion();
+      cl2_l2_way in_tags[line_t];
+      int copies = 0;
+      int holders = 0;
+      string where = {"inclusion ", incl_where, ": "};
+
+      // Tags
+      foreach (l2_view.ways[i]) begin
+        cl2_l2_way entry = l2_view.ways[i];
+        line_t la = geom.line_of(entry.bank, entry.set, entry.tag);
+        bit [CL2_DIR_W-1:0] dir = entry.dir;
+        if (in_tags.exists(la))
+          model.error($sformatf("%sline %h in bank %0d set %0d ways %0d and %0d", where, la, entry.bank, entry.set,
+                                in_tags[la].way, entry.way));
+        in_tags[la] = entry;
+        if (dir[CL2_DIR_OWNER_V] && dir[CL2_DIR_SHARER_LSB+:CL2_NCORE] != 0)
+          model.error($sformatf("%sline %h has an owner and sharers (%s)", where, la, dir_text(dir)));
+      end
+
+      // L1 copies against the directory
+      foreach (incl_held[c]) begin
+        foreach (incl_held[c][la]) begin
+          mesi_t held = incl_held[c][la];
+          bit [CL2_DIR_W-1:0] dir;
+          bit listed;
+          copies++;
+          if (!in_tags.exists(la)) begin
+            model.error($sformatf("%score %0d holds %h in %s, the line is in no tag of bank %0d set %0d", where, c, la,
+                                  held.name(), geom.bank_of(la), geom.set_of(la)));
+            continue;
+          end
+          dir = in_tags[la].dir;
+          if (held == MESI_S) listed = dir[CL2_DIR_SHARER_LSB+c] && !dir[CL2_DIR_OWNER_V];
+          else listed = dir[CL2_DIR_OWNER_V] && dir[CL2_DIR_OWNER_LSB+:3] == 3'(c);
+          if (!listed)
+            model.error($sformatf("%score %0d holds %h in %s, directory way %0d has %s", where, c, la, held.name(),
+                                  in_tags[la].way, dir_text(dir)));
+        end
+      end
+
+      // Directory holders against the L1s
+      foreach (in_tags[la]) begin
+        bit [CL2_DIR_W-1:0] dir = in_tags[la].dir;
+        bit modified = 0;
+        foreach (incl_held[c]) if (incl_held[c].exists(la) && incl_held[c][la] == MESI_M) modified = 1;
+        if (dir[CL2_DIR_OWNER_V]) begin
+          int owner = int'(dir[CL2_DIR_OWNER_LSB+:3]);
+          mesi_t held = incl_held[owner].exists(la) ? incl_held[owner][la] : MESI_I;
+          holders++;
+          if (!(held inside {MESI_E, MESI_M}))
+            model.error($sformatf("%sdirectory names core %0d owner of %h (%s), its L1 holds %s", where, owner, la,
+                                  dir_text(dir), held.name()));
+        end
+        for (int c = 0; c < CL2_NCORE; c++) begin
+          if (dir[CL2_DIR_SHARER_LSB+c]) begin
+            mesi_t held = incl_held[c].exists(la) ? incl_held[c][la] : MESI_I;
+            holders++;
+            if (held != MESI_S)
+              model.error($sformatf("%sdirectory names core %0d sharer of %h (%s), its L1 holds %s", where, c, la,
+                                    dir_text(dir), held.name()));
+          end
+        end
+        if (!dir[CL2_DIR_DIRTY] && !modified && model.memory_value(la) != model.latest(la))
+          model.error($sformatf("%sline %h is clean in the L2 (%s), memory is older than the last store", where, la,
+                                dir_text(dir)));
+      end
+
+      incl_checks++;
+      $display("[%0d] %s%0d lines in the tags, %0d L1 copies, %0d directory holders", cycle, where, in_tags.num(),
+               copies, holders);
+    endfunction
+
+    // Waits until nothing is in flight anywhere, then reads the arrays. The
+    // spontaneous evictions of the L1s are held off meanwhile.
+    task check_inclusion(string where);
+      int quiet = 0;
+      int evict_permille = knobs.evict_permille;
+      if (!l2_view.bound) fail("no inclusion checker is bound into the testbench");
+      knobs.evict_permille = 0;
+      while (quiet < incl_quiet) begin
+        wait_cycles(1);
+        quiet = all_idle() ? quiet + 1 : 0;
+      end
+      incl_where = where;
+      incl_state = INCL_REQUESTED;
+      do wait_cycles(1); while (incl_state != INCL_IDLE);
+      knobs.evict_permille = evict_permille;
+    endtask
 
     // SEQUENCING
     task wait_cycles(int count);
@@ -451,8 +575,11 @@ package cl2_env_pkg;
         mems[p].fill_error_pct = 0;
         mems[p].write_error_pct = 0;
       end
-      if (read_back) flush_and_read_back();
-      else wait_idle();
+      if (read_back) begin
+        check_inclusion("before read-back");
+        flush_and_read_back();
+      end
+      check_inclusion("end of test");
       model.final_check();
       model.report();
       foreach (mems[p])

@@ -157,6 +157,15 @@ package cl2_top_tests_pkg;
     endtask
 
     // RANDOM TRAFFIC
+    // The traffic pauses between rounds and the arrays are compared with the
+    // L1s while nothing is in flight.
+    task traffic_rounds(line_t pool[$], int ops, int rounds);
+      for (int round = 0; round < rounds; round++) begin
+        env.random_traffic(pool, (ops * (round + 1)) / rounds - (ops * round) / rounds);
+        env.check_inclusion($sformatf("after round %0d", round + 1));
+      end
+    endtask
+
     task test_random();
       line_t pool[$];
       int ops = arg("ops", 400);
@@ -165,6 +174,7 @@ package cl2_top_tests_pkg;
       bit masks = arg("masks", 0);
       bit backpressure = arg("bp", 0);
       bit errors = arg("errors", 0);
+      int rounds = arg("rounds", 4);
 
       set_latency(arg("min_latency", 2), arg("max_latency", 86));
       foreach (env.mems[p]) begin
@@ -206,7 +216,7 @@ package cl2_top_tests_pkg;
 
       if (masks) begin
         fork
-          env.random_traffic(pool, ops);
+          traffic_rounds(pool, ops, rounds);
           begin
             // Masks change under traffic, through zero
             env.wait_cycles(2000);
@@ -215,7 +225,7 @@ package cl2_top_tests_pkg;
             for (int c = 0; c < CL2_NCORE; c++) env.apb.write(REG_PART_MASK_CORE + 12'(4 * c), 32'h1 << c);
           end
         join
-      end else env.random_traffic(pool, ops);
+      end else traffic_rounds(pool, ops, rounds);
 
       env.wait_idle();
       foreach (env.mems[p]) begin

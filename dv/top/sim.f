@@ -11,4 +11,5 @@ dv/top/cl2_l1_pkg.sv
 dv/top/cl2_env_pkg.sv
 dv/top/cl2_top_tests_pkg.sv
 dv/top/tb_top.sv
+dv/sva/cl2_incl_chk.sv
 --top-module tb_top
