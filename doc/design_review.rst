@@ -108,8 +108,10 @@ of the last ``make test`` run.
      - The dirty bit lives in the directory entry. SRAM timing is one access
        per cycle with a read register a cycle later. Line buffers hold one
        row per beat.
-     - ``bank.loaded_hit`` bandwidth figure (one bank): pass. The four-bank
-       throughput test and ``make synth`` have not run.
+     - ``bank.loaded_hit`` bandwidth figure (one bank): pass.
+       ``top.throughput`` (four banks, the L1s keep the lines): 91.7%, pass.
+       ``top.throughput_evict`` (an Evict after every grant): 73.9%, known
+       failure. ``make synth`` has not run.
    * - DR-11
      - Victim entries held until the write response carry 0.09 lines per
        cycle per bank against the 0.25 that a dirty streaming miss needs.
@@ -140,7 +142,7 @@ of the last ``make test`` run.
      - The P4 read goes into the MSHR line buffer and the completion sends
        from there. The throughput test prints the snooped fraction.
      - Not met yet. A snooped hit replays to read the array after its snoop.
-       The four-bank throughput test is not written.
+       ``top.throughput`` prints the snooped fraction, 0% in its stream.
    * - PR-01
      - A request hits a way that an older miss, one or two cycles ahead in the
        pipeline, has just chosen as its victim. The request is granted while
@@ -189,8 +191,8 @@ of the last ``make test`` run.
      - Three REQ credits, and requests get three of every four read windows
        when completions wait, which gives 25 x 8/3 + 12 = 79 cycles plus
        maintenance slots.
-     - ``bank.loaded_hit``: pass at one bank. The four-bank throughput test
-       is not written.
+     - ``bank.loaded_hit``: pass at one bank. ``top.throughput``: 91.7%,
+       pass.
    * - SR-01
      - While the specification was written: two cores each hold both of
        their response slots with requests waiting for the other core's

@@ -11,6 +11,21 @@ package cl2_top_tests_pkg;
     int next_tag = 1000;
     bit traffic_on;
 
+    // PORT EVENTS
+    typedef struct {
+      longint cycle;
+      int core;
+      bit [2:0] opcode;
+      line_t line;
+    } port_event_t;
+    bit monitor_on;
+    port_event_t snoops_seen[$];
+    port_event_t srsp_seen[$];  // first beat of every SRSP message
+    longint snoop_cycles[line_t][$];
+    longint starve_from = -1;  // window in which idle REQ credits are counted
+    longint starve_to = -1;
+    int credit_idle[CL2_NCORE];
+
     function new(cl2_env env);
       this.env = env;
       geom = env.geom;
@@ -33,6 +48,8 @@ package cl2_top_tests_pkg;
         "io": test_io();
         "regs": test_regs();
         "amo": test_amo();
+        "throughput": test_throughput();
+
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -98,6 +115,42 @@ package cl2_top_tests_pkg;
       cl2_axi_memory mem = env.mems[geom.port_of(la)];
       if (mem.current != null && mem.current.line == la && mem.current.beat > 0) return 1;
       return find_fill(la) != null;
+    endfunction
+
+    // Snoops and SRSP messages at every core port, and cycles in which a
+    // core holds a REQ credit with nothing to send
+    task automatic monitor_ports();
+      forever begin
+        @(negedge env.sys.clk);
+        #4;
+        foreach (env.agents[c]) begin
+          virtual cl2_core_if vif = env.agents[c].vif;
+          if (vif.snp_valid) begin
+            snoops_seen.push_back('{env.cycle, c, 3'(vif.snp_opcode), line_t'(vif.snp_addr)});
+            snoop_cycles[line_t'(vif.snp_addr)].push_back(env.cycle);
+          end
+          if (vif.srsp_valid && (!vif.srsp_last || !(vif.srsp_opcode inside {CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA,
+                                                                              CL2_SRSP_WRITEBACK})))
+            srsp_seen.push_back('{env.cycle, c, vif.srsp_opcode, line_t'(vif.srsp_addr)});
+          if (env.cycle >= starve_from && env.cycle < starve_to && env.agents[c].req_credits > 0 &&
+              env.agents[c].req_queue.size() == 0)
+            credit_idle[c]++;
+        end
+      end
+    endtask
+
+    function void start_monitor();
+      if (monitor_on) return;
+      monitor_on = 1;
+      fork
+        monitor_ports();
+      join_none
+    endfunction
+
+    function bit snooped_between(line_t la, longint from, longint to);
+      if (!snoop_cycles.exists(la)) return 0;
+      foreach (snoop_cycles[la][i]) if (snoop_cycles[la][i] >= from && snoop_cycles[la][i] <= to) return 1;
+      return 0;
     endfunction
 
     task read_reg(bit [11:0] addr, output bit [31:0] value);
@@ -749,6 +802,203 @@ package cl2_top_tests_pkg;
       if (amos < 20) env.fail("too few AMOs answered");
       env.finish();
     endtask
+
+    // HIT STREAMS
+    // Every line of the pool is held in S by one anchor core, so a read of
+    // it from any other core is a hit that needs no snoop. The other cores
+    // read lines they do not hold, each core keeping enough requests queued
+    // that it sends whenever it holds a REQ credit. With evicting set a core
+    // evicts every line after its grant, as an L1 at capacity would.
+    // Otherwise it keeps the line and reads each line of the pool at most
+    // once, in random order.
+    int anchor[line_t];
+    int stream_base[CL2_NCORE];  // done entries before the stream
+
+    task warm_up(line_t pool[$]);
+      foreach (pool[i]) begin
+        anchor[pool[i]] = i % CL2_NCORE;
+        load(i % CL2_NCORE, pool[i], i % WORDS);
+      end
+      env.wait_idle();
+      // A second reader's snoop leaves the anchor in S
+      foreach (pool[i]) begin
+        int reader = (i + 1 + (i / CL2_NCORE) % (CL2_NCORE - 1)) % CL2_NCORE;
+        load(reader, pool[i], i % WORDS);
+        evict(reader, pool[i]);
+      end
+      env.wait_idle();
+      foreach (pool[i])
+        if (env.agents[anchor[pool[i]]].get_state(pool[i]) != MESI_S)
+          env.fail($sformatf("warm-up left line %h in %s at its anchor core %0d", pool[i],
+                             env.agents[anchor[pool[i]]].get_state(pool[i]).name(), anchor[pool[i]]));
+    endtask
+
+    function void stream_knobs();
+      env.knobs.capacity = 1 << 20;  // no capacity victims, the anchors stay
+      env.knobs.max_outstanding = 24;
+      env.knobs.rsp_credits = 4;
+      env.knobs.snp_credits = 2;
+      env.knobs.credit_delay = 0;
+      env.knobs.ack_delay = 0;
+      env.knobs.snoop_delay = 0;
+    endfunction
+
+    task hit_stream(line_t pool[$], longint cycles, bit evicting, int depth = 16);
+      longint stop = env.cycle + cycles;
+      int pushed[CL2_NCORE];
+      line_t unread[CL2_NCORE][$];
+      longint picked_at[CL2_NCORE][line_t];
+      int picks[CL2_NCORE];
+      foreach (env.agents[c]) begin
+        stream_base[c] = env.agents[c].done.size();
+        foreach (pool[i]) if (anchor[pool[i]] != c) unread[c].push_back(pool[i]);
+        unread[c].shuffle();
+      end
+      while (env.cycle < stop) begin
+        foreach (env.agents[c]) begin
+          cl2_l1_agent agent = env.agents[c];
+          while (pushed[c] - (agent.done.size() - stream_base[c]) < depth) begin
+            line_t la;
+            if (evicting) begin
+              int tries = 0;
+              do begin
+                la = pool[$urandom_range(pool.size() - 1)];
+                tries++;
+              end while ((anchor[la] == c || agent.state.exists(la) || agent.busy.exists(la) ||
+                          agent.releasing.exists(la) || (picked_at[c].exists(la) && picks[c] - picked_at[c][la] < 32))
+                         && tries < 1000);
+              if (tries >= 1000) env.fail($sformatf("core %0d found no line to read", c));
+              picked_at[c][la] = picks[c]++;
+            end else begin
+              if (unread[c].size() == 0) env.fail($sformatf("core %0d has read every line of the pool", c));
+              la = unread[c].pop_front();
+            end
+            load(c, la, $urandom_range(WORDS - 1));
+            if (evicting) evict(c, la);
+            pushed[c]++;
+          end
+        end
+        env.wait_cycles(1);
+      end
+    endtask
+
+    // The L1s give up their lines a batch at a time, which keeps the agents'
+    // operation queues short
+    task evict_in_batches(int batch = 48);
+      line_t held[CL2_NCORE][$];
+      bit more;
+      foreach (env.agents[c]) foreach (env.agents[c].state[la]) held[c].push_back(la);
+      do begin
+        more = 0;
+        foreach (env.agents[c])
+          for (int i = 0; i < batch && held[c].size() > 0; i++) begin
+            evict(c, held[c].pop_front());
+            more = 1;
+          end
+        env.wait_idle();
+      end while (more);
+    endtask
+
+    // Grants whose first beat fell in [from, to)
+    function void stream_grants(longint from, longint to, ref cl2_l1_request grants[$], ref int grant_core[$]);
+      grants.delete();
+      grant_core.delete();
+      foreach (env.agents[c])
+        for (int i = stream_base[c]; i < env.agents[c].done.size(); i++) begin
+          cl2_l1_request entry = env.agents[c].done[i];
+          if (entry.first_beat_cycle < from || entry.first_beat_cycle >= to) continue;
+          if (!(entry.rsp_opcode inside {CL2_RSP_DATA_SHARED, CL2_RSP_DATA_UNIQUE})) continue;
+          if (entry.rsp_status != CL2_STATUS_OKAY) continue;
+          grants.push_back(entry);
+          grant_core.push_back(c);
+        end
+    endfunction
+
+    function real percent(longint part, longint whole);
+      return whole == 0 ? 0.0 : 100.0 * real'(part) / real'(whole);
+    endfunction
+
+    function void print_credit_idle(string tag, longint window);
+      longint idle = 0;
+      foreach (credit_idle[c]) idle += credit_idle[c];
+      $display("%s cycles in which a core held a REQ credit and had nothing queued: %0.1f%%", tag,
+               percent(idle, window * CL2_NCORE));
+    endfunction
+
+    // THROUGHPUT
+    // Uniform random read hits from eight cores over the four banks. Each
+    // bank can deliver one line every two cycles.
+    task test_throughput();
+      line_t pool[$];
+      cl2_l1_request grants[$];
+      int grant_core[$];
+      bit evicting = arg("evicting", 0);
+      int lines_per_bank = arg("lines_per_bank", evicting ? 128 : 512);
+      longint ramp = arg("ramp", 400);
+      longint window = arg("window", 4000);
+      longint t0, t1, fills_before, fills_in_window;
+      int per_bank[4];
+      int snooped = 0;
+      int worst = 0;
+      longint latency_sum = 0;
+      real overall;
+      string mode;
+      int srsp_messages = 0;
+
+      if (geom.banks != 4) env.fail("needs four banks");
+      set_latency(2, 10);
+      stream_knobs();
+      start_monitor();
+      bring_up();
+      for (int b = 0; b < geom.banks; b++)
+        for (int i = 0; i < lines_per_bank; i++) pool.push_back(fresh_line(b, (i * 7) % geom.sets));
+      warm_up(pool);
+
+      t0 = env.cycle + ramp;
+      t1 = t0 + window;
+      starve_from = t0;
+      starve_to = t1;
+      fork
+        hit_stream(pool, ramp + window + 200, evicting);
+        begin
+          env.wait_cycles(int'(t0 - env.cycle));
+          fills_before = fill_count();
+          env.wait_cycles(int'(t1 - env.cycle));
+          fills_in_window = fill_count() - fills_before;
+        end
+      join
+      env.wait_idle();
+
+      stream_grants(t0, t1, grants, grant_core);
+      foreach (grants[i]) begin
+        int latency = int'(grants[i].first_beat_cycle - grants[i].req_cycle);
+        per_bank[geom.bank_of(grants[i].req.line)]++;
+        if (snooped_between(grants[i].req.line, grants[i].req_cycle, grants[i].first_beat_cycle)) snooped++;
+        latency_sum += latency;
+        if (latency > worst) worst = latency;
+      end
+      if (evicting) mode = "every line evicted after its grant";
+      else mode = "lines kept in the L1";
+      $display("THROUGHPUT %0d cycles measured after a ramp of %0d, %0d lines per bank, L1s with %0d RSP credits, %s",
+               window, ramp, lines_per_bank, env.knobs.rsp_credits, mode);
+      for (int b = 0; b < geom.banks; b++)
+        $display("THROUGHPUT bank %0d: %0d lines, %0.1f%% of %0d", b, per_bank[b],
+                 percent(per_bank[b], window / 2), window / 2);
+      print_credit_idle("THROUGHPUT", window);
+      foreach (srsp_seen[i]) if (srsp_seen[i].cycle >= t0 && srsp_seen[i].cycle < t1) srsp_messages++;
+      $display("THROUGHPUT SRSP messages per core per cycle: %0.3f", real'(srsp_messages) / real'(window * CL2_NCORE));
+      $display("THROUGHPUT hit latency average %0.1f, worst %0d cycles; fills in the window %0d",
+               grants.size() == 0 ? 0.0 : real'(latency_sum) / grants.size(), worst, fills_in_window);
+      overall = percent(grants.size(), window / 2 * geom.banks);
+      $display("TARGET throughput=%0.1f%% (limit 90%%) lines=%0d snooped=%0d (%0.1f%% of hits)", overall,
+               grants.size(), snooped, percent(snooped, grants.size()));
+      if (fills_in_window != 0) env.fail($sformatf("%0d misses in a stream of hits", fills_in_window));
+      if (overall < 90.0) env.fail($sformatf("throughput %0.1f%% of the data-array bandwidth", overall));
+      env.check_inclusion("after the stream");
+      evict_in_batches();
+      env.finish();
+    endtask
+
   endclass
 
 endpackage
