@@ -143,6 +143,8 @@ of the last ``make test`` run.
        from there. The throughput test prints the snooped fraction.
      - Not met yet. A snooped hit replays to read the array after its snoop.
        ``top.throughput`` prints the snooped fraction, 0% in its stream.
+       ``top.snooped_hit``: 32 cycles from request to first beat with a clean
+       snoop answer, 34 with data (no target).
    * - PR-01
      - A request hits a way that an older miss, one or two cycles ahead in the
        pipeline, has just chosen as its victim. The request is granted while

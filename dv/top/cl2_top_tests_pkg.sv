@@ -49,6 +49,7 @@ package cl2_top_tests_pkg;
         "regs": test_regs();
         "amo": test_amo();
         "throughput": test_throughput();
+        "snooped_hit": test_snooped_hit();
 
         default: env.fail({"unknown test ", name});
       endcase
@@ -996,6 +997,85 @@ package cl2_top_tests_pkg;
       if (overall < 90.0) env.fail($sformatf("throughput %0.1f%% of the data-array bandwidth", overall));
       env.check_inclusion("after the stream");
       evict_in_batches();
+      env.finish();
+    endtask
+
+    // SNOOPED HIT
+    // A line owned by one core (E, or M after a store) is read by another
+    // core, and the owner answers the snoop in the cycle after it arrives.
+    function int first_event(ref port_event_t events[$], input int core, line_t la, longint from);
+      foreach (events[i]) if (events[i].core == core && events[i].line == la && events[i].cycle >= from) return i;
+      return -1;
+    endfunction
+
+    task test_snooped_hit();
+      string kinds[6] = '{"ReadShared, owner E, clean answer", "ReadShared, owner E, answer with data",
+                          "ReadShared, owner M", "ReadUnique, owner E, clean answer",
+                          "ReadUnique, owner E, answer with data", "ReadUnique, owner M"};
+      int count[6];
+      int low[6];
+      int high[6];
+      int trials = arg("trials", 48);
+      int worst = 0;
+      set_latency(10, 20);
+      env.knobs.snoop_delay = 0;
+      env.knobs.credit_delay = 0;
+      env.knobs.ack_delay = 0;
+      start_monitor();
+      bring_up();
+      foreach (low[k]) low[k] = 1 << 30;
+      for (int i = 0; i < trials; i++) begin
+        int owner = i % CL2_NCORE;
+        int reader = (owner + 1 + (i / CL2_NCORE) % (CL2_NCORE - 1)) % CL2_NCORE;
+        bit modified = (i / 2) % 2;
+        bit unique_read = i % 2;
+        int word = i % WORDS;
+        line_t la = fresh_line(i % geom.banks, (i * 13) % geom.sets);
+        cl2_l1_request entry;
+        int snoop, answer, kind, latency;
+        bit [2:0] want_snoop = unique_read ? 3'(CL2_SNP_INVALIDATE) : 3'(CL2_SNP_SHARED);
+        bit [2:0] want_rsp = unique_read ? CL2_RSP_DATA_UNIQUE : CL2_RSP_DATA_SHARED;
+
+        load(owner, la, word);
+        if (modified) store(owner, la, word);
+        env.wait_idle();
+        if (env.agents[owner].get_state(la) != (modified ? MESI_M : MESI_E))
+          env.fail($sformatf("core %0d holds %h in %s before the snooped read", owner, la,
+                             env.agents[owner].get_state(la).name()));
+        if (unique_read) store(reader, la, (word + 1) % WORDS);
+        else load(reader, la, (word + 1) % WORDS);
+        env.wait_idle();
+
+        entry = env.agents[reader].done[$];
+        snoop = first_event(snoops_seen, owner, la, entry.req_cycle);
+        if (snoop < 0) env.fail($sformatf("core %0d read %h owned by core %0d without a snoop", reader, la, owner));
+        answer = first_event(srsp_seen, owner, la, snoops_seen[snoop].cycle);
+        if (answer < 0) env.fail($sformatf("no snoop response from core %0d for %h", owner, la));
+        if (snoops_seen[snoop].opcode != want_snoop)
+          env.fail($sformatf("%s of %h snooped core %0d with opcode %0d", cl2_ref_model::req_name(entry.req.opcode),
+                             la, owner, snoops_seen[snoop].opcode));
+        if (entry.rsp_opcode != want_rsp || entry.rsp_status != CL2_STATUS_OKAY)
+          env.fail($sformatf("%s of %h answered %s status %0d", cl2_ref_model::req_name(entry.req.opcode), la,
+                             cl2_ref_model::rsp_name(entry.rsp_opcode), entry.rsp_status));
+        if (modified) kind = 2;
+        else kind = (srsp_seen[answer].opcode inside {CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA}) ? 1 : 0;
+        kind += unique_read ? 3 : 0;
+        latency = int'(entry.first_beat_cycle - entry.req_cycle);
+        $display("SNOOPED_HIT %h bank %0d core %0d from core %0d, %s: REQ to SNP %0d, SNP to SRSP %0d, SRSP to data %0d, total %0d",
+                 la, geom.bank_of(la), reader, owner, kinds[kind], snoops_seen[snoop].cycle - entry.req_cycle,
+                 srsp_seen[answer].cycle - snoops_seen[snoop].cycle,
+                 entry.first_beat_cycle - srsp_seen[answer].cycle, latency);
+        count[kind]++;
+        if (latency < low[kind]) low[kind] = latency;
+        if (latency > high[kind]) high[kind] = latency;
+        if (latency > worst) worst = latency;
+        evict_all();
+      end
+      foreach (kinds[k])
+        if (count[k] > 0)
+          $display("SNOOPED_HIT %s: %0d reads, request valid to first beat %0d to %0d cycles", kinds[k], count[k],
+                   low[k], high[k]);
+      $display("FIGURE snooped_hit max=%0d (no target)", worst);
       env.finish();
     endtask
 
