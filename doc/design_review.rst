@@ -65,8 +65,10 @@ of the last ``make test`` run.
      - Writes use the cycles between read windows. Requests and completions
        share read windows, and queued requests per source are bounded.
      - ``bank.loaded_hit`` (one bank, read hits with Evicts and store hits
-       with WriteBacks): worst 62 cycles (reads) and 63 (stores), pass. The top-level test with the
-       I/O port is not written, because the I/O port is not built.
+       with WriteBacks): worst 62 cycles (reads) and 63 (stores), pass.
+       ``top.loaded_hit`` (eight cores, read hits with Evicts on bank 0):
+       worst 54 cycles, pass. The I/O port is not part of the load, because
+       it is not built.
    * - DR-06
      - A word with a double-bit error is merged by an AMO, a partial I/O
        write or the scrubber and written back with fresh check bits, so later

@@ -50,7 +50,7 @@ package cl2_top_tests_pkg;
         "amo": test_amo();
         "throughput": test_throughput();
         "snooped_hit": test_snooped_hit();
-
+        "loaded_hit": test_loaded_hit();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -1079,6 +1079,72 @@ package cl2_top_tests_pkg;
       env.finish();
     endtask
 
+    // LOADED HIT
+    // Eight cores saturate bank 0 with read hits, and the worst request valid
+    // to first beat is checked against the 96-cycle target.
+    task test_loaded_hit();
+      line_t pool[$];
+      cl2_l1_request grants[$];
+      int grant_core[$];
+      int lines = arg("lines", 128);
+      longint ramp = arg("ramp", 400);
+      longint window = arg("window", 4000);
+      longint t0, t1, fills_before, fills_in_window;
+      int worst = 0;
+      int worst_index = -1;
+      longint latency_sum = 0;
+
+      set_latency(2, 10);
+      stream_knobs();
+      start_monitor();
+      bring_up();
+      for (int i = 0; i < lines; i++) pool.push_back(fresh_line(0, (i * 5) % geom.sets));
+      warm_up(pool);
+
+      // I/O MASTER
+      // The I/O port's hits on bank 0 join the load here once the I/O-coherent
+      // port is built. In this release the port answers DECERR and never
+      // reaches a bank.
+      $display("LOADED_HIT I/O master not joined: the I/O-coherent port is not built, the load is eight cores only");
+
+      t0 = env.cycle + ramp;
+      t1 = t0 + window;
+      starve_from = t0;
+      starve_to = t1;
+      fork
+        hit_stream(pool, ramp + window + 200, 1);
+        begin
+          env.wait_cycles(int'(t0 - env.cycle));
+          fills_before = fill_count();
+          env.wait_cycles(int'(t1 - env.cycle));
+          fills_in_window = fill_count() - fills_before;
+        end
+      join
+      env.wait_idle();
+
+      stream_grants(t0, t1, grants, grant_core);
+      foreach (grants[i]) begin
+        int latency = int'(grants[i].first_beat_cycle - grants[i].req_cycle);
+        latency_sum += latency;
+        if (latency > worst) begin
+          worst = latency;
+          worst_index = i;
+        end
+      end
+      $display("LOADED_HIT %0d cycles measured after a ramp of %0d, %0d lines in bank 0", window, ramp, lines);
+      $display("LOADED_HIT bank 0 delivered %0d lines, %0.1f%% of %0d", grants.size(),
+               percent(grants.size(), window / 2), window / 2);
+      print_credit_idle("LOADED_HIT", window);
+      if (worst_index >= 0)
+        $display("LOADED_HIT worst: core %0d %h REQ at %0d, first beat at %0d", grant_core[worst_index],
+                 grants[worst_index].req.line, grants[worst_index].req_cycle, grants[worst_index].first_beat_cycle);
+      $display("TARGET loaded_hit max=%0d (limit 96) average=%0.1f hits=%0d fills=%0d", worst,
+               grants.size() == 0 ? 0.0 : real'(latency_sum) / grants.size(), grants.size(), fills_in_window);
+      if (grants.size() == 0) env.fail("no hits in the window");
+      if (fills_in_window != 0) env.fail($sformatf("%0d misses in a stream of hits", fills_in_window));
+      if (worst > 96) env.fail($sformatf("loaded hit took %0d cycles", worst));
+      env.finish();
+    endtask
   endclass
 
 endpackage
