@@ -217,3 +217,20 @@ of the last ``make test`` run.
        held, every SRSP message of that core reserves a slot when it is
        picked.
      - ``top.random_lean`` (seed 21): pass after the fix.
+   * - MC-01
+     - Counterexample 1 of the protocol model: two sharers of A, core 0 sends
+       CleanUnique while core 1 evicts, and the bank lists core 0 as owner
+       while its UpgradeAck is in flight and its L1 is still in S.
+     - none (a fault of the model's inclusion check)
+     - The inclusion check accepts an owner in S whose UpgradeAck is in
+       flight (protocol rule 13).
+     - ``top.model_cex_1`` (core 1's Evict swept over 16 cycles in both fill
+       orders, arrays compared with the L1s after every upgrade): pass.
+   * - MC-02
+     - Counterexample 2 of the pipeline model without row forwarding: a
+       ReadShared one read window behind the snoop completion that makes
+       core 2 the owner decides on the old row and snoops core 1.
+     - coherence violation
+     - None needed. Directory row forwarding is part of the architecture.
+     - ``top.model_cex_2`` (core 0's request swept from 19 cycles before to
+       13 cycles after core 2's first beat): pass.

@@ -51,6 +51,8 @@ package cl2_top_tests_pkg;
         "throughput": test_throughput();
         "snooped_hit": test_snooped_hit();
         "loaded_hit": test_loaded_hit();
+        "model_cex_1": test_model_cex_1();
+        "model_cex_2": test_model_cex_2();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -1143,6 +1145,174 @@ package cl2_top_tests_pkg;
       if (grants.size() == 0) env.fail("no hits in the window");
       if (fills_in_window != 0) env.fail($sformatf("%0d misses in a stream of hits", fills_in_window));
       if (worst > 96) env.fail($sformatf("loaded hit took %0d cycles", worst));
+      env.finish();
+    endtask
+
+    // MODEL COUNTEREXAMPLES
+    function int count_snoops(int core, line_t la, longint from, longint to = -1);
+      int count = 0;
+      foreach (snoops_seen[i])
+        if (snoops_seen[i].core == core && snoops_seen[i].line == la && snoops_seen[i].cycle >= from &&
+            (to < 0 || snoops_seen[i].cycle <= to))
+          count++;
+      return count;
+    endfunction
+
+    function cl2_l1_request last_request(int core, line_t la);
+      for (int i = env.agents[core].done.size() - 1; i >= 0; i--)
+        if (env.agents[core].done[i].req.line == la) return env.agents[core].done[i];
+      return null;
+    endfunction
+
+    task wait_state(int core, line_t la, mesi_t state);
+      while (env.agents[core].get_state(la) != state) env.wait_cycles(1);
+    endtask
+
+    // Counterexample 1: two sharers of A from one merged fill, core 0
+    // upgrades with CleanUnique while core 1 evicts, and core 0 is answered
+    // with UpgradeAck. The arrays are compared with the L1s once it is quiet,
+    // then core 1 reads the line core 0 has written. The Evict is swept over
+    // the cycles around the CleanUnique, and the fill order of the two
+    // readers is swapped halfway.
+    task test_model_cex_1();
+      int merged = 0, snooped = 0, crossed = 0, unsnooped = 0;
+      int delays = arg("delays", 16);
+      set_latency(40, 40);
+      env.knobs.snoop_delay = 0;
+      env.knobs.ack_delay = 0;
+      start_monitor();
+      bring_up();
+      for (int order = 0; order < 2; order++) begin
+        for (int delay = 0; delay < delays; delay++) begin
+          line_t la = fresh_line(0, delay % geom.sets);
+          int first = order == 0 ? 1 : 0;
+          longint start = env.cycle;
+          cl2_l1_request grant[2];
+          cl2_l1_request upgrade;
+          cl2_l1_request reread;
+          int snoops_to_1;
+          int crossings = env.model.stat_snoop_crossing;
+          int snoop;
+
+          // 1 ReadShared A, 0 ReadShared A, one fill, both DataShared
+          load(first, la);
+          env.wait_cycles(2);
+          load(1 - first, la);
+          // 0 CleanUnique A as soon as its grant is acknowledged
+          store(0, la, 1);
+          // 1 Evict A, delay cycles after its grant
+          wait_state(1, la, MESI_S);
+          env.wait_cycles(delay);
+          evict(1, la);
+          env.wait_idle();
+
+          for (int c = 0; c < 2; c++) begin
+            foreach (env.agents[c].done[i])
+              if (env.agents[c].done[i].req.line == la && env.agents[c].done[i].req.opcode == CL2_REQ_READ_SHARED)
+                grant[c] = env.agents[c].done[i];
+            if (grant[c] == null) env.fail($sformatf("core %0d got no grant for %h", c, la));
+          end
+          if (grant[0].rsp_opcode == CL2_RSP_DATA_SHARED && grant[1].rsp_opcode == CL2_RSP_DATA_SHARED) merged++;
+          upgrade = last_request(0, la);
+          if (upgrade.req.opcode != CL2_REQ_CLEAN_UNIQUE || upgrade.rsp_opcode != CL2_RSP_UPGRADE_ACK)
+            env.fail($sformatf("core 0 %s of %h answered %s, CleanUnique and UpgradeAck expected",
+                               cl2_ref_model::req_name(upgrade.req.opcode), la,
+                               cl2_ref_model::rsp_name(upgrade.rsp_opcode)));
+          snoops_to_1 = count_snoops(1, la, start);
+          if (snoops_to_1 > 1) env.fail($sformatf("core 1 got %0d snoops for %h", snoops_to_1, la));
+          if (snoops_to_1 == 0) unsnooped++;
+          else if (env.model.stat_snoop_crossing > crossings) crossed++;
+          else snooped++;
+          if (env.agents[0].get_state(la) != MESI_M || env.agents[1].get_state(la) != MESI_I)
+            env.fail($sformatf("after the upgrade core 0 holds %h in %s and core 1 in %s", la,
+                               env.agents[0].get_state(la).name(), env.agents[1].get_state(la).name()));
+
+          // 0 check-inclusion A
+          env.check_inclusion($sformatf("counterexample 1, order %0d, delay %0d", order, delay));
+
+          // 0 store A, 1 ReadShared A, 0 gets SnpShared, 1 gets the new value
+          store(0, la, 2);
+          env.wait_idle();
+          start = env.cycle;
+          load(1, la, 2);
+          env.wait_idle();
+          reread = last_request(1, la);
+          if (reread.rsp_opcode != CL2_RSP_DATA_SHARED)
+            env.fail($sformatf("core 1 reread of %h answered %s", la, cl2_ref_model::rsp_name(reread.rsp_opcode)));
+          snoop = first_event(snoops_seen, 0, la, start);
+          if (count_snoops(0, la, start) != 1 || snoops_seen[snoop].opcode != 3'(CL2_SNP_SHARED))
+            env.fail($sformatf("core 0 was not snooped once with SnpShared for %h", la));
+          evict_all();
+        end
+      end
+      $display("CEX1 %0d trials: both grants DataShared in %0d; core 1 snooped while holding %0d, snoop crossing its Evict %0d, Evict ahead of the upgrade %0d",
+               2 * delays, merged, snooped, crossed, unsnooped);
+      if (merged == 0) env.fail("no trial merged the two ReadShared misses, the sequence was not reproduced");
+      if (crossed == 0) env.fail("no snoop crossed core 1's Evict, the sequence was not reproduced");
+      env.finish();
+    endtask
+
+    // Counterexample 2: core 2's ReadUnique of A snoops core 1, which answers
+    // SnpRespI, and the completion that makes core 2 the owner writes the
+    // directory row. Core 0's ReadShared is sent a swept number of cycles
+    // after the snoop response, so in some trial it reads the row one read
+    // window behind the completion. Core 0 must snoop core 2, never core 1.
+    task test_model_cex_2();
+      int delays = arg("delays", 32);
+      int low = 1 << 30, high = -(1 << 30);
+      set_latency(20, 20);
+      env.knobs.snoop_delay = 0;
+      env.knobs.ack_delay = 0;
+      start_monitor();
+      bring_up();
+      for (int round = 0; round < 2; round++) begin
+        for (int delay = 0; delay < delays; delay++) begin
+          line_t la = fresh_line(0, delay % geom.sets);
+          longint start, answered;
+          int answer;
+          cl2_l1_request owner_grant, reader_grant;
+
+          // 1 ReadShared A, fill, DataUnique
+          load(1, la);
+          env.wait_idle();
+          if (last_request(1, la).rsp_opcode != CL2_RSP_DATA_UNIQUE)
+            env.fail($sformatf("core 1 got no DataUnique for %h", la));
+
+          // 2 ReadUnique A, 1 gets SnpInvalidate and answers SnpRespI
+          start = env.cycle;
+          store(2, la, round);
+          do begin
+            env.wait_cycles(1);
+            answer = first_event(srsp_seen, 1, la, start);
+          end while (answer < 0);
+          answered = srsp_seen[answer].cycle;
+
+          // 0 ReadShared A, delay cycles after the snoop response
+          env.wait_cycles(delay);
+          load(0, la, 3);
+          env.wait_idle();
+
+          owner_grant = last_request(2, la);
+          reader_grant = last_request(0, la);
+          if (owner_grant.rsp_opcode != CL2_RSP_DATA_UNIQUE)
+            env.fail($sformatf("core 2 ReadUnique of %h answered %s", la, cl2_ref_model::rsp_name(owner_grant.rsp_opcode)));
+          if (reader_grant.rsp_opcode != CL2_RSP_DATA_SHARED)
+            env.fail($sformatf("core 0 ReadShared of %h answered %s", la, cl2_ref_model::rsp_name(reader_grant.rsp_opcode)));
+          if (count_snoops(1, la, answered) != 0)
+            env.fail($sformatf("core 1 snooped again for %h after its SnpRespI", la));
+          if (count_snoops(2, la, start) != 1)
+            env.fail($sformatf("core 2 got %0d snoops for %h, one SnpShared expected", count_snoops(2, la, start), la));
+          $display("CEX2 %h delay %0d: core 0 REQ %0d cycles after core 2's first beat, core 0 first beat at +%0d",
+                   la, delay, reader_grant.req_cycle - owner_grant.first_beat_cycle,
+                   reader_grant.first_beat_cycle - reader_grant.req_cycle);
+          if (reader_grant.req_cycle - owner_grant.first_beat_cycle < low)
+            low = int'(reader_grant.req_cycle - owner_grant.first_beat_cycle);
+          if (reader_grant.req_cycle - owner_grant.first_beat_cycle > high)
+            high = int'(reader_grant.req_cycle - owner_grant.first_beat_cycle);
+          evict_all();
+        end
+      end
+      $display("CEX2 %0d trials, core 0 REQ from %0d to %0d cycles after core 2's first beat", 2 * delays, low, high);
       env.finish();
     endtask
   endclass
