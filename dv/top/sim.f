@@ -12,4 +12,17 @@ dv/top/cl2_env_pkg.sv
 dv/top/cl2_top_tests_pkg.sv
 dv/top/tb_top.sv
 dv/sva/cl2_incl_chk.sv
+dv/sva/cl2_ram_sp_chk.sv
+dv/sva/cl2_ram_1r1w_chk.sv
+dv/sva/cl2_fifo_chk.sv
+dv/sva/cl2_data_array_chk.sv
+dv/sva/cl2_bank_chk.sv
+dv/sva/cl2_mshr_chk.sv
+dv/sva/cl2_snoop_chk.sv
+dv/sva/cl2_req_arb_chk.sv
+dv/sva/cl2_core_adapter_chk.sv
+dv/sva/cl2_xbar_chk.sv
+dv/sva/cl2_axi_master_chk.sv
+dv/sva/cl2_io_decerr_chk.sv
+dv/sva/cl2_amo_alu_chk.sv
 --top-module tb_top

@@ -22,6 +22,12 @@ module tb_top #(
 
   // INTERFACES
   cl2_sys_if sys (clk);
+
+  // The level starts high so that the environment's reset at 1 ns is a
+  // falling edge, which resets the synchronizer before the first clock edge.
+  // Otherwise a random initial low level gives no edge, and the first edge
+  // sees flops that have not been reset.
+  initial sys.rst_n = 1'b1;
   cl2_core_if core[N] (clk);
   cl2_axi_if mem[2] (clk);
   cl2_axi_if io (clk);
