@@ -1063,10 +1063,11 @@ package cl2_top_tests_pkg;
         else kind = (srsp_seen[answer].opcode inside {CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA}) ? 1 : 0;
         kind += unique_read ? 3 : 0;
         latency = int'(entry.first_beat_cycle - entry.req_cycle);
-        $display("SNOOPED_HIT %h bank %0d core %0d from core %0d, %s: REQ to SNP %0d, SNP to SRSP %0d, SRSP to data %0d, total %0d",
-                 la, geom.bank_of(la), reader, owner, kinds[kind], snoops_seen[snoop].cycle - entry.req_cycle,
-                 srsp_seen[answer].cycle - snoops_seen[snoop].cycle,
-                 entry.first_beat_cycle - srsp_seen[answer].cycle, latency);
+        $display("SNOOPED_HIT %h bank %0d core %0d from core %0d, %s: %s", la, geom.bank_of(la), reader, owner,
+                 kinds[kind], $sformatf("REQ to SNP %0d, SNP to SRSP %0d, SRSP to data %0d, total %0d",
+                                        snoops_seen[snoop].cycle - entry.req_cycle,
+                                        srsp_seen[answer].cycle - snoops_seen[snoop].cycle,
+                                        entry.first_beat_cycle - srsp_seen[answer].cycle, latency));
         count[kind]++;
         if (latency < low[kind]) low[kind] = latency;
         if (latency > high[kind]) high[kind] = latency;
@@ -1245,8 +1246,9 @@ package cl2_top_tests_pkg;
           evict_all();
         end
       end
-      $display("CEX1 %0d trials: both grants DataShared in %0d; core 1 snooped while holding %0d, snoop crossing its Evict %0d, Evict ahead of the upgrade %0d",
-               2 * delays, merged, snooped, crossed, unsnooped);
+      $display("CEX1 %0d trials: both grants DataShared in %0d, core 1 snooped while holding %0d, %s", 2 * delays,
+               merged, snooped, $sformatf("snoop crossing its Evict %0d, Evict ahead of the upgrade %0d", crossed,
+                                          unsnooped));
       if (merged == 0) env.fail("no trial merged the two ReadShared misses, the sequence was not reproduced");
       if (crossed == 0) env.fail("no snoop crossed core 1's Evict, the sequence was not reproduced");
       env.finish();
@@ -1295,9 +1297,11 @@ package cl2_top_tests_pkg;
           owner_grant = last_request(2, la);
           reader_grant = last_request(0, la);
           if (owner_grant.rsp_opcode != CL2_RSP_DATA_UNIQUE)
-            env.fail($sformatf("core 2 ReadUnique of %h answered %s", la, cl2_ref_model::rsp_name(owner_grant.rsp_opcode)));
+            env.fail($sformatf("core 2 ReadUnique of %h answered %s", la,
+                               cl2_ref_model::rsp_name(owner_grant.rsp_opcode)));
           if (reader_grant.rsp_opcode != CL2_RSP_DATA_SHARED)
-            env.fail($sformatf("core 0 ReadShared of %h answered %s", la, cl2_ref_model::rsp_name(reader_grant.rsp_opcode)));
+            env.fail($sformatf("core 0 ReadShared of %h answered %s", la,
+                               cl2_ref_model::rsp_name(reader_grant.rsp_opcode)));
           if (count_snoops(1, la, answered) != 0)
             env.fail($sformatf("core 1 snooped again for %h after its SnpRespI", la));
           if (count_snoops(2, la, start) != 1)
