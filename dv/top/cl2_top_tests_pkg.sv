@@ -11,6 +11,21 @@ package cl2_top_tests_pkg;
     int next_tag = 1000;
     bit traffic_on;
 
+    // PORT EVENTS
+    typedef struct {
+      longint cycle;
+      int core;
+      bit [2:0] opcode;
+      line_t line;
+    } port_event_t;
+    bit monitor_on;
+    port_event_t snoops_seen[$];
+    port_event_t srsp_seen[$];  // first beat of every SRSP message
+    longint snoop_cycles[line_t][$];
+    longint starve_from = -1;  // window in which idle REQ credits are counted
+    longint starve_to = -1;
+    int credit_idle[CL2_NCORE];
+
     function new(cl2_env env);
       this.env = env;
       geom = env.geom;
@@ -33,6 +48,11 @@ package cl2_top_tests_pkg;
         "io": test_io();
         "regs": test_regs();
         "amo": test_amo();
+        "throughput": test_throughput();
+        "snooped_hit": test_snooped_hit();
+        "loaded_hit": test_loaded_hit();
+        "model_cex_1": test_model_cex_1();
+        "model_cex_2": test_model_cex_2();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -100,6 +120,42 @@ package cl2_top_tests_pkg;
       return find_fill(la) != null;
     endfunction
 
+    // Snoops and SRSP messages at every core port, and cycles in which a
+    // core holds a REQ credit with nothing to send
+    task automatic monitor_ports();
+      forever begin
+        @(negedge env.sys.clk);
+        #4;
+        foreach (env.agents[c]) begin
+          virtual cl2_core_if vif = env.agents[c].vif;
+          if (vif.snp_valid) begin
+            snoops_seen.push_back('{env.cycle, c, 3'(vif.snp_opcode), line_t'(vif.snp_addr)});
+            snoop_cycles[line_t'(vif.snp_addr)].push_back(env.cycle);
+          end
+          if (vif.srsp_valid && (!vif.srsp_last || !(vif.srsp_opcode inside {CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA,
+                                                                              CL2_SRSP_WRITEBACK})))
+            srsp_seen.push_back('{env.cycle, c, vif.srsp_opcode, line_t'(vif.srsp_addr)});
+          if (env.cycle >= starve_from && env.cycle < starve_to && env.agents[c].req_credits > 0 &&
+              env.agents[c].req_queue.size() == 0)
+            credit_idle[c]++;
+        end
+      end
+    endtask
+
+    function void start_monitor();
+      if (monitor_on) return;
+      monitor_on = 1;
+      fork
+        monitor_ports();
+      join_none
+    endfunction
+
+    function bit snooped_between(line_t la, longint from, longint to);
+      if (!snoop_cycles.exists(la)) return 0;
+      foreach (snoop_cycles[la][i]) if (snoop_cycles[la][i] >= from && snoop_cycles[la][i] <= to) return 1;
+      return 0;
+    endfunction
+
     task read_reg(bit [11:0] addr, output bit [31:0] value);
       env.apb.read(addr, value);
     endtask
@@ -157,6 +213,15 @@ package cl2_top_tests_pkg;
     endtask
 
     // RANDOM TRAFFIC
+    // The traffic pauses between rounds and the arrays are compared with the
+    // L1s while nothing is in flight.
+    task traffic_rounds(line_t pool[$], int ops, int rounds);
+      for (int round = 0; round < rounds; round++) begin
+        env.random_traffic(pool, (ops * (round + 1)) / rounds - (ops * round) / rounds);
+        env.check_inclusion($sformatf("after round %0d", round + 1));
+      end
+    endtask
+
     task test_random();
       line_t pool[$];
       int ops = arg("ops", 400);
@@ -165,6 +230,7 @@ package cl2_top_tests_pkg;
       bit masks = arg("masks", 0);
       bit backpressure = arg("bp", 0);
       bit errors = arg("errors", 0);
+      int rounds = arg("rounds", 4);
 
       set_latency(arg("min_latency", 2), arg("max_latency", 86));
       foreach (env.mems[p]) begin
@@ -206,7 +272,7 @@ package cl2_top_tests_pkg;
 
       if (masks) begin
         fork
-          env.random_traffic(pool, ops);
+          traffic_rounds(pool, ops, rounds);
           begin
             // Masks change under traffic, through zero
             env.wait_cycles(2000);
@@ -215,7 +281,7 @@ package cl2_top_tests_pkg;
             for (int c = 0; c < CL2_NCORE; c++) env.apb.write(REG_PART_MASK_CORE + 12'(4 * c), 32'h1 << c);
           end
         join
-      end else env.random_traffic(pool, ops);
+      end else traffic_rounds(pool, ops, rounds);
 
       env.wait_idle();
       foreach (env.mems[p]) begin
@@ -737,6 +803,520 @@ package cl2_top_tests_pkg;
       foreach (env.agents[c]) amos += env.agents[c].amo_results;
       $display("AMO results %0d, all UNSUPP", amos);
       if (amos < 20) env.fail("too few AMOs answered");
+      env.finish();
+    endtask
+
+    // HIT STREAMS
+    // Every line of the pool is held in S by one anchor core, so a read of
+    // it from any other core is a hit that needs no snoop. The other cores
+    // read lines they do not hold, each core keeping enough requests queued
+    // that it sends whenever it holds a REQ credit. With evicting set a core
+    // evicts every line after its grant, as an L1 at capacity would.
+    // Otherwise it keeps the line and reads each line of the pool at most
+    // once, in random order.
+    int anchor[line_t];
+    int stream_base[CL2_NCORE];  // done entries before the stream
+
+    task warm_up(line_t pool[$]);
+      foreach (pool[i]) begin
+        anchor[pool[i]] = i % CL2_NCORE;
+        load(i % CL2_NCORE, pool[i], i % WORDS);
+      end
+      env.wait_idle();
+      // A second reader's snoop leaves the anchor in S
+      foreach (pool[i]) begin
+        int reader = (i + 1 + (i / CL2_NCORE) % (CL2_NCORE - 1)) % CL2_NCORE;
+        load(reader, pool[i], i % WORDS);
+        evict(reader, pool[i]);
+      end
+      env.wait_idle();
+      foreach (pool[i])
+        if (env.agents[anchor[pool[i]]].get_state(pool[i]) != MESI_S)
+          env.fail($sformatf("warm-up left line %h in %s at its anchor core %0d", pool[i],
+                             env.agents[anchor[pool[i]]].get_state(pool[i]).name(), anchor[pool[i]]));
+    endtask
+
+    function void stream_knobs();
+      env.knobs.capacity = 1 << 20;  // no capacity victims, the anchors stay
+      env.knobs.max_outstanding = 24;
+      env.knobs.rsp_credits = 4;
+      env.knobs.snp_credits = 2;
+      env.knobs.credit_delay = 0;
+      env.knobs.ack_delay = 0;
+      env.knobs.snoop_delay = 0;
+    endfunction
+
+    task hit_stream(line_t pool[$], longint cycles, bit evicting, int depth = 16);
+      longint stop = env.cycle + cycles;
+      int pushed[CL2_NCORE];
+      line_t unread[CL2_NCORE][$];
+      longint picked_at[CL2_NCORE][line_t];
+      int picks[CL2_NCORE];
+      foreach (env.agents[c]) begin
+        stream_base[c] = env.agents[c].done.size();
+        foreach (pool[i]) if (anchor[pool[i]] != c) unread[c].push_back(pool[i]);
+        unread[c].shuffle();
+      end
+      while (env.cycle < stop) begin
+        foreach (env.agents[c]) begin
+          cl2_l1_agent agent = env.agents[c];
+          while (pushed[c] - (agent.done.size() - stream_base[c]) < depth) begin
+            line_t la;
+            if (evicting) begin
+              int tries = 0;
+              do begin
+                la = pool[$urandom_range(pool.size() - 1)];
+                tries++;
+              end while ((anchor[la] == c || agent.state.exists(la) || agent.busy.exists(la) ||
+                          agent.releasing.exists(la) || (picked_at[c].exists(la) && picks[c] - picked_at[c][la] < 32))
+                         && tries < 1000);
+              if (tries >= 1000) env.fail($sformatf("core %0d found no line to read", c));
+              picked_at[c][la] = picks[c]++;
+            end else begin
+              if (unread[c].size() == 0) env.fail($sformatf("core %0d has read every line of the pool", c));
+              la = unread[c].pop_front();
+            end
+            load(c, la, $urandom_range(WORDS - 1));
+            if (evicting) evict(c, la);
+            pushed[c]++;
+          end
+        end
+        env.wait_cycles(1);
+      end
+    endtask
+
+    // The L1s give up their lines a batch at a time, which keeps the agents'
+    // operation queues short
+    task evict_in_batches(int batch = 48);
+      line_t held[CL2_NCORE][$];
+      bit more;
+      foreach (env.agents[c]) foreach (env.agents[c].state[la]) held[c].push_back(la);
+      do begin
+        more = 0;
+        foreach (env.agents[c])
+          for (int i = 0; i < batch && held[c].size() > 0; i++) begin
+            evict(c, held[c].pop_front());
+            more = 1;
+          end
+        env.wait_idle();
+      end while (more);
+    endtask
+
+    // Grants whose first beat fell in [from, to)
+    function void stream_grants(longint from, longint to, ref cl2_l1_request grants[$], ref int grant_core[$]);
+      grants.delete();
+      grant_core.delete();
+      foreach (env.agents[c])
+        for (int i = stream_base[c]; i < env.agents[c].done.size(); i++) begin
+          cl2_l1_request entry = env.agents[c].done[i];
+          if (entry.first_beat_cycle < from || entry.first_beat_cycle >= to) continue;
+          if (!(entry.rsp_opcode inside {CL2_RSP_DATA_SHARED, CL2_RSP_DATA_UNIQUE})) continue;
+          if (entry.rsp_status != CL2_STATUS_OKAY) continue;
+          grants.push_back(entry);
+          grant_core.push_back(c);
+        end
+    endfunction
+
+    function real percent(longint part, longint whole);
+      return whole == 0 ? 0.0 : 100.0 * real'(part) / real'(whole);
+    endfunction
+
+    function void print_credit_idle(string tag, longint window);
+      longint idle = 0;
+      foreach (credit_idle[c]) idle += credit_idle[c];
+      $display("%s cycles in which a core held a REQ credit and had nothing queued: %0.1f%%", tag,
+               percent(idle, window * CL2_NCORE));
+    endfunction
+
+    // THROUGHPUT
+    // Uniform random read hits from eight cores over the four banks. Each
+    // bank can deliver one line every two cycles.
+    task test_throughput();
+      line_t pool[$];
+      cl2_l1_request grants[$];
+      int grant_core[$];
+      bit evicting = arg("evicting", 0);
+      int lines_per_bank = arg("lines_per_bank", evicting ? 128 : 512);
+      longint ramp = arg("ramp", 400);
+      longint window = arg("window", 4000);
+      longint t0, t1, fills_before, fills_in_window;
+      int per_bank[4];
+      int snooped = 0;
+      int worst = 0;
+      longint latency_sum = 0;
+      real overall;
+      string mode;
+      int srsp_messages = 0;
+
+      if (geom.banks != 4) env.fail("needs four banks");
+      set_latency(2, 10);
+      stream_knobs();
+      start_monitor();
+      bring_up();
+      for (int b = 0; b < geom.banks; b++)
+        for (int i = 0; i < lines_per_bank; i++) pool.push_back(fresh_line(b, (i * 7) % geom.sets));
+      warm_up(pool);
+
+      t0 = env.cycle + ramp;
+      t1 = t0 + window;
+      starve_from = t0;
+      starve_to = t1;
+      fork
+        hit_stream(pool, ramp + window + 200, evicting);
+        begin
+          env.wait_cycles(int'(t0 - env.cycle));
+          fills_before = fill_count();
+          env.wait_cycles(int'(t1 - env.cycle));
+          fills_in_window = fill_count() - fills_before;
+        end
+      join
+      env.wait_idle();
+
+      stream_grants(t0, t1, grants, grant_core);
+      foreach (grants[i]) begin
+        int latency = int'(grants[i].first_beat_cycle - grants[i].req_cycle);
+        per_bank[geom.bank_of(grants[i].req.line)]++;
+        if (snooped_between(grants[i].req.line, grants[i].req_cycle, grants[i].first_beat_cycle)) snooped++;
+        latency_sum += latency;
+        if (latency > worst) worst = latency;
+      end
+      if (evicting) mode = "every line evicted after its grant";
+      else mode = "lines kept in the L1";
+      $display("THROUGHPUT %0d cycles measured after a ramp of %0d, %0d lines per bank, L1s with %0d RSP credits, %s",
+               window, ramp, lines_per_bank, env.knobs.rsp_credits, mode);
+      for (int b = 0; b < geom.banks; b++)
+        $display("THROUGHPUT bank %0d: %0d lines, %0.1f%% of %0d", b, per_bank[b],
+                 percent(per_bank[b], window / 2), window / 2);
+      print_credit_idle("THROUGHPUT", window);
+      foreach (srsp_seen[i]) if (srsp_seen[i].cycle >= t0 && srsp_seen[i].cycle < t1) srsp_messages++;
+      $display("THROUGHPUT SRSP messages per core per cycle: %0.3f", real'(srsp_messages) / real'(window * CL2_NCORE));
+      $display("THROUGHPUT hit latency average %0.1f, worst %0d cycles; fills in the window %0d",
+               grants.size() == 0 ? 0.0 : real'(latency_sum) / grants.size(), worst, fills_in_window);
+      overall = percent(grants.size(), window / 2 * geom.banks);
+      $display("TARGET throughput=%0.1f%% (limit 90%%) lines=%0d snooped=%0d (%0.1f%% of hits)", overall,
+               grants.size(), snooped, percent(snooped, grants.size()));
+      if (fills_in_window != 0) env.fail($sformatf("%0d misses in a stream of hits", fills_in_window));
+      if (overall < 90.0) env.fail($sformatf("throughput %0.1f%% of the data-array bandwidth", overall));
+      env.check_inclusion("after the stream");
+      evict_in_batches();
+      env.finish();
+    endtask
+
+    // SNOOPED HIT
+    // A line owned by one core (E, or M after a store) is read by another
+    // core, and the owner answers the snoop in the cycle after it arrives.
+    function int first_event(ref port_event_t events[$], input int core, line_t la, longint from);
+      foreach (events[i]) if (events[i].core == core && events[i].line == la && events[i].cycle >= from) return i;
+      return -1;
+    endfunction
+
+    task test_snooped_hit();
+      string kinds[6] = '{"ReadShared, owner E, clean answer", "ReadShared, owner E, answer with data",
+                          "ReadShared, owner M", "ReadUnique, owner E, clean answer",
+                          "ReadUnique, owner E, answer with data", "ReadUnique, owner M"};
+      int count[6];
+      int low[6];
+      int high[6];
+      int trials = arg("trials", 48);
+      int worst = 0;
+      set_latency(10, 20);
+      env.knobs.snoop_delay = 0;
+      env.knobs.credit_delay = 0;
+      env.knobs.ack_delay = 0;
+      start_monitor();
+      bring_up();
+      foreach (low[k]) low[k] = 1 << 30;
+      for (int i = 0; i < trials; i++) begin
+        int owner = i % CL2_NCORE;
+        int reader = (owner + 1 + (i / CL2_NCORE) % (CL2_NCORE - 1)) % CL2_NCORE;
+        bit modified = (i / 2) % 2;
+        bit unique_read = i % 2;
+        int word = i % WORDS;
+        line_t la = fresh_line(i % geom.banks, (i * 13) % geom.sets);
+        cl2_l1_request entry;
+        int snoop, answer, kind, latency;
+        bit [2:0] want_snoop = unique_read ? 3'(CL2_SNP_INVALIDATE) : 3'(CL2_SNP_SHARED);
+        bit [2:0] want_rsp = unique_read ? CL2_RSP_DATA_UNIQUE : CL2_RSP_DATA_SHARED;
+
+        load(owner, la, word);
+        if (modified) store(owner, la, word);
+        env.wait_idle();
+        if (env.agents[owner].get_state(la) != (modified ? MESI_M : MESI_E))
+          env.fail($sformatf("core %0d holds %h in %s before the snooped read", owner, la,
+                             env.agents[owner].get_state(la).name()));
+        if (unique_read) store(reader, la, (word + 1) % WORDS);
+        else load(reader, la, (word + 1) % WORDS);
+        env.wait_idle();
+
+        entry = env.agents[reader].done[$];
+        snoop = first_event(snoops_seen, owner, la, entry.req_cycle);
+        if (snoop < 0) env.fail($sformatf("core %0d read %h owned by core %0d without a snoop", reader, la, owner));
+        answer = first_event(srsp_seen, owner, la, snoops_seen[snoop].cycle);
+        if (answer < 0) env.fail($sformatf("no snoop response from core %0d for %h", owner, la));
+        if (snoops_seen[snoop].opcode != want_snoop)
+          env.fail($sformatf("%s of %h snooped core %0d with opcode %0d", cl2_ref_model::req_name(entry.req.opcode),
+                             la, owner, snoops_seen[snoop].opcode));
+        if (entry.rsp_opcode != want_rsp || entry.rsp_status != CL2_STATUS_OKAY)
+          env.fail($sformatf("%s of %h answered %s status %0d", cl2_ref_model::req_name(entry.req.opcode), la,
+                             cl2_ref_model::rsp_name(entry.rsp_opcode), entry.rsp_status));
+        if (modified) kind = 2;
+        else kind = (srsp_seen[answer].opcode inside {CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA}) ? 1 : 0;
+        kind += unique_read ? 3 : 0;
+        latency = int'(entry.first_beat_cycle - entry.req_cycle);
+        $display("SNOOPED_HIT %h bank %0d core %0d from core %0d, %s: %s", la, geom.bank_of(la), reader, owner,
+                 kinds[kind], $sformatf("REQ to SNP %0d, SNP to SRSP %0d, SRSP to data %0d, total %0d",
+                                        snoops_seen[snoop].cycle - entry.req_cycle,
+                                        srsp_seen[answer].cycle - snoops_seen[snoop].cycle,
+                                        entry.first_beat_cycle - srsp_seen[answer].cycle, latency));
+        count[kind]++;
+        if (latency < low[kind]) low[kind] = latency;
+        if (latency > high[kind]) high[kind] = latency;
+        if (latency > worst) worst = latency;
+        evict_all();
+      end
+      foreach (kinds[k])
+        if (count[k] > 0)
+          $display("SNOOPED_HIT %s: %0d reads, request valid to first beat %0d to %0d cycles", kinds[k], count[k],
+                   low[k], high[k]);
+      $display("FIGURE snooped_hit max=%0d (no target)", worst);
+      env.finish();
+    endtask
+
+    // LOADED HIT
+    // Eight cores saturate bank 0 with read hits, and the worst request valid
+    // to first beat is checked against the 96-cycle target.
+    task test_loaded_hit();
+      line_t pool[$];
+      cl2_l1_request grants[$];
+      int grant_core[$];
+      int lines = arg("lines", 128);
+      longint ramp = arg("ramp", 400);
+      longint window = arg("window", 4000);
+      longint t0, t1, fills_before, fills_in_window;
+      int worst = 0;
+      int worst_index = -1;
+      longint latency_sum = 0;
+
+      set_latency(2, 10);
+      stream_knobs();
+      start_monitor();
+      bring_up();
+      for (int i = 0; i < lines; i++) pool.push_back(fresh_line(0, (i * 5) % geom.sets));
+      warm_up(pool);
+
+      // I/O MASTER
+      // The I/O port's hits on bank 0 join the load here once the I/O-coherent
+      // port is built. In this release the port answers DECERR and never
+      // reaches a bank.
+      $display("LOADED_HIT I/O master not joined: the I/O-coherent port is not built, the load is eight cores only");
+
+      t0 = env.cycle + ramp;
+      t1 = t0 + window;
+      starve_from = t0;
+      starve_to = t1;
+      fork
+        hit_stream(pool, ramp + window + 200, 1);
+        begin
+          env.wait_cycles(int'(t0 - env.cycle));
+          fills_before = fill_count();
+          env.wait_cycles(int'(t1 - env.cycle));
+          fills_in_window = fill_count() - fills_before;
+        end
+      join
+      env.wait_idle();
+
+      stream_grants(t0, t1, grants, grant_core);
+      foreach (grants[i]) begin
+        int latency = int'(grants[i].first_beat_cycle - grants[i].req_cycle);
+        latency_sum += latency;
+        if (latency > worst) begin
+          worst = latency;
+          worst_index = i;
+        end
+      end
+      $display("LOADED_HIT %0d cycles measured after a ramp of %0d, %0d lines in bank 0", window, ramp, lines);
+      $display("LOADED_HIT bank 0 delivered %0d lines, %0.1f%% of %0d", grants.size(),
+               percent(grants.size(), window / 2), window / 2);
+      print_credit_idle("LOADED_HIT", window);
+      if (worst_index >= 0)
+        $display("LOADED_HIT worst: core %0d %h REQ at %0d, first beat at %0d", grant_core[worst_index],
+                 grants[worst_index].req.line, grants[worst_index].req_cycle, grants[worst_index].first_beat_cycle);
+      $display("TARGET loaded_hit max=%0d (limit 96) average=%0.1f hits=%0d fills=%0d", worst,
+               grants.size() == 0 ? 0.0 : real'(latency_sum) / grants.size(), grants.size(), fills_in_window);
+      if (grants.size() == 0) env.fail("no hits in the window");
+      if (fills_in_window != 0) env.fail($sformatf("%0d misses in a stream of hits", fills_in_window));
+      if (worst > 96) env.fail($sformatf("loaded hit took %0d cycles", worst));
+      env.finish();
+    endtask
+
+    // MODEL COUNTEREXAMPLES
+    function int count_snoops(int core, line_t la, longint from, longint to = -1);
+      int count = 0;
+      foreach (snoops_seen[i])
+        if (snoops_seen[i].core == core && snoops_seen[i].line == la && snoops_seen[i].cycle >= from &&
+            (to < 0 || snoops_seen[i].cycle <= to))
+          count++;
+      return count;
+    endfunction
+
+    function cl2_l1_request last_request(int core, line_t la);
+      for (int i = env.agents[core].done.size() - 1; i >= 0; i--)
+        if (env.agents[core].done[i].req.line == la) return env.agents[core].done[i];
+      return null;
+    endfunction
+
+    task wait_state(int core, line_t la, mesi_t state);
+      while (env.agents[core].get_state(la) != state) env.wait_cycles(1);
+    endtask
+
+    // Counterexample 1: two sharers of A from one merged fill, core 0
+    // upgrades with CleanUnique while core 1 evicts, and core 0 is answered
+    // with UpgradeAck. The arrays are compared with the L1s once it is quiet,
+    // then core 1 reads the line core 0 has written. The Evict is swept over
+    // the cycles around the CleanUnique, and the fill order of the two
+    // readers is swapped halfway.
+    task test_model_cex_1();
+      int merged = 0, snooped = 0, crossed = 0, unsnooped = 0;
+      int delays = arg("delays", 16);
+      set_latency(40, 40);
+      env.knobs.snoop_delay = 0;
+      env.knobs.ack_delay = 0;
+      start_monitor();
+      bring_up();
+      for (int order = 0; order < 2; order++) begin
+        for (int delay = 0; delay < delays; delay++) begin
+          line_t la = fresh_line(0, delay % geom.sets);
+          int first = order == 0 ? 1 : 0;
+          longint start = env.cycle;
+          cl2_l1_request grant[2];
+          cl2_l1_request upgrade;
+          cl2_l1_request reread;
+          int snoops_to_1;
+          int crossings = env.model.stat_snoop_crossing;
+          int snoop;
+
+          // 1 ReadShared A, 0 ReadShared A, one fill, both DataShared
+          load(first, la);
+          env.wait_cycles(2);
+          load(1 - first, la);
+          // 0 CleanUnique A as soon as its grant is acknowledged
+          store(0, la, 1);
+          // 1 Evict A, delay cycles after its grant
+          wait_state(1, la, MESI_S);
+          env.wait_cycles(delay);
+          evict(1, la);
+          env.wait_idle();
+
+          for (int c = 0; c < 2; c++) begin
+            foreach (env.agents[c].done[i])
+              if (env.agents[c].done[i].req.line == la && env.agents[c].done[i].req.opcode == CL2_REQ_READ_SHARED)
+                grant[c] = env.agents[c].done[i];
+            if (grant[c] == null) env.fail($sformatf("core %0d got no grant for %h", c, la));
+          end
+          if (grant[0].rsp_opcode == CL2_RSP_DATA_SHARED && grant[1].rsp_opcode == CL2_RSP_DATA_SHARED) merged++;
+          upgrade = last_request(0, la);
+          if (upgrade.req.opcode != CL2_REQ_CLEAN_UNIQUE || upgrade.rsp_opcode != CL2_RSP_UPGRADE_ACK)
+            env.fail($sformatf("core 0 %s of %h answered %s, CleanUnique and UpgradeAck expected",
+                               cl2_ref_model::req_name(upgrade.req.opcode), la,
+                               cl2_ref_model::rsp_name(upgrade.rsp_opcode)));
+          snoops_to_1 = count_snoops(1, la, start);
+          if (snoops_to_1 > 1) env.fail($sformatf("core 1 got %0d snoops for %h", snoops_to_1, la));
+          if (snoops_to_1 == 0) unsnooped++;
+          else if (env.model.stat_snoop_crossing > crossings) crossed++;
+          else snooped++;
+          if (env.agents[0].get_state(la) != MESI_M || env.agents[1].get_state(la) != MESI_I)
+            env.fail($sformatf("after the upgrade core 0 holds %h in %s and core 1 in %s", la,
+                               env.agents[0].get_state(la).name(), env.agents[1].get_state(la).name()));
+
+          // 0 check-inclusion A
+          env.check_inclusion($sformatf("counterexample 1, order %0d, delay %0d", order, delay));
+
+          // 0 store A, 1 ReadShared A, 0 gets SnpShared, 1 gets the new value
+          store(0, la, 2);
+          env.wait_idle();
+          start = env.cycle;
+          load(1, la, 2);
+          env.wait_idle();
+          reread = last_request(1, la);
+          if (reread.rsp_opcode != CL2_RSP_DATA_SHARED)
+            env.fail($sformatf("core 1 reread of %h answered %s", la, cl2_ref_model::rsp_name(reread.rsp_opcode)));
+          snoop = first_event(snoops_seen, 0, la, start);
+          if (count_snoops(0, la, start) != 1 || snoops_seen[snoop].opcode != 3'(CL2_SNP_SHARED))
+            env.fail($sformatf("core 0 was not snooped once with SnpShared for %h", la));
+          evict_all();
+        end
+      end
+      $display("CEX1 %0d trials: both grants DataShared in %0d, core 1 snooped while holding %0d, %s", 2 * delays,
+               merged, snooped, $sformatf("snoop crossing its Evict %0d, Evict ahead of the upgrade %0d", crossed,
+                                          unsnooped));
+      if (merged == 0) env.fail("no trial merged the two ReadShared misses, the sequence was not reproduced");
+      if (crossed == 0) env.fail("no snoop crossed core 1's Evict, the sequence was not reproduced");
+      env.finish();
+    endtask
+
+    // Counterexample 2: core 2's ReadUnique of A snoops core 1, which answers
+    // SnpRespI, and the completion that makes core 2 the owner writes the
+    // directory row. Core 0's ReadShared is sent a swept number of cycles
+    // after the snoop response, so in some trial it reads the row one read
+    // window behind the completion. Core 0 must snoop core 2, never core 1.
+    task test_model_cex_2();
+      int delays = arg("delays", 32);
+      int low = 1 << 30, high = -(1 << 30);
+      set_latency(20, 20);
+      env.knobs.snoop_delay = 0;
+      env.knobs.ack_delay = 0;
+      start_monitor();
+      bring_up();
+      for (int round = 0; round < 2; round++) begin
+        for (int delay = 0; delay < delays; delay++) begin
+          line_t la = fresh_line(0, delay % geom.sets);
+          longint start, answered;
+          int answer;
+          cl2_l1_request owner_grant, reader_grant;
+
+          // 1 ReadShared A, fill, DataUnique
+          load(1, la);
+          env.wait_idle();
+          if (last_request(1, la).rsp_opcode != CL2_RSP_DATA_UNIQUE)
+            env.fail($sformatf("core 1 got no DataUnique for %h", la));
+
+          // 2 ReadUnique A, 1 gets SnpInvalidate and answers SnpRespI
+          start = env.cycle;
+          store(2, la, round);
+          do begin
+            env.wait_cycles(1);
+            answer = first_event(srsp_seen, 1, la, start);
+          end while (answer < 0);
+          answered = srsp_seen[answer].cycle;
+
+          // 0 ReadShared A, delay cycles after the snoop response
+          env.wait_cycles(delay);
+          load(0, la, 3);
+          env.wait_idle();
+
+          owner_grant = last_request(2, la);
+          reader_grant = last_request(0, la);
+          if (owner_grant.rsp_opcode != CL2_RSP_DATA_UNIQUE)
+            env.fail($sformatf("core 2 ReadUnique of %h answered %s", la,
+                               cl2_ref_model::rsp_name(owner_grant.rsp_opcode)));
+          if (reader_grant.rsp_opcode != CL2_RSP_DATA_SHARED)
+            env.fail($sformatf("core 0 ReadShared of %h answered %s", la,
+                               cl2_ref_model::rsp_name(reader_grant.rsp_opcode)));
+          if (count_snoops(1, la, answered) != 0)
+            env.fail($sformatf("core 1 snooped again for %h after its SnpRespI", la));
+          if (count_snoops(2, la, start) != 1)
+            env.fail($sformatf("core 2 got %0d snoops for %h, one SnpShared expected", count_snoops(2, la, start), la));
+          $display("CEX2 %h delay %0d: core 0 REQ %0d cycles after core 2's first beat, core 0 first beat at +%0d",
+                   la, delay, reader_grant.req_cycle - owner_grant.first_beat_cycle,
+                   reader_grant.first_beat_cycle - reader_grant.req_cycle);
+          if (reader_grant.req_cycle - owner_grant.first_beat_cycle < low)
+            low = int'(reader_grant.req_cycle - owner_grant.first_beat_cycle);
+          if (reader_grant.req_cycle - owner_grant.first_beat_cycle > high)
+            high = int'(reader_grant.req_cycle - owner_grant.first_beat_cycle);
+          evict_all();
+        end
+      end
+      $display("CEX2 %0d trials, core 0 REQ from %0d to %0d cycles after core 2's first beat", 2 * delays, low, high);
       env.finish();
     endtask
   endclass
