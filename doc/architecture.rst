@@ -363,8 +363,8 @@ RAMs
      - 64 x 256 bits
      - one read, one write (``cl2_ram_1r1w``)
    * - merge line buffer
-     - 64 x 256 bits
-     - one read, one write (``cl2_ram_1r1w``)
+     - 2 x 32 x 256 bits, written a line at a time
+     - one read, one write each (``cl2_ram_1r1w``)
 
 Victim data, queues and tables are flops. The initialization zeroes the
 pLRU row with its MRU way, which is only a hint. With ``HAS_ECC`` = 0 the data
@@ -865,8 +865,8 @@ At P4 a request is decided in this order:
 4. A hit on a way pinned by another MSHR (a way chosen as a victim, or
    reserved by a miss in flight) waits for a way.
 5. A hit is granted from the data array (or with UpgradeAck), or sets up its
-   snoops, pins its way and parks. After the snoops the MSHR replays and
-   decides again from the directory.
+   snoops, pins its way and parks. A snooping hit still reads the array in
+   its P4 slot, and the line goes into the MSHR's line buffer B.
 6. A miss takes the victim chosen at P3 (an invalid way first, then pLRU
    over the partition mask minus pinned ways). A valid victim takes a victim
    entry, is read from the data array in the same P4 slot and is
@@ -903,8 +903,29 @@ bank reserves a slot when it is picked, so the snoop response that releases
 the WbAck brings its own slot.
 
 Line buffer A takes the R beats of fills. Line buffer B takes WriteBack data
-merged into an MSHR that has not installed. Array reads do not go into a line
-buffer in this release. Their read ports are
-shared by installs (P1 and P2) and sends (two and three cycles after P4), and
-the arbiter does not issue an install on the line buffer of a send issued
-three to seven cycles earlier.
+merged into an MSHR that has not installed, and the line of a snooping hit.
+It is written a full line per cycle. Their read ports are shared by installs
+(P1 and P2) and sends (two and three cycles after P4), and the arbiter does
+not issue an install on the line buffer of a send issued three to seven
+cycles earlier.
+
+A snooping hit completes in one of two ways:
+
+- The snoop response that closes its last outstanding snoop and brings the
+  owner's data, for a ReadShared or ReadUnique, answers the requester at its
+  own P4 through the forward path. The data goes to the core from the
+  writeback slot in the next two cycles, the array takes it in the P4 write
+  slot, the directory takes the owner's change and the requester's grant
+  together, and the MSHR retires. This needs a free response slot for the
+  requester and a free data port in those two cycles, and no fill forward
+  starting in the same cycle.
+- Otherwise the response writes its data into the array and into line buffer
+  B, and when the snoops are over the MSHR is picked as a send. It then
+  decides again from the directory like a replay and answers from line
+  buffer B without reading the array.
+
+The array read of a snooping hit lands in line buffer B three or four cycles
+after its P4. An SRSP message with data is retried at P3 if that write falls
+in its own P4 slot, or if a capture of its line is still to come, so line
+buffer B never takes two writes in a cycle and never loses newer data to an
+older capture.

@@ -242,6 +242,69 @@ task automatic test_hit_latency();
     if (r_to_rsp[i] != 1) finish_fail($sformatf("idle fill not forwarded in one cycle:%s", list_text(r_to_rsp)));
 endtask
 
+// SNOOPED HIT LATENCY
+// One core holds a line, then another core reads it. When the owner's copy
+// is dirty its snoop response data goes straight to the reader, otherwise
+// the reader is answered from the line buffer that took the array read of
+// its first pass. The owner answers a snoop in the cycle after it arrives.
+int sfwd_count;
+int lb_answer_count;
+
+always @(posedge clk)
+  if (rst_n) begin
+    if (dut.u_pipe.pipe_p4_sfwd) sfwd_count <= sfwd_count + 1;
+    if (dut.u_pipe.v_p4 && dut.u_pipe.lbhit_p4 && dut.u_pipe.dec_data) lb_answer_count <= lb_answer_count + 1;
+  end
+
+task automatic snooped_round(bit dirty, bit [1:0] opcode, ref int latency[$]);
+  bank_op op;
+  for (int k = 0; k < 8; k++) begin
+    line_t la = fresh_line((k * 37 + int'(dirty) * 5 + int'(opcode)) % SETS);
+    int owner = k % CL2_NCORE;
+    int reader = (k + 3) % CL2_NCORE;
+    step(30);
+    issue(owner, CL2_REQ_READ_UNIQUE, la, op);
+    wait_done(op);
+    if (dirty) env.store(owner, la);
+    wait_quiet();
+    issue(reader, opcode, la, op);
+    wait_done(op);
+    latency.push_back(int'(op.t_grant - op.t_p0));
+    if (op.rsp_status != CL2_STATUS_OKAY)
+      finish_fail($sformatf("snooped hit on %h answered with status %0d", la, op.rsp_status));
+    wait_quiet();
+    drop_all();
+  end
+endtask
+
+task automatic test_snooped_hit();
+  int dirty_shared[$];
+  int dirty_unique[$];
+  int clean_shared[$];
+  int sfwd_before;
+  cfg.r_gap_pct = 0;
+  cfg.r_err_pct = 0;
+  cfg.rsp_delay_max = 0;
+  cfg.ack_delay_max = 0;
+  cfg.snp_delay_max = 1;
+  cfg.srsp_idle_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  cfg.e_data_pct = 0;
+  cfg.cross_pct = 0;
+  env.fixed_latency = 20;
+  sfwd_before = sfwd_count;
+  snooped_round(1, CL2_REQ_READ_SHARED, dirty_shared);
+  snooped_round(1, CL2_REQ_READ_UNIQUE, dirty_unique);
+  if (sfwd_count - sfwd_before != dirty_shared.size() + dirty_unique.size())
+    finish_fail($sformatf("%0d of %0d dirty snooped hits answered with the owner's data", sfwd_count - sfwd_before,
+                          dirty_shared.size() + dirty_unique.size()));
+  snooped_round(0, CL2_REQ_READ_SHARED, clean_shared);
+  require(lb_answer_count, clean_shared.size(), "snooped hit answered from the line buffer");
+  $display("LATENCY snooped ReadShared hit, dirty owner, P0 to first beat:%s", list_text(dirty_shared));
+  $display("LATENCY snooped ReadUnique hit, dirty owner, P0 to first beat:%s", list_text(dirty_unique));
+  $display("LATENCY snooped ReadShared hit, clean owner, P0 to first beat:%s", list_text(clean_shared));
+endtask
+
 // LOADED HIT
 // Every core reads its own resident lines as fast as its credits allow, so
 // every request is a hit without snoops. Each grant is followed by an Evict,
@@ -866,6 +929,7 @@ task automatic run();
     end
     "hit_latency": test_hit_latency();
     "loaded_hit": test_loaded_hit();
+    "snooped_hit": test_snooped_hit();
     "dr01": test_dr01();
     "merge": test_merge();
     "merge_err": test_merge_err();

@@ -3,6 +3,10 @@
 -y rtl/bank
 -y rtl/lib
 +libext+.v
+dv/sva/cl2_bank_chk.sv
+dv/sva/cl2_mshr_chk.sv
+dv/sva/cl2_snoop_chk.sv
+dv/sva/cl2_data_array_chk.sv
 dv/common/cl2_ref_pkg.sv
 dv/bank/bank_tb_pkg.sv
 dv/bank/tb_bank.sv

@@ -144,6 +144,7 @@ module cl2_bank_chk #(
   // The command for the P4 slot is registered at P3. A WriteBack write
   // decided there must be the one the P4 decision would make, a miss never
   // takes a pinned way, and every array read that P4 answers from was issued.
+  // A line-buffer hit answers without one.
   a_wb_write_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_pipe.u_srsp.wb_write_p4 == (u_pipe.u_srsp.sr_wb_tag_p4 && u_pipe.u_srsp.hit_p4 &&
@@ -153,13 +154,25 @@ module cl2_bank_chk #(
       u_pipe.dec_alloc |-> !u_pipe.pins_p4[u_pipe.vway_p4]);
   a_read_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((u_pipe.dec_data && !u_pipe.dec_early_use) || u_pipe.dec_evict) |-> $past(
+      ((u_pipe.dec_data && !u_pipe.dec_early_use && !u_pipe.lbhit_p4) || u_pipe.dec_evict) |-> $past(
       u_pipe.cmd_read_p3
   ));
   a_early_issued :
   assert property (@(posedge clk) disable iff (!rst_n) u_pipe.dec_early_use |-> $past(
       u_pipe.early_go_p2, 2
   ));
+
+  // LINE BUFFER CAPTURE
+  // A snooping hit's array read arrives when its capture is due, a capture
+  // never shares a cycle with an SRSP write of line buffer B, and two
+  // captures never fall due together.
+  a_capture_data :
+  assert property (@(posedge clk) disable iff (!rst_n) u_pipe.cap_due |-> u_data.dat_rd_valid);
+  a_capture_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_pipe.cap_due && u_pipe.srp_lbb_we_p4));
+  a_capture_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (u_pipe.cap_p4 && u_pipe.cap_early_p4) |-> !u_pipe.cap_v_q[3]);
 
   // TRACE
   always @(posedge clk) begin

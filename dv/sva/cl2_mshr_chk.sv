@@ -27,6 +27,7 @@ module cl2_mshr_chk (
     input logic [   4:0] axm_r_mshr,
     input logic          axm_r_half,
     input logic          mshr_fwd_go,
+    input logic          fwd_snoop_q,
     input logic [   4:0] fwd_mshr_q
 );
 
@@ -83,10 +84,11 @@ module cl2_mshr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       axm_r_valid |-> !(axm_r_half ? got1_q[axm_r_mshr] : got0_q[axm_r_mshr]));
 
-  // A fill is forwarded only with its way held.
+  // A fill is forwarded only with its way held. A snoop response forward
+  // goes after its MSHR has retired.
   a_fwd_pinned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mshr_fwd_go |-> pin_q[fwd_mshr_q] && miss_q[fwd_mshr_q]);
+      (mshr_fwd_go && !fwd_snoop_q) |-> pin_q[fwd_mshr_q] && miss_q[fwd_mshr_q]);
 
   // JOINED REQUESTERS AND VICTIM HAND-OVER
   // Joiners sit only on a pinned miss that reads memory, a fill with joiners
@@ -105,7 +107,8 @@ module cl2_mshr_chk (
   a_join_answered :
   assert property (@(posedge clk) disable iff (!rst_n) retire |-> join_vec_d[retire_idx*8+:8] == 0);
   a_fwd_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) mshr_fwd_go |-> join_vec_q[fwd_mshr_q*8+:8] == 0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mshr_fwd_go && !fwd_snoop_q) |-> join_vec_q[fwd_mshr_q*8+:8] == 0);
   a_take_no_read :
   assert property (@(posedge clk) disable iff (!rst_n) (vsrc_q & ar_done_q) == 0);
 
@@ -139,5 +142,6 @@ bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
     .axm_r_mshr        (axm_r_mshr),
     .axm_r_half        (axm_r_half),
     .mshr_fwd_go       (mshr_fwd_go),
+    .fwd_snoop_q       (fwd_snoop_q),
     .fwd_mshr_q        (fwd_mshr_q)
 );

@@ -205,8 +205,23 @@ module cl2_bank #(
   wire pipe_lb_rsel;
   wire [CL2_MSHR_W:0] pipe_lb_raddr;
   wire pipe_lbb_we;
-  wire [CL2_MSHR_W:0] pipe_lbb_waddr;
-  wire [CL2_BEAT_W-1:0] pipe_lbb_wdata;
+  wire [CL2_MSHR_W-1:0] pipe_lbb_waddr;
+  wire [CL2_LINE_W-1:0] pipe_lbb_wdata;
+  wire pipe_p4_lbhit;
+  wire pipe_p4_sfwd;
+  wire [CL2_MSHR_W-1:0] pipe_p4_sfwd_idx;
+  wire [CL2_RSP_OP_W-1:0] pipe_p4_sfwd_opcode;
+  wire pipe_p4_snp_finish;
+  wire pipe_p4_rspd_ecc;
+  wire pipe_cap_ecc_v;
+  wire pipe_cap_ecc_uncorr;
+  wire [CL2_SYNDROME_W-1:0] pipe_cap_ecc_syndrome;
+  wire [CL2_LA_W-1:0] pipe_cap_ecc_line;
+  wire mshr_rd_lbhit;
+  wire [CL2_REQ_OP_W-1:0] mshr_sfwd_opcode;
+  wire mshr_sfwd_ok;
+  wire [CL2_RSP_OP_W-1:0] mshr_fwd_opcode;
+  wire snp_last;
   wire pipe_dcmd_valid;
   wire pipe_dcmd_write;
   wire [CL2_SET_W-1:0] pipe_dcmd_set;
@@ -482,6 +497,11 @@ module cl2_bank #(
       .mshr_join_ok         (mshr_join_ok),
       .mshr_rd_vsrc         (mshr_rd_vsrc),
       .mshr_rd_victim       (mshr_rd_victim),
+      .mshr_rd_lbhit        (mshr_rd_lbhit),
+      .mshr_src_flat        (mshr_src_flat),
+      .mshr_sfwd_opcode     (mshr_sfwd_opcode),
+      .mshr_sfwd_ok         (mshr_sfwd_ok),
+      .snp_last             (snp_last),
       .vic_takeable         (vic_takeable),
       .vic_take_data        (vic_take_data),
       .pipe_p4_wait_take    (pipe_p4_wait_take),
@@ -505,6 +525,7 @@ module cl2_bank #(
       .pipe_p4_snp_close    (pipe_p4_snp_close),
       .pipe_p4_snp_unsend   (pipe_p4_snp_unsend),
       .pipe_p4_snp_close_idx(pipe_p4_snp_close_idx),
+      .pipe_p4_snp_finish   (pipe_p4_snp_finish),
       .pipe_p4_vic_alloc    (pipe_p4_vic_alloc),
       .pipe_p4_vic_idx      (pipe_p4_vic_idx),
       .pipe_p4_vic_line     (pipe_p4_vic_line),
@@ -520,6 +541,7 @@ module cl2_bank #(
       .pipe_p4_rspd_lb      (pipe_p4_rspd_lb),
       .pipe_p4_rspd_lbsel   (pipe_p4_rspd_lbsel),
       .pipe_p4_rspd_err     (pipe_p4_rspd_err),
+      .pipe_p4_rspd_ecc     (pipe_p4_rspd_ecc),
       .pipe_p4_rsp_opcode   (pipe_p4_rsp_opcode),
       .pipe_p4_rsp_txn      (pipe_p4_rsp_txn),
       .pipe_p4_rsp_ctag     (pipe_p4_rsp_ctag),
@@ -538,6 +560,18 @@ module cl2_bank #(
       .pipe_lbb_we          (pipe_lbb_we),
       .pipe_lbb_waddr       (pipe_lbb_waddr),
       .pipe_lbb_wdata       (pipe_lbb_wdata),
+      .pipe_p4_lbhit        (pipe_p4_lbhit),
+      .pipe_p4_sfwd         (pipe_p4_sfwd),
+      .pipe_p4_sfwd_idx     (pipe_p4_sfwd_idx),
+      .pipe_p4_sfwd_opcode  (pipe_p4_sfwd_opcode),
+      .dat_rd_line          (dat_rd_line),
+      .dat_rd_corrected     (dat_rd_corrected),
+      .dat_rd_uncorrectable (dat_rd_uncorrectable),
+      .dat_rd_syndrome      (dat_rd_syndrome),
+      .pipe_cap_ecc_v       (pipe_cap_ecc_v),
+      .pipe_cap_ecc_uncorr  (pipe_cap_ecc_uncorr),
+      .pipe_cap_ecc_syndrome(pipe_cap_ecc_syndrome),
+      .pipe_cap_ecc_line    (pipe_cap_ecc_line),
       .pipe_dcmd_valid      (pipe_dcmd_valid),
       .pipe_dcmd_write      (pipe_dcmd_write),
       .pipe_dcmd_set        (pipe_dcmd_set),
@@ -582,6 +616,7 @@ module cl2_bank #(
       .mshr_rd_dir          (mshr_rd_dir),
       .mshr_rd_vsrc         (mshr_rd_vsrc),
       .mshr_rd_victim       (mshr_rd_victim),
+      .mshr_rd_lbhit        (mshr_rd_lbhit),
       .mshr_want_replay     (mshr_want_replay),
       .mshr_want_send       (mshr_want_send),
       .mshr_want_install    (mshr_want_install),
@@ -622,6 +657,7 @@ module cl2_bank #(
       .pipe_p4_core         (pipe_p4_core),
       .pipe_p4_join         (pipe_p4_join),
       .pipe_p4_join_mshr    (pipe_p4_join_mshr),
+      .pipe_p4_lbhit        (pipe_p4_lbhit),
       .mshr_join_ok         (mshr_join_ok),
       .snp_done_v           (snp_done_v),
       .snp_done_idx         (snp_done_idx),
@@ -663,7 +699,14 @@ module cl2_bank #(
       .mshr_fwd_txn         (mshr_fwd_txn),
       .mshr_fwd_tracker     (mshr_fwd_tracker),
       .mshr_fwd_crit        (mshr_fwd_crit),
-      .mshr_fwd_line        (mshr_fwd_line)
+      .mshr_fwd_line        (mshr_fwd_line),
+      .mshr_fwd_opcode      (mshr_fwd_opcode),
+      .pipe_p4_sfwd_idx     (pipe_p4_sfwd_idx),
+      .mshr_sfwd_opcode     (mshr_sfwd_opcode),
+      .mshr_sfwd_ok         (mshr_sfwd_ok),
+      .pipe_p4_sfwd         (pipe_p4_sfwd),
+      .pipe_p4_sfwd_opcode  (pipe_p4_sfwd_opcode),
+      .pipe_p4_sfwd_data    (wb_p4_data)
   );
 
   // COMPLETION TRACKER
@@ -710,7 +753,9 @@ module cl2_bank #(
       .pipe_p4_snp_close    (pipe_p4_snp_close),
       .pipe_p4_snp_unsend   (pipe_p4_snp_unsend),
       .pipe_p4_snp_close_idx(pipe_p4_snp_close_idx),
+      .pipe_p4_snp_finish   (pipe_p4_snp_finish),
       .pipe_p4_core         (pipe_p4_core),
+      .snp_last             (snp_last),
       .snp_done_v           (snp_done_v),
       .snp_done_idx         (snp_done_idx),
       .snp_query_line       (snp_query_line),
@@ -826,6 +871,7 @@ module cl2_bank #(
       .pipe_p4_rspd_lb     (pipe_p4_rspd_lb),
       .pipe_p4_rspd_lbsel  (pipe_p4_rspd_lbsel),
       .pipe_p4_rspd_err    (pipe_p4_rspd_err),
+      .pipe_p4_rspd_ecc    (pipe_p4_rspd_ecc),
       .pipe_p4_rsp_opcode  (pipe_p4_rsp_opcode),
       .pipe_p4_rsp_txn     (pipe_p4_rsp_txn),
       .pipe_p4_rsp_ctag    (pipe_p4_rsp_ctag),
@@ -842,6 +888,7 @@ module cl2_bank #(
       .mshr_fwd_txn        (mshr_fwd_txn),
       .mshr_fwd_tracker    (mshr_fwd_tracker),
       .mshr_fwd_crit       (mshr_fwd_crit),
+      .mshr_fwd_opcode     (mshr_fwd_opcode),
       .dat_rd_valid        (dat_rd_valid),
       .dat_rd_line         (dat_rd_line),
       .dat_rd_corrected    (dat_rd_corrected),
@@ -912,18 +959,60 @@ module cl2_bank #(
       .wdata(mshr_lba_wdata)
   );
 
-  // LINE BUFFER B, MERGED WRITEBACK DATA
+  // LINE BUFFER B, MERGED AND SNOOPED LINES
+  // Written a full line at a time, one row per MSHR in two halves, and read
+  // a half at a time. The half of a read is kept until its data is out.
+  wire lbb_re = lbb_re_pipe || lbb_re_rsp;
+  wire [CL2_MSHR_W:0] lbb_raddr = lbb_re_pipe ? pipe_lb_raddr : rsp_lb_raddr;
+  wire [CL2_BEAT_W-1:0] lbb_lo_rdata;
+  wire [CL2_BEAT_W-1:0] lbb_hi_rdata;
+  reg lbb_re_q;
+  reg lbb_half_q1;
+  reg lbb_half_q2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lbb_re_q <= 1'b0;
+    end else begin
+      lbb_re_q <= lbb_re;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lbb_re) begin
+      lbb_half_q1 <= lbb_raddr[0];
+    end
+    if (lbb_re_q) begin
+      lbb_half_q2 <= lbb_half_q1;
+    end
+  end
+
+  assign lbb_rdata = lbb_half_q2 ? lbb_hi_rdata : lbb_lo_rdata;
+
   cl2_ram_1r1w #(
-      .DEPTH(CL2_MSHRS * 2),
+      .DEPTH(CL2_MSHRS),
       .WIDTH(CL2_BEAT_W)
-  ) u_lbb (
+  ) u_lbb_lo (
       .clk  (clk),
-      .re   (lbb_re_pipe || lbb_re_rsp),
-      .raddr(lbb_re_pipe ? pipe_lb_raddr : rsp_lb_raddr),
-      .rdata(lbb_rdata),
+      .re   (lbb_re),
+      .raddr(lbb_raddr[CL2_MSHR_W:1]),
+      .rdata(lbb_lo_rdata),
       .we   (pipe_lbb_we),
       .waddr(pipe_lbb_waddr),
-      .wdata(pipe_lbb_wdata)
+      .wdata(pipe_lbb_wdata[CL2_BEAT_W-1:0])
+  );
+
+  cl2_ram_1r1w #(
+      .DEPTH(CL2_MSHRS),
+      .WIDTH(CL2_BEAT_W)
+  ) u_lbb_hi (
+      .clk  (clk),
+      .re   (lbb_re),
+      .raddr(lbb_raddr[CL2_MSHR_W:1]),
+      .rdata(lbb_hi_rdata),
+      .we   (pipe_lbb_we),
+      .waddr(pipe_lbb_waddr),
+      .wdata(pipe_lbb_wdata[CL2_LINE_W-1:CL2_BEAT_W])
   );
 
   // ERROR EVENTS
@@ -933,7 +1022,7 @@ module cl2_bank #(
     if (!rst_n) begin
       bank_err_valid <= 1'b0;
     end else begin
-      bank_err_valid <= mshr_fill_err || rsp_ecc_v || vic_ecc_v || pipe_proto_err;
+      bank_err_valid <= mshr_fill_err || rsp_ecc_v || vic_ecc_v || pipe_cap_ecc_v || pipe_proto_err;
     end
   end
 
@@ -950,6 +1039,10 @@ module cl2_bank #(
       bank_err_type     <= vic_ecc_uncorr ? CL2_ERR_ECC_UNCORR : CL2_ERR_ECC_CORR;
       bank_err_line     <= vic_ecc_line;
       bank_err_syndrome <= vic_ecc_syndrome;
+    end else if (pipe_cap_ecc_v) begin
+      bank_err_type     <= pipe_cap_ecc_uncorr ? CL2_ERR_ECC_UNCORR : CL2_ERR_ECC_CORR;
+      bank_err_line     <= pipe_cap_ecc_line;
+      bank_err_syndrome <= pipe_cap_ecc_syndrome;
     end else begin
       bank_err_type     <= CL2_ERR_PROTOCOL;
       bank_err_line     <= pipe_proto_err_line;

@@ -100,6 +100,10 @@ module cl2_bank_pipe #(
     mshr_join_ok,
     mshr_rd_vsrc,
     mshr_rd_victim,
+    mshr_rd_lbhit,
+    mshr_src_flat,
+    mshr_sfwd_opcode,
+    mshr_sfwd_ok,
     vic_takeable,
     vic_take_data,
     pipe_p4_wait_take,
@@ -123,6 +127,8 @@ module cl2_bank_pipe #(
     pipe_p4_snp_close,
     pipe_p4_snp_unsend,
     pipe_p4_snp_close_idx,
+    pipe_p4_snp_finish,
+    snp_last,
     pipe_p4_vic_alloc,
     pipe_p4_vic_idx,
     pipe_p4_vic_line,
@@ -138,6 +144,7 @@ module cl2_bank_pipe #(
     pipe_p4_rspd_lb,
     pipe_p4_rspd_lbsel,
     pipe_p4_rspd_err,
+    pipe_p4_rspd_ecc,
     pipe_p4_rsp_opcode,
     pipe_p4_rsp_txn,
     pipe_p4_rsp_ctag,
@@ -156,6 +163,18 @@ module cl2_bank_pipe #(
     pipe_lbb_we,
     pipe_lbb_waddr,
     pipe_lbb_wdata,
+    pipe_p4_lbhit,
+    pipe_p4_sfwd,
+    pipe_p4_sfwd_idx,
+    pipe_p4_sfwd_opcode,
+    dat_rd_line,
+    dat_rd_corrected,
+    dat_rd_uncorrectable,
+    dat_rd_syndrome,
+    pipe_cap_ecc_v,
+    pipe_cap_ecc_uncorr,
+    pipe_cap_ecc_syndrome,
+    pipe_cap_ecc_line,
     pipe_dcmd_valid,
     pipe_dcmd_write,
     pipe_dcmd_set,
@@ -247,6 +266,7 @@ module cl2_bank_pipe #(
   input wire [CL2_MSHRS-1:0] mshr_join_ok;
   input wire mshr_rd_vsrc;
   input wire [CL2_VICTIM_W-1:0] mshr_rd_victim;
+  input wire mshr_rd_lbhit;
   input wire [CL2_VICTIMS-1:0] vic_takeable;
   input wire [CL2_LINE_W-1:0] vic_take_data;
   input wire mshr_ar_free;
@@ -257,6 +277,12 @@ module cl2_bank_pipe #(
   input wire vic_any_free;
   input wire [CL2_VICTIM_W-1:0] vic_free_idx;
   input wire vic_retire;
+
+  // REQUESTER OF AN MSHR SNOOP AT P4
+  input wire [CL2_MSHRS*CL2_SRC_W-1:0] mshr_src_flat;
+  input wire [CL2_REQ_OP_W-1:0] mshr_sfwd_opcode;
+  input wire mshr_sfwd_ok;
+  input wire snp_last;
 
   // PARTITION MASKS
   input wire [(CL2_NCORE+1)*CL2_WAYS-1:0] ctl_part_mask;
@@ -323,6 +349,7 @@ module cl2_bank_pipe #(
   output wire pipe_p4_snp_close;
   output wire pipe_p4_snp_unsend;
   output wire [CL2_STAG_IDX_W-1:0] pipe_p4_snp_close_idx;
+  output wire pipe_p4_snp_finish;
 
   // P4 DECISION TO THE VICTIM BUFFER
   output wire pipe_p4_vic_alloc;
@@ -342,6 +369,7 @@ module cl2_bank_pipe #(
   output wire pipe_p4_rspd_lb;
   output wire pipe_p4_rspd_lbsel;
   output wire pipe_p4_rspd_err;
+  output wire pipe_p4_rspd_ecc;
   output wire [CL2_RSP_OP_W-1:0] pipe_p4_rsp_opcode;
   output wire [CL2_TXN_W-1:0] pipe_p4_rsp_txn;
   output wire [CL2_CTAG_W-1:0] pipe_p4_rsp_ctag;
@@ -360,8 +388,22 @@ module cl2_bank_pipe #(
   input wire [CL2_BEAT_W-1:0] lba_rdata;
   input wire [CL2_BEAT_W-1:0] lbb_rdata;
   output wire pipe_lbb_we;
-  output wire [CL2_MSHR_W:0] pipe_lbb_waddr;
-  output wire [CL2_BEAT_W-1:0] pipe_lbb_wdata;
+  output wire [CL2_MSHR_W-1:0] pipe_lbb_waddr;
+  output wire [CL2_LINE_W-1:0] pipe_lbb_wdata;
+
+  // SNOOPING HITS AND SNOOP DATA FORWARDING
+  output wire pipe_p4_lbhit;
+  output wire pipe_p4_sfwd;
+  output wire [CL2_MSHR_W-1:0] pipe_p4_sfwd_idx;
+  output wire [CL2_RSP_OP_W-1:0] pipe_p4_sfwd_opcode;
+  input wire [CL2_LINE_W-1:0] dat_rd_line;
+  input wire dat_rd_corrected;
+  input wire dat_rd_uncorrectable;
+  input wire [CL2_SYNDROME_W-1:0] dat_rd_syndrome;
+  output wire pipe_cap_ecc_v;
+  output wire pipe_cap_ecc_uncorr;
+  output wire [CL2_SYNDROME_W-1:0] pipe_cap_ecc_syndrome;
+  output wire [CL2_LA_W-1:0] pipe_cap_ecc_line;
 
   // DATA ARRAY COMMAND, A CYCLE AHEAD OF THE ACCESS, AND WRITE DATA
   output wire pipe_dcmd_valid;
@@ -410,8 +452,11 @@ module cl2_bank_pipe #(
   assign pipe_p0_drop = arb_pick_valid && xbar_req_valid;
 
   wire                     v_p0 = is_new_p0 || is_pick_p0;
-  wire                     req_p0 = is_new_p0 || (is_pick_p0 && arb_pick_replay);
-  wire                     send_p0 = is_pick_p0 && arb_pick_send;
+  // A snooping hit whose line waits in its line buffer is picked as a send
+  // and runs as a replay that answers from the line buffer.
+  wire                     lbhit_p0 = is_pick_p0 && arb_pick_send && mshr_rd_lbhit;
+  wire                     req_p0 = is_new_p0 || (is_pick_p0 && arb_pick_replay) || lbhit_p0;
+  wire                     send_p0 = is_pick_p0 && arb_pick_send && !mshr_rd_lbhit;
   wire                     inst_p0 = is_pick_p0 && arb_pick_install;
   wire                     srsp_p0 = is_pick_p0 && arb_pick_srsp;
   wire [   CL2_MSHR_W-1:0] mshr_p0 = is_new_p0 ? mshr_free_idx : arb_pick_mshr;
@@ -453,6 +498,7 @@ module cl2_bank_pipe #(
   reg inst_p1, inst_p2, inst_p3, inst_p4;
   reg srsp_p1, srsp_p2, srsp_p3, srsp_p4;
   reg mayw_p1, mayw_p2, mayw_p3;
+  reg lbhit_p1, lbhit_p2, lbhit_p3, lbhit_p4;
   reg [CL2_MSHR_W-1:0] mshr_p1, mshr_p2, mshr_p3, mshr_p4;
   reg [CL2_LA_W-1:0] line_p1, line_p2, line_p3, line_p4;
   reg crit_p1, crit_p2, crit_p3, crit_p4;
@@ -497,6 +543,7 @@ module cl2_bank_pipe #(
     inst_p1   <= inst_p0;
     srsp_p1   <= srsp_p0;
     mayw_p1   <= v_p0 && may_write_p0;
+    lbhit_p1  <= lbhit_p0;
     mshr_p1   <= mshr_p0;
     line_p1   <= line_p0;
     crit_p1   <= crit_p0;
@@ -519,6 +566,7 @@ module cl2_bank_pipe #(
     inst_p2   <= inst_p1;
     srsp_p2   <= srsp_p1;
     mayw_p2   <= mayw_p1;
+    lbhit_p2  <= lbhit_p1;
     mshr_p2   <= mshr_p1;
     line_p2   <= line_p1;
     crit_p2   <= crit_p1;
@@ -541,6 +589,7 @@ module cl2_bank_pipe #(
     inst_p3   <= inst_p2;
     srsp_p3   <= srsp_p2;
     mayw_p3   <= mayw_p2;
+    lbhit_p3  <= lbhit_p2;
     mshr_p3   <= mshr_p2;
     line_p3   <= line_p2;
     crit_p3   <= crit_p2;
@@ -562,6 +611,7 @@ module cl2_bank_pipe #(
     send_p4   <= send_p3;
     inst_p4   <= inst_p3;
     srsp_p4   <= srsp_p3;
+    lbhit_p4  <= lbhit_p3;
     mshr_p4   <= mshr_p3;
     line_p4   <= line_p3;
     crit_p4   <= crit_p3;
@@ -752,7 +802,7 @@ module cl2_bank_pipe #(
   wire pred_match_p2 = pred_ent_p2[CL2_TAG_W] && (pred_ent_p2[CL2_TAG_W-1:0] == cl2_tag_of(
       line_p2
   ));
-  wire early_want_p2 = v_p2 && req_p2 && (opcode_p2 != CL2_REQ_AMO) && pred_match_p2 &&
+  wire early_want_p2 = v_p2 && req_p2 && !lbhit_p2 && (opcode_p2 != CL2_REQ_AMO) && pred_match_p2 &&
       !(v_p3 && (mayw_p3 || req_p3 || send_p3)) && !(v_p4 && (req_p4 || send_p4)) &&
       rsp_early_ok;
   reg early_p3;
@@ -767,7 +817,7 @@ module cl2_bank_pipe #(
   wire srp_write_p3;
   wire early_hit_p3 = early_p3 && hit_vec_p3[pred_p3];
   wire cmd_read_p3 = v_p3 && req_p3 && (opcode_p3 != CL2_REQ_AMO) &&
-      (hit_p3 ? !early_hit_p3 : vvalid_p3);
+      (hit_p3 ? !early_hit_p3 && !lbhit_p3 : vvalid_p3);
   wire cmd_write_p3 = (v_p3 && inst_p3 && !ferr_p3) || srp_write_p3;
   wire cmd_p3 = cmd_read_p3 || cmd_write_p3;
   wire early_go_p2 = early_want_p2 && !cmd_p3;
@@ -837,7 +887,7 @@ module cl2_bank_pipe #(
       .req_early_p4    (early_p4),
       .req_early_way_p4(early_way_p4),
       .req_ar_p4       (ar_p4),
-      .req_lbhit_p4    (1'b0),
+      .req_lbhit_p4    (lbhit_p4),
       .hit_p4          (hit_p4),
       .hit_way_p4      (hit_way_p4),
       .hdir_p4         (hdir_p4),
@@ -880,68 +930,167 @@ module cl2_bank_pipe #(
   wire rq_amo_p4 = dec_amo;
   wire early_use_p4 = dec_early_use;
 
+  // LINE BUFFER CAPTURE OF SNOOPING HITS
+  // A snooping hit's array read goes into its line buffer B when the result
+  // comes, three cycles after P4 from the early read or four from the P4
+  // read. Position d of the queue is due d cycles from now.
+  localparam integer CAP_DEPTH = 4;
+  reg [CAP_DEPTH-1:0] cap_v_q;
+  reg [CL2_MSHR_W-1:0] cap_mshr_q[0:CAP_DEPTH-1];
+  reg [CL2_LA_W-1:0] cap_line_q[0:CAP_DEPTH-1];
+  reg [CL2_MSHRS-1:0] lb_uncorr_q;
+  wire cap_p4 = dec_snoop && !lbhit_p4;
+  wire cap_early_p4 = early_p4 && (early_way_p4 == hit_way_p4);
+  wire cap_due = cap_v_q[0];
+  integer d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_v_q <= {CAP_DEPTH{1'b0}};
+    end else begin
+      cap_v_q <= {cap_p4 && !cap_early_p4, cap_v_q[CAP_DEPTH-1:1]} |
+          ((cap_p4 && cap_early_p4) ? 4'b0100 : 4'b0000);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (d = 0; d < CAP_DEPTH - 1; d = d + 1) begin
+      cap_mshr_q[d] <= cap_mshr_q[d+1];
+      cap_line_q[d] <= cap_line_q[d+1];
+    end
+    cap_mshr_q[CAP_DEPTH-1] <= mshr_p4;
+    cap_line_q[CAP_DEPTH-1] <= line_p4;
+    if (cap_p4 && cap_early_p4) begin
+      cap_mshr_q[CAP_DEPTH-2] <= mshr_p4;
+      cap_line_q[CAP_DEPTH-2] <= line_p4;
+    end
+  end
+
+  // Line buffer B is busy for an SRSP message at P3 when a capture is due
+  // at its P4, when a capture for its line is still to come, or when the
+  // request at P4 on its line may start one.
+  reg cap_line_p3;
+
+  always @(*) begin
+    cap_line_p3 = v_p4 && req_p4 && (line_p4 == line_p3);
+    for (d = 1; d < CAP_DEPTH; d = d + 1) begin
+      if (cap_v_q[d] && (cap_line_q[d] == line_p3)) begin
+        cap_line_p3 = 1'b1;
+      end
+    end
+  end
+
+  wire lbb_busy_p3 = cap_v_q[1] || cap_line_p3;
+
   // P4 SNOOP RESPONSE, WRITEBACK AND EVICT
   wire srp_go_p4;
   wire srp_retry_p4;
+  wire srp_retry_release_p4;
   wire srp_snp_p4;
   wire srp_vsnp_p4;
   wire srp_data_p4;
   wire srp_dir_we_p4;
-  wire [CL2_DIR_W-1:0] srp_leave_dir_p4;
+  wire [CL2_DIR_W-1:0] srp_dir_p4;
   wire srp_wb_vic_p4;
   wire srp_unsend_p4;
   wire srp_merge_p4;
+  wire srp_lbb_we_p4;
+  wire [CL2_MSHR_W-1:0] srp_lbb_idx_p4;
+  wire srp_sfwd_p4;
+  wire [CL2_RSP_OP_W-1:0] srp_sfwd_opcode_p4;
   wire srp_wback_p4;
   wire srp_wback_hold_p4;
   wire [CL2_TXN_W-1:0] srp_wback_txn_p4;
   wire srp_proto_err_p4;
+  wire [CL2_MSHR_W-1:0] sidx_p4 = stag_p4[CL2_MSHR_W-1:0];
 
   cl2_bank_srsp u_srsp (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .v_p3              (v_p3),
-      .srsp_p3           (srsp_p3),
-      .sop_p3            (sop_p3),
-      .stag_p3           (stag_p3),
-      .core_p3           (core_p3),
-      .hit_p3            (hit_p3),
-      .hit_way_p3        (hit_way_p3),
-      .drow_cmp_p3       (drow_cmp_p3),
-      .vic_match_any_p3  (vic_match_any_p3),
-      .vfix_p3           (vfix_p3),
-      .v_p4              (v_p4),
-      .srsp_p4           (srsp_p4),
-      .sop_p4            (sop_p4),
-      .stag_p4           (stag_p4),
-      .core_p4           (core_p4),
-      .line_p4           (line_p4),
-      .txn_p4            (txn_p4),
-      .hit_p4            (hit_p4),
-      .hdir_p4           (hdir_p4),
-      .vic_hit_p4        (vic_hit_p4),
-      .merge_hit_p4      (merge_hit_p4),
-      .merge_mshr_p4     (merge_mshr_p4),
-      .snooper_hit_p4    (snooper_hit_p4),
-      .mshr_inpipe       (mshr_inpipe),
-      .snp_core_busy     (snp_core_busy),
-      .snp_busy_line_flat(snp_busy_line_flat),
-      .srp_write_p3      (srp_write_p3),
-      .srp_go_p4         (srp_go_p4),
-      .srp_retry_p4      (srp_retry_p4),
-      .srp_snp_p4        (srp_snp_p4),
-      .srp_vsnp_p4       (srp_vsnp_p4),
-      .srp_data_p4       (srp_data_p4),
-      .srp_dir_we_p4     (srp_dir_we_p4),
-      .srp_leave_dir_p4  (srp_leave_dir_p4),
-      .srp_wb_vic_p4     (srp_wb_vic_p4),
-      .srp_unsend_p4     (srp_unsend_p4),
-      .srp_merge_p4      (srp_merge_p4),
-      .srp_wback_p4      (srp_wback_p4),
-      .srp_wback_hold_p4 (srp_wback_hold_p4),
-      .srp_wback_txn_p4  (srp_wback_txn_p4),
-      .srp_wback_held    (pipe_wback_held),
-      .srp_proto_err_p4  (srp_proto_err_p4)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .v_p3                (v_p3),
+      .srsp_p3             (srsp_p3),
+      .sop_p3              (sop_p3),
+      .stag_p3             (stag_p3),
+      .core_p3             (core_p3),
+      .hit_p3              (hit_p3),
+      .hit_way_p3          (hit_way_p3),
+      .drow_cmp_p3         (drow_cmp_p3),
+      .vic_match_any_p3    (vic_match_any_p3),
+      .vfix_p3             (vfix_p3),
+      .lbb_busy_p3         (lbb_busy_p3),
+      .v_p4                (v_p4),
+      .srsp_p4             (srsp_p4),
+      .sop_p4              (sop_p4),
+      .stag_p4             (stag_p4),
+      .core_p4             (core_p4),
+      .line_p4             (line_p4),
+      .txn_p4              (txn_p4),
+      .hit_p4              (hit_p4),
+      .hdir_p4             (hdir_p4),
+      .vic_hit_p4          (vic_hit_p4),
+      .merge_hit_p4        (merge_hit_p4),
+      .merge_mshr_p4       (merge_mshr_p4),
+      .snooper_hit_p4      (snooper_hit_p4),
+      .snooper_p4          (snooper_p4),
+      .mshr_inpipe         (mshr_inpipe),
+      .snp_core_busy       (snp_core_busy),
+      .snp_busy_line_flat  (snp_busy_line_flat),
+      .snp_last            (snp_last),
+      .req_core_p4         (mshr_src_flat[sidx_p4*CL2_SRC_W+:CL2_CORE_W]),
+      .req_opcode_p4       (mshr_sfwd_opcode),
+      .mshr_sfwd_ok        (mshr_sfwd_ok),
+      .srp_write_p3        (srp_write_p3),
+      .srp_go_p4           (srp_go_p4),
+      .srp_retry_p4        (srp_retry_p4),
+      .srp_retry_release_p4(srp_retry_release_p4),
+      .srp_snp_p4          (srp_snp_p4),
+      .srp_vsnp_p4         (srp_vsnp_p4),
+      .srp_data_p4         (srp_data_p4),
+      .srp_dir_we_p4       (srp_dir_we_p4),
+      .srp_dir_p4          (srp_dir_p4),
+      .srp_wb_vic_p4       (srp_wb_vic_p4),
+      .srp_unsend_p4       (srp_unsend_p4),
+      .srp_merge_p4        (srp_merge_p4),
+      .srp_lbb_we_p4       (srp_lbb_we_p4),
+      .srp_lbb_idx_p4      (srp_lbb_idx_p4),
+      .srp_sfwd_p4         (srp_sfwd_p4),
+      .srp_sfwd_opcode_p4  (srp_sfwd_opcode_p4),
+      .srp_wback_p4        (srp_wback_p4),
+      .srp_wback_hold_p4   (srp_wback_hold_p4),
+      .srp_wback_txn_p4    (srp_wback_txn_p4),
+      .srp_wback_held      (pipe_wback_held),
+      .srp_proto_err_p4    (srp_proto_err_p4)
   );
+
+  // LINE BUFFER B WRITE
+  // One full line per cycle, a capture or an SRSP message. The message is
+  // retried at P3 when a capture is due in its P4 slot.
+  assign pipe_lbb_we = cap_due || srp_lbb_we_p4;
+  assign pipe_lbb_waddr = cap_due ? cap_mshr_q[0] : srp_lbb_idx_p4;
+  assign pipe_lbb_wdata = cap_due ? dat_rd_line : wb_p4_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_uncorr_q <= {CL2_MSHRS{1'b0}};
+    end else begin
+      if (srp_lbb_we_p4) begin
+        lb_uncorr_q[srp_lbb_idx_p4] <= 1'b0;
+      end
+      if (cap_due) begin
+        lb_uncorr_q[cap_mshr_q[0]] <= dat_rd_uncorrectable;
+      end
+    end
+  end
+
+  assign pipe_cap_ecc_v = cap_due && (dat_rd_corrected || dat_rd_uncorrectable);
+  assign pipe_cap_ecc_uncorr = dat_rd_uncorrectable;
+  assign pipe_cap_ecc_syndrome = dat_rd_syndrome;
+  assign pipe_cap_ecc_line = cap_line_q[0];
+
+  assign pipe_p4_lbhit = cap_p4;
+  assign pipe_p4_sfwd = srp_sfwd_p4;
+  assign pipe_p4_sfwd_idx = sidx_p4;
+  assign pipe_p4_sfwd_opcode = srp_sfwd_opcode_p4;
 
   // P4 INSTALL AND SEND
   wire in_p4 = v_p4 && inst_p4;
@@ -984,10 +1133,10 @@ module cl2_bank_pipe #(
   ) : dec_grant ? put_dir(
       drow_p4, hit_way_p4, dec_grant_dir
   ) : put_dir(
-      drow_p4, hit_way_p4, srp_leave_dir_p4
+      drow_p4, hit_way_p4, srp_dir_p4
   );
   assign hint_early_we_p4 = in_p4 && !ferr_p4;
-  assign hint_we_p4 = hint_early_we_p4 || dec_grant;
+  assign hint_we_p4 = hint_early_we_p4 || dec_grant || srp_sfwd_p4;
   assign hint_wrow_p4 = {touch_way_p4, plru_touched_p4};
 
   // INSTALL LINE BUFFER READS
@@ -1041,10 +1190,11 @@ module cl2_bank_pipe #(
   assign owner_clean_dir[CL2_DIR_SHARER_LSB+:CL2_NCORE] = {CL2_NCORE{1'b0}};
   assign owner_clean_dir[CL2_DIR_DIRTY] = 1'b0;
 
-  assign pipe_p4_mshr_v = v_p4 && (req_p4 || send_p4 || inst_p4);
-  assign pipe_p4_mshr = mshr_p4;
+  // A forwarding snoop response retires the snooping MSHR.
+  assign pipe_p4_mshr_v = (v_p4 && (req_p4 || send_p4 || inst_p4)) || srp_sfwd_p4;
+  assign pipe_p4_mshr = srp_sfwd_p4 ? sidx_p4 : mshr_p4;
   assign pipe_p4_new = new_p4;
-  assign pipe_p4_retire = dec_amo || dec_grant || dec_join;
+  assign pipe_p4_retire = dec_amo || dec_grant || dec_join || srp_sfwd_p4;
   assign pipe_p4_wait_mshr = dec_chain;
   assign pipe_p4_pred = tail_p4;
   assign pipe_p4_wait_victim = dec_wait_victim;
@@ -1085,6 +1235,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_snp_opcode = dec_snoop ? dec_snp_opcode : CL2_SNP_INVALIDATE;
   assign pipe_p4_snp_line = dec_snoop ? line_p4 : vline_p4;
   assign pipe_p4_snp_close = srp_snp_p4;
+  assign pipe_p4_snp_finish = srp_sfwd_p4;
   assign pipe_p4_snp_unsend = srp_unsend_p4;
   assign pipe_p4_snp_close_idx = srp_snp_p4 ? stag_p4 : srp_wb_vic_p4 ?
       (VIC_BASE | {3'd0, vic_hit_idx_p4}) : {1'b0, snooper_p4};
@@ -1107,9 +1258,10 @@ module cl2_bank_pipe #(
   // OUTCOMES TO THE RESPONSE UNIT
   assign pipe_p4_rspd = dec_data || sd_p4;
   assign pipe_p4_rspd_early = early_use_p4;
-  assign pipe_p4_rspd_lb = sd_p4;
+  assign pipe_p4_rspd_lb = sd_p4 || lbhit_p4;
   assign pipe_p4_rspd_lbsel = lbsel_p4;
   assign pipe_p4_rspd_err = sd_p4 && ferr_p4;
+  assign pipe_p4_rspd_ecc = lbhit_p4 && lb_uncorr_q[mshr_p4];
   assign pipe_p4_rsp_opcode = dec_upgrade ? CL2_RSP_UPGRADE_ACK :
       rq_amo_p4 ? CL2_RSP_AMO_RESULT : srsp_p4 ? CL2_RSP_WB_ACK :
       ((dec_data && dec_shared) || (sd_p4 && !dfin_p4[CL2_DIR_OWNER_V])) ?
@@ -1120,40 +1272,15 @@ module cl2_bank_pipe #(
   assign pipe_p4_rsp_crit = crit_p4;
   assign pipe_p4_rspc = dec_upgrade || rq_amo_p4 || srp_wback_p4;
   assign pipe_p4_rspc_status = rq_amo_p4 ? CL2_STATUS_UNSUPP : CL2_STATUS_OKAY;
-  assign pipe_p4_release_slot = srp_retry_p4 || srp_wback_hold_p4 || dec_release;
+  assign pipe_p4_release_slot = srp_retry_release_p4 || srp_wback_hold_p4 || dec_release;
   assign pipe_p4_release_dest = src_p4;
 
-  // MERGE INTO A LINE BUFFER
-  // A WriteBack that meets a forwarded but not yet installed fill lands in
-  // the MSHR's second line buffer, half 0 now and half 1 next cycle.
-  reg                   lbb_second_q;
-  reg  [CL2_MSHR_W-1:0] lbb_mshr_q;
-  reg  [CL2_BEAT_W-1:0] lbb_half1_q;
-  wire                  lbb_first = pipe_p4_merge && pipe_p4_merge_data;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lbb_second_q <= 1'b0;
-    end else begin
-      lbb_second_q <= lbb_first;
-    end
-  end
-
-  always @(posedge clk) begin
-    lbb_mshr_q  <= merge_mshr_p4;
-    lbb_half1_q <= wb_p4_data[CL2_LINE_W-1:CL2_BEAT_W];
-  end
-
-  assign pipe_lbb_we         = lbb_first || lbb_second_q;
-  assign pipe_lbb_waddr      = lbb_first ? {merge_mshr_p4, 1'b0} : {lbb_mshr_q, 1'b1};
-  assign pipe_lbb_wdata      = lbb_first ? wb_p4_data[CL2_BEAT_W-1:0] : lbb_half1_q;
-
   // WAY PREDICTOR EVENTS
-  assign pipe_waypred_hit    = early_use_p4;
-  assign pipe_waypred_miss   = early_p4 && !early_use_p4;
+  assign pipe_waypred_hit = early_use_p4;
+  assign pipe_waypred_miss = early_p4 && !early_use_p4;
 
   // PROTOCOL ERROR
-  assign pipe_proto_err      = srp_proto_err_p4 && !srp_retry_p4;
+  assign pipe_proto_err = srp_proto_err_p4 && !srp_retry_p4;
   assign pipe_proto_err_line = line_p4;
 
 endmodule

@@ -17,6 +17,7 @@ module cl2_bank_rsp #(
     pipe_p4_rspd_lb,
     pipe_p4_rspd_lbsel,
     pipe_p4_rspd_err,
+    pipe_p4_rspd_ecc,
     pipe_p4_rsp_opcode,
     pipe_p4_rsp_txn,
     pipe_p4_rsp_ctag,
@@ -33,6 +34,7 @@ module cl2_bank_rsp #(
     mshr_fwd_txn,
     mshr_fwd_tracker,
     mshr_fwd_crit,
+    mshr_fwd_opcode,
     dat_rd_valid,
     dat_rd_line,
     dat_rd_corrected,
@@ -91,6 +93,7 @@ module cl2_bank_rsp #(
   input wire pipe_p4_rspd_lb;
   input wire pipe_p4_rspd_lbsel;
   input wire pipe_p4_rspd_err;
+  input wire pipe_p4_rspd_ecc;  // a line-buffer line read from the array with a double-bit error
   input wire [CL2_RSP_OP_W-1:0] pipe_p4_rsp_opcode;
   input wire [CL2_TXN_W-1:0] pipe_p4_rsp_txn;
   input wire [CL2_CTAG_W-1:0] pipe_p4_rsp_ctag;
@@ -111,6 +114,7 @@ module cl2_bank_rsp #(
   input wire [CL2_TXN_W-1:0] mshr_fwd_txn;
   input wire [CL2_TRACKER_W-1:0] mshr_fwd_tracker;
   input wire mshr_fwd_crit;
+  input wire [CL2_RSP_OP_W-1:0] mshr_fwd_opcode;
 
   // DATA SOURCES
   input wire dat_rd_valid;
@@ -208,6 +212,7 @@ module cl2_bank_rsp #(
   reg pend_lb_q[0:DEPTH-1];
   reg pend_lbsel_q[0:DEPTH-1];
   reg pend_err_q[0:DEPTH-1];
+  reg pend_ecc_q[0:DEPTH-1];
   reg [CL2_MSHR_W-1:0] pend_mshr_q[0:DEPTH-1];
   reg [CL2_LA_W-1:0] pend_line_q[0:DEPTH-1];
   integer p;
@@ -235,6 +240,7 @@ module cl2_bank_rsp #(
       pend_lb_q[p]     <= pend_lb_q[p+1];
       pend_lbsel_q[p]  <= pend_lbsel_q[p+1];
       pend_err_q[p]    <= pend_err_q[p+1];
+      pend_ecc_q[p]    <= pend_ecc_q[p+1];
       pend_mshr_q[p]   <= pend_mshr_q[p+1];
       pend_line_q[p]   <= pend_line_q[p+1];
     end
@@ -247,6 +253,7 @@ module cl2_bank_rsp #(
       pend_lb_q[ins_pos]     <= pipe_p4_rspd_lb;
       pend_lbsel_q[ins_pos]  <= pipe_p4_rspd_lbsel;
       pend_err_q[ins_pos]    <= pipe_p4_rspd_err;
+      pend_ecc_q[ins_pos]    <= pipe_p4_rspd_ecc;
       pend_mshr_q[ins_pos]   <= pipe_p4_mshr;
       pend_line_q[ins_pos]   <= pipe_p4_line;
     end
@@ -268,7 +275,7 @@ module cl2_bank_rsp #(
       dat_rd_line[CL2_BEAT_W-1:0];
   wire [CL2_BEAT_W-1:0] arr_other = pend_crit_q[0] ? dat_rd_line[CL2_BEAT_W-1:0] :
       dat_rd_line[CL2_LINE_W-1:CL2_BEAT_W];
-  wire arr_uncorr = !pend_lb_q[0] && dat_rd_uncorrectable;
+  wire arr_uncorr = pend_lb_q[0] ? pend_ecc_q[0] : dat_rd_uncorrectable;
   wire [CL2_STATUS_W-1:0] beat0_status = pend_err_q[0] ? CL2_STATUS_BUS_ERR :
       arr_uncorr ? CL2_STATUS_ECC_ERR : CL2_STATUS_OKAY;
 
@@ -313,7 +320,7 @@ module cl2_bank_rsp #(
       b1_lb_q     <= 1'b0;
       b1_lbsel_q  <= 1'b0;
       b1_dest_q   <= mshr_fwd_dest;
-      b1_opcode_q <= CL2_RSP_DATA_UNIQUE;
+      b1_opcode_q <= mshr_fwd_opcode;
       b1_status_q <= CL2_STATUS_OKAY;
       b1_txn_q    <= mshr_fwd_txn;
       b1_ctag_q   <= {cfg_bank_id, mshr_fwd_tracker};
@@ -327,7 +334,7 @@ module cl2_bank_rsp #(
   // DATA PORT
   assign bank_rspd_valid = beat0 || b1_v_q || mshr_fwd_go;
   assign bank_rspd_dest = beat0 ? pend_dest_q[0] : b1_v_q ? b1_dest_q : mshr_fwd_dest;
-  assign bank_rspd_opcode = beat0 ? pend_opcode_q[0] : b1_v_q ? b1_opcode_q : CL2_RSP_DATA_UNIQUE;
+  assign bank_rspd_opcode = beat0 ? pend_opcode_q[0] : b1_v_q ? b1_opcode_q : mshr_fwd_opcode;
   assign bank_rspd_status = beat0 ? beat0_status : b1_v_q ? b1_status_q : CL2_STATUS_OKAY;
   assign bank_rspd_txn = beat0 ? pend_txn_q[0] : b1_v_q ? b1_txn_q : mshr_fwd_txn;
   assign bank_rspd_ctag = beat0 ? pend_ctag_q[0] : b1_v_q ? b1_ctag_q : {cfg_bank_id, mshr_fwd_tracker};

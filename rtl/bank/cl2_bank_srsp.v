@@ -12,6 +12,7 @@ module cl2_bank_srsp (
     drow_cmp_p3,
     vic_match_any_p3,
     vfix_p3,
+    lbb_busy_p3,
     v_p4,
     srsp_p4,
     sop_p4,
@@ -25,20 +26,30 @@ module cl2_bank_srsp (
     merge_hit_p4,
     merge_mshr_p4,
     snooper_hit_p4,
+    snooper_p4,
     mshr_inpipe,
     snp_core_busy,
     snp_busy_line_flat,
+    snp_last,
+    req_core_p4,
+    req_opcode_p4,
+    mshr_sfwd_ok,
     srp_write_p3,
     srp_go_p4,
     srp_retry_p4,
+    srp_retry_release_p4,
     srp_snp_p4,
     srp_vsnp_p4,
     srp_data_p4,
     srp_dir_we_p4,
-    srp_leave_dir_p4,
+    srp_dir_p4,
     srp_wb_vic_p4,
     srp_unsend_p4,
     srp_merge_p4,
+    srp_lbb_we_p4,
+    srp_lbb_idx_p4,
+    srp_sfwd_p4,
+    srp_sfwd_opcode_p4,
     srp_wback_p4,
     srp_wback_hold_p4,
     srp_wback_txn_p4,
@@ -68,6 +79,7 @@ module cl2_bank_srsp (
   input wire [DROW_W-1:0] drow_cmp_p3;
   input wire vic_match_any_p3;
   input wire vfix_p3;
+  input wire lbb_busy_p3;  // an array read lands in line buffer B at P4 or later for this line
 
   // MESSAGE AT P4
   input wire v_p4;
@@ -83,9 +95,16 @@ module cl2_bank_srsp (
   input wire merge_hit_p4;
   input wire [CL2_MSHR_W-1:0] merge_mshr_p4;
   input wire snooper_hit_p4;
+  input wire [CL2_MSHR_W-1:0] snooper_p4;
   input wire [CL2_MSHRS-1:0] mshr_inpipe;
   input wire [CL2_NCORE-1:0] snp_core_busy;
   input wire [CL2_NCORE*CL2_LA_W-1:0] snp_busy_line_flat;
+  input wire snp_last;
+
+  // REQUESTER OF AN MSHR SNOOP
+  input wire [CL2_CORE_W-1:0] req_core_p4;
+  input wire [CL2_REQ_OP_W-1:0] req_opcode_p4;
+  input wire mshr_sfwd_ok;
 
   // DATA ARRAY WRITE, DECIDED AT P3 FOR THE P4 SLOT
   output wire srp_write_p3;
@@ -93,14 +112,19 @@ module cl2_bank_srsp (
   // OUTCOMES AT P4
   output wire srp_go_p4;  // the message takes effect
   output wire srp_retry_p4;
+  output wire srp_retry_release_p4;  // the retried message holds a response slot
   output wire srp_snp_p4;
   output wire srp_vsnp_p4;
   output wire srp_data_p4;
   output wire srp_dir_we_p4;
-  output wire [CL2_DIR_W-1:0] srp_leave_dir_p4;
+  output wire [CL2_DIR_W-1:0] srp_dir_p4;
   output wire srp_wb_vic_p4;
   output wire srp_unsend_p4;
   output wire srp_merge_p4;
+  output wire srp_lbb_we_p4;
+  output wire [CL2_MSHR_W-1:0] srp_lbb_idx_p4;
+  output wire srp_sfwd_p4;
+  output wire [CL2_RSP_OP_W-1:0] srp_sfwd_opcode_p4;
   output wire srp_wback_p4;  // WbAck on the control port now
   output wire srp_wback_hold_p4;
   output wire [CL2_TXN_W-1:0] srp_wback_txn_p4;
@@ -129,35 +153,53 @@ module cl2_bank_srsp (
       (stag_p3 < VIC_BASE) && hit_p3 && carries_data(
       sop_p3
   );
-  reg wb_write_p4;
 
-  assign srp_write_p3 = wb_write_p3 || msnp_write_p3;
+  // A message with data may write line buffer B at P4. While an array read
+  // for that buffer is due in the same cycle, or later for the same line,
+  // the message is retried and writes nothing.
+  wire retry_p3 = v_p3 && srsp_p3 && carries_data(sop_p3) && lbb_busy_p3;
+  reg wb_write_p4;
+  reg retry_q;
+
+  assign srp_write_p3 = (wb_write_p3 || msnp_write_p3) && !retry_p3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_write_p4 <= 1'b0;
+      retry_q     <= 1'b0;
     end else begin
-      wb_write_p4 <= wb_write_p3;
+      wb_write_p4 <= wb_write_p3 && !retry_p3;
+      retry_q     <= retry_p3;
     end
   end
 
+  // HELD WBACK STATE
+  reg [CL2_NCORE-1:0] wback_v_q;
+  reg [CL2_TXN_W-1:0] wback_txn_q[0:CL2_NCORE-1];
+
   // P4 CLASSIFICATION
-  wire sr_p4 = v_p4 && srsp_p4;
+  wire sr_any_p4 = v_p4 && srsp_p4;
+  wire sr_p4 = sr_any_p4 && !retry_q;
   wire sr_snp_p4 = sr_p4 && (sop_p4 < CL2_SRSP_WRITEBACK);
   wire sr_wbe_p4 = sr_p4 && !(sop_p4 < CL2_SRSP_WRITEBACK);
   wire sr_to_s_p4 = (sop_p4 == CL2_SRSP_SHARED) || (sop_p4 == CL2_SRSP_SHARED_DATA);
   wire sr_msnp_p4 = sr_snp_p4 && (stag_p4 < VIC_BASE);
   wire sr_wb_merge_p4 = sr_wbe_p4 && !vic_hit_p4 && merge_hit_p4;
   wire sr_wb_tag_p4 = sr_wbe_p4 && !vic_hit_p4 && !merge_hit_p4;
+  wire merge_retry_p4 = sr_wb_merge_p4 && mshr_inpipe[merge_mshr_p4];
 
-  assign srp_retry_p4 = sr_wb_merge_p4 && mshr_inpipe[merge_mshr_p4];
-  assign srp_go_p4 = sr_p4 && !srp_retry_p4;
+  // A retried snoop response took a response slot only while its core had a
+  // held WbAck, and that stays held until the response goes.
+  assign srp_retry_p4 = (sr_any_p4 && retry_q) || merge_retry_p4;
+  assign srp_retry_release_p4 = srp_retry_p4 &&
+      (!(sop_p4 < CL2_SRSP_WRITEBACK) || wback_v_q[core_p4]);
+  assign srp_go_p4 = sr_p4 && !merge_retry_p4;
   assign srp_snp_p4 = sr_snp_p4;
   assign srp_vsnp_p4 = sr_snp_p4 && (stag_p4 >= VIC_BASE);
   assign srp_data_p4 = carries_data(sop_p4);
   assign srp_wb_vic_p4 = sr_wbe_p4 && vic_hit_p4;
   assign srp_unsend_p4 = srp_wb_vic_p4 || (sr_wb_tag_p4 && snooper_hit_p4);
-  assign srp_merge_p4 = sr_wb_merge_p4 && !srp_retry_p4;
+  assign srp_merge_p4 = sr_wb_merge_p4 && !merge_retry_p4;
 
   // DIRECTORY AFTER A HOLDER LEAVES OR DROPS TO SHARED
   wire [CL2_NCORE-1:0] self_bit_p4 = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << core_p4;
@@ -170,14 +212,49 @@ module cl2_bank_srsp (
   wire self_holds_p4 = |((sharers_p4 | owner_bit_p4) & self_bit_p4);
   wire sr_holder_p4 = hit_p4 && self_holds_p4;
   wire sr_msnp_write_p4 = sr_msnp_p4 && hit_p4 && srp_data_p4;
+  wire [CL2_DIR_W-1:0] leave_dir_p4;
 
-  assign srp_leave_dir_p4[CL2_DIR_SHARER_LSB+:CL2_NCORE] = (sharers_p4 & ~self_bit_p4) |
+  assign leave_dir_p4[CL2_DIR_SHARER_LSB+:CL2_NCORE] = (sharers_p4 & ~self_bit_p4) |
       ((sr_snp_p4 && sr_to_s_p4 && self_holds_p4) ? self_bit_p4 : {CL2_NCORE{1'b0}});
-  assign srp_leave_dir_p4[CL2_DIR_OWNER_V] = owner_v_p4 && !self_owner_p4;
-  assign srp_leave_dir_p4[CL2_DIR_OWNER_LSB+:CL2_CORE_W] = owner_p4;
-  assign srp_leave_dir_p4[CL2_DIR_DIRTY] = hdir_p4[CL2_DIR_DIRTY] || wb_write_p4 ||
-      sr_msnp_write_p4;
+  assign leave_dir_p4[CL2_DIR_OWNER_V] = owner_v_p4 && !self_owner_p4;
+  assign leave_dir_p4[CL2_DIR_OWNER_LSB+:CL2_CORE_W] = owner_p4;
+  assign leave_dir_p4[CL2_DIR_DIRTY] = hdir_p4[CL2_DIR_DIRTY] || wb_write_p4 || sr_msnp_write_p4;
   assign srp_dir_we_p4 = (sr_msnp_p4 && hit_p4) || (sr_wb_tag_p4 && sr_holder_p4);
+
+  // SNOOP DATA FORWARDING
+  // The last response to a snooping ReadShared or ReadUnique that brings the
+  // owner's data answers the requester at once. The directory takes the
+  // requester's grant on top of the owner's change, as a replay would.
+  wire [CL2_NCORE-1:0] req_bit_p4 = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << req_core_p4;
+  wire [CL2_NCORE-1:0] left_owner_bit_p4 = leave_dir_p4[CL2_DIR_OWNER_V] ?
+      ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << owner_p4) : {CL2_NCORE{1'b0}};
+  wire [CL2_NCORE-1:0] left_others_p4 = (leave_dir_p4[CL2_DIR_SHARER_LSB+:CL2_NCORE] |
+      left_owner_bit_p4) & ~req_bit_p4;
+  wire req_rs_p4 = (req_opcode_p4 == CL2_REQ_READ_SHARED);
+  wire req_ru_p4 = (req_opcode_p4 == CL2_REQ_READ_UNIQUE);
+  wire fwd_shared_p4 = req_rs_p4 && |left_others_p4;
+  wire [CL2_DIR_W-1:0] fwd_dir_p4;
+
+  assign fwd_dir_p4[CL2_DIR_SHARER_LSB+:CL2_NCORE] = fwd_shared_p4 ?
+      (leave_dir_p4[CL2_DIR_SHARER_LSB+:CL2_NCORE] | req_bit_p4) : {CL2_NCORE{1'b0}};
+  assign fwd_dir_p4[CL2_DIR_OWNER_V] = fwd_shared_p4 ? leave_dir_p4[CL2_DIR_OWNER_V] : 1'b1;
+  assign fwd_dir_p4[CL2_DIR_OWNER_LSB+:CL2_CORE_W] = fwd_shared_p4 ? owner_p4 : req_core_p4;
+  assign fwd_dir_p4[CL2_DIR_DIRTY] = leave_dir_p4[CL2_DIR_DIRTY];
+
+  assign srp_sfwd_p4 = srp_go_p4 && sr_msnp_write_p4 && snp_last && (req_rs_p4 || req_ru_p4) &&
+      mshr_sfwd_ok;
+  assign srp_sfwd_opcode_p4 = fwd_shared_p4 ? CL2_RSP_DATA_SHARED : CL2_RSP_DATA_UNIQUE;
+  assign srp_dir_p4 = srp_sfwd_p4 ? fwd_dir_p4 : leave_dir_p4;
+
+  // LINE BUFFER B
+  // Data for a line that a snooping hit holds in its line buffer goes there
+  // as well as into the array, and WriteBack data merges into a miss.
+  wire wb_snooper_p4 = wb_write_p4 && sr_wb_tag_p4 && snooper_hit_p4;
+
+  assign srp_lbb_we_p4 = srp_go_p4 && ((sr_msnp_write_p4 && !srp_sfwd_p4) || wb_snooper_p4 ||
+      (sr_wb_merge_p4 && (sop_p4 == CL2_SRSP_WRITEBACK)));
+  assign srp_lbb_idx_p4 = sr_msnp_p4 ? stag_p4[CL2_MSHR_W-1:0] : wb_snooper_p4 ? snooper_p4 :
+      merge_mshr_p4;
 
   // A WriteBack from a core that does not hold the line, or from a sharer,
   // is a protocol error.
@@ -191,12 +268,10 @@ module cl2_bank_srsp (
   // freed at once, and the snoop response reserves a response slot again at
   // its pick. A held WbAck must not keep its slot, because the snoop response
   // can queue behind a later WriteBack of the same core that needs that slot.
-  reg [CL2_NCORE-1:0] wback_v_q;
-  reg [CL2_TXN_W-1:0] wback_txn_q[0:CL2_NCORE-1];
+  wire wback_release_p4 = sr_snp_p4 && wback_v_q[core_p4];
 
   assign srp_wback_hold_p4 = sr_wbe_p4 && !srp_retry_p4 && snp_core_busy[core_p4] &&
       (snp_busy_line_flat[core_p4*CL2_LA_W+:CL2_LA_W] == line_p4);
-  wire wback_release_p4 = sr_snp_p4 && wback_v_q[core_p4];
   assign srp_wback_p4 = (sr_wbe_p4 && !srp_retry_p4 && !srp_wback_hold_p4) || wback_release_p4;
   assign srp_wback_txn_p4 = wback_release_p4 ? wback_txn_q[core_p4] : txn_p4;
   assign srp_wback_held = wback_v_q;

@@ -31,6 +31,7 @@ module cl2_mshr #(
     mshr_rd_dir,
     mshr_rd_vsrc,
     mshr_rd_victim,
+    mshr_rd_lbhit,
     mshr_want_replay,
     mshr_want_send,
     mshr_want_install,
@@ -71,6 +72,7 @@ module cl2_mshr #(
     pipe_p4_core,
     pipe_p4_join,
     pipe_p4_join_mshr,
+    pipe_p4_lbhit,
     mshr_join_ok,
     snp_done_v,
     snp_done_idx,
@@ -112,7 +114,14 @@ module cl2_mshr #(
     mshr_fwd_txn,
     mshr_fwd_tracker,
     mshr_fwd_crit,
-    mshr_fwd_line
+    mshr_fwd_line,
+    mshr_fwd_opcode,
+    pipe_p4_sfwd_idx,
+    mshr_sfwd_opcode,
+    mshr_sfwd_ok,
+    pipe_p4_sfwd,
+    pipe_p4_sfwd_opcode,
+    pipe_p4_sfwd_data
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
@@ -155,6 +164,7 @@ module cl2_mshr #(
   output wire [CL2_DIR_W-1:0] mshr_rd_dir;
   output wire mshr_rd_vsrc;
   output wire [CL2_VICTIM_W-1:0] mshr_rd_victim;
+  output wire mshr_rd_lbhit;
 
   // WORK OFFERED TO THE ARBITER
   output wire [CL2_MSHRS-1:0] mshr_want_replay;
@@ -201,6 +211,7 @@ module cl2_mshr #(
   input wire [CL2_CORE_W-1:0] pipe_p4_core;
   input wire pipe_p4_join;
   input wire [CL2_MSHR_W-1:0] pipe_p4_join_mshr;
+  input wire pipe_p4_lbhit;  // a snooping hit whose line goes into line buffer B
   output wire [CL2_MSHRS-1:0] mshr_join_ok;
 
   // WAKE-UP SOURCES
@@ -251,6 +262,17 @@ module cl2_mshr #(
   output wire [CL2_TRACKER_W-1:0] mshr_fwd_tracker;
   output wire mshr_fwd_crit;
   output wire [CL2_LA_W-1:0] mshr_fwd_line;
+  output wire [CL2_RSP_OP_W-1:0] mshr_fwd_opcode;
+
+  // SNOOP DATA FORWARDING
+  // The snoop response at P4 that completes a snooping hit's snoops sends
+  // its data through the forward path, and the MSHR retires at that P4.
+  input wire [CL2_MSHR_W-1:0] pipe_p4_sfwd_idx;
+  output wire [CL2_REQ_OP_W-1:0] mshr_sfwd_opcode;
+  output wire mshr_sfwd_ok;
+  input wire pipe_p4_sfwd;
+  input wire [CL2_RSP_OP_W-1:0] pipe_p4_sfwd_opcode;
+  input wire [CL2_LINE_W-1:0] pipe_p4_sfwd_data;
 
   // ENTRY STATE
   reg     [    CL2_MSHRS-1:0] valid_q;
@@ -274,6 +296,7 @@ module cl2_mshr #(
   reg     [    CL2_MSHRS-1:0] first_q;
   reg     [    CL2_MSHRS-1:0] wait_t_q;
   reg     [    CL2_MSHRS-1:0] vsrc_q;
+  reg     [    CL2_MSHRS-1:0] lbhit_q;
 
   reg     [     CL2_LA_W-1:0] line_q                      [0:CL2_MSHRS-1];
   reg                         crit_q                      [0:CL2_MSHRS-1];
@@ -362,9 +385,21 @@ module cl2_mshr #(
   wire [CL2_SET_W-1:0] release_set = cl2_set_of(line_q[pipe_p4_mshr]);
 
   // FILL FORWARDING
+  // A fill is armed on its first beat and goes with the second. A snoop
+  // response is armed at its P4 with the whole line and goes in the next
+  // cycle. A fill that could arm takes the slot query, so a snoop response
+  // in the same cycle completes through its MSHR instead.
   reg fwd_q;
+  reg fwd_snoop_q;
   reg [CL2_MSHR_W-1:0] fwd_mshr_q;
   reg [CL2_BEAT_W-1:0] fwd_data0_q;
+  reg [CL2_BEAT_W-1:0] fwd_data1_q;
+  reg [CL2_SRC_W-1:0] fwd_dest_q;
+  reg [CL2_TXN_W-1:0] fwd_txn_q;
+  reg [CL2_TRACKER_W-1:0] fwd_trk_q;
+  reg fwd_crit_q;
+  reg [CL2_LA_W-1:0] fwd_line_q;
+  reg [CL2_RSP_OP_W-1:0] fwd_opcode_q;
   // A fill with joined requesters is answered from the line buffer, and a
   // join in this cycle wins over the forward.
   wire r_entry_ok = valid_q[axm_r_mshr] && miss_q[axm_r_mshr] && pin_q[axm_r_mshr] &&
@@ -372,36 +407,58 @@ module cl2_mshr #(
       !inpipe_q[axm_r_mshr] && (axm_r_half == crit_q[axm_r_mshr]) &&
       (join_vec_q[axm_r_mshr*CL2_NCORE+:CL2_NCORE] == {CL2_NCORE{1'b0}});
   wire r_join_now = pipe_p4_join && (pipe_p4_join_mshr == axm_r_mshr);
-  wire fwd_arm = axm_r_valid && !axm_r_err && !axm_r_last && r_entry_ok && !r_join_now &&
-      rsp_fwd_ok && arb_fwd_slot_ok && !fwd_q;
-  wire fwd_go = fwd_q && axm_r_valid && (axm_r_mshr == fwd_mshr_q) && !axm_r_err;
+  wire fill_cand = axm_r_valid && !axm_r_err && !axm_r_last && r_entry_ok && !r_join_now && !fwd_q;
+  wire fwd_arm = fill_cand && rsp_fwd_ok && arb_fwd_slot_ok;
+  wire sfwd_ok = !fill_cand && !fwd_q && rsp_fwd_ok && arb_fwd_slot_ok;
+  wire fwd_go = fwd_q && (fwd_snoop_q || (axm_r_valid && (axm_r_mshr == fwd_mshr_q) && !axm_r_err));
+  wire [CL2_MSHR_W-1:0] arm_mshr = pipe_p4_sfwd ? pipe_p4_sfwd_idx : axm_r_mshr;
+  wire sfwd_crit = crit_q[pipe_p4_sfwd_idx];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_q <= 1'b0;
+      fwd_q       <= 1'b0;
+      fwd_snoop_q <= 1'b0;
     end else begin
-      fwd_q <= fwd_arm;
+      fwd_q       <= fwd_arm || pipe_p4_sfwd;
+      fwd_snoop_q <= pipe_p4_sfwd;
     end
   end
 
   always @(posedge clk) begin
-    if (fwd_arm) begin
-      fwd_mshr_q  <= axm_r_mshr;
-      fwd_data0_q <= axm_r_data;
+    if (fwd_arm || pipe_p4_sfwd) begin
+      fwd_mshr_q <= arm_mshr;
+      fwd_dest_q <= src_q[arm_mshr];
+      fwd_txn_q  <= txn_q[arm_mshr];
+      fwd_trk_q  <= trk_q[arm_mshr];
+      fwd_crit_q <= crit_q[arm_mshr];
+      fwd_line_q <= line_q[arm_mshr];
+    end
+    if (pipe_p4_sfwd) begin
+      fwd_data0_q  <= sfwd_crit ? pipe_p4_sfwd_data[CL2_LINE_W-1:CL2_BEAT_W] :
+          pipe_p4_sfwd_data[CL2_BEAT_W-1:0];
+      fwd_data1_q  <= sfwd_crit ? pipe_p4_sfwd_data[CL2_BEAT_W-1:0] :
+          pipe_p4_sfwd_data[CL2_LINE_W-1:CL2_BEAT_W];
+      fwd_opcode_q <= pipe_p4_sfwd_opcode;
+    end else if (fwd_arm) begin
+      fwd_data0_q  <= axm_r_data;
+      fwd_opcode_q <= CL2_RSP_DATA_UNIQUE;
     end
   end
 
-  assign mshr_fwd_resv       = fwd_arm;
-  assign mshr_fwd_query_dest = src_q[axm_r_mshr];
+  assign mshr_fwd_resv       = fwd_arm || pipe_p4_sfwd;
+  assign mshr_fwd_query_dest = fill_cand ? src_q[axm_r_mshr] : src_q[pipe_p4_sfwd_idx];
   assign mshr_fwd_cancel     = fwd_q && !fwd_go;
   assign mshr_fwd_go         = fwd_go;
   assign mshr_fwd_data0      = fwd_data0_q;
-  assign mshr_fwd_data1      = axm_r_data;
-  assign mshr_fwd_dest       = src_q[fwd_mshr_q];
-  assign mshr_fwd_txn        = txn_q[fwd_mshr_q];
-  assign mshr_fwd_tracker    = trk_q[fwd_mshr_q];
-  assign mshr_fwd_crit       = crit_q[fwd_mshr_q];
-  assign mshr_fwd_line       = line_q[fwd_mshr_q];
+  assign mshr_fwd_data1      = fwd_snoop_q ? fwd_data1_q : axm_r_data;
+  assign mshr_fwd_dest       = fwd_dest_q;
+  assign mshr_fwd_txn        = fwd_txn_q;
+  assign mshr_fwd_tracker    = fwd_trk_q;
+  assign mshr_fwd_crit       = fwd_crit_q;
+  assign mshr_fwd_line       = fwd_line_q;
+  assign mshr_fwd_opcode     = fwd_opcode_q;
+  assign mshr_sfwd_ok        = sfwd_ok;
+  assign mshr_sfwd_opcode    = opcode_q[pipe_p4_sfwd_idx];
 
   // AXI READ REGISTER
   reg                   ar_v_q;
@@ -469,6 +526,7 @@ module cl2_mshr #(
   reg [CL2_MSHRS-1:0] valid_d, inpipe_d, linked_d, tail_d, wait_m_d, wait_v_d, wait_w_d;
   reg [CL2_MSHRS-1:0] replay_d, miss_d, pin_d, ar_need_d, ar_done_d, got0_d, got1_d;
   reg [CL2_MSHRS-1:0] ferr_d, lbsel_d, installed_d, sent_d, first_d, wait_t_d, vsrc_d;
+  reg [CL2_MSHRS-1:0] lbhit_d;
   reg [CL2_MSHRS*CL2_NCORE-1:0] join_vec_d;
   reg [CL2_DIR_W-1:0] merged_dir;
   integer j;
@@ -495,6 +553,7 @@ module cl2_mshr #(
     first_d     = first_q;
     wait_t_d    = wait_t_q;
     vsrc_d      = vsrc_q;
+    lbhit_d     = lbhit_q;
     join_vec_d  = join_vec_q;
 
     for (j = 0; j < CL2_MSHRS; j = j + 1) begin
@@ -545,7 +604,7 @@ module cl2_mshr #(
         ferr_d[axm_r_mshr] = 1'b1;
       end
     end
-    if (fwd_go) begin
+    if (fwd_go && !fwd_snoop_q) begin
       sent_d[fwd_mshr_q]  = 1'b1;
       first_d[fwd_mshr_q] = 1'b1;
     end
@@ -624,6 +683,11 @@ module cl2_mshr #(
       if (pipe_p4_installed) begin
         installed_d[pipe_p4_mshr] = 1'b1;
       end
+      // the line of a snooping hit is read into line buffer B
+      if (pipe_p4_lbhit) begin
+        lbsel_d[pipe_p4_mshr] = 1'b1;
+        lbhit_d[pipe_p4_mshr] = 1'b1;
+      end
       // installed from a victim entry, answered by a replay that hits
       if (pipe_p4_installed && vsrc_q[pipe_p4_mshr]) begin
         miss_d[pipe_p4_mshr]   = 1'b0;
@@ -661,6 +725,7 @@ module cl2_mshr #(
       first_d[retire_idx]     = 1'b0;
       wait_t_d[retire_idx]    = 1'b0;
       vsrc_d[retire_idx]      = 1'b0;
+      lbhit_d[retire_idx]     = 1'b0;
     end
 
     // allocation at P0
@@ -686,6 +751,7 @@ module cl2_mshr #(
       first_d[pipe_p0_alloc_mshr]     = 1'b0;
       wait_t_d[pipe_p0_alloc_mshr]    = 1'b0;
       vsrc_d[pipe_p0_alloc_mshr]      = 1'b0;
+      lbhit_d[pipe_p0_alloc_mshr]     = 1'b0;
     end
   end
 
@@ -712,6 +778,7 @@ module cl2_mshr #(
       first_q     <= {CL2_MSHRS{1'b0}};
       wait_t_q    <= {CL2_MSHRS{1'b0}};
       vsrc_q      <= {CL2_MSHRS{1'b0}};
+      lbhit_q     <= {CL2_MSHRS{1'b0}};
       join_vec_q  <= {(CL2_MSHRS * CL2_NCORE) {1'b0}};
     end else begin
       valid_q     <= valid_d;
@@ -735,6 +802,7 @@ module cl2_mshr #(
       first_q     <= first_d;
       wait_t_q    <= wait_t_d;
       vsrc_q      <= vsrc_d;
+      lbhit_q     <= lbhit_d;
       join_vec_q  <= join_vec_d;
     end
   end
@@ -833,13 +901,16 @@ module cl2_mshr #(
   assign mshr_rd_dir      = dir_q[arb_pick_mshr];
   assign mshr_rd_vsrc     = vsrc_q[arb_pick_mshr];
   assign mshr_rd_victim   = wait_vi_q[arb_pick_mshr];
+  assign mshr_rd_lbhit    = lbhit_q[arb_pick_mshr];
 
   // WORK OFFERED
   wire [CL2_MSHRS-1:0] idle = valid_q & ~inpipe_q;
 
-  assign mshr_want_replay = idle & replay_q;
-  assign mshr_want_send = idle & ~replay_q & miss_q & fill_done & ~sent_q & ~vsrc_q &
-      (pin_q | installed_q);
+  // A snooping hit whose line is in the line buffer completes as a send, so
+  // the arbiter keeps installs off that line buffer's read port.
+  assign mshr_want_replay = idle & replay_q & ~lbhit_q;
+  assign mshr_want_send = (idle & replay_q & lbhit_q) |
+      (idle & ~replay_q & miss_q & fill_done & ~sent_q & ~vsrc_q & (pin_q | installed_q));
   assign mshr_want_install = idle & ~replay_q & miss_q & fill_done & pin_q & ~installed_q;
   assign mshr_lbsel = lbsel_q;
 

@@ -14,7 +14,9 @@ module cl2_snoop #(
     pipe_p4_snp_close,
     pipe_p4_snp_unsend,
     pipe_p4_snp_close_idx,
+    pipe_p4_snp_finish,
     pipe_p4_core,
+    snp_last,
     snp_done_v,
     snp_done_idx,
     snp_query_line,
@@ -50,7 +52,9 @@ module cl2_snoop #(
   input wire pipe_p4_snp_close;
   input wire pipe_p4_snp_unsend;
   input wire [CL2_STAG_IDX_W-1:0] pipe_p4_snp_close_idx;
+  input wire pipe_p4_snp_finish;  // the closing response completes the entry at P4
   input wire [CL2_CORE_W-1:0] pipe_p4_core;
+  output wire snp_last;  // the entry at the close index waits for this core only
 
   // COMPLETION
   output wire snp_done_v;
@@ -205,6 +209,12 @@ module cl2_snoop #(
   wire [CL2_NCORE-1:0] core_bit = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << pipe_p4_core;
   wire [CL2_NCORE-1:0] send_bit = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << send_core;
 
+  // LAST RESPONSE AT P4
+  wire [CL2_NCORE-1:0] close_left = (pending_q[pipe_p4_snp_close_idx] |
+      outst_q[pipe_p4_snp_close_idx]) & ~core_bit;
+
+  assign snp_last = valid_q[pipe_p4_snp_close_idx] && (close_left == {CL2_NCORE{1'b0}});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= {ENTRIES{1'b0}};
@@ -212,6 +222,9 @@ module cl2_snoop #(
     end else begin
       if (done_v) begin
         valid_q[done_idx] <= 1'b0;
+      end
+      if (pipe_p4_snp_close && pipe_p4_snp_finish) begin
+        valid_q[pipe_p4_snp_close_idx] <= 1'b0;
       end
       if (pipe_p4_snp_new) begin
         valid_q[pipe_p4_snp_idx] <= 1'b1;
