@@ -453,12 +453,17 @@ Sources 0 to 7 are the cores, 8 the I/O port and 9 the prefetcher.
      - source
    * - ``xbar_req_opcode``, ``_addr``, ``_txn``
      - in
-     - 2, 44, 6
-     - request fields
+     - 3, 44, 6
+     - request fields, opcode ``CL2_BOP_*``
    * - ``xbar_req_amo_op``, ``_amo_size``, ``_amo_data``
      - in
      - 4, 1, 64
      - AMO fields
+   * - ``xbar_req_wdata``, ``_wstrb``
+     - in
+     - 512, 64
+     - line data and byte strobes of an I/O write, stored with the
+       operation at P0
    * - ``bank_rspd_valid``, ``_dest``, ``_opcode``, ``_status``, ``_txn``,
        ``_ctag``, ``_half``, ``_last``, ``_data``
      - out
@@ -495,6 +500,15 @@ Sources 0 to 7 are the cores, 8 the I/O port and 9 the prefetcher.
      - in
      - 8, 8 x 5
      - CompAcks, always taken
+   * - ``bank_miss_valid``, ``_core``, ``_line``
+     - out
+     - 1, 3, 38
+     - registered, a core request that missed the tags at its first P4.
+       Replays, prefetches and I/O operations are not reported.
+   * - ``bank_mshr_used``
+     - out
+     - 6
+     - registered, MSHRs in use
 
 Every bank picks among the cores' SRSP heads round-robin. A core whose head
 is offered while the bank's writeback slot for it is free is taken before
@@ -797,9 +811,10 @@ Library
      - (72,64) Hsiao SECDED. The decoder gives corrected data, single error,
        double error and syndrome.
 
-``cl2_bank`` has the parameters ``BANKS``, ``SETS``, ``BANK_ID``,
-``HAS_ECC`` and ``HAS_ATOMICS``, the inputs ``clk`` and ``rst_n``, and the
-ports of the three bank tables above. ``cl2_top`` has exactly the ports and
+``cl2_bank`` has the parameters ``BANKS``, ``SETS``, ``HAS_ECC`` and
+``HAS_ATOMICS``, the inputs ``clk``, ``rst_n`` and ``cfg_bank_id`` (the bank
+number, a tie-off), the ports of the three bank tables above and the
+maintenance port. ``cl2_top`` has exactly the ports and
 parameters of the interface document.
 
 Feature units

@@ -243,19 +243,30 @@ package bank_tb_pkg;
     beat_t w_data;
     bit w_last;
     bit init_done;
-    bit err_valid;
-    bit [2:0] err_type;
-    line_t err_line;
-    bit [7:0] err_syndrome;
+    bit [2:0] err_valid;
+    bit [3*3-1:0] err_type;
+    bit [3*38-1:0] err_line;
+    bit [3*8-1:0] err_syndrome;
+    bit scrub_pass;
+    bit [CL2_PEV_N-1:0] perf_event;
+    bit mnt_take;
+    bit mnt_done;
+    bit [1:0] mnt_status;
+    bit miss_valid;
+    bit [2:0] miss_core;
+    line_t miss_line;
+    bit [5:0] mshr_used;
 
     bit req_valid;
     bit [3:0] req_src;
-    bit [1:0] req_opcode;
+    bit [2:0] req_opcode;
     bit [43:0] req_addr;
     bit [5:0] req_txn;
     bit [3:0] req_amo_op;
     bit req_amo_size;
     word_t req_amo_data;
+    line_data_t req_wdata;
+    bit [63:0] req_wstrb;
     bit [CL2_NSRC-1:0] rsp_free;
     bit [CL2_NCORE-1:0] snp_ready;
     bit srsp_valid;
@@ -279,6 +290,12 @@ package bank_tb_pkg;
     bit w_ready;
     bit [9*16-1:0] part_mask;
     bit mask_write;
+    bit [23:0] scrub_interval;
+    bit mnt_valid;
+    bit [2:0] mnt_op;
+    line_t mnt_line;
+    int mnt_set;
+    bit [3:0] mnt_way;
   endclass
 
   // ENVIRONMENT
@@ -441,7 +458,7 @@ package bank_tb_pkg;
       op = agents[pick].pool.pop_front();
       pins.req_valid = 1;
       pins.req_src = 4'(pick);
-      pins.req_opcode = op.opcode;
+      pins.req_opcode = 3'(op.opcode);
       pins.req_addr = {op.line, op.half, 5'($urandom_range(31, 0))};
       pins.req_txn = op.txn;
       pins.req_amo_op = op.amo_op;
@@ -1139,18 +1156,29 @@ package bank_tb_pkg;
 
     // ERROR EVENTS
     function void monitor_errors();
-      if (!pins.err_valid) return;
-      log($sformatf("ERR  type %0d %h", pins.err_type, pins.err_line));
-      case (pins.err_type)
-        CL2_ERR_FILL_BUS: begin
-          if (!fill_err_pending.exists(pins.err_line) || fill_err_pending[pins.err_line] == 0)
-            fail($sformatf("fill bus error logged for %h, no failed fill outstanding", pins.err_line));
-          else fill_err_pending[pins.err_line]--;
-          if (pins.err_syndrome != 0) fail("fill bus error with a non-zero syndrome");
-        end
-        CL2_ERR_PROTOCOL: fail($sformatf("protocol error logged for %h, every L1 agent is compliant", pins.err_line));
-        default: fail($sformatf("error event type %0d for %h with no error injected", pins.err_type, pins.err_line));
-      endcase
+      for (int port = 0; port < 3; port++) begin
+        bit [2:0] kind = pins.err_type[port*3+:3];
+        line_t la = pins.err_line[port*38+:38];
+        bit [7:0] syndrome = pins.err_syndrome[port*8+:8];
+        if (!pins.err_valid[port]) continue;
+        log($sformatf("ERR  port %0d type %0d %h", port, kind, la));
+        case (port)
+          0: if (!(kind inside {CL2_ERR_ECC_CORR, CL2_ERR_ECC_UNCORR}))
+            fail($sformatf("error type %0d on the data-array port", kind));
+          1: if (kind != CL2_ERR_FILL_BUS) fail($sformatf("error type %0d on the fill port", kind));
+          default: if (kind != CL2_ERR_PROTOCOL) fail($sformatf("error type %0d on the protocol port", kind));
+        endcase
+        case (kind)
+          CL2_ERR_FILL_BUS: begin
+            if (!fill_err_pending.exists(la) || fill_err_pending[la] == 0)
+              fail($sformatf("fill bus error logged for %h, no failed fill outstanding", la));
+            else fill_err_pending[la]--;
+            if (syndrome != 0) fail("fill bus error with a non-zero syndrome");
+          end
+          CL2_ERR_PROTOCOL: fail($sformatf("protocol error logged for %h, every L1 agent is compliant", la));
+          default: fail($sformatf("error event type %0d for %h with no error injected", kind, la));
+        endcase
+      end
     endfunction
 
     // WATCHDOGS

@@ -21,12 +21,14 @@ module tb_bank #(
   // BANK PORTS
   logic                  xbar_req_valid;
   logic [           3:0] xbar_req_src;
-  logic [           1:0] xbar_req_opcode;
+  logic [           2:0] xbar_req_opcode;
   logic [          43:0] xbar_req_addr;
   logic [           5:0] xbar_req_txn;
   logic [           3:0] xbar_req_amo_op;
   logic                  xbar_req_amo_size;
   logic [          63:0] xbar_req_amo_data;
+  logic [         511:0] xbar_req_wdata;
+  logic [          63:0] xbar_req_wstrb;
   logic                  bank_req_open;
   logic [ CL2_NSRC-1:0]  bank_src_ok;
   logic [ CL2_NSRC-1:0]  xbar_rsp_free;
@@ -88,11 +90,26 @@ module tb_bank #(
 
   logic [     9*16-1:0]  ctl_part_mask;
   logic                  ctl_mask_write;
+  logic [          23:0] ctl_scrub_interval;
   logic                  bank_init_done;
-  logic                  bank_err_valid;
-  logic [           2:0] bank_err_type;
-  logic [          37:0] bank_err_line;
-  logic [           7:0] bank_err_syndrome;
+  logic [           2:0] bank_err_valid;
+  logic [           8:0] bank_err_type;
+  logic [         113:0] bank_err_line;
+  logic [          23:0] bank_err_syndrome;
+  logic                  bank_scrub_pass;
+  logic [ CL2_PEV_N-1:0] bank_perf_event;
+  logic                  mnt_req_valid;
+  logic [           2:0] mnt_req_op;
+  logic [          37:0] mnt_req_line;
+  logic [ CL2_SET_W-1:0] mnt_req_set;
+  logic [           3:0] mnt_req_way;
+  logic                  bank_mnt_take;
+  logic                  bank_mnt_done;
+  logic [           1:0] bank_mnt_status;
+  logic                  bank_miss_valid;
+  logic [           2:0] bank_miss_core;
+  logic [          37:0] bank_miss_line;
+  logic [           5:0] bank_mshr_used;
 
   cl2_bank #(
       .BANKS      (BANKS),
@@ -113,6 +130,8 @@ module tb_bank #(
       .xbar_req_amo_op  (xbar_req_amo_op),
       .xbar_req_amo_size(xbar_req_amo_size),
       .xbar_req_amo_data(xbar_req_amo_data),
+      .xbar_req_wdata   (xbar_req_wdata),
+      .xbar_req_wstrb   (xbar_req_wstrb),
       .bank_rspd_valid  (bank_rspd_valid),
       .bank_rspd_dest   (bank_rspd_dest),
       .bank_rspd_opcode (bank_rspd_opcode),
@@ -166,11 +185,26 @@ module tb_bank #(
       .axm_w_ready      (axm_w_ready),
       .ctl_part_mask    (ctl_part_mask),
       .ctl_mask_write   (ctl_mask_write),
+      .ctl_scrub_interval(ctl_scrub_interval),
       .bank_init_done   (bank_init_done),
       .bank_err_valid   (bank_err_valid),
       .bank_err_type    (bank_err_type),
       .bank_err_line    (bank_err_line),
-      .bank_err_syndrome(bank_err_syndrome)
+      .bank_err_syndrome(bank_err_syndrome),
+      .bank_scrub_pass  (bank_scrub_pass),
+      .bank_perf_event  (bank_perf_event),
+      .mnt_req_valid    (mnt_req_valid),
+      .mnt_req_op       (mnt_req_op),
+      .mnt_req_line     (mnt_req_line),
+      .mnt_req_set      (mnt_req_set),
+      .mnt_req_way      (mnt_req_way),
+      .bank_mnt_take    (bank_mnt_take),
+      .bank_mnt_done    (bank_mnt_done),
+      .bank_mnt_status  (bank_mnt_status),
+      .bank_miss_valid  (bank_miss_valid),
+      .bank_miss_core   (bank_miss_core),
+      .bank_miss_line   (bank_miss_line),
+      .bank_mshr_used   (bank_mshr_used)
   );
 
   // ENVIRONMENT
@@ -198,7 +232,8 @@ module tb_bank #(
     cycle <= cycle + 1;
     if (!rst_n) begin
       if (reset_cycles >= 2 && (bank_rspd_valid || bank_rspc_valid || bank_snp_valid || bank_ar_valid || bank_aw_valid || bank_w_valid ||
-          bank_err_valid || bank_init_done))
+          bank_err_valid != 0 || bank_init_done || bank_perf_event != 0 || bank_miss_valid || bank_mnt_take ||
+          bank_mnt_done || bank_scrub_pass || bank_mshr_used != 0))
         finish_fail($sformatf("bank output valid or init_done high in reset at cycle %0d", cycle));
       drive_idle();
     end else begin
@@ -240,6 +275,15 @@ module tb_bank #(
       pins.err_type = bank_err_type;
       pins.err_line = bank_err_line;
       pins.err_syndrome = bank_err_syndrome;
+      pins.scrub_pass = bank_scrub_pass;
+      pins.perf_event = bank_perf_event;
+      pins.mnt_take = bank_mnt_take;
+      pins.mnt_done = bank_mnt_done;
+      pins.mnt_status = bank_mnt_status;
+      pins.miss_valid = bank_miss_valid;
+      pins.miss_core = bank_miss_core;
+      pins.miss_line = bank_miss_line;
+      pins.mshr_used = bank_mshr_used;
 
       env.tick(cycle);
       if (env.failed) finish_fail(env.fail_text);
@@ -254,6 +298,8 @@ module tb_bank #(
       xbar_req_amo_op <= pins.req_amo_op;
       xbar_req_amo_size <= pins.req_amo_size;
       xbar_req_amo_data <= pins.req_amo_data;
+      xbar_req_wdata <= pins.req_wdata;
+      xbar_req_wstrb <= pins.req_wstrb;
       xbar_rsp_free <= pins.rsp_free;
       xbar_snp_ready <= pins.snp_ready;
       xbar_srsp_valid <= pins.srsp_valid;
@@ -277,6 +323,12 @@ module tb_bank #(
       axm_w_ready <= pins.w_ready;
       ctl_part_mask <= pins.part_mask;
       ctl_mask_write <= pins.mask_write;
+      ctl_scrub_interval <= pins.scrub_interval;
+      mnt_req_valid <= pins.mnt_valid;
+      mnt_req_op <= pins.mnt_op;
+      mnt_req_line <= pins.mnt_line;
+      mnt_req_set <= CL2_SET_W'(pins.mnt_set);
+      mnt_req_way <= pins.mnt_way;
     end
   end
 
@@ -289,6 +341,8 @@ module tb_bank #(
     xbar_req_amo_op <= 0;
     xbar_req_amo_size <= 0;
     xbar_req_amo_data <= 0;
+    xbar_req_wdata <= 0;
+    xbar_req_wstrb <= 0;
     xbar_rsp_free <= 0;
     xbar_snp_ready <= 0;
     xbar_srsp_valid <= 0;
@@ -312,6 +366,12 @@ module tb_bank #(
     axm_w_ready <= 0;
     ctl_part_mask <= (env == null) ? '0 : env.pins.part_mask;
     ctl_mask_write <= 0;
+    ctl_scrub_interval <= 0;
+    mnt_req_valid <= 0;
+    mnt_req_op <= 0;
+    mnt_req_line <= 0;
+    mnt_req_set <= 0;
+    mnt_req_way <= 0;
   endtask
 
   function automatic void finish_fail(string text);

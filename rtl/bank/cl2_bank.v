@@ -12,17 +12,19 @@ module cl2_bank #(
     input wire [1:0] cfg_bank_id,  // tie-off, the bank number
 
     // REQUEST
-    output wire        bank_req_open,
-    output wire [ 9:0] bank_src_ok,
-    input  wire        xbar_req_valid,
-    input  wire [ 3:0] xbar_req_src,
-    input  wire [ 1:0] xbar_req_opcode,
-    input  wire [43:0] xbar_req_addr,
-    input  wire [ 5:0] xbar_req_txn,
-    /* verilator lint_off UNUSEDSIGNAL */  // AMO operands wait for the AMO unit
-    input  wire [ 3:0] xbar_req_amo_op,
-    input  wire        xbar_req_amo_size,
-    input  wire [63:0] xbar_req_amo_data,
+    output wire         bank_req_open,
+    output wire [  9:0] bank_src_ok,
+    input  wire         xbar_req_valid,
+    input  wire [  3:0] xbar_req_src,
+    /* verilator lint_off UNUSEDSIGNAL */  // AMO operands and I/O operations wait for their units
+    input  wire [  2:0] xbar_req_opcode,    // CL2_BOP_*
+    input  wire [ 43:0] xbar_req_addr,
+    input  wire [  5:0] xbar_req_txn,
+    input  wire [  3:0] xbar_req_amo_op,
+    input  wire         xbar_req_amo_size,
+    input  wire [ 63:0] xbar_req_amo_data,
+    input  wire [511:0] xbar_req_wdata,     // I/O write line
+    input  wire [ 63:0] xbar_req_wstrb,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // RESPONSE DATA PORT
@@ -91,11 +93,34 @@ module cl2_bank #(
     // REGISTER BLOCK
     input  wire [9*16-1:0] ctl_part_mask,
     input  wire            ctl_mask_write,
+    /* verilator lint_off UNUSEDSIGNAL */  // the scrubber is wired in a later step
+    input  wire [    23:0] ctl_scrub_interval,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire            bank_init_done,
-    output reg             bank_err_valid,
-    output reg  [     2:0] bank_err_type,
-    output reg  [    37:0] bank_err_line,
-    output reg  [     7:0] bank_err_syndrome
+    output wire [     2:0] bank_err_valid,      // ports: data array, fill, protocol
+    output wire [ 3*3-1:0] bank_err_type,
+    output wire [3*38-1:0] bank_err_line,
+    output wire [ 3*8-1:0] bank_err_syndrome,
+    output wire            bank_scrub_pass,
+    output wire [    12:0] bank_perf_event,     // CL2_PEV_*
+
+    // MAINTENANCE PORT
+    /* verilator lint_off UNUSEDSIGNAL */  // maintenance operations are wired in a later step
+    input  wire                    mnt_req_valid,
+    input  wire [             2:0] mnt_req_op,
+    input  wire [            37:0] mnt_req_line,
+    input  wire [$clog2(SETS)-1:0] mnt_req_set,
+    input  wire [             3:0] mnt_req_way,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                    bank_mnt_take,
+    output wire                    bank_mnt_done,
+    output wire [             1:0] bank_mnt_status,
+
+    // PREFETCHER
+    output wire        bank_miss_valid,
+    output wire [ 2:0] bank_miss_core,
+    output wire [37:0] bank_miss_line,
+    output wire [ 5:0] bank_mshr_used
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
@@ -218,6 +243,9 @@ module cl2_bank #(
   wire pipe_waypred_miss;
   wire pipe_proto_err;
   wire [CL2_LA_W-1:0] pipe_proto_err_line;
+  wire pipe_p4_lookup;
+  wire pipe_p4_lookup_hit;
+  wire [CL2_SRC_W-1:0] pipe_p4_src;
 
   // ARBITER
   wire arb_next_mshr_v;
@@ -391,7 +419,7 @@ module cl2_bank #(
       .pipe_init_done       (init_done),
       .xbar_req_valid       (xbar_req_valid),
       .xbar_req_src         (xbar_req_src),
-      .xbar_req_opcode      (xbar_req_opcode),
+      .xbar_req_opcode      (xbar_req_opcode[CL2_REQ_OP_W-1:0]),
       .xbar_req_addr        (xbar_req_addr),
       .xbar_req_txn         (xbar_req_txn),
       .arb_pick_valid       (arb_pick_valid),
@@ -546,7 +574,10 @@ module cl2_bank #(
       .pipe_waypred_hit     (pipe_waypred_hit),
       .pipe_waypred_miss    (pipe_waypred_miss),
       .pipe_proto_err       (pipe_proto_err),
-      .pipe_proto_err_line  (pipe_proto_err_line)
+      .pipe_proto_err_line  (pipe_proto_err_line),
+      .pipe_p4_lookup       (pipe_p4_lookup),
+      .pipe_p4_lookup_hit   (pipe_p4_lookup_hit),
+      .pipe_p4_src          (pipe_p4_src)
   );
 
   // MSHR FILE
@@ -926,35 +957,80 @@ module cl2_bank #(
       .wdata(pipe_lbb_wdata)
   );
 
-  // ERROR EVENTS
-  // One event per cycle. Fill errors come first, then uncorrectable and
-  // corrected reads, then protocol errors.
+  // ERROR PORTS, PERFORMANCE EVENTS AND DEMAND MISSES
+  // The array reads one line per cycle, so a response read and a victim read
+  // never report in the same cycle.
+  wire array_evt_v = rsp_ecc_v || vic_ecc_v;
+  wire array_evt_uncorr = rsp_ecc_v ? rsp_ecc_uncorr : vic_ecc_uncorr;
+  wire [CL2_SYNDROME_W-1:0] array_evt_syndrome = rsp_ecc_v ? rsp_ecc_syndrome : vic_ecc_syndrome;
+  wire [CL2_LA_W-1:0] array_evt_line = rsp_ecc_v ? rsp_ecc_line : vic_ecc_line;
+  wire aw_evt = bank_aw_valid && axm_aw_ready;
+  wire snp_evt = bank_snp_valid && xbar_snp_ready[bank_snp_core];
+  wire grant_evt = pipe_p4_rspd && !pipe_p4_rspd_lb;
+  wire [CL2_MSHR_W-1:0] snp_data_mshr = pipe_p4_snp_close_idx[CL2_MSHR_W-1:0];
+  wire snp_data_evt = pipe_p4_snp_close && pipe_p4_vic_upd_data &&
+      !pipe_p4_snp_close_idx[CL2_MSHR_W];
+
+  cl2_bank_events #(
+      .HAS_ECC(HAS_ECC)
+  ) u_events (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .evt_array_v       (array_evt_v),
+      .evt_array_uncorr  (array_evt_uncorr),
+      .evt_array_syndrome(array_evt_syndrome),
+      .evt_array_line    (array_evt_line),
+      .evt_fill_err      (mshr_fill_err),
+      .evt_fill_err_line (mshr_fill_err_line),
+      .evt_proto_err     (pipe_proto_err),
+      .evt_proto_err_line(pipe_proto_err_line),
+      .evt_lookup        (pipe_p4_lookup),
+      .evt_lookup_src    (pipe_p4_src),
+      .evt_lookup_hit    (pipe_p4_lookup_hit),
+      .evt_lookup_line   (pipe_p4_line),
+      .evt_evict         (pipe_p4_vic_alloc),
+      .evt_dirty_wb      (aw_evt),
+      .evt_snoop         (snp_evt),
+      .evt_snp_data      (snp_data_evt),
+      .evt_snp_mshr      (snp_data_mshr),
+      .evt_grant_data    (grant_evt),
+      .evt_grant_mshr    (pipe_p4_mshr),
+      .evt_alloc         (pipe_p0_alloc),
+      .evt_alloc_mshr    (pipe_p0_alloc_mshr),
+      .evt_wp_right      (pipe_waypred_hit),
+      .evt_wp_wrong      (pipe_waypred_miss),
+      .evt_pf_issue      (1'b0),
+      .evt_pf_useful     (1'b0),
+      .mshr_valid        (mshr_valid),
+      .bank_err_valid    (bank_err_valid),
+      .bank_err_type     (bank_err_type),
+      .bank_err_line     (bank_err_line),
+      .bank_err_syndrome (bank_err_syndrome),
+      .bank_perf_event   (bank_perf_event),
+      .bank_miss_valid   (bank_miss_valid),
+      .bank_miss_core    (bank_miss_core),
+      .bank_miss_line    (bank_miss_line),
+      .bank_mshr_used    (bank_mshr_used)
+  );
+
+  // OUTPUTS OF UNITS NOT YET WIRED
+  reg scrub_pass_q;
+  reg mnt_take_q;
+  reg mnt_done_q;
+  reg [CL2_STATUS_W-1:0] mnt_status_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_err_valid <= 1'b0;
-    end else begin
-      bank_err_valid <= mshr_fill_err || rsp_ecc_v || vic_ecc_v || pipe_proto_err;
+      scrub_pass_q <= 1'b0;
+      mnt_take_q   <= 1'b0;
+      mnt_done_q   <= 1'b0;
+      mnt_status_q <= CL2_STATUS_OKAY;
     end
   end
 
-  always @(posedge clk) begin
-    if (mshr_fill_err) begin
-      bank_err_type     <= CL2_ERR_FILL_BUS;
-      bank_err_line     <= mshr_fill_err_line;
-      bank_err_syndrome <= {CL2_SYNDROME_W{1'b0}};
-    end else if (rsp_ecc_v) begin
-      bank_err_type     <= rsp_ecc_uncorr ? CL2_ERR_ECC_UNCORR : CL2_ERR_ECC_CORR;
-      bank_err_line     <= rsp_ecc_line;
-      bank_err_syndrome <= rsp_ecc_syndrome;
-    end else if (vic_ecc_v) begin
-      bank_err_type     <= vic_ecc_uncorr ? CL2_ERR_ECC_UNCORR : CL2_ERR_ECC_CORR;
-      bank_err_line     <= vic_ecc_line;
-      bank_err_syndrome <= vic_ecc_syndrome;
-    end else begin
-      bank_err_type     <= CL2_ERR_PROTOCOL;
-      bank_err_line     <= pipe_proto_err_line;
-      bank_err_syndrome <= {CL2_SYNDROME_W{1'b0}};
-    end
-  end
+  assign bank_scrub_pass = scrub_pass_q;
+  assign bank_mnt_take   = mnt_take_q;
+  assign bank_mnt_done   = mnt_done_q;
+  assign bank_mnt_status = mnt_status_q;
 
 endmodule

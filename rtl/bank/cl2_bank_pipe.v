@@ -164,7 +164,10 @@ module cl2_bank_pipe #(
     pipe_waypred_hit,
     pipe_waypred_miss,
     pipe_proto_err,
-    pipe_proto_err_line
+    pipe_proto_err_line,
+    pipe_p4_lookup,
+    pipe_p4_lookup_hit,
+    pipe_p4_src
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
@@ -377,6 +380,11 @@ module cl2_bank_pipe #(
   // PROTOCOL ERROR
   output wire pipe_proto_err;
   output wire [CL2_LA_W-1:0] pipe_proto_err_line;
+
+  // FIRST P4 OF A REQUEST, FOR EVENTS
+  output wire pipe_p4_lookup;
+  output wire pipe_p4_lookup_hit;
+  output wire [CL2_SRC_W-1:0] pipe_p4_src;
 
   localparam integer TAGE_W = CL2_TAG_W + 1;
   localparam integer TROW_W = CL2_WAYS * TAGE_W;
@@ -1155,5 +1163,10 @@ module cl2_bank_pipe #(
   // PROTOCOL ERROR
   assign pipe_proto_err      = srp_proto_err_p4 && !srp_retry_p4;
   assign pipe_proto_err_line = line_p4;
+
+  // FIRST LOOKUP
+  assign pipe_p4_lookup      = v_p4 && req_p4 && new_p4;
+  assign pipe_p4_lookup_hit  = hit_p4;
+  assign pipe_p4_src         = src_p4;
 
 endmodule

@@ -563,83 +563,128 @@ module cl2_top #(
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
       localparam [CL2_BANK_ID_W-1:0] BANK_NUMBER = gb;
 
+      // Bank outputs the register block does not take yet. The three error
+      // ports (data array, fill, protocol) are folded into the single port of
+      // the register block, fill errors first.
+      localparam integer ERR_PORTS = 3;
+      wire [ERR_PORTS-1:0] err_valid_ports;
+      wire [ERR_PORTS*CL2_ERR_TYPE_W-1:0] err_type_ports;
+      wire [ERR_PORTS*CL2_LA_W-1:0] err_line_ports;
+      wire [ERR_PORTS*CL2_SYNDROME_W-1:0] err_syndrome_ports;
+      wire [1:0] err_port = err_valid_ports[1] ? 2'd1 : err_valid_ports[0] ? 2'd0 : 2'd2;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire bank_scrub_pass_unused;
+      wire [CL2_PEV_N-1:0] bank_perf_event_unused;
+      wire bank_mnt_take_unused;
+      wire bank_mnt_done_unused;
+      wire [CL2_STATUS_W-1:0] bank_mnt_status_unused;
+      wire bank_miss_valid_unused;
+      wire [CL2_CORE_W-1:0] bank_miss_core_unused;
+      wire [CL2_LA_W-1:0] bank_miss_line_unused;
+      wire [CL2_MSHR_W:0] bank_mshr_used_unused;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign bank_err_valid[gb] = |err_valid_ports;
+      assign bank_err_type[gb*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W] =
+          err_type_ports[err_port*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W];
+      assign bank_err_line[gb*CL2_LA_W+:CL2_LA_W] = err_line_ports[err_port*CL2_LA_W+:CL2_LA_W];
+      assign bank_err_syndrome[gb*CL2_SYNDROME_W+:CL2_SYNDROME_W] =
+          err_syndrome_ports[err_port*CL2_SYNDROME_W+:CL2_SYNDROME_W];
+
       cl2_bank #(
           .BANKS      (BANKS),
           .SETS       (SETS),
           .HAS_ECC    (HAS_ECC),
           .HAS_ATOMICS(HAS_ATOMICS)
       ) u_bank (
-          .clk              (clk),
-          .rst_n            (sys_rst_n),
-          .cfg_bank_id      (BANK_NUMBER),
-          .bank_req_open    (bank_req_open[gb]),
-          .bank_src_ok      (bank_src_ok[gb*NSRC+:NSRC]),
-          .xbar_req_valid   (xbar_req_valid[gb]),
-          .xbar_req_src     (xbar_req_src[gb*CL2_SRC_W+:CL2_SRC_W]),
-          .xbar_req_opcode  (xbar_req_opcode[gb*CL2_REQ_OP_W+:CL2_REQ_OP_W]),
-          .xbar_req_addr    (xbar_req_addr[gb*CL2_PA_W+:CL2_PA_W]),
-          .xbar_req_txn     (xbar_req_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
-          .xbar_req_amo_op  (xbar_req_amo_op[gb*CL2_AMO_OP_W+:CL2_AMO_OP_W]),
-          .xbar_req_amo_size(xbar_req_amo_size[gb]),
-          .xbar_req_amo_data(xbar_req_amo_data[gb*CL2_AMO_W+:CL2_AMO_W]),
-          .bank_rspd_valid  (bank_rspd_valid[gb]),
-          .bank_rspd_dest   (bank_rspd_dest[gb*CL2_SRC_W+:CL2_SRC_W]),
-          .bank_rspd_opcode (bank_rspd_opcode[gb*CL2_RSP_OP_W+:CL2_RSP_OP_W]),
-          .bank_rspd_status (bank_rspd_status[gb*CL2_STATUS_W+:CL2_STATUS_W]),
-          .bank_rspd_txn    (bank_rspd_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
-          .bank_rspd_ctag   (bank_rspd_ctag[gb*CL2_CTAG_W+:CL2_CTAG_W]),
-          .bank_rspd_half   (bank_rspd_half[gb]),
-          .bank_rspd_last   (bank_rspd_last[gb]),
-          .bank_rspd_data   (bank_rspd_data[gb*BEAT_W+:BEAT_W]),
-          .bank_rspc_valid  (bank_rspc_valid[gb]),
-          .bank_rspc_dest   (bank_rspc_dest[gb*CL2_SRC_W+:CL2_SRC_W]),
-          .bank_rspc_opcode (bank_rspc_opcode[gb*CL2_RSP_OP_W+:CL2_RSP_OP_W]),
-          .bank_rspc_status (bank_rspc_status[gb*CL2_STATUS_W+:CL2_STATUS_W]),
-          .bank_rspc_txn    (bank_rspc_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
-          .bank_rspc_ctag   (bank_rspc_ctag[gb*CL2_CTAG_W+:CL2_CTAG_W]),
-          .xbar_rsp_free    (xbar_rsp_free[gb*NSRC+:NSRC]),
-          .bank_snp_valid   (bank_snp_valid[gb]),
-          .bank_snp_core    (bank_snp_core[gb*CL2_CORE_W+:CL2_CORE_W]),
-          .bank_snp_opcode  (bank_snp_opcode[gb*CL2_SNP_OP_W+:CL2_SNP_OP_W]),
-          .bank_snp_addr    (bank_snp_addr[gb*CL2_LA_W+:CL2_LA_W]),
-          .bank_snp_stag    (bank_snp_stag[gb*CL2_STAG_W+:CL2_STAG_W]),
-          .xbar_snp_ready   (xbar_snp_ready[gb*N+:N]),
-          .bank_srsp_ready  (bank_srsp_ready[gb*N+:N]),
-          .xbar_srsp_valid  (xbar_srsp_valid[gb]),
-          .xbar_srsp_core   (xbar_srsp_core[gb*CL2_CORE_W+:CL2_CORE_W]),
-          .xbar_srsp_opcode (xbar_srsp_opcode[gb*CL2_SRSP_OP_W+:CL2_SRSP_OP_W]),
-          .xbar_srsp_addr   (xbar_srsp_addr[gb*CL2_LA_W+:CL2_LA_W]),
-          .xbar_srsp_stag   (xbar_srsp_stag[gb*CL2_STAG_W+:CL2_STAG_W]),
-          .xbar_srsp_txn    (xbar_srsp_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
-          .xbar_srsp_last   (xbar_srsp_last[gb]),
-          .xbar_srsp_data   (xbar_srsp_data[gb*BEAT_W+:BEAT_W]),
-          .xbar_ack_valid   (xbar_ack_valid[gb*N+:N]),
-          .xbar_ack_tracker (xbar_ack_tracker[gb*N*CL2_TRACKER_W+:N*CL2_TRACKER_W]),
-          .bank_ar_valid    (bank_ar_valid[gb]),
-          .bank_ar_line     (bank_ar_line[gb*CL2_LA_W+:CL2_LA_W]),
-          .bank_ar_half     (bank_ar_half[gb]),
-          .bank_ar_mshr     (bank_ar_mshr[gb*CL2_MSHR_W+:CL2_MSHR_W]),
-          .axm_ar_ready     (axm_ar_ready[gb]),
-          .axm_r_valid      (axm_r_valid[gb]),
-          .axm_r_mshr       (axm_r_mshr[gb*CL2_MSHR_W+:CL2_MSHR_W]),
-          .axm_r_half       (axm_r_half[gb]),
-          .axm_r_last       (axm_r_last[gb]),
-          .axm_r_err        (axm_r_err[gb]),
-          .axm_r_data       (axm_r_data[gb*BEAT_W+:BEAT_W]),
-          .bank_aw_valid    (bank_aw_valid[gb]),
-          .bank_aw_line     (bank_aw_line[gb*CL2_LA_W+:CL2_LA_W]),
-          .axm_aw_ready     (axm_aw_ready[gb]),
-          .bank_w_valid     (bank_w_valid[gb]),
-          .bank_w_data      (bank_w_data[gb*BEAT_W+:BEAT_W]),
-          .bank_w_last      (bank_w_last[gb]),
-          .axm_w_ready      (axm_w_ready[gb]),
-          .ctl_part_mask    (ctl_part_mask),
-          .ctl_mask_write   (ctl_mask_write),
-          .bank_init_done   (bank_init_done[gb]),
-          .bank_err_valid   (bank_err_valid[gb]),
-          .bank_err_type    (bank_err_type[gb*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W]),
-          .bank_err_line    (bank_err_line[gb*CL2_LA_W+:CL2_LA_W]),
-          .bank_err_syndrome(bank_err_syndrome[gb*CL2_SYNDROME_W+:CL2_SYNDROME_W])
+          .clk               (clk),
+          .rst_n             (sys_rst_n),
+          .cfg_bank_id       (BANK_NUMBER),
+          .bank_req_open     (bank_req_open[gb]),
+          .bank_src_ok       (bank_src_ok[gb*NSRC+:NSRC]),
+          .xbar_req_valid    (xbar_req_valid[gb]),
+          .xbar_req_src      (xbar_req_src[gb*CL2_SRC_W+:CL2_SRC_W]),
+          .xbar_req_opcode   ({1'b0, xbar_req_opcode[gb*CL2_REQ_OP_W+:CL2_REQ_OP_W]}),
+          .xbar_req_addr     (xbar_req_addr[gb*CL2_PA_W+:CL2_PA_W]),
+          .xbar_req_txn      (xbar_req_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
+          .xbar_req_amo_op   (xbar_req_amo_op[gb*CL2_AMO_OP_W+:CL2_AMO_OP_W]),
+          .xbar_req_amo_size (xbar_req_amo_size[gb]),
+          .xbar_req_amo_data (xbar_req_amo_data[gb*CL2_AMO_W+:CL2_AMO_W]),
+          .xbar_req_wdata    ({CL2_LINE_W{1'b0}}),
+          .xbar_req_wstrb    ({CL2_STRB_W{1'b0}}),
+          .bank_rspd_valid   (bank_rspd_valid[gb]),
+          .bank_rspd_dest    (bank_rspd_dest[gb*CL2_SRC_W+:CL2_SRC_W]),
+          .bank_rspd_opcode  (bank_rspd_opcode[gb*CL2_RSP_OP_W+:CL2_RSP_OP_W]),
+          .bank_rspd_status  (bank_rspd_status[gb*CL2_STATUS_W+:CL2_STATUS_W]),
+          .bank_rspd_txn     (bank_rspd_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
+          .bank_rspd_ctag    (bank_rspd_ctag[gb*CL2_CTAG_W+:CL2_CTAG_W]),
+          .bank_rspd_half    (bank_rspd_half[gb]),
+          .bank_rspd_last    (bank_rspd_last[gb]),
+          .bank_rspd_data    (bank_rspd_data[gb*BEAT_W+:BEAT_W]),
+          .bank_rspc_valid   (bank_rspc_valid[gb]),
+          .bank_rspc_dest    (bank_rspc_dest[gb*CL2_SRC_W+:CL2_SRC_W]),
+          .bank_rspc_opcode  (bank_rspc_opcode[gb*CL2_RSP_OP_W+:CL2_RSP_OP_W]),
+          .bank_rspc_status  (bank_rspc_status[gb*CL2_STATUS_W+:CL2_STATUS_W]),
+          .bank_rspc_txn     (bank_rspc_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
+          .bank_rspc_ctag    (bank_rspc_ctag[gb*CL2_CTAG_W+:CL2_CTAG_W]),
+          .xbar_rsp_free     (xbar_rsp_free[gb*NSRC+:NSRC]),
+          .bank_snp_valid    (bank_snp_valid[gb]),
+          .bank_snp_core     (bank_snp_core[gb*CL2_CORE_W+:CL2_CORE_W]),
+          .bank_snp_opcode   (bank_snp_opcode[gb*CL2_SNP_OP_W+:CL2_SNP_OP_W]),
+          .bank_snp_addr     (bank_snp_addr[gb*CL2_LA_W+:CL2_LA_W]),
+          .bank_snp_stag     (bank_snp_stag[gb*CL2_STAG_W+:CL2_STAG_W]),
+          .xbar_snp_ready    (xbar_snp_ready[gb*N+:N]),
+          .bank_srsp_ready   (bank_srsp_ready[gb*N+:N]),
+          .xbar_srsp_valid   (xbar_srsp_valid[gb]),
+          .xbar_srsp_core    (xbar_srsp_core[gb*CL2_CORE_W+:CL2_CORE_W]),
+          .xbar_srsp_opcode  (xbar_srsp_opcode[gb*CL2_SRSP_OP_W+:CL2_SRSP_OP_W]),
+          .xbar_srsp_addr    (xbar_srsp_addr[gb*CL2_LA_W+:CL2_LA_W]),
+          .xbar_srsp_stag    (xbar_srsp_stag[gb*CL2_STAG_W+:CL2_STAG_W]),
+          .xbar_srsp_txn     (xbar_srsp_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
+          .xbar_srsp_last    (xbar_srsp_last[gb]),
+          .xbar_srsp_data    (xbar_srsp_data[gb*BEAT_W+:BEAT_W]),
+          .xbar_ack_valid    (xbar_ack_valid[gb*N+:N]),
+          .xbar_ack_tracker  (xbar_ack_tracker[gb*N*CL2_TRACKER_W+:N*CL2_TRACKER_W]),
+          .bank_ar_valid     (bank_ar_valid[gb]),
+          .bank_ar_line      (bank_ar_line[gb*CL2_LA_W+:CL2_LA_W]),
+          .bank_ar_half      (bank_ar_half[gb]),
+          .bank_ar_mshr      (bank_ar_mshr[gb*CL2_MSHR_W+:CL2_MSHR_W]),
+          .axm_ar_ready      (axm_ar_ready[gb]),
+          .axm_r_valid       (axm_r_valid[gb]),
+          .axm_r_mshr        (axm_r_mshr[gb*CL2_MSHR_W+:CL2_MSHR_W]),
+          .axm_r_half        (axm_r_half[gb]),
+          .axm_r_last        (axm_r_last[gb]),
+          .axm_r_err         (axm_r_err[gb]),
+          .axm_r_data        (axm_r_data[gb*BEAT_W+:BEAT_W]),
+          .bank_aw_valid     (bank_aw_valid[gb]),
+          .bank_aw_line      (bank_aw_line[gb*CL2_LA_W+:CL2_LA_W]),
+          .axm_aw_ready      (axm_aw_ready[gb]),
+          .bank_w_valid      (bank_w_valid[gb]),
+          .bank_w_data       (bank_w_data[gb*BEAT_W+:BEAT_W]),
+          .bank_w_last       (bank_w_last[gb]),
+          .axm_w_ready       (axm_w_ready[gb]),
+          .ctl_part_mask     (ctl_part_mask),
+          .ctl_mask_write    (ctl_mask_write),
+          .ctl_scrub_interval(24'd0),
+          .bank_init_done    (bank_init_done[gb]),
+          .bank_err_valid    (err_valid_ports),
+          .bank_err_type     (err_type_ports),
+          .bank_err_line     (err_line_ports),
+          .bank_err_syndrome (err_syndrome_ports),
+          .bank_scrub_pass   (bank_scrub_pass_unused),
+          .bank_perf_event   (bank_perf_event_unused),
+          .mnt_req_valid     (1'b0),
+          .mnt_req_op        ({CL2_MOP_W{1'b0}}),
+          .mnt_req_line      ({CL2_LA_W{1'b0}}),
+          .mnt_req_set       ({$clog2(SETS) {1'b0}}),
+          .mnt_req_way       ({CL2_WAY_W{1'b0}}),
+          .bank_mnt_take     (bank_mnt_take_unused),
+          .bank_mnt_done     (bank_mnt_done_unused),
+          .bank_mnt_status   (bank_mnt_status_unused),
+          .bank_miss_valid   (bank_miss_valid_unused),
+          .bank_miss_core    (bank_miss_core_unused),
+          .bank_miss_line    (bank_miss_line_unused),
+          .bank_mshr_used    (bank_mshr_used_unused)
       );
     end
   endgenerate

@@ -22,7 +22,7 @@ module tb_bank_smoke;
   logic [  9:0] bank_src_ok;
   logic         xbar_req_valid = 0;
   logic [  3:0] xbar_req_src = 0;
-  logic [  1:0] xbar_req_opcode = 0;
+  logic [  2:0] xbar_req_opcode = 0;
   logic [ 43:0] xbar_req_addr = 0;
   logic [  5:0] xbar_req_txn = 0;
   logic         bank_rspd_valid;
@@ -73,10 +73,19 @@ module tb_bank_smoke;
   logic [255:0] bank_w_data;
   logic         bank_w_last;
   logic         bank_init_done;
-  logic         bank_err_valid;
-  logic [  2:0] bank_err_type;
-  logic [ 37:0] bank_err_line;
-  logic [  7:0] bank_err_syndrome;
+  logic [  2:0] bank_err_valid;
+  logic [  8:0] bank_err_type;
+  logic [113:0] bank_err_line;
+  logic [ 23:0] bank_err_syndrome;
+  logic         bank_scrub_pass;
+  logic [ 12:0] bank_perf_event;
+  logic         bank_mnt_take;
+  logic         bank_mnt_done;
+  logic [  1:0] bank_mnt_status;
+  logic         bank_miss_valid;
+  logic [  2:0] bank_miss_core;
+  logic [ 37:0] bank_miss_line;
+  logic [  5:0] bank_mshr_used;
 
   cl2_bank #(
       .BANKS      (BANKS),
@@ -97,6 +106,8 @@ module tb_bank_smoke;
       .xbar_req_amo_op  (4'd0),
       .xbar_req_amo_size(1'b0),
       .xbar_req_amo_data(64'd0),
+      .xbar_req_wdata   (512'd0),
+      .xbar_req_wstrb   (64'd0),
       .bank_rspd_valid  (bank_rspd_valid),
       .bank_rspd_dest   (bank_rspd_dest),
       .bank_rspd_opcode (bank_rspd_opcode),
@@ -150,11 +161,26 @@ module tb_bank_smoke;
       .axm_w_ready      (1'b1),
       .ctl_part_mask    ('0),
       .ctl_mask_write   (1'b0),
+      .ctl_scrub_interval('0),
       .bank_init_done   (bank_init_done),
       .bank_err_valid   (bank_err_valid),
       .bank_err_type    (bank_err_type),
       .bank_err_line    (bank_err_line),
-      .bank_err_syndrome(bank_err_syndrome)
+      .bank_err_syndrome(bank_err_syndrome),
+      .bank_scrub_pass  (bank_scrub_pass),
+      .bank_perf_event  (bank_perf_event),
+      .mnt_req_valid    (1'b0),
+      .mnt_req_op       ('0),
+      .mnt_req_line     ('0),
+      .mnt_req_set      ('0),
+      .mnt_req_way      ('0),
+      .bank_mnt_take    (bank_mnt_take),
+      .bank_mnt_done    (bank_mnt_done),
+      .bank_mnt_status  (bank_mnt_status),
+      .bank_miss_valid  (bank_miss_valid),
+      .bank_miss_core   (bank_miss_core),
+      .bank_miss_line   (bank_miss_line),
+      .bank_mshr_used   (bank_mshr_used)
   );
 
   // FAILURE
@@ -404,8 +430,8 @@ module tb_bank_smoke;
       xbar_ack_valid[c] <= 1'b1;
       xbar_ack_tracker[c*5+:5] <= 5'(ack_trk.pop_front());
     end
-    if (rst_n && bank_err_valid)
-      fail($sformatf("error event type %0d line %h", bank_err_type, bank_err_line));
+    if (rst_n && bank_err_valid != 0)
+      fail($sformatf("error event on ports %b, types %h", bank_err_valid, bank_err_type));
   end
 
   // REQUEST DRIVER
