@@ -127,7 +127,10 @@ module cl2_top #(
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, each unit uses a few
+  /* verilator lint_off UNUSEDSIGNAL */  // the geometry functions each use one field
   `include "cl2_defs.vh"
+  `include "cl2_geom.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
   // CONSTANTS
@@ -149,6 +152,10 @@ module cl2_top #(
   localparam integer STRB_W = CL2_BEAT_W / 8;
   localparam integer ID_W = CL2_AXI_ID_W;
   localparam integer BEAT_W = CL2_BEAT_W;
+  localparam integer ERR_PORTS = 3;  // error ports per bank
+  localparam integer PF_DEGREE_W = 3;
+  localparam integer PF_DISTANCE_W = 4;
+  localparam integer USED_W = CL2_MSHR_W + 1;  // MSHR count and threshold
 
   // CLOCK, RESET, INTERRUPT
   input wire clk;
@@ -291,6 +298,11 @@ module cl2_top #(
   wire ctl_init_done;
   wire [MASK_W-1:0] ctl_part_mask;
   wire ctl_mask_write;
+  wire [CL2_SCRUB_INTERVAL_W-1:0] ctl_scrub_interval;
+  wire [N-1:0] ctl_pf_enable;
+  wire [N*PF_DEGREE_W-1:0] ctl_pf_degree;
+  wire [N*PF_DISTANCE_W-1:0] ctl_pf_distance;
+  wire [USED_W-1:0] ctl_pf_threshold;
 
   // ADAPTERS TO CROSSBAR
   wire [N*BANKS-1:0] adp_req_valid;
@@ -394,6 +406,27 @@ module cl2_top #(
   wire [BANKS*CL2_ERR_TYPE_W-1:0] bank_err_type;
   wire [BANKS*CL2_LA_W-1:0] bank_err_line;
   wire [BANKS*CL2_SYNDROME_W-1:0] bank_err_syndrome;
+  wire [BANKS*ERR_PORTS-1:0] err_port_valid;
+  wire [BANKS*ERR_PORTS*CL2_ERR_TYPE_W-1:0] err_port_type;
+  wire [BANKS*ERR_PORTS*CL2_LA_W-1:0] err_port_line;
+  wire [BANKS*ERR_PORTS*CL2_SYNDROME_W-1:0] err_port_syndrome;
+  wire [BANKS-1:0] bank_scrub_pass;
+  wire [BANKS*CL2_PEV_N-1:0] bank_perf_event;
+
+  // MAINTENANCE PORTS
+  wire [BANKS-1:0] mnt_req_valid;
+  wire [BANKS*CL2_MOP_W-1:0] mnt_req_op;
+  wire [BANKS*CL2_LA_W-1:0] mnt_req_line;
+  wire [BANKS*CL2_SET_W-1:0] mnt_req_set;
+  wire [BANKS*CL2_WAY_W-1:0] mnt_req_way;
+  wire [BANKS-1:0] bank_mnt_take;
+  wire [BANKS-1:0] bank_mnt_done;
+  wire [BANKS*CL2_STATUS_W-1:0] bank_mnt_status;
+
+  // COUNTED EVENTS
+  reg [N-1:0] top_req_event;
+  reg [P-1:0] top_ar_event;
+  reg [P-1:0] top_aw_event;
 
   genvar gc;
   genvar gb;
@@ -752,6 +785,58 @@ module cl2_top #(
     end
   endgenerate
 
+  // ERROR PORTS
+  // The bank reports every event on one port, which goes to port 0 of the
+  // register block.
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_err
+      localparam integer BASE = gb * ERR_PORTS;
+
+      assign err_port_valid[BASE+:ERR_PORTS] = {{(ERR_PORTS - 1) {1'b0}}, bank_err_valid[gb]};
+      assign err_port_type[BASE*CL2_ERR_TYPE_W+:ERR_PORTS*CL2_ERR_TYPE_W] = {
+        {((ERR_PORTS - 1) * CL2_ERR_TYPE_W) {1'b0}},
+        bank_err_type[gb*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W]
+      };
+      assign err_port_line[BASE*CL2_LA_W+:ERR_PORTS*CL2_LA_W] = {
+        {((ERR_PORTS - 1) * CL2_LA_W) {1'b0}}, bank_err_line[gb*CL2_LA_W+:CL2_LA_W]
+      };
+      assign err_port_syndrome[BASE*CL2_SYNDROME_W+:ERR_PORTS*CL2_SYNDROME_W] = {
+        {((ERR_PORTS - 1) * CL2_SYNDROME_W) {1'b0}},
+        bank_err_syndrome[gb*CL2_SYNDROME_W+:CL2_SYNDROME_W]
+      };
+    end
+  endgenerate
+
+  // BANK FEATURE PORTS
+  // The banks have no scrubber, event outputs or maintenance port yet. The
+  // maintenance offers are never taken.
+  assign bank_scrub_pass = {BANKS{1'b0}};
+  assign bank_perf_event = {(BANKS * CL2_PEV_N) {1'b0}};
+  assign bank_mnt_take   = {BANKS{1'b0}};
+  assign bank_mnt_done   = {BANKS{1'b0}};
+  assign bank_mnt_status = {(BANKS * CL2_STATUS_W) {1'b0}};
+
+  /* verilator lint_off UNUSEDSIGNAL */  // outputs whose sinks are not built yet
+  wire unused_outputs = &{1'b0, mnt_req_valid, mnt_req_op, mnt_req_line, mnt_req_set,
+      mnt_req_way, ctl_scrub_interval, ctl_pf_enable, ctl_pf_degree, ctl_pf_distance,
+      ctl_pf_threshold};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // COUNTED EVENTS
+  // Registered here, so the counters see pulses from flops. A core sends at
+  // most one request per cycle, each with a credit.
+  always @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      top_req_event <= {N{1'b0}};
+      top_ar_event  <= {P{1'b0}};
+      top_aw_event  <= {P{1'b0}};
+    end else begin
+      top_req_event <= core_req_valid;
+      top_ar_event  <= mem_axi_arvalid & mem_axi_arready;
+      top_aw_event  <= mem_axi_awvalid & mem_axi_awready;
+    end
+  end
+
   // REGISTER BLOCK
   cl2_regs #(
       .BANKS       (BANKS),
@@ -762,30 +847,48 @@ module cl2_top #(
       .HAS_ECC     (HAS_ECC),
       .HAS_COUNTERS(HAS_COUNTERS)
   ) u_regs (
-      .clk              (clk),
-      .rst_n            (sys_rst_n),
-      .apb_psel         (apb_psel),
-      .apb_penable      (apb_penable),
-      .apb_pwrite       (apb_pwrite),
-      .apb_paddr        (apb_paddr),
-      .apb_pwdata       (apb_pwdata),
-      .apb_pstrb        (apb_pstrb),
-      .apb_pprot        (apb_pprot),
-      .apb_prdata       (apb_prdata),
-      .apb_pready       (apb_pready),
-      .apb_pslverr      (apb_pslverr),
-      .irq              (irq),
-      .ctl_part_mask    (ctl_part_mask),
-      .ctl_mask_write   (ctl_mask_write),
-      .ctl_init_done    (ctl_init_done),
-      .bank_init_done   (bank_init_done),
-      .bank_err_valid   (bank_err_valid),
-      .bank_err_type    (bank_err_type),
-      .bank_err_line    (bank_err_line),
-      .bank_err_syndrome(bank_err_syndrome),
-      .axm_err_valid    (axm_err_valid),
-      .axm_err_line     (axm_err_line),
-      .axm_err_bank     (axm_err_bank)
+      .clk               (clk),
+      .rst_n             (sys_rst_n),
+      .apb_psel          (apb_psel),
+      .apb_penable       (apb_penable),
+      .apb_pwrite        (apb_pwrite),
+      .apb_paddr         (apb_paddr),
+      .apb_pwdata        (apb_pwdata),
+      .apb_pstrb         (apb_pstrb),
+      .apb_pprot         (apb_pprot),
+      .apb_prdata        (apb_prdata),
+      .apb_pready        (apb_pready),
+      .apb_pslverr       (apb_pslverr),
+      .irq               (irq),
+      .ctl_part_mask     (ctl_part_mask),
+      .ctl_mask_write    (ctl_mask_write),
+      .ctl_init_done     (ctl_init_done),
+      .ctl_scrub_interval(ctl_scrub_interval),
+      .ctl_pf_enable     (ctl_pf_enable),
+      .ctl_pf_degree     (ctl_pf_degree),
+      .ctl_pf_distance   (ctl_pf_distance),
+      .ctl_pf_threshold  (ctl_pf_threshold),
+      .bank_init_done    (bank_init_done),
+      .bank_err_valid    (err_port_valid),
+      .bank_err_type     (err_port_type),
+      .bank_err_line     (err_port_line),
+      .bank_err_syndrome (err_port_syndrome),
+      .axm_err_valid     (axm_err_valid),
+      .axm_err_line      (axm_err_line),
+      .axm_err_bank      (axm_err_bank),
+      .bank_scrub_pass   (bank_scrub_pass),
+      .bank_perf_event   (bank_perf_event),
+      .adp_req_event     (top_req_event),
+      .axm_ar_event      (top_ar_event),
+      .axm_aw_event      (top_aw_event),
+      .mnt_req_valid     (mnt_req_valid),
+      .mnt_req_op        (mnt_req_op),
+      .mnt_req_line      (mnt_req_line),
+      .mnt_req_set       (mnt_req_set),
+      .mnt_req_way       (mnt_req_way),
+      .bank_mnt_take     (bank_mnt_take),
+      .bank_mnt_done     (bank_mnt_done),
+      .bank_mnt_status   (bank_mnt_status)
   );
 
   // I/O PORT
