@@ -1,6 +1,7 @@
 // Request arbiter of one bank: oldest eligible head, one grant per source per rotation.
 module cl2_req_arb #(
-    parameter integer NSRC = 10
+    parameter integer NSRC = 10,
+    parameter integer FILL = 1    // the last source is served only when no other is eligible
 ) (
     clk,
     rst_n,
@@ -11,40 +12,47 @@ module cl2_req_arb #(
     grant
 );
 
+  localparam integer NROT = NSRC - FILL;  // sources in the rotation
+
   input wire clk;
   input wire rst_n;
   input wire [NSRC-1:0] req_valid;  // head valid per source
   input wire [NSRC-1:0] src_ok;  // registered eligibility from the bank
   input wire req_open;  // next cycle is a new-request slot
+  /* verilator lint_off UNUSEDSIGNAL */  // the fill source has no age order
   input wire [NSRC*NSRC-1:0] src_older;  // [s*NSRC+t] head of s is older than head of t
+  /* verilator lint_on UNUSEDSIGNAL */
   output reg [NSRC-1:0] grant;
 
-  reg [NSRC-1:0] served;  // granted in the current rotation
-  reg [NSRC-1:0] pick;
+  reg [NROT-1:0] served;  // granted in the current rotation
+  reg [NROT-1:0] pick;
 
   wire [NSRC-1:0] candidate;
-  wire [NSRC-1:0] fresh;
+  wire [NROT-1:0] rotating;
+  wire [NROT-1:0] fresh;
   wire new_rotation;
-  wire [NSRC-1:0] pool;
+  wire [NROT-1:0] pool;
   wire [NSRC-1:0] grant_next;
+  wire [NROT-1:0] rotating_grant;
 
 
   // CANDIDATES
   // A source granted last cycle still shows its old head, because the
   // adapter removes the entry only at the end of P0, so it is masked.
   assign candidate    = req_valid & src_ok & ~grant;
-  assign fresh        = candidate & ~served;
-  assign new_rotation = fresh == {NSRC{1'b0}};
-  assign pool         = new_rotation ? candidate : fresh;
+  assign rotating     = candidate[NROT-1:0];
+  assign fresh        = rotating & ~served;
+  assign new_rotation = fresh == {NROT{1'b0}};
+  assign pool         = new_rotation ? rotating : fresh;
 
   // OLDEST IN POOL
   always @(*) begin : oldest_pick
     integer s;
     integer t;
 
-    for (s = 0; s < NSRC; s = s + 1) begin
+    for (s = 0; s < NROT; s = s + 1) begin
       pick[s] = pool[s];
-      for (t = 0; t < NSRC; t = t + 1) begin
+      for (t = 0; t < NROT; t = t + 1) begin
         if (s != t && pool[t] && !src_older[s*NSRC+t]) begin
           pick[s] = 1'b0;
         end
@@ -52,17 +60,30 @@ module cl2_req_arb #(
     end
   end
 
-  assign grant_next = req_open ? pick : {NSRC{1'b0}};
+  // FILL SOURCE
+  // Taken only in a slot that no rotating source can use, so it never
+  // delays another source and leaves the rotation as it was.
+  generate
+    if (FILL > 0) begin : g_fill
+      wire fill_pick = candidate[NSRC-1] && rotating == {NROT{1'b0}};
+
+      assign grant_next = req_open ? {fill_pick, pick} : {NSRC{1'b0}};
+    end else begin : g_no_fill
+      assign grant_next = req_open ? pick : {NSRC{1'b0}};
+    end
+  endgenerate
+
+  assign rotating_grant = grant_next[NROT-1:0];
 
   // GRANT AND ROTATION
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant  <= {NSRC{1'b0}};
-      served <= {NSRC{1'b0}};
+      served <= {NROT{1'b0}};
     end else begin
       grant <= grant_next;
-      if (grant_next != {NSRC{1'b0}}) begin
-        served <= new_rotation ? grant_next : (served | grant_next);
+      if (rotating_grant != {NROT{1'b0}}) begin
+        served <= new_rotation ? rotating_grant : (served | rotating_grant);
       end
     end
   end

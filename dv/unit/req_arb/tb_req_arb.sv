@@ -1,9 +1,13 @@
 // Unit testbench for the per-bank request arbiter.
-module tb_req_arb;
+module tb_req_arb #(
+    parameter int FILL = 0
+);
 
   localparam int NSRC = 10;
+  localparam int NROT = NSRC - FILL;  // sources in the rotation
   localparam int DEPTH = 3;  // requests a source can have waiting, as in the adapter pool
-  localparam int BOUND = 2 * NSRC - 1;  // grants to other sources a waiting head can see
+  localparam int BOUND = 2 * NROT - 1;  // grants to other sources a waiting head can see
+  localparam logic [NSRC-1:0] ROT_MASK = (NSRC)'((1 << NROT) - 1);
 
   // MODES
   localparam int MODE_RANDOM = 0;
@@ -20,7 +24,8 @@ module tb_req_arb;
   logic [NSRC-1:0] grant;
 
   cl2_req_arb #(
-      .NSRC(NSRC)
+      .NSRC(NSRC),
+      .FILL(FILL)
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -51,6 +56,8 @@ module tb_req_arb;
   // STATISTICS
   int grants;
   int grants_per_src[NSRC];
+  int fill_grants;
+  int fill_min;  // fill grants the test must see
   int errors;
   bit passed;
   int mode;
@@ -68,15 +75,20 @@ module tb_req_arb;
   function automatic logic [NSRC-1:0] model_pick(input logic [NSRC-1:0] valid,
                                                  input logic [NSRC-1:0] ok, input logic open);
     logic [NSRC-1:0] candidate;
+    logic [NSRC-1:0] rotating;
     logic [NSRC-1:0] fresh;
     logic [NSRC-1:0] pool;
     logic [NSRC-1:0] result;
     longint unsigned best;
     int winner;
     candidate = valid & ok & ~model_last_grant;
-    fresh = candidate & ~model_served;
-    pool = (fresh != '0) ? fresh : candidate;
+    rotating = candidate & ROT_MASK;
+    fresh = rotating & ~model_served;
+    pool = (fresh != '0) ? fresh : rotating;
     result = '0;
+    // The fill source takes a slot only when no rotating source can, and it
+    // leaves the rotation alone.
+    if (FILL != 0 && open && pool == '0 && candidate[NSRC-1]) result[NSRC-1] = 1'b1;
     if (open && pool != '0) begin
       best   = '1;
       winner = -1;
@@ -158,7 +170,8 @@ module tb_req_arb;
       if (g[s]) begin
         grants++;
         grants_per_src[s]++;
-        for (int t = 0; t < NSRC; t++) begin
+        if (FILL != 0 && s == NSRC - 1) fill_grants++;
+        for (int t = 0; t < NROT; t++) begin
           if (t != s && watched_seq[t] != '1) begin
             waited[t]++;
             if (waited[t] > max_waited) max_waited = waited[t];
@@ -172,12 +185,13 @@ module tb_req_arb;
 
   // ROTATION UNDER SATURATION
   task automatic check_rotation();
-    if (mode == MODE_SATURATE && grants % NSRC == 0) begin
-      for (int s = 0; s < NSRC; s++) begin
-        if (grants_per_src[s] != grants / NSRC)
+    if (mode == MODE_SATURATE && grants % NROT == 0) begin
+      for (int s = 0; s < NROT; s++) begin
+        if (grants_per_src[s] != grants / NROT)
           fail($sformatf("source %0d has %0d of %0d grants", s, grants_per_src[s], grants));
       end
     end
+    if (mode == MODE_SATURATE && fill_grants != 0) fail("fill source granted under saturation");
   endtask
 
   initial begin
@@ -191,6 +205,7 @@ module tb_req_arb;
     if (!$value$plusargs("arrival=%d", arrival_pct)) arrival_pct = 40;
     if (!$value$plusargs("ok=%d", ok_pct)) ok_pct = 70;
     if (!$value$plusargs("open=%d", open_pct)) open_pct = 50;
+    if (!$value$plusargs("fill_min=%d", fill_min)) fill_min = 0;
 
     next_seq = 0;
     passed = 1'b0;
@@ -198,6 +213,7 @@ module tb_req_arb;
     model_last_grant = '0;
     max_waited = 0;
     grants = 0;
+    fill_grants = 0;
     errors = 0;
     prev_valid = '0;
     prev_ok = '0;
@@ -243,8 +259,10 @@ module tb_req_arb;
     end
 
     if (grants == 0) fail("no grants were made");
-    $display("req_arb mode %0d: %0d cycles, %0d grants, longest head wait %0d grants (bound %0d)",
-             mode, cycles, grants, max_waited, BOUND);
+    if (fill_grants < fill_min)
+      fail($sformatf("fill source granted %0d times, at least %0d expected", fill_grants, fill_min));
+    $display("req_arb mode %0d fill %0d: %0d cycles, %0d grants (%0d to the fill source), longest head wait %0d grants (bound %0d)",
+             mode, FILL, cycles, grants, fill_grants, max_waited, BOUND);
     passed = errors == 0;
     $finish;
   end
