@@ -402,10 +402,6 @@ module cl2_top #(
 
   // BANKS TO REGISTERS
   wire [BANKS-1:0] bank_init_done;
-  wire [BANKS-1:0] bank_err_valid;
-  wire [BANKS*CL2_ERR_TYPE_W-1:0] bank_err_type;
-  wire [BANKS*CL2_LA_W-1:0] bank_err_line;
-  wire [BANKS*CL2_SYNDROME_W-1:0] bank_err_syndrome;
   wire [BANKS*ERR_PORTS-1:0] err_port_valid;
   wire [BANKS*ERR_PORTS*CL2_ERR_TYPE_W-1:0] err_port_type;
   wire [BANKS*ERR_PORTS*CL2_LA_W-1:0] err_port_line;
@@ -596,33 +592,12 @@ module cl2_top #(
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
       localparam [CL2_BANK_ID_W-1:0] BANK_NUMBER = gb;
 
-      // Bank outputs the register block does not take yet. The three error
-      // ports (data array, fill, protocol) are folded into the single port of
-      // the register block, fill errors first.
-      localparam integer ERR_PORTS = 3;
-      wire [ERR_PORTS-1:0] err_valid_ports;
-      wire [ERR_PORTS*CL2_ERR_TYPE_W-1:0] err_type_ports;
-      wire [ERR_PORTS*CL2_LA_W-1:0] err_line_ports;
-      wire [ERR_PORTS*CL2_SYNDROME_W-1:0] err_syndrome_ports;
-      wire [1:0] err_port = err_valid_ports[1] ? 2'd1 : err_valid_ports[0] ? 2'd0 : 2'd2;
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire bank_scrub_pass_unused;
-      wire [CL2_PEV_N-1:0] bank_perf_event_unused;
-      wire bank_mnt_take_unused;
-      wire bank_mnt_done_unused;
-      wire [CL2_STATUS_W-1:0] bank_mnt_status_unused;
+      /* verilator lint_off UNUSEDSIGNAL */  // prefetcher inputs, not wired yet
       wire bank_miss_valid_unused;
       wire [CL2_CORE_W-1:0] bank_miss_core_unused;
       wire [CL2_LA_W-1:0] bank_miss_line_unused;
       wire [CL2_MSHR_W:0] bank_mshr_used_unused;
       /* verilator lint_on UNUSEDSIGNAL */
-
-      assign bank_err_valid[gb] = |err_valid_ports;
-      assign bank_err_type[gb*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W] =
-          err_type_ports[err_port*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W];
-      assign bank_err_line[gb*CL2_LA_W+:CL2_LA_W] = err_line_ports[err_port*CL2_LA_W+:CL2_LA_W];
-      assign bank_err_syndrome[gb*CL2_SYNDROME_W+:CL2_SYNDROME_W] =
-          err_syndrome_ports[err_port*CL2_SYNDROME_W+:CL2_SYNDROME_W];
 
       cl2_bank #(
           .BANKS      (BANKS),
@@ -698,22 +673,22 @@ module cl2_top #(
           .axm_w_ready       (axm_w_ready[gb]),
           .ctl_part_mask     (ctl_part_mask),
           .ctl_mask_write    (ctl_mask_write),
-          .ctl_scrub_interval(24'd0),
+          .ctl_scrub_interval(ctl_scrub_interval),
           .bank_init_done    (bank_init_done[gb]),
-          .bank_err_valid    (err_valid_ports),
-          .bank_err_type     (err_type_ports),
-          .bank_err_line     (err_line_ports),
-          .bank_err_syndrome (err_syndrome_ports),
-          .bank_scrub_pass   (bank_scrub_pass_unused),
-          .bank_perf_event   (bank_perf_event_unused),
-          .mnt_req_valid     (1'b0),
-          .mnt_req_op        ({CL2_MOP_W{1'b0}}),
-          .mnt_req_line      ({CL2_LA_W{1'b0}}),
-          .mnt_req_set       ({$clog2(SETS) {1'b0}}),
-          .mnt_req_way       ({CL2_WAY_W{1'b0}}),
-          .bank_mnt_take     (bank_mnt_take_unused),
-          .bank_mnt_done     (bank_mnt_done_unused),
-          .bank_mnt_status   (bank_mnt_status_unused),
+          .bank_err_valid    (err_port_valid[gb*ERR_PORTS+:ERR_PORTS]),
+          .bank_err_type     (err_port_type[gb*ERR_PORTS*CL2_ERR_TYPE_W+:ERR_PORTS*CL2_ERR_TYPE_W]),
+          .bank_err_line     (err_port_line[gb*ERR_PORTS*CL2_LA_W+:ERR_PORTS*CL2_LA_W]),
+          .bank_err_syndrome (err_port_syndrome[gb*ERR_PORTS*CL2_SYNDROME_W+:ERR_PORTS*CL2_SYNDROME_W]),
+          .bank_scrub_pass   (bank_scrub_pass[gb]),
+          .bank_perf_event   (bank_perf_event[gb*CL2_PEV_N+:CL2_PEV_N]),
+          .mnt_req_valid     (mnt_req_valid[gb]),
+          .mnt_req_op        (mnt_req_op[gb*CL2_MOP_W+:CL2_MOP_W]),
+          .mnt_req_line      (mnt_req_line[gb*CL2_LA_W+:CL2_LA_W]),
+          .mnt_req_set       (mnt_req_set[gb*CL2_SET_W+:CL2_SET_W]),
+          .mnt_req_way       (mnt_req_way[gb*CL2_WAY_W+:CL2_WAY_W]),
+          .bank_mnt_take     (bank_mnt_take[gb]),
+          .bank_mnt_done     (bank_mnt_done[gb]),
+          .bank_mnt_status   (bank_mnt_status[gb*CL2_STATUS_W+:CL2_STATUS_W]),
           .bank_miss_valid   (bank_miss_valid_unused),
           .bank_miss_core    (bank_miss_core_unused),
           .bank_miss_line    (bank_miss_line_unused),
@@ -830,41 +805,8 @@ module cl2_top #(
     end
   endgenerate
 
-  // ERROR PORTS
-  // The bank reports every event on one port, which goes to port 0 of the
-  // register block.
-  generate
-    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_err
-      localparam integer BASE = gb * ERR_PORTS;
-
-      assign err_port_valid[BASE+:ERR_PORTS] = {{(ERR_PORTS - 1) {1'b0}}, bank_err_valid[gb]};
-      assign err_port_type[BASE*CL2_ERR_TYPE_W+:ERR_PORTS*CL2_ERR_TYPE_W] = {
-        {((ERR_PORTS - 1) * CL2_ERR_TYPE_W) {1'b0}},
-        bank_err_type[gb*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W]
-      };
-      assign err_port_line[BASE*CL2_LA_W+:ERR_PORTS*CL2_LA_W] = {
-        {((ERR_PORTS - 1) * CL2_LA_W) {1'b0}}, bank_err_line[gb*CL2_LA_W+:CL2_LA_W]
-      };
-      assign err_port_syndrome[BASE*CL2_SYNDROME_W+:ERR_PORTS*CL2_SYNDROME_W] = {
-        {((ERR_PORTS - 1) * CL2_SYNDROME_W) {1'b0}},
-        bank_err_syndrome[gb*CL2_SYNDROME_W+:CL2_SYNDROME_W]
-      };
-    end
-  endgenerate
-
-  // BANK FEATURE PORTS
-  // The banks have no scrubber, event outputs or maintenance port yet. The
-  // maintenance offers are never taken.
-  assign bank_scrub_pass = {BANKS{1'b0}};
-  assign bank_perf_event = {(BANKS * CL2_PEV_N) {1'b0}};
-  assign bank_mnt_take   = {BANKS{1'b0}};
-  assign bank_mnt_done   = {BANKS{1'b0}};
-  assign bank_mnt_status = {(BANKS * CL2_STATUS_W) {1'b0}};
-
-  /* verilator lint_off UNUSEDSIGNAL */  // outputs whose sinks are not built yet
-  wire unused_outputs = &{1'b0, mnt_req_valid, mnt_req_op, mnt_req_line, mnt_req_set,
-      mnt_req_way, ctl_scrub_interval, ctl_pf_enable, ctl_pf_degree, ctl_pf_distance,
-      ctl_pf_threshold};
+  /* verilator lint_off UNUSEDSIGNAL */  // prefetcher registers, not wired yet
+  wire unused_outputs = &{1'b0, ctl_pf_enable, ctl_pf_degree, ctl_pf_distance, ctl_pf_threshold};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // COUNTED EVENTS
