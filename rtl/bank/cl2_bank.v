@@ -1116,6 +1116,11 @@ module cl2_bank #(
       mnt_take_q   <= 1'b0;
       mnt_done_q   <= 1'b0;
       mnt_status_q <= CL2_STATUS_OKAY;
+    end else begin
+      scrub_pass_q <= 1'b0;
+      mnt_take_q   <= 1'b0;
+      mnt_done_q   <= 1'b0;
+      mnt_status_q <= CL2_STATUS_OKAY;
     end
   end
 
