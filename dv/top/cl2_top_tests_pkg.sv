@@ -737,8 +737,9 @@ package cl2_top_tests_pkg;
       if (value != 32'h00010000) env.fail($sformatf("VERSION %h", value));
       env.apb.read(REG_BUILD, value);
       $display("BUILD %h", value);
-      // Only ECC is built in this release among the optional units
-      if (value != (32'(geom.banks) | 32'(log_sets) << 4 | 32'(env.build.has_ecc) << 11))
+      if (value != (32'(geom.banks) | 32'(log_sets) << 4 | 32'(env.build.has_prefetch) << 8 |
+                    32'(env.build.has_atomics) << 9 | 32'(env.build.has_io) << 10 |
+                    32'(env.build.has_ecc) << 11 | 32'(env.build.has_counters) << 12))
         env.fail($sformatf("BUILD %h", value));
       env.apb.read(REG_ERR_CLEAR, value);
       if (value != 0) env.fail($sformatf("ERR_CLEAR reads %h", value));
