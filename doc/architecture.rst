@@ -912,13 +912,14 @@ cycles earlier.
 A snooping hit completes in one of two ways:
 
 - The snoop response that closes its last outstanding snoop and brings the
-  owner's data, for a ReadShared or ReadUnique, answers the requester at its
-  own P4 through the forward path. The data goes to the core from the
-  writeback slot in the next two cycles, the array takes it in the P4 write
-  slot, the directory takes the owner's change and the requester's grant
-  together, and the MSHR retires. This needs a free response slot for the
-  requester and a free data port in those two cycles, and no fill forward
-  starting in the same cycle.
+  owner's data, for a ReadShared or ReadUnique, answers the requester
+  through the forward path. The path is reserved at the response's P3 when
+  the requester has a free response slot, the data port is free two and
+  three cycles later and no fill forward starts in that cycle. At P4 the
+  line is taken from the writeback slot and goes to the core in the next
+  two cycles, the array takes it in the P4 write slot, the directory takes
+  the owner's change and the requester's grant together, and the MSHR
+  retires.
 - Otherwise the response writes its data into the array and into line buffer
   B, and when the snoops are over the MSHR is picked as a send. It then
   decides again from the directory like a replay and answers from line

@@ -174,6 +174,13 @@ module cl2_bank_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (u_pipe.cap_p4 && u_pipe.cap_early_p4) |-> !u_pipe.cap_v_q[3]);
 
+  // SNOOP DATA FORWARD
+  // A forward reserved at P3 is always taken at P4, by a snoop response with
+  // data that hits.
+  a_forward_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_pipe.srp_sfwd_p4 |-> u_pipe.u_srsp.sr_msnp_write_p4 && u_pipe.srp_go_p4);
+
   // TRACE
   always @(posedge clk) begin
     if (trace && rst_n) begin

@@ -221,7 +221,13 @@ module cl2_bank #(
   wire [CL2_REQ_OP_W-1:0] mshr_sfwd_opcode;
   wire mshr_sfwd_ok;
   wire [CL2_RSP_OP_W-1:0] mshr_fwd_opcode;
-  wire snp_last;
+  wire snp_last_p3;
+  wire pipe_p3_sfwd;
+  wire [CL2_MSHR_W-1:0] pipe_p3_sfwd_idx;
+  wire [CL2_STAG_IDX_W-1:0] pipe_p3_snp_idx;
+  wire [CL2_CORE_W-1:0] pipe_p3_core;
+  wire mshr_sfwd_resv;
+  wire rsp_sfwd_ok;
   wire pipe_dcmd_valid;
   wire pipe_dcmd_write;
   wire [CL2_SET_W-1:0] pipe_dcmd_set;
@@ -351,6 +357,9 @@ module cl2_bank #(
 
   assign bank_init_done = init_done;
 
+  // A fill or a snoop response takes a response slot.
+  wire fwd_resv_any = mshr_fwd_resv || mshr_sfwd_resv;
+
   // ARBITER
   cl2_bank_arb #(
       .BANKS(BANKS),
@@ -375,7 +384,7 @@ module cl2_bank #(
       .pipe_p4_release_slot(pipe_p4_release_slot),
       .pipe_p4_release_dest(pipe_p4_release_dest),
       .mshr_src_flat       (mshr_src_flat),
-      .mshr_fwd_resv       (mshr_fwd_resv),
+      .mshr_fwd_resv       (fwd_resv_any),
       .mshr_fwd_cancel     (mshr_fwd_cancel),
       .mshr_fwd_dest       (mshr_fwd_dest),
       .mshr_fwd_query_dest (mshr_fwd_query_dest),
@@ -501,7 +510,11 @@ module cl2_bank #(
       .mshr_src_flat        (mshr_src_flat),
       .mshr_sfwd_opcode     (mshr_sfwd_opcode),
       .mshr_sfwd_ok         (mshr_sfwd_ok),
-      .snp_last             (snp_last),
+      .snp_last_p3          (snp_last_p3),
+      .pipe_p3_sfwd         (pipe_p3_sfwd),
+      .pipe_p3_sfwd_idx     (pipe_p3_sfwd_idx),
+      .pipe_p3_snp_idx      (pipe_p3_snp_idx),
+      .pipe_p3_core         (pipe_p3_core),
       .vic_takeable         (vic_takeable),
       .vic_take_data        (vic_take_data),
       .pipe_p4_wait_take    (pipe_p4_wait_take),
@@ -687,6 +700,7 @@ module cl2_bank #(
       .mshr_fill_err        (mshr_fill_err),
       .mshr_fill_err_line   (mshr_fill_err_line),
       .rsp_fwd_ok           (rsp_fwd_ok),
+      .rsp_sfwd_ok          (rsp_sfwd_ok),
       .arb_fwd_slot_ok      (arb_fwd_slot_ok),
       .mshr_fwd_query_dest  (mshr_fwd_query_dest),
       .mshr_src_flat        (mshr_src_flat),
@@ -701,9 +715,12 @@ module cl2_bank #(
       .mshr_fwd_crit        (mshr_fwd_crit),
       .mshr_fwd_line        (mshr_fwd_line),
       .mshr_fwd_opcode      (mshr_fwd_opcode),
-      .pipe_p4_sfwd_idx     (pipe_p4_sfwd_idx),
+      .pipe_p3_sfwd_idx     (pipe_p3_sfwd_idx),
       .mshr_sfwd_opcode     (mshr_sfwd_opcode),
       .mshr_sfwd_ok         (mshr_sfwd_ok),
+      .pipe_p3_sfwd         (pipe_p3_sfwd),
+      .mshr_sfwd_resv       (mshr_sfwd_resv),
+      .pipe_p4_sfwd_idx     (pipe_p4_sfwd_idx),
       .pipe_p4_sfwd         (pipe_p4_sfwd),
       .pipe_p4_sfwd_opcode  (pipe_p4_sfwd_opcode),
       .pipe_p4_sfwd_data    (wb_p4_data)
@@ -755,7 +772,9 @@ module cl2_bank #(
       .pipe_p4_snp_close_idx(pipe_p4_snp_close_idx),
       .pipe_p4_snp_finish   (pipe_p4_snp_finish),
       .pipe_p4_core         (pipe_p4_core),
-      .snp_last             (snp_last),
+      .pipe_p3_snp_idx      (pipe_p3_snp_idx),
+      .pipe_p3_core         (pipe_p3_core),
+      .snp_last_p3          (snp_last_p3),
       .snp_done_v           (snp_done_v),
       .snp_done_idx         (snp_done_idx),
       .snp_query_line       (snp_query_line),
@@ -866,6 +885,8 @@ module cl2_bank #(
       .mshr_fwd_resv       (mshr_fwd_resv),
       .mshr_fwd_cancel     (mshr_fwd_cancel),
       .rsp_fwd_ok          (rsp_fwd_ok),
+      .mshr_sfwd_resv      (mshr_sfwd_resv),
+      .rsp_sfwd_ok         (rsp_sfwd_ok),
       .pipe_p4_rspd        (pipe_p4_rspd),
       .pipe_p4_rspd_early  (pipe_p4_rspd_early),
       .pipe_p4_rspd_lb     (pipe_p4_rspd_lb),

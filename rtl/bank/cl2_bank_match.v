@@ -18,6 +18,7 @@ module cl2_bank_match #(
     v_p4,
     req_p4,
     line_p4,
+    set_eq_p3,
     core_p4,
     evict_p4,
     trow_p4,
@@ -98,6 +99,7 @@ module cl2_bank_match #(
   input wire v_p4;
   input wire req_p4;
   input wire [CL2_LA_W-1:0] line_p4;
+  input wire set_eq_p3;
   input wire [CL2_CORE_W-1:0] core_p4;
   input wire evict_p4;
   input wire [TROW_W-1:0] trow_p4;
@@ -207,12 +209,11 @@ module cl2_bank_match #(
   // P3 VICTIM CHOICE
   // Pins come from the MSHR table, plus the way the request at P4 may pin
   // in this cycle. A way released at P4 counts as pinned for one more cycle.
-  wire [CL2_SET_W-1:0] set_p3 = cl2_set_of(line_p3);
   wire [CL2_SET_W-1:0] set_p4 = cl2_set_of(line_p4);
   wire [CL2_WAYS-1:0] mask_raw_p3 = ctl_part_mask[core_p3*CL2_WAYS+:CL2_WAYS];
   wire [CL2_WAYS-1:0] mask_p3 = (mask_raw_p3 == {CL2_WAYS{1'b0}}) ? {CL2_WAYS{1'b1}} : mask_raw_p3;
   wire [CL2_WAY_W-1:0] ahead_way_p4 = hit_p4 ? hit_way_p4 : vway_p4;
-  wire ahead_pin_p4 = v_p4 && req_p4 && (set_p4 == set_p3);
+  wire ahead_pin_p4 = v_p4 && req_p4 && set_eq_p3;
   reg [CL2_WAYS-1:0] pins_p3;
   reg [CL2_WAYS-1:0] invalid_p3;
 

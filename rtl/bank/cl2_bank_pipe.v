@@ -128,7 +128,11 @@ module cl2_bank_pipe #(
     pipe_p4_snp_unsend,
     pipe_p4_snp_close_idx,
     pipe_p4_snp_finish,
-    snp_last,
+    snp_last_p3,
+    pipe_p3_sfwd,
+    pipe_p3_sfwd_idx,
+    pipe_p3_snp_idx,
+    pipe_p3_core,
     pipe_p4_vic_alloc,
     pipe_p4_vic_idx,
     pipe_p4_vic_line,
@@ -282,7 +286,11 @@ module cl2_bank_pipe #(
   input wire [CL2_MSHRS*CL2_SRC_W-1:0] mshr_src_flat;
   input wire [CL2_REQ_OP_W-1:0] mshr_sfwd_opcode;
   input wire mshr_sfwd_ok;
-  input wire snp_last;
+  input wire snp_last_p3;
+  output wire pipe_p3_sfwd;
+  output wire [CL2_MSHR_W-1:0] pipe_p3_sfwd_idx;
+  output wire [CL2_STAG_IDX_W-1:0] pipe_p3_snp_idx;
+  output wire [CL2_CORE_W-1:0] pipe_p3_core;
 
   // PARTITION MASKS
   input wire [(CL2_NCORE+1)*CL2_WAYS-1:0] ctl_part_mask;
@@ -515,12 +523,20 @@ module cl2_bank_pipe #(
   reg [CL2_SRSP_OP_W-1:0] sop_p1, sop_p2, sop_p3, sop_p4;
   reg [CL2_STAG_IDX_W-1:0] stag_p1, stag_p2, stag_p3, stag_p4;  // bank field dropped
 
-  wire [ CL2_SET_W-1:0] set_p1 = cl2_set_of(line_p1);
-  wire [ CL2_SET_W-1:0] set_p2 = cl2_set_of(line_p2);
-  wire [ CL2_SET_W-1:0] set_p3 = cl2_set_of(line_p3);
-  wire [ CL2_SET_W-1:0] set_p4 = cl2_set_of(line_p4);
+  wire [CL2_SET_W-1:0] set_p1 = cl2_set_of(line_p1);
+  wire [CL2_SET_W-1:0] set_p2 = cl2_set_of(line_p2);
+  wire [CL2_SET_W-1:0] set_p3 = cl2_set_of(line_p3);
+  wire [CL2_SET_W-1:0] set_p4 = cl2_set_of(line_p4);
   wire [CL2_CORE_W-1:0] core_p3 = src_p3[CL2_CORE_W-1:0];
   wire [CL2_CORE_W-1:0] core_p4 = src_p4[CL2_CORE_W-1:0];
+
+  // The set compare of the operations at P3 and P4 is made a cycle early, so
+  // the row forwarding at P3 starts from a flop.
+  reg set_eq_p3;
+
+  always @(posedge clk) begin
+    set_eq_p3 <= (set_p2 == set_p3);
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -662,8 +678,8 @@ module cl2_bank_pipe #(
       .set_p0          (set_p0),
       .set_p1          (set_p1),
       .set_p2          (set_p2),
-      .set_p3          (set_p3),
       .set_p4          (set_p4),
+      .set_eq_p3       (set_eq_p3),
       .tag_we_p4       (tag_we_p4),
       .tag_way_p4      (way_p4),
       .tag_entry_p4    (tag_went_p4),
@@ -732,6 +748,7 @@ module cl2_bank_pipe #(
       .v_p4             (v_p4),
       .req_p4           (req_p4),
       .line_p4          (line_p4),
+      .set_eq_p3        (set_eq_p3),
       .core_p4          (core_p4),
       .evict_p4         (dec_evict),
       .trow_p4          (trow_p4),
@@ -782,7 +799,7 @@ module cl2_bank_pipe #(
   // P3 AXI READ LAUNCH
   // Launched only when nothing else can own the line. Otherwise P4 defers
   // the read to the MSHR file, which sends it when the register frees.
-  wire p4_may_alloc = v_p4 && req_p4 && (set_p4 == set_p3);
+  wire p4_may_alloc = v_p4 && req_p4 && set_eq_p3;
   wire ar_ok_p3 = v_p3 && req_p3 && (opcode_p3 != CL2_REQ_AMO) && !hit_p3 &&
       !mshr_ar_done[mshr_p3] && !(new_p3 && line_match_any_p3) && !vic_match_any_p3 &&
       !p4_may_alloc && init_done_q;
@@ -822,7 +839,12 @@ module cl2_bank_pipe #(
   wire cmd_p3 = cmd_read_p3 || cmd_write_p3;
   wire early_go_p2 = early_want_p2 && !cmd_p3;
 
-  assign pipe_p2_early_resv = early_go_p2;
+  // A line-buffer hit needs no array slot, so it takes the early response
+  // timing whenever the response port is free, and answers a cycle sooner.
+  wire lb_early_p2 = v_p2 && lbhit_p2 && !(v_p3 && (req_p3 || send_p3)) &&
+      !(v_p4 && (req_p4 || send_p4)) && rsp_early_ok;
+
+  assign pipe_p2_early_resv = early_go_p2 || lb_early_p2;
   assign pipe_dcmd_valid = cmd_p3 || early_go_p2;
   assign pipe_dcmd_write = cmd_write_p3;
   assign pipe_dcmd_set = cmd_p3 ? set_p3 : set_p2;
@@ -834,7 +856,7 @@ module cl2_bank_pipe #(
       early_p4 <= 1'b0;
       ar_p4    <= 1'b0;
     end else begin
-      early_p3 <= early_go_p2;
+      early_p3 <= early_go_p2 || lb_early_p2;
       early_p4 <= early_p3;
       ar_p4    <= pipe_p3_ar;
     end
@@ -928,7 +950,7 @@ module cl2_bank_pipe #(
   );
 
   wire rq_amo_p4 = dec_amo;
-  wire early_use_p4 = dec_early_use;
+  wire early_use_p4 = dec_early_use || (dec_data && lbhit_p4 && early_p4);
 
   // LINE BUFFER CAPTURE OF SNOOPING HITS
   // A snooping hit's array read goes into its line buffer B when the result
@@ -1035,11 +1057,12 @@ module cl2_bank_pipe #(
       .mshr_inpipe         (mshr_inpipe),
       .snp_core_busy       (snp_core_busy),
       .snp_busy_line_flat  (snp_busy_line_flat),
-      .snp_last            (snp_last),
-      .req_core_p4         (mshr_src_flat[sidx_p4*CL2_SRC_W+:CL2_CORE_W]),
-      .req_opcode_p4       (mshr_sfwd_opcode),
+      .snp_last_p3         (snp_last_p3),
+      .req_opcode_p3       (mshr_sfwd_opcode),
       .mshr_sfwd_ok        (mshr_sfwd_ok),
+      .req_core_p4         (mshr_src_flat[sidx_p4*CL2_SRC_W+:CL2_CORE_W]),
       .srp_write_p3        (srp_write_p3),
+      .srp_sfwd_p3         (pipe_p3_sfwd),
       .srp_go_p4           (srp_go_p4),
       .srp_retry_p4        (srp_retry_p4),
       .srp_retry_release_p4(srp_retry_release_p4),
@@ -1069,19 +1092,6 @@ module cl2_bank_pipe #(
   assign pipe_lbb_waddr = cap_due ? cap_mshr_q[0] : srp_lbb_idx_p4;
   assign pipe_lbb_wdata = cap_due ? dat_rd_line : wb_p4_data;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lb_uncorr_q <= {CL2_MSHRS{1'b0}};
-    end else begin
-      if (srp_lbb_we_p4) begin
-        lb_uncorr_q[srp_lbb_idx_p4] <= 1'b0;
-      end
-      if (cap_due) begin
-        lb_uncorr_q[cap_mshr_q[0]] <= dat_rd_uncorrectable;
-      end
-    end
-  end
-
   assign pipe_cap_ecc_v = cap_due && (dat_rd_corrected || dat_rd_uncorrectable);
   assign pipe_cap_ecc_uncorr = dat_rd_uncorrectable;
   assign pipe_cap_ecc_syndrome = dat_rd_syndrome;
@@ -1090,6 +1100,9 @@ module cl2_bank_pipe #(
   assign pipe_p4_lbhit = cap_p4;
   assign pipe_p4_sfwd = srp_sfwd_p4;
   assign pipe_p4_sfwd_idx = sidx_p4;
+  assign pipe_p3_sfwd_idx = stag_p3[CL2_MSHR_W-1:0];
+  assign pipe_p3_snp_idx = stag_p3;
+  assign pipe_p3_core = core_p3;
   assign pipe_p4_sfwd_opcode = srp_sfwd_opcode_p4;
 
   // P4 INSTALL AND SEND
@@ -1275,12 +1288,26 @@ module cl2_bank_pipe #(
   assign pipe_p4_release_slot = srp_retry_release_p4 || srp_wback_hold_p4 || dec_release;
   assign pipe_p4_release_dest = src_p4;
 
+  // DOUBLE-BIT ERRORS OF CAPTURED LINES
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_uncorr_q <= {CL2_MSHRS{1'b0}};
+    end else begin
+      if (srp_lbb_we_p4) begin
+        lb_uncorr_q[srp_lbb_idx_p4] <= 1'b0;
+      end
+      if (cap_due) begin
+        lb_uncorr_q[cap_mshr_q[0]] <= dat_rd_uncorrectable;
+      end
+    end
+  end
+
   // WAY PREDICTOR EVENTS
-  assign pipe_waypred_hit = early_use_p4;
-  assign pipe_waypred_miss = early_p4 && !early_use_p4;
+  assign pipe_waypred_hit    = dec_early_use;
+  assign pipe_waypred_miss   = early_p4 && !early_use_p4;
 
   // PROTOCOL ERROR
-  assign pipe_proto_err = srp_proto_err_p4 && !srp_retry_p4;
+  assign pipe_proto_err      = srp_proto_err_p4 && !srp_retry_p4;
   assign pipe_proto_err_line = line_p4;
 
 endmodule

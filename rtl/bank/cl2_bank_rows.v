@@ -11,8 +11,8 @@ module cl2_bank_rows #(
     set_p0,
     set_p1,
     set_p2,
-    set_p3,
     set_p4,
+    set_eq_p3,
     tag_we_p4,
     tag_way_p4,
     tag_entry_p4,
@@ -56,8 +56,8 @@ module cl2_bank_rows #(
   input wire [CL2_SET_W-1:0] set_p0;
   input wire [CL2_SET_W-1:0] set_p1;
   input wire [CL2_SET_W-1:0] set_p2;
-  input wire [CL2_SET_W-1:0] set_p3;
   input wire [CL2_SET_W-1:0] set_p4;
+  input wire set_eq_p3;  // registered, the operations at P3 and P4 share a set
 
   // WRITES AT P4
   input wire tag_we_p4;
@@ -162,16 +162,16 @@ module cl2_bank_rows #(
   wire tw_hit_p0 = tag_we_p4 && init_done && (set_p4 == set_p0);
   wire tw_hit_p1 = tag_we_p4 && (set_p4 == set_p1);
   wire tw_hit_p2 = tag_we_p4 && (set_p4 == set_p2);
-  wire tw_hit_p3 = tag_we_p4 && (set_p4 == set_p3);
+  wire tw_hit_p3 = tag_we_p4 && set_eq_p3;
   wire dw_hit_p0 = dir_we_p4 && init_done && (set_p4 == set_p0);
   wire dw_hit_p1 = dir_we_p4 && (set_p4 == set_p1);
   wire dw_hit_p2 = dir_we_p4 && (set_p4 == set_p2);
-  wire dw_hit_p3 = dir_we_p4 && (set_p4 == set_p3);
+  wire dw_hit_p3 = dir_we_p4 && set_eq_p3;
   wire hw_hit_p0 = hint_we_p4 && init_done && (set_p4 == set_p0);
   wire hw_hit_p1 = hint_we_p4 && (set_p4 == set_p1);
   wire hw_hit_p2 = hint_we_p4 && (set_p4 == set_p2);
-  wire hw_hit_p3 = hint_we_p4 && (set_p4 == set_p3);
-  wire hw_early_p3 = hint_early_we_p4 && (set_p4 == set_p3);
+  wire hw_hit_p3 = hint_we_p4 && set_eq_p3;
+  wire hw_early_p3 = hint_early_we_p4 && set_eq_p3;
 
   wire [TROW_W-1:0] trow_eff_p2 = tpat_v_p2 ? patch_row(
       tag_rdata, tpat_way_p2, tpat_ent_p2

@@ -12,6 +12,8 @@ module cl2_bank_rsp #(
     mshr_fwd_resv,
     mshr_fwd_cancel,
     rsp_fwd_ok,
+    mshr_sfwd_resv,
+    rsp_sfwd_ok,
     pipe_p4_rspd,
     pipe_p4_rspd_early,
     pipe_p4_rspd_lb,
@@ -86,6 +88,8 @@ module cl2_bank_rsp #(
   input wire mshr_fwd_resv;
   input wire mshr_fwd_cancel;
   output wire rsp_fwd_ok;
+  input wire mshr_sfwd_resv;
+  output wire rsp_sfwd_ok;
 
   // DATA MESSAGE FROM P4
   input wire pipe_p4_rspd;
@@ -159,7 +163,7 @@ module cl2_bank_rsp #(
   // DATA PORT SCHEDULE
   // Bit k is set when the data port is taken k cycles from now. P4 reads
   // take cycles 4 and 5, early reads decided at P2 take 5 and 6, fills 1
-  // and 2.
+  // and 2, and snoop data forwards reserved at P3 take 2 and 3.
   reg [7:0] busy_q;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [7:0] busy_now;  // bit 0 is the current cycle and is not carried on
@@ -187,6 +191,10 @@ module cl2_bank_rsp #(
       busy_now[1] = 1'b1;
       busy_now[2] = 1'b1;
     end
+    if (mshr_sfwd_resv) begin
+      busy_now[2] = 1'b1;
+      busy_now[3] = 1'b1;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -199,6 +207,7 @@ module cl2_bank_rsp #(
 
   assign rsp_early_ok = !busy_q[5] && !busy_q[6];
   assign rsp_fwd_ok   = !busy_q[1] && !busy_q[2];
+  assign rsp_sfwd_ok  = !busy_q[2] && !busy_q[3];
   assign rsp_busy     = busy_q;
 
   // MESSAGES WAITING FOR THEIR DATA

@@ -30,11 +30,12 @@ module cl2_bank_srsp (
     mshr_inpipe,
     snp_core_busy,
     snp_busy_line_flat,
-    snp_last,
-    req_core_p4,
-    req_opcode_p4,
+    snp_last_p3,
+    req_opcode_p3,
     mshr_sfwd_ok,
+    req_core_p4,
     srp_write_p3,
+    srp_sfwd_p3,
     srp_go_p4,
     srp_retry_p4,
     srp_retry_release_p4,
@@ -99,15 +100,16 @@ module cl2_bank_srsp (
   input wire [CL2_MSHRS-1:0] mshr_inpipe;
   input wire [CL2_NCORE-1:0] snp_core_busy;
   input wire [CL2_NCORE*CL2_LA_W-1:0] snp_busy_line_flat;
-  input wire snp_last;
 
-  // REQUESTER OF AN MSHR SNOOP
-  input wire [CL2_CORE_W-1:0] req_core_p4;
-  input wire [CL2_REQ_OP_W-1:0] req_opcode_p4;
+  // SNOOP DATA FORWARDING
+  input wire snp_last_p3;
+  input wire [CL2_REQ_OP_W-1:0] req_opcode_p3;
   input wire mshr_sfwd_ok;
+  input wire [CL2_CORE_W-1:0] req_core_p4;
 
-  // DATA ARRAY WRITE, DECIDED AT P3 FOR THE P4 SLOT
+  // DATA ARRAY WRITE AND FORWARD, DECIDED AT P3
   output wire srp_write_p3;
+  output wire srp_sfwd_p3;  // reserves the forward path
 
   // OUTCOMES AT P4
   output wire srp_go_p4;  // the message takes effect
@@ -163,14 +165,31 @@ module cl2_bank_srsp (
 
   assign srp_write_p3 = (wb_write_p3 || msnp_write_p3) && !retry_p3;
 
+  // The last response to a snooping ReadShared or ReadUnique that brings the
+  // owner's data answers the requester through the forward path. The path is
+  // reserved here and is then always used at P4.
+  wire req_rs_p3 = (req_opcode_p3 == CL2_REQ_READ_SHARED);
+  wire req_ru_p3 = (req_opcode_p3 == CL2_REQ_READ_UNIQUE);
+  reg  sfwd_q;
+  reg  req_rs_q;
+
+  assign srp_sfwd_p3 = msnp_write_p3 && !retry_p3 && snp_last_p3 && (req_rs_p3 || req_ru_p3) &&
+      mshr_sfwd_ok;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_write_p4 <= 1'b0;
       retry_q     <= 1'b0;
+      sfwd_q      <= 1'b0;
     end else begin
       wb_write_p4 <= wb_write_p3 && !retry_p3;
       retry_q     <= retry_p3;
+      sfwd_q      <= srp_sfwd_p3;
     end
+  end
+
+  always @(posedge clk) begin
+    req_rs_q <= req_rs_p3;
   end
 
   // HELD WBACK STATE
@@ -221,18 +240,15 @@ module cl2_bank_srsp (
   assign leave_dir_p4[CL2_DIR_DIRTY] = hdir_p4[CL2_DIR_DIRTY] || wb_write_p4 || sr_msnp_write_p4;
   assign srp_dir_we_p4 = (sr_msnp_p4 && hit_p4) || (sr_wb_tag_p4 && sr_holder_p4);
 
-  // SNOOP DATA FORWARDING
-  // The last response to a snooping ReadShared or ReadUnique that brings the
-  // owner's data answers the requester at once. The directory takes the
-  // requester's grant on top of the owner's change, as a replay would.
+  // DIRECTORY OF A FORWARDING RESPONSE
+  // The requester's grant goes on top of the owner's change, as a replay
+  // would make it.
   wire [CL2_NCORE-1:0] req_bit_p4 = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << req_core_p4;
   wire [CL2_NCORE-1:0] left_owner_bit_p4 = leave_dir_p4[CL2_DIR_OWNER_V] ?
       ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << owner_p4) : {CL2_NCORE{1'b0}};
   wire [CL2_NCORE-1:0] left_others_p4 = (leave_dir_p4[CL2_DIR_SHARER_LSB+:CL2_NCORE] |
       left_owner_bit_p4) & ~req_bit_p4;
-  wire req_rs_p4 = (req_opcode_p4 == CL2_REQ_READ_SHARED);
-  wire req_ru_p4 = (req_opcode_p4 == CL2_REQ_READ_UNIQUE);
-  wire fwd_shared_p4 = req_rs_p4 && |left_others_p4;
+  wire fwd_shared_p4 = req_rs_q && |left_others_p4;
   wire [CL2_DIR_W-1:0] fwd_dir_p4;
 
   assign fwd_dir_p4[CL2_DIR_SHARER_LSB+:CL2_NCORE] = fwd_shared_p4 ?
@@ -241,8 +257,7 @@ module cl2_bank_srsp (
   assign fwd_dir_p4[CL2_DIR_OWNER_LSB+:CL2_CORE_W] = fwd_shared_p4 ? owner_p4 : req_core_p4;
   assign fwd_dir_p4[CL2_DIR_DIRTY] = leave_dir_p4[CL2_DIR_DIRTY];
 
-  assign srp_sfwd_p4 = srp_go_p4 && sr_msnp_write_p4 && snp_last && (req_rs_p4 || req_ru_p4) &&
-      mshr_sfwd_ok;
+  assign srp_sfwd_p4 = sfwd_q;
   assign srp_sfwd_opcode_p4 = fwd_shared_p4 ? CL2_RSP_DATA_SHARED : CL2_RSP_DATA_UNIQUE;
   assign srp_dir_p4 = srp_sfwd_p4 ? fwd_dir_p4 : leave_dir_p4;
 

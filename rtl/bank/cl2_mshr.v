@@ -102,6 +102,7 @@ module cl2_mshr #(
     mshr_fill_err,
     mshr_fill_err_line,
     rsp_fwd_ok,
+    rsp_sfwd_ok,
     arb_fwd_slot_ok,
     mshr_fwd_query_dest,
     mshr_src_flat,
@@ -116,9 +117,12 @@ module cl2_mshr #(
     mshr_fwd_crit,
     mshr_fwd_line,
     mshr_fwd_opcode,
-    pipe_p4_sfwd_idx,
+    pipe_p3_sfwd_idx,
     mshr_sfwd_opcode,
     mshr_sfwd_ok,
+    pipe_p3_sfwd,
+    mshr_sfwd_resv,
+    pipe_p4_sfwd_idx,
     pipe_p4_sfwd,
     pipe_p4_sfwd_opcode,
     pipe_p4_sfwd_data
@@ -249,6 +253,7 @@ module cl2_mshr #(
 
   // FILL FORWARDING
   input wire rsp_fwd_ok;
+  input wire rsp_sfwd_ok;  // the data port is free two and three cycles on
   input wire arb_fwd_slot_ok;
   output wire [CL2_SRC_W-1:0] mshr_fwd_query_dest;
   output wire [CL2_MSHRS*CL2_SRC_W-1:0] mshr_src_flat;
@@ -265,11 +270,15 @@ module cl2_mshr #(
   output wire [CL2_RSP_OP_W-1:0] mshr_fwd_opcode;
 
   // SNOOP DATA FORWARDING
-  // The snoop response at P4 that completes a snooping hit's snoops sends
-  // its data through the forward path, and the MSHR retires at that P4.
-  input wire [CL2_MSHR_W-1:0] pipe_p4_sfwd_idx;
+  // A snoop response that completes a snooping hit's snoops reserves the
+  // forward path at P3, loads it with its data at P4 and sends in the two
+  // cycles after. The MSHR retires at that P4.
+  input wire [CL2_MSHR_W-1:0] pipe_p3_sfwd_idx;
   output wire [CL2_REQ_OP_W-1:0] mshr_sfwd_opcode;
   output wire mshr_sfwd_ok;
+  input wire pipe_p3_sfwd;
+  output wire mshr_sfwd_resv;
+  input wire [CL2_MSHR_W-1:0] pipe_p4_sfwd_idx;
   input wire pipe_p4_sfwd;
   input wire [CL2_RSP_OP_W-1:0] pipe_p4_sfwd_opcode;
   input wire [CL2_LINE_W-1:0] pipe_p4_sfwd_data;
@@ -386,9 +395,9 @@ module cl2_mshr #(
 
   // FILL FORWARDING
   // A fill is armed on its first beat and goes with the second. A snoop
-  // response is armed at its P4 with the whole line and goes in the next
-  // cycle. A fill that could arm takes the slot query, so a snoop response
-  // in the same cycle completes through its MSHR instead.
+  // response reserves at its P3, is loaded with the whole line at its P4
+  // and goes in the next cycle. A fill that could arm takes the slot query,
+  // so a snoop response in that cycle completes through its MSHR instead.
   reg fwd_q;
   reg fwd_snoop_q;
   reg [CL2_MSHR_W-1:0] fwd_mshr_q;
@@ -409,7 +418,7 @@ module cl2_mshr #(
   wire r_join_now = pipe_p4_join && (pipe_p4_join_mshr == axm_r_mshr);
   wire fill_cand = axm_r_valid && !axm_r_err && !axm_r_last && r_entry_ok && !r_join_now && !fwd_q;
   wire fwd_arm = fill_cand && rsp_fwd_ok && arb_fwd_slot_ok;
-  wire sfwd_ok = !fill_cand && !fwd_q && rsp_fwd_ok && arb_fwd_slot_ok;
+  wire sfwd_ok = !fill_cand && !fwd_q && rsp_sfwd_ok && arb_fwd_slot_ok;
   wire fwd_go = fwd_q && (fwd_snoop_q || (axm_r_valid && (axm_r_mshr == fwd_mshr_q) && !axm_r_err));
   wire [CL2_MSHR_W-1:0] arm_mshr = pipe_p4_sfwd ? pipe_p4_sfwd_idx : axm_r_mshr;
   wire sfwd_crit = crit_q[pipe_p4_sfwd_idx];
@@ -445,8 +454,9 @@ module cl2_mshr #(
     end
   end
 
-  assign mshr_fwd_resv       = fwd_arm || pipe_p4_sfwd;
-  assign mshr_fwd_query_dest = fill_cand ? src_q[axm_r_mshr] : src_q[pipe_p4_sfwd_idx];
+  assign mshr_fwd_resv       = fwd_arm;
+  assign mshr_sfwd_resv      = pipe_p3_sfwd;
+  assign mshr_fwd_query_dest = fill_cand ? src_q[axm_r_mshr] : src_q[pipe_p3_sfwd_idx];
   assign mshr_fwd_cancel     = fwd_q && !fwd_go;
   assign mshr_fwd_go         = fwd_go;
   assign mshr_fwd_data0      = fwd_data0_q;
@@ -458,7 +468,7 @@ module cl2_mshr #(
   assign mshr_fwd_line       = fwd_line_q;
   assign mshr_fwd_opcode     = fwd_opcode_q;
   assign mshr_sfwd_ok        = sfwd_ok;
-  assign mshr_sfwd_opcode    = opcode_q[pipe_p4_sfwd_idx];
+  assign mshr_sfwd_opcode    = opcode_q[pipe_p3_sfwd_idx];
 
   // AXI READ REGISTER
   reg                   ar_v_q;

@@ -16,7 +16,9 @@ module cl2_snoop #(
     pipe_p4_snp_close_idx,
     pipe_p4_snp_finish,
     pipe_p4_core,
-    snp_last,
+    pipe_p3_snp_idx,
+    pipe_p3_core,
+    snp_last_p3,
     snp_done_v,
     snp_done_idx,
     snp_query_line,
@@ -54,7 +56,9 @@ module cl2_snoop #(
   input wire [CL2_STAG_IDX_W-1:0] pipe_p4_snp_close_idx;
   input wire pipe_p4_snp_finish;  // the closing response completes the entry at P4
   input wire [CL2_CORE_W-1:0] pipe_p4_core;
-  output wire snp_last;  // the entry at the close index waits for this core only
+  input wire [CL2_STAG_IDX_W-1:0] pipe_p3_snp_idx;
+  input wire [CL2_CORE_W-1:0] pipe_p3_core;
+  output wire snp_last_p3;  // the entry waits for this core only
 
   // COMPLETION
   output wire snp_done_v;
@@ -209,11 +213,14 @@ module cl2_snoop #(
   wire [CL2_NCORE-1:0] core_bit = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << pipe_p4_core;
   wire [CL2_NCORE-1:0] send_bit = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << send_core;
 
-  // LAST RESPONSE AT P4
-  wire [CL2_NCORE-1:0] close_left = (pending_q[pipe_p4_snp_close_idx] |
-      outst_q[pipe_p4_snp_close_idx]) & ~core_bit;
+  // LAST RESPONSE
+  // Asked at P3. An entry only loses targets until the response reaches P4,
+  // so a last response at P3 is still the last one at P4.
+  wire [CL2_NCORE-1:0] p3_core_bit = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << pipe_p3_core;
+  wire [CL2_NCORE-1:0] p3_left = (pending_q[pipe_p3_snp_idx] | outst_q[pipe_p3_snp_idx]) &
+      ~p3_core_bit;
 
-  assign snp_last = valid_q[pipe_p4_snp_close_idx] && (close_left == {CL2_NCORE{1'b0}});
+  assign snp_last_p3 = valid_q[pipe_p3_snp_idx] && (p3_left == {CL2_NCORE{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
