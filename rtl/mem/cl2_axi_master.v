@@ -484,12 +484,13 @@ module cl2_axi_master #(
   assign aw_room = !awq_valid_next[1] && (order_count_next != ORDER_FULL);
 
   // READ ID FREE LIST
-  // The lowest free ID is staged one cycle ahead so ARID comes from a flop.
+  // The lowest free ID is staged one cycle ahead and is taken when an AR is
+  // loaded into the port register.
   reg [IDS-1:0] read_free_q;
   reg [CL2_AXI_ID_W-1:0] read_id_q;
   reg read_id_valid_q;
-  wire ar_fire = m_axi_arvalid && m_axi_arready;
-  wire read_stage = !read_id_valid_q || ar_fire;
+  wire ar_load;
+  wire read_stage = !read_id_valid_q || ar_load;
   wire [CL2_AXI_ID_W-1:0] read_first_free = first_set(read_free_q);
   wire read_any_free = |read_free_q;
   wire [IDS-1:0] read_stage_mask = (read_stage && read_any_free) ? id_bit(
@@ -516,10 +517,9 @@ module cl2_axi_master #(
   // outstanding writes to its line and is not issued until all their Bs
   // have arrived. Later writes never block it.
   //
-  // A request that finds its queue empty is offered to the port in the
-  // cycle it arrives, so a miss reaches ARVALID in the cycle its bank raises
-  // bank_ar_valid. If the port does not take it, it is captured like any
-  // other request and offered again from the head.
+  // A request that finds its queue empty may go straight into the port
+  // register in the cycle it arrives. Otherwise it is captured like any
+  // other request and loaded later from the head.
   wire [NBANK-1:0] ar_push = bank_ar_valid & axm_ar_ready;
   wire [NBANK-1:0] ar_eligible;
   wire [NBANK*CL2_LA_W-1:0] arq_head_line;
@@ -597,33 +597,20 @@ module cl2_axi_master #(
 
   assign axm_ar_ready = ar_ready_q;
 
-  // AR PORT
-  // The heads are muxed straight onto the port. A presented AR stays
-  // selected until it is taken, because the other head may become eligible
-  // meanwhile. Note that ARVALID and ARADDR depend on the write table
-  // compare of an arriving request, which is the longest path to the port.
+  // AR SELECT
   wire ar_select;
 
   generate
     if (NBANK > 1) begin : g_ar_two
-      reg locked_q;
-      reg locked_bank_q;
       reg priority_q;
 
-      assign ar_select = locked_q ? locked_bank_q
-          : (ar_eligible[1] && (!ar_eligible[0] || priority_q));
+      assign ar_select = ar_eligible[1] && (!ar_eligible[0] || priority_q);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          locked_q      <= 1'b0;
-          locked_bank_q <= 1'b0;
-          priority_q    <= 1'b0;
-        end else begin
-          locked_q      <= m_axi_arvalid && !m_axi_arready;
-          locked_bank_q <= ar_select;
-          if (ar_fire) begin
-            priority_q <= !ar_select;
-          end
+          priority_q <= 1'b0;
+        end else if (ar_load) begin
+          priority_q <= !ar_select;
         end
       end
     end else begin : g_ar_one
@@ -635,16 +622,45 @@ module cl2_axi_master #(
   wire ar_half = arq_head_half[ar_select];
   wire [CL2_MSHR_W-1:0] ar_mshr = arq_head_mshr[ar_select*CL2_MSHR_W+:CL2_MSHR_W];
 
+  // AR PORT REGISTER
+  // ARVALID, ARID and ARADDR come straight from flops. The register reloads
+  // in the cycle its AR is taken, so a port issues one AR per cycle.
+  reg ar_valid_q;
+  reg [CL2_AXI_ID_W-1:0] ar_id_q;
+  reg [CL2_LA_W-1:0] ar_line_q;
+  reg ar_half_q;
+  wire ar_fire = ar_valid_q && m_axi_arready;
+
+  assign ar_load = (!ar_valid_q || m_axi_arready) && read_id_valid_q && (|ar_eligible);
+
   always @* begin : ar_pop_decode
     integer bank_index;
     for (bank_index = 0; bank_index < NBANK; bank_index = bank_index + 1) begin
-      ar_pop[bank_index] = ar_fire && (ar_select == bank_index[0]);
+      ar_pop[bank_index] = ar_load && (ar_select == bank_index[0]);
     end
   end
 
-  assign m_axi_arvalid = read_id_valid_q && (|ar_eligible);
-  assign m_axi_arid    = read_id_q;
-  assign m_axi_araddr  = {ar_line, ar_half, {(CL2_OFFSET_W - 1) {1'b0}}};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+    end else if (ar_fire) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_load) begin
+      ar_id_q   <= read_id_q;
+      ar_line_q <= ar_line;
+      ar_half_q <= ar_half;
+    end
+  end
+
+  assign m_axi_arvalid = ar_valid_q;
+  assign m_axi_arid    = ar_id_q;
+  assign m_axi_araddr  = {ar_line_q, ar_half_q, {(CL2_OFFSET_W - 1) {1'b0}}};
   assign m_axi_arlen   = AXI_LEN_LINE;
   assign m_axi_arsize  = AXI_SIZE_BEAT;
   assign m_axi_arburst = CL2_AXI_WRAP;
@@ -652,15 +668,15 @@ module cl2_axi_master #(
   assign m_axi_arprot  = AXI_PROT_MEM;
 
   // READ ID TABLE
-  // Written at AR time with the owner of the ID. The beat bit gives the
-  // half of each R beat, since a WRAP burst starts at the critical half.
+  // Written when the AR is loaded into the port register. The beat bit gives
+  // the half of each R beat, since a WRAP burst starts at the critical half.
   reg id_bank_q[0:IDS-1];
   reg [CL2_MSHR_W-1:0] id_mshr_q[0:IDS-1];
   reg id_half_q[0:IDS-1];
   reg [IDS-1:0] id_beat_q;
 
   always @(posedge clk) begin
-    if (ar_fire) begin
+    if (ar_load) begin
       id_bank_q[read_id_q] <= ar_select;
       id_mshr_q[read_id_q] <= ar_mshr;
       id_half_q[read_id_q] <= ar_half;

@@ -735,8 +735,9 @@ module axi_master_tb;
   endtask
 
   task automatic run_dr13();
-    // Both banks raise bank_ar_valid in the same cycle. The first AR must be
-    // on the port in that cycle, the second one cycle later.
+    // Both banks raise bank_ar_valid in the same cycle. The AR port register
+    // puts the first AR on the port in the next cycle and the second one
+    // cycle after it.
     ar_ready_pct = 100;
     for (int round = 0; round < 20; round++) begin
       longint raised;
@@ -769,10 +770,10 @@ module axi_master_tb;
       else if (round < 3)
         $display("dr13 round %0d: bank_ar_valid in cycle %0d, AR +%0d", round, raised, first);
       if (NBANK > 1) begin
-        if (!((first == 0 && second == 1) || (first == 1 && second == 0)))
-          mismatch($sformatf("dr13: AR cycles +%0d and +%0d, expected +0 and +1", first, second));
-      end else if (first != 0) begin
-        mismatch($sformatf("dr13: AR cycle +%0d, expected +0", first));
+        if (!((first == 1 && second == 2) || (first == 2 && second == 1)))
+          mismatch($sformatf("dr13: AR cycles +%0d and +%0d, expected +1 and +2", first, second));
+      end else if (first != 1) begin
+        mismatch($sformatf("dr13: AR cycle +%0d, expected +1", first));
       end
     end
     wait_quiet(5000);
