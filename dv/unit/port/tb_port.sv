@@ -365,6 +365,7 @@ module tb_port;
   int rsp_beats[N];
   int hit_latency_min;
   int hit_latency_max;
+  int hit_latency_count;
   int total_requests;
   int total_responses;
   int total_snoops;
@@ -435,6 +436,7 @@ module tb_port;
           latency = cycle - r.sent;
           if (latency < hit_latency_min) hit_latency_min = latency;
           if (latency > hit_latency_max) hit_latency_max = latency;
+          hit_latency_count++;
           if (latency < HIT_CYCLES)
             fail($sformatf("core %0d response after %0d cycles", c, latency));
           if (r.opcode == REQ_CU) begin
@@ -862,6 +864,7 @@ module tb_port;
     passed = 0;
     hit_latency_min = 1 << 30;
     hit_latency_max = 0;
+    hit_latency_count = 0;
     core_ready = '0;
     req_valid = '0;
     srsp_valid = '0;
@@ -1033,10 +1036,12 @@ module tb_port;
     $display(
         "port: %0d requests, %0d responses, %0d snoops, %0d snoop responses and writebacks, %0d acks in %0d cycles",
         total_requests, total_responses, total_snoops, total_srsp, total_acks, cycles);
-    $display(
-        "port: directed hit %0d cycles to P0, %0d to the first beat; loaded first beat %0d..%0d cycles",
-        directed_p0 - directed_sent, directed_first - directed_sent, hit_latency_min,
-        hit_latency_max);
+    $display("port: directed hit %0d cycles to P0, %0d to the first beat",
+             directed_p0 - directed_sent, directed_first - directed_sent);
+    // Flood runs send no requests, so they have no loaded figure.
+    if (hit_latency_count > 0)
+      $display("port: loaded first beat %0d..%0d cycles over %0d responses", hit_latency_min,
+               hit_latency_max, hit_latency_count);
     if (flood == "srsp") begin
       int least;
       least = flood_messages;
