@@ -111,40 +111,62 @@ module cl2_bank_arb #(
   wire nonread_p0 = arb_pick_valid && (arb_pick_install || arb_pick_srsp);
 
   // ROTATING PICKS
-  function [CL2_MSHR_W:0] pick32;
+  // One-hot first set bit at or above the pointer, wrapping to the bottom.
+  // The prefix OR is built in log steps to keep the pick shallow.
+  function [CL2_MSHRS-1:0] first32;
     input [CL2_MSHRS-1:0] vector;
     input [CL2_MSHR_W-1:0] start;
+    reg [CL2_MSHRS-1:0] upper;
+    reg [CL2_MSHRS-1:0] pool;
+    reg [CL2_MSHRS-1:0] below;
+    integer step;
+    begin
+      upper = vector & ({CL2_MSHRS{1'b1}} << start);
+      pool  = (upper != {CL2_MSHRS{1'b0}}) ? upper : vector;
+      below = pool << 1;
+      for (step = 1; step < CL2_MSHRS; step = step * 2) begin
+        below = below | (below << step);
+      end
+      first32 = pool & ~below;
+    end
+  endfunction
+
+  function [CL2_NCORE-1:0] first8;
+    input [CL2_NCORE-1:0] vector;
+    input [CL2_CORE_W-1:0] start;
+    reg [CL2_NCORE-1:0] upper;
+    reg [CL2_NCORE-1:0] pool;
+    reg [CL2_NCORE-1:0] below;
+    integer step;
+    begin
+      upper = vector & ({CL2_NCORE{1'b1}} << start);
+      pool  = (upper != {CL2_NCORE{1'b0}}) ? upper : vector;
+      below = pool << 1;
+      for (step = 1; step < CL2_NCORE; step = step * 2) begin
+        below = below | (below << step);
+      end
+      first8 = pool & ~below;
+    end
+  endfunction
+
+  function [CL2_MSHR_W-1:0] index32;
+    input [CL2_MSHRS-1:0] onehot;
     integer k;
     begin
-      pick32 = {(CL2_MSHR_W + 1) {1'b0}};
-      for (k = CL2_MSHRS - 1; k >= 0; k = k - 1) begin
-        if (vector[k]) begin
-          pick32 = {1'b1, k[CL2_MSHR_W-1:0]};
-        end
-      end
-      for (k = CL2_MSHRS - 1; k >= 0; k = k - 1) begin
-        if (vector[k] && (k[CL2_MSHR_W-1:0] >= start)) begin
-          pick32 = {1'b1, k[CL2_MSHR_W-1:0]};
-        end
+      index32 = {CL2_MSHR_W{1'b0}};
+      for (k = 0; k < CL2_MSHRS; k = k + 1) begin
+        index32 = index32 | (onehot[k] ? k[CL2_MSHR_W-1:0] : {CL2_MSHR_W{1'b0}});
       end
     end
   endfunction
 
-  function [CL2_CORE_W:0] pick8;
-    input [CL2_NCORE-1:0] vector;
-    input [CL2_CORE_W-1:0] start;
+  function [CL2_CORE_W-1:0] index8;
+    input [CL2_NCORE-1:0] onehot;
     integer k;
     begin
-      pick8 = {(CL2_CORE_W + 1) {1'b0}};
-      for (k = CL2_NCORE - 1; k >= 0; k = k - 1) begin
-        if (vector[k]) begin
-          pick8 = {1'b1, k[CL2_CORE_W-1:0]};
-        end
-      end
-      for (k = CL2_NCORE - 1; k >= 0; k = k - 1) begin
-        if (vector[k] && (k[CL2_CORE_W-1:0] >= start)) begin
-          pick8 = {1'b1, k[CL2_CORE_W-1:0]};
-        end
+      index8 = {CL2_CORE_W{1'b0}};
+      for (k = 0; k < CL2_NCORE; k = k + 1) begin
+        index8 = index8 | (onehot[k] ? k[CL2_CORE_W-1:0] : {CL2_CORE_W{1'b0}});
       end
     end
   endfunction
@@ -154,64 +176,98 @@ module cl2_bank_arb #(
   // P0, an MSHR operation at its pick, a forwarded fill when armed and a
   // WriteBack or Evict at its pick. An operation that parks at P4 gives its
   // slot back, so a parked request never holds one that a WbAck needs.
+  //
+  // The slots taken by this cycle's picks and forwarded fills are held one
+  // cycle in pick_taken_q and fwd_taken_q before they leave avail_q, so the
+  // pick does not feed the counter adders. The free count is avail_q less
+  // both, which equals the count that would be registered directly.
   reg [2:0] avail_q[0:CL2_NSRC-1];
+  reg [CL2_NSRC-1:0] pick_taken_q;
+  reg [CL2_NSRC-1:0] fwd_taken_q;
+  reg [2:0] avail_free[0:CL2_NSRC-1];
   reg [2:0] avail_p0[0:CL2_NSRC-1];
-  reg [2:0] avail_mid[0:CL2_NSRC-1];
-  reg [2:0] avail_next[0:CL2_NSRC-1];
+  reg [2:0] avail_back[0:CL2_NSRC-1];
+  reg [CL2_NSRC-1:0] req_p0;
   reg [CL2_NSRC-1:0] slot_ok;
+  reg [CL2_NSRC-1:0] fwd_ok;
+  reg [CL2_NSRC-1:0] pick_take;
+  reg [CL2_NSRC-1:0] fwd_take;
+  reg [CL2_NSRC-1:0] query_dest;
   reg [CL2_MSHRS-1:0] mshr_slot_ok;
+  reg [CL2_MSHRS-1:0] src_is[0:CL2_NSRC-1];  // MSHR k answers destination d
   wire r_take;
-  wire [CL2_MSHR_W-1:0] r_take_mshr;
+  wire [CL2_MSHRS-1:0] r_take_onehot;
   wire wb_take;
   wire [CL2_CORE_W-1:0] wb_take_core;
   wire [CL2_SRC_W-1:0] drop_src = mshr_src_flat[arb_pick_mshr*CL2_SRC_W+:CL2_SRC_W];
-  wire [CL2_SRC_W-1:0] take_src = mshr_src_flat[r_take_mshr*CL2_SRC_W+:CL2_SRC_W];
+  wire slot_tight = !read_p0;  // a request may still arrive in the next cycle
   integer d;
+  integer k;
+
+  always @(*) begin
+    for (d = 0; d < CL2_NSRC; d = d + 1) begin
+      for (k = 0; k < CL2_MSHRS; k = k + 1) begin
+        src_is[d][k] = mshr_src_flat[k*CL2_SRC_W+:CL2_SRC_W] == d[CL2_SRC_W-1:0];
+      end
+    end
+  end
 
   // Slots promised by the registered eligibility stay free for the request
   // that may arrive in the next cycle.
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
-      avail_p0[d] = avail_q[d];
-      if (xbar_req_valid && (xbar_req_src == d[CL2_SRC_W-1:0])) begin
-        avail_p0[d] = avail_p0[d] - 3'd1;
+      avail_free[d] = avail_q[d] - {2'd0, pick_taken_q[d]} - {2'd0, fwd_taken_q[d]};
+      req_p0[d] = xbar_req_valid && (xbar_req_src == d[CL2_SRC_W-1:0]);
+      avail_p0[d] = avail_free[d] - {2'd0, req_p0[d]};
+      if (req_p0[d]) begin
+        slot_ok[d] = avail_free[d] > 3'd1;
+      end else if (slot_tight && bank_src_ok[d]) begin
+        slot_ok[d] = avail_free[d] > 3'd1;
+      end else begin
+        slot_ok[d] = avail_free[d] > 3'd0;
       end
-      slot_ok[d] = (avail_p0[d] > ((!read_p0 && bank_src_ok[d]) ? 3'd1 : 3'd0));
     end
-    for (d = 0; d < CL2_MSHRS; d = d + 1) begin
-      mshr_slot_ok[d] = slot_ok[mshr_src_flat[d*CL2_SRC_W+:CL2_SRC_W]];
-    end
-  end
-
-  always @(*) begin
-    for (d = 0; d < CL2_NSRC; d = d + 1) begin
-      avail_mid[d] = avail_p0[d];
-      if (r_take && (take_src == d[CL2_SRC_W-1:0])) begin
-        avail_mid[d] = avail_mid[d] - 3'd1;
-      end
-      if (wb_take && (wb_take_core == d[CL2_CORE_W-1:0]) && (d < CL2_NCORE)) begin
-        avail_mid[d] = avail_mid[d] - 3'd1;
+    for (k = 0; k < CL2_MSHRS; k = k + 1) begin
+      mshr_slot_ok[k] = 1'b0;
+      for (d = 0; d < CL2_NSRC; d = d + 1) begin
+        mshr_slot_ok[k] = mshr_slot_ok[k] | (slot_ok[d] && src_is[d][k]);
       end
     end
   end
 
+  // Slots taken by this cycle's pick, and the check for a forwarded fill
+  // against what the pick leaves.
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
-      avail_next[d] = avail_mid[d];
-      if (mshr_fwd_resv && (mshr_fwd_query_dest == d[CL2_SRC_W-1:0])) begin
-        avail_next[d] = avail_next[d] - 3'd1;
+      pick_take[d] = (r_take && ((r_take_onehot & src_is[d]) != {CL2_MSHRS{1'b0}})) ||
+          (wb_take && (d < CL2_NCORE) && (wb_take_core == d[CL2_CORE_W-1:0]));
+      if (pick_take[d]) begin
+        fwd_ok[d] = avail_p0[d] > ((slot_tight && bank_src_ok[d]) ? 3'd2 : 3'd1);
+      end else begin
+        fwd_ok[d] = avail_p0[d] > ((slot_tight && bank_src_ok[d]) ? 3'd1 : 3'd0);
       end
+      query_dest[d] = mshr_fwd_query_dest == d[CL2_SRC_W-1:0];
+      fwd_take[d]   = mshr_fwd_resv && query_dest[d];
+    end
+  end
+
+  assign arb_fwd_slot_ok = (fwd_ok & query_dest) != {CL2_NSRC{1'b0}};
+
+  // Slots given back this cycle
+  always @(*) begin
+    for (d = 0; d < CL2_NSRC; d = d + 1) begin
+      avail_back[d] = avail_p0[d];
       if (pipe_p0_drop && (drop_src == d[CL2_SRC_W-1:0])) begin
-        avail_next[d] = avail_next[d] + 3'd1;
+        avail_back[d] = avail_back[d] + 3'd1;
       end
       if (mshr_fwd_cancel && (mshr_fwd_dest == d[CL2_SRC_W-1:0])) begin
-        avail_next[d] = avail_next[d] + 3'd1;
+        avail_back[d] = avail_back[d] + 3'd1;
       end
       if (pipe_p4_release_slot && (pipe_p4_release_dest == d[CL2_SRC_W-1:0])) begin
-        avail_next[d] = avail_next[d] + 3'd1;
+        avail_back[d] = avail_back[d] + 3'd1;
       end
       if (xbar_rsp_free[d]) begin
-        avail_next[d] = avail_next[d] + 3'd1;
+        avail_back[d] = avail_back[d] + 3'd1;
       end
     end
   end
@@ -221,34 +277,40 @@ module cl2_bank_arb #(
     for (gs = 0; gs < CL2_NSRC; gs = gs + 1) begin : g_slot
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          avail_q[gs] <= SLOTS;
+          avail_q[gs]      <= SLOTS;
+          pick_taken_q[gs] <= 1'b0;
+          fwd_taken_q[gs]  <= 1'b0;
         end else begin
-          avail_q[gs] <= avail_next[gs];
+          avail_q[gs]      <= avail_back[gs];
+          pick_taken_q[gs] <= pick_take[gs];
+          fwd_taken_q[gs]  <= fwd_take[gs];
         end
       end
     end
   endgenerate
 
-  // A forwarded fill is armed only while its destination has a slot left
-  // after every other reservation of the cycle.
-  assign arb_fwd_slot_ok = (avail_mid[mshr_fwd_query_dest] >
-      ((!read_p0 && bank_src_ok[mshr_fwd_query_dest]) ? 3'd1 : 3'd0));
-
   genvar g;
   generate
     for (g = 0; g < CL2_NSRC; g = g + 1) begin : g_avail
-      assign arb_rsp_avail_flat[g*3+:3] = avail_q[g];
+      assign arb_rsp_avail_flat[g*3+:3] = avail_free[g];
     end
   endgenerate
 
   // ELIGIBILITY
   // Sources 8 and 9 have no operations in this release and stay ineligible.
+  // A source stays eligible when the slots given back cover the ones taken
+  // by this cycle's pick and forwarded fill, compared without an adder.
   reg [CL2_NSRC-1:0] src_ok_next;
+  reg [CL2_NSRC-1:0] took_none;
+  reg [CL2_NSRC-1:0] took_one;
 
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
-      src_ok_next[d] = init_done && (d < CL2_NCORE) && (avail_next[d] != 3'd0) && mshr_free_ok &&
-          trk_free_ok;
+      took_none[d] = !pick_take[d] && !fwd_take[d];
+      took_one[d] = pick_take[d] != fwd_take[d];
+      src_ok_next[d] = init_done && (d < CL2_NCORE) && mshr_free_ok && trk_free_ok &&
+          ((took_none[d] && (avail_back[d] > 3'd0)) || (took_one[d] && (avail_back[d] > 3'd1)) ||
+           (avail_back[d] > 3'd2));
     end
   end
 
@@ -296,18 +358,23 @@ module cl2_bank_arb #(
   reg [1:0] turn_q;
   reg [1:0] wturn_q;
   wire [CL2_MSHRS-1:0] want_read = (mshr_want_replay | mshr_want_send) & mshr_slot_ok;
-  wire [CL2_MSHR_W:0] rpick = pick32(want_read, rptr_q);
-  wire read_work = rpick[CL2_MSHR_W];
+  wire [CL2_MSHRS-1:0] rpick_onehot = first32(want_read, rptr_q);
+  wire [CL2_MSHR_W-1:0] rpick = index32(rpick_onehot);
+  wire rpick_replay = (rpick_onehot & mshr_want_replay) != {CL2_MSHRS{1'b0}};
+  wire read_work = want_read != {CL2_MSHRS{1'b0}};
   wire req_turn = !read_work || (turn_q != TURN_LIMIT);
 
 
   // NON-READ PICK
   wire [CL2_MSHRS-1:0] inst_ok = mshr_want_install &
       ~(send_on_a ? ~mshr_lbsel : {CL2_MSHRS{1'b0}}) & ~(send_on_b ? mshr_lbsel : {CL2_MSHRS{1'b0}});
-  wire [CL2_MSHR_W:0] ipick = pick32(inst_ok, wptr_q);
+  wire [CL2_MSHR_W-1:0] ipick = index32(first32(inst_ok, wptr_q));
+  wire install_work = inst_ok != {CL2_MSHRS{1'b0}};
   wire [CL2_NCORE-1:0] wb_ok = wb_want & (~wb_need_ack | slot_ok[CL2_NCORE-1:0]);
-  wire [CL2_CORE_W:0] spick = pick8(wb_ok, sptr_q);
-  wire w_work = ipick[CL2_MSHR_W] || spick[CL2_CORE_W];
+  wire [CL2_NCORE-1:0] spick_onehot = first8(wb_ok, sptr_q);
+  wire [CL2_CORE_W-1:0] spick = index8(spick_onehot);
+  wire srsp_work = wb_ok != {CL2_NCORE{1'b0}};
+  wire w_work = install_work || srsp_work;
 
   // The next cycle is a read window unless P0 holds a read, a tag write takes
   // the next cycle, or non-read work waits and did not get this cycle.
@@ -315,20 +382,20 @@ module cl2_bank_arb #(
 
   assign bank_req_open = read_slot && req_turn;
   assign r_take        = read_slot && read_work;
-  assign r_take_mshr   = rpick[CL2_MSHR_W-1:0];
+  assign r_take_onehot = rpick_onehot;
 
   wire w_slot = init_done && !read_slot && !tag_blocked;
-  wire force_install = ipick[CL2_MSHR_W] && (wturn_q == TURN_LIMIT);
-  wire i_take = w_slot && ipick[CL2_MSHR_W] && (!spick[CL2_CORE_W] || force_install);
-  wire s_take = w_slot && spick[CL2_CORE_W] && !i_take;
+  wire force_install = install_work && (wturn_q == TURN_LIMIT);
+  wire i_take = w_slot && install_work && (!srsp_work || force_install);
+  wire s_take = w_slot && srsp_work && !i_take;
 
-  assign wb_take         = s_take && wb_need_ack[spick[CL2_CORE_W-1:0]];
-  assign wb_take_core    = spick[CL2_CORE_W-1:0];
+  assign wb_take         = s_take && ((spick_onehot & wb_need_ack) != {CL2_NCORE{1'b0}});
+  assign wb_take_core    = spick;
 
   assign arb_next_mshr_v = r_take || i_take;
-  assign arb_next_mshr   = r_take ? rpick[CL2_MSHR_W-1:0] : ipick[CL2_MSHR_W-1:0];
+  assign arb_next_mshr   = r_take ? rpick : ipick;
   assign arb_next_slot_v = s_take;
-  assign arb_next_slot   = spick[CL2_CORE_W-1:0];
+  assign arb_next_slot   = spick;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,18 +411,18 @@ module cl2_bank_arb #(
       wturn_q          <= 2'd0;
     end else begin
       arb_pick_valid   <= r_take || i_take || s_take;
-      arb_pick_replay  <= r_take && mshr_want_replay[rpick[CL2_MSHR_W-1:0]];
-      arb_pick_send    <= r_take && !mshr_want_replay[rpick[CL2_MSHR_W-1:0]];
+      arb_pick_replay  <= r_take && rpick_replay;
+      arb_pick_send    <= r_take && !rpick_replay;
       arb_pick_install <= i_take;
       arb_pick_srsp    <= s_take;
       if (r_take) begin
-        rptr_q <= rpick[CL2_MSHR_W-1:0] + 1'b1;
+        rptr_q <= rpick + 1'b1;
       end
       if (i_take) begin
-        wptr_q <= ipick[CL2_MSHR_W-1:0] + 1'b1;
+        wptr_q <= ipick + 1'b1;
       end
       if (s_take) begin
-        sptr_q <= spick[CL2_CORE_W-1:0] + 1'b1;
+        sptr_q <= spick + 1'b1;
       end
       // three of four read windows to new requests while MSHR work waits
       if (p0_send || (arb_pick_valid && arb_pick_replay && !pipe_p0_drop)) begin
@@ -366,7 +433,7 @@ module cl2_bank_arb #(
       // one of four non-read windows to installs while SRSP messages wait
       if (i_take) begin
         wturn_q <= 2'd0;
-      end else if (s_take && ipick[CL2_MSHR_W] && (wturn_q != TURN_LIMIT)) begin
+      end else if (s_take && install_work && (wturn_q != TURN_LIMIT)) begin
         wturn_q <= wturn_q + 2'd1;
       end
     end
