@@ -688,6 +688,283 @@ Library
 ports of the three bank tables above. ``cl2_top`` has exactly the ports and
 parameters of the interface document.
 
+Feature units
+-------------
+
+The far-atomic unit, the I/O-coherent port, maintenance, the scrubber, the
+prefetcher and the performance counters attach to the bank through the
+interfaces below. Operation codes are ``CL2_BOP_*`` (crossbar and bank
+requests, 3 bits) and ``CL2_MOP_*`` (maintenance, 3 bits) in
+``cl2_defs.vh``.
+
+Read-modify-write path
+~~~~~~~~~~~~~~~~~~~~~~
+
+One merge path per bank (``cl2_bank_rmw``) serves AMOs, I/O partial writes
+(``CL2_BOP_IO_MERGE``) and scrub rewrites. The operation holds its line's MSHR
+and the set interlock from P4 until its write is issued, so no younger
+operation reads the stale line.
+
+- The line is read in a read window at P4, like a hit. The corrected line
+  and the corrected and uncorrectable flags of each 64-bit word reach the
+  merge unit instead of the response port.
+- The merge unit has a fixed latency of two cycles and takes a new operation
+  in every cycle. It applies the AMO to its naturally aligned word, or the
+  strobed bytes of an I/O write, or nothing for a scrub, and registers the
+  new line.
+- The new line is written in the next write slot the arbiter grants to MSHR
+  work. Check bits are generated in the data array as for any write.
+- If any word of the line is uncorrectable, nothing is written, the line
+  stays as it was, the operation answers with ECC_ERR, and an uncorrectable
+  error is logged. Such a word is never re-encoded.
+
+The inputs are expected straight from registers: the line and its flags
+from the data array's read register, the operation fields from the bank's
+own. In the first cycle the unit selects the AMO operand, computes the low 32
+bits of the add and the compares, and merges the strobed bytes. In the second
+it finishes the upper half, picks the ALU result and places the word in the
+line. Splitting the 64-bit add and compares at bit 32 keeps both cycles well
+inside the 1739 ps period at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - ``cl2_bank_rmw`` port
+     - dir
+     - width
+     - meaning
+   * - ``rmw_in_valid``
+     - in
+     - 1
+     - line read for an RMW operation
+   * - ``rmw_in_kind``
+     - in
+     - 2
+     - 0 AMO, 1 byte merge, 2 scrub
+   * - ``rmw_in_mshr``
+     - in
+     - 5
+     - owning MSHR, returned unchanged
+   * - ``rmw_in_line``, ``rmw_in_uncorr``, ``rmw_in_corr``
+     - in
+     - 512, 8, 8
+     - corrected line, uncorrectable and corrected flag per word
+   * - ``rmw_in_amo_op``, ``_amo_size``, ``_offset``, ``_amo_data``
+     - in
+     - 4, 1, 6, 64
+     - AMO operation, 1 for 64 bits, byte offset in the line, operand
+   * - ``rmw_in_wdata``, ``rmw_in_wstrb``
+     - in
+     - 512, 64
+     - I/O write data and byte strobes
+   * - ``rmw_out_valid``, ``_kind``, ``_mshr``
+     - out
+     - 1, 2, 5
+     - two cycles after ``rmw_in_valid``
+   * - ``rmw_out_line``
+     - out
+     - 512
+     - line to write, ``rmw_in_line`` unchanged when ``rmw_out_write`` is 0
+   * - ``rmw_out_write``
+     - out
+     - 1
+     - the line must be written
+   * - ``rmw_out_err``
+     - out
+     - 2
+     - status for the requester (``CL2_STATUS_*``)
+   * - ``rmw_out_old``
+     - out
+     - 64
+     - AMO old value, sign-extended for 32 bits, 0 unless the AMO was
+       written
+
+We added ``rmw_in_corr`` because a scrub writes its line back only when a
+word was corrected. The outcome of each kind is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 14 36
+
+   * - kind
+     - condition
+     - status
+     - write
+   * - AMO
+     - offset not a multiple of the operand size
+     - BUS_ERR
+     - no, whatever the flags
+   * - AMO
+     - aligned, an uncorrectable word in the line
+     - ECC_ERR
+     - no
+   * - AMO
+     - aligned, no uncorrectable word
+     - OKAY
+     - yes, one word changed
+   * - byte merge
+     - an uncorrectable word in the line
+     - ECC_ERR
+     - no
+   * - byte merge
+     - no uncorrectable word
+     - OKAY
+     - yes, strobed bytes of ``rmw_in_wdata`` replace those of the line
+   * - scrub
+     - an uncorrectable word in the line
+     - ECC_ERR
+     - no
+   * - scrub
+     - no uncorrectable word
+     - OKAY
+     - only if a word was corrected, line unchanged
+
+A misaligned AMO gets BUS_ERR because the core turns it into an access
+fault, which the A extension allows for a misaligned AMO. It is decided on
+the address alone, so a misaligned AMO never reports ECC_ERR. A 32-bit AMO
+uses bits 31:0 of ``rmw_in_amo_data`` and changes only its four bytes. An
+uncorrectable word blocks the write even when the operation does not touch
+it, because the data array writes whole lines and would give that word fresh
+check bits.
+
+Maintenance port
+~~~~~~~~~~~~~~~~
+
+Each bank takes maintenance operations in its maintenance slot, one cycle in
+every ``CL2_MAINT_PERIOD``, and in any cycle in which the arbiter has nothing
+else to issue. The maintenance sequencer (``cl2_maint``, one for the block)
+and the bank's scrubber (``cl2_scrub``) share the port, the sequencer first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - signal
+     - at bank
+     - width
+     - meaning
+   * - ``mnt_req_valid``
+     - in
+     - 1
+     - operation offered, held until taken
+   * - ``mnt_req_op``
+     - in
+     - 3
+     - ``CL2_MOP_*``
+   * - ``mnt_req_line``
+     - in
+     - 38
+     - line address for the by-address operations
+   * - ``mnt_req_set``, ``mnt_req_way``
+     - in
+     - SET_W, 4
+     - row for the by-way operations
+   * - ``bank_mnt_take``
+     - out
+     - 1
+     - the operation enters P0 in this cycle
+   * - ``bank_mnt_done``, ``bank_mnt_status``
+     - out
+     - 1, 2
+     - operation finished (memory written where it had to be), status
+
+Scrubber
+~~~~~~~~
+
+Each bank has a patrol scrubber (``cl2_scrub``) that walks every row of its
+data array and offers one ``CL2_MOP_SCRUB_WAY`` operation per row on the
+maintenance port. Rows are taken in the order set 0 way 0, set 0 way 1, and
+so on to the last way of the last set, and the walk then starts again. A
+reset restarts it at set 0 way 0. At P4 the bank reads a valid way into the
+merge path as a scrub, so the line is written back only when a word was
+corrected, and an uncorrectable word is logged and left as it is. An invalid
+way, or a line that an MSHR or victim entry is working on, needs no scrub and
+is passed over.
+
+The scrubber waits for ``bank_init_done``. After that it offers an operation
+exactly ``ctl_scrub_interval`` cycles after the previous one was taken (the
+first one that long after ``bank_init_done`` rises), provided the port is
+free. An offer is held until the bank takes it. Writing 0 to the interval
+stops new offers, but an operation already offered stays on the port until
+it is taken. A full pass over the 8192 rows of a full-size bank takes
+8192 x ``ctl_scrub_interval`` cycles, so an interval of 65536 gives a pass
+in 0.93 s at 575 MHz.
+
+The port mux sits in the scrubber. The sequencer's operation goes to the
+bank whenever no scrub is already on the port, so the sequencer waits for
+at most one scrub operation. The sequencer never issues
+``CL2_MOP_SCRUB_WAY`` itself, and ``mnt_req_line`` always carries the
+sequencer's line. ``bank_mnt_done`` and ``bank_mnt_status`` carry no source,
+so the bank raises them only for the sequencer's operations and never for a
+scrub.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - ``cl2_scrub`` port
+     - dir
+     - width
+     - meaning
+   * - ``SETS``, ``INTERVAL_W``, ``PASS_W``
+     - param
+     -
+     - sets of the bank, interval width (24), pass counter width (16)
+   * - ``bank_init_done``
+     - in
+     - 1
+     - the bank has initialized its tags
+   * - ``ctl_scrub_interval``
+     - in
+     - ``INTERVAL_W``
+     - cycles between operations, 0 stops new offers
+   * - ``seq_req_valid``, ``_op``, ``_line``, ``_set``, ``_way``
+     - in
+     - 1, 3, 38, SET_W, 4
+     - the sequencer's operation, held until taken
+   * - ``scr_seq_take``
+     - out
+     - 1
+     - the sequencer's operation was taken in this cycle
+   * - ``mnt_req_valid``, ``_op``, ``_line``, ``_set``, ``_way``
+     - out
+     - 1, 3, 38, SET_W, 4
+     - the bank's maintenance port
+   * - ``bank_mnt_take``
+     - in
+     - 1
+     - the offered operation enters P0 in this cycle
+   * - ``scr_pass_count``
+     - out
+     - ``PASS_W``
+     - passes completed since reset, wrapping. It steps in the cycle after
+       the last row is taken.
+
+``bank_mnt_take`` only selects between precomputed values inside the
+scrubber, so it may arrive late in the cycle.
+
+I/O port and prefetcher at the crossbar
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The I/O port is request source 8 and the prefetcher source 9. Each presents
+one head per bank to the crossbar, as a core port adapter does, with the
+opcode widened to ``CL2_BOP_W``. An I/O write head also carries the line's
+data and byte strobes (512 and 64 bits), which the bank stores with the
+operation at P0. I/O operations are answered to destination 8 with
+``CL2_RSP_IO_DATA`` (two beats on the data port, critical half first) or
+``CL2_RSP_IO_DONE`` (control port). A prefetch gets no response. The
+prefetcher trains on demand misses (``bank_miss_valid``, ``_core``,
+``_line``, from P4) and sends to a bank only while that bank's MSHR count
+(``bank_mshr_used``, registered) is below its programmed threshold.
+
+Performance events
+~~~~~~~~~~~~~~~~~~
+
+Each bank drives ``bank_perf_event`` with one pulse per ``CL2_PEV_*`` event
+and cycle. The counter block counts them, the requests of each core and the
+AR and AW handshakes of each memory port.
+
 Budgets
 -------
 
