@@ -180,19 +180,28 @@ module cl2_bank_arb #(
   // The slots taken by this cycle's picks and forwarded fills are held one
   // cycle in pick_taken_q and fwd_taken_q before they leave avail_q, so the
   // pick does not feed the counter adders. The free count is avail_q less
-  // both, which equals the count that would be registered directly.
+  // both. The picks read free_one_q and free_two_q instead, which register
+  // whether that count is at least one or two, because the free count never
+  // exceeds the two slots of a destination.
   reg [2:0] avail_q[0:CL2_NSRC-1];
   reg [CL2_NSRC-1:0] pick_taken_q;
   reg [CL2_NSRC-1:0] fwd_taken_q;
+  reg [CL2_NSRC-1:0] free_one_q;
+  reg [CL2_NSRC-1:0] free_two_q;
   reg [2:0] avail_free[0:CL2_NSRC-1];
-  reg [2:0] avail_p0[0:CL2_NSRC-1];
   reg [2:0] avail_back[0:CL2_NSRC-1];
   reg [CL2_NSRC-1:0] req_p0;
-  reg [CL2_NSRC-1:0] slot_ok;
+  reg [CL2_NSRC-1:0] keep_one;  // a slot stays promised to the next request
+  reg [CL2_NCORE-1:0] slot_ok;  // WbAck slots at an SRSP pick
+  reg [CL2_NSRC-1:0] slot_ok_idle;
   reg [CL2_NSRC-1:0] fwd_ok;
   reg [CL2_NSRC-1:0] pick_take;
   reg [CL2_NSRC-1:0] fwd_take;
   reg [CL2_NSRC-1:0] query_dest;
+  reg [CL2_NSRC-1:0] took_none;
+  reg [CL2_NSRC-1:0] took_one;
+  reg [CL2_NSRC-1:0] one_next;
+  reg [CL2_NSRC-1:0] two_next;
   reg [CL2_MSHRS-1:0] mshr_slot_ok;
   reg [CL2_MSHRS-1:0] src_is[0:CL2_NSRC-1];  // MSHR k answers destination d
   wire r_take;
@@ -214,23 +223,24 @@ module cl2_bank_arb #(
 
   // Slots promised by the registered eligibility stay free for the request
   // that may arrive in the next cycle.
+  //
+  // A read window is only opened when P0 holds no read, so the read pick
+  // uses slot_ok_idle, which assumes exactly that and does not wait for the
+  // crossbar grant. Where P0 does hold a read the pick is not taken.
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
       avail_free[d] = avail_q[d] - {2'd0, pick_taken_q[d]} - {2'd0, fwd_taken_q[d]};
+      slot_ok_idle[d] = bank_src_ok[d] ? free_two_q[d] : free_one_q[d];
       req_p0[d] = xbar_req_valid && (xbar_req_src == d[CL2_SRC_W-1:0]);
-      avail_p0[d] = avail_free[d] - {2'd0, req_p0[d]};
-      if (req_p0[d]) begin
-        slot_ok[d] = avail_free[d] > 3'd1;
-      end else if (slot_tight && bank_src_ok[d]) begin
-        slot_ok[d] = avail_free[d] > 3'd1;
-      end else begin
-        slot_ok[d] = avail_free[d] > 3'd0;
-      end
+      keep_one[d] = req_p0[d] || (slot_tight && bank_src_ok[d]);
+    end
+    for (d = 0; d < CL2_NCORE; d = d + 1) begin
+      slot_ok[d] = keep_one[d] ? free_two_q[d] : free_one_q[d];
     end
     for (k = 0; k < CL2_MSHRS; k = k + 1) begin
       mshr_slot_ok[k] = 1'b0;
       for (d = 0; d < CL2_NSRC; d = d + 1) begin
-        mshr_slot_ok[k] = mshr_slot_ok[k] | (slot_ok[d] && src_is[d][k]);
+        mshr_slot_ok[k] = mshr_slot_ok[k] | (slot_ok_idle[d] && src_is[d][k]);
       end
     end
   end
@@ -242,9 +252,9 @@ module cl2_bank_arb #(
       pick_take[d] = (r_take && ((r_take_onehot & src_is[d]) != {CL2_MSHRS{1'b0}})) ||
           (wb_take && (d < CL2_NCORE) && (wb_take_core == d[CL2_CORE_W-1:0]));
       if (pick_take[d]) begin
-        fwd_ok[d] = avail_p0[d] > ((slot_tight && bank_src_ok[d]) ? 3'd2 : 3'd1);
+        fwd_ok[d] = !keep_one[d] && free_two_q[d];
       end else begin
-        fwd_ok[d] = avail_p0[d] > ((slot_tight && bank_src_ok[d]) ? 3'd1 : 3'd0);
+        fwd_ok[d] = keep_one[d] ? free_two_q[d] : free_one_q[d];
       end
       query_dest[d] = mshr_fwd_query_dest == d[CL2_SRC_W-1:0];
       fwd_take[d]   = mshr_fwd_resv && query_dest[d];
@@ -253,10 +263,11 @@ module cl2_bank_arb #(
 
   assign arb_fwd_slot_ok = (fwd_ok & query_dest) != {CL2_NSRC{1'b0}};
 
-  // Slots given back this cycle
+  // Slots given back this cycle, and the free count for the next cycle
+  // compared without an adder behind the pick.
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
-      avail_back[d] = avail_p0[d];
+      avail_back[d] = avail_free[d] - {2'd0, req_p0[d]};
       if (pipe_p0_drop && (drop_src == d[CL2_SRC_W-1:0])) begin
         avail_back[d] = avail_back[d] + 3'd1;
       end
@@ -269,6 +280,12 @@ module cl2_bank_arb #(
       if (xbar_rsp_free[d]) begin
         avail_back[d] = avail_back[d] + 3'd1;
       end
+      took_none[d] = !pick_take[d] && !fwd_take[d];
+      took_one[d] = pick_take[d] != fwd_take[d];
+      one_next[d] = (took_none[d] && (avail_back[d] > 3'd0)) ||
+          (took_one[d] && (avail_back[d] > 3'd1)) || (avail_back[d] > 3'd2);
+      two_next[d] = (took_none[d] && (avail_back[d] > 3'd1)) ||
+          (took_one[d] && (avail_back[d] > 3'd2)) || (avail_back[d] > 3'd3);
     end
   end
 
@@ -280,10 +297,14 @@ module cl2_bank_arb #(
           avail_q[gs]      <= SLOTS;
           pick_taken_q[gs] <= 1'b0;
           fwd_taken_q[gs]  <= 1'b0;
+          free_one_q[gs]   <= 1'b1;
+          free_two_q[gs]   <= 1'b1;
         end else begin
           avail_q[gs]      <= avail_back[gs];
           pick_taken_q[gs] <= pick_take[gs];
           fwd_taken_q[gs]  <= fwd_take[gs];
+          free_one_q[gs]   <= one_next[gs];
+          free_two_q[gs]   <= two_next[gs];
         end
       end
     end
@@ -298,19 +319,11 @@ module cl2_bank_arb #(
 
   // ELIGIBILITY
   // Sources 8 and 9 have no operations in this release and stay ineligible.
-  // A source stays eligible when the slots given back cover the ones taken
-  // by this cycle's pick and forwarded fill, compared without an adder.
   reg [CL2_NSRC-1:0] src_ok_next;
-  reg [CL2_NSRC-1:0] took_none;
-  reg [CL2_NSRC-1:0] took_one;
 
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
-      took_none[d] = !pick_take[d] && !fwd_take[d];
-      took_one[d] = pick_take[d] != fwd_take[d];
-      src_ok_next[d] = init_done && (d < CL2_NCORE) && mshr_free_ok && trk_free_ok &&
-          ((took_none[d] && (avail_back[d] > 3'd0)) || (took_one[d] && (avail_back[d] > 3'd1)) ||
-           (avail_back[d] > 3'd2));
+      src_ok_next[d] = init_done && (d < CL2_NCORE) && mshr_free_ok && trk_free_ok && one_next[d];
     end
   end
 
@@ -370,15 +383,17 @@ module cl2_bank_arb #(
       ~(send_on_a ? ~mshr_lbsel : {CL2_MSHRS{1'b0}}) & ~(send_on_b ? mshr_lbsel : {CL2_MSHRS{1'b0}});
   wire [CL2_MSHR_W-1:0] ipick = index32(first32(inst_ok, wptr_q));
   wire install_work = inst_ok != {CL2_MSHRS{1'b0}};
-  wire [CL2_NCORE-1:0] wb_ok = wb_want & (~wb_need_ack | slot_ok[CL2_NCORE-1:0]);
+  wire [CL2_NCORE-1:0] wb_ok = wb_want & (~wb_need_ack | slot_ok);
   wire [CL2_NCORE-1:0] spick_onehot = first8(wb_ok, sptr_q);
   wire [CL2_CORE_W-1:0] spick = index8(spick_onehot);
   wire srsp_work = wb_ok != {CL2_NCORE{1'b0}};
-  wire w_work = install_work || srsp_work;
+  wire srsp_work_idle = (wb_want & (~wb_need_ack | slot_ok_idle[CL2_NCORE-1:0])) !=
+      {CL2_NCORE{1'b0}};
+  wire w_work_idle = install_work || srsp_work_idle;
 
   // The next cycle is a read window unless P0 holds a read, a tag write takes
   // the next cycle, or non-read work waits and did not get this cycle.
-  wire read_slot = init_done && !read_p0 && !tag_blocked && !(w_work && !nonread_p0);
+  wire read_slot = init_done && !read_p0 && !tag_blocked && !(w_work_idle && !nonread_p0);
 
   assign bank_req_open = read_slot && req_turn;
   assign r_take        = read_slot && read_work;
