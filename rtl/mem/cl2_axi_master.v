@@ -549,6 +549,13 @@ module cl2_axi_master #(
       wire push = ar_push[bank] && !(ar_pop[bank] && bypass);
       wire into_tail = pop ? valid_q[1] : valid_q[0];
 
+      // The head's wait set is reduced for every candidate before the pop is
+      // known, so BID reaches blocked_q through one reduction only.
+      wire head_busy = |(wait_q[0] & ~b_free);
+      wire tail_busy = |(wait_q[1] & ~b_free);
+      wire in_busy = |in_wait;
+      wire blocked_next = (push && !into_tail) ? in_busy : (pop ? tail_busy : head_busy);
+
       always @* begin
         valid_next   = pop ? {1'b0, valid_q[1]} : valid_q;
         wait_next[0] = (pop ? wait_q[1] : wait_q[0]) & ~b_free;
@@ -570,7 +577,7 @@ module cl2_axi_master #(
           valid_q          <= valid_next;
           wait_q[0]        <= wait_next[0];
           wait_q[1]        <= wait_next[1];
-          blocked_q        <= |wait_next[0];
+          blocked_q        <= blocked_next;
           ar_ready_q[bank] <= !valid_next[1];
         end
       end
@@ -588,7 +595,7 @@ module cl2_axi_master #(
         end
       end
 
-      assign ar_eligible[bank] = bypass ? (ar_push[bank] && !(|in_wait)) : !blocked_q;
+      assign ar_eligible[bank] = bypass ? (ar_push[bank] && !in_busy) : !blocked_q;
       assign arq_head_line[bank*CL2_LA_W+:CL2_LA_W] = bypass ? in_line : line_q[0];
       assign arq_head_half[bank] = bypass ? in_half : half_q[0];
       assign arq_head_mshr[bank*CL2_MSHR_W+:CL2_MSHR_W] = bypass ? in_mshr : mshr_q[0];
