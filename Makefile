@@ -15,7 +15,7 @@ SLANG_DEFAULT := -G BANKS=4 -G SETS=512
 SLANG_MIN     := -G BANKS=4 -G SETS=512 -G HAS_PREFETCH=0 -G HAS_ATOMICS=0 \
                  -G HAS_IO=0 -G HAS_ECC=0 -G HAS_COUNTERS=0
 
-.PHONY: all lint test elab model mutants synth pnr clean
+.PHONY: all lint test elab model mutants synth place pnr clean
 
 all: lint test elab
 
@@ -46,8 +46,13 @@ model:
 mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
+# SYNTHESIS AND LAYOUT (outside CI)
+# Flow jobs take several GiB each, so run one at a time.
 synth:
 	bash syn/synth.sh
+
+place:
+	bash syn/place.sh 1
 
 pnr:
 	bash syn/pnr.sh

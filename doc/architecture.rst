@@ -312,9 +312,11 @@ Memory side
 Each AXI master serves two banks. Reads are WRAP bursts of two beats that
 start at the critical half. The ID of a read comes from a free list of the
 port, and its table entry keeps the bank, MSHR, core, transaction ID and
-critical half, so an R beat is routed without a second look-up. The AR is
-driven from the two banks' registered requests through a 2:1 mux. RREADY and
-BREADY are held high, because every read owns a line buffer.
+critical half, so an R beat is routed without a second look-up. ARVALID,
+ARID and ARADDR come from a port register, which is loaded from the two
+banks' requests through a 2:1 mux. No AXI output depends on an AXI input
+within the cycle. RREADY and BREADY are held high, because every read owns a
+line buffer.
 
 Writes come from victim entries. The write table keeps one entry per write ID
 with the line address until the B, so a victim entry frees its data at the
@@ -512,7 +514,8 @@ At the AXI master every signal is a vector over the banks it serves.
    * - ``axm_ar_ready``
      - in
      - 1
-     - registered, low while the line matches the write table
+     - registered, low while the bank's two-entry AR queue in the master is
+       full
    * - ``axm_r_valid``
      - in
      - 1
@@ -541,14 +544,20 @@ At the AXI master every signal is a vector over the banks it serves.
      - W ready
 
 A miss found in P3 (cycle 6) sets ``bank_ar_valid`` from a register in
-cycle 7. The master drives ARVALID, ARID and ARADDR from a 2:1 mux of the
-two banks' registered requests with no further register, and takes the ID
-from a registered free-list head. A single miss therefore shows ARVALID in
-cycle 7. When both banks of a port miss in one cycle the second AR follows in
-cycle 8, so both meet the 8-cycle target. Once ARVALID is high the chosen
-bank is held until ARREADY, which keeps the payload stable. An R beat on the port in
-cycle 0 is ``axm_r_valid`` in cycle 1, a forwarded fill drives ``bank_rspd``
-in cycle 2 and reaches the core port in cycle 3.
+cycle 7. The master keeps two AR entries per bank. Each entry records at
+capture the write IDs whose table entry matches its line and waits for their
+B responses. An entry whose wait set is empty is eligible, and a request that
+arrives at an empty queue with nothing to wait for is eligible in its arrival
+cycle. The port register takes one eligible request per cycle, round-robin
+between the banks, together with the registered head of the read ID free
+list, and writes the ID table entry at the same time. It reloads in the cycle
+its AR is accepted. A single miss therefore shows ARVALID in cycle 8. When
+both banks of a port miss in the same cycle the second AR follows in cycle 9,
+one cycle past the 8-cycle target. The register is kept because the AR
+channel would otherwise depend on BID and BVALID in the same cycle.
+
+An R beat on the port in cycle 0 is ``axm_r_valid`` in cycle 1, a forwarded
+fill drives ``bank_rspd`` in cycle 2 and reaches the core port in cycle 3.
 
 ``cl2_axi_master`` has the parameters ``NBANK`` (1 or 2) and ``BANK_BASE``,
 the bank side above as vectors over ``NBANK``, the memory side as

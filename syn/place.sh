@@ -7,14 +7,14 @@ cd "$(dirname "$0")/.."
 # resized and detail-placed netlist, then slow-corner timing with parasitics
 # estimated from the placement.
 banks="${1:-1}"
-name="cl2_b${banks}"
+mode="$([ "$banks" = 1 ] && echo flat || echo banks)"
+name="cl2_b${banks}_place"
 work="build/syn/$name"
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG=syn/config_place.mk WORK_HOME="$work"
-  DESIGN_NICKNAME="$name" VERILOG_TOP_PARAMS="BANKS $banks SETS 512")
+  DESIGN_NICKNAME="$name" VERILOG_TOP_PARAMS="BANKS $banks SETS 512" SYNTH_MODE="$mode")
 mkdir -p "$work"
 
-"${flow[@]}" NUM_CORES="${NUM_CORES:-4}" synth floorplan do-3_1_place_gp_skip_io \
-  do-3_2_place_iop do-3_3_place_gp do-3_4_place_resized do-3_5_place_dp
+"${flow[@]}" NUM_CORES="${NUM_CORES:-4}" 3_5_place_dp
 
 # TIMING AFTER PLACEMENT
 results="$work/results/asap7/$name/base"

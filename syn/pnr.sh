@@ -10,7 +10,7 @@ work=build/syn/pnr
 mkdir -p "$work"
 
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG=syn/config_pnr.mk WORK_HOME="$work" \
-  NUM_CORES="$(nproc)" "$target"
+  NUM_CORES="${NUM_CORES:-4}" "$target"
 [ "$target" = finish ] || exit 0
 
 # SIGN-OFF

@@ -1,13 +1,18 @@
 # Shared timing reports for the synthesis and placement runs. The caller
 # has linked the design and read the SDC, and sets REPORT to the path file.
 
+# The unit of a pin is its instance path up to the first unit instance
+# (u_*) below the bank, so flat and hierarchical netlists group alike.
 proc unit_of {pin} {
-  set name [get_full_name $pin]
-  set cut [string first "/" $name]
-  if {$cut < 0} {
-    return "(top)"
+  set parts [split [regsub -all {\\} [get_full_name $pin] ""] "./"]
+  set unit {}
+  foreach part [lrange $parts 0 end-1] {
+    lappend unit $part
+    if {[string match "u_*" $part] && $part ne "u_bank"} {
+      return [join $unit "."]
+    }
   }
-  return [string range $name 0 [expr {$cut - 1}]]
+  return "(top)"
 }
 
 # WORST PATHS
