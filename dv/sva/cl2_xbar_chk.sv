@@ -9,6 +9,9 @@ module cl2_xbar_chk #(
     input logic [    NCORE*BANKS-1:0] adp_req_valid,
     input logic [  NCORE*BANKS*2-1:0] adp_req_head,
     input logic [        NCORE*3-1:0] adp_req_alloc,
+    input logic [          BANKS-1:0] iop_req_valid,
+    input logic [       BANKS*64-1:0] iop_req_wstrb,
+    input logic [        BANKS*3-1:0] pf_req_core,
     input logic [BANKS*NSRC*NSRC-1:0] bank_src_older,
     input logic [     BANKS*NSRC-1:0] arb_grant,
     input logic [     BANKS*NSRC-1:0] arb_req_valid,
@@ -16,6 +19,10 @@ module cl2_xbar_chk #(
     input logic [          BANKS-1:0] bank_req_open,
     input logic [          BANKS-1:0] xbar_req_valid,
     input logic [        BANKS*4-1:0] xbar_req_src,
+    input logic [        BANKS*3-1:0] xbar_req_opcode,
+    input logic [        BANKS*6-1:0] xbar_req_txn,
+    input logic [       BANKS*64-1:0] xbar_req_wstrb,
+    input logic [     BANKS*NSRC-1:0] xbar_rsp_free,
     input logic [          BANKS-1:0] bank_rspd_valid,
     input logic [        BANKS*4-1:0] bank_rspd_dest,
     input logic [          BANKS-1:0] bank_rspc_valid,
@@ -56,16 +63,48 @@ module cl2_xbar_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) ##1 xbar_req_valid[b] |-> eligible_q[src])
     else $error("cl2_xbar: bank %0d granted source %0d that was not eligible", b, src);
 
-    a_req_core_source :
-    assert property (@(posedge clk) disable iff (!rst_n) xbar_req_valid[b] |-> src < NCORE)
-    else $error("cl2_xbar: bank %0d granted a source that is not built", b);
+    a_req_source :
+    assert property (@(posedge clk) disable iff (!rst_n) xbar_req_valid[b] |-> src < NSRC)
+    else $error("cl2_xbar: bank %0d granted source %0d, which does not exist", b, src);
+
+    // FILL SOURCE
+    // The prefetcher gets a slot only when no other source could use it.
+    logic [NSRC-2:0] others_q;
+    always @(posedge clk)
+      others_q <= (arb_req_valid[b*NSRC+:NSRC-1] & bank_src_ok[b*NSRC+:NSRC-1]
+                   & ~arb_grant[b*NSRC+:NSRC-1]);
+
+    a_prefetch_idle_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 arb_grant[b*NSRC+NSRC-1] |-> others_q == '0)
+    else $error("cl2_xbar: bank %0d granted the prefetcher while another source was eligible", b);
+
+    // REQUEST PAYLOAD
+    a_core_opcode :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      xbar_req_valid[b] && src < NCORE |-> !xbar_req_opcode[b*3+2])
+    else $error("cl2_xbar: bank %0d core request with a bank-only opcode", b);
+
+    a_write_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      xbar_req_wstrb[b*64+:64] == ((xbar_req_valid[b] && src == NCORE) ? iop_req_wstrb[b*64+:64] : '0))
+    else $error("cl2_xbar: bank %0d write strobes not from the granted I/O head", b);
+
+    a_prefetch_core :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      xbar_req_valid[b] && src == NCORE + 1 |-> xbar_req_txn[b*6+:6] == {3'b000, pf_req_core[b*3+:3]})
+    else $error("cl2_xbar: bank %0d prefetch without its core in the transaction ID", b);
 
     // RESPONSE DESTINATIONS
-    a_rsp_dest_core :
+    a_rsp_dest :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (!bank_rspd_valid[b] || bank_rspd_dest[b*4+:4] < NCORE)
-      && (!bank_rspc_valid[b] || bank_rspc_dest[b*4+:4] < NCORE))
-    else $error("cl2_xbar: bank %0d response to a destination that is not built", b);
+      (!bank_rspd_valid[b] || bank_rspd_dest[b*4+:4] <= NCORE)
+      && (!bank_rspc_valid[b] || bank_rspc_dest[b*4+:4] <= NCORE))
+    else $error("cl2_xbar: bank %0d response to a destination that takes none", b);
+
+    a_no_prefetch_free :
+    assert property (@(posedge clk) disable iff (!rst_n) !xbar_rsp_free[b*NSRC+NSRC-1])
+    else $error("cl2_xbar: bank %0d response slot freed for the prefetcher", b);
 
     // SNOOP RESPONSE MESSAGES
     a_srsp_start_ready :
@@ -112,14 +151,30 @@ module cl2_xbar_chk #(
   end
 
   // AGE ORDER
-  // Arrival stamps kept here from the allocation pulses. Two heads of one
-  // bank must be ordered by arrival, the lower core first on a tie.
+  // Arrival stamps kept here from the allocation pulses and the I/O heads.
+  // Two heads of one bank must be ordered by arrival. A core entry counts
+  // as older than an I/O head that comes on view in its allocation cycle,
+  // and the lower core is older on a tie between cores.
   longint unsigned stamp[NCORE][3];
+  longint unsigned io_stamp_q[BANKS];
+  longint unsigned io_stamp[BANKS];
+  logic [BANKS-1:0] io_valid_q;
+  logic [BANKS-1:0] io_grant_q;
   longint unsigned now;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      io_stamp[b] = io_stamp_q[b];
+      if (iop_req_valid[b] && (!io_valid_q[b] || io_grant_q[b]))
+        io_stamp[b] = now * (NCORE + 1) + NCORE;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now <= 0;
+      io_valid_q <= '0;
+      io_grant_q <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         for (int s = 0; s < NCORE; s++) begin
@@ -132,11 +187,22 @@ module cl2_xbar_chk #(
               else $error("cl2_xbar: bank %0d age order of cores %0d and %0d is wrong", b, s, t);
             end
           end
+          if (adp_req_valid[s*BANKS+b] && iop_req_valid[b]) begin
+            a_io_age_order :
+            assert (bank_src_older[b*NSRC*NSRC+s*NSRC+NCORE]
+                == (stamp[s][adp_req_head[(s*BANKS+b)*2+:2]] < io_stamp[b])
+                && bank_src_older[b*NSRC*NSRC+NCORE*NSRC+s]
+                == !bank_src_older[b*NSRC*NSRC+s*NSRC+NCORE])
+            else $error("cl2_xbar: bank %0d age order of core %0d and the I/O port is wrong", b, s);
+          end
         end
+        io_stamp_q[b] <= io_stamp[b];
+        io_valid_q[b] <= iop_req_valid[b];
+        io_grant_q[b] <= arb_grant[b*NSRC+NCORE];
       end
       for (int c = 0; c < NCORE; c++) begin
         for (int e = 0; e < 3; e++) begin
-          if (adp_req_alloc[c*3+e]) stamp[c][e] <= now * NCORE + longint'(c);
+          if (adp_req_alloc[c*3+e]) stamp[c][e] <= now * (NCORE + 1) + longint'(c);
         end
       end
       now <= now + 1;
@@ -157,6 +223,9 @@ bind cl2_xbar cl2_xbar_chk #(
     .adp_req_valid  (adp_req_valid),
     .adp_req_head   (adp_req_head),
     .adp_req_alloc  (adp_req_alloc),
+    .iop_req_valid  (iop_req_valid),
+    .iop_req_wstrb  (iop_req_wstrb),
+    .pf_req_core    (pf_req_core),
     .bank_src_older (bank_src_older),
     .arb_grant      (arb_grant),
     .arb_req_valid  (arb_req_valid),
@@ -164,6 +233,10 @@ bind cl2_xbar cl2_xbar_chk #(
     .bank_req_open  (bank_req_open),
     .xbar_req_valid (xbar_req_valid),
     .xbar_req_src   (xbar_req_src),
+    .xbar_req_opcode(xbar_req_opcode),
+    .xbar_req_txn   (xbar_req_txn),
+    .xbar_req_wstrb (xbar_req_wstrb),
+    .xbar_rsp_free  (xbar_rsp_free),
     .bank_rspd_valid(bank_rspd_valid),
     .bank_rspd_dest (bank_rspd_dest),
     .bank_rspc_valid(bank_rspc_valid),

@@ -1,4 +1,4 @@
-// Crossbar between the core port adapters and the banks.
+// Crossbar between the request sources and the banks.
 module cl2_xbar #(
     parameter integer BANKS = 4
 ) (
@@ -13,7 +13,18 @@ module cl2_xbar #(
     adp_req_amo_op,
     adp_req_amo_size,
     adp_req_amo_data,
+    iop_req_valid,
+    iop_req_opcode,
+    iop_req_addr,
+    iop_req_txn,
+    iop_req_wdata,
+    iop_req_wstrb,
     xbar_req_grant,
+    pf_req_valid,
+    pf_req_opcode,
+    pf_req_addr,
+    pf_req_core,
+    xbar_pf_grant,
     bank_req_open,
     bank_src_ok,
     xbar_req_valid,
@@ -24,6 +35,8 @@ module cl2_xbar #(
     xbar_req_amo_op,
     xbar_req_amo_size,
     xbar_req_amo_data,
+    xbar_req_wdata,
+    xbar_req_wstrb,
     bank_rspd_valid,
     bank_rspd_dest,
     xbar_rspd_valid,
@@ -31,6 +44,7 @@ module cl2_xbar #(
     bank_rspc_dest,
     xbar_rspc_valid,
     adp_rsp_free,
+    iop_rsp_free,
     xbar_rsp_free,
     bank_snp_valid,
     bank_snp_core,
@@ -67,6 +81,9 @@ module cl2_xbar #(
 
   localparam integer NCORE = CL2_NCORE;
   localparam integer NSRC = CL2_NSRC;
+  localparam integer NREQ = NCORE + 1;  // sources granted on xbar_req_grant and answered
+  localparam integer SRC_IO = NCORE;
+  localparam integer SRC_PF = NCORE + 1;
   localparam integer POOL = CL2_REQ_CREDITS;
   localparam integer POOL_W = 2;
   localparam [2*POOL_W-1:0] POOL_STRIDE = POOL[2*POOL_W-1:0];
@@ -74,6 +91,7 @@ module cl2_xbar #(
   localparam integer SRC_W = CL2_SRC_W;
   localparam integer BANK_ID_W = CL2_BANK_ID_W;
   localparam integer OP_W = CL2_REQ_OP_W;
+  localparam integer BOP_W = CL2_BOP_W;
   localparam integer PA_W = CL2_PA_W;
   localparam integer TXN_W = CL2_TXN_W;
   localparam integer AOP_W = CL2_AMO_OP_W;
@@ -84,6 +102,8 @@ module cl2_xbar #(
   localparam integer BEAT_W = CL2_BEAT_W;
   localparam integer CTAG_W = CL2_CTAG_W;
   localparam integer TRK_W = CL2_TRACKER_W;
+  localparam integer LINE_W = CL2_LINE_W;
+  localparam integer STRB_W = CL2_STRB_W;
 
   input wire clk;
   input wire rst_n;
@@ -98,28 +118,46 @@ module cl2_xbar #(
   input wire [NCORE*BANKS*AOP_W-1:0] adp_req_amo_op;
   input wire [NCORE*BANKS-1:0] adp_req_amo_size;
   input wire [NCORE*BANKS*AMO_W-1:0] adp_req_amo_data;
-  output wire [NCORE*BANKS-1:0] xbar_req_grant;
+  output wire [NREQ*BANKS-1:0] xbar_req_grant;  // [s*BANKS+b], the I/O port is source 8
+
+  // REQUEST HEADS FROM THE I/O PORT
+  input wire [BANKS-1:0] iop_req_valid;
+  input wire [BANKS*BOP_W-1:0] iop_req_opcode;
+  input wire [BANKS*PA_W-1:0] iop_req_addr;
+  input wire [BANKS*TXN_W-1:0] iop_req_txn;
+  input wire [BANKS*LINE_W-1:0] iop_req_wdata;
+  input wire [BANKS*STRB_W-1:0] iop_req_wstrb;
+
+  // REQUEST HEADS FROM THE PREFETCHER
+  input wire [BANKS-1:0] pf_req_valid;
+  input wire [BANKS*BOP_W-1:0] pf_req_opcode;
+  input wire [BANKS*PA_W-1:0] pf_req_addr;
+  input wire [BANKS*CORE_W-1:0] pf_req_core;
+  output wire [BANKS-1:0] xbar_pf_grant;
 
   // REQUESTS TO THE BANKS
   input wire [BANKS-1:0] bank_req_open;
   input wire [BANKS*NSRC-1:0] bank_src_ok;
   output wire [BANKS-1:0] xbar_req_valid;
   output reg [BANKS*SRC_W-1:0] xbar_req_src;
-  output reg [BANKS*OP_W-1:0] xbar_req_opcode;
+  output reg [BANKS*BOP_W-1:0] xbar_req_opcode;
   output reg [BANKS*PA_W-1:0] xbar_req_addr;
   output reg [BANKS*TXN_W-1:0] xbar_req_txn;
   output reg [BANKS*AOP_W-1:0] xbar_req_amo_op;
   output reg [BANKS-1:0] xbar_req_amo_size;
   output reg [BANKS*AMO_W-1:0] xbar_req_amo_data;
+  output reg [BANKS*LINE_W-1:0] xbar_req_wdata;
+  output reg [BANKS*STRB_W-1:0] xbar_req_wstrb;
 
   // RESPONSES
   input wire [BANKS-1:0] bank_rspd_valid;
   input wire [BANKS*SRC_W-1:0] bank_rspd_dest;
-  output reg [NCORE*BANKS-1:0] xbar_rspd_valid;
+  output reg [NREQ*BANKS-1:0] xbar_rspd_valid;
   input wire [BANKS-1:0] bank_rspc_valid;
   input wire [BANKS*SRC_W-1:0] bank_rspc_dest;
-  output reg [NCORE*BANKS-1:0] xbar_rspc_valid;
+  output reg [NREQ*BANKS-1:0] xbar_rspc_valid;
   input wire [NCORE*BANKS-1:0] adp_rsp_free;
+  input wire [BANKS-1:0] iop_rsp_free;
   output reg [BANKS*NSRC-1:0] xbar_rsp_free;
 
   // SNOOPS
@@ -158,6 +196,11 @@ module cl2_xbar #(
   wire [BANKS*NSRC*NSRC-1:0] bank_src_older;
   wire [BANKS*NSRC-1:0] arb_req_valid;
   wire [BANKS*NSRC-1:0] arb_grant;
+
+  reg [BANKS-1:0] io_valid_q;
+  reg [BANKS-1:0] io_grant_q;
+  wire [BANKS-1:0] io_new;  // a new I/O head is on view
+  reg [BANKS*NCORE*POOL-1:0] entry_before_io;  // [(b*NCORE+c)*POOL+e] entry e of core c arrived first
 
   reg [BANKS-1:0] srsp_busy;  // beat 1 of a data message is due
   reg [BANKS*CORE_W-1:0] srsp_busy_core;
@@ -212,35 +255,80 @@ module cl2_xbar #(
       end
     end
 
-    // The I/O and prefetch sources are not built and are tied off. Their
-    // age bits only complete the matrix.
+    // The I/O head of a bank is as old as the cycle it comes on view, and
+    // an entry allocated in that cycle counts as older. The age flops load
+    // at the end of that cycle, so while the head is new every core head is
+    // taken as older straight from io_new.
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_io_age
+      for (gs = 0; gs < NCORE; gs = gs + 1) begin : g_core
+        wire [POOL_W-1:0] head = adp_req_head[(gs*BANKS+gb)*POOL_W+:POOL_W];
+        wire [POOL-1:0] entries = entry_before_io[(gb*NCORE+gs)*POOL+:POOL];
+        wire core_older = io_new[gb] || entries[head];
+        assign bank_src_older[gb*NSRC*NSRC+gs*NSRC+SRC_IO] = core_older;
+        assign bank_src_older[gb*NSRC*NSRC+SRC_IO*NSRC+gs] = !core_older;
+      end
+    end
+
+    // The prefetch source is outside the age order, and its bits only
+    // complete the matrix.
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_tie
       for (gs = 0; gs < NSRC; gs = gs + 1) begin : g_s
         assign bank_src_older[gb*NSRC*NSRC+gs*NSRC+gs] = 1'b0;
-        for (gt = NCORE; gt < NSRC; gt = gt + 1) begin : g_t
-          if (gs < gt) begin : g_lower
-            assign bank_src_older[gb*NSRC*NSRC+gs*NSRC+gt] = 1'b1;
-            assign bank_src_older[gb*NSRC*NSRC+gt*NSRC+gs] = 1'b0;
-          end
+        if (gs < SRC_PF) begin : g_lower
+          assign bank_src_older[gb*NSRC*NSRC+gs*NSRC+SRC_PF] = 1'b1;
+          assign bank_src_older[gb*NSRC*NSRC+SRC_PF*NSRC+gs] = 1'b0;
         end
       end
     end
   endgenerate
+
+  assign io_new = iop_req_valid & (~io_valid_q | io_grant_q);
+
+  always @(posedge clk or negedge rst_n) begin : io_age
+    integer b;
+    integer e;
+
+    if (!rst_n) begin
+      io_valid_q      <= {BANKS{1'b0}};
+      io_grant_q      <= {BANKS{1'b0}};
+      entry_before_io <= {(BANKS * NCORE * POOL) {1'b0}};
+    end else begin
+      for (b = 0; b < BANKS; b = b + 1) begin
+        io_valid_q[b] <= iop_req_valid[b];
+        io_grant_q[b] <= arb_grant[b*NSRC+SRC_IO];
+        for (e = 0; e < NCORE * POOL; e = e + 1) begin
+          if (io_new[b]) begin
+            entry_before_io[b*NCORE*POOL+e] <= 1'b1;
+          end else if (adp_req_alloc[e]) begin
+            entry_before_io[b*NCORE*POOL+e] <= !iop_req_valid[b];
+          end
+        end
+      end
+    end
+  end
 
   // REQUEST ARBITERS
   generate
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_arb
       for (gs = 0; gs < NSRC; gs = gs + 1) begin : g_src
         if (gs < NCORE) begin : g_core
-          assign arb_req_valid[gb*NSRC+gs]   = adp_req_valid[gs*BANKS+gb];
+          assign arb_req_valid[gb*NSRC+gs] = adp_req_valid[gs*BANKS+gb];
+        end else if (gs == SRC_IO) begin : g_io
+          assign arb_req_valid[gb*NSRC+gs] = iop_req_valid[gb];
+        end else begin : g_pf
+          assign arb_req_valid[gb*NSRC+gs] = pf_req_valid[gb];
+        end
+        if (gs < NREQ) begin : g_req_grant
           assign xbar_req_grant[gs*BANKS+gb] = arb_grant[gb*NSRC+gs];
-        end else begin : g_absent
-          assign arb_req_valid[gb*NSRC+gs] = 1'b0;
         end
       end
 
+      assign xbar_pf_grant[gb] = arb_grant[gb*NSRC+SRC_PF];
+
+      // The prefetcher is the fill source of the arbiter.
       cl2_req_arb #(
-          .NSRC(NSRC)
+          .NSRC(NSRC),
+          .FILL(1)
       ) u_arb (
           .clk      (clk),
           .rst_n    (rst_n),
@@ -256,28 +344,34 @@ module cl2_xbar #(
   endgenerate
 
   // P0 PAYLOAD MUX
+  // Core opcodes are REQ codes, zero-extended to the bank opcode. The
+  // prefetcher's core goes in the low bits of the transaction ID.
   always @(*) begin : payload_mux
     integer b;
     integer c;
     integer s;
 
     xbar_req_src      = {(BANKS * SRC_W) {1'b0}};
-    xbar_req_opcode   = {(BANKS * OP_W) {1'b0}};
+    xbar_req_opcode   = {(BANKS * BOP_W) {1'b0}};
     xbar_req_addr     = {(BANKS * PA_W) {1'b0}};
     xbar_req_txn      = {(BANKS * TXN_W) {1'b0}};
     xbar_req_amo_op   = {(BANKS * AOP_W) {1'b0}};
     xbar_req_amo_size = {BANKS{1'b0}};
     xbar_req_amo_data = {(BANKS * AMO_W) {1'b0}};
+    xbar_req_wdata    = {(BANKS * LINE_W) {1'b0}};
+    xbar_req_wstrb    = {(BANKS * STRB_W) {1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       for (s = 0; s < NSRC; s = s + 1) begin
         if (arb_grant[b*NSRC+s]) begin
           xbar_req_src[b*SRC_W+:SRC_W] = xbar_req_src[b*SRC_W+:SRC_W] | s[SRC_W-1:0];
         end
       end
+
+      // Cores
       for (c = 0; c < NCORE; c = c + 1) begin
         if (arb_grant[b*NSRC+c]) begin
-          xbar_req_opcode[b*OP_W+:OP_W] = xbar_req_opcode[b*OP_W+:OP_W]
-              | adp_req_opcode[(c*BANKS+b)*OP_W+:OP_W];
+          xbar_req_opcode[b*BOP_W+:BOP_W] = xbar_req_opcode[b*BOP_W+:BOP_W]
+              | {{(BOP_W - OP_W) {1'b0}}, adp_req_opcode[(c*BANKS+b)*OP_W+:OP_W]};
           xbar_req_addr[b*PA_W+:PA_W] = xbar_req_addr[b*PA_W+:PA_W]
               | adp_req_addr[(c*BANKS+b)*PA_W+:PA_W];
           xbar_req_txn[b*TXN_W+:TXN_W] = xbar_req_txn[b*TXN_W+:TXN_W]
@@ -288,6 +382,25 @@ module cl2_xbar #(
           xbar_req_amo_data[b*AMO_W+:AMO_W] = xbar_req_amo_data[b*AMO_W+:AMO_W]
               | adp_req_amo_data[(c*BANKS+b)*AMO_W+:AMO_W];
         end
+      end
+
+      // I/O port
+      if (arb_grant[b*NSRC+SRC_IO]) begin
+        xbar_req_opcode[b*BOP_W+:BOP_W] = xbar_req_opcode[b*BOP_W+:BOP_W]
+            | iop_req_opcode[b*BOP_W+:BOP_W];
+        xbar_req_addr[b*PA_W+:PA_W] = xbar_req_addr[b*PA_W+:PA_W] | iop_req_addr[b*PA_W+:PA_W];
+        xbar_req_txn[b*TXN_W+:TXN_W] = xbar_req_txn[b*TXN_W+:TXN_W] | iop_req_txn[b*TXN_W+:TXN_W];
+        xbar_req_wdata[b*LINE_W+:LINE_W] = iop_req_wdata[b*LINE_W+:LINE_W];
+        xbar_req_wstrb[b*STRB_W+:STRB_W] = iop_req_wstrb[b*STRB_W+:STRB_W];
+      end
+
+      // Prefetcher
+      if (arb_grant[b*NSRC+SRC_PF]) begin
+        xbar_req_opcode[b*BOP_W+:BOP_W] = xbar_req_opcode[b*BOP_W+:BOP_W]
+            | pf_req_opcode[b*BOP_W+:BOP_W];
+        xbar_req_addr[b*PA_W+:PA_W] = xbar_req_addr[b*PA_W+:PA_W] | pf_req_addr[b*PA_W+:PA_W];
+        xbar_req_txn[b*TXN_W+:TXN_W] = xbar_req_txn[b*TXN_W+:TXN_W]
+            | {{(TXN_W - CORE_W) {1'b0}}, pf_req_core[b*CORE_W+:CORE_W]};
       end
     end
   end
@@ -313,6 +426,11 @@ module cl2_xbar #(
             && adp_ack_ctag[c*CTAG_W+TRK_W+:BANK_ID_W] == b[BANK_ID_W-1:0];
         xbar_ack_tracker[(b*NCORE+c)*TRK_W+:TRK_W] = adp_ack_ctag[c*CTAG_W+:TRK_W];
       end
+      xbar_rspd_valid[SRC_IO*BANKS+b] = bank_rspd_valid[b]
+          && bank_rspd_dest[b*SRC_W+:SRC_W] == SRC_IO[SRC_W-1:0];
+      xbar_rspc_valid[SRC_IO*BANKS+b] = bank_rspc_valid[b]
+          && bank_rspc_dest[b*SRC_W+:SRC_W] == SRC_IO[SRC_W-1:0];
+      xbar_rsp_free[b*NSRC+SRC_IO] = iop_rsp_free[b];
     end
   end
 

@@ -137,6 +137,7 @@ module cl2_top #(
   localparam integer N = CL2_NCORE;
   localparam integer P = 2;  // AXI master ports
   localparam integer NSRC = CL2_NSRC;
+  localparam integer NREQ = N + 1;  // cores and the I/O port, granted and answered by source
   localparam integer POOL = CL2_REQ_CREDITS;
   localparam integer POOL_W = 2;
   localparam integer PORT_BANKS = (BANKS == 4) ? 2 : 1;
@@ -314,9 +315,9 @@ module cl2_top #(
   wire [N*BANKS*CL2_AMO_OP_W-1:0] adp_req_amo_op;
   wire [N*BANKS-1:0] adp_req_amo_size;
   wire [N*BANKS*CL2_AMO_W-1:0] adp_req_amo_data;
-  wire [N*BANKS-1:0] xbar_req_grant;
-  wire [N*BANKS-1:0] xbar_rspd_valid;
-  wire [N*BANKS-1:0] xbar_rspc_valid;
+  wire [NREQ*BANKS-1:0] xbar_req_grant;
+  wire [NREQ*BANKS-1:0] xbar_rspd_valid;
+  wire [NREQ*BANKS-1:0] xbar_rspc_valid;
   wire [N*BANKS-1:0] adp_rsp_free;
   wire [N*BANKS-1:0] xbar_snp_valid;
   wire [N*BANKS-1:0] adp_snp_ready;
@@ -332,17 +333,34 @@ module cl2_top #(
   wire [N-1:0] adp_ack_valid;
   wire [N*CL2_CTAG_W-1:0] adp_ack_ctag;
 
+  // I/O PORT AND PREFETCHER TO CROSSBAR
+  wire [BANKS-1:0] iop_req_valid;
+  wire [BANKS*CL2_BOP_W-1:0] iop_req_opcode;
+  wire [BANKS*CL2_PA_W-1:0] iop_req_addr;
+  wire [BANKS*CL2_TXN_W-1:0] iop_req_txn;
+  wire [BANKS*CL2_LINE_W-1:0] iop_req_wdata;
+  wire [BANKS*CL2_STRB_W-1:0] iop_req_wstrb;
+  wire [BANKS-1:0] iop_rsp_free;
+  wire [BANKS-1:0] pf_req_valid;
+  wire [BANKS*CL2_BOP_W-1:0] pf_req_opcode;
+  wire [BANKS*CL2_PA_W-1:0] pf_req_addr;
+  wire [BANKS*CL2_CORE_W-1:0] pf_req_core;
+  wire [BANKS-1:0] xbar_pf_grant;
+
   // CROSSBAR TO BANKS
   wire [BANKS-1:0] bank_req_open;
   wire [BANKS*NSRC-1:0] bank_src_ok;
   wire [BANKS-1:0] xbar_req_valid;
   wire [BANKS*CL2_SRC_W-1:0] xbar_req_src;
-  wire [BANKS*CL2_REQ_OP_W-1:0] xbar_req_opcode;
+  wire [BANKS*CL2_BOP_W-1:0] xbar_req_bop;  // CL2_BOP_* per bank
+  wire [BANKS*CL2_REQ_OP_W-1:0] xbar_req_opcode;  // REQ-code bits, as the banks take them
   wire [BANKS*CL2_PA_W-1:0] xbar_req_addr;
   wire [BANKS*CL2_TXN_W-1:0] xbar_req_txn;
   wire [BANKS*CL2_AMO_OP_W-1:0] xbar_req_amo_op;
   wire [BANKS-1:0] xbar_req_amo_size;
   wire [BANKS*CL2_AMO_W-1:0] xbar_req_amo_data;
+  wire [BANKS*CL2_LINE_W-1:0] xbar_req_wdata;
+  wire [BANKS*CL2_STRB_W-1:0] xbar_req_wstrb;
   wire [BANKS-1:0] bank_rspd_valid;
   wire [BANKS*CL2_SRC_W-1:0] bank_rspd_dest;
   wire [BANKS*CL2_RSP_OP_W-1:0] bank_rspd_opcode;
@@ -408,6 +426,12 @@ module cl2_top #(
   wire [BANKS*ERR_PORTS*CL2_SYNDROME_W-1:0] err_port_syndrome;
   wire [BANKS-1:0] bank_scrub_pass;
   wire [BANKS*CL2_PEV_N-1:0] bank_perf_event;
+
+  // BANKS TO PREFETCHER
+  wire [BANKS-1:0] bank_miss_valid;
+  wire [BANKS*CL2_CORE_W-1:0] bank_miss_core;
+  wire [BANKS*CL2_LA_W-1:0] bank_miss_line;
+  wire [BANKS*USED_W-1:0] bank_mshr_used;
 
   // MAINTENANCE PORTS
   wire [BANKS-1:0] mnt_req_valid;
@@ -539,17 +563,30 @@ module cl2_top #(
       .adp_req_amo_op   (adp_req_amo_op),
       .adp_req_amo_size (adp_req_amo_size),
       .adp_req_amo_data (adp_req_amo_data),
+      .iop_req_valid    (iop_req_valid),
+      .iop_req_opcode   (iop_req_opcode),
+      .iop_req_addr     (iop_req_addr),
+      .iop_req_txn      (iop_req_txn),
+      .iop_req_wdata    (iop_req_wdata),
+      .iop_req_wstrb    (iop_req_wstrb),
       .xbar_req_grant   (xbar_req_grant),
+      .pf_req_valid     (pf_req_valid),
+      .pf_req_opcode    (pf_req_opcode),
+      .pf_req_addr      (pf_req_addr),
+      .pf_req_core      (pf_req_core),
+      .xbar_pf_grant    (xbar_pf_grant),
       .bank_req_open    (bank_req_open),
       .bank_src_ok      (bank_src_ok),
       .xbar_req_valid   (xbar_req_valid),
       .xbar_req_src     (xbar_req_src),
-      .xbar_req_opcode  (xbar_req_opcode),
+      .xbar_req_opcode  (xbar_req_bop),
       .xbar_req_addr    (xbar_req_addr),
       .xbar_req_txn     (xbar_req_txn),
       .xbar_req_amo_op  (xbar_req_amo_op),
       .xbar_req_amo_size(xbar_req_amo_size),
       .xbar_req_amo_data(xbar_req_amo_data),
+      .xbar_req_wdata   (xbar_req_wdata),
+      .xbar_req_wstrb   (xbar_req_wstrb),
       .bank_rspd_valid  (bank_rspd_valid),
       .bank_rspd_dest   (bank_rspd_dest),
       .xbar_rspd_valid  (xbar_rspd_valid),
@@ -557,6 +594,7 @@ module cl2_top #(
       .bank_rspc_dest   (bank_rspc_dest),
       .xbar_rspc_valid  (xbar_rspc_valid),
       .adp_rsp_free     (adp_rsp_free),
+      .iop_rsp_free     (iop_rsp_free),
       .xbar_rsp_free    (xbar_rsp_free),
       .bank_snp_valid   (bank_snp_valid),
       .bank_snp_core    (bank_snp_core),
@@ -805,8 +843,25 @@ module cl2_top #(
     end
   endgenerate
 
-  /* verilator lint_off UNUSEDSIGNAL */  // prefetcher registers, not wired yet
-  wire unused_outputs = &{1'b0, ctl_pf_enable, ctl_pf_degree, ctl_pf_distance, ctl_pf_threshold};
+  // BANK PORTS NOT YET CONNECTED
+  // The bank instances take only the REQ-code bits of the opcode and no
+  // write data, and their miss reports and MSHR counts are not brought out.
+  // The banks keep sources 8 and 9 ineligible, so no I/O or prefetch head is
+  // granted meanwhile, and the prefetcher trains on nothing.
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_req_code
+      assign xbar_req_opcode[gb*CL2_REQ_OP_W+:CL2_REQ_OP_W] =
+          xbar_req_bop[gb*CL2_BOP_W+:CL2_REQ_OP_W];
+    end
+  endgenerate
+
+  assign bank_miss_valid = {BANKS{1'b0}};
+  assign bank_miss_core  = {(BANKS * CL2_CORE_W) {1'b0}};
+  assign bank_miss_line  = {(BANKS * CL2_LA_W) {1'b0}};
+  assign bank_mshr_used  = {(BANKS * USED_W) {1'b0}};
+
+  /* verilator lint_off UNUSEDSIGNAL */  // sinks in the banks not connected yet
+  wire unused_outputs = &{1'b0, xbar_req_bop, xbar_req_wdata, xbar_req_wstrb};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // COUNTED EVENTS
@@ -879,47 +934,164 @@ module cl2_top #(
   );
 
   // I/O PORT
-  // The I/O-coherent port is not built in this release. Its slave pins
-  // answer every burst with DECERR whatever HAS_IO says.
-  cl2_io_decerr u_io_decerr (
-      .clk           (clk),
-      .rst_n         (sys_rst_n),
-      .ctl_init_done (ctl_init_done),
-      .io_axi_awvalid(io_axi_awvalid),
-      .io_axi_awready(io_axi_awready),
-      .io_axi_awid   (io_axi_awid),
-      .io_axi_awaddr (io_axi_awaddr),
-      .io_axi_awlen  (io_axi_awlen),
-      .io_axi_awsize (io_axi_awsize),
-      .io_axi_awburst(io_axi_awburst),
-      .io_axi_awlock (io_axi_awlock),
-      .io_axi_awcache(io_axi_awcache),
-      .io_axi_awprot (io_axi_awprot),
-      .io_axi_wvalid (io_axi_wvalid),
-      .io_axi_wready (io_axi_wready),
-      .io_axi_wdata  (io_axi_wdata),
-      .io_axi_wstrb  (io_axi_wstrb),
-      .io_axi_wlast  (io_axi_wlast),
-      .io_axi_bvalid (io_axi_bvalid),
-      .io_axi_bready (io_axi_bready),
-      .io_axi_bid    (io_axi_bid),
-      .io_axi_bresp  (io_axi_bresp),
-      .io_axi_arvalid(io_axi_arvalid),
-      .io_axi_arready(io_axi_arready),
-      .io_axi_arid   (io_axi_arid),
-      .io_axi_araddr (io_axi_araddr),
-      .io_axi_arlen  (io_axi_arlen),
-      .io_axi_arsize (io_axi_arsize),
-      .io_axi_arburst(io_axi_arburst),
-      .io_axi_arlock (io_axi_arlock),
-      .io_axi_arcache(io_axi_arcache),
-      .io_axi_arprot (io_axi_arprot),
-      .io_axi_rvalid (io_axi_rvalid),
-      .io_axi_rready (io_axi_rready),
-      .io_axi_rid    (io_axi_rid),
-      .io_axi_rdata  (io_axi_rdata),
-      .io_axi_rresp  (io_axi_rresp),
-      .io_axi_rlast  (io_axi_rlast)
-  );
+  generate
+    if (HAS_IO != 0) begin : g_io
+      cl2_io_port #(
+          .BANKS(BANKS),
+          .SETS (SETS)
+      ) u_io_port (
+          .clk             (clk),
+          .rst_n           (sys_rst_n),
+          .ctl_init_done   (ctl_init_done),
+          .io_axi_awvalid  (io_axi_awvalid),
+          .io_axi_awready  (io_axi_awready),
+          .io_axi_awid     (io_axi_awid),
+          .io_axi_awaddr   (io_axi_awaddr),
+          .io_axi_awlen    (io_axi_awlen),
+          .io_axi_awsize   (io_axi_awsize),
+          .io_axi_awburst  (io_axi_awburst),
+          .io_axi_awlock   (io_axi_awlock),
+          .io_axi_awcache  (io_axi_awcache),
+          .io_axi_awprot   (io_axi_awprot),
+          .io_axi_wvalid   (io_axi_wvalid),
+          .io_axi_wready   (io_axi_wready),
+          .io_axi_wdata    (io_axi_wdata),
+          .io_axi_wstrb    (io_axi_wstrb),
+          .io_axi_wlast    (io_axi_wlast),
+          .io_axi_bvalid   (io_axi_bvalid),
+          .io_axi_bready   (io_axi_bready),
+          .io_axi_bid      (io_axi_bid),
+          .io_axi_bresp    (io_axi_bresp),
+          .io_axi_arvalid  (io_axi_arvalid),
+          .io_axi_arready  (io_axi_arready),
+          .io_axi_arid     (io_axi_arid),
+          .io_axi_araddr   (io_axi_araddr),
+          .io_axi_arlen    (io_axi_arlen),
+          .io_axi_arsize   (io_axi_arsize),
+          .io_axi_arburst  (io_axi_arburst),
+          .io_axi_arlock   (io_axi_arlock),
+          .io_axi_arcache  (io_axi_arcache),
+          .io_axi_arprot   (io_axi_arprot),
+          .io_axi_rvalid   (io_axi_rvalid),
+          .io_axi_rready   (io_axi_rready),
+          .io_axi_rid      (io_axi_rid),
+          .io_axi_rdata    (io_axi_rdata),
+          .io_axi_rresp    (io_axi_rresp),
+          .io_axi_rlast    (io_axi_rlast),
+          .iop_req_valid   (iop_req_valid),
+          .iop_req_opcode  (iop_req_opcode),
+          .iop_req_addr    (iop_req_addr),
+          .iop_req_txn     (iop_req_txn),
+          .iop_req_wdata   (iop_req_wdata),
+          .iop_req_wstrb   (iop_req_wstrb),
+          .xbar_req_grant  (xbar_req_grant[N*BANKS+:BANKS]),
+          .xbar_rspd_valid (xbar_rspd_valid[N*BANKS+:BANKS]),
+          .bank_rspd_opcode(bank_rspd_opcode),
+          .bank_rspd_status(bank_rspd_status),
+          .bank_rspd_txn   (bank_rspd_txn),
+          .bank_rspd_half  (bank_rspd_half),
+          .bank_rspd_last  (bank_rspd_last),
+          .bank_rspd_data  (bank_rspd_data),
+          .xbar_rspc_valid (xbar_rspc_valid[N*BANKS+:BANKS]),
+          .bank_rspc_opcode(bank_rspc_opcode),
+          .bank_rspc_status(bank_rspc_status),
+          .bank_rspc_txn   (bank_rspc_txn),
+          .iop_rsp_free    (iop_rsp_free)
+      );
+    end else begin : g_no_io
+      // The slave port answers every burst with DECERR and source 8 stays
+      // idle.
+      /* verilator lint_off UNUSEDSIGNAL */  // grants and responses of source 8 never come
+      wire idle_inputs = &{1'b0, xbar_req_grant[N*BANKS+:BANKS], xbar_rspd_valid[N*BANKS+:BANKS],
+          xbar_rspc_valid[N*BANKS+:BANKS]};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign iop_req_valid  = {BANKS{1'b0}};
+      assign iop_req_opcode = {(BANKS * CL2_BOP_W) {1'b0}};
+      assign iop_req_addr   = {(BANKS * CL2_PA_W) {1'b0}};
+      assign iop_req_txn    = {(BANKS * CL2_TXN_W) {1'b0}};
+      assign iop_req_wdata  = {(BANKS * CL2_LINE_W) {1'b0}};
+      assign iop_req_wstrb  = {(BANKS * CL2_STRB_W) {1'b0}};
+      assign iop_rsp_free   = {BANKS{1'b0}};
+
+      cl2_io_decerr u_io_decerr (
+          .clk           (clk),
+          .rst_n         (sys_rst_n),
+          .ctl_init_done (ctl_init_done),
+          .io_axi_awvalid(io_axi_awvalid),
+          .io_axi_awready(io_axi_awready),
+          .io_axi_awid   (io_axi_awid),
+          .io_axi_awaddr (io_axi_awaddr),
+          .io_axi_awlen  (io_axi_awlen),
+          .io_axi_awsize (io_axi_awsize),
+          .io_axi_awburst(io_axi_awburst),
+          .io_axi_awlock (io_axi_awlock),
+          .io_axi_awcache(io_axi_awcache),
+          .io_axi_awprot (io_axi_awprot),
+          .io_axi_wvalid (io_axi_wvalid),
+          .io_axi_wready (io_axi_wready),
+          .io_axi_wdata  (io_axi_wdata),
+          .io_axi_wstrb  (io_axi_wstrb),
+          .io_axi_wlast  (io_axi_wlast),
+          .io_axi_bvalid (io_axi_bvalid),
+          .io_axi_bready (io_axi_bready),
+          .io_axi_bid    (io_axi_bid),
+          .io_axi_bresp  (io_axi_bresp),
+          .io_axi_arvalid(io_axi_arvalid),
+          .io_axi_arready(io_axi_arready),
+          .io_axi_arid   (io_axi_arid),
+          .io_axi_araddr (io_axi_araddr),
+          .io_axi_arlen  (io_axi_arlen),
+          .io_axi_arsize (io_axi_arsize),
+          .io_axi_arburst(io_axi_arburst),
+          .io_axi_arlock (io_axi_arlock),
+          .io_axi_arcache(io_axi_arcache),
+          .io_axi_arprot (io_axi_arprot),
+          .io_axi_rvalid (io_axi_rvalid),
+          .io_axi_rready (io_axi_rready),
+          .io_axi_rid    (io_axi_rid),
+          .io_axi_rdata  (io_axi_rdata),
+          .io_axi_rresp  (io_axi_rresp),
+          .io_axi_rlast  (io_axi_rlast)
+      );
+    end
+  endgenerate
+
+  // PREFETCHER
+  generate
+    if (HAS_PREFETCH != 0) begin : g_prefetch
+      cl2_prefetch #(
+          .BANKS(BANKS),
+          .SETS (SETS)
+      ) u_prefetch (
+          .clk             (clk),
+          .rst_n           (sys_rst_n),
+          .ctl_init_done   (ctl_init_done),
+          .ctl_pf_enable   (ctl_pf_enable),
+          .ctl_pf_degree   (ctl_pf_degree),
+          .ctl_pf_distance (ctl_pf_distance),
+          .ctl_pf_threshold(ctl_pf_threshold),
+          .bank_miss_valid (bank_miss_valid),
+          .bank_miss_core  (bank_miss_core),
+          .bank_miss_line  (bank_miss_line),
+          .bank_mshr_used  (bank_mshr_used),
+          .pf_req_valid    (pf_req_valid),
+          .pf_req_opcode   (pf_req_opcode),
+          .pf_req_addr     (pf_req_addr),
+          .pf_req_core     (pf_req_core),
+          .xbar_pf_grant   (xbar_pf_grant)
+      );
+    end else begin : g_no_prefetch
+      /* verilator lint_off UNUSEDSIGNAL */  // the prefetcher's inputs have no sink
+      wire idle_inputs = &{1'b0, ctl_pf_enable, ctl_pf_degree, ctl_pf_distance, ctl_pf_threshold,
+          bank_miss_valid, bank_miss_core, bank_miss_line, bank_mshr_used, xbar_pf_grant};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign pf_req_valid  = {BANKS{1'b0}};
+      assign pf_req_opcode = {(BANKS * CL2_BOP_W) {1'b0}};
+      assign pf_req_addr   = {(BANKS * CL2_PA_W) {1'b0}};
+      assign pf_req_core   = {(BANKS * CL2_CORE_W) {1'b0}};
+    end
+  endgenerate
 
 endmodule
