@@ -33,8 +33,8 @@ Units
    * - crossbar
      - ``cl2_xbar``
      - 1
-     - request arbiter per bank, routing of snoops, snoop responses, acks and
-       responses
+     - request arbiter per bank over the ten sources, routing of snoops, snoop
+       responses, acks and responses
    * - bank
      - ``cl2_bank``
      - 4
@@ -67,22 +67,34 @@ Units
      - 2
      - ID allocation, out-of-order completion, write table, error reporting
    * - I/O port
+     - ``cl2_io_port``
+     - 1
+     - AXI4 slave, bursts split into line operations of request source 8
+       (``HAS_IO``)
+   * - DECERR responder
      - ``cl2_io_decerr``
      - 1
-     - DECERR responder in this release
+     - answers the AXI4 slave when ``HAS_IO`` is 0
+   * - prefetcher
+     - ``cl2_prefetch``
+     - 1
+     - stride and stream training per core, request source 9
+       (``HAS_PREFETCH``)
    * - registers
      - ``cl2_regs``
      - 1
-     - APB4 registers, partition masks, error log and counters
+     - APB4 registers, partition masks, error log, counters and the
+       maintenance sequencer
    * - top level
      - ``cl2_top``
      - 1
      - reset synchronizer and the units above
 
-The far-atomic unit, prefetcher, I/O-coherent port, maintenance sequencer,
-scrubber and performance counters are not built in this release. The places
-they take in the pipeline (the ninth and tenth request sources and the
-maintenance slot) are kept.
+The I/O port and the prefetcher present their requests to the crossbar
+beside the cores, as sources 8 and 9. The register block drives the
+maintenance port of every bank. With ``HAS_IO`` = 0 the DECERR responder
+takes the place of the I/O port, and with ``HAS_PREFETCH`` = 0 source 9
+never offers a request.
 
 Block diagram
 -------------
@@ -94,15 +106,21 @@ Block diagram
      +-----------------------------+
      |   core port adapters (8)    |
      +-----------------------------+
-                    |
-     +-----------------------------+        +-----------+
-     |          crossbar           |--------|  I/O port |---- io_axi
-     +-----------------------------+        +-----------+
-        |        |        |        |
-     +------+ +------+ +------+ +------+    +-----------+
-     |bank 0| |bank 1| |bank 2| |bank 3|----| registers |---- apb, irq
-     +------+ +------+ +------+ +------+    +-----------+
-        |        |        |        |
+                    |                       +-----------+
+     +-----------------------------+  src 8 |  I/O port |---- io_axi
+     |          crossbar           |--------|           |
+     |                             |        +-----------+
+     |                             |  src 9 +------------+
+     |                             |--------| prefetcher |
+     +-----------------------------+        +------------+
+        |        |        |        |               ^ misses
+     +------+ +------+ +------+ +------+           |
+     |bank 0| |bank 1| |bank 2| |bank 3|-----------+
+     +------+ +------+ +------+ +------+
+        |        |        |        |  errors, events, maintenance
+        |        |        |        +-------------+-----------+
+        |        |        |        |             | registers |---- apb, irq
+        |        |        |        |             +-----------+
      +---------------+ +---------------+
      | AXI master 0  | | AXI master 1  |
      +---------------+ +---------------+
@@ -410,7 +428,10 @@ that bank, with its own copy of the fields.
      - registered, the snoop slot for bank *b* is empty
 
 The per-bank head updates in cycle 4, so one bank never grants a source in two
-consecutive cycles. The response queue holds two message slots per bank and
+consecutive cycles. At the crossbar ``xbar_req_grant``, ``xbar_rspd_valid``
+and ``xbar_rspc_valid`` are vectors over nine sources with the field of
+source *s* and bank *b* at bit *s* x BANKS + *b*, so the I/O port takes
+field 8. The response queue holds two message slots per bank and
 drains one beat per cycle under the core's RSP credits. A beat offered in
 cycle *N* reaches the core port in cycle *N*\ +1 when the queue is empty and a
 credit is held. Snoop slots drain round-robin under SNP credits, and a
@@ -458,26 +479,27 @@ Sources 0 to 7 are the cores, 8 the I/O port and 9 the prefetcher.
    * - ``xbar_req_amo_op``, ``_amo_size``, ``_amo_data``
      - in
      - 4, 1, 64
-     - AMO fields
+     - AMO fields, zero for sources 8 and 9
    * - ``xbar_req_wdata``, ``_wstrb``
      - in
      - 512, 64
      - line data and byte strobes of an I/O write, stored with the
-       operation at P0
+       operation at P0, zero for other sources
    * - ``bank_rspd_valid``, ``_dest``, ``_opcode``, ``_status``, ``_txn``,
        ``_ctag``, ``_half``, ``_last``, ``_data``
      - out
      - 1, 4, 3, 2, 6, 7, 1, 1, 256
-     - response data port, one beat per cycle
+     - response data port, one beat per cycle, destination 0 to 8
    * - ``bank_rspc_valid``, ``_dest``, ``_opcode``, ``_status``, ``_txn``,
        ``_ctag``
      - out
      - 1, 4, 3, 2, 6, 7
-     - response control port (UpgradeAck, WbAck), one message per cycle
+     - response control port (UpgradeAck, WbAck, ``CL2_RSP_IO_DONE``), one message per
+       cycle, destination 0 to 8
    * - ``xbar_rsp_free``
      - in
      - 10
-     - pulse when a response slot of that destination is freed
+     - pulse when a response slot of that destination is freed, never for 9
    * - ``bank_snp_valid``, ``_core``, ``_opcode``, ``_addr``, ``_stag``
      - out
      - 1, 3, 1, 38, 8
@@ -509,6 +531,32 @@ Sources 0 to 7 are the cores, 8 the I/O port and 9 the prefetcher.
      - out
      - 6
      - registered, MSHRs in use
+
+The P0 fields come from a mux driven by the registered grant. A core's REQ
+opcode is zero-extended to ``CL2_BOP_W``, and the I/O port and the
+prefetcher send ``CL2_BOP_*`` codes of their own. A prefetch carries the
+core that trained it in ``xbar_req_txn[2:0]``, with the upper bits zero.
+
+Each bank has its own request arbiter (``cl2_req_arb``), which registers a
+one-hot grant in the cycle after ``bank_req_open``. Sources 0 to 8 are served
+in rotations by age, as the interface document requires. Core heads are
+ordered by the cycle their pool entries were allocated. An I/O head is as old
+as the cycle it comes on view, and a core entry allocated in that same cycle
+counts as older. One flop per bank, core and pool entry records whether the
+entry arrived before the bank's current I/O head.
+
+Source 9 is the arbiter's fill source. A prefetch is granted only when the
+bank opens a slot and none of sources 0 to 8 has an eligible head, and it
+leaves the rotation as it was. We do this so that prefetches can never push
+a hit past the loaded-hit target (96 cycles, see Performance targets in the
+interface document). A waiting request of sources 0 to 8 is never held back
+by a prefetch, so it waits for at most two rotations of the other eight
+sources, 16 grants. The prefetcher loses nothing by waiting, because its
+queues drop new lines rather than holding them back.
+
+The grant is taken from flops. ``bank_src_ok`` and the heads are registered
+at their sources, so the only path from a bank's state to the grant flops is
+the arbiter itself, with ``bank_req_open`` at its last gate.
 
 Every bank picks among the cores' SRSP heads round-robin. A core whose head
 is offered while the bank's writeback slot for it is free is taken before

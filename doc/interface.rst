@@ -33,7 +33,8 @@ Parameters and build options
    * - ``HAS_PREFETCH``
      - 0, 1
      - 1
-     - The prefetcher is not built in this release, whatever the setting.
+     - With 1 the L2 prefetches lines for the cores enabled in ``PF_CTRL``\ *i*,
+       which are all disabled after reset. With 0 no prefetch is ever made.
    * - ``HAS_ATOMICS``
      - 0, 1
      - 1
@@ -42,8 +43,8 @@ Parameters and build options
    * - ``HAS_IO``
      - 0, 1
      - 1
-     - The I/O-coherent port is not built in this release. In both settings
-       the AXI slave port answers every burst with DECERR.
+     - With 1 the AXI slave port is I/O coherent. With 0 it answers every
+       burst with DECERR. Both are described in AXI slave behaviour.
    * - ``HAS_ECC``
      - 0, 1
      - 1
@@ -52,7 +53,7 @@ Parameters and build options
    * - ``HAS_COUNTERS``
      - 0, 1
      - 1
-     - Performance counters are not built in this release. The error counters
+     - With 0 the performance counters are left out. The error counters
        (``CNT_*`` registers) are present in every build.
 
 A unit that is left out keeps every pin of the top level. Its outputs are

@@ -38,16 +38,17 @@ the testbenches are SystemVerilog for Verilator.
 | feature | state |
 | --- | --- |
 | eight five-channel core ports with credits and link-ready levels | built |
-| bank hash, 1, 2 or 4 banks by parameter, age-ordered crossbar | built |
+| bank hash, 1, 2 or 4 banks by parameter, age-ordered crossbar over the cores and the I/O port, prefetches only in request slots no other source can use | built |
 | tag and directory pipeline, 12-cycle hit, way predictor, pLRU with partition masks | built |
 | 32 MSHRs per bank with chains and wake-ups, completion tracker, snoop engine, victim buffer, writeback slots | built |
 | secondary-miss merging of ReadShared before the first grant, victim data handed to a waiting miss | built |
 | data array with SECDED per 64 bits | built |
 | two AXI4 master ports with ID table, write-address hazard table, SLVERR and DECERR recovery | built |
 | APB4 register block (ID, build, partition masks, error log, interrupts) and C header `sw/cl2_regs.h` | built |
-| I/O-coherent AXI4 slave port | not built, the slave answers DECERR |
+| I/O-coherent AXI4 slave port | port built and wired to the crossbar as source 8 (`HAS_IO`), the banks do not serve I/O operations yet |
 | far atomics | ALU built and unit tested (`rtl/bank/cl2_amo_alu.v`), not wired, AMOs answer UNSUPP |
-| prefetcher, maintenance, flush, scrubber, performance counters | not built |
+| prefetcher | built and wired to the crossbar as source 9 (`HAS_PREFETCH`), the banks do not report misses or serve prefetches yet |
+| maintenance, flush, scrubber, performance counters | not built |
 
 The specification is in `doc/`: `interface.rst` (ports, messages, coherence,
 registers, reset), `architecture.rst` (units, pipeline, budgets),
