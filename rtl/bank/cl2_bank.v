@@ -160,7 +160,9 @@ module cl2_bank #(
   wire [CL2_VICTIM_W-1:0] pipe_p4_vic_drop_idx;
   wire pipe_p4_srsp_done;
   wire pipe_p4_srsp_retry;
+  wire [CL2_CORE_W-1:0] pipe_p3_slot;
   wire [CL2_CORE_W-1:0] pipe_p4_slot;
+  wire [CL2_VICTIM_W-1:0] pipe_p3_take_idx;
   wire pipe_p4_trk_act;
   wire [CL2_TRACKER_W-1:0] pipe_p4_trk_idx;
   wire [CL2_LA_W-1:0] pipe_p4_line;
@@ -451,6 +453,7 @@ module cl2_bank #(
       .wb_rd_line           (wb_rd_line),
       .wb_rd_stag           (wb_rd_stag),
       .wb_rd_txn            (wb_rd_txn),
+      .pipe_p3_slot         (pipe_p3_slot),
       .pipe_p4_slot         (pipe_p4_slot),
       .wb_p4_data           (wb_p4_data),
       .mshr_line_flat       (mshr_line_flat),
@@ -523,6 +526,7 @@ module cl2_bank #(
       .pipe_p4_vic_claim_idx(pipe_p4_vic_claim_idx),
       .pipe_p4_vic_drop     (pipe_p4_vic_drop),
       .pipe_p4_vic_drop_idx (pipe_p4_vic_drop_idx),
+      .pipe_p3_take_idx     (pipe_p3_take_idx),
       .pipe_p4_srsp_done    (pipe_p4_srsp_done),
       .pipe_p4_srsp_retry   (pipe_p4_srsp_retry),
       .pipe_p4_trk_act      (pipe_p4_trk_act),
@@ -811,6 +815,7 @@ module cl2_bank #(
       .pipe_p4_vic_claim_idx(pipe_p4_vic_claim_idx),
       .pipe_p4_vic_drop     (pipe_p4_vic_drop),
       .pipe_p4_vic_drop_idx (pipe_p4_vic_drop_idx),
+      .pipe_p3_take_idx     (pipe_p3_take_idx),
       .vic_takeable         (vic_takeable),
       .vic_take_data        (vic_take_data),
       .dat_rd_valid         (dat_rd_valid),
@@ -865,6 +870,7 @@ module cl2_bank #(
       .wb_rd_line        (wb_rd_line),
       .wb_rd_stag        (wb_rd_stag),
       .wb_rd_txn         (wb_rd_txn),
+      .pipe_p3_slot      (pipe_p3_slot),
       .pipe_p4_slot      (pipe_p4_slot),
       .pipe_p4_srsp_done (pipe_p4_srsp_done),
       .pipe_p4_srsp_retry(pipe_p4_srsp_retry),

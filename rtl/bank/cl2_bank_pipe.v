@@ -45,6 +45,7 @@ module cl2_bank_pipe #(
     wb_rd_line,
     wb_rd_stag,
     wb_rd_txn,
+    pipe_p3_slot,
     pipe_p4_slot,
     wb_p4_data,
     mshr_line_flat,
@@ -112,6 +113,7 @@ module cl2_bank_pipe #(
     pipe_p4_vic_claim_idx,
     pipe_p4_vic_drop,
     pipe_p4_vic_drop_idx,
+    pipe_p3_take_idx,
     pipe_p4_srsp_done,
     pipe_p4_srsp_retry,
     pipe_p4_trk_act,
@@ -252,8 +254,9 @@ module cl2_bank_pipe #(
   input wire [CL2_STAG_W-1:0] wb_rd_stag;  // bank field already routed by the crossbar
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [CL2_TXN_W-1:0] wb_rd_txn;
+  output wire [CL2_CORE_W-1:0] pipe_p3_slot;
   output wire [CL2_CORE_W-1:0] pipe_p4_slot;
-  input wire [CL2_LINE_W-1:0] wb_p4_data;
+  input wire [CL2_LINE_W-1:0] wb_p4_data;  // registered from the slot of P3
 
   // MSHR AND VICTIM STATE FOR P3 AND P4
   input wire [CL2_MSHRS*CL2_LA_W-1:0] mshr_line_flat;
@@ -336,6 +339,7 @@ module cl2_bank_pipe #(
   output wire [CL2_VICTIM_W-1:0] pipe_p4_vic_claim_idx;
   output wire pipe_p4_vic_drop;
   output wire [CL2_VICTIM_W-1:0] pipe_p4_vic_drop_idx;
+  output wire [CL2_VICTIM_W-1:0] pipe_p3_take_idx;
 
   // P4 DECISION TO THE WRITEBACK SLOTS
   output wire pipe_p4_srsp_done;
@@ -1232,6 +1236,7 @@ module cl2_bank_pipe #(
 
   assign pipe_p4_srsp_done = srp_go_p4;
   assign pipe_p4_srsp_retry = srp_retry_p4;
+  assign pipe_p3_slot = core_p3;
   assign pipe_p4_slot = core_p4;
 
   // OUTCOMES TO THE TRACKER
@@ -1267,6 +1272,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_vic_claim_idx = vic_hit_idx_p4;
   assign pipe_p4_vic_drop = in_p4 && vsrc_p4;
   assign pipe_p4_vic_drop_idx = vidx_p4;
+  assign pipe_p3_take_idx = vidx_p3;
 
   // OUTCOMES TO THE RESPONSE UNIT
   assign pipe_p4_rspd = dec_data || sd_p4;

@@ -20,6 +20,7 @@ module cl2_victim #(
     pipe_p4_vic_claim_idx,
     pipe_p4_vic_drop,
     pipe_p4_vic_drop_idx,
+    pipe_p3_take_idx,
     vic_takeable,
     vic_take_data,
     dat_rd_valid,
@@ -78,8 +79,9 @@ module cl2_victim #(
   input wire [CL2_VICTIM_W-1:0] pipe_p4_vic_claim_idx;
   input wire pipe_p4_vic_drop;
   input wire [CL2_VICTIM_W-1:0] pipe_p4_vic_drop_idx;
+  input wire [CL2_VICTIM_W-1:0] pipe_p3_take_idx;
   output wire [CL2_VICTIMS-1:0] vic_takeable;
-  output wire [CL2_LINE_W-1:0] vic_take_data;
+  output reg [CL2_LINE_W-1:0] vic_take_data;  // the entry of P3, registered
   input wire dat_rd_valid;
   input wire [CL2_LINE_W-1:0] dat_rd_line;
   input wire dat_rd_uncorrectable;
@@ -220,13 +222,17 @@ module cl2_victim #(
   wire [CL2_VICTIM_W-1:0] retire_idx = retire_dirty ? wr_idx_q : clean_idx;
   wire                    retire = retire_dirty || retire_clean;
 
-  assign vic_retire = retire || pipe_p4_vic_drop;
+  assign vic_retire   = retire || pipe_p4_vic_drop;
 
   // HAND-OVER
   // Only a dirty entry whose back-invalidation is over and whose write has
   // not started can be handed to a miss. It then leaves at the miss's install.
   assign vic_takeable = valid_q & bi_done_q & data_v_q & dirty_q & ~writing_q & ~claim_q & ~bad_q;
-  assign vic_take_data = data_q[pipe_p4_vic_drop_idx];
+  // A claimed entry's data no longer changes, so the install reads it at P3
+  // and writes the array at P4 from a register.
+  always @(posedge clk) begin
+    vic_take_data <= data_q[pipe_p3_take_idx];
+  end
 
   // ARRAY CAPTURE
   wire capture = pipe_vic_rd_v && dat_rd_valid;

@@ -25,6 +25,7 @@ module cl2_wbslot #(
     wb_rd_line,
     wb_rd_stag,
     wb_rd_txn,
+    pipe_p3_slot,
     pipe_p4_slot,
     pipe_p4_srsp_done,
     pipe_p4_srsp_retry,
@@ -68,11 +69,12 @@ module cl2_wbslot #(
   output wire [CL2_STAG_W-1:0] wb_rd_stag;
   output wire [CL2_TXN_W-1:0] wb_rd_txn;
 
-  // P4
+  // P3 AND P4
+  input wire [CL2_CORE_W-1:0] pipe_p3_slot;
   input wire [CL2_CORE_W-1:0] pipe_p4_slot;
   input wire pipe_p4_srsp_done;
   input wire pipe_p4_srsp_retry;
-  output wire [CL2_LINE_W-1:0] wb_p4_data;
+  output reg [CL2_LINE_W-1:0] wb_p4_data;  // the slot of P3, registered
 
   // SLOT STATE
   reg [CL2_NCORE-1:0] busy_q;
@@ -148,6 +150,11 @@ module cl2_wbslot #(
   assign wb_rd_line      = line_q[arb_pick_slot];
   assign wb_rd_stag      = stag_q[arb_pick_slot];
   assign wb_rd_txn       = txn_q[arb_pick_slot];
-  assign wb_p4_data      = {half1_q[pipe_p4_slot], half0_q[pipe_p4_slot]};
+
+  // A picked message stays in its slot until P4, so its line is read at P3
+  // and the data array write at P4 starts from a register.
+  always @(posedge clk) begin
+    wb_p4_data <= {half1_q[pipe_p3_slot], half0_q[pipe_p3_slot]};
+  end
 
 endmodule
