@@ -1767,3 +1767,44 @@ after its P4. An SRSP message with data is retried at P3 if that write falls
 in its own P4 slot, or if a capture of its line is still to come, so line
 buffer B never takes two writes in a cycle and never loses newer data to an
 older capture.
+
+I/O and prefetch operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bank tells I/O operations (source 8) and prefetches (source 9) apart by
+their source, so the pipeline and the MSHRs keep the 2-bit request code. An
+I/O read and a prefetch run as a ReadShared. An I/O write and an I/O merge
+keep the ReadUnique and CleanUnique codes, and no AR or array read is started
+for them at P2 or P3.
+
+- The I/O port is eligible with a free MSHR and a response slot for
+  destination 8. A prefetch needs a free MSHR only, and its response-slot
+  count stays full because it is never answered. Neither takes a tracker
+  entry.
+- An I/O read has no L1 copy of its own. A hit with no owner is answered
+  with ``CL2_RSP_IO_DATA`` and writes the directory entry back unchanged. A
+  hit with an owner sends SnpShared to the owner and completes from line
+  buffer B after the snoop, because the snoop data forward serves cores
+  only. A miss installs with no holder and is answered from the line buffer,
+  and a failed fill answers BUS_ERR.
+- A prefetch is dropped at P4 when its line hits in the tags, is held by a
+  victim entry, or, on its first pass, has an active MSHR. Otherwise it
+  allocates as a miss under the partition mask of the core in its
+  transaction ID, installs with no holder and a clean entry, and retires at
+  its install. A prefetch MSHR takes no joined readers, so a demand request
+  for its line waits in the chain and hits after the install. A failed
+  prefetch fill is logged on the fill error port and nothing is installed.
+- I/O and prefetch fills are never forwarded from the R beats.
+
+``CL2_PEV_PF_ISSUE`` pulses when a prefetch allocates for a miss.
+``CL2_PEV_PF_USEFUL`` pulses on the first core hit to a way whose line a
+prefetch installed. We keep one bit per way and set (``cl2_bank_pfuse``, a
+``SETS`` x 16 RAM). Every install writes its way's bit, set for a prefetch
+and clear otherwise, and the first core hit clears it. The row is read at P2
+and written at P4, and the rows written by the two operations ahead are
+forwarded.
+
+I/O writes and merges are not built yet. Both are answered at P4 with
+``CL2_RSP_IO_DONE`` and BUS_ERR and leave the line unchanged. The AXI master
+reports one error bit per R beat, so a fill that got DECERR is answered with
+BUS_ERR as well, not DEC_ERR.

@@ -10,6 +10,7 @@ rtl/bank/cl2_plru.v
 rtl/bank/cl2_bank_arb.v
 rtl/bank/cl2_bank_rows.v
 rtl/bank/cl2_bank_match.v
+rtl/bank/cl2_bank_pfuse.v
 rtl/bank/cl2_bank_decide.v
 rtl/bank/cl2_bank_srsp.v
 rtl/bank/cl2_bank_pipe.v

@@ -104,6 +104,8 @@ package bank_tb_pkg;
     bit [1:0] rsp_status;
   endclass
 
+`include "bank_io_types.svh"
+
   class rsp_msg;
     int dest;
     bit [2:0] opcode;
@@ -359,6 +361,8 @@ package bank_tb_pkg;
     int stat_fill_err;
     longint last_r0_cycle[line_t];
 
+`include "bank_io_env.svh"
+
     function new(bank_cfg cfg);
       cl2_geometry geom = new(cfg.banks, cfg.sets);
       this.cfg = cfg;
@@ -398,6 +402,7 @@ package bank_tb_pkg;
     function void tick(longint cycle);
       now = cycle;
       model.tick(cycle);
+      io_monitor();
       monitor_requests();
       monitor_responses();
       monitor_acks();
@@ -434,7 +439,7 @@ package bank_tb_pkg;
     // REQUEST PORT
     function void monitor_requests();
       bank_op op;
-      if (!pins.req_valid) return;
+      if (!pins.req_valid || pins.req_src >= CL2_NCORE) return;
       op = agents[pins.req_src].by_txn[int'(pins.req_txn)];
       op.t_p0 = now;
       log($sformatf("P0   core %0d %s %h half %0d txn %0d", op.core, cl2_ref_model::req_name(op.opcode), op.line,
@@ -447,6 +452,7 @@ package bank_tb_pkg;
       bank_op op;
       pins.req_valid = 0;
       if (!pins.req_open || !pins.init_done) return;
+      if (io_drive()) return;
       foreach (agents[c]) begin
         if (agents[c].pool.size() == 0 || !pins.src_ok[c]) continue;
         if (pick < 0 || agents[c].pool[0].t_create < oldest) begin
@@ -621,6 +627,7 @@ package bank_tb_pkg;
         slots_used[c]--;
         receive(agent, msg);
       end
+      io_deliver();
     endfunction
 
     function void receive(bank_agent agent, rsp_msg msg);
@@ -1223,7 +1230,7 @@ package bank_tb_pkg;
     // QUIESCENCE AND END CHECKS
     function bit quiet();
       foreach (agents[c]) if (!agents[c].quiet()) return 0;
-      return reads.size() == 0 && writes.size() == 0 && rspd_open == null && srsp_cur == null;
+      return reads.size() == 0 && writes.size() == 0 && rspd_open == null && srsp_cur == null && io_quiet();
     endfunction
 
     function int release_all();

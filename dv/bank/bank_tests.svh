@@ -948,7 +948,7 @@ task automatic run();
     "cu_cross_backinv": test_cu_cross_backinv();
     "srsp_load": test_srsp_load();
     "reset_mid": test_reset_mid();
-    default: finish_fail({"unknown test ", cfg.test});
+    default: run_io_test(cfg.test);
   endcase
   end_of_test();
 endtask

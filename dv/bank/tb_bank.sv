@@ -381,5 +381,6 @@ module tb_bank #(
   endfunction
 
   `include "bank_tests.svh"
+  `include "bank_io_tests.svh"
 
 endmodule

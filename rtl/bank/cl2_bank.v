@@ -261,6 +261,26 @@ module cl2_bank #(
   wire pipe_p4_lookup;
   wire pipe_p4_lookup_hit;
   wire [CL2_SRC_W-1:0] pipe_p4_src;
+  wire pipe_pf_issue;
+  wire pipe_pf_useful;
+
+  // REQUEST OPCODE IN THE PIPELINE
+  // I/O and prefetch operations are told apart by their source. An I/O read
+  // and a prefetch run as a ReadShared, and I/O writes keep distinct codes.
+  reg [CL2_REQ_OP_W-1:0] req_opcode;
+
+  always @(*) begin
+    case (xbar_req_opcode)
+      CL2_BOP_IO_READ:  req_opcode = CL2_REQ_READ_SHARED;
+      CL2_BOP_IO_WRITE: req_opcode = CL2_REQ_READ_UNIQUE;
+      CL2_BOP_IO_MERGE: req_opcode = CL2_REQ_CLEAN_UNIQUE;
+      CL2_BOP_PREFETCH: req_opcode = CL2_REQ_READ_SHARED;
+      default:          req_opcode = xbar_req_opcode[CL2_REQ_OP_W-1:0];
+    endcase
+  end
+
+  // Only a core takes the owner's data straight from a snoop response.
+  wire [CL2_SRC_W-1:0] sfwd_src = mshr_src_flat[pipe_p4_sfwd_idx*CL2_SRC_W+:CL2_SRC_W];
 
   // ARBITER
   wire arb_next_mshr_v;
@@ -434,7 +454,7 @@ module cl2_bank #(
       .pipe_init_done       (init_done),
       .xbar_req_valid       (xbar_req_valid),
       .xbar_req_src         (xbar_req_src),
-      .xbar_req_opcode      (xbar_req_opcode[CL2_REQ_OP_W-1:0]),
+      .xbar_req_opcode      (req_opcode),
       .xbar_req_addr        (xbar_req_addr),
       .xbar_req_txn         (xbar_req_txn),
       .arb_pick_valid       (arb_pick_valid),
@@ -528,7 +548,7 @@ module cl2_bank #(
       .mshr_rd_lbhit        (mshr_rd_lbhit),
       .mshr_src_flat        (mshr_src_flat),
       .mshr_sfwd_opcode     (mshr_sfwd_opcode),
-      .mshr_sfwd_ok         (mshr_sfwd_ok),
+      .mshr_sfwd_ok         (mshr_sfwd_ok && (sfwd_src < CL2_SRC_IO)),
       .snp_last             (snp_last),
       .vic_takeable         (vic_takeable),
       .vic_take_data        (vic_take_data),
@@ -611,7 +631,9 @@ module cl2_bank #(
       .pipe_proto_err_line  (pipe_proto_err_line),
       .pipe_p4_lookup       (pipe_p4_lookup),
       .pipe_p4_lookup_hit   (pipe_p4_lookup_hit),
-      .pipe_p4_src          (pipe_p4_src)
+      .pipe_p4_src          (pipe_p4_src),
+      .pipe_pf_issue        (pipe_pf_issue),
+      .pipe_pf_useful       (pipe_pf_useful)
   );
 
   // MSHR FILE
@@ -1090,8 +1112,8 @@ module cl2_bank #(
       .evt_alloc_mshr    (pipe_p0_alloc_mshr),
       .evt_wp_right      (pipe_waypred_hit),
       .evt_wp_wrong      (pipe_waypred_miss),
-      .evt_pf_issue      (1'b0),
-      .evt_pf_useful     (1'b0),
+      .evt_pf_issue      (pipe_pf_issue),
+      .evt_pf_useful     (pipe_pf_useful),
       .mshr_valid        (mshr_valid),
       .bank_err_valid    (bank_err_valid),
       .bank_err_type     (bank_err_type),

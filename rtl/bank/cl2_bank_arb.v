@@ -176,7 +176,8 @@ module cl2_bank_arb #(
       if (xbar_req_valid && (xbar_req_src == d[CL2_SRC_W-1:0])) begin
         avail_p0[d] = avail_p0[d] - 3'd1;
       end
-      slot_ok[d] = (avail_p0[d] > ((!read_p0 && bank_src_ok[d]) ? 3'd1 : 3'd0));
+      slot_ok[d] = (avail_p0[d] > ((!read_p0 && bank_src_ok[d]) ? 3'd1 : 3'd0)) ||
+          (d[CL2_SRC_W-1:0] == CL2_SRC_PF);
     end
     for (d = 0; d < CL2_MSHRS; d = d + 1) begin
       mshr_slot_ok[d] = slot_ok[mshr_src_flat[d*CL2_SRC_W+:CL2_SRC_W]];
@@ -216,11 +217,14 @@ module cl2_bank_arb #(
     end
   end
 
+  // Prefetches are never answered, so their count stays full.
   genvar gs;
   generate
     for (gs = 0; gs < CL2_NSRC; gs = gs + 1) begin : g_slot
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          avail_q[gs] <= SLOTS;
+        end else if (gs == CL2_SRC_PF) begin
           avail_q[gs] <= SLOTS;
         end else begin
           avail_q[gs] <= avail_next[gs];
@@ -242,13 +246,19 @@ module cl2_bank_arb #(
   endgenerate
 
   // ELIGIBILITY
-  // Sources 8 and 9 have no operations in this release and stay ineligible.
+  // A core needs a response slot and a tracker entry, the I/O port a
+  // response slot, and a prefetch only its MSHR.
   reg [CL2_NSRC-1:0] src_ok_next;
 
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
-      src_ok_next[d] = init_done && (d < CL2_NCORE) && (avail_next[d] != 3'd0) && mshr_free_ok &&
-          trk_free_ok;
+      if (d < CL2_NCORE) begin
+        src_ok_next[d] = init_done && (avail_next[d] != 3'd0) && mshr_free_ok && trk_free_ok;
+      end else if (d[CL2_SRC_W-1:0] == CL2_SRC_IO) begin
+        src_ok_next[d] = init_done && (avail_next[d] != 3'd0) && mshr_free_ok;
+      end else begin
+        src_ok_next[d] = init_done && mshr_free_ok;
+      end
     end
   end
 

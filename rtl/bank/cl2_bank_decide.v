@@ -8,6 +8,8 @@ module cl2_bank_decide (
     req_early_way_p4,
     req_ar_p4,
     req_lbhit_p4,
+    req_io_p4,
+    req_pf_p4,
     hit_p4,
     hit_way_p4,
     hdir_p4,
@@ -24,6 +26,8 @@ module cl2_bank_decide (
     wake_now_p4,
     vic_retire,
     dec_amo,
+    dec_refuse,
+    dec_drop,
     dec_join,
     dec_chain,
     dec_wait_victim,
@@ -60,6 +64,8 @@ module cl2_bank_decide (
   input wire [CL2_WAY_W-1:0] req_early_way_p4;
   input wire req_ar_p4;  // the AXI read went out at P3
   input wire req_lbhit_p4;  // the line is in the MSHR's line buffer
+  input wire req_io_p4;  // I/O port, no L1 copy of its own
+  input wire req_pf_p4;  // prefetch, no response
 
   // TAGS, DIRECTORY AND PINS
   input wire hit_p4;
@@ -86,6 +92,8 @@ module cl2_bank_decide (
 
   // OUTCOMES
   output wire dec_amo;
+  output wire dec_refuse;  // I/O write answered at once with an error
+  output wire dec_drop;  // prefetch of a line already here or on its way
   output wire dec_join;
   output wire dec_chain;
   output wire dec_wait_victim;
@@ -110,20 +118,22 @@ module cl2_bank_decide (
 
   // DIRECTORY STATE OF THE HIT
   wire [CL2_CORE_W-1:0] core_p4 = req_src_p4[CL2_CORE_W-1:0];
-  wire [CL2_NCORE-1:0] self_bit_p4 = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << core_p4;
+  wire [CL2_NCORE-1:0] self_bit_p4 = req_io_p4 ? {CL2_NCORE{1'b0}} :
+      ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << core_p4);
   wire [CL2_NCORE-1:0] sharers_p4 = hdir_p4[CL2_DIR_SHARER_LSB+:CL2_NCORE];
   wire owner_v_p4 = hdir_p4[CL2_DIR_OWNER_V];
   wire [CL2_CORE_W-1:0] owner_p4 = hdir_p4[CL2_DIR_OWNER_LSB+:CL2_CORE_W];
   wire [CL2_NCORE-1:0] owner_bit_p4 = owner_v_p4 ?
       ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << owner_p4) : {CL2_NCORE{1'b0}};
   wire [CL2_NCORE-1:0] others_p4 = (sharers_p4 | owner_bit_p4) & ~self_bit_p4;
-  wire other_owner_p4 = owner_v_p4 && (owner_p4 != core_p4);
+  wire other_owner_p4 = owner_v_p4 && (req_io_p4 || (owner_p4 != core_p4));
   wire self_holds_p4 = |((sharers_p4 | owner_bit_p4) & self_bit_p4);
   wire dirty_p4 = hdir_p4[CL2_DIR_DIRTY];
 
   wire op_rs_p4 = (req_opcode_p4 == CL2_REQ_READ_SHARED);
   wire op_cu_p4 = (req_opcode_p4 == CL2_REQ_CLEAN_UNIQUE);
   wire op_amo_p4 = (req_opcode_p4 == CL2_REQ_AMO);
+  wire op_io_write_p4 = req_io_p4 && !op_rs_p4;
   wire upgrade_p4 = op_cu_p4 && self_holds_p4;
   wire need_snoop_p4 = op_rs_p4 ? other_owner_p4 : |others_p4;
 
@@ -137,7 +147,8 @@ module cl2_bank_decide (
   assign owner_dir[CL2_DIR_SHARER_LSB+:CL2_NCORE] = {CL2_NCORE{1'b0}};
   assign owner_dir[CL2_DIR_DIRTY] = dirty_p4;
 
-  assign dec_grant_dir = dec_shared ?
+  // An I/O read leaves the directory as it found it.
+  assign dec_grant_dir = req_io_p4 ? hdir_p4 : dec_shared ?
       (hdir_p4 | ({{(CL2_DIR_W - CL2_NCORE) {1'b0}}, self_bit_p4} << CL2_DIR_SHARER_LSB)) :
       owner_dir;
 
@@ -147,8 +158,10 @@ module cl2_bank_decide (
   // has not installed, the old tag still hits on its pinned way, so the miss
   // waits for that pin to go and never puts the line into a second way.
   wire vic_take_p4 = vic_hit_p4 && !vfix_p4 && !hit_p4 && vic_takeable_p4;
-  wire clear_p4 = req_v_p4 && !op_amo_p4 && !(req_new_p4 && busy_p4);
-  wire behind_p4 = req_v_p4 && !op_amo_p4 && req_new_p4 && busy_p4;
+  wire pf_here_p4 = req_pf_p4 && (hit_p4 || vic_hit_p4 || (req_new_p4 && busy_p4));
+  wire special_p4 = op_amo_p4 || op_io_write_p4 || pf_here_p4;
+  wire clear_p4 = req_v_p4 && !special_p4 && !(req_new_p4 && busy_p4);
+  wire behind_p4 = req_v_p4 && !special_p4 && req_new_p4 && busy_p4;
   wire vic_wait_p4 = clear_p4 && vic_hit_p4 && !vic_take_p4;
   wire go_p4 = clear_p4 && (!vic_hit_p4 || vic_take_p4);
   wire blocked_p4 = go_p4 && hit_p4 && pins_p4[hit_way_p4];
@@ -158,7 +171,9 @@ module cl2_bank_decide (
   // were in the way, so the request replays at once.
   wire noway_retry_p4 = miss_p4 && !vfound_p4 && found_exact_p4;
 
-  assign dec_amo = req_v_p4 && op_amo_p4;
+  assign dec_amo = req_v_p4 && op_amo_p4 && !req_io_p4;
+  assign dec_refuse = req_v_p4 && op_io_write_p4;
+  assign dec_drop = req_v_p4 && pf_here_p4;
   assign dec_join = behind_p4 && op_rs_p4 && (req_src_p4 < CL2_SRC_IO) && tail_join_ok_p4;
   assign dec_chain = behind_p4 && !dec_join;
   assign dec_snoop = hit_go_p4 && need_snoop_p4;
@@ -177,7 +192,7 @@ module cl2_bank_decide (
   assign dec_ar_defer = miss_p4 && !req_ar_p4 && !vic_take_p4;
   assign dec_early_use = dec_data && !req_lbhit_p4 && req_early_p4 &&
       (req_early_way_p4 == hit_way_p4);
-  assign dec_release = req_v_p4 && !dec_amo && !dec_grant;
+  assign dec_release = req_v_p4 && !dec_amo && !dec_refuse && !dec_grant;
 
   // SNOOPS
   assign dec_snp_targets = op_rs_p4 ? owner_bit_p4 : others_p4;

@@ -12,13 +12,13 @@ module cl2_bank_match #(
     srsp_p3,
     mshr_p3,
     line_p3,
-    core_p3,
+    part_p3,
     trow_cmp_p3,
     prow_cmp_p3,
     v_p4,
     req_p4,
     line_p4,
-    core_p4,
+    part_p4,
     evict_p4,
     trow_p4,
     drow_p4,
@@ -90,7 +90,7 @@ module cl2_bank_match #(
   input wire srsp_p3;
   input wire [CL2_MSHR_W-1:0] mshr_p3;
   input wire [CL2_LA_W-1:0] line_p3;
-  input wire [CL2_CORE_W-1:0] core_p3;
+  input wire [CL2_SRC_W-1:0] part_p3;  // partition mask index
   input wire [TROW_W-1:0] trow_cmp_p3;
   input wire [CL2_PLRU_W-1:0] prow_cmp_p3;
 
@@ -98,7 +98,7 @@ module cl2_bank_match #(
   input wire v_p4;
   input wire req_p4;
   input wire [CL2_LA_W-1:0] line_p4;
-  input wire [CL2_CORE_W-1:0] core_p4;
+  input wire [CL2_SRC_W-1:0] part_p4;
   input wire evict_p4;
   input wire [TROW_W-1:0] trow_p4;
   input wire [DROW_W-1:0] drow_p4;
@@ -209,7 +209,7 @@ module cl2_bank_match #(
   // in this cycle. A way released at P4 counts as pinned for one more cycle.
   wire [CL2_SET_W-1:0] set_p3 = cl2_set_of(line_p3);
   wire [CL2_SET_W-1:0] set_p4 = cl2_set_of(line_p4);
-  wire [CL2_WAYS-1:0] mask_raw_p3 = ctl_part_mask[core_p3*CL2_WAYS+:CL2_WAYS];
+  wire [CL2_WAYS-1:0] mask_raw_p3 = ctl_part_mask[part_p3*CL2_WAYS+:CL2_WAYS];
   wire [CL2_WAYS-1:0] mask_p3 = (mask_raw_p3 == {CL2_WAYS{1'b0}}) ? {CL2_WAYS{1'b1}} : mask_raw_p3;
   wire [CL2_WAY_W-1:0] ahead_way_p4 = hit_p4 ? hit_way_p4 : vway_p4;
   wire ahead_pin_p4 = v_p4 && req_p4 && (set_p4 == set_p3);
@@ -318,7 +318,7 @@ module cl2_bank_match #(
 
   // Exact way check, so a request that found no way at P3 only because of
   // the conservative pins replays instead of waiting.
-  wire [CL2_WAYS-1:0] mask_raw_p4 = ctl_part_mask[core_p4*CL2_WAYS+:CL2_WAYS];
+  wire [CL2_WAYS-1:0] mask_raw_p4 = ctl_part_mask[part_p4*CL2_WAYS+:CL2_WAYS];
   wire [CL2_WAYS-1:0] mask_p4 = (mask_raw_p4 == {CL2_WAYS{1'b0}}) ? {CL2_WAYS{1'b1}} : mask_raw_p4;
 
   assign found_exact_p4 = |(mask_p4 & ~pins_p4);

@@ -186,7 +186,9 @@ module cl2_bank_pipe #(
     pipe_proto_err_line,
     pipe_p4_lookup,
     pipe_p4_lookup_hit,
-    pipe_p4_src
+    pipe_p4_src,
+    pipe_pf_issue,
+    pipe_pf_useful
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
@@ -428,6 +430,10 @@ module cl2_bank_pipe #(
   output wire pipe_p4_lookup_hit;
   output wire [CL2_SRC_W-1:0] pipe_p4_src;
 
+  // PREFETCH EVENTS
+  output wire pipe_pf_issue;
+  output wire pipe_pf_useful;
+
   localparam integer TAGE_W = CL2_TAG_W + 1;
   localparam integer TROW_W = CL2_WAYS * TAGE_W;
   localparam integer DROW_W = CL2_WAYS * CL2_DIR_W;
@@ -529,6 +535,19 @@ module cl2_bank_pipe #(
   wire [ CL2_SET_W-1:0] set_p4 = cl2_set_of(line_p4);
   wire [CL2_CORE_W-1:0] core_p3 = src_p3[CL2_CORE_W-1:0];
   wire [CL2_CORE_W-1:0] core_p4 = src_p4[CL2_CORE_W-1:0];
+
+  // I/O AND PREFETCH OPERATIONS
+  // A prefetch allocates under the partition mask of the core in its
+  // transaction ID, and the I/O port under mask 8.
+  wire io_p2 = (src_p2 == CL2_SRC_IO);
+  wire io_p3 = (src_p3 == CL2_SRC_IO);
+  wire io_p4 = (src_p4 == CL2_SRC_IO);
+  wire pf_p4 = (src_p4 == CL2_SRC_PF);
+  wire core_src_p4 = (src_p4 < CL2_SRC_IO);
+  wire io_write_p2 = io_p2 && (opcode_p2 != CL2_REQ_READ_SHARED);
+  wire io_write_p3 = io_p3 && (opcode_p3 != CL2_REQ_READ_SHARED);
+  wire [CL2_SRC_W-1:0] part_p3 = (src_p3 == CL2_SRC_PF) ? {1'b0, txn_p3[CL2_CORE_W-1:0]} : src_p3;
+  wire [CL2_SRC_W-1:0] part_p4 = pf_p4 ? {1'b0, txn_p4[CL2_CORE_W-1:0]} : src_p4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -734,13 +753,13 @@ module cl2_bank_pipe #(
       .srsp_p3          (srsp_p3),
       .mshr_p3          (mshr_p3),
       .line_p3          (line_p3),
-      .core_p3          (core_p3),
+      .part_p3          (part_p3),
       .trow_cmp_p3      (trow_cmp_p3),
       .prow_cmp_p3      (prow_cmp_p3),
       .v_p4             (v_p4),
       .req_p4           (req_p4),
       .line_p4          (line_p4),
-      .core_p4          (core_p4),
+      .part_p4          (part_p4),
       .evict_p4         (dec_evict),
       .trow_p4          (trow_p4),
       .drow_p4          (drow_p4),
@@ -791,7 +810,7 @@ module cl2_bank_pipe #(
   // Launched only when nothing else can own the line. Otherwise P4 defers
   // the read to the MSHR file, which sends it when the register frees.
   wire p4_may_alloc = v_p4 && req_p4 && (set_p4 == set_p3);
-  wire ar_ok_p3 = v_p3 && req_p3 && (opcode_p3 != CL2_REQ_AMO) && !hit_p3 &&
+  wire ar_ok_p3 = v_p3 && req_p3 && (opcode_p3 != CL2_REQ_AMO) && !io_write_p3 && !hit_p3 &&
       !mshr_ar_done[mshr_p3] && !(new_p3 && line_match_any_p3) && !vic_match_any_p3 &&
       !p4_may_alloc && init_done_q;
   reg ar_p4;
@@ -810,7 +829,8 @@ module cl2_bank_pipe #(
   wire pred_match_p2 = pred_ent_p2[CL2_TAG_W] && (pred_ent_p2[CL2_TAG_W-1:0] == cl2_tag_of(
       line_p2
   ));
-  wire early_want_p2 = v_p2 && req_p2 && !lbhit_p2 && (opcode_p2 != CL2_REQ_AMO) && pred_match_p2 &&
+  wire early_want_p2 = v_p2 && req_p2 && !lbhit_p2 && (opcode_p2 != CL2_REQ_AMO) && !io_write_p2 &&
+      (src_p2 != CL2_SRC_PF) && pred_match_p2 &&
       !(v_p3 && (mayw_p3 || req_p3 || send_p3)) && !(v_p4 && (req_p4 || send_p4)) &&
       rsp_early_ok;
   reg early_p3;
@@ -824,7 +844,7 @@ module cl2_bank_pipe #(
   // uses the result or lets it go. Writes are exact.
   wire srp_write_p3;
   wire early_hit_p3 = early_p3 && hit_vec_p3[pred_p3];
-  wire cmd_read_p3 = v_p3 && req_p3 && (opcode_p3 != CL2_REQ_AMO) &&
+  wire cmd_read_p3 = v_p3 && req_p3 && (opcode_p3 != CL2_REQ_AMO) && !io_write_p3 &&
       (hit_p3 ? !early_hit_p3 && !lbhit_p3 : vvalid_p3);
   wire cmd_write_p3 = (v_p3 && inst_p3 && !ferr_p3) || srp_write_p3;
   wire cmd_p3 = cmd_read_p3 || cmd_write_p3;
@@ -856,6 +876,8 @@ module cl2_bank_pipe #(
   // P4 REQUEST DECISION
   reg mask_write_p4;
   wire dec_amo;
+  wire dec_refuse;
+  wire dec_drop;
   wire dec_join;
   wire dec_chain;
   wire dec_wait_victim;
@@ -896,6 +918,8 @@ module cl2_bank_pipe #(
       .req_early_way_p4(early_way_p4),
       .req_ar_p4       (ar_p4),
       .req_lbhit_p4    (lbhit_p4),
+      .req_io_p4       (io_p4),
+      .req_pf_p4       (pf_p4),
       .hit_p4          (hit_p4),
       .hit_way_p4      (hit_way_p4),
       .hdir_p4         (hdir_p4),
@@ -912,6 +936,8 @@ module cl2_bank_pipe #(
       .wake_now_p4     (vic_retire || ctl_mask_write || mask_write_p4),
       .vic_retire      (vic_retire),
       .dec_amo         (dec_amo),
+      .dec_refuse      (dec_refuse),
+      .dec_drop        (dec_drop),
       .dec_join        (dec_join),
       .dec_chain       (dec_chain),
       .dec_wait_victim (dec_wait_victim),
@@ -1194,7 +1220,7 @@ module cl2_bank_pipe #(
   wire [CL2_DIR_W-1:0] owner_clean_dir;
 
   assign owner_clean_dir[CL2_DIR_OWNER_LSB+:CL2_CORE_W] = core_p4;
-  assign owner_clean_dir[CL2_DIR_OWNER_V] = 1'b1;
+  assign owner_clean_dir[CL2_DIR_OWNER_V] = core_src_p4;
   assign owner_clean_dir[CL2_DIR_SHARER_LSB+:CL2_NCORE] = {CL2_NCORE{1'b0}};
   assign owner_clean_dir[CL2_DIR_DIRTY] = 1'b0;
 
@@ -1202,7 +1228,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_mshr_v = (v_p4 && (req_p4 || send_p4 || inst_p4)) || srp_sfwd_p4;
   assign pipe_p4_mshr = srp_sfwd_p4 ? sidx_p4 : mshr_p4;
   assign pipe_p4_new = new_p4;
-  assign pipe_p4_retire = dec_amo || dec_grant || dec_join || srp_sfwd_p4;
+  assign pipe_p4_retire = dec_amo || dec_refuse || dec_drop || dec_grant || dec_join || srp_sfwd_p4;
   assign pipe_p4_wait_mshr = dec_chain;
   assign pipe_p4_pred = tail_p4;
   assign pipe_p4_wait_victim = dec_wait_victim;
@@ -1230,7 +1256,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_slot = core_p4;
 
   // OUTCOMES TO THE TRACKER
-  assign pipe_p4_trk_act = dec_grant || sd_p4;
+  assign pipe_p4_trk_act = (dec_grant || sd_p4) && core_src_p4;
   assign pipe_p4_trk_idx = trk_p4;
   assign pipe_p4_line = line_p4;
   assign pipe_p4_trk_core = core_p4;
@@ -1264,22 +1290,25 @@ module cl2_bank_pipe #(
   assign pipe_p4_vic_drop_idx = vidx_p4;
 
   // OUTCOMES TO THE RESPONSE UNIT
-  assign pipe_p4_rspd = dec_data || sd_p4;
+  assign pipe_p4_rspd = dec_data || (sd_p4 && !pf_p4);
   assign pipe_p4_rspd_early = early_use_p4;
   assign pipe_p4_rspd_lb = sd_p4 || lbhit_p4;
   assign pipe_p4_rspd_lbsel = lbsel_p4;
   assign pipe_p4_rspd_err = sd_p4 && ferr_p4;
   assign pipe_p4_rspd_ecc = lbhit_p4 && lb_uncorr_q[mshr_p4];
-  assign pipe_p4_rsp_opcode = dec_upgrade ? CL2_RSP_UPGRADE_ACK :
+  assign pipe_p4_rsp_opcode = dec_refuse ? CL2_RSP_IO_DONE : io_p4 ? CL2_RSP_IO_DATA :
+      dec_upgrade ? CL2_RSP_UPGRADE_ACK :
       rq_amo_p4 ? CL2_RSP_AMO_RESULT : srsp_p4 ? CL2_RSP_WB_ACK :
       ((dec_data && dec_shared) || (sd_p4 && !dfin_p4[CL2_DIR_OWNER_V])) ?
       CL2_RSP_DATA_SHARED : CL2_RSP_DATA_UNIQUE;
   assign pipe_p4_rsp_txn = srp_wback_txn_p4;
-  assign pipe_p4_rsp_ctag = (rq_amo_p4 || srsp_p4) ? {CL2_CTAG_W{1'b0}} : {cfg_bank_id, trk_p4};
+  assign pipe_p4_rsp_ctag = (rq_amo_p4 || srsp_p4 || !core_src_p4) ? {CL2_CTAG_W{1'b0}} :
+      {cfg_bank_id, trk_p4};
   assign pipe_p4_rsp_dest = src_p4;
   assign pipe_p4_rsp_crit = crit_p4;
-  assign pipe_p4_rspc = dec_upgrade || rq_amo_p4 || srp_wback_p4;
-  assign pipe_p4_rspc_status = rq_amo_p4 ? CL2_STATUS_UNSUPP : CL2_STATUS_OKAY;
+  assign pipe_p4_rspc = dec_upgrade || rq_amo_p4 || dec_refuse || srp_wback_p4;
+  assign pipe_p4_rspc_status = rq_amo_p4 ? CL2_STATUS_UNSUPP : dec_refuse ? CL2_STATUS_BUS_ERR :
+      CL2_STATUS_OKAY;
   assign pipe_p4_release_slot = srp_retry_release_p4 || srp_wback_hold_p4 || dec_release;
   assign pipe_p4_release_dest = src_p4;
 
@@ -1295,5 +1324,24 @@ module cl2_bank_pipe #(
   assign pipe_p4_lookup      = v_p4 && req_p4 && new_p4;
   assign pipe_p4_lookup_hit  = hit_p4;
   assign pipe_p4_src         = src_p4;
+
+  // PREFETCH ISSUE AND FIRST DEMAND HIT
+  assign pipe_pf_issue = dec_alloc && pf_p4;
+
+  cl2_bank_pfuse #(
+      .SETS(SETS)
+  ) u_pfuse (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pfu_read_p2 (v_p2),
+      .pfu_set_p2  (set_p2),
+      .pfu_set_p4  (set_p4),
+      .pfu_install (in_p4 && !ferr_p4),
+      .pfu_inst_way(way_p4),
+      .pfu_inst_pf (src_p4 == CL2_SRC_PF),
+      .pfu_hit     (v_p4 && req_p4 && core_src_p4 && hit_p4),
+      .pfu_hit_way (hit_way_p4),
+      .pfu_useful  (pipe_pf_useful)
+  );
 
 endmodule

@@ -353,6 +353,20 @@ module cl2_mshr #(
     end
   end
 
+  // REQUESTER KINDS
+  // A prefetch entry answers nobody, and neither it nor an I/O entry takes
+  // joined readers or forwards its fill.
+  reg [CL2_MSHRS-1:0] quiet;
+  reg [CL2_MSHRS-1:0] from_core;
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < CL2_MSHRS; k = k + 1) begin
+      quiet[k]     = (src_q[k] == CL2_SRC_PF);
+      from_core[k] = (src_q[k] < CL2_SRC_IO);
+    end
+  end
+
   // RETIREMENT
   wire p4_sent_evt = pipe_p4_mshr_v && pipe_p4_sent;
   wire p4_inst_evt = pipe_p4_mshr_v && pipe_p4_installed;
@@ -361,7 +375,7 @@ module cl2_mshr #(
       next_core[pipe_p4_mshr]);
   wire p4_last_send = (p4_join_left == {CL2_NCORE{1'b0}});
   wire retire = pipe_p4_mshr_v && (pipe_p4_retire ||
-      (p4_inst_evt && sent_q[pipe_p4_mshr]) ||
+      (p4_inst_evt && (sent_q[pipe_p4_mshr] || quiet[pipe_p4_mshr])) ||
       (p4_sent_evt && p4_last_send && installed_q[pipe_p4_mshr]));
   wire [CL2_MSHR_W-1:0] retire_idx = pipe_p4_mshr;
 
@@ -404,7 +418,7 @@ module cl2_mshr #(
   // join in this cycle wins over the forward.
   wire r_entry_ok = valid_q[axm_r_mshr] && miss_q[axm_r_mshr] && pin_q[axm_r_mshr] &&
       !sent_q[axm_r_mshr] && !got0_q[axm_r_mshr] && !got1_q[axm_r_mshr] &&
-      !inpipe_q[axm_r_mshr] && (axm_r_half == crit_q[axm_r_mshr]) &&
+      !inpipe_q[axm_r_mshr] && (axm_r_half == crit_q[axm_r_mshr]) && from_core[axm_r_mshr] &&
       (join_vec_q[axm_r_mshr*CL2_NCORE+:CL2_NCORE] == {CL2_NCORE{1'b0}});
   wire r_join_now = pipe_p4_join && (pipe_p4_join_mshr == axm_r_mshr);
   wire fill_cand = axm_r_valid && !axm_r_err && !axm_r_last && r_entry_ok && !r_join_now && !fwd_q;
@@ -876,6 +890,7 @@ module cl2_mshr #(
     for (i = 0; i < CL2_MSHRS; i = i + 1) begin
       join_ok[i] = valid_q[i] && miss_q[i] && pin_q[i] && !first_q[i] && !installed_q[i] &&
           !inpipe_q[i] && !ferr_q[i] && !vsrc_q[i] && (opcode_q[i] == CL2_REQ_READ_SHARED) &&
+          from_core[i] &&
           !(fwd_q && (fwd_mshr_q == i[CL2_MSHR_W-1:0])) &&
           !join_vec_q[{i[CL2_MSHR_W-1:0], pipe_p4_core}] &&
           (src_q[i] != {{(CL2_SRC_W - CL2_CORE_W) {1'b0}}, pipe_p4_core});
@@ -907,10 +922,13 @@ module cl2_mshr #(
   wire [CL2_MSHRS-1:0] idle = valid_q & ~inpipe_q;
 
   // A snooping hit whose line is in the line buffer completes as a send, so
-  // the arbiter keeps installs off that line buffer's read port.
+  // the arbiter keeps installs off that line buffer's read port. A prefetch
+  // retires at its install, or with a silent send after a failed fill that
+  // had no way.
   assign mshr_want_replay = idle & replay_q & ~lbhit_q;
   assign mshr_want_send = (idle & replay_q & lbhit_q) |
-      (idle & ~replay_q & miss_q & fill_done & ~sent_q & ~vsrc_q & (pin_q | installed_q));
+      (idle & ~replay_q & miss_q & fill_done & ~sent_q & ~vsrc_q & (pin_q | installed_q) &
+      ~(quiet & pin_q));
   assign mshr_want_install = idle & ~replay_q & miss_q & fill_done & pin_q & ~installed_q;
   assign mshr_lbsel = lbsel_q;
 
