@@ -230,7 +230,8 @@ module cl2_bank_arb #(
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
       avail_free[d] = avail_q[d] - {2'd0, pick_taken_q[d]} - {2'd0, fwd_taken_q[d]};
-      slot_ok_idle[d] = bank_src_ok[d] ? free_two_q[d] : free_one_q[d];
+      slot_ok_idle[d] = (d[CL2_SRC_W-1:0] == CL2_SRC_PF) ||
+          (bank_src_ok[d] ? free_two_q[d] : free_one_q[d]);
       req_p0[d] = xbar_req_valid && (xbar_req_src == d[CL2_SRC_W-1:0]);
       keep_one[d] = req_p0[d] || (slot_tight && bank_src_ok[d]);
     end
@@ -289,11 +290,18 @@ module cl2_bank_arb #(
     end
   end
 
+  // Prefetches are never answered, so their count stays full.
   genvar gs;
   generate
     for (gs = 0; gs < CL2_NSRC; gs = gs + 1) begin : g_slot
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          avail_q[gs]      <= SLOTS;
+          pick_taken_q[gs] <= 1'b0;
+          fwd_taken_q[gs]  <= 1'b0;
+          free_one_q[gs]   <= 1'b1;
+          free_two_q[gs]   <= 1'b1;
+        end else if (gs == CL2_SRC_PF) begin
           avail_q[gs]      <= SLOTS;
           pick_taken_q[gs] <= 1'b0;
           fwd_taken_q[gs]  <= 1'b0;
@@ -318,12 +326,19 @@ module cl2_bank_arb #(
   endgenerate
 
   // ELIGIBILITY
-  // Sources 8 and 9 have no operations in this release and stay ineligible.
+  // A core needs a response slot and a tracker entry, the I/O port a
+  // response slot, and a prefetch only its MSHR.
   reg [CL2_NSRC-1:0] src_ok_next;
 
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
-      src_ok_next[d] = init_done && (d < CL2_NCORE) && mshr_free_ok && trk_free_ok && one_next[d];
+      if (d < CL2_NCORE) begin
+        src_ok_next[d] = init_done && mshr_free_ok && trk_free_ok && one_next[d];
+      end else if (d[CL2_SRC_W-1:0] == CL2_SRC_IO) begin
+        src_ok_next[d] = init_done && mshr_free_ok && one_next[d];
+      end else begin
+        src_ok_next[d] = init_done && mshr_free_ok;
+      end
     end
   end
 
