@@ -353,7 +353,6 @@ module cl2_top #(
   wire [BANKS-1:0] xbar_req_valid;
   wire [BANKS*CL2_SRC_W-1:0] xbar_req_src;
   wire [BANKS*CL2_BOP_W-1:0] xbar_req_bop;  // CL2_BOP_* per bank
-  wire [BANKS*CL2_REQ_OP_W-1:0] xbar_req_opcode;  // REQ-code bits, as the banks take them
   wire [BANKS*CL2_PA_W-1:0] xbar_req_addr;
   wire [BANKS*CL2_TXN_W-1:0] xbar_req_txn;
   wire [BANKS*CL2_AMO_OP_W-1:0] xbar_req_amo_op;
@@ -630,13 +629,6 @@ module cl2_top #(
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
       localparam [CL2_BANK_ID_W-1:0] BANK_NUMBER = gb;
 
-      /* verilator lint_off UNUSEDSIGNAL */  // prefetcher inputs, not wired yet
-      wire bank_miss_valid_unused;
-      wire [CL2_CORE_W-1:0] bank_miss_core_unused;
-      wire [CL2_LA_W-1:0] bank_miss_line_unused;
-      wire [CL2_MSHR_W:0] bank_mshr_used_unused;
-      /* verilator lint_on UNUSEDSIGNAL */
-
       cl2_bank #(
           .BANKS      (BANKS),
           .SETS       (SETS),
@@ -650,14 +642,14 @@ module cl2_top #(
           .bank_src_ok       (bank_src_ok[gb*NSRC+:NSRC]),
           .xbar_req_valid    (xbar_req_valid[gb]),
           .xbar_req_src      (xbar_req_src[gb*CL2_SRC_W+:CL2_SRC_W]),
-          .xbar_req_opcode   ({1'b0, xbar_req_opcode[gb*CL2_REQ_OP_W+:CL2_REQ_OP_W]}),
+          .xbar_req_opcode   (xbar_req_bop[gb*CL2_BOP_W+:CL2_BOP_W]),
           .xbar_req_addr     (xbar_req_addr[gb*CL2_PA_W+:CL2_PA_W]),
           .xbar_req_txn      (xbar_req_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
           .xbar_req_amo_op   (xbar_req_amo_op[gb*CL2_AMO_OP_W+:CL2_AMO_OP_W]),
           .xbar_req_amo_size (xbar_req_amo_size[gb]),
           .xbar_req_amo_data (xbar_req_amo_data[gb*CL2_AMO_W+:CL2_AMO_W]),
-          .xbar_req_wdata    ({CL2_LINE_W{1'b0}}),
-          .xbar_req_wstrb    ({CL2_STRB_W{1'b0}}),
+          .xbar_req_wdata    (xbar_req_wdata[gb*CL2_LINE_W+:CL2_LINE_W]),
+          .xbar_req_wstrb    (xbar_req_wstrb[gb*CL2_STRB_W+:CL2_STRB_W]),
           .bank_rspd_valid   (bank_rspd_valid[gb]),
           .bank_rspd_dest    (bank_rspd_dest[gb*CL2_SRC_W+:CL2_SRC_W]),
           .bank_rspd_opcode  (bank_rspd_opcode[gb*CL2_RSP_OP_W+:CL2_RSP_OP_W]),
@@ -727,10 +719,10 @@ module cl2_top #(
           .bank_mnt_take     (bank_mnt_take[gb]),
           .bank_mnt_done     (bank_mnt_done[gb]),
           .bank_mnt_status   (bank_mnt_status[gb*CL2_STATUS_W+:CL2_STATUS_W]),
-          .bank_miss_valid   (bank_miss_valid_unused),
-          .bank_miss_core    (bank_miss_core_unused),
-          .bank_miss_line    (bank_miss_line_unused),
-          .bank_mshr_used    (bank_mshr_used_unused)
+          .bank_miss_valid   (bank_miss_valid[gb]),
+          .bank_miss_core    (bank_miss_core[gb*CL2_CORE_W+:CL2_CORE_W]),
+          .bank_miss_line    (bank_miss_line[gb*CL2_LA_W+:CL2_LA_W]),
+          .bank_mshr_used    (bank_mshr_used[gb*USED_W+:USED_W])
       );
     end
   endgenerate
@@ -842,27 +834,6 @@ module cl2_top #(
       end
     end
   endgenerate
-
-  // BANK PORTS NOT YET CONNECTED
-  // The bank instances take only the REQ-code bits of the opcode and no
-  // write data, and their miss reports and MSHR counts are not brought out.
-  // The banks keep sources 8 and 9 ineligible, so no I/O or prefetch head is
-  // granted meanwhile, and the prefetcher trains on nothing.
-  generate
-    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_req_code
-      assign xbar_req_opcode[gb*CL2_REQ_OP_W+:CL2_REQ_OP_W] =
-          xbar_req_bop[gb*CL2_BOP_W+:CL2_REQ_OP_W];
-    end
-  endgenerate
-
-  assign bank_miss_valid = {BANKS{1'b0}};
-  assign bank_miss_core  = {(BANKS * CL2_CORE_W) {1'b0}};
-  assign bank_miss_line  = {(BANKS * CL2_LA_W) {1'b0}};
-  assign bank_mshr_used  = {(BANKS * USED_W) {1'b0}};
-
-  /* verilator lint_off UNUSEDSIGNAL */  // sinks in the banks not connected yet
-  wire unused_outputs = &{1'b0, xbar_req_bop, xbar_req_wdata, xbar_req_wstrb};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // COUNTED EVENTS
   // Registered here, so the counters see pulses from flops. A core sends at

@@ -94,7 +94,7 @@ module tb_port;
   logic [BANKS*NSRC-1:0] bank_src_ok;
   wire [BANKS-1:0] xbar_req_valid;
   wire [BANKS*4-1:0] xbar_req_src;
-  wire [BANKS*2-1:0] xbar_req_opcode;
+  wire [BANKS*3-1:0] xbar_req_opcode;
   wire [BANKS*44-1:0] xbar_req_addr;
   wire [BANKS*6-1:0] xbar_req_txn;
   wire [BANKS*4-1:0] xbar_req_amo_op;
@@ -235,7 +235,18 @@ module tb_port;
       .adp_req_amo_op   (adp_req_amo_op),
       .adp_req_amo_size (adp_req_amo_size),
       .adp_req_amo_data (adp_req_amo_data),
+      .iop_req_valid    ('0),
+      .iop_req_opcode   ('0),
+      .iop_req_addr     ('0),
+      .iop_req_txn      ('0),
+      .iop_req_wdata    ('0),
+      .iop_req_wstrb    ('0),
       .xbar_req_grant   (xbar_req_grant),
+      .pf_req_valid     ('0),
+      .pf_req_opcode    ('0),
+      .pf_req_addr      ('0),
+      .pf_req_core      ('0),
+      .xbar_pf_grant    (),
       .bank_req_open    (bank_req_open),
       .bank_src_ok      (bank_src_ok),
       .xbar_req_valid   (xbar_req_valid),
@@ -246,6 +257,8 @@ module tb_port;
       .xbar_req_amo_op  (xbar_req_amo_op),
       .xbar_req_amo_size(xbar_req_amo_size),
       .xbar_req_amo_data(xbar_req_amo_data),
+      .xbar_req_wdata   (),
+      .xbar_req_wstrb   (),
       .bank_rspd_valid  (bank_rspd_valid),
       .bank_rspd_dest   (bank_rspd_dest),
       .xbar_rspd_valid  (xbar_rspd_valid),
@@ -253,6 +266,7 @@ module tb_port;
       .bank_rspc_dest   (bank_rspc_dest),
       .xbar_rspc_valid  (xbar_rspc_valid),
       .adp_rsp_free     (adp_rsp_free),
+      .iop_rsp_free     ('0),
       .xbar_rsp_free    (xbar_rsp_free),
       .bank_snp_valid   (bank_snp_valid),
       .bank_snp_core    (bank_snp_core),
@@ -588,7 +602,7 @@ module tb_port;
       if (src >= N) fail("grant to a source that is not built");
       r = outstanding[src][txn];
       if (!txn_busy[src][txn] || r.line != xbar_req_addr[b*44+6+:38]
-          || r.opcode != xbar_req_opcode[b*2+:2])
+          || r.opcode != xbar_req_opcode[b*3+:2] || xbar_req_opcode[b*3+2])
         fail($sformatf("bank %0d got a request that core %0d did not send", b, src));
       if (r.bank != b) fail($sformatf("request for bank %0d reached bank %0d", r.bank, b));
       if (cycle - r.sent < P0_CYCLES) fail("request reached P0 too early");
