@@ -72,6 +72,8 @@ package cl2_ref_pkg;
     bit [3:0] amo_op;
     bit amo_size;
     word_t amo_data;
+    bit [5:0] amo_offset;  // byte offset in the line, as driven on the port
+    bit amo_offset_set;
   endclass
 
   class cl2_response;
@@ -96,6 +98,59 @@ package cl2_ref_pkg;
     longint backinv_since[CL2_NCORE];
     int fill_errors;
     int writes_outstanding;  // AXI writes between AW and B
+  endclass
+
+  // FAR-ATOMIC RECORDS
+  // One AMO from its REQ to its AmoResult
+  class cl2_amo;
+    int id;
+    cl2_request req;
+    bit [CL2_NCORE-1:0] holders;  // cores that held the line at the REQ
+    bit [CL2_NCORE-1:0] lost;  // of those, cores that have given it up since
+
+    function int word();
+      return int'(req.amo_offset[5:3]);
+    endfunction
+  endclass
+
+  // One possible history of a word while AMOs on it are in flight. Applied
+  // AMOs are those whose effect is assumed and whose AmoResult is not in yet.
+  class cl2_amo_guess;
+    word_t value;
+    cl2_amo applied[$];
+    word_t old[$];
+    bit [63:0] used;  // search only
+    int count;
+
+    function cl2_amo_guess copy();
+      cl2_amo_guess twin = new();
+      twin.value = value;
+      twin.applied = applied;
+      twin.old = old;
+      twin.used = used;
+      twin.count = count;
+      return twin;
+    endfunction
+
+    function int find(cl2_amo amo);
+      foreach (applied[i]) if (applied[i] == amo) return i;
+      return -1;
+    endfunction
+
+    function string key();
+      string pairs[$];
+      string text;
+      foreach (applied[i]) pairs.push_back($sformatf("%0d:%h", applied[i].id, old[i]));
+      pairs.sort();
+      text = $sformatf("%h", value);
+      foreach (pairs[i]) text = {text, " ", pairs[i]};
+      return text;
+    endfunction
+  endclass
+
+  class cl2_amo_line;
+    cl2_amo open[$];  // in REQ order
+    cl2_amo_guess guesses[WORDS][$];
   endclass
 
   // REFERENCE MODEL
@@ -233,6 +288,7 @@ package cl2_ref_pkg;
       req.fill_errors_at_issue = record.fill_errors;
       outstanding[req.core][int'(req.txn)] = req;
       note($sformatf("core %0d %s %h txn %0d", req.core, req_name(req.opcode), req.line, req.txn));
+      if (req.opcode == CL2_REQ_AMO && amo_checks) amo_request(req);
     endfunction
 
     function cl2_request lookup(int core, bit [5:0] txn);
@@ -265,6 +321,7 @@ package cl2_ref_pkg;
       if (rsp.opcode < 8) stat_grants[rsp.opcode]++;
 
       // AMO
+      if (req.opcode == CL2_REQ_AMO && amo_checks) return amo_response(req, rsp, where);
       if (req.opcode == CL2_REQ_AMO) begin
         if (rsp.opcode != CL2_RSP_AMO_RESULT) error({where, " (AMO needs AmoResult)"});
         else if (rsp.status != CL2_STATUS_UNSUPP) error({where, " (AMO unit not built, UNSUPP expected)"});
@@ -290,6 +347,7 @@ package cl2_ref_pkg;
         error({where, $sformatf(" (requester already holds %s)", own.name())});
 
       // Status
+      if (rsp.status == CL2_STATUS_ECC_ERR && ecc_response(req, rsp)) return MESI_I;
       if (rsp.status == CL2_STATUS_BUS_ERR) begin
         stat_error_grants++;
         if (rsp.opcode == CL2_RSP_UPGRADE_ACK) error({where, " (UpgradeAck has no fill to fail)"});
@@ -313,6 +371,7 @@ package cl2_ref_pkg;
       if (rsp.opcode == CL2_RSP_DATA_SHARED && holders(req.line, rsp.core) == 0) stat_shared_uncached++;
 
       // Data
+      if (rsp.opcode != CL2_RSP_UPGRADE_ACK) amo_observe(req.line, rsp.data, req, where);
       if (rsp.opcode != CL2_RSP_UPGRADE_ACK && rsp.data != record.latest)
         error({where, $sformatf(" data %h expected %h", rsp.data, record.latest)});
 
@@ -372,6 +431,7 @@ package cl2_ref_pkg;
       end
       record.holder[core] = (opcode inside {CL2_SRSP_SHARED, CL2_SRSP_SHARED_DATA}) ? MESI_S : MESI_I;
       if (record.holder[core] == MESI_I) record.backinv_due[core] = 0;
+      if (record.holder[core] == MESI_I) amo_lost(core, la);
     endfunction
 
     // WriteBack (dirty) or Evict (clean) sent by a core
@@ -390,6 +450,7 @@ package cl2_ref_pkg;
       record.released[core] = 1;
       record.backinv_due[core] = 0;
       releases[core][int'(txn)] = la;
+      amo_lost(core, la);
     endfunction
 
     function void wb_ack(int core, bit [5:0] txn, bit [1:0] status);
@@ -442,6 +503,7 @@ package cl2_ref_pkg;
           record.backinv_since[c] = cycle;
         end
       end
+      if (!dirty_above) amo_observe(la, data, null, $sformatf("memory write %h", la));
       if (!dirty_above && data != record.latest)
         error($sformatf("memory write %h data %h, latest %h", la, data, record.latest));
     endfunction
@@ -488,6 +550,8 @@ package cl2_ref_pkg;
       lines.delete();
       foreach (outstanding[c]) outstanding[c].delete();
       foreach (releases[c]) releases[c].delete();
+      amo_lines.delete();
+      ecc_bad.delete();
     endfunction
 
     function void report();
@@ -498,6 +562,346 @@ package cl2_ref_pkg;
                stat_stores);
       $display("MODEL races: snoop_crossing_release=%0d upgrade_lost=%0d shared_without_holder=%0d",
                stat_snoop_crossing, stat_upgrade_lost, stat_shared_uncached);
+    endfunction
+
+    // FAR ATOMICS
+    // With amo_checks set, every AMO is followed from its REQ to its
+    // AmoResult. The bank orders the AMOs of a line but the testbench sees
+    // only their results and the copies of the line that later grants and
+    // memory writes carry, so each word keeps every history that fits what
+    // has been seen so far, and each new observation keeps the histories it
+    // fits.
+    bit amo_checks;
+    bit amo_unit;  // the build has the AMO unit
+    bit amo_in_order;  // requests to a line take effect in REQ order
+    int amo_guess_limit = 4096;
+    int amo_ids;
+    cl2_amo_line amo_lines[line_t];
+    bit ecc_bad[line_t];  // the L2 copy has an uncorrectable word
+    int stat_amo_okay;
+    int stat_amo_bus_err;
+    int stat_amo_ecc_err;
+    int stat_amo_unsupp;
+    int stat_amo_misaligned;
+    int stat_amo_unclear;  // unknown operation on a misaligned address answered BUS_ERR
+    int stat_amo_holders;  // AMOs that found the line in some L1
+    int stat_ecc_err_grants;
+
+    // RISC-V A-extension operation on the addressed bits of a word. Returns
+    // the new word and, in old, the value the AmoResult carries.
+    static function word_t amo_apply(bit [3:0] op, bit size, bit upper, word_t operand, word_t value,
+                                     output word_t old);
+      word_t a, b, result;
+      if (size) begin
+        a = value;
+        b = operand;
+      end else begin
+        // Sign-extended 32-bit values compare and add as the 32-bit operation does
+        a = {{32{value[upper*32+31]}}, value[upper*32+:32]};
+        b = {{32{operand[31]}}, operand[31:0]};
+      end
+      old = a;
+      case (op)
+        CL2_AMO_SWAP: result = b;
+        CL2_AMO_ADD: result = a + b;
+        CL2_AMO_AND: result = a & b;
+        CL2_AMO_OR: result = a | b;
+        CL2_AMO_XOR: result = a ^ b;
+        CL2_AMO_MIN: result = ($signed(a) < $signed(b)) ? a : b;
+        CL2_AMO_MAX: result = ($signed(a) > $signed(b)) ? a : b;
+        CL2_AMO_MINU: result = (a < b) ? a : b;
+        default: result = (a > b) ? a : b;
+      endcase
+      if (size) return result;
+      value[upper*32+:32] = result[31:0];
+      return value;
+    endfunction
+
+    static function word_t amo_step(cl2_amo amo, word_t value, output word_t old);
+      return amo_apply(amo.req.amo_op, amo.req.amo_size, amo.req.amo_offset[2], amo.req.amo_data, value, old);
+    endfunction
+
+    static function bit amo_misaligned(cl2_request req);
+      return req.amo_size ? (req.amo_offset[2:0] != 0) : (req.amo_offset[1:0] != 0);
+    endfunction
+
+    static function bit issued_before(cl2_request first, cl2_request second);
+      return first.cycle < second.cycle || (first.cycle == second.cycle && first.core < second.core);
+    endfunction
+
+    // An AMO that writes the line when it succeeds
+    function bit amo_applies(cl2_amo amo);
+      return amo_unit && amo.req.amo_op <= CL2_AMO_MAXU && !amo_misaligned(amo.req);
+    endfunction
+
+    function void amo_request(cl2_request req);
+      cl2_line_record record = line(req.line);
+      cl2_amo amo = new();
+      amo.id = amo_ids++;
+      amo.req = req;
+      foreach (record.holder[c]) amo.holders[c] = (record.holder[c] != MESI_I);
+      if (amo.holders != 0) stat_amo_holders++;
+      if (!amo_lines.exists(req.line)) begin
+        cl2_amo_line state = new();
+        for (int w = 0; w < WORDS; w++) begin
+          cl2_amo_guess guess = new();
+          guess.value = record.latest[w*64+:64];
+          state.guesses[w].push_back(guess);
+        end
+        amo_lines[req.line] = state;
+      end
+      amo_lines[req.line].open.push_back(amo);
+    endfunction
+
+    function void amo_lost(int core, line_t la);
+      if (!amo_lines.exists(la)) return;
+      foreach (amo_lines[la].open[i]) amo_lines[la].open[i].lost[core] = 1;
+    endfunction
+
+    // While every history agrees on a word, only stores can have changed
+    // it since, and they are in the latest value.
+    function void amo_rebase(line_t la, int w);
+      cl2_amo_line state = amo_lines[la];
+      foreach (state.guesses[w][g]) if (state.guesses[w][g].value != state.guesses[w][0].value) return;
+      foreach (state.guesses[w][g]) state.guesses[w][g].value = line(la).latest[w*64+:64];
+    endfunction
+
+    function bit amo_word_busy(cl2_amo_line state, int w);
+      if (state.guesses[w].size() != 1 || state.guesses[w][0].applied.size() != 0) return 1;
+      foreach (state.open[i]) if (state.open[i].word() == w && amo_applies(state.open[i])) return 1;
+      return 0;
+    endfunction
+
+    // Extends a history by AMOs open on word w and not applied in it. An
+    // extension is kept when the word ends equal to target or, with
+    // result_of set, when result_of applied last returns target. With
+    // amo_in_order the AMOs apply in REQ order, and with prior set exactly
+    // those issued before it are applied.
+    function void amo_extend(cl2_amo_line state, int w, cl2_amo_guess guess, word_t target, cl2_amo result_of,
+                             cl2_request prior, ref cl2_amo_guess found[$], ref int nodes);
+      cl2_amo pool[$];
+      cl2_amo_guess frontier[$];
+      if (amo_in_order && prior != null)
+        foreach (guess.applied[i]) if (!issued_before(guess.applied[i].req, prior)) return;
+      foreach (state.open[i]) begin
+        cl2_amo amo = state.open[i];
+        if (amo == result_of || amo.word() != w || !amo_applies(amo) || guess.find(amo) >= 0) continue;
+        if (amo_in_order && prior != null && !issued_before(amo.req, prior)) continue;
+        pool.push_back(amo);
+      end
+      if (pool.size() > 64) begin
+        error($sformatf("%0d AMOs open on one word, more than the model follows", pool.size()));
+        return;
+      end
+      begin
+        cl2_amo_guess start = guess.copy();
+        start.used = 0;
+        start.count = 0;
+        frontier.push_back(start);
+      end
+      while (frontier.size() > 0) begin
+        cl2_amo_guess node = frontier.pop_back();
+        bit accept;
+        word_t old;
+        nodes++;
+        if (nodes > 64 * amo_guess_limit) return;
+        if (result_of == null) begin
+          accept = (node.value == target);
+          if (amo_in_order && prior != null && node.count != pool.size()) accept = 0;
+          if (accept) found.push_back(node);
+        end else begin
+          word_t after = amo_step(result_of, node.value, old);
+          accept = (old == target);
+          if (amo_in_order && node.count != pool.size()) accept = 0;
+          if (accept) begin
+            cl2_amo_guess done = node.copy();
+            done.value = after;
+            found.push_back(done);
+          end
+        end
+        foreach (pool[i]) begin
+          cl2_amo_guess child;
+          if (node.used[i]) continue;
+          if (amo_in_order && i != node.count) continue;
+          child = node.copy();
+          child.value = amo_step(pool[i], node.value, old);
+          child.applied.push_back(pool[i]);
+          child.old.push_back(old);
+          child.used[i] = 1;
+          child.count++;
+          frontier.push_back(child);
+        end
+      end
+    endfunction
+
+    // Keeps the distinct histories found for word w
+    function void amo_settle(line_t la, int w, cl2_amo_guess found[$], int nodes);
+      cl2_amo_line state = amo_lines[la];
+      bit seen[string];
+      bit agree = 1;
+      state.guesses[w].delete();
+      foreach (found[i]) begin
+        string key = found[i].key();
+        if (seen.exists(key)) continue;
+        seen[key] = 1;
+        state.guesses[w].push_back(found[i]);
+      end
+      if (state.guesses[w].size() > amo_guess_limit || nodes > 64 * amo_guess_limit)
+        error($sformatf("line %h word %0d: AMO histories beyond the model's limit", la, w));
+      foreach (state.guesses[w][g]) if (state.guesses[w][g].value != state.guesses[w][0].value) agree = 0;
+      if (agree && state.guesses[w].size() > 0) line(la).latest[w*64+:64] = state.guesses[w][0].value;
+    endfunction
+
+    // Drops the record of a line once nothing about it is open
+    function void amo_tidy(line_t la);
+      cl2_amo_line state = amo_lines[la];
+      if (state.open.size() != 0) return;
+      for (int w = 0; w < WORDS; w++) if (amo_word_busy(state, w)) return;
+      amo_lines.delete(la);
+    endfunction
+
+    // A whole copy of the line seen in a grant or a memory write
+    function void amo_observe(line_t la, line_data_t data, cl2_request by, string where);
+      cl2_amo_line state;
+      if (!amo_checks || !amo_lines.exists(la)) return;
+      state = amo_lines[la];
+      for (int w = 0; w < WORDS; w++) begin
+        cl2_amo_guess found[$];
+        int nodes = 0;
+        if (!amo_word_busy(state, w)) continue;
+        amo_rebase(la, w);
+        foreach (state.guesses[w][g]) amo_extend(state, w, state.guesses[w][g], data[w*64+:64], null, by, found, nodes);
+        if (found.size() == 0) begin
+          error({where, $sformatf(" word %0d %h fits no order of the AMOs in flight (%h before them)", w,
+                                  data[w*64+:64], state.guesses[w][0].value)});
+          continue;
+        end
+        amo_settle(la, w, found, nodes);
+      end
+      amo_tidy(la);
+    endfunction
+
+    function cl2_amo amo_find(cl2_request req);
+      if (!amo_lines.exists(req.line)) return null;
+      foreach (amo_lines[req.line].open[i]) if (amo_lines[req.line].open[i].req == req) return amo_lines[req.line].open[i];
+      return null;
+    endfunction
+
+    function void amo_close(cl2_amo amo);
+      cl2_amo_line state = amo_lines[amo.req.line];
+      foreach (state.open[i])
+        if (state.open[i] == amo) begin
+          state.open.delete(i);
+          break;
+        end
+      amo_tidy(amo.req.line);
+    endfunction
+
+    // An AMO that wrote nothing
+    function void amo_drop(cl2_amo amo, string where);
+      cl2_amo_line state = amo_lines[amo.req.line];
+      int w = amo.word();
+      cl2_amo_guess kept[$];
+      foreach (state.guesses[w][g]) if (state.guesses[w][g].find(amo) < 0) kept.push_back(state.guesses[w][g]);
+      if (kept.size() == 0) error({where, " (a grant or memory write already showed its effect)"});
+      else state.guesses[w] = kept;
+    endfunction
+
+    function void amo_result(cl2_amo amo, cl2_response rsp, string where);
+      cl2_amo_line state = amo_lines[amo.req.line];
+      int w = amo.word();
+      word_t returned = rsp.data[rsp.first_half*256+:64];
+      word_t expected;
+      cl2_amo_guess found[$];
+      int nodes = 0;
+      if (rsp.data[rsp.first_half*256+64+:192] != 0) error({where, " (AmoResult data above bit 63 not zero)"});
+      amo_rebase(amo.req.line, w);
+      void'(amo_step(amo, state.guesses[w][0].value, expected));
+      foreach (state.guesses[w][g]) begin
+        cl2_amo_guess guess = state.guesses[w][g];
+        int index = guess.find(amo);
+        if (index >= 0) begin
+          if (guess.old[index] == returned) begin
+            cl2_amo_guess kept = guess.copy();
+            kept.applied.delete(index);
+            kept.old.delete(index);
+            found.push_back(kept);
+          end
+        end else amo_extend(state, w, guess, returned, amo, amo.req, found, nodes);
+      end
+      if (found.size() == 0) begin
+        error({where, $sformatf(" old value %h, expected %h (op %0d size %0d offset %0d operand %h)", returned, expected,
+                                amo.req.amo_op, amo.req.amo_size, amo.req.amo_offset, amo.req.amo_data)});
+        return;
+      end
+      amo_settle(amo.req.line, w, found, nodes);
+    endfunction
+
+    function mesi_t amo_response(cl2_request req, cl2_response rsp, string where);
+      cl2_amo amo = amo_find(req);
+      cl2_line_record record = line(req.line);
+      where = {where, $sformatf(" op %0d size %0d offset %0d", req.amo_op, req.amo_size, req.amo_offset)};
+      if (amo == null) begin
+        error({where, " (AMO not recorded at its REQ)"});
+        return MESI_I;
+      end
+      if (!req.amo_offset_set) error({where, " (byte offset of the AMO never recorded)"});
+      if (rsp.opcode != CL2_RSP_AMO_RESULT) begin
+        error({where, " (AMO needs AmoResult)"});
+        amo_drop(amo, where);
+      end else if (!amo_unit || req.amo_op > CL2_AMO_MAXU) begin
+        if (rsp.status == CL2_STATUS_UNSUPP) stat_amo_unsupp++;
+        else if (amo_unit && amo_misaligned(req) && rsp.status == CL2_STATUS_BUS_ERR) stat_amo_unclear++;
+        else error({where, " (UNSUPP expected)"});
+      end else if (amo_misaligned(req)) begin
+        if (rsp.status != CL2_STATUS_BUS_ERR) error({where, " (misaligned, BUS_ERR expected)"});
+        stat_amo_misaligned++;
+      end else begin
+        case (rsp.status)
+          CL2_STATUS_OKAY: begin
+            stat_amo_okay++;
+            amo_result(amo, rsp, where);
+          end
+          CL2_STATUS_BUS_ERR: begin
+            stat_amo_bus_err++;
+            if (record.fill_errors <= req.fill_errors_at_issue)
+              error({where, " (bus error without a failed fill since the request)"});
+            amo_drop(amo, where);
+          end
+          CL2_STATUS_ECC_ERR: begin
+            stat_amo_ecc_err++;
+            if (!ecc_bad.exists(req.line)) error({where, " (ECC_ERR on a line with no uncorrectable word)"});
+            amo_drop(amo, where);
+          end
+          default: begin
+            error({where, " (unexpected status)"});
+            amo_drop(amo, where);
+          end
+        endcase
+        // Every L1 copy is invalidated before the line is read
+        if (rsp.status inside {CL2_STATUS_OKAY, CL2_STATUS_ECC_ERR}) begin
+          if (record.holder[req.core] != MESI_I)
+            error({where, $sformatf(" (requester still holds the line %s)", record.holder[req.core].name())});
+          foreach (amo.holders[c])
+            if (amo.holders[c] && !amo.lost[c]) error({where, $sformatf(" (core %0d kept its copy)", c)});
+        end
+      end
+      amo_close(amo);
+      return MESI_I;
+    endfunction
+
+    // Grant with ECC_ERR, accepted for a line given an uncorrectable word
+    function bit ecc_response(cl2_request req, cl2_response rsp);
+      if (!ecc_bad.exists(req.line) || rsp.opcode == CL2_RSP_UPGRADE_ACK) return 0;
+      stat_ecc_err_grants++;
+      stat_error_grants++;
+      return 1;
+    endfunction
+
+    function void amo_report();
+      $display("MODEL AMO okay=%0d bus_err=%0d ecc_err=%0d unsupp=%0d misaligned=%0d unclear=%0d with_holders=%0d", stat_amo_okay,
+               stat_amo_bus_err, stat_amo_ecc_err, stat_amo_unsupp, stat_amo_misaligned, stat_amo_unclear, stat_amo_holders);
+      if (stat_ecc_err_grants > 0) $display("MODEL ECC_ERR grants=%0d", stat_ecc_err_grants);
     endfunction
   endclass
 

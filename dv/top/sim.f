@@ -1,14 +1,18 @@
 --timescale 1ns/1ps
 +incdir+rtl/include
++incdir+dv/common
 -f rtl/cl2.f
 dv/common/cl2_axi_if.sv
 dv/common/cl2_ref_pkg.sv
 dv/common/cl2_axi_pkg.sv
+dv/unit/secded/secded_ref_pkg.sv
+dv/common/cl2_ecc_pkg.sv
 dv/top/cl2_sys_if.sv
 dv/top/cl2_core_if.sv
 dv/top/cl2_apb_if.sv
 dv/top/cl2_l1_pkg.sv
 dv/top/cl2_env_pkg.sv
 dv/top/cl2_top_tests_pkg.sv
+dv/top/cl2_feat_tests_pkg.sv
 dv/top/tb_top.sv
 --top-module tb_top

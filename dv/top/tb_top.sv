@@ -13,6 +13,7 @@ module tb_top #(
   import cl2_ref_pkg::*;
   import cl2_env_pkg::*;
   import cl2_top_tests_pkg::*;
+  import cl2_feat_tests_pkg::*;
 
   localparam integer N = 8;
 
@@ -303,6 +304,8 @@ module tb_top #(
       .apb_pslverr         (apb.pslverr)
   );
 
+  `include "cl2_ecc_inject.svh"
+
   // TEST
   virtual cl2_core_if core_vif[N];
   virtual cl2_axi_if mem_vif[2];
@@ -318,6 +321,8 @@ module tb_top #(
     cl2_build build = new();
     cl2_env env;
     cl2_top_tests tests;
+    cl2_feat_tests feat_tests;
+    cl2_ecc_backdoor ecc_door;
     string name;
     int seed;
 
@@ -333,12 +338,15 @@ module tb_top #(
     #1;
     env = new(name, build, sys, core_vif, mem_vif, io, apb);
     tests = new(env);
+    ecc_door = new();
+    feat_tests = new(env, ecc_door);
     $display("test %s BANKS=%0d SETS=%0d HAS=%0d%0d%0d%0d%0d", name, BANKS, SETS, HAS_PREFETCH, HAS_ATOMICS, HAS_IO,
              HAS_ECC, HAS_COUNTERS);
     fork
       env.run();
     join_none
-    tests.run(name);
+    if (feat_tests.owns(name)) feat_tests.run(name);
+    else tests.run(name);
   end
 
   final if (passed_message != "") $display("%s", passed_message);

@@ -1,0 +1,85 @@
+package cl2_ecc_pkg;
+
+  import cl2_ref_pkg::*;
+
+  localparam int ECC_ROW_W = 576;  // 512 data bits, then 8 check bits per word
+  localparam int ECC_TAG_ROW_W = 640;  // 16 entries of {valid, tag}, widest geometry
+  localparam int ECC_WAYS = 16;
+
+  // BACK DOOR
+  // Implemented next to the design, where the RAM models can be reached
+  virtual class cl2_ecc_access;
+    pure virtual function bit [ECC_ROW_W-1:0] data_row(int bank, int set, int way);
+    pure virtual function void flip(int bank, int set, int way, int bit_index);
+    pure virtual function bit [ECC_TAG_ROW_W-1:0] tag_row(int bank, int set);
+  endclass
+
+  // INJECTOR
+  // Code position p of a word is data bit p below 64 and check bit p-64
+  // from 64 to 71, as in the SECDED reference.
+  class cl2_ecc_injector;
+    cl2_ecc_access door;
+    cl2_geometry geom;
+    bit has_ecc;
+    int tag_w;
+    int flips;
+
+    function new(cl2_ecc_access door, cl2_geometry geom, bit has_ecc);
+      string problem;
+      this.door = door;
+      this.geom = geom;
+      this.has_ecc = has_ecc;
+      tag_w = CL2_LA_W - geom.bank_w - geom.set_w;
+      problem = secded_ref_pkg::build();
+      if (problem != "") $fatal(1, "SECDED reference: %s", problem);
+    endfunction
+
+    // Way of the line in its bank's tag RAM, -1 when absent, -2 when in two ways
+    function int way_of(line_t la);
+      bit [ECC_TAG_ROW_W-1:0] row = door.tag_row(geom.bank_of(la), geom.set_of(la));
+      longint mask = (longint'(1) << tag_w) - 1;
+      int found = -1;
+      for (int way = 0; way < ECC_WAYS; way++) begin
+        bit [63:0] entry = 64'(row >> (way * (tag_w + 1)));
+        if (entry[tag_w] && (longint'(entry) & mask) == geom.tag_of(la)) found = (found >= 0) ? -2 : way;
+      end
+      return found;
+    endfunction
+
+    function bit [ECC_ROW_W-1:0] row(line_t la, int way);
+      return door.data_row(geom.bank_of(la), geom.set_of(la), way);
+    endfunction
+
+    static function int bit_index(int word, int position);
+      return (position < 64) ? 64 * word + position : CL2_LINE_W + 8 * word + position - 64;
+    endfunction
+
+    function void flip(line_t la, int way, int word, int position);
+      door.flip(geom.bank_of(la), geom.set_of(la), way, bit_index(word, position));
+      flips++;
+    endfunction
+
+    static function bit [7:0] syndrome_of(int positions[$]);
+      bit [7:0] syndrome = 0;
+      foreach (positions[i]) syndrome ^= secded_ref_pkg::column[positions[i]];
+      return syndrome;
+    endfunction
+
+    // Syndrome of a stored word, 0 when it is a codeword
+    function bit [7:0] stored_syndrome(line_t la, int way, int word);
+      bit [ECC_ROW_W-1:0] value = row(la, way);
+      return secded_ref_pkg::check_of(value[64*word+:64]) ^ value[CL2_LINE_W+8*word+:8];
+    endfunction
+
+    // Data as the array passes it on, uncorrectable words as read
+    function line_data_t stored_data(line_t la, int way);
+      bit [ECC_ROW_W-1:0] value = row(la, way);
+      return value[CL2_LINE_W-1:0];
+    endfunction
+
+    function bit [ECC_ROW_W-1:0] snapshot(line_t la, int way);
+      return row(la, way);
+    endfunction
+  endclass
+
+endpackage

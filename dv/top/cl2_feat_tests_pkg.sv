@@ -1,0 +1,1301 @@
+package cl2_feat_tests_pkg;
+
+  import cl2_ref_pkg::*;
+  import cl2_axi_pkg::*;
+  import cl2_l1_pkg::*;
+  import cl2_env_pkg::*;
+  import cl2_ecc_pkg::*;
+
+  // REGISTERS AND LOG TYPES
+  localparam bit [11:0] REG_CNT_ECC_CORR = 12'h090;
+  localparam bit [11:0] REG_CNT_ECC_UNCORR = 12'h094;
+  localparam bit [11:0] REG_CNT_PROTO_ERR = 12'h09C;
+
+  localparam bit [2:0] LOG_ECC_CORR = 3'd1;
+  localparam bit [2:0] LOG_ECC_UNCORR = 3'd2;
+  localparam bit [2:0] LOG_FILL_BUS = 3'd3;
+  localparam bit [2:0] LOG_WB_BUS = 3'd4;
+
+  // One AMO sent by a test and its AmoResult
+  class cl2_amo_call;
+    int core;
+    line_t line;
+    cl2_l1_request entry;
+    bit done;
+    bit [1:0] status;
+    word_t old;
+  endclass
+
+  class cl2_snoop_seen;
+    longint cycle;
+    int core;
+    bit opcode;
+    line_t line;
+  endclass
+
+  class cl2_err_regs;
+    bit [31:0] status;
+    bit [31:0] info;
+    bit [43:0] addr;
+    bit [31:0] corrected;
+    bit [31:0] uncorrectable;
+    bit [31:0] bus;
+    bit [31:0] protocol;
+  endclass
+
+  class cl2_feat_tests;
+    cl2_env env;
+    cl2_geometry geom;
+    cl2_ref_model model;
+    cl2_ecc_injector ecc;
+    int next_tag = 20000;
+
+    // AMO FIELDS THE AGENT CANNOT DRIVE
+    // The agent sends AMOs at PA[2:0] = 0 with operations 0 to 8. With
+    // random_fields set, the low address bits and now and then an unknown
+    // operation are chosen here for its own AMOs.
+    bit random_fields;
+    int misaligned_pct = 4;
+    int unknown_op_pct = 2;
+
+    cl2_amo_call calls[$];
+    cl2_snoop_seen snoops[$];
+
+    function new(cl2_env env, cl2_ecc_access door);
+      this.env = env;
+      geom = env.geom;
+      model = env.model;
+      ecc = new(door, geom, env.build.has_ecc);
+    endfunction
+
+    function bit owns(string name);
+      case (name)
+        "amo_ops", "amo_status", "amo_owner", "amo_race", "amo_serial", "amo_fill_error", "amo_random", "ecc_hit",
+            "ecc_double", "ecc_victim", "ecc_amo", "ecc_random":
+        return 1;
+        default: return 0;
+      endcase
+    endfunction
+
+    task run(string name);
+      case (name)
+        "amo_ops": test_amo_ops();
+        "amo_status": test_amo_status();
+        "amo_owner": test_amo_owner();
+        "amo_race": test_amo_race();
+        "amo_serial": test_amo_serial();
+        "amo_fill_error": test_amo_fill_error();
+        "amo_random": test_amo_random();
+        "ecc_hit": test_ecc_hit();
+        "ecc_double": test_ecc_double();
+        "ecc_victim": test_ecc_victim();
+        "ecc_amo": test_ecc_amo();
+        "ecc_random": test_ecc_random();
+        default: env.fail({"unknown test ", name});
+      endcase
+    endtask
+
+    // HELPERS
+    function int arg(string name, int fallback);
+      int value;
+      if ($value$plusargs({name, "=%d"}, value)) return value;
+      return fallback;
+    endfunction
+
+    function void fail(string message);
+      env.fail(message);
+    endfunction
+
+    function line_t fresh_line(int bank, int set);
+      return geom.line_of(bank, set, longint'(next_tag++));
+    endfunction
+
+    function void set_latency(int low, int high);
+      foreach (env.mems[p]) begin
+        env.mems[p].min_latency = low;
+        env.mems[p].max_latency = high;
+      end
+    endfunction
+
+    task bring_up();
+      env.start();
+      env.wait_credits();
+      model.amo_checks = 1;
+      model.amo_unit = env.build.has_atomics;
+      fork
+        watch();
+      join_none
+      env.apb.write(REG_INT_ENABLE, 32'h1F);
+    endtask
+
+    task load(int core, line_t la, int word = 0);
+      env.agents[core].push(l1_op(OP_LOAD, la, word));
+    endtask
+
+    task store(int core, line_t la, int word = 0);
+      env.agents[core].push(l1_op(OP_STORE, la, word));
+    endtask
+
+    task evict(int core, line_t la);
+      env.agents[core].push(l1_op(OP_EVICT, la));
+    endtask
+
+    task evict_all();
+      foreach (env.agents[c]) foreach (env.agents[c].state[la]) evict(c, la);
+      env.wait_idle();
+    endtask
+
+    // Last completed request of a core, which must be for the line
+    function cl2_l1_request last(int core, line_t la);
+      cl2_l1_request entry;
+      if (env.agents[core].done.size() == 0) fail($sformatf("core %0d completed nothing", core));
+      entry = env.agents[core].done[$];
+      if (entry.req.line != la) fail($sformatf("core %0d last completed %h, not %h", core, entry.req.line, la));
+      return entry;
+    endfunction
+
+    function int memory_writes();
+      return env.mems[0].writes_done + env.mems[1].writes_done;
+    endfunction
+
+    function longint fills();
+      return env.mems[0].fills + env.mems[1].fills;
+    endfunction
+
+    function int snoops_to(line_t la, int core = -1, int opcode = -1);
+      int count = 0;
+      foreach (snoops[i])
+        if (snoops[i].line == la && (core < 0 || snoops[i].core == core) && (opcode < 0 || snoops[i].opcode == opcode))
+          count++;
+      return count;
+    endfunction
+
+    // A line no L1 holds, with nothing in flight at any port
+    function bit quiet(line_t la);
+      foreach (env.agents[c]) begin
+        cl2_l1_agent agent = env.agents[c];
+        if (agent.busy.exists(la) || agent.releasing.exists(la)) return 0;
+        foreach (agent.snoops[i]) if (agent.snoops[i].line == la) return 0;
+        foreach (agent.srsp_queue[i]) if (agent.srsp_queue[i].line == la) return 0;
+        if (agent.srsp_current != null && agent.srsp_current.line == la) return 0;
+        foreach (agent.acks[i]) if (agent.acks[i].line == la) return 0;
+      end
+      foreach (env.mems[p]) begin
+        cl2_axi_memory mem = env.mems[p];
+        foreach (mem.reads[i]) if (mem.reads[i].line == la) return 0;
+        if (mem.current != null && mem.current.line == la) return 0;
+        foreach (mem.writes[i]) if (mem.writes[i].line == la) return 0;
+        foreach (mem.responses[i]) if (mem.responses[i].line == la) return 0;
+        if (mem.b_current != null && mem.b_current.line == la) return 0;
+      end
+      return 1;
+    endfunction
+
+    // REQUEST PATCHING AND OBSERVATION
+    // Runs after the agents have driven the port and before the clock edge
+    task watch();
+      forever begin
+        @(negedge env.sys.clk);
+        #1;
+        foreach (env.agents[c]) patch_request(c);
+        #2;
+        foreach (env.agents[c]) observe(c);
+      end
+    endtask
+
+    function void patch_request(int core);
+      virtual cl2_core_if vif = env.agents[core].vif;
+      cl2_request req;
+      if (env.in_reset || !(vif.req_valid && vif.req_opcode == CL2_REQ_AMO)) return;
+      if (!env.agents[core].by_txn.exists(int'(vif.req_txn))) return;
+      req = env.agents[core].by_txn[int'(vif.req_txn)].req;
+      if (!req.amo_offset_set) begin
+        bit [2:0] low = 0;
+        if (random_fields) begin
+          if (!req.amo_size) low = $urandom_range(1) ? 3'd4 : 3'd0;
+          if ($urandom_range(99) < misaligned_pct)
+            do low = 3'($urandom_range(7)); while (req.amo_size ? low == 0 : low[1:0] == 0);
+          if ($urandom_range(99) < unknown_op_pct) req.amo_op = 4'($urandom_range(15, 9));
+        end
+        req.amo_offset = {vif.req_addr[5:3], low};
+        req.amo_offset_set = 1;
+      end
+      vif.req_addr[2:0] = req.amo_offset[2:0];
+      vif.req_amo_op = req.amo_op;
+    endfunction
+
+    function void observe(int core);
+      virtual cl2_core_if vif = env.agents[core].vif;
+      if (env.in_reset) return;
+      if (vif.snp_valid) begin
+        cl2_snoop_seen seen = new();
+        seen.cycle = env.cycle;
+        seen.core = core;
+        seen.opcode = vif.snp_opcode;
+        seen.line = vif.snp_addr;
+        snoops.push_back(seen);
+      end
+      if (vif.rsp_valid && vif.rsp_opcode == CL2_RSP_AMO_RESULT && env.agents[core].by_txn.exists(int'(vif.rsp_txn))) begin
+        cl2_l1_request entry = env.agents[core].by_txn[int'(vif.rsp_txn)];
+        foreach (calls[i])
+          if (calls[i].entry == entry) begin
+            calls[i].done = 1;
+            calls[i].status = vif.rsp_status;
+            calls[i].old = vif.rsp_data[63:0];
+            calls.delete(i);
+            break;
+          end
+      end
+    endfunction
+
+    // AMO SENDING
+    task automatic amo(int core, line_t la, bit [3:0] op, bit size, int offset, word_t operand, output cl2_amo_call call);
+      cl2_l1_agent agent = env.agents[core];
+      cl2_request req;
+      while (agent.busy.exists(la) || agent.releasing.exists(la) || agent.free_req_txn.size() == 0) env.wait_cycles(1);
+      agent.send_request(l1_op(OP_AMO, la, offset / 8), CL2_REQ_AMO);
+      req = agent.busy[la].req;
+      req.amo_op = op;
+      req.amo_size = size;
+      req.amo_data = operand;
+      req.amo_offset = 6'(offset);
+      req.amo_offset_set = 1;
+      call = new();
+      call.core = core;
+      call.line = la;
+      call.entry = agent.busy[la];
+      calls.push_back(call);
+    endtask
+
+    // Old value and new word of an AMO on the current value of a quiet line
+    function word_t predict(line_t la, bit [3:0] op, bit size, int offset, word_t operand, output word_t new_word);
+      word_t old;
+      new_word = cl2_ref_model::amo_apply(op, size, offset[2], operand, model.latest(la)[(offset/8)*64+:64], old);
+      return old;
+    endfunction
+
+    // Status expected for an aligned AMO with a known operation on a good line
+    function bit [1:0] okay_status();
+      return env.build.has_atomics ? CL2_STATUS_OKAY : CL2_STATUS_UNSUPP;
+    endfunction
+
+    function void expect_call(cl2_amo_call call, bit [1:0] status, string what, word_t old = 0, bit check_old = 0);
+      if (!call.done) fail({what, ": no AmoResult"});
+      if (call.status != status) fail($sformatf("%s: AmoResult status %0d, expected %0d", what, call.status, status));
+      if (check_old && status == CL2_STATUS_OKAY && call.old != old)
+        fail($sformatf("%s: old value %h, expected %h", what, call.old, old));
+    endfunction
+
+    // Known answers of the A extension, checked before the model uses its ALU
+    function void alu_row(int row, bit [3:0] op, bit size, bit upper, word_t operand, word_t value, word_t new_value,
+                          word_t old_value);
+      word_t old;
+      word_t result = cl2_ref_model::amo_apply(op, size, upper, operand, value, old);
+      if (result != new_value || old != old_value)
+        fail($sformatf("model ALU row %0d: new %h old %h, expected %h %h", row, result, old, new_value, old_value));
+    endfunction
+
+    function void check_alu();
+      alu_row(0, CL2_AMO_SWAP, 1, 0, 64'hAABB_CCDD_0011_2233, 64'h1122_3344_5566_7788, 64'hAABB_CCDD_0011_2233,
+              64'h1122_3344_5566_7788);
+      alu_row(1, CL2_AMO_SWAP, 0, 1, 64'hFFFF_FFFF_8000_0001, 64'h1122_3344_5566_7788, 64'h8000_0001_5566_7788,
+              64'h0000_0000_1122_3344);
+      alu_row(2, CL2_AMO_ADD, 0, 0, 64'h0000_0000_0000_0001, 64'h0000_0000_7FFF_FFFF, 64'h0000_0000_8000_0000,
+              64'h0000_0000_7FFF_FFFF);
+      alu_row(3, CL2_AMO_ADD, 0, 1, 64'hDEAD_BEEF_0000_0001, 64'hFFFF_FFFF_0000_0005, 64'h0000_0000_0000_0005,
+              64'hFFFF_FFFF_FFFF_FFFF);
+      alu_row(4, CL2_AMO_ADD, 1, 0, 64'h0000_0000_0000_0002, 64'hFFFF_FFFF_FFFF_FFFF, 64'h0000_0000_0000_0001,
+              64'hFFFF_FFFF_FFFF_FFFF);
+      alu_row(5, CL2_AMO_AND, 1, 0, 64'hF0F0_F0F0_F0F0_F0F0, 64'hFF00_FF00_FF00_FF00, 64'hF000_F000_F000_F000,
+              64'hFF00_FF00_FF00_FF00);
+      alu_row(6, CL2_AMO_OR, 0, 0, 64'h1234_5678_0000_00F0, 64'hAAAA_AAAA_0000_000F, 64'hAAAA_AAAA_0000_00FF,
+              64'h0000_0000_0000_000F);
+      alu_row(7, CL2_AMO_XOR, 1, 0, 64'hFFFF_0000_FFFF_0000, 64'h0F0F_0F0F_0F0F_0F0F, 64'hF0F0_0F0F_F0F0_0F0F,
+              64'h0F0F_0F0F_0F0F_0F0F);
+      alu_row(8, CL2_AMO_MIN, 0, 0, 64'h0000_0000_0000_0001, 64'h0000_0000_FFFF_FFFF, 64'h0000_0000_FFFF_FFFF,
+              64'hFFFF_FFFF_FFFF_FFFF);
+      alu_row(9, CL2_AMO_MINU, 0, 0, 64'h0000_0000_0000_0001, 64'h0000_0000_FFFF_FFFF, 64'h0000_0000_0000_0001,
+              64'hFFFF_FFFF_FFFF_FFFF);
+      alu_row(10, CL2_AMO_MAX, 0, 1, 64'h0000_0000_7FFF_FFFF, 64'h8000_0000_0000_0000, 64'h7FFF_FFFF_0000_0000,
+              64'hFFFF_FFFF_8000_0000);
+      alu_row(11, CL2_AMO_MAXU, 0, 1, 64'h0000_0000_7FFF_FFFF, 64'h8000_0000_0000_0000, 64'h8000_0000_0000_0000,
+              64'hFFFF_FFFF_8000_0000);
+      alu_row(12, CL2_AMO_MIN, 1, 0, 64'h0000_0000_0000_0000, 64'h8000_0000_0000_0000, 64'h8000_0000_0000_0000,
+              64'h8000_0000_0000_0000);
+      alu_row(13, CL2_AMO_MINU, 1, 0, 64'h0000_0000_0000_0000, 64'h8000_0000_0000_0000, 64'h0000_0000_0000_0000,
+              64'h8000_0000_0000_0000);
+      alu_row(14, CL2_AMO_MAX, 1, 0, 64'hFFFF_FFFF_FFFF_FFFE, 64'hFFFF_FFFF_FFFF_FFFF, 64'hFFFF_FFFF_FFFF_FFFF,
+              64'hFFFF_FFFF_FFFF_FFFF);
+      alu_row(15, CL2_AMO_MAXU, 1, 0, 64'h0000_0000_0000_0001, 64'h7FFF_FFFF_FFFF_FFFF, 64'h7FFF_FFFF_FFFF_FFFF,
+              64'h7FFF_FFFF_FFFF_FFFF);
+    endfunction
+
+    // REGISTERS
+    task read_errors(output cl2_err_regs regs);
+      bit [31:0] value;
+      regs = new();
+      env.apb.read(REG_INT_STATUS, regs.status);
+      env.apb.read(REG_ERR_INFO, regs.info);
+      env.apb.read(REG_ERR_ADDR_LO, value);
+      regs.addr[31:0] = value;
+      env.apb.read(REG_ERR_ADDR_HI, value);
+      regs.addr[43:32] = value[11:0];
+      env.apb.read(REG_CNT_ECC_CORR, regs.corrected);
+      env.apb.read(REG_CNT_ECC_UNCORR, regs.uncorrectable);
+      env.apb.read(REG_CNT_BUS_ERR, regs.bus);
+      env.apb.read(REG_CNT_PROTO_ERR, regs.protocol);
+    endtask
+
+    task clear_errors();
+      env.apb.write(REG_INT_STATUS, 32'h1F);
+      env.apb.write(REG_ERR_CLEAR, 32'h1);
+      env.apb.write(REG_CNT_ECC_CORR, 0);
+      env.apb.write(REG_CNT_ECC_UNCORR, 0);
+      env.apb.write(REG_CNT_BUS_ERR, 0);
+      env.apb.write(REG_CNT_PROTO_ERR, 0);
+    endtask
+
+    // Counters and interrupt bits after a known set of events since clear_errors
+    task expect_counts(string what, int corrected, int uncorrectable, int fill_bus = 0);
+      cl2_err_regs regs;
+      bit [4:0] bits = {1'b0, 1'b0, fill_bus > 0, uncorrectable > 0, corrected > 0};
+      read_errors(regs);
+      if (regs.corrected != corrected || regs.uncorrectable != uncorrectable || regs.bus != fill_bus || regs.protocol != 0)
+        fail($sformatf("%s: counters corrected %0d uncorrectable %0d bus %0d protocol %0d, expected %0d %0d %0d 0", what,
+                       regs.corrected, regs.uncorrectable, regs.bus, regs.protocol, corrected, uncorrectable, fill_bus));
+      if (regs.status[4:0] != bits) fail($sformatf("%s: INT_STATUS %h, expected %h", what, regs.status, bits));
+      if (env.sys.irq != (regs.status[4:0] != 0)) fail($sformatf("%s: irq %0d with INT_STATUS %h", what, env.sys.irq, regs.status));
+    endtask
+
+    // The first event since clear_errors; syndrome < 0 takes any
+    task expect_log(string what, bit [2:0] kind, line_t la, int syndrome = -1);
+      cl2_err_regs regs;
+      read_errors(regs);
+      if (!regs.info[0]) fail({what, ": ERR_INFO not valid"});
+      if (regs.info[3:1] != kind) fail($sformatf("%s: ERR_INFO type %0d, expected %0d", what, regs.info[3:1], kind));
+      if (syndrome >= 0 && regs.info[15:8] != syndrome[7:0])
+        fail($sformatf("%s: ERR_INFO syndrome %h, expected %h", what, regs.info[15:8], syndrome[7:0]));
+      if (kind > LOG_ECC_UNCORR && regs.info[15:8] != 0) fail($sformatf("%s: syndrome %h on a bus error", what, regs.info[15:8]));
+      if (regs.info[17:16] != 2'(geom.bank_of(la)))
+        fail($sformatf("%s: ERR_INFO bank %0d, line is in bank %0d", what, regs.info[17:16], geom.bank_of(la)));
+      if (regs.addr != {la, 6'b0}) fail($sformatf("%s: ERR_ADDR %h, expected %h", what, regs.addr, {la, 6'b0}));
+    endtask
+
+    task expect_no_log(string what);
+      cl2_err_regs regs;
+      read_errors(regs);
+      if (regs.status != 0 || regs.info[0] || regs.bus != 0 || regs.corrected != 0 || regs.uncorrectable != 0)
+        fail($sformatf("%s: INT_STATUS %h ERR_INFO %h counters %0d %0d %0d, no error expected", what, regs.status,
+                       regs.info, regs.corrected, regs.uncorrectable, regs.bus));
+    endtask
+
+    // LINE PLACEMENT
+    // Evicts a line from the L2: one core may allocate only the line's way
+    // and misses in its set. Returns the memory writes it caused.
+    task automatic evict_from_l2(line_t la, output int writes, input int core = 7);
+      int way = ecc.way_of(la);
+      int prior = memory_writes();
+      line_t other = fresh_line(geom.bank_of(la), geom.set_of(la));
+      if (way < 0) fail($sformatf("line %h not found in the tag RAM (way %0d)", la, way));
+      env.apb.write(REG_PART_MASK_CORE + 12'(4 * core), 32'(1) << way);
+      load(core, other);
+      env.wait_idle();
+      env.apb.write(REG_PART_MASK_CORE + 12'(4 * core), 0);
+      evict(core, other);
+      env.wait_idle();
+      if (ecc.way_of(la) != -1) fail($sformatf("line %h still in the tag RAM after its eviction", la));
+      writes = memory_writes() - prior;
+    endtask
+
+    // A line in the L2 that no L1 holds: clean (loaded and evicted) or dirty
+    // (stored and written back)
+    task automatic uncached_line(line_t la, bit dirty, int core);
+      if (dirty) store(core, la, $urandom_range(WORDS - 1));
+      else load(core, la);
+      env.wait_idle();
+      evict(core, la);
+      env.wait_idle();
+    endtask
+
+    function int find_way(line_t la);
+      int way = ecc.way_of(la);
+      if (way < 0) fail($sformatf("line %h not found in the tag RAM (way %0d)", la, way));
+      return way;
+    endfunction
+
+    function word_t random_operand(int kind);
+      case (kind % 4)
+        0: return {$urandom(), $urandom()};
+        1: return 64'($urandom_range(1000));
+        2: return -64'($urandom_range(1000));
+        default: return {1'b1, 31'($urandom()), $urandom()};
+      endcase
+    endfunction
+
+    // FAR ATOMICS
+    // Every operation and size against the model, on lines absent, clean,
+    // dirty and with a chosen starting value
+    task test_amo_ops();
+      word_t starts[4] = '{64'h0000_0000_7FFF_FFF0, 64'hFFFF_FFFF_8000_0010, 64'h8000_0000_0000_0003, 64'h7FFF_FFFF_FFFF_FFFE};
+      int checked = 0;
+      set_latency(2, 40);
+      bring_up();
+      check_alu();
+      for (int op = 0; op <= 8; op++) begin
+        for (int size = 0; size < 2; size++) begin
+          for (int kind = 0; kind < 4; kind++) begin
+            int core = (op + 3 * size + kind) % CL2_NCORE;
+            int other = (core + 1 + kind) % CL2_NCORE;
+            int reader = (core + 5) % CL2_NCORE;
+            line_t la = fresh_line((op + kind) % geom.banks, (2 * op + size + kind) % geom.sets);
+            int word = $urandom_range(WORDS - 1);
+            int offset = word * 8 + (size ? 0 : 4 * $urandom_range(1));
+            word_t operand = random_operand(op + kind + size);
+            word_t old, new_word;
+            cl2_amo_call call;
+            string what = $sformatf("op %0d size %0d line kind %0d", op, size, kind);
+            int writes;
+
+            // Line state
+            if (kind == 1) uncached_line(la, 0, other);
+            if (kind == 2) uncached_line(la, 1, other);
+            if (kind == 3) begin
+              cl2_amo_call setup;
+              amo(other, la, CL2_AMO_SWAP, 1, word * 8, starts[(op + size) % 4], setup);
+              env.wait_idle();
+              expect_call(setup, okay_status(), {what, " starting swap"});
+            end
+
+            old = predict(la, 4'(op), 1'(size), offset, operand, new_word);
+            amo(core, la, 4'(op), 1'(size), offset, operand, call);
+            env.wait_idle();
+            expect_call(call, okay_status(), what, old, 1);
+            checked++;
+
+            // No L1 holds the line afterwards and it is dirty in the L2
+            if (kind == 1) begin
+              evict_from_l2(la, writes);
+              if (writes != (env.build.has_atomics ? 1 : 0))
+                fail($sformatf("%s: %0d memory writes evicting the line after the AMO", what, writes));
+            end
+            load(reader, la, word);
+            env.wait_idle();
+            if (last(reader, la).rsp_opcode != CL2_RSP_DATA_UNIQUE)
+              fail($sformatf("%s: ReadShared after the AMO answered %s, the line should be in no L1", what,
+                             cl2_ref_model::rsp_name(last(reader, la).rsp_opcode)));
+            evict(reader, la);
+            env.wait_idle();
+          end
+        end
+      end
+      $display("AMO ops checked %0d", checked);
+      model.amo_report();
+      expect_no_log("after the AMOs");
+      env.finish();
+    endtask
+
+    // Unknown operations and misaligned addresses change nothing
+    task test_amo_status();
+      int cases = 0;
+      set_latency(2, 40);
+      bring_up();
+      for (int round = 0; round < 24; round++) begin
+        int state = round % 3;
+        int core = round % CL2_NCORE;
+        line_t la = fresh_line(round % geom.banks, round % geom.sets);
+        int word = $urandom_range(WORDS - 1);
+        int holders[$];
+        mesi_t prior[CL2_NCORE];
+        longint fills_before;
+        bit [3:0] op;
+        bit size = round[0];
+        int low;
+        bit [1:0] status;
+        cl2_amo_call call;
+        string what;
+
+        // Absent, shared by two other cores, modified in another core
+        if (state == 1) begin
+          holders = '{(core + 1) % CL2_NCORE, (core + 2) % CL2_NCORE};
+          foreach (holders[i]) load(holders[i], la, word);
+        end
+        if (state == 2) begin
+          holders = '{(core + 3) % CL2_NCORE};
+          store(holders[0], la, word);
+        end
+        env.wait_idle();
+        foreach (prior[c]) prior[c] = env.agents[c].get_state(la);
+
+        // Unknown operation, or a known one at a misaligned address
+        if (round < 12) begin
+          op = 4'(9 + round % 7);
+          low = size ? 0 : 4 * (round % 2);
+          status = CL2_STATUS_UNSUPP;
+        end else begin
+          op = 4'($urandom_range(8));
+          do low = $urandom_range(7); while (size ? low == 0 : low % 4 == 0);
+          status = env.build.has_atomics ? CL2_STATUS_BUS_ERR : CL2_STATUS_UNSUPP;
+        end
+        what = $sformatf("round %0d op %0d size %0d offset %0d state %0d", round, op, size, word * 8 + low, state);
+        fills_before = fills();
+        snoops.delete();
+        amo(core, la, op, size, word * 8 + low, random_operand(round), call);
+        env.wait_idle();
+        expect_call(call, status, what);
+        if (fills() != fills_before) fail({what, ": fill for an AMO that must not fill"});
+        if (snoops_to(la) != 0) fail({what, ": snoop for an AMO that must not snoop"});
+        foreach (prior[c])
+          if (env.agents[c].get_state(la) != prior[c])
+            fail($sformatf("%s: core %0d state %s, was %s", what, c, env.agents[c].get_state(la).name(), prior[c].name()));
+        cases++;
+
+        // The holders still read their own data
+        foreach (holders[i]) load(holders[i], la, word);
+        env.wait_idle();
+        evict_all();
+      end
+      expect_no_log("after unknown and misaligned AMOs");
+      $display("AMO status cases %0d", cases);
+      model.amo_report();
+      env.finish();
+    endtask
+
+    // AMOs to lines held E, M and S, by other cores and by the requester
+    task test_amo_owner();
+      int cases = 0;
+      set_latency(2, 40);
+      bring_up();
+      for (int round = 0; round < 36; round++) begin
+        int setup = round % 6;
+        int requester = round % CL2_NCORE;
+        int first = (requester + 1) % CL2_NCORE;
+        int second = (requester + 2) % CL2_NCORE;
+        int reader = (requester + 4) % CL2_NCORE;
+        line_t la = fresh_line(round % geom.banks, round % geom.sets);
+        int word = $urandom_range(WORDS - 1);
+        bit size = $urandom_range(1);
+        int offset = word * 8 + (size ? 0 : 4 * $urandom_range(1));
+        bit [3:0] op = 4'(round % 9);
+        word_t operand = random_operand(round);
+        word_t old, new_word;
+        int holders[$];
+        mesi_t prior[CL2_NCORE];
+        cl2_amo_call call;
+        string what;
+
+        case (setup)
+          0: load(first, la, word);
+          1: store(first, la, word);
+          2: load(requester, la, word);
+          3: store(requester, la, word);
+          4: begin
+            load(first, la, word);
+            env.wait_idle();
+            load(second, la, word);
+            env.wait_idle();
+            load(requester, la, word);
+          end
+          default: begin
+            load(first, la, word);
+            env.wait_idle();
+            load(second, la, word);
+          end
+        endcase
+        env.wait_idle();
+        foreach (prior[c]) begin
+          prior[c] = env.agents[c].get_state(la);
+          if (prior[c] != MESI_I) holders.push_back(c);
+        end
+        what = $sformatf("round %0d holders %p (%s) op %0d size %0d", round, holders, prior[holders[0]].name(), op, size);
+        if (setup < 4 && prior[holders[0]] != ((setup % 2) ? MESI_M : MESI_E))
+          fail($sformatf("%s: setup left %s", what, prior[holders[0]].name()));
+
+        // The owner's dirty data is what the AMO works on
+        old = predict(la, op, size, offset, operand, new_word);
+        if (prior[holders[0]] == MESI_M)
+          new_word = cl2_ref_model::amo_apply(op, size, offset[2], operand, env.agents[holders[0]].contents[la][word*64+:64],
+                                              old);
+        snoops.delete();
+        amo(requester, la, op, size, offset, operand, call);
+        env.wait_idle();
+        expect_call(call, okay_status(), what, old, 1);
+        if (env.build.has_atomics) begin
+          foreach (holders[i]) begin
+            if (env.agents[holders[i]].get_state(la) != MESI_I) fail($sformatf("%s: core %0d kept the line", what, holders[i]));
+            if (snoops_to(la, holders[i], CL2_SNP_INVALIDATE) != 1)
+              fail($sformatf("%s: core %0d got %0d SnpInvalidate", what, holders[i], snoops_to(la, holders[i], CL2_SNP_INVALIDATE)));
+          end
+          if (snoops_to(la) != holders.size()) fail($sformatf("%s: %0d snoops for %0d holders", what, snoops_to(la), holders.size()));
+          load(reader, la, word);
+          env.wait_idle();
+          if (last(reader, la).rsp_opcode != CL2_RSP_DATA_UNIQUE) fail({what, ": line still recorded in an L1 after the AMO"});
+        end else begin
+          if (snoops_to(la) != 0) fail({what, ": snoop for an unsupported AMO"});
+          foreach (prior[c]) if (env.agents[c].get_state(la) != prior[c]) fail($sformatf("%s: core %0d state changed", what, c));
+        end
+        cases++;
+        evict_all();
+      end
+      $display("AMO owner cases %0d", cases);
+      model.amo_report();
+      expect_no_log("after the owner cases");
+      env.finish();
+    endtask
+
+    // An AMO racing a ReadUnique, a CleanUnique upgrade, a WriteBack and
+    // another AMO of the same line, with the second request sent from 4
+    // cycles before to 11 cycles after the AMO
+    task test_amo_race();
+      int cases = 0;
+      set_latency(4, 30);
+      bring_up();
+      for (int mode = 0; mode < 4; mode++) begin
+        for (int delay = 0; delay < 16; delay++) begin
+          int a = (mode + delay) % CL2_NCORE;
+          int b = (a + 1) % CL2_NCORE;
+          int c = (a + 2) % CL2_NCORE;
+          line_t la = fresh_line(delay % geom.banks, delay % geom.sets);
+          int word = $urandom_range(WORDS - 1);
+          bit size = $urandom_range(1);
+          int offset = word * 8 + (size ? 0 : 4 * $urandom_range(1));
+          int shift = delay - 4;
+          cl2_amo_call call, other_call;
+          string what = $sformatf("mode %0d shift %0d", mode, shift);
+
+          case (mode)
+            0: uncached_line(la, 1, c);
+            1: begin
+              load(b, la, word);
+              env.wait_idle();
+              load(c, la, word);
+            end
+            2: store(b, la, word);
+            default: uncached_line(la, 0, c);
+          endcase
+          env.wait_idle();
+          if (shift < 0) begin
+            race_second(mode, b, la, word, size, other_call);
+            env.wait_cycles(-shift);
+          end
+          amo(a, la, 4'($urandom_range(8)), size, offset, random_operand(delay), call);
+          if (shift >= 0) begin
+            env.wait_cycles(shift);
+            race_second(mode, b, la, word, size, other_call);
+          end
+          env.wait_idle();
+          expect_call(call, okay_status(), what);
+          if (mode == 3) expect_call(other_call, okay_status(), {what, " second AMO"});
+          load(c, la, word);
+          env.wait_idle();
+          evict_all();
+          cases++;
+        end
+      end
+      $display("AMO races %0d, CleanUnique answered with DataUnique %0d, snoops crossing a release %0d", cases,
+               model.stat_upgrade_lost, model.stat_snoop_crossing);
+      model.amo_report();
+      expect_no_log("after the races");
+      env.finish();
+    endtask
+
+    task automatic race_second(int mode, int core, line_t la, int word, bit size, output cl2_amo_call call);
+      case (mode)
+        0, 1: store(core, la, word);
+        2: evict(core, la);
+        default: amo(core, la, 4'($urandom_range(8)), size, word * 8, random_operand(word), call);
+      endcase
+    endtask
+
+    // Requests to one line take effect in the order they reach the bank.
+    // Requests sent one cycle apart to an idle bank reach it in that order.
+    task test_amo_serial();
+      set_latency(4, 30);
+      bring_up();
+      model.amo_in_order = 1;
+      for (int round = 0; round < 16; round++) begin
+        int setup = round % 4;
+        line_t la = fresh_line(round % geom.banks, round % geom.sets);
+        int word = $urandom_range(WORDS - 1);
+        bit all_add = (round % 2 == 0);
+        word_t start;
+        cl2_amo_call sent[$];
+        word_t operands[$];
+
+        // Uncached dirty, absent, modified in core 7, shared by cores 6 and 7
+        case (setup)
+          0: uncached_line(la, 1, 7);
+          1: ;
+          2: store(7, la, word);
+          default: begin
+            load(6, la, word);
+            env.wait_idle();
+            load(7, la, word);
+          end
+        endcase
+        env.wait_idle();
+        start = model.latest(la)[word*64+:64];
+
+        // Seven requests one cycle apart, a ReadShared among them unless all add
+        for (int k = 0; k < 7; k++) begin
+          int core = (round + k) % 6;
+          cl2_amo_call call;
+          word_t operand = all_add ? 64'(1000 * (k + 1) + round) : random_operand(k + round);
+          if (!all_add && k == 3) load(core, la, word);
+          else begin
+            amo(core, la, all_add ? CL2_AMO_ADD : 4'($urandom_range(8)), 1, word * 8, operand, call);
+            sent.push_back(call);
+            operands.push_back(operand);
+          end
+          env.wait_cycles(1);
+        end
+        env.wait_idle();
+        foreach (sent[i]) expect_call(sent[i], okay_status(), $sformatf("round %0d AMO %0d", round, i));
+
+        // With every AMO an add, the old values are the running sums in REQ order
+        if (all_add && env.build.has_atomics) begin
+          word_t sum = start;
+          int order[$];
+          foreach (sent[i]) begin
+            int place = 0;
+            while (place < order.size() && cl2_ref_model::issued_before(sent[order[place]].entry.req, sent[i].entry.req))
+              place++;
+            order.insert(place, i);
+          end
+          foreach (order[i]) begin
+            cl2_amo_call call = sent[order[i]];
+            if (call.old != sum)
+              fail($sformatf("round %0d: AMO of core %0d sent at %0d returned %h, running sum %h", round, call.core,
+                             call.entry.req_cycle, call.old, sum));
+            sum += operands[order[i]];
+          end
+          if (model.latest(la)[word*64+:64] != sum) fail($sformatf("round %0d: model word %h after the adds, sum %h", round,
+                                                                   model.latest(la)[word*64+:64], sum));
+        end
+        load(7, la, word);
+        env.wait_idle();
+        evict_all();
+      end
+      model.amo_in_order = 0;
+      model.amo_report();
+      expect_no_log("after the serial rounds");
+      env.finish();
+    endtask
+
+    // A fill error under an AMO: BUS_ERR, nothing installed or written, one
+    // fill bus error logged. A ReadShared waiting behind the AMO replays.
+    task test_amo_fill_error();
+      bit seen_slverr, seen_decerr;
+      int rounds = 0;
+      set_latency(10, 40);
+      bring_up();
+      while (rounds < 8 || (env.build.has_atomics && !(seen_slverr && seen_decerr) && rounds < 24)) begin
+        int core = rounds % CL2_NCORE;
+        int waiter = (core + 3) % CL2_NCORE;
+        line_t la = fresh_line(rounds % geom.banks, rounds % geom.sets);
+        int port = geom.port_of(la);
+        int word = $urandom_range(WORDS - 1);
+        longint fills_before = fills();
+        cl2_amo_call call;
+        string what = $sformatf("round %0d line %h", rounds, la);
+        clear_errors();
+        env.mems[port].fill_error_pct = 100;
+        amo(core, la, 4'($urandom_range(8)), 1, word * 8, random_operand(rounds), call);
+        env.wait_cycles(2);
+        if (rounds % 2 == 1) load(waiter, la, word);
+        while (env.build.has_atomics && fills() == fills_before) env.wait_cycles(1);
+        env.mems[port].fill_error_pct = 0;
+        env.wait_idle();
+        if (env.build.has_atomics) begin
+          cl2_axi_read fill = null;
+          foreach (env.mems[port].completed[i]) if (env.mems[port].completed[i].line == la) fill = env.mems[port].completed[i];
+          if (fill == null) fail({what, ": no fill"});
+          foreach (fill.resp[b]) begin
+            if (fill.resp[b] == 2'b10) seen_slverr = 1;
+            if (fill.resp[b] == 2'b11) seen_decerr = 1;
+          end
+          expect_call(call, CL2_STATUS_BUS_ERR, what);
+          expect_log(what, LOG_FILL_BUS, la);
+          expect_counts(what, 0, 0, 1);
+          if (rounds % 2 == 1 && last(waiter, la).rsp_status != CL2_STATUS_OKAY)
+            fail({what, ": ReadShared behind the AMO did not replay to a good fill"});
+        end else begin
+          expect_call(call, CL2_STATUS_UNSUPP, what);
+          if (fills() != fills_before + (rounds % 2)) fail({what, ": fill for an unsupported AMO"});
+          expect_no_log(what);
+        end
+
+        // Nothing was installed or written, so memory still holds the line
+        evict_all();
+        load(core, la, word);
+        env.wait_idle();
+        if (last(core, la).rsp_opcode != CL2_RSP_DATA_UNIQUE || last(core, la).rsp_status != CL2_STATUS_OKAY)
+          fail({what, ": line read after the failed AMO"});
+        evict_all();
+        rounds++;
+      end
+      if (env.build.has_atomics && !(seen_slverr && seen_decerr))
+        fail($sformatf("fills failed with SLVERR %0d DECERR %0d only", seen_slverr, seen_decerr));
+      $display("AMO fill error rounds %0d", rounds);
+      model.amo_report();
+      env.finish();
+    endtask
+
+    // Random traffic with AMOs, misaligned and unknown ones among them
+    task test_amo_random();
+      line_t pool[$];
+      int ops = arg("ops", 600);
+      int amo_pct = arg("amo_pct", 12);
+      bit backpressure = arg("bp", 0);
+      bit errors = arg("errors", 0);
+      int fill_errors, write_errors;
+      cl2_err_regs regs;
+      int amos;
+
+      set_latency(arg("min_latency", 2), arg("max_latency", 86));
+      env.knobs.evict_permille = arg("evict", 4);
+      env.knobs.capacity = arg("capacity", 6);
+      env.knobs.credit_delay = 2;
+      env.knobs.ack_delay = 3;
+      env.knobs.snoop_delay = 2;
+      env.knobs.drop_on_shared_pct = 20;
+      if (backpressure) begin
+        env.knobs.snp_credits = 1;
+        env.knobs.rsp_credits = 1;
+        env.knobs.credit_delay = 6;
+        env.knobs.ack_delay = 10;
+        env.knobs.snoop_delay = 5;
+        env.knobs.req_pct = 60;
+        env.knobs.srsp_pct = 50;
+        foreach (env.mems[p]) begin
+          env.mems[p].ar_ready_pct = 40;
+          env.mems[p].aw_ready_pct = 40;
+          env.mems[p].w_ready_pct = 50;
+          env.mems[p].r_gap_pct = 30;
+        end
+      end
+      foreach (env.agents[c]) env.agents[c].drop_all();
+      bring_up();
+      random_fields = 1;
+      if (errors) begin
+        foreach (env.mems[p]) begin
+          env.mems[p].fill_error_pct = arg("fill_err", 6);
+          env.mems[p].write_error_pct = arg("write_err", 6);
+        end
+      end
+      env.make_pool(pool, arg("pool", 48), arg("sets_used", geom.sets < 4 ? geom.sets : 4), geom.banks);
+      env.random_traffic(pool, ops, 30, 8, amo_pct);
+      env.wait_idle();
+      foreach (env.mems[p]) begin
+        env.mems[p].fill_error_pct = 0;
+        env.mems[p].write_error_pct = 0;
+      end
+      random_fields = 0;
+
+      // Error log against the injected bus errors; misaligned AMOs log nothing
+      fill_errors = env.mems[0].fill_errors_injected + env.mems[1].fill_errors_injected;
+      write_errors = env.mems[0].write_errors_injected + env.mems[1].write_errors_injected;
+      read_errors(regs);
+      $display("bus errors injected: fill %0d write %0d; INT_STATUS %h ERR_INFO %h CNT_BUS_ERR %0d", fill_errors,
+               write_errors, regs.status, regs.info, regs.bus);
+      if (regs.status[4:0] != {1'b0, write_errors > 0, fill_errors > 0, 2'b00})
+        fail($sformatf("INT_STATUS %h with %0d fill and %0d write errors", regs.status, fill_errors, write_errors));
+      if (regs.bus != fill_errors + write_errors)
+        fail($sformatf("CNT_BUS_ERR %0d, %0d bus error events", regs.bus, fill_errors + write_errors));
+      if (fill_errors + write_errors > 0 && !(regs.info[0] && regs.info[3:1] inside {LOG_FILL_BUS, LOG_WB_BUS}))
+        fail($sformatf("ERR_INFO %h after bus errors", regs.info));
+
+      amos = model.stat_amo_okay + model.stat_amo_bus_err + model.stat_amo_unsupp + model.stat_amo_misaligned +
+          model.stat_amo_unclear;
+      model.amo_report();
+      if (amos < ops * CL2_NCORE * amo_pct / 400) fail($sformatf("only %0d AMOs answered", amos));
+      if (env.build.has_atomics && model.stat_amo_okay < amos / 2) fail("fewer than half the AMOs succeeded");
+      if (env.build.has_atomics && (model.stat_amo_misaligned == 0 || model.stat_amo_unsupp == 0))
+        fail("no misaligned or no unknown AMO in the mix");
+      if (env.build.has_atomics && model.stat_amo_holders == 0) fail("no AMO found its line in an L1");
+      env.finish();
+    endtask
+
+    // ECC
+    function void need_ecc();
+      if (!env.build.has_ecc) fail("the build stores no check bits");
+    endfunction
+
+    function int random_position(int kind);
+      return (kind % 2 == 0) ? $urandom_range(63) : 64 + $urandom_range(7);
+    endfunction
+
+    // Single-bit errors corrected on hits, kept until the line is written,
+    // and not reported for an early read of a predicted way that misses
+    task test_ecc_hit();
+      set_latency(4, 30);
+      bring_up();
+      need_ecc();
+      for (int round = 0; round < 12; round++) begin
+        int core = round % CL2_NCORE;
+        int reader = (core + 3) % CL2_NCORE;
+        line_t la = fresh_line(round % geom.banks, (5 * round) % geom.sets);
+        int word = $urandom_range(WORDS - 1);
+        int position = random_position(round);
+        int way;
+        bit [7:0] syndrome = cl2_ecc_injector::syndrome_of('{position});
+        string what = $sformatf("round %0d line %h word %0d position %0d", round, la, word, position);
+
+        uncached_line(la, round % 3 == 2, core);
+        way = find_way(la);
+        clear_errors();
+        ecc.flip(la, way, word, position);
+        if (ecc.stored_syndrome(la, way, word) != syndrome)
+          fail($sformatf("%s: stored syndrome %h after the flip, expected %h", what, ecc.stored_syndrome(la, way, word), syndrome));
+
+        // Corrected, logged and counted once per read
+        load(reader, la, word);
+        env.wait_idle();
+        if (last(reader, la).rsp_status != CL2_STATUS_OKAY) fail({what, ": read not OKAY"});
+        expect_log(what, LOG_ECC_CORR, la, syndrome);
+        expect_counts(what, 1, 0);
+        evict(reader, la);
+        env.wait_idle();
+        load((reader + 1) % CL2_NCORE, la, (word + 1) % WORDS);
+        env.wait_idle();
+        expect_log({what, " second read"}, LOG_ECC_CORR, la, syndrome);
+        expect_counts({what, " second read"}, 2, 0);
+
+        // A WriteBack writes the line with fresh check bits
+        store((reader + 1) % CL2_NCORE, la, word);
+        env.wait_idle();
+        evict((reader + 1) % CL2_NCORE, la);
+        env.wait_idle();
+        for (int w = 0; w < WORDS; w++)
+          if (ecc.stored_syndrome(la, find_way(la), w) != 0) fail($sformatf("%s: word %0d not rewritten", what, w));
+        clear_errors();
+        load(reader, la, word);
+        env.wait_idle();
+        expect_no_log({what, " after the rewrite"});
+        evict(reader, la);
+        env.wait_idle();
+      end
+
+      // Early read of a predicted way that holds an error and misses
+      for (int round = 0; round < 8; round++) begin
+        int bank = round % geom.banks;
+        int set = (3 * round + 1) % geom.sets;
+        line_t hit_line = fresh_line(bank, set);
+        line_t other = fresh_line(bank, set);
+        int word = $urandom_range(WORDS - 1);
+        string what = $sformatf("predicted way round %0d", round);
+        uncached_line(other, 0, 1);
+        uncached_line(hit_line, 0, 2);
+        uncached_line(other, 0, 3);
+        clear_errors();
+        ecc.flip(other, find_way(other), word, random_position(round));
+        load(4, hit_line, word);
+        env.wait_idle();
+        expect_no_log(what);
+        evict(4, hit_line);
+        load(5, other, word);
+        env.wait_idle();
+        expect_counts({what, " reading the line with the error"}, 1, 0);
+        evict_all();
+      end
+      env.finish();
+    endtask
+
+    // Double-bit errors on hits: ECC_ERR, logged, line left as it was
+    task test_ecc_double();
+      set_latency(4, 30);
+      bring_up();
+      need_ecc();
+      for (int round = 0; round < 12; round++) begin
+        int core = round % CL2_NCORE;
+        int reader = (core + 3) % CL2_NCORE;
+        int writer = (core + 5) % CL2_NCORE;
+        line_t la = fresh_line(round % geom.banks, (7 * round) % geom.sets);
+        int word = $urandom_range(WORDS - 1);
+        int positions[$];
+        int way, writes;
+        bit dirty = round % 2;
+        bit [ECC_ROW_W-1:0] row;
+        bit [7:0] syndrome;
+        string what;
+
+        // Two data bits, a data and a check bit, or two check bits
+        case (round % 3)
+          0: begin
+            positions.push_back($urandom_range(62));
+            positions.push_back($urandom_range(63, positions[0] + 1));
+          end
+          1: begin
+            positions.push_back($urandom_range(63));
+            positions.push_back(64 + $urandom_range(7));
+          end
+          default: begin
+            positions.push_back(64 + $urandom_range(6));
+            positions.push_back($urandom_range(71, positions[0] + 1));
+          end
+        endcase
+        syndrome = cl2_ecc_injector::syndrome_of(positions);
+        what = $sformatf("round %0d line %h word %0d positions %p", round, la, word, positions);
+
+        uncached_line(la, dirty, core);
+        way = find_way(la);
+        foreach (positions[i]) ecc.flip(la, way, word, positions[i]);
+        row = ecc.snapshot(la, way);
+        model.ecc_bad[la] = 1;
+        clear_errors();
+
+        // ReadShared and ReadUnique both get ECC_ERR and install nothing
+        load(reader, la, word);
+        env.wait_idle();
+        if (last(reader, la).rsp_status != CL2_STATUS_ECC_ERR) fail($sformatf("%s: ReadShared status %0d", what,
+                                                                             last(reader, la).rsp_status));
+        if (env.agents[reader].get_state(la) != MESI_I) fail({what, ": line installed after ECC_ERR"});
+        expect_log(what, LOG_ECC_UNCORR, la, syndrome);
+        expect_counts(what, 0, 1);
+        store(writer, la, word);
+        env.wait_idle();
+        if (last(writer, la).rsp_status != CL2_STATUS_ECC_ERR) fail({what, ": ReadUnique not ECC_ERR"});
+        expect_counts({what, " ReadUnique"}, 0, 2);
+        if (ecc.way_of(la) != way || ecc.snapshot(la, way) != row) fail({what, ": line changed by the reads"});
+
+        // A clean line is dropped on eviction, a dirty one leaves as read
+        if (dirty) model.line(la).latest = ecc.stored_data(la, way);
+        evict_from_l2(la, writes);
+        if (writes != dirty) fail($sformatf("%s: %0d memory writes on eviction", what, writes));
+        model.ecc_bad.delete(la);
+        load(reader, la, word);
+        env.wait_idle();
+        if (last(reader, la).rsp_status != CL2_STATUS_OKAY) fail({what, ": read after the eviction"});
+        evict_all();
+      end
+      env.finish();
+    endtask
+
+    // Errors on dirty victims: a double-bit line reaches memory as read and
+    // is logged, a single-bit line is corrected on its way out
+    task test_ecc_victim();
+      set_latency(4, 30);
+      bring_up();
+      need_ecc();
+      for (int round = 0; round < 12; round++) begin
+        int core = round % CL2_NCORE;
+        line_t la = fresh_line(round % geom.banks, (3 * round) % geom.sets);
+        int word = $urandom_range(WORDS - 1);
+        bit double_error = (round % 3 != 2);
+        int positions[$];
+        int way, writes;
+        line_data_t as_read;
+        bit [7:0] syndrome;
+        string what;
+
+        if (double_error) positions = '{$urandom_range(31), 32 + $urandom_range(31)};
+        else positions = '{$urandom_range(63)};
+        if (round % 3 == 1) positions[1] = 64 + $urandom_range(7);
+        syndrome = cl2_ecc_injector::syndrome_of(positions);
+        what = $sformatf("round %0d line %h word %0d positions %p", round, la, word, positions);
+
+        uncached_line(la, 1, core);
+        way = find_way(la);
+        foreach (positions[i]) ecc.flip(la, way, word, positions[i]);
+        as_read = ecc.stored_data(la, way);
+        if (double_error) begin
+          model.line(la).latest = as_read;
+          model.ecc_bad[la] = 1;
+        end
+        clear_errors();
+        evict_from_l2(la, writes);
+        if (writes != 1) fail($sformatf("%s: %0d memory writes for the dirty victim", what, writes));
+        if (double_error && model.memory[la] != as_read) fail({what, ": memory does not hold the line as read"});
+        expect_log(what, double_error ? LOG_ECC_UNCORR : LOG_ECC_CORR, la, syndrome);
+        expect_counts(what, !double_error, double_error);
+        model.ecc_bad.delete(la);
+
+        // The line comes back from memory with what was written
+        load(core, la, word);
+        env.wait_idle();
+        if (last(core, la).rsp_status != CL2_STATUS_OKAY) fail({what, ": read after the eviction"});
+        evict_all();
+      end
+      env.finish();
+    endtask
+
+    // Errors under AMOs: a double-bit error answers ECC_ERR and writes
+    // nothing, a single-bit error is corrected and the line rewritten
+    task test_ecc_amo();
+      set_latency(4, 30);
+      bring_up();
+      need_ecc();
+      for (int round = 0; round < 18; round++) begin
+        int core = round % CL2_NCORE;
+        int first = (core + 1) % CL2_NCORE;
+        int second = (core + 2) % CL2_NCORE;
+        line_t la = fresh_line(round % geom.banks, (5 * round + 2) % geom.sets);
+        int word = $urandom_range(WORDS - 1);
+        int error_word = (round % 2) ? word : $urandom_range(WORDS - 1);
+        bit double_error = (round % 3 != 2);
+        bit shared = (round % 4 == 1);
+        bit dirty = (round % 4 == 2);
+        int positions[$];
+        int way, writes;
+        bit [ECC_ROW_W-1:0] row;
+        bit [7:0] syndrome;
+        word_t operand = random_operand(round);
+        word_t old, new_word;
+        cl2_amo_call call;
+        string what;
+
+        if (double_error) positions = '{$urandom_range(40), 41 + $urandom_range(30)};
+        else positions = '{random_position(round)};
+        syndrome = cl2_ecc_injector::syndrome_of(positions);
+        what = $sformatf("round %0d line %h AMO word %0d error word %0d positions %p", round, la, word, error_word, positions);
+
+        uncached_line(la, dirty, core);
+        if (shared) begin
+          load(first, la, word);
+          env.wait_idle();
+          load(second, la, word);
+          env.wait_idle();
+        end
+        way = find_way(la);
+        foreach (positions[i]) ecc.flip(la, way, error_word, positions[i]);
+        row = ecc.snapshot(la, way);
+        if (double_error) model.ecc_bad[la] = 1;
+        clear_errors();
+        old = predict(la, CL2_AMO_ADD, 1, word * 8, operand, new_word);
+        amo(core, la, CL2_AMO_ADD, 1, word * 8, operand, call);
+        env.wait_idle();
+        if (shared && (env.agents[first].get_state(la) != MESI_I || env.agents[second].get_state(la) != MESI_I))
+          fail({what, ": sharers not invalidated"});
+
+        if (double_error) begin
+          expect_call(call, CL2_STATUS_ECC_ERR, what);
+          expect_log(what, LOG_ECC_UNCORR, la, syndrome);
+          expect_counts(what, 0, 1);
+          if (ecc.way_of(la) != way || ecc.snapshot(la, way) != row) fail({what, ": line written by an AMO with ECC_ERR"});
+          amo(core, la, CL2_AMO_SWAP, 0, word * 8, operand, call);
+          env.wait_idle();
+          expect_call(call, CL2_STATUS_ECC_ERR, {what, " second AMO"});
+          expect_counts({what, " second AMO"}, 0, 2);
+
+          // Eviction: as read when dirty (the AMO did not write it), dropped when clean
+          if (dirty) model.line(la).latest = ecc.stored_data(la, way);
+          evict_from_l2(la, writes);
+          if (writes != dirty) fail($sformatf("%s: %0d memory writes on eviction", what, writes));
+          model.ecc_bad.delete(la);
+        end else begin
+          expect_call(call, CL2_STATUS_OKAY, what, old, 1);
+          expect_log(what, LOG_ECC_CORR, la, syndrome);
+          expect_counts(what, 1, 0);
+          if (ecc.way_of(la) != way) fail({what, ": line moved"});
+          for (int w = 0; w < WORDS; w++)
+            if (ecc.stored_syndrome(la, way, w) != 0) fail($sformatf("%s: word %0d not rewritten with fresh check bits", what, w));
+          if (ecc.stored_data(la, way)[word*64+:64] != new_word) fail({what, ": stored word is not the AMO result"});
+          clear_errors();
+          load(first, la, error_word);
+          env.wait_idle();
+          expect_no_log({what, " read after the AMO"});
+        end
+        load(second, la, word);
+        env.wait_idle();
+        if (last(second, la).rsp_status != CL2_STATUS_OKAY) fail({what, ": read at the end"});
+        evict_all();
+      end
+      model.amo_report();
+      env.finish();
+    endtask
+
+    // Random traffic with single-bit errors flipped into quiet lines. Every
+    // read must still be correct, and the lines that still hold an error at
+    // the end are each logged once when read back.
+    task test_ecc_random();
+      line_t pool[$];
+      int ops = arg("ops", 800);
+      int per_set = arg("per_set", 10);
+      int sets_used = geom.sets < 4 ? geom.sets : 4;
+      int injected = 0;
+      bit done = 0;
+      line_t flipped[$];
+      bit [7:0] flipped_syndrome[$];
+      int residual = 0;
+      cl2_err_regs regs;
+
+      set_latency(2, 60);
+      env.knobs.evict_permille = 4;
+      env.knobs.credit_delay = 2;
+      env.knobs.ack_delay = 3;
+      env.knobs.snoop_delay = 2;
+      env.knobs.drop_on_shared_pct = 20;
+      bring_up();
+      need_ecc();
+
+      // Every line of the pool fits its set, so the L2 evicts nothing
+      for (int b = 0; b < geom.banks; b++)
+        for (int s = 0; s < sets_used; s++) for (int k = 0; k < per_set; k++) pool.push_back(fresh_line(b, s));
+      clear_errors();
+
+      fork
+        begin
+          env.random_traffic(pool, ops, 35, 8);
+          env.wait_idle();
+          done = 1;
+        end
+        while (!done) begin
+          line_t la = pool[$urandom_range(pool.size() - 1)];
+          int way;
+          env.wait_cycles(40 + $urandom_range(200));
+          if (done || !quiet(la)) continue;
+          way = ecc.way_of(la);
+          if (way < 0) continue;
+          begin
+            int word = $urandom_range(WORDS - 1);
+            int position = random_position($urandom_range(1));
+            // One error per word at most, so nothing becomes uncorrectable
+            if (ecc.stored_syndrome(la, way, word) != 0) continue;
+            ecc.flip(la, way, word, position);
+            flipped.push_back(la);
+            flipped_syndrome.push_back(cl2_ecc_injector::syndrome_of('{position}));
+            injected++;
+          end
+        end
+      join
+
+      // Errors logged under traffic are corrected ones on injected lines
+      read_errors(regs);
+      $display("single-bit errors injected %0d, corrected events %0d, INT_STATUS %h ERR_INFO %h", injected,
+               regs.corrected, regs.status, regs.info);
+      if (injected < 5) fail($sformatf("only %0d errors injected", injected));
+      if (regs.uncorrectable != 0 || regs.status[1] || regs.bus != 0 || regs.protocol != 0)
+        fail($sformatf("INT_STATUS %h, uncorrectable %0d, bus %0d, protocol %0d", regs.status, regs.uncorrectable,
+                       regs.bus, regs.protocol));
+      if (regs.corrected > 0) begin
+        bit found = 0;
+        foreach (flipped[i])
+          if ({flipped[i], 6'b0} == regs.addr && flipped_syndrome[i] == regs.info[15:8]) found = 1;
+        if (!regs.info[0] || regs.info[3:1] != LOG_ECC_CORR || !found)
+          fail($sformatf("ERR_INFO %h ERR_ADDR %h is no injected error", regs.info, regs.addr));
+      end
+
+      // L1s give up their lines, which rewrites the dirty ones. The lines
+      // still holding an error are then read once each.
+      foreach (env.agents[c]) foreach (env.agents[c].state[la]) evict(c, la);
+      env.wait_idle();
+      foreach (pool[i]) begin
+        int way = ecc.way_of(pool[i]);
+        bit bad = 0;
+        if (way < 0) continue;
+        for (int w = 0; w < WORDS; w++) if (ecc.stored_syndrome(pool[i], way, w) != 0) bad = 1;
+        residual += bad;
+      end
+      clear_errors();
+      env.flush_and_read_back();
+      read_errors(regs);
+      $display("lines still holding an error before the read-back %0d, corrected events in the read-back %0d", residual,
+               regs.corrected);
+      if (regs.corrected != residual || regs.uncorrectable != 0)
+        fail($sformatf("read-back logged %0d corrected and %0d uncorrectable errors, %0d lines hold an error",
+                       regs.corrected, regs.uncorrectable, residual));
+      model.amo_report();
+      env.finish(0);
+    endtask
+  endclass
+
+endpackage
