@@ -731,7 +731,19 @@ package cl2_ref_pkg;
           child.count++;
           frontier.push_back(child);
         end
+        // In order, an AMO that may have failed can also be passed over
+        if (amo_in_order && node.count < pool.size() && amo_may_fail(pool[node.count])) begin
+          cl2_amo_guess child = node.copy();
+          child.used[node.count] = 1;
+          child.count++;
+          frontier.push_back(child);
+        end
       end
+    endfunction
+
+    // A fill failed or the line holds an uncorrectable word since the REQ
+    function bit amo_may_fail(cl2_amo amo);
+      return line(amo.req.line).fill_errors > amo.req.fill_errors_at_issue || ecc_bad.exists(amo.req.line);
     endfunction
 
     // Keeps the distinct histories found for word w
@@ -830,8 +842,8 @@ package cl2_ref_pkg;
         end else amo_extend(state, w, guess, returned, amo, amo.req, found, nodes);
       end
       if (found.size() == 0) begin
-        error({where, $sformatf(" old value %h, expected %h (op %0d size %0d offset %0d operand %h)", returned, expected,
-                                amo.req.amo_op, amo.req.amo_size, amo.req.amo_offset, amo.req.amo_data)});
+        error({where, $sformatf(" old value %h fits no allowed order of the AMOs in flight (%h applied alone, operand %h)",
+                                returned, expected, amo.req.amo_data)});
         return;
       end
       amo_settle(amo.req.line, w, found, nodes);
