@@ -38,7 +38,7 @@ package cl2_env_pkg;
       reset();
     endfunction
 
-    function void reset();
+    virtual function void reset();
       ar_current = null;
       aw_current = null;
       w_queue.delete();
@@ -54,7 +54,7 @@ package cl2_env_pkg;
       first_ready_cycle = -1;
     endfunction
 
-    function bit idle();
+    virtual function bit idle();
       return reads_to_issue == 0 && writes_to_issue == 0 && ar_current == null && aw_current == null &&
           w_queue.size() == 0 && w_current == null && reads.num() == 0 && writes_sent.num() == 0;
     endfunction
@@ -75,7 +75,7 @@ package cl2_env_pkg;
       return burst;
     endfunction
 
-    function void drive(longint now);
+    virtual function void drive(longint now);
       cycle = now;
       if (ar_current == null && reads_to_issue > 0 && $urandom_range(3) == 0) begin
         ar_current = new_burst(0);
@@ -117,7 +117,7 @@ package cl2_env_pkg;
       vif.bready = $urandom_range(99) < ready_pct;
     endfunction
 
-    function void sample(bit in_reset);
+    virtual function void sample(bit in_reset);
       if (in_reset) begin
         check(!vif.arready && !vif.awready && !vif.wready, "ready high in reset");
         return;

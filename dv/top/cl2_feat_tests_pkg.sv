@@ -5,6 +5,7 @@ package cl2_feat_tests_pkg;
   import cl2_l1_pkg::*;
   import cl2_env_pkg::*;
   import cl2_ecc_pkg::*;
+  import cl2_io_agent_pkg::*;
 
   // REGISTERS AND LOG TYPES
   localparam bit [11:0] REG_CNT_ECC_CORR = 12'h090;
@@ -48,6 +49,8 @@ package cl2_feat_tests_pkg;
     cl2_geometry geom;
     cl2_ref_model model;
     cl2_ecc_injector ecc;
+    cl2_io_agent io;
+    cl2_io_gen io_gen;
     int next_tag = 20000;
 
     // AMO FIELDS THE AGENT CANNOT DRIVE
@@ -66,18 +69,21 @@ package cl2_feat_tests_pkg;
       geom = env.geom;
       model = env.model;
       ecc = new(door, geom, env.build.has_ecc);
+      io = new(env.io.vif, model);
+      io_gen = new();
     endfunction
 
     function bit owns(string name);
       case (name)
         "amo_ops", "amo_status", "amo_owner", "amo_race", "amo_serial", "amo_fill_error", "amo_random", "ecc_hit",
-            "ecc_double", "ecc_victim", "ecc_amo", "ecc_random":
+            "ecc_double", "ecc_victim", "ecc_amo", "ecc_random", "io_bursts":
         return 1;
         default: return 0;
       endcase
     endfunction
 
     task run(string name);
+      env.io = io;
       case (name)
         "amo_ops": test_amo_ops();
         "amo_status": test_amo_status();
@@ -91,6 +97,7 @@ package cl2_feat_tests_pkg;
         "ecc_victim": test_ecc_victim();
         "ecc_amo": test_ecc_amo();
         "ecc_random": test_ecc_random();
+        "io_bursts": test_io_bursts();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -529,7 +536,7 @@ package cl2_feat_tests_pkg;
         // Unknown operation, or a known one at a misaligned address
         if (round < 12) begin
           op = 4'(9 + round % 7);
-          low = size ? 0 : 4 * (round % 2);
+          low = size ? 0 : 4 * (round / 2 % 2);
           status = CL2_STATUS_UNSUPP;
         end else begin
           op = 4'($urandom_range(8));
@@ -1295,6 +1302,36 @@ package cl2_feat_tests_pkg;
                        regs.corrected, regs.uncorrectable, residual));
       model.amo_report();
       env.finish(0);
+    endtask
+
+    // I/O PORT
+    // Random bursts of every type against the DECERR responder, which a
+    // build without the I/O-coherent port keeps
+    task test_io_bursts();
+      line_t pool[$];
+      int count = arg("bursts", 300);
+      int ids = arg("ids", 4);
+      int sent = 0;
+      set_latency(2, 40);
+      io.expect_decerr = 1;
+      io.valid_gap_pct = 30;
+      io.r_ready_pct = 70;
+      io.b_ready_pct = 70;
+      bring_up();
+      env.make_pool(pool, 32, geom.sets < 4 ? geom.sets : 4, geom.banks);
+      fork
+        env.random_traffic(pool, 150);
+        while (sent < count) begin
+          bit write = $urandom_range(1);
+          io.push(io_gen.make(write, pool[$urandom_range(pool.size() - 1)], 6'($urandom_range(ids - 1) + (write ? 32 : 0))));
+          sent++;
+          env.wait_cycles($urandom_range(6));
+        end
+      join
+      env.wait_idle();
+      io.report();
+      if (io.reads_done + io.writes_done != count) fail("I/O bursts missing");
+      env.finish();
     endtask
   endclass
 

@@ -13,6 +13,7 @@ dv/top/cl2_apb_if.sv
 dv/top/cl2_l1_pkg.sv
 dv/top/cl2_env_pkg.sv
 dv/top/cl2_top_tests_pkg.sv
+dv/top/cl2_io_agent_pkg.sv
 dv/top/cl2_feat_tests_pkg.sv
 dv/top/tb_top.sv
 --top-module tb_top
