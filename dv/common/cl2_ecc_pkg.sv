@@ -46,6 +46,23 @@ package cl2_ecc_pkg;
       return found;
     endfunction
 
+    function bit way_valid(int bank, int set, int way);
+      bit [ECC_TAG_ROW_W-1:0] row = door.tag_row(bank, set);
+      return row[way*(tag_w+1)+tag_w];
+    endfunction
+
+    // Lowest way of a set that holds no line, -1 when all are valid
+    function int free_way(int bank, int set);
+      for (int way = 0; way < ECC_WAYS; way++) if (!way_valid(bank, set, way)) return way;
+      return -1;
+    endfunction
+
+    function int valid_lines(int bank, int set);
+      int count = 0;
+      for (int way = 0; way < ECC_WAYS; way++) count += way_valid(bank, set, way);
+      return count;
+    endfunction
+
     function bit [ECC_ROW_W-1:0] row(line_t la, int way);
       return door.data_row(geom.bank_of(la), geom.set_of(la), way);
     endfunction

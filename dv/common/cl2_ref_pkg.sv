@@ -108,8 +108,17 @@ package cl2_ref_pkg;
     bit [CL2_NCORE-1:0] holders;  // cores that held the line at the REQ
     bit [CL2_NCORE-1:0] lost;  // of those, cores that have given it up since
 
+    // The word of a line written by an I/O burst, kept as an AMO that
+    // merges strobed bytes
+    bit io;
+    int io_word;
+    bit [7:0] io_mask;
+    word_t io_data;
+    int io_burst;
+    bit [5:0] io_id;
+
     function int word();
-      return int'(req.amo_offset[5:3]);
+      return io ? io_word : int'(req.amo_offset[5:3]);
     endfunction
   endclass
 
@@ -121,6 +130,8 @@ package cl2_ref_pkg;
     word_t old[$];
     bit [63:0] used;  // search only
     int count;
+    word_t trail[$];  // values the word passed through on the way here
+
 
     function cl2_amo_guess copy();
       cl2_amo_guess twin = new();
@@ -129,6 +140,7 @@ package cl2_ref_pkg;
       twin.old = old;
       twin.used = used;
       twin.count = count;
+      twin.trail = trail;
       return twin;
     endfunction
 
@@ -552,6 +564,8 @@ package cl2_ref_pkg;
       foreach (releases[c]) releases[c].delete();
       amo_lines.delete();
       ecc_bad.delete();
+      io_open.delete();
+      io_versions.delete();
     endfunction
 
     function void report();
@@ -618,6 +632,11 @@ package cl2_ref_pkg;
     endfunction
 
     static function word_t amo_step(cl2_amo amo, word_t value, output word_t old);
+      if (amo.io) begin
+        old = value;
+        for (int b = 0; b < 8; b++) if (amo.io_mask[b]) value[8*b+:8] = amo.io_data[8*b+:8];
+        return value;
+      end
       return amo_apply(amo.req.amo_op, amo.req.amo_size, amo.req.amo_offset[2], amo.req.amo_data, value, old);
     endfunction
 
@@ -631,6 +650,7 @@ package cl2_ref_pkg;
 
     // An AMO that writes the line when it succeeds
     function bit amo_applies(cl2_amo amo);
+      if (amo.io) return 1;
       return amo_unit && amo.req.amo_op <= CL2_AMO_MAXU && !amo_misaligned(amo.req);
     endfunction
 
@@ -678,7 +698,8 @@ package cl2_ref_pkg;
     // amo_in_order the AMOs apply in REQ order, and with prior set exactly
     // those issued before it are applied.
     function void amo_extend(cl2_amo_line state, int w, cl2_amo_guess guess, word_t target, cl2_amo result_of,
-                             cl2_request prior, ref cl2_amo_guess found[$], ref int nodes);
+                             cl2_request prior, ref cl2_amo_guess found[$], ref int nodes, input word_t mask = '1,
+                             input bit any_old = 0);
       cl2_amo pool[$];
       cl2_amo_guess frontier[$];
       if (amo_in_order && prior != null)
@@ -706,15 +727,17 @@ package cl2_ref_pkg;
         nodes++;
         if (nodes > 64 * amo_guess_limit) return;
         if (result_of == null) begin
-          accept = (node.value == target);
+          accept = ((node.value ^ target) & mask) == 0;
           if (amo_in_order && prior != null && node.count != pool.size()) accept = 0;
           if (accept) found.push_back(node);
         end else begin
           word_t after = amo_step(result_of, node.value, old);
-          accept = (old == target);
+          accept = any_old || (old == target);
           if (amo_in_order && node.count != pool.size()) accept = 0;
+          if (!io_ready(state, node, result_of)) accept = 0;
           if (accept) begin
             cl2_amo_guess done = node.copy();
+            done.trail.push_back(node.value);
             done.value = after;
             found.push_back(done);
           end
@@ -723,7 +746,9 @@ package cl2_ref_pkg;
           cl2_amo_guess child;
           if (node.used[i]) continue;
           if (amo_in_order && i != node.count) continue;
+          if (!io_ready(state, node, pool[i])) continue;
           child = node.copy();
+          child.trail.push_back(node.value);
           child.value = amo_step(pool[i], node.value, old);
           child.applied.push_back(pool[i]);
           child.old.push_back(old);
@@ -750,18 +775,22 @@ package cl2_ref_pkg;
     function void amo_settle(line_t la, int w, cl2_amo_guess found[$], int nodes);
       cl2_amo_line state = amo_lines[la];
       bit seen[string];
-      bit agree = 1;
       state.guesses[w].delete();
       foreach (found[i]) begin
-        string key = found[i].key();
+        string key;
+        if (io_versions.exists(la)) begin
+          foreach (found[i].trail[t]) io_version(la, w, found[i].trail[t]);
+          io_version(la, w, found[i].value);
+        end
+        found[i].trail.delete();
+        key = found[i].key();
         if (seen.exists(key)) continue;
         seen[key] = 1;
         state.guesses[w].push_back(found[i]);
       end
       if (state.guesses[w].size() > amo_guess_limit || nodes > 64 * amo_guess_limit)
         error($sformatf("line %h word %0d: AMO histories beyond the model's limit", la, w));
-      foreach (state.guesses[w][g]) if (state.guesses[w][g].value != state.guesses[w][0].value) agree = 0;
-      if (agree && state.guesses[w].size() > 0) line(la).latest[w*64+:64] = state.guesses[w][0].value;
+      amo_agree(la, w);
     endfunction
 
     // Drops the record of a line once nothing about it is open
@@ -814,9 +843,26 @@ package cl2_ref_pkg;
       cl2_amo_line state = amo_lines[amo.req.line];
       int w = amo.word();
       cl2_amo_guess kept[$];
+      amo_rebase(amo.req.line, w);
       foreach (state.guesses[w][g]) if (state.guesses[w][g].find(amo) < 0) kept.push_back(state.guesses[w][g]);
       if (kept.size() == 0) error({where, " (a grant or memory write already showed its effect)"});
-      else state.guesses[w] = kept;
+      else begin
+        state.guesses[w] = kept;
+        amo_agree(amo.req.line, w);
+      end
+    endfunction
+
+    // While an L1 holds the line no AMO or I/O write can take effect, so one
+    // that is answered then must already have taken effect before the grant
+    function bit amo_frozen(line_t la);
+      return holders(la) > 0;
+    endfunction
+
+    // Once every history of a word agrees, its value is the latest one
+    function void amo_agree(line_t la, int w);
+      cl2_amo_line state = amo_lines[la];
+      foreach (state.guesses[w][g]) if (state.guesses[w][g].value != state.guesses[w][0].value) return;
+      if (state.guesses[w].size() > 0) line(la).latest[w*64+:64] = state.guesses[w][0].value;
     endfunction
 
     function void amo_result(cl2_amo amo, cl2_response rsp, string where);
@@ -839,7 +885,7 @@ package cl2_ref_pkg;
             kept.old.delete(index);
             found.push_back(kept);
           end
-        end else amo_extend(state, w, guess, returned, amo, amo.req, found, nodes);
+        end else if (!amo_frozen(amo.req.line)) amo_extend(state, w, guess, returned, amo, amo.req, found, nodes);
       end
       if (found.size() == 0) begin
         error({where, $sformatf(" old value %h fits no allowed order of the AMOs in flight (%h applied alone, operand %h)",
@@ -914,6 +960,170 @@ package cl2_ref_pkg;
       $display("MODEL AMO okay=%0d bus_err=%0d ecc_err=%0d unsupp=%0d misaligned=%0d unclear=%0d with_holders=%0d", stat_amo_okay,
                stat_amo_bus_err, stat_amo_ecc_err, stat_amo_unsupp, stat_amo_misaligned, stat_amo_unclear, stat_amo_holders);
       if (stat_ecc_err_grants > 0) $display("MODEL ECC_ERR grants=%0d", stat_ecc_err_grants);
+    endfunction
+
+    // I/O PORT
+    // An I/O write burst becomes one AMO-like record per line word it
+    // strobes. It may take effect at any time from its data to its B, and
+    // after the older bursts of its AWID on the same word. At an OKAY B it
+    // must have taken effect. A read must return, for each byte, a value the
+    // word held from its AR on.
+    int io_bursts;
+    cl2_amo io_open[int][$];  // records of a write burst, by burst number
+    int stat_io_words_written;
+    int stat_io_read_words;
+    int stat_io_read_guesses;  // reads matched only by a write or AMO still open
+
+    class cl2_io_version;
+      longint cycle;
+      word_t value;
+    endclass
+    cl2_io_version io_versions[line_t][WORDS][$];
+
+    function bit io_ready(cl2_amo_line state, cl2_amo_guess node, cl2_amo amo);
+      if (!amo.io) return 1;
+      foreach (state.open[i]) begin
+        cl2_amo other = state.open[i];
+        if (other.io && other.io_id == amo.io_id && other.io_burst < amo.io_burst && other.io_word == amo.io_word &&
+            node.find(other) < 0)
+          return 0;
+      end
+      return 1;
+    endfunction
+
+    function int io_write_begin();
+      return io_bursts++;
+    endfunction
+
+    // The strobed bytes of one line of a write burst, once all its beats are in
+    function void io_write_line(int burst, bit [5:0] id, line_t la, line_data_t data, bit [63:0] strobes);
+      cl2_line_record record = line(la);
+      for (int w = 0; w < WORDS; w++) begin
+        cl2_amo piece;
+        if (strobes[w*8+:8] == 0) continue;
+        piece = new();
+        piece.id = amo_ids++;
+        piece.req = new();
+        piece.req.core = CL2_NCORE;
+        piece.req.line = la;
+        piece.req.cycle = cycle;
+        piece.io = 1;
+        piece.io_word = w;
+        piece.io_mask = strobes[w*8+:8];
+        piece.io_data = data[w*64+:64];
+        piece.io_burst = burst;
+        piece.io_id = id;
+        foreach (record.holder[c]) piece.holders[c] = (record.holder[c] != MESI_I);
+        if (!amo_lines.exists(la)) begin
+          cl2_amo_line state = new();
+          for (int v = 0; v < WORDS; v++) begin
+            cl2_amo_guess guess = new();
+            guess.value = record.latest[v*64+:64];
+            state.guesses[v].push_back(guess);
+          end
+          amo_lines[la] = state;
+        end
+        amo_lines[la].open.push_back(piece);
+        io_open[burst].push_back(piece);
+      end
+    endfunction
+
+    // B of a write burst. With OKAY every word took effect and every L1
+    // copy was given up first. With an error the words may or may not have
+    // taken effect, and stay open.
+    function void io_write_done(int burst, bit okay, string where);
+      if (!io_open.exists(burst)) return;
+      if (!okay) begin
+        io_open.delete(burst);
+        return;
+      end
+      foreach (io_open[burst][i]) begin
+        cl2_amo piece = io_open[burst][i];
+        line_t la = piece.req.line;
+        cl2_amo_line state = amo_lines[la];
+        int w = piece.io_word;
+        cl2_amo_guess found[$];
+        int nodes = 0;
+        stat_io_words_written++;
+        amo_rebase(la, w);
+        foreach (state.guesses[w][g]) begin
+          if (state.guesses[w][g].find(piece) >= 0) begin
+            cl2_amo_guess kept = state.guesses[w][g].copy();
+            int index = kept.find(piece);
+            kept.applied.delete(index);
+            kept.old.delete(index);
+            found.push_back(kept);
+          end else if (!amo_frozen(la)) amo_extend(state, w, state.guesses[w][g], 0, piece, null, found, nodes, '1, 1);
+        end
+        if (found.size() == 0) error($sformatf("%s: line %h word %0d cannot take its write", where, la, w));
+        else amo_settle(la, w, found, nodes);
+        foreach (piece.holders[c])
+          if (piece.holders[c] && !piece.lost[c])
+            error($sformatf("%s: core %0d kept line %h through an I/O write", where, c, la));
+        amo_close(piece);
+      end
+      io_open.delete(burst);
+    endfunction
+
+    // Values a word may show now: the latest one, or every history's
+    function void io_record(line_t la);
+      for (int w = 0; w < WORDS; w++) begin
+        word_t values[$];
+        if (amo_lines.exists(la) && amo_word_busy(amo_lines[la], w)) begin
+          amo_rebase(la, w);
+          foreach (amo_lines[la].guesses[w][g]) values.push_back(amo_lines[la].guesses[w][g].value);
+        end
+        else values.push_back(line(la).latest[w*64+:64]);
+        foreach (values[v]) io_version(la, w, values[v]);
+      end
+    endfunction
+
+    function void io_version(line_t la, int w, word_t value);
+      foreach (io_versions[la][w][i])
+        if (io_versions[la][w][i].value == value) begin
+          io_versions[la][w][i].cycle = cycle;
+          return;
+        end
+      begin
+        cl2_io_version version = new();
+        version.cycle = cycle;
+        version.value = value;
+        io_versions[la][w].push_back(version);
+      end
+    endfunction
+
+    // Drops the values no read open since the given cycle can show
+    function void io_forget(line_t la, longint since);
+      for (int w = 0; w < WORDS; w++)
+        for (int i = io_versions[la][w].size() - 1; i >= 0; i--)
+          if (io_versions[la][w][i].cycle < since) io_versions[la][w].delete(i);
+    endfunction
+
+    // Bytes of a word read by the I/O port for a read whose AR was at since
+    function void io_read_word(line_t la, int w, bit [7:0] bytes, word_t value, longint since, string where);
+      word_t mask = 0;
+      bit match = 0;
+      for (int b = 0; b < 8; b++) if (bytes[b]) mask[8*b+:8] = 8'hFF;
+      stat_io_read_words++;
+      io_record(la);
+      foreach (io_versions[la][w][i])
+        if (io_versions[la][w][i].cycle >= since && ((io_versions[la][w][i].value ^ value) & mask) == 0) match = 1;
+      if (!match && amo_lines.exists(la)) begin
+        cl2_amo_guess found[$];
+        int nodes = 0;
+        foreach (amo_lines[la].guesses[w][g])
+          amo_extend(amo_lines[la], w, amo_lines[la].guesses[w][g], value, null, null, found, nodes, mask);
+        match = found.size() > 0;
+        stat_io_read_guesses += match;
+      end
+      if (!match)
+        error($sformatf("%s: line %h word %0d bytes %b read %h, latest %h", where, la, w, bytes, value & mask,
+                        line(la).latest[w*64+:64] & mask));
+    endfunction
+
+    function void io_report();
+      $display("MODEL I/O words written %0d, words read %0d (%0d matched a write or AMO in flight)",
+               stat_io_words_written, stat_io_read_words, stat_io_read_guesses);
     endfunction
   endclass
 

@@ -11,6 +11,20 @@ package cl2_feat_tests_pkg;
   localparam bit [11:0] REG_CNT_ECC_CORR = 12'h090;
   localparam bit [11:0] REG_CNT_ECC_UNCORR = 12'h094;
   localparam bit [11:0] REG_CNT_PROTO_ERR = 12'h09C;
+  localparam bit [11:0] REG_MNT_CMD = 12'h100;
+  localparam bit [11:0] REG_MNT_STATUS = 12'h104;
+  localparam bit [11:0] REG_MNT_ADDR_LO = 12'h108;
+  localparam bit [11:0] REG_MNT_ADDR_HI = 12'h10C;
+  localparam bit [11:0] REG_MNT_ROW = 12'h110;
+  localparam bit [11:0] REG_FLUSH_CTRL = 12'h120;
+  localparam bit [11:0] REG_FLUSH_PROGRESS = 12'h124;
+
+  localparam bit [2:0] MNT_CLEAN_ADDR = 3'd0;
+  localparam bit [2:0] MNT_CLEAN_INV_ADDR = 3'd1;
+  localparam bit [2:0] MNT_CLEAN_WAY = 3'd2;
+  localparam bit [2:0] MNT_CLEAN_INV_WAY = 3'd3;
+  localparam bit [31:0] INT_MNT_DONE = 32'h20;
+  localparam bit [31:0] INT_FLUSH_DONE = 32'h40;
 
   localparam bit [2:0] LOG_ECC_CORR = 3'd1;
   localparam bit [2:0] LOG_ECC_UNCORR = 3'd2;
@@ -64,6 +78,21 @@ package cl2_feat_tests_pkg;
     cl2_amo_call calls[$];
     cl2_snoop_seen snoops[$];
 
+    // FLUSH WATCH
+    // The dirty lines and their data are taken in the cycle the FLUSH_CTRL
+    // write completes, and checked against memory when irq rises with only
+    // the flush-done interrupt enabled.
+    bit last_irq;
+    longint irq_rise = -1;
+    bit flush_watch;
+    bit flush_started;
+    bit flush_checked;
+    longint flush_start_cycle;
+    line_data_t flush_dirty[line_t];
+    bit flush_amo_lines[line_t];
+    line_t flush_in_flight[$];  // written data still on its way to memory at the end
+    int flush_lines_checked;
+
     function new(cl2_env env, cl2_ecc_access door);
       this.env = env;
       geom = env.geom;
@@ -76,7 +105,8 @@ package cl2_feat_tests_pkg;
     function bit owns(string name);
       case (name)
         "amo_ops", "amo_status", "amo_owner", "amo_race", "amo_serial", "amo_fill_error", "amo_random", "ecc_hit",
-            "ecc_double", "ecc_victim", "ecc_amo", "ecc_random", "io_bursts":
+            "ecc_double", "ecc_victim", "ecc_amo", "ecc_random", "io_bursts", "mnt_ops", "mnt_corner", "mnt_busy",
+            "mnt_reset", "flush_random", "flush_idle":
         return 1;
         default: return 0;
       endcase
@@ -98,6 +128,12 @@ package cl2_feat_tests_pkg;
         "ecc_amo": test_ecc_amo();
         "ecc_random": test_ecc_random();
         "io_bursts": test_io_bursts();
+        "mnt_ops": test_mnt_ops();
+        "mnt_corner": test_mnt_corner();
+        "mnt_busy": test_mnt_busy();
+        "mnt_reset": test_mnt_reset();
+        "flush_random": test_flush_random();
+        "flush_idle": test_flush_idle();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -207,8 +243,47 @@ package cl2_feat_tests_pkg;
         foreach (env.agents[c]) patch_request(c);
         #2;
         foreach (env.agents[c]) observe(c);
+        watch_flush();
       end
     endtask
+
+    function void watch_flush();
+      virtual cl2_apb_if apb = env.apb.vif;
+      if (env.in_reset) begin
+        last_irq = 0;
+        return;
+      end
+      if (flush_watch && !flush_started && apb.psel && apb.penable && apb.pready && apb.pwrite &&
+          apb.paddr == REG_FLUSH_CTRL && apb.pwdata[0] && !apb.pslverr) begin
+        flush_started = 1;
+        flush_start_cycle = env.cycle;
+        flush_dirty.delete();
+        flush_amo_lines.delete();
+        foreach (model.lines[la]) if (model.lines[la].latest != model.memory_value(la)) flush_dirty[la] = model.lines[la].latest;
+        foreach (model.amo_lines[la]) flush_amo_lines[la] = 1;
+      end
+      if (env.sys.irq && !last_irq) begin
+        irq_rise = env.cycle;
+        if (flush_watch && flush_started && !flush_checked) check_flush_guarantee();
+      end
+      last_irq = env.sys.irq;
+    endfunction
+
+    // Every line dirty at the start and not written since holds its data in
+    // memory, or in a write whose W beats are still going out
+    function void check_flush_guarantee();
+      flush_checked = 1;
+      flush_in_flight.delete();
+      foreach (flush_dirty[la]) begin
+        bit pending = 0;
+        if (flush_amo_lines.exists(la) || model.latest(la) != flush_dirty[la]) continue;
+        flush_lines_checked++;
+        if (model.memory_value(la) == flush_dirty[la]) continue;
+        foreach (env.mems[p]) foreach (env.mems[p].writes[i]) if (env.mems[p].writes[i].line == la) pending = 1;
+        if (pending) flush_in_flight.push_back(la);
+        else model.error($sformatf("flush done: line %h dirty at the flush start is not in memory", la));
+      end
+    endfunction
 
     function void patch_request(int core);
       virtual cl2_core_if vif = env.agents[core].vif;
@@ -227,6 +302,7 @@ package cl2_feat_tests_pkg;
         req.amo_offset = {vif.req_addr[5:3], low};
         req.amo_offset_set = 1;
       end
+      if (flush_started) flush_amo_lines[req.line] = 1;
       vif.req_addr[2:0] = req.amo_offset[2:0];
       vif.req_amo_op = req.amo_op;
     endfunction
@@ -1331,6 +1407,496 @@ package cl2_feat_tests_pkg;
       env.wait_idle();
       io.report();
       if (io.reads_done + io.writes_done != count) fail("I/O bursts missing");
+      env.finish();
+    endtask
+
+    // MAINTENANCE
+    static function string mnt_name(bit [2:0] op);
+      case (op)
+        MNT_CLEAN_ADDR: return "clean by address";
+        MNT_CLEAN_INV_ADDR: return "clean and invalidate by address";
+        MNT_CLEAN_WAY: return "clean by way";
+        MNT_CLEAN_INV_WAY: return "clean and invalidate by way";
+        default: return $sformatf("operation %0d", op);
+      endcase
+    endfunction
+
+    task automatic mnt_command(bit [2:0] op, line_t la, int way = 0, bit refused = 0);
+      if (op[1]) begin
+        bit [31:0] row = 0;
+        row[3:0] = 4'(way);
+        row[19:4] = 16'(geom.set_of(la));
+        row[25:24] = 2'(geom.bank_of(la));
+        env.apb.write(REG_MNT_ROW, row);
+      end else begin
+        env.apb.write(REG_MNT_ADDR_LO, {la[25:0], 6'b0});
+        env.apb.write(REG_MNT_ADDR_HI, {20'h0, la[37:26]});
+      end
+      env.apb.write(REG_MNT_CMD, {29'h0, op}, refused);
+    endtask
+
+    // Waits for the end of the running operation and takes its status
+    task automatic mnt_wait(output bit [1:0] status, input string what, input int limit = 40000);
+      bit [31:0] value;
+      longint start = env.cycle;
+      do begin
+        env.apb.read(REG_MNT_STATUS, value);
+        if (env.cycle - start > limit) fail({what, ": maintenance operation never ended"});
+      end while (value[0]);
+      status = value[5:4];
+      env.apb.read(REG_INT_STATUS, value);
+      if (!value[5]) fail({what, ": INT_STATUS maintenance-done bit not set"});
+      env.apb.write(REG_INT_STATUS, INT_MNT_DONE);
+    endtask
+
+    // A clean leaves the line in the L2 and its sharers in place after a
+    // memory write, which the model otherwise takes for an eviction
+    function void keep_sharers(line_t la);
+      cl2_line_record record = model.line(la);
+      foreach (record.backinv_due[c]) record.backinv_due[c] = 0;
+    endfunction
+
+    // Each operation on a line absent, clean or dirty in the L2 only, shared
+    // by two cores, exclusive or modified in one
+    task test_mnt_ops();
+      int cases = 0;
+      set_latency(4, 30);
+      env.knobs.drop_on_shared_pct = 0;
+      bring_up();
+      for (int round = 0; round < 48; round++) begin
+        bit [2:0] op = 3'(round % 4);
+        int state = (round / 4) % 6;
+        bit invalidate = op[0];
+        int first = round % CL2_NCORE;
+        int second = (round + 3) % CL2_NCORE;
+        int bank = round % geom.banks;
+        int set = (round / 2) % geom.sets;
+        line_t la = fresh_line(bank, set);
+        int word = $urandom_range(WORDS - 1);
+        int way;
+        mesi_t prior[CL2_NCORE];
+        int writes_before, snoop_data_before, writes, expected_writes;
+        bit [1:0] status;
+        string what = $sformatf("round %0d %s line %h state %0d", round, mnt_name(op), la, state);
+
+        case (state)
+          1: uncached_line(la, 0, first);
+          2: uncached_line(la, 1, first);
+          3: begin
+            load(first, la, word);
+            env.wait_idle();
+            load(second, la, word);
+          end
+          4: load(first, la, word);
+          5: store(first, la, word);
+          default: ;
+        endcase
+        env.wait_idle();
+        foreach (prior[c]) prior[c] = env.agents[c].get_state(la);
+        way = ecc.way_of(la);
+        if (state != 0 && way < 0) fail({what, ": line not in the L2 after its setup"});
+        if (way < 0) way = ecc.free_way(bank, set);
+        if (way < 0) fail({what, ": no free way in the set"});
+
+        snoops.delete();
+        writes_before = memory_writes();
+        snoop_data_before = model.stat_snoop_data;
+        mnt_command(op, la, way);
+        mnt_wait(status, what);
+        env.wait_idle();
+        if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
+        if (!invalidate) keep_sharers(la);
+
+        // Snoops and L1 states
+        foreach (prior[c]) begin
+          int expected = invalidate ? (prior[c] != MESI_I) : (prior[c] inside {MESI_E, MESI_M});
+          mesi_t wanted = (invalidate || prior[c] == MESI_I) ? MESI_I : MESI_S;
+          if (snoops_to(la, c) != expected ||
+              snoops_to(la, c, invalidate ? CL2_SNP_INVALIDATE : CL2_SNP_SHARED) != expected)
+            fail($sformatf("%s: core %0d in %s got %0d snoops", what, c, prior[c].name(), snoops_to(la, c)));
+          if (env.agents[c].get_state(la) != wanted)
+            fail($sformatf("%s: core %0d in %s, %s expected", what, c, env.agents[c].get_state(la).name(), wanted.name()));
+        end
+
+        // Memory and tags
+        expected_writes = (state == 2 || state == 5 || model.stat_snoop_data > snoop_data_before);
+        writes = memory_writes() - writes_before;
+        if (writes != expected_writes) fail($sformatf("%s: %0d memory writes, %0d expected", what, writes, expected_writes));
+        if (model.memory_value(la) != model.latest(la)) fail({what, ": memory does not hold the latest data"});
+        if (invalidate && ecc.way_of(la) != -1) fail({what, ": line still in the L2"});
+        if (!invalidate && state != 0 && ecc.way_of(la) != way) fail({what, ": line left its way"});
+
+        // A cleaned line is clean: its eviction writes nothing
+        if (!invalidate && state != 0) begin
+          evict_all();
+          evict_from_l2(la, writes);
+          if (writes != 0) fail($sformatf("%s: %0d memory writes evicting the cleaned line", what, writes));
+        end
+        evict_all();
+        cases++;
+      end
+      $display("maintenance cases %0d", cases);
+      expect_no_log("after the maintenance operations");
+      env.finish();
+    endtask
+
+    // Operations on a line in the victim buffer, under a back-invalidation,
+    // with a miss in flight, and with an uncorrectable word
+    task test_mnt_corner();
+      set_latency(4, 30);
+      env.knobs.drop_on_shared_pct = 0;
+      bring_up();
+      for (int round = 0; round < 16; round++) begin
+        int kind = round % 4;
+        bit [2:0] op = (round / 4 % 2) ? MNT_CLEAN_INV_ADDR : MNT_CLEAN_ADDR;
+        int bank = round % geom.banks;
+        int set = round % geom.sets;
+        line_t la = fresh_line(bank, set);
+        line_t other = fresh_line(bank, set);
+        int port = geom.port_of(la);
+        int word = $urandom_range(WORDS - 1);
+        int way, guard;
+        bit [1:0] status;
+        string what = $sformatf("round %0d kind %0d %s line %h", round, kind, mnt_name(op), la);
+
+        case (kind)
+          0, 1: begin
+            // Victim entry waiting for its write, or for the back-invalidation of core 2
+            if (kind == 0) uncached_line(la, 1, 1);
+            else begin
+              store(2, la, word);
+              env.wait_idle();
+              env.knobs.snoop_delay = 60;
+            end
+            way = find_way(la);
+            env.mems[port].aw_ready_pct = 0;
+            env.apb.write(REG_PART_MASK_CORE + 12'(4 * 7), 32'(1) << way);
+            load(7, other);
+            guard = 0;
+            while (!(kind == 0 ? env.mems[port].vif.awvalid : env.agents[2].snoops.size() > 0) && guard++ < 400)
+              env.wait_cycles(1);
+            if (guard >= 400) fail({what, ": the eviction never started"});
+            mnt_command(op, la);
+            env.wait_cycles(30);
+            env.mems[port].aw_ready_pct = 100;
+            mnt_wait(status, what);
+            env.wait_idle();
+            env.knobs.snoop_delay = 0;
+            env.apb.write(REG_PART_MASK_CORE + 12'(4 * 7), 0);
+            if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
+            if (ecc.way_of(la) != -1) fail({what, ": evicted line back in the L2"});
+          end
+          2: begin
+            // Miss in flight
+            set_latency(150, 200);
+            load(3, la, word);
+            guard = 0;
+            while (!fill_requested(la) && guard++ < 400) env.wait_cycles(1);
+            mnt_command(op, la);
+            mnt_wait(status, what);
+            env.wait_idle();
+            set_latency(4, 30);
+            if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
+            if (last(3, la).rsp_status != CL2_STATUS_OKAY) fail({what, ": the miss was not answered OKAY"});
+            if (!op[0]) keep_sharers(la);
+          end
+          default: begin
+            // Dirty line with an uncorrectable word: written as read, ECC_ERR
+            line_data_t as_read;
+            bit [7:0] syndrome;
+            int positions[$];
+            if (!env.build.has_ecc) continue;
+            uncached_line(la, 1, 4);
+            way = find_way(la);
+            positions = '{$urandom_range(31), 32 + $urandom_range(31)};
+            foreach (positions[i]) ecc.flip(la, way, word, positions[i]);
+            syndrome = cl2_ecc_injector::syndrome_of(positions);
+            as_read = ecc.stored_data(la, way);
+            model.line(la).latest = as_read;
+            model.ecc_bad[la] = 1;
+            clear_errors();
+            mnt_command(op, la);
+            mnt_wait(status, what);
+            env.wait_idle();
+            if (status != CL2_STATUS_ECC_ERR) fail($sformatf("%s: OP_STATUS %0d, ECC_ERR expected", what, status));
+            if (model.memory_value(la) != as_read) fail({what, ": memory does not hold the line as read"});
+            expect_log(what, LOG_ECC_UNCORR, la, syndrome);
+            if (!op[0]) begin
+              // The clean line keeps its error, and leaves without a write
+              int writes;
+              evict_from_l2(la, writes);
+              if (writes != 0) fail($sformatf("%s: %0d writes evicting the cleaned line", what, writes));
+            end
+            model.ecc_bad.delete(la);
+            clear_errors();
+          end
+        endcase
+        if (model.memory_value(la) != model.latest(la) && kind != 2)
+          fail({what, ": memory does not hold the latest data"});
+        load(5, la, word);
+        env.wait_idle();
+        evict_all();
+      end
+      env.finish();
+    endtask
+
+    function bit fill_requested(line_t la);
+      cl2_axi_memory mem = env.mems[geom.port_of(la)];
+      foreach (mem.reads[i]) if (mem.reads[i].line == la) return 1;
+      if (mem.current != null && mem.current.line == la) return 1;
+      foreach (mem.completed[i]) if (mem.completed[i].line == la) return 1;
+      return 0;
+    endfunction
+
+    // Refused commands: unknown operations, a command while one runs or a
+    // flush runs. A refused command has no effect.
+    task test_mnt_busy();
+      bit [31:0] value;
+      bit [1:0] status;
+      line_t la, held;
+      int port;
+      set_latency(4, 30);
+      env.knobs.drop_on_shared_pct = 0;
+      bring_up();
+      for (int op = 4; op < 8; op++) env.apb.write(REG_MNT_CMD, 32'(op), 1);
+      env.apb.read(REG_MNT_CMD, value);
+      if (value != 0) fail($sformatf("MNT_CMD reads %h", value));
+      env.apb.read(REG_FLUSH_CTRL, value);
+      if (value != 0) fail($sformatf("FLUSH_CTRL reads %h", value));
+      env.apb.read(REG_MNT_STATUS, value);
+      if (value[1:0] != 0) fail($sformatf("MNT_STATUS %h when idle", value));
+
+      for (int round = 0; round < 4; round++) begin
+        la = fresh_line(round % geom.banks, round % geom.sets);
+        held = fresh_line((round + 1) % geom.banks, (round + 1) % geom.sets);
+        port = geom.port_of(la);
+        uncached_line(la, 1, 0);
+        load(4, held);
+        env.wait_idle();
+
+        // The write of the first operation is held back by memory
+        env.mems[port].aw_ready_pct = 0;
+        mnt_command(MNT_CLEAN_INV_ADDR, la);
+        env.apb.read(REG_MNT_STATUS, value);
+        if (value[1:0] != 2'b01) fail($sformatf("MNT_STATUS %h while an operation runs", value));
+        snoops.delete();
+        env.apb.write(REG_MNT_ROW, {6'h0, 2'(geom.bank_of(held)), 4'h0, 16'(geom.set_of(held)), 4'(ecc.way_of(held))});
+        env.apb.write(REG_MNT_CMD, {29'h0, round[0] ? MNT_CLEAN_INV_WAY : MNT_CLEAN_WAY}, 1);
+        env.apb.write(REG_FLUSH_CTRL, 32'h1, 1);
+        env.wait_cycles(40);
+        env.mems[port].aw_ready_pct = 100;
+        mnt_wait(status, "first operation");
+        env.wait_idle();
+        if (status != CL2_STATUS_OKAY) fail($sformatf("OP_STATUS %0d", status));
+        if (snoops_to(held) != 0 || env.agents[4].get_state(held) != MESI_E) fail("a refused command reached its line");
+        env.apb.read(REG_FLUSH_PROGRESS, value);
+        evict_all();
+      end
+
+      // Commands during a flush
+      for (int i = 0; i < 16; i++) uncached_line(fresh_line(i % geom.banks, i % geom.sets), i % 2, i % CL2_NCORE);
+      env.apb.write(REG_FLUSH_CTRL, 32'h1);
+      env.apb.read(REG_MNT_STATUS, value);
+      if (value[1:0] != 2'b11) fail($sformatf("MNT_STATUS %h during a flush", value));
+      env.apb.write(REG_MNT_CMD, {29'h0, MNT_CLEAN_ADDR}, 1);
+      env.apb.write(REG_FLUSH_CTRL, 32'h1, 1);
+      do env.apb.read(REG_MNT_STATUS, value); while (value[0]);
+      if (value[1] || value[6]) fail($sformatf("MNT_STATUS %h after the flush", value));
+      env.apb.read(REG_INT_STATUS, value);
+      if (!value[6] || value[5]) fail($sformatf("INT_STATUS %h after a flush and refused commands", value));
+      env.apb.read(REG_FLUSH_PROGRESS, value);
+      if (value != geom.banks * geom.sets) fail($sformatf("FLUSH_PROGRESS %0d at the end", value));
+      env.finish();
+    endtask
+
+    // Commands from the first cycle after reset are refused until the tags
+    // are initialized, a flush then writes nothing, and a reset in the middle
+    // of a flush leaves nothing behind that writes memory
+    task test_mnt_reset();
+      bit [31:0] value;
+      bit slverr;
+      int writes;
+      longint release_cycle;
+      line_t pool[$];
+      env.start();
+      release_cycle = env.cycle;
+      model.amo_checks = 1;
+      model.amo_unit = env.build.has_atomics;
+      fork
+        watch();
+      join_none
+      refuse_until_init(release_cycle);
+      env.wait_credits();
+
+      // Nothing is cached, so a flush writes nothing
+      writes = memory_writes();
+      run_flush("flush after reset");
+      if (memory_writes() != writes) fail("flush of an empty cache wrote memory");
+
+      // Reset in the middle of a flush under traffic
+      env.make_pool(pool, 64, geom.sets < 8 ? geom.sets : 8, geom.banks);
+      for (int round = 0; round < 2; round++) begin
+        fork
+          begin
+            fork
+              env.random_traffic(pool, 300);
+              begin
+                env.wait_cycles(400);
+                env.apb.write(REG_FLUSH_CTRL, 32'h1);
+                env.wait_cycles(20 + $urandom_range(200));
+              end
+            join_any
+            disable fork;
+          end
+        join
+        env.reset_block(3);
+        release_cycle = env.cycle;
+        writes = memory_writes();
+        refuse_until_init(release_cycle);
+        env.wait_credits();
+        env.wait_cycles(50);
+        if (memory_writes() != writes) fail("memory written after a reset that hit a flush");
+        env.random_traffic(pool, 100);
+        env.wait_idle();
+        run_flush("flush after a reset in a flush");
+      end
+      env.finish();
+    endtask
+
+    task automatic refuse_until_init(longint release_cycle);
+      bit [31:0] value;
+      bit slverr;
+      int refused = 0;
+      do begin
+        env.apb.read(REG_STATUS, value);
+        if (value[0]) break;
+        env.apb.read(REG_MNT_STATUS, value);
+        if (!value[0]) fail($sformatf("MNT_STATUS %h before INIT_DONE", value));
+        // The tags take SETS cycles from cycle R, so a write completed before then must be refused
+        env.apb.access(1, REG_MNT_CMD, {29'h0, MNT_CLEAN_INV_WAY}, value, slverr);
+        if (!slverr && env.cycle < release_cycle + geom.sets) fail("maintenance command taken before INIT_DONE");
+        refused += slverr;
+        env.apb.access(1, REG_FLUSH_CTRL, 32'h1, value, slverr);
+        if (!slverr && env.cycle < release_cycle + geom.sets) fail("flush taken before INIT_DONE");
+        refused += slverr;
+      end while (env.cycle < release_cycle + 4 * geom.sets + 100);
+      env.apb.read(REG_STATUS, value);
+      if (!value[0]) fail("INIT_DONE never rose");
+      $display("%0d commands refused after reset", refused);
+      if (refused == 0) fail("no command was tried before INIT_DONE");
+      // A command accepted by the loop may still run
+      do env.apb.read(REG_MNT_STATUS, value); while (value[0]);
+      env.apb.write(REG_INT_STATUS, 32'h7F);
+    endtask
+
+    // Starts a flush and follows FLUSH_PROGRESS to the end
+    task automatic run_flush(string what, input int limit = 400000);
+      bit [31:0] value, progress;
+      bit [31:0] last = 0;
+      longint start = env.cycle;
+      int total = geom.banks * geom.sets;
+      int reads = 0;
+      env.apb.write(REG_FLUSH_CTRL, 32'h1);
+      do begin
+        env.apb.read(REG_FLUSH_PROGRESS, progress);
+        if (progress < last || progress > total)
+          fail($sformatf("%s: FLUSH_PROGRESS %0d after %0d (of %0d)", what, progress, last, total));
+        last = progress;
+        env.apb.read(REG_MNT_STATUS, value);
+        reads++;
+        if (env.cycle - start > limit) fail({what, ": flush never ended"});
+      end while (value[1]);
+      if (value[0] || value[6]) fail($sformatf("%s: MNT_STATUS %h at the end", what, value));
+      env.apb.read(REG_FLUSH_PROGRESS, progress);
+      if (progress != total) fail($sformatf("%s: FLUSH_PROGRESS %0d at the end, %0d expected", what, progress, total));
+      env.apb.read(REG_INT_STATUS, value);
+      if (!value[6]) fail($sformatf("%s: INT_STATUS %h, flush-done bit not set", what, value));
+      env.apb.write(REG_INT_STATUS, INT_FLUSH_DONE);
+      $display("%s: %0d cycles, progress read %0d times", what, env.cycle - start, reads);
+    endtask
+
+    // Flush under random traffic from every core
+    task test_flush_random();
+      line_t pool[$];
+      int ops = arg("ops", 600);
+      set_latency(2, 60);
+      env.knobs.evict_permille = 4;
+      env.knobs.credit_delay = 2;
+      env.knobs.ack_delay = 3;
+      env.knobs.snoop_delay = 2;
+      env.knobs.drop_on_shared_pct = 20;
+      bring_up();
+      env.apb.write(REG_INT_ENABLE, INT_FLUSH_DONE);
+      env.make_pool(pool, arg("pool", 64), geom.sets < 8 ? geom.sets : 8, geom.banks);
+      flush_watch = 1;
+      fork
+        env.random_traffic(pool, ops, 35, 8, env.build.has_atomics ? arg("amo_pct", 0) : 0);
+        for (int round = 0; round < arg("flushes", 2); round++) begin
+          env.wait_cycles(arg("flush_at", 600));
+          flush_started = 0;
+          flush_checked = 0;
+          run_flush($sformatf("flush %0d", round));
+          if (!flush_checked) fail("irq did not rise at the end of the flush");
+          env.wait_cycles(100);
+          foreach (flush_in_flight[i])
+            if (model.memory_value(flush_in_flight[i]) != flush_dirty[flush_in_flight[i]])
+              fail($sformatf("line %h dirty at the flush start never reached memory", flush_in_flight[i]));
+          $display("flush %0d: %0d lines dirty at the start, %0d checked against memory", round, flush_dirty.num(),
+                   flush_lines_checked);
+        end
+      join
+      flush_watch = 0;
+      if (flush_lines_checked == 0) fail("no dirty line to check after the flushes");
+      env.finish();
+    endtask
+
+    // Flush with no traffic: every dirty line written once, nothing cached after
+    task test_flush_idle();
+      int dirty = 0, exclusive = 0, writes;
+      line_t lines[$];
+      bit [31:0] value;
+      set_latency(4, 30);
+      env.knobs.drop_on_shared_pct = 0;
+      bring_up();
+      env.apb.write(REG_INT_ENABLE, INT_FLUSH_DONE);
+      for (int i = 0; i < 64; i++) begin
+        line_t la = fresh_line(i % geom.banks, (7 * i) % geom.sets);
+        int core = i % CL2_NCORE;
+        lines.push_back(la);
+        case (i % 5)
+          0: uncached_line(la, 0, core);
+          1: uncached_line(la, 1, core);
+          2: store(core, la, i % WORDS);
+          3: load(core, la);
+          default: begin
+            load(core, la);
+            env.wait_idle();
+            load((core + 1) % CL2_NCORE, la);
+          end
+        endcase
+        if (i % 5 == 3) exclusive++;
+      end
+      env.wait_idle();
+      foreach (model.lines[la]) if (model.lines[la].latest != model.memory_value(la)) dirty++;
+      writes = memory_writes();
+      flush_watch = 1;
+      flush_started = 0;
+      flush_checked = 0;
+      run_flush("idle flush");
+      env.wait_idle();
+      writes = memory_writes() - writes;
+      if (!flush_checked) fail("irq did not rise at the end of the flush");
+      if (writes < dirty || writes > dirty + exclusive)
+        fail($sformatf("%0d memory writes for %0d dirty lines and %0d exclusive ones", writes, dirty, exclusive));
+      foreach (env.agents[c]) if (env.agents[c].state.num() != 0) fail($sformatf("core %0d still holds lines", c));
+      for (int b = 0; b < geom.banks; b++)
+        for (int s = 0; s < geom.sets; s++)
+          if (ecc.valid_lines(b, s) != 0) fail($sformatf("bank %0d set %0d holds %0d lines after the flush", b, s,
+                                                         ecc.valid_lines(b, s)));
+      foreach (model.lines[la])
+        if (model.lines[la].latest != model.memory_value(la)) fail($sformatf("line %h not in memory after the flush", la));
+      $display("idle flush: %0d dirty lines, %0d memory writes", dirty, writes);
+      flush_watch = 0;
       env.finish();
     endtask
   endclass

@@ -30,6 +30,12 @@ package cl2_io_agent_pkg;
     longint addressed = -1;
     longint finished = -1;
     int serial;
+    int burst_no;  // write burst number in the model
+    bit [1:0] expected_resp;  // checked unless check_resp is clear
+    bit check_resp = 1;
+    line_data_t run_data;
+    bit [63:0] run_strobes;
+    bit w_queued;  // its W beats may go out
 
     function int bytes();
       return 1 << size;
@@ -63,6 +69,14 @@ package cl2_io_agent_pkg;
       return mask;
     endfunction
 
+    // Served by the coherent port; anything else gets SLVERR and no access
+    function bit legal();
+      bit [43:0] start = addr & ~44'(bytes() - 1);
+      if (burst == AXI_FIXED || burst == 2'b11 || size > 5) return 0;
+      if (burst == AXI_WRAP) return (len == 1 || len == 3 || len == 7 || len == 15) && addr % bytes() == 0;
+      return (start % 4096) + 44'(count() * bytes()) <= 4096;
+    endfunction
+
     function string describe();
       return $sformatf("%s id %0d addr %h len %0d size %0d burst %0d%s", write ? "write" : "read", id, addr, len, size,
                        burst, lock ? " exclusive" : "");
@@ -78,6 +92,8 @@ package cl2_io_agent_pkg;
     int fixed_pct = 10;
     int wrap_pct = 25;
     int max_beats = 8;
+    int illegal_pct = 0;  // bursts the coherent port refuses, besides FIXED
+    int stray_strobe_pct = 10;  // strobes outside the lanes of a beat
 
     function bit [43:0] line_addr(line_t la);
       return {la, 6'b0};
@@ -89,6 +105,7 @@ package cl2_io_agent_pkg;
       for (int n = 0; n < xfer.count(); n++) begin
         bit [31:0] mask = xfer.lanes(n);
         if ($urandom_range(99) < partial_pct) mask &= $urandom();
+        if ($urandom_range(99) < stray_strobe_pct) mask |= $urandom() & ~xfer.lanes(n);
         xfer.data.push_back({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
         xfer.strb.push_back(mask);
       end
@@ -115,8 +132,32 @@ package cl2_io_agent_pkg;
         page_left = (4096 - int'((xfer.addr & ~44'(xfer.bytes() - 1)) % 4096)) / xfer.bytes();
         xfer.len = 8'($urandom_range((page_left < max_beats ? page_left : max_beats) - 1));
       end
+      if ($urandom_range(99) < illegal_pct) make_illegal(xfer);
       if (write) fill_write(xfer);
       return xfer;
+    endfunction
+
+    function void make_illegal(cl2_io_xfer xfer);
+      case ($urandom_range(4))
+        0: xfer.burst = 2'b11;
+        1: xfer.size = 3'($urandom_range(7, 6));
+        2: begin
+          xfer.burst = AXI_WRAP;
+          xfer.len = 8'(2 + 2 * $urandom_range(2));
+        end
+        3: begin
+          xfer.burst = AXI_WRAP;
+          xfer.size = 3'($urandom_range(5, 1));
+          xfer.len = 8'd3;
+          xfer.addr = (xfer.addr & ~44'(xfer.bytes() - 1)) + 44'(1 + $urandom_range(xfer.bytes() - 2));
+        end
+        default: begin
+          xfer.burst = AXI_INCR;
+          xfer.size = 3'd5;
+          xfer.addr = (xfer.addr & ~44'hFFF) + 44'h1000 - 44'(32 * (1 + $urandom_range(3)));
+          xfer.len = 8'(4 + $urandom_range(8));
+        end
+      endcase
     endfunction
   endclass
 
@@ -146,7 +187,10 @@ package cl2_io_agent_pkg;
     int stat_narrow;
     int stat_partial;  // writes with a beat whose strobes leave out lanes of its transfer
     bit expect_decerr;  // the port is the DECERR responder
+    bit coherent;  // the port is I/O coherent and its bursts are checked against the model
+    int w_early_pct;  // chance that a burst's W beats may go ahead of its AW
     longint first_ready = -1;
+    int reads_on_line[line_t];  // open reads by line, for the model's history
 
     function new(virtual cl2_axi_if vif, cl2_ref_model model);
       super.new(vif, model);
@@ -163,6 +207,7 @@ package cl2_io_agent_pkg;
       reads_open.delete();
       w_valid_now = 0;
       first_ready = -1;
+      reads_on_line.delete();
     endfunction
 
     virtual function bit idle();
@@ -173,6 +218,7 @@ package cl2_io_agent_pkg;
     function void push(cl2_io_xfer xfer);
       xfer.serial = serials++;
       xfer.queued = cycle;
+      xfer.expected_resp = xfer.legal() ? AXI_OKAY : AXI_SLVERR;
       stat_burst[xfer.burst]++;
       if (xfer.size < 5) stat_narrow++;
       if (xfer.write) foreach (xfer.strb[n]) if (xfer.strb[n] != xfer.lanes(n)) begin
@@ -194,8 +240,13 @@ package cl2_io_agent_pkg;
       cycle = now;
 
       // AW and AR, held until taken
-      if (aw_now == null && aw_queue.size() > 0 && writes_open.size() < max_writes && $urandom_range(99) >= valid_gap_pct)
+      if (aw_now == null && aw_queue.size() > 0 && writes_open.size() < max_writes && $urandom_range(99) >= valid_gap_pct) begin
         aw_now = aw_queue.pop_front();
+        if ($urandom_range(99) < w_early_pct) begin
+          aw_now.w_queued = 1;
+          w_order.push_back(aw_now);
+        end
+      end
       vif.awvalid = (aw_now != null);
       if (aw_now != null) begin
         vif.awid = aw_now.id;
@@ -231,6 +282,8 @@ package cl2_io_agent_pkg;
         vif.wlast = (xfer.beats == xfer.len);
       end
 
+      foreach (reads_on_line[la]) model.io_record(la);
+
       vif.rready = $urandom_range(99) < r_ready_pct;
       vif.bready = $urandom_range(99) < b_ready_pct;
     endfunction
@@ -244,10 +297,10 @@ package cl2_io_agent_pkg;
       if (first_ready < 0 && (vif.arready || vif.awready || vif.wready)) first_ready = cycle;
 
       if (vif.awvalid && vif.awready) begin
+        if (!aw_now.w_queued) w_order.push_back(aw_now);
+        aw_now.w_queued = 1;
         aw_now.addressed = cycle;
-        w_order.push_back(aw_now);
         writes_open.push_back(aw_now);
-        io_write_address(aw_now);
         aw_now = null;
       end
       if (vif.arvalid && vif.arready) begin
@@ -258,16 +311,15 @@ package cl2_io_agent_pkg;
       end
       if (vif.wvalid && vif.wready) begin
         cl2_io_xfer xfer = w_order[0];
+        io_write_beat(xfer, xfer.beats);
         xfer.beats++;
         w_valid_now = 0;
-        if (xfer.beats == xfer.count()) begin
-          void'(w_order.pop_front());
-          io_write_data(xfer);
-        end
+        if (xfer.beats == xfer.count()) void'(w_order.pop_front());
       end
 
       if (vif.rvalid && vif.rready) take_r();
       if (vif.bvalid && vif.bready) take_b();
+      foreach (reads_on_line[la]) model.io_record(la);
     endfunction
 
     function void take_r();
@@ -285,6 +337,7 @@ package cl2_io_agent_pkg;
       end
       xfer.data.push_back(vif.rdata);
       xfer.resp.push_back(vif.rresp);
+      if (coherent) io_read_beat(xfer, xfer.beats, vif.rdata, vif.rresp);
       xfer.beats++;
       check(vif.rlast == (xfer.beats == xfer.count()),
             $sformatf("RLAST %0d on beat %0d of %s", vif.rlast, xfer.beats, xfer.describe()));
@@ -318,12 +371,15 @@ package cl2_io_agent_pkg;
         check(vif.bresp == AXI_DECERR, $sformatf("BRESP %0d, DECERR expected", vif.bresp));
         check(index == 0, "DECERR responder answers writes out of AW order");
       end
+      if (coherent && xfer.check_resp)
+        check(vif.bresp == xfer.expected_resp, $sformatf("BRESP %0d for %s, %0d expected", vif.bresp, xfer.describe(),
+                                                         xfer.expected_resp));
+      if (coherent) model.io_write_done(xfer.burst_no, vif.bresp == AXI_OKAY, $sformatf("I/O %s", xfer.describe()));
       writes_open.delete(index);
       xfer.resp.push_back(vif.bresp);
       xfer.finished = cycle;
       finished.push_back(xfer);
       writes_done++;
-      io_write_done(xfer);
     endfunction
 
     function void report();
@@ -333,19 +389,76 @@ package cl2_io_agent_pkg;
     endfunction
 
     // MODEL EVENTS
-    virtual function void io_write_address(cl2_io_xfer xfer);
+    function void io_read_address(cl2_io_xfer xfer);
+      if (!coherent || !xfer.legal()) return;
+      for (int n = 0; n < xfer.count(); n++) begin
+        line_t la = line_t'(xfer.beat_addr(n) >> 6);
+        if (n > 0 && la == line_t'(xfer.beat_addr(n - 1) >> 6)) continue;
+        reads_on_line[la]++;
+        model.io_record(la);
+      end
     endfunction
 
-    virtual function void io_write_data(cl2_io_xfer xfer);
+    function void io_read_done(cl2_io_xfer xfer);
+      if (!coherent || !xfer.legal()) return;
+      for (int n = 0; n < xfer.count(); n++) begin
+        line_t la = line_t'(xfer.beat_addr(n) >> 6);
+        if (n > 0 && la == line_t'(xfer.beat_addr(n - 1) >> 6)) continue;
+        if (--reads_on_line[la] == 0) begin
+          reads_on_line.delete(la);
+          model.io_versions.delete(la);
+        end
+      end
     endfunction
 
-    virtual function void io_write_done(cl2_io_xfer xfer);
+    // Each byte of a beat against the values its word held since the AR
+    function void io_read_beat(cl2_io_xfer xfer, int n, bit [255:0] data, bit [1:0] resp);
+      bit [43:0] at;
+      line_t la;
+      bit [31:0] lanes;
+      if (xfer.check_resp)
+        check(resp == xfer.expected_resp, $sformatf("RRESP %0d on beat %0d of %s, %0d expected", resp, n, xfer.describe(),
+                                                   xfer.expected_resp));
+      if (!xfer.legal()) begin
+        check(data == 0, $sformatf("R data of refused %s not zero", xfer.describe()));
+        return;
+      end
+      if (resp != AXI_OKAY) return;
+      at = xfer.beat_addr(n);
+      la = line_t'(at >> 6);
+      lanes = xfer.lanes(n);
+      for (int half_word = 0; half_word < 4; half_word++) begin
+        bit [7:0] bytes = lanes[half_word*8+:8];
+        if (bytes != 0)
+          model.io_read_word(la, int'(at[5]) * 4 + half_word, bytes, data[half_word*64+:64], xfer.addressed,
+                             $sformatf("I/O %s beat %0d", xfer.describe(), n));
+      end
     endfunction
 
-    virtual function void io_read_address(cl2_io_xfer xfer);
-    endfunction
-
-    virtual function void io_read_done(cl2_io_xfer xfer);
+    // Gathers the strobed bytes of each line and hands a line to the model
+    // with the last beat that falls in it
+    function void io_write_beat(cl2_io_xfer xfer, int n);
+      bit [43:0] at;
+      line_t la;
+      bit [31:0] taken;
+      if (!coherent) return;
+      if (n == 0) begin
+        xfer.burst_no = model.io_write_begin();
+        xfer.run_strobes = 0;
+      end
+      if (!xfer.legal()) return;
+      at = xfer.beat_addr(n);
+      la = line_t'(at >> 6);
+      taken = xfer.strb[n] & xfer.lanes(n);
+      for (int lane = 0; lane < 32; lane++)
+        if (taken[lane]) begin
+          xfer.run_data[(int'(at[5]) * 32 + lane)*8+:8] = xfer.data[n][lane*8+:8];
+          xfer.run_strobes[int'(at[5]) * 32 + lane] = 1;
+        end
+      if (n == xfer.len || line_t'(xfer.beat_addr(n + 1) >> 6) != la) begin
+        if (xfer.run_strobes != 0) model.io_write_line(xfer.burst_no, xfer.id, la, xfer.run_data, xfer.run_strobes);
+        xfer.run_strobes = 0;
+      end
     endfunction
   endclass
 

@@ -16,8 +16,24 @@ module ref_amo_tb;
     FAULT_ORDER,  // two AMOs done out of REQ order with the model in order mode
     FAULT_KEPT_COPY,  // an AMO done while an L1 keeps its copy
     FAULT_LOST_WRITE,  // an AMO answered OKAY whose write is lost
-    FAULT_SIGN  // a 32-bit old value not sign-extended
+    FAULT_SIGN,  // a 32-bit old value not sign-extended
+    FAULT_IO_LOST,  // an I/O write answered OKAY that wrote nothing
+    FAULT_IO_READ,  // an I/O read with one bit wrong
+    FAULT_IO_ORDER  // two I/O writes of one AWID to one word done out of order
   } fault_t;
+
+  // One line of an I/O burst
+  class io_op;
+    bit write;
+    line_t line;
+    line_data_t data;
+    bit [63:0] strobes;
+    bit [5:0] id;
+    int burst;
+    longint ar_cycle;
+    longint due;
+    line_data_t value;
+  endclass
 
   class pending_op;
     cl2_request req;
@@ -37,6 +53,12 @@ module ref_amo_tb;
     int misaligned_pct = 3;
     int unknown_pct = 2;
     int fill_error_pct = 0;
+    bit with_io;
+    io_op io_queue[line_t][$];  // arrived, not yet done
+    io_op io_answers[$];
+    int io_reads_open[line_t];
+    int done_io_writes;
+    int done_io_reads;
 
     line_data_t value[line_t];  // the L2 copy, or memory when absent
     bit present[line_t];
@@ -203,10 +225,90 @@ module ref_amo_tb;
       busy[entry.req.core] = 0;
     endfunction
 
+    // I/O
+    function void io_issue(line_t la);
+      io_op op = new();
+      op.write = chance(50);
+      op.line = la;
+      op.id = 6'($urandom_range(1));
+      if (op.write) begin
+        for (int w = 0; w < 8; w++) op.data[w*64+:64] = {$urandom(), $urandom()};
+        op.strobes = chance(30) ? '1 : {$urandom(), $urandom()};
+        op.burst = model.io_write_begin();
+        model.io_write_line(op.burst, op.id, la, op.data, op.strobes);
+      end else begin
+        op.ar_cycle = cycle;
+        io_reads_open[la]++;
+        model.io_record(la);
+      end
+      io_queue[la].push_back(op);
+    endfunction
+
+    // Writes of one AWID are done in order, anything else in any order
+    function int io_pick(line_t la);
+      int index = $urandom_range(io_queue[la].size() - 1);
+      io_op op = io_queue[la][index];
+      if (op.write)
+        for (int i = 0; i < index; i++)
+          if (io_queue[la][i].write && io_queue[la][i].id == op.id) return i;
+      return index;
+    endfunction
+
+    function void io_perform(line_t la, int index);
+      io_op op = io_queue[la][index];
+      io_queue[la].delete(index);
+      snoop_holder(la);
+      present[la] = 1;
+      if (op.write) begin
+        if (fault == FAULT_IO_LOST && !fault_done && (value[la] & strobe_mask(op.strobes)) != (op.data & strobe_mask(op.strobes)))
+          fault_done = 1;
+        else begin
+          for (int b = 0; b < 64; b++) if (op.strobes[b]) value[la][8*b+:8] = op.data[8*b+:8];
+        end
+        done_io_writes++;
+      end else begin
+        op.value = value[la];
+        done_io_reads++;
+      end
+      op.due = cycle + $urandom_range(12);
+      io_answers.push_back(op);
+    endfunction
+
+    static function line_data_t strobe_mask(bit [63:0] strobes);
+      line_data_t mask = 0;
+      for (int b = 0; b < 64; b++) if (strobes[b]) mask[8*b+:8] = 8'hFF;
+      return mask;
+    endfunction
+
+    function void io_deliver(io_op op);
+      model.tick(cycle);
+      if (op.write) model.io_write_done(op.burst, 1, $sformatf("I/O write burst %0d", op.burst));
+      else begin
+        for (int w = 0; w < 8; w++) begin
+          bit [7:0] bytes = 8'($urandom_range(255, 1));
+          word_t data = op.value[w*64+:64];
+          if (fault == FAULT_IO_READ && !fault_done) begin
+            data[8 * $clog2(bytes & -bytes)] ^= 1'b1;
+            fault_done = 1;
+          end
+          model.io_read_word(op.line, w, bytes, data, op.ar_cycle, "I/O read");
+        end
+        if (--io_reads_open[op.line] == 0) begin
+          io_reads_open.delete(op.line);
+          model.io_versions.delete(op.line);
+        end
+      end
+    endfunction
+
+    function void io_record_all();
+      foreach (io_reads_open[la]) model.io_record(la);
+    endfunction
+
     // ONE CYCLE
     function void step();
       cycle++;
       model.tick(cycle);
+      io_record_all();
 
       // New requests
       for (int core = 0; core < CL2_NCORE; core++) begin
@@ -237,10 +339,24 @@ module ref_amo_tb;
         end else if (holder[la] != core) issue(core, la, chance(60) ? CL2_REQ_AMO : CL2_REQ_READ_UNIQUE);
       end
 
+      io_record_all();
+
       // Work on each line
       foreach (lines[i]) begin
         line_t la = lines[i];
-        if (queue[la].size() > 0 && !grant_in_flight(la) && chance(40)) begin
+        if (with_io && chance(4) && io_queue[la].size() < 6) io_issue(la);
+        if (io_queue[la].size() > 0 && !grant_in_flight(la) && chance(30)) begin
+          int index = io_pick(la);
+          if (fault == FAULT_IO_ORDER && !fault_done && io_queue[la][index].write)
+            for (int j = index + 1; j < io_queue[la].size(); j++)
+              if (io_queue[la][j].write && io_queue[la][j].id == io_queue[la][index].id &&
+                  (io_queue[la][j].strobes & io_queue[la][index].strobes) != 0) begin
+                index = j;
+                fault_done = 1;
+                break;
+              end
+          io_perform(la, index);
+        end else if (queue[la].size() > 0 && !grant_in_flight(la) && chance(40)) begin
           int index = 0;
           if (!in_order) index = $urandom_range(queue[la].size() - 1);
           if (fault == FAULT_ORDER && !fault_done && queue[la].size() > 1 && queue[la][0].opcode == CL2_REQ_AMO &&
@@ -255,7 +371,8 @@ module ref_amo_tb;
             fault_done = 1;
           end
           perform(la, index);
-        end else if (queue[la].size() == 0 && holder[la] < 0 && present[la] && !grant_in_flight(la) && chance(3)) begin
+        end else if (queue[la].size() == 0 && io_queue[la].size() == 0 && holder[la] < 0 && present[la] &&
+                     !grant_in_flight(la) && chance(3)) begin
           // Victim write of a line no L1 holds
           model.mem_write_address(la);
           model.mem_write(la, value[la]);
@@ -273,18 +390,30 @@ module ref_amo_tb;
           deliver(entry);
           i--;
         end
+      for (int i = 0; i < io_answers.size(); i++)
+        if (io_answers[i].due <= cycle && chance(50)) begin
+          io_op op = io_answers[i];
+          io_answers.delete(i);
+          io_deliver(op);
+          i--;
+        end
+      io_record_all();
     endfunction
 
     function void drain();
       int guard = 0;
-      while ((answers.size() > 0 || queue_count() > 0) && guard < 100000) begin
+      while ((answers.size() > 0 || io_answers.size() > 0 || queue_count() > 0) && guard < 100000) begin
         cycle++;
         model.tick(cycle);
-        foreach (lines[i]) if (queue[lines[i]].size() > 0 && !grant_in_flight(lines[i])) perform(lines[i], 0);
+        foreach (lines[i]) begin
+          while (io_queue[lines[i]].size() > 0 && !grant_in_flight(lines[i])) io_perform(lines[i], 0);
+          if (queue[lines[i]].size() > 0 && !grant_in_flight(lines[i])) perform(lines[i], 0);
+        end
         while (answers.size() > 0) begin
           pending_op entry = answers.pop_front();
           deliver(entry);
         end
+        while (io_answers.size() > 0) io_deliver(io_answers.pop_front());
         guard++;
       end
       // Every line read once more, through a grant to a core that then lets it go
@@ -301,7 +430,7 @@ module ref_amo_tb;
 
     function int queue_count();
       int count = 0;
-      foreach (lines[i]) count += queue[lines[i]].size();
+      foreach (lines[i]) count += queue[lines[i]].size() + io_queue[lines[i]].size();
       return count;
     endfunction
   endclass
@@ -329,6 +458,10 @@ module ref_amo_tb;
       "kept_copy": fault = FAULT_KEPT_COPY;
       "lost_write": fault = FAULT_LOST_WRITE;
       "sign": fault = FAULT_SIGN;
+      "io": fault = FAULT_NONE;
+      "io_lost": fault = FAULT_IO_LOST;
+      "io_read": fault = FAULT_IO_READ;
+      "io_order": fault = FAULT_IO_ORDER;
       default: $fatal(1, "unknown test %s", name);
     endcase
     model.amo_checks = 1;
@@ -338,6 +471,7 @@ module ref_amo_tb;
     l2.fault = fault;
     l2.in_order = model.amo_in_order;
     l2.fill_error_pct = (fault == FAULT_NONE) ? 5 : 0;
+    l2.with_io = (name.substr(0, 1) == "io");
 
     for (int i = 0; i < steps && (fault == FAULT_NONE || model.errors == 0); i++) begin
       l2.step();
@@ -348,8 +482,10 @@ module ref_amo_tb;
       model.final_check();
     end
     model.amo_report();
-    $display("done: AMOs %0d, reads %0d, stores %0d, victim writes %0d, fault injected %0d, model errors %0d",
-             l2.done_amos, l2.done_reads, l2.stores, l2.victim_writes, l2.fault_done, model.errors);
+    $display("done: AMOs %0d, reads %0d, stores %0d, victim writes %0d, I/O writes %0d, I/O reads %0d, fault injected %0d, model errors %0d",
+             l2.done_amos, l2.done_reads, l2.stores, l2.victim_writes, l2.done_io_writes, l2.done_io_reads, l2.fault_done,
+             model.errors);
+    model.io_report();
 
     if (fault == FAULT_NONE) begin
       if (model.errors > 0) $display("TEST FAILED: the model rejects a legal history: %s", model.first_error);
