@@ -1037,6 +1037,21 @@ package cl2_ref_pkg;
         io_open.delete(burst);
         return;
       end
+      io_force(burst, where);
+      io_open.delete(burst);
+    endfunction
+
+    // A write burst known to have left its lines unchanged
+    function void io_write_failed(int burst, string where);
+      if (!io_open.exists(burst)) return;
+      foreach (io_open[burst][i]) begin
+        amo_drop(io_open[burst][i], where);
+        amo_close(io_open[burst][i]);
+      end
+      io_open.delete(burst);
+    endfunction
+
+    function void io_force(int burst, string where);
       foreach (io_open[burst][i]) begin
         cl2_amo piece = io_open[burst][i];
         line_t la = piece.req.line;
@@ -1062,7 +1077,6 @@ package cl2_ref_pkg;
             error($sformatf("%s: core %0d kept line %h through an I/O write", where, c, la));
         amo_close(piece);
       end
-      io_open.delete(burst);
     endfunction
 
     // Values a word may show now: the latest one, or every history's

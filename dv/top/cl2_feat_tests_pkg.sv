@@ -105,7 +105,7 @@ package cl2_feat_tests_pkg;
     function bit owns(string name);
       case (name)
         "amo_ops", "amo_status", "amo_owner", "amo_race", "amo_serial", "amo_fill_error", "amo_random", "ecc_hit",
-            "ecc_double", "ecc_victim", "ecc_amo", "ecc_random", "io_bursts", "mnt_ops", "mnt_corner", "mnt_busy",
+            "ecc_double", "ecc_victim", "ecc_amo", "ecc_random", "io_bursts", "io_random", "io_cases", "io_reset", "mnt_ops", "mnt_corner", "mnt_busy",
             "mnt_reset", "flush_random", "flush_idle":
         return 1;
         default: return 0;
@@ -128,6 +128,9 @@ package cl2_feat_tests_pkg;
         "ecc_amo": test_ecc_amo();
         "ecc_random": test_ecc_random();
         "io_bursts": test_io_bursts();
+        "io_random": test_io_random();
+        "io_cases": test_io_cases();
+        "io_reset": test_io_reset();
         "mnt_ops": test_mnt_ops();
         "mnt_corner": test_mnt_corner();
         "mnt_busy": test_mnt_busy();
@@ -1407,6 +1410,421 @@ package cl2_feat_tests_pkg;
       env.wait_idle();
       io.report();
       if (io.reads_done + io.writes_done != count) fail("I/O bursts missing");
+      env.finish();
+    endtask
+
+    // I/O PORT, COHERENT
+    function void io_setup();
+      io.coherent = env.build.has_io;
+      io.expect_decerr = !env.build.has_io;
+    endfunction
+
+    // Sends a burst and waits for its answer
+    task automatic io_run(cl2_io_xfer xfer);
+      io.push(xfer);
+      while (xfer.finished < 0) env.wait_cycles(1);
+    endtask
+
+    function cl2_io_xfer io_burst(bit write, bit [43:0] addr, int beats, int size = 5, bit [1:0] burst = AXI_INCR,
+                                  bit [5:0] id = 0);
+      cl2_io_xfer xfer = new();
+      xfer.write = write;
+      xfer.id = id;
+      xfer.addr = addr;
+      xfer.len = 8'(beats - 1);
+      xfer.size = 3'(size);
+      xfer.burst = burst;
+      if (write) io_gen.fill_write(xfer);
+      return xfer;
+    endfunction
+
+    // Line bytes an I/O read returned, with the mask of those it covered
+    function void io_bytes(cl2_io_xfer xfer, line_t la, output line_data_t data, output bit [63:0] covered);
+      data = 0;
+      covered = 0;
+      for (int n = 0; n < xfer.count(); n++) begin
+        bit [43:0] at = xfer.beat_addr(n);
+        bit [31:0] lanes = xfer.lanes(n);
+        if (line_t'(at >> 6) != la) continue;
+        for (int lane = 0; lane < 32; lane++)
+          if (lanes[lane]) begin
+            data[(int'(at[5]) * 32 + lane)*8+:8] = xfer.data[n][lane*8+:8];
+            covered[int'(at[5]) * 32 + lane] = 1;
+          end
+      end
+    endfunction
+
+    function bit io_matches(line_data_t expected, line_data_t data, bit [63:0] covered);
+      for (int b = 0; b < 64; b++) if (covered[b] && expected[8*b+:8] != data[8*b+:8]) return 0;
+      return 1;
+    endfunction
+
+    // Random bursts of every kind, refused ones and exclusive ones among
+    // them, from several IDs, mixed with core traffic on the same lines
+    task test_io_random();
+      line_t pool[$];
+      int count = arg("bursts", 400);
+      int ids = arg("ids", 4);
+      int sent = 0;
+      bit backpressure = arg("bp", 0);
+      set_latency(2, 60);
+      env.knobs.evict_permille = 4;
+      env.knobs.credit_delay = 2;
+      env.knobs.ack_delay = 3;
+      env.knobs.snoop_delay = 2;
+      env.knobs.drop_on_shared_pct = 20;
+      io_setup();
+      io.valid_gap_pct = backpressure ? 50 : 20;
+      io.r_ready_pct = backpressure ? 40 : 80;
+      io.b_ready_pct = backpressure ? 40 : 80;
+      io.w_early_pct = 20;
+      io_gen.illegal_pct = 4;
+      io_gen.max_beats = arg("max_beats", 8);
+      if (backpressure) begin
+        env.knobs.snp_credits = 1;
+        env.knobs.rsp_credits = 1;
+        env.knobs.credit_delay = 6;
+        foreach (env.mems[p]) begin
+          env.mems[p].ar_ready_pct = 50;
+          env.mems[p].w_ready_pct = 50;
+          env.mems[p].r_gap_pct = 30;
+        end
+      end
+      bring_up();
+      env.make_pool(pool, arg("pool", 48), geom.sets < 4 ? geom.sets : 4, geom.banks);
+      fork
+        env.random_traffic(pool, arg("ops", 300));
+        while (sent < count) begin
+          bit write = $urandom_range(1);
+          cl2_io_xfer xfer = io_gen.make(write, pool[$urandom_range(pool.size() - 1)],
+                                         6'($urandom_range(ids - 1) + (write ? 32 : 0)));
+          xfer.lock = ($urandom_range(99) < 5);
+          if (xfer.lock) xfer.expected_resp = xfer.legal() ? AXI_OKAY : AXI_SLVERR;
+          io.push(xfer);
+          sent++;
+          env.wait_cycles($urandom_range(8));
+        end
+      join
+      env.wait_idle();
+      io.report();
+      model.io_report();
+      if (io.reads_done + io.writes_done != count) fail("I/O bursts missing");
+      if (env.build.has_io && (model.stat_io_words_written == 0 || model.stat_io_read_words == 0))
+        fail("no I/O data checked");
+      env.finish();
+    endtask
+
+    // Directed cases of the coherent port
+    task test_io_cases();
+      set_latency(4, 30);
+      env.knobs.drop_on_shared_pct = 0;
+      io_setup();
+      bring_up();
+      if (!env.build.has_io) fail("the build has no I/O-coherent port");
+      io_case_partial_dirty();
+      io_case_full_shared();
+      io_case_read_modified();
+      io_case_same_id();
+      io_case_read_race();
+      io_case_refused();
+      io_case_exclusive();
+      io_case_errors();
+      model.io_report();
+      env.finish();
+    endtask
+
+    // Partial write to a line dirty in an L1
+    task io_case_partial_dirty();
+      for (int round = 0; round < 8; round++) begin
+        line_t la = fresh_line(round % geom.banks, round % geom.sets);
+        int owner = round % CL2_NCORE;
+        int word = $urandom_range(WORDS - 1);
+        int size = $urandom_range(3);
+        cl2_io_xfer xfer = io_burst(1, {la, 6'b0} + 44'(8 * word), 1 + $urandom_range(3), size, AXI_INCR, 6'(round));
+        line_data_t expected;
+        string what = $sformatf("partial write round %0d line %h", round, la);
+        store(owner, la, word);
+        env.wait_idle();
+        expected = env.agents[owner].contents[la];
+        for (int n = 0; n < xfer.count(); n++) begin
+          bit [43:0] at = xfer.beat_addr(n);
+          bit [31:0] taken = xfer.strb[n] & xfer.lanes(n);
+          if (line_t'(at >> 6) != la) continue;
+          for (int lane = 0; lane < 32; lane++)
+            if (taken[lane]) expected[(int'(at[5]) * 32 + lane)*8+:8] = xfer.data[n][lane*8+:8];
+        end
+        snoops.delete();
+        io_run(xfer);
+        if (xfer.resp[0] != AXI_OKAY) fail($sformatf("%s: BRESP %0d", what, xfer.resp[0]));
+        if (env.agents[owner].get_state(la) != MESI_I || snoops_to(la, owner) == 0)
+          fail({what, ": owner still holds the line at the B"});
+        if (model.latest(la) != expected) fail($sformatf("%s: line %h, expected %h", what, model.latest(la), expected));
+        for (int w = 0; w < WORDS; w++) load((owner + 1) % CL2_NCORE, la, w);
+        env.wait_idle();
+        evict_all();
+      end
+    endtask
+
+    // Full-line write to a line shared by several cores
+    task io_case_full_shared();
+      for (int round = 0; round < 6; round++) begin
+        line_t la = fresh_line(round % geom.banks, round % geom.sets);
+        int sharers[$] = '{round % CL2_NCORE, (round + 2) % CL2_NCORE, (round + 5) % CL2_NCORE};
+        cl2_io_xfer xfer = io_burst(1, {la, 6'b0}, 2);
+        string what = $sformatf("full write round %0d line %h", round, la);
+        foreach (xfer.strb[n]) xfer.strb[n] = '1;
+        foreach (sharers[i]) begin
+          load(sharers[i], la);
+          env.wait_idle();
+        end
+        snoops.delete();
+        io_run(xfer);
+        if (xfer.resp[0] != AXI_OKAY) fail($sformatf("%s: BRESP %0d", what, xfer.resp[0]));
+        foreach (sharers[i])
+          if (env.agents[sharers[i]].get_state(la) != MESI_I || snoops_to(la, sharers[i]) == 0)
+            fail($sformatf("%s: sharer %0d still holds the line at the B", what, sharers[i]));
+        if (model.latest(la) != {xfer.data[1], xfer.data[0]}) fail({what, ": line does not hold the written data"});
+        foreach (sharers[i]) load(sharers[i], la, i);
+        env.wait_idle();
+        evict_all();
+      end
+    endtask
+
+    // Read of a line modified in an L1 returns the L1's data
+    task io_case_read_modified();
+      for (int round = 0; round < 8; round++) begin
+        line_t la = fresh_line(round % geom.banks, round % geom.sets);
+        int owner = (round + 3) % CL2_NCORE;
+        cl2_io_xfer xfer = io_burst(0, {la, 6'b0} + 44'(32 * (round % 2)), 2, 5, round % 2 ? AXI_WRAP : AXI_INCR, 6'(round));
+        line_data_t data;
+        bit [63:0] covered;
+        store(owner, la, round % WORDS);
+        env.wait_idle();
+        io_run(xfer);
+        io_bytes(xfer, la, data, covered);
+        if (xfer.resp[0] != AXI_OKAY || !io_matches(env.agents[owner].state.exists(la) ? env.agents[owner].contents[la] :
+                                                    model.latest(la), data, covered) || covered != '1)
+          fail($sformatf("read of a modified line round %0d: resp %0d data %h, L1 holds %h", round, xfer.resp[0], data,
+                         model.latest(la)));
+        evict_all();
+      end
+    endtask
+
+    // Writes of one AWID to one line, and to lines in different banks: a
+    // core that sees the later burst in one line sees the earlier in the other
+    task io_case_same_id();
+      for (int round = 0; round < 6; round++) begin
+        line_t la, next;
+        cl2_io_xfer first, second, third;
+        int polls = 0, seen_second = 0;
+        do begin
+          la = fresh_line(0, round % geom.sets);
+          next = la + 1;
+        end while (geom.banks > 1 && geom.bank_of(next) == geom.bank_of(la));
+        first = io_burst(1, {la, 6'b0}, 4, 5, AXI_INCR, 6'd9);
+        second = io_burst(1, {la, 6'b0} + 44'(8 * $urandom_range(7)), 1, 3, AXI_INCR, 6'd9);
+        third = io_burst(1, {la, 6'b0}, 2, 5, AXI_INCR, 6'd9);
+        foreach (first.strb[n]) first.strb[n] = '1;
+        foreach (second.strb[n]) second.strb[n] = second.lanes(n);
+        io.push(first);
+        io.push(second);
+        io.push(third);
+        while (third.finished < 0) begin
+          // Poll the first line, then the next one
+          int core = polls % CL2_NCORE;
+          bit later;
+          load(core, la, second.addr[5:3]);
+          core_idle(core);
+          later = env.agents[core].state.exists(la) &&
+              env.agents[core].contents[la][second.addr[5:3]*64+:64] == second.data[0][second.addr[4:3]*64+:64];
+          load(core, next);
+          core_idle(core);
+          if (later && env.agents[core].state.exists(next) && env.agents[core].contents[next] != {first.data[3], first.data[2]})
+            fail($sformatf("same-ID round %0d: the second burst is visible in %h before the first in %h", round, la, next));
+          seen_second += later;
+          evict(core, la);
+          evict(core, next);
+          core_idle(core);
+          polls++;
+        end
+        env.wait_idle();
+        $display("same-ID round %0d: %0d polls, %0d saw the second burst", round, polls, seen_second);
+        load(1, la);
+        env.wait_idle();
+        evict_all();
+      end
+    endtask
+
+    task automatic core_idle(int core);
+      do env.wait_cycles(1); while (!env.agents[core].idle());
+    endtask
+
+    // Read racing a store of the line's owner
+    task io_case_read_race();
+      for (int delay = 0; delay < 24; delay++) begin
+        line_t la = fresh_line(delay % geom.banks, delay % geom.sets);
+        int owner = delay % CL2_NCORE;
+        cl2_io_xfer xfer = io_burst(0, {la, 6'b0}, 2, 5, AXI_INCR, 6'(delay % 4));
+        load(owner, la);
+        env.wait_idle();
+        if (delay < 12) begin
+          io.push(xfer);
+          env.wait_cycles(delay);
+          store(owner, la, delay % WORDS);
+        end else begin
+          store(owner, la, delay % WORDS);
+          env.wait_cycles(delay - 12);
+          io.push(xfer);
+        end
+        env.wait_idle();
+        if (xfer.resp[0] != AXI_OKAY) fail($sformatf("read race %0d: RRESP %0d", delay, xfer.resp[0]));
+        evict_all();
+      end
+    endtask
+
+    // FIXED and other refused bursts: SLVERR, zero data, nothing written
+    task io_case_refused();
+      for (int round = 0; round < 8; round++) begin
+        line_t la = fresh_line(round % geom.banks, round % geom.sets);
+        cl2_io_xfer read = io_burst(0, {la, 6'b0} + 44'(8 * round), 1 + round, 3, AXI_FIXED, 6'(round));
+        cl2_io_xfer write = io_burst(1, {la, 6'b0} + 44'(8 * round), 1 + round, 3, AXI_FIXED, 6'(round));
+        line_data_t original;
+        if (round >= 4) begin
+          io_gen.make_illegal(read);
+          io_gen.make_illegal(write);
+          io_gen.fill_write(write);
+        end
+        read.expected_resp = AXI_SLVERR;
+        write.expected_resp = AXI_SLVERR;
+        uncached_line(la, round % 2, round % CL2_NCORE);
+        original = model.latest(la);
+        io_run(read);
+        io_run(write);
+        if (model.latest(la) != original) fail("refused write changed the model");
+        load((round + 1) % CL2_NCORE, la);
+        env.wait_idle();
+        if (env.agents[(round + 1) % CL2_NCORE].contents[la] != original) fail($sformatf("refused write %s changed the line",
+                                                                                      write.describe()));
+        evict_all();
+      end
+    endtask
+
+    // Exclusive accesses are ordinary ones answered OKAY
+    task io_case_exclusive();
+      for (int round = 0; round < 4; round++) begin
+        line_t la = fresh_line(round % geom.banks, round % geom.sets);
+        cl2_io_xfer read = io_burst(0, {la, 6'b0}, 2, 5, AXI_INCR, 6'(round));
+        cl2_io_xfer write = io_burst(1, {la, 6'b0}, 1, 3, AXI_INCR, 6'(round));
+        read.lock = 1;
+        write.lock = 1;
+        io_run(read);
+        io_run(write);
+        if (read.resp[0] != AXI_OKAY || write.resp[0] != AXI_OKAY)
+          fail($sformatf("exclusive accesses answered %0d and %0d, OKAY expected", read.resp[0], write.resp[0]));
+        load(round % CL2_NCORE, la, 0);
+        env.wait_idle();
+        evict_all();
+      end
+    endtask
+
+    // Fill errors and uncorrectable words under reads and partial writes
+    task io_case_errors();
+      for (int round = 0; round < 8; round++) begin
+        bit write = round % 2;
+        bit ecc_case = (round >= 4) && env.build.has_ecc;
+        line_t la = fresh_line(round % geom.banks, round % geom.sets);
+        int port = geom.port_of(la);
+        cl2_io_xfer xfer = io_burst(write, {la, 6'b0} + 44'(8 * (round % 4)), 1, 3, AXI_INCR, 6'(round));
+        bit [1:0] expected;
+        line_data_t original;
+        bit [ECC_ROW_W-1:0] row;
+        int way;
+        string what = $sformatf("error round %0d %s", round, xfer.describe());
+        xfer.check_resp = 0;
+        xfer.failure_known = 1;
+        clear_errors();
+        if (ecc_case) begin
+          uncached_line(la, 0, 2);
+          way = find_way(la);
+          ecc.flip(la, way, 3, 5);
+          ecc.flip(la, way, 3, 40);
+          row = ecc.snapshot(la, way);
+          model.ecc_bad[la] = 1;
+          expected = AXI_SLVERR;
+        end else env.mems[port].fill_error_pct = 100;
+        original = model.latest(la);
+        io.push(xfer);
+        if (!ecc_case) begin
+          while (!fill_requested(la)) env.wait_cycles(1);
+          env.mems[port].fill_error_pct = 0;
+        end
+        while (xfer.finished < 0) env.wait_cycles(1);
+        env.wait_idle();
+        if (!ecc_case) begin
+          cl2_axi_read fill = null;
+          foreach (env.mems[port].completed[i]) if (env.mems[port].completed[i].line == la) fill = env.mems[port].completed[i];
+          expected = (fill.resp[0] == AXI_DECERR || fill.resp[1] == AXI_DECERR) ? AXI_DECERR : AXI_SLVERR;
+        end
+        // A write with an uncorrectable word gets at least SLVERR
+        foreach (xfer.resp[i])
+          if (xfer.resp[i] != expected && !(ecc_case && write && xfer.resp[i] == AXI_DECERR))
+            fail($sformatf("%s: response %0d, %0d expected", what, xfer.resp[i], expected));
+        if (ecc_case && (ecc.way_of(la) != way || ecc.snapshot(la, way) != row)) fail({what, ": line written"});
+        if (model.latest(la) != original) fail({what, ": model line changed"});
+        if (ecc_case) begin
+          int writes;
+          evict_from_l2(la, writes);
+          model.ecc_bad.delete(la);
+        end
+        load(6, la);
+        env.wait_idle();
+        if (last(6, la).rsp_status != CL2_STATUS_OKAY || env.agents[6].contents[la] != original)
+          fail({what, ": line not as it was before the failed access"});
+        evict_all();
+      end
+      clear_errors();
+    endtask
+
+    // Reset in the middle of bursts, then bursts offered from the first
+    // cycle after reset, which wait for the ready signals until INIT_DONE
+    task test_io_reset();
+      line_t pool[$];
+      longint release_cycle;
+      set_latency(2, 60);
+      io_setup();
+      bring_up();
+      env.make_pool(pool, 32, geom.sets < 4 ? geom.sets : 4, geom.banks);
+      for (int round = 0; round < 3; round++) begin
+        fork
+          begin
+            fork
+              env.random_traffic(pool, 200);
+              forever begin
+                bit write = $urandom_range(1);
+                io.push(io_gen.make(write, pool[$urandom_range(pool.size() - 1)], 6'($urandom_range(3))));
+                env.wait_cycles($urandom_range(6));
+              end
+              env.wait_cycles(300 + $urandom_range(400));
+            join_any
+            disable fork;
+          end
+        join
+        $display("[%0d] reset with %0d reads and %0d writes open", env.cycle, io.reads_open.size(), io.writes_open.size());
+        env.reset_block(3 + round);
+        release_cycle = env.cycle;
+        for (int i = 0; i < 4; i++) begin
+          cl2_io_xfer xfer = io_gen.make(i % 2, pool[i], 6'(i));
+          io.push(xfer);
+        end
+        env.wait_credits();
+        env.wait_idle();
+        if (io.first_ready < release_cycle + geom.sets)
+          fail($sformatf("I/O port ready %0d cycles after release, before the tags can be initialized",
+                         io.first_ready - release_cycle));
+        $display("I/O port ready %0d cycles after release", io.first_ready - release_cycle);
+        env.random_traffic(pool, 50);
+        env.wait_idle();
+      end
       env.finish();
     endtask
 

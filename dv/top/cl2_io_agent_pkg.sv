@@ -36,6 +36,7 @@ package cl2_io_agent_pkg;
     line_data_t run_data;
     bit [63:0] run_strobes;
     bit w_queued;  // its W beats may go out
+    bit failure_known;  // an error B means that every line was left unchanged
 
     function int bytes();
       return 1 << size;
@@ -78,8 +79,10 @@ package cl2_io_agent_pkg;
     endfunction
 
     function string describe();
-      return $sformatf("%s id %0d addr %h len %0d size %0d burst %0d%s", write ? "write" : "read", id, addr, len, size,
-                       burst, lock ? " exclusive" : "");
+      string kind = "read";
+      if (write) kind = "write";
+      if (lock) kind = {"exclusive ", kind};
+      return $sformatf("%s id %0d addr %h len %0d size %0d burst %0d", kind, id, addr, len, size, burst);
     endfunction
   endclass
 
@@ -374,7 +377,9 @@ package cl2_io_agent_pkg;
       if (coherent && xfer.check_resp)
         check(vif.bresp == xfer.expected_resp, $sformatf("BRESP %0d for %s, %0d expected", vif.bresp, xfer.describe(),
                                                          xfer.expected_resp));
-      if (coherent) model.io_write_done(xfer.burst_no, vif.bresp == AXI_OKAY, $sformatf("I/O %s", xfer.describe()));
+      if (coherent && vif.bresp != AXI_OKAY && xfer.failure_known)
+        model.io_write_failed(xfer.burst_no, $sformatf("I/O %s", xfer.describe()));
+      else if (coherent) model.io_write_done(xfer.burst_no, vif.bresp == AXI_OKAY, $sformatf("I/O %s", xfer.describe()));
       writes_open.delete(index);
       xfer.resp.push_back(vif.bresp);
       xfer.finished = cycle;
