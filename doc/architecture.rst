@@ -143,15 +143,16 @@ Bank pipeline
      - tag, directory and pLRU SRAM access
    * - 5
      - P2
-     - rows in the read registers
+     - rows in the read registers, early read of the predicted way registered
+       when the data array is free at P3
    * - 6
      - P3
-     - tag compare, hit way registered, miss detected, AR request register
-       loaded, early read of the predicted way when the data array is idle
+     - tag compare, miss detected, AR request register loaded, victim chosen,
+       data command for the P4 slot registered per sub-bank
    * - 7
      - P4
-     - directory decision, victim compare, data command from the registered
-       hit way
+     - directory decision, data array macros driven from the command
+       registers
    * - 8
      - data
      - data SRAM access
@@ -171,10 +172,20 @@ Bank pipeline
 The second beat leaves the bank in cycle 12 and reaches the core in cycle 13.
 Every SRAM returns its data in a read register one cycle after the access, so
 a read takes two cycles from the address register. No SRAM address depends on
-a compare made in the same cycle.
+a compare made in the same cycle, and the data array macros are driven only
+from their sub-bank's command registers.
 
-The way predictor keeps the most recently used way of each set in flops. When
-the data array is idle in P3 the predicted way is read early, and a confirmed
+The data command for the P4 slot is therefore decided at P3. A request reads
+its hit way, or the victim way when it misses, before P4 has decided whether
+it needs the line, and an unused read is dropped. Writes are exact at P3:
+installs, snoop responses with data for an MSHR snoop, and a WriteBack from
+the owner, whose directory entry is read at P3 with the P4 write of that cycle
+applied.
+
+The way predictor keeps the most recently used way of each set beside the
+pLRU bits in the same RAM row, read at P0. At P2 the predicted way's tag is
+compared in the row, and when the operation at P3 leaves the array free and
+the response port is free the early read is registered for P3. A confirmed
 prediction puts the first beat at the core in cycle 11. The fixed read at P4
 is still reserved, so a wrong prediction costs nothing.
 
@@ -345,19 +356,20 @@ RAMs
    * - directory
      - 512 x 16 x 13 bits
      - one read, one write (``cl2_ram_1r1w``)
-   * - pLRU
-     - 512 x 15 bits
+   * - pLRU and MRU way
+     - 512 x (15 + 4) bits
      - one read, one write (``cl2_ram_1r1w``)
    * - fill line buffer
      - 64 x 256 bits
      - one read, one write (``cl2_ram_1r1w``)
    * - merge line buffer
-     - 64 x 256 bits
-     - one read, one write (``cl2_ram_1r1w``)
+     - 2 x 32 x 256 bits, written a line at a time
+     - one read, one write each (``cl2_ram_1r1w``)
 
-The way predictor, victim data, queues and tables are flops. With
-``HAS_ECC`` = 0 the data array is 512 bits wide. The layout flow maps the
-large arrays to ASAP7 fakeram and fakeregfile macros.
+Victim data, queues and tables are flops. The initialization zeroes the
+pLRU row with its MRU way, which is only a hint. With ``HAS_ECC`` = 0 the data
+array is 512 bits wide. The layout flow maps the large arrays to ASAP7 fakeram
+and fakeregfile macros.
 
 Unit interfaces
 ---------------
@@ -561,7 +573,7 @@ Bank and registers
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 10 10 56
+   :widths: 24 10 12 54
 
    * - signal
      - at bank
@@ -575,41 +587,143 @@ Bank and registers
      - in
      - 1
      - pulse when any mask is written, wakes waiting misses
+   * - ``ctl_scrub_interval``
+     - in
+     - 24
+     - cycles between two scrub operations, 0 stops the scrubber
    * - ``bank_init_done``
      - out
      - 1
      - level, tag and directory initialization finished
    * - ``bank_err_valid``
      - out
-     - 1
-     - error event pulse
+     - 3
+     - one error event per port and cycle
    * - ``bank_err_type``
      - out
-     - 3
-     - ``CL2_ERR_*`` type
+     - 3 x 3
+     - ``CL2_ERR_*`` type of each port
    * - ``bank_err_line``
      - out
-     - 38
-     - line address
+     - 3 x 38
+     - line address of each port
    * - ``bank_err_syndrome``
      - out
-     - 8
-     - ECC syndrome, 0 for other types
+     - 3 x 8
+     - ECC syndrome of each port, 0 for other types
+   * - ``bank_scrub_pass``
+     - out
+     - 1
+     - pulse when the scrubber has finished a pass over every row
+   * - ``bank_perf_event``
+     - out
+     - 13
+     - one pulse per ``CL2_PEV_*`` event and cycle
+   * - ``mnt_req_*``, ``bank_mnt_*``
+     - in, out
+     -
+     - maintenance port, see Maintenance port
+
+Every output is driven from a register in the bank. The three error ports
+have fixed sources (``CL2_ERR_PORT_*`` in ``cl2_regs.vh``):
+
+- Port 0 carries the ECC events of data-array reads (reads for a core, victim
+  reads, scrub and merge reads). The array reads one line per cycle, so one
+  port is enough. An uncorrectable word in a line ranks above a corrected
+  one.
+- Port 1 carries fill bus errors.
+- Port 2 carries protocol errors.
+
+The register block counts every event on every port in the cycle it
+arrives, so a bank never has to drop or delay an event.
 
 ``cl2_regs`` has the parameters ``BANKS``, ``SETS`` and the five ``HAS_*``
-options. Besides the APB port and ``irq`` it drives ``ctl_part_mask``,
-``ctl_mask_write`` and ``ctl_init_done`` (registered AND of
-``bank_init_done``), and takes ``bank_init_done``, ``bank_err_*`` of every
-bank and ``axm_err_*`` of both AXI masters. ``cl2_io_decerr`` has ``clk``,
-``rst_n``, ``ctl_init_done`` and every ``io_axi_*`` port.
+options. It contains the APB decode, the interrupt, mask, scrubber and
+prefetcher registers, and three units: the error log (``cl2_errlog``), the
+performance counters (``cl2_perf``) and the maintenance sequencer
+(``cl2_maint``, with one ``cl2_maint_walk`` per bank).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 22 44
+
+   * - ``cl2_regs`` port
+     - dir
+     - width
+     - source or sink
+   * - ``apb_*``, ``irq``
+     - both
+     - as the interface
+     - top-level pins
+   * - ``ctl_part_mask``, ``ctl_mask_write``, ``ctl_init_done``
+     - out
+     - 144, 1, 1
+     - banks, I/O port
+   * - ``ctl_scrub_interval``
+     - out
+     - 24
+     - banks
+   * - ``ctl_pf_enable``, ``ctl_pf_degree``, ``ctl_pf_distance``,
+       ``ctl_pf_threshold``
+     - out
+     - 8, 8 x 3, 8 x 4, 6
+     - prefetcher, fields of core *c* at ``[c*W +: W]``
+   * - ``bank_init_done``, ``bank_scrub_pass``
+     - in
+     - BANKS each
+     - banks
+   * - ``bank_err_valid``, ``_type``, ``_line``, ``_syndrome``
+     - in
+     - BANKS x 3 x (1, 3, 38, 8)
+     - banks, port *k* of bank *b* at field 3\ *b* + *k*
+   * - ``axm_err_valid``, ``_line``, ``_bank``
+     - in
+     - 2 x (1, 38, 2)
+     - AXI masters, B with SLVERR or DECERR
+   * - ``bank_perf_event``
+     - in
+     - BANKS x 13
+     - banks, event *e* of bank *b* at bit 13\ *b* + *e*
+   * - ``adp_req_event``
+     - in
+     - 8
+     - core port adapters, one pulse per request taken from the core's REQ
+       channel
+   * - ``axm_ar_event``, ``axm_aw_event``
+     - in
+     - 2, 2
+     - top level, ``mem_axi_arvalid & mem_axi_arready`` and
+       ``mem_axi_awvalid & mem_axi_awready`` of each port
+   * - ``mnt_req_valid``, ``_op``, ``_line``, ``_set``, ``_way``
+     - out
+     - BANKS x (1, 3, 38, SET_W, 4)
+     - banks
+   * - ``bank_mnt_take``, ``bank_mnt_done``, ``bank_mnt_status``
+     - in
+     - BANKS x (1, 1, 2)
+     - banks
+
+Read data and PSLVERR are registered in the setup phase of a transfer, and a
+write takes effect in its access phase. The units share an internal register
+port from ``cl2_regs``: the word address, ``PWRITE``, ``PWDATA`` and the byte
+mask in both phases, a read pulse in the setup phase and a write pulse in the
+access phase of a write that got no PSLVERR. Each unit answers with its read
+data, a hit for its own offsets and an error flag. A unit's read data is zero
+outside its offsets, so the block ORs them.
+
+Error, scrub and performance events are registered or tallied in the cycle
+they arrive. An event at an input in cycle *t* is in the counts and the log at
+the end of *t*\ +1 and is seen by a read whose setup phase is in *t*\ +2. ``cl2_io_decerr`` has
+``clk``, ``rst_n``, ``ctl_init_done`` and every ``io_axi_*`` port.
 
 Data array
 ~~~~~~~~~~
 
-``cl2_data_array`` has the parameters ``SETS`` and ``HAS_ECC``. A command in
-cycle *t* loads the address register at the end of *t*, the SRAM is accessed
-in *t*\ +1 and the read result is registered in *t*\ +4. One access per cycle
-is allowed in total.
+``cl2_data_array`` has the parameters ``SETS`` and ``HAS_ECC``. The command
+for an access in cycle *t* arrives in cycle *t*\ -1 and is registered per
+sub-bank, so each sub-bank's macros are driven from their own flops. The write
+data arrives in cycle *t*. The SRAM is accessed in *t*\ +1 and the read result
+is registered in *t*\ +4. One access per cycle is allowed in total.
 
 .. list-table::
    :header-rows: 1
@@ -623,22 +737,22 @@ is allowed in total.
      - in
      - 1
      -
-   * - ``pipe_dat_valid``
+   * - ``pipe_dcmd_valid``
      - in
      - 1
-     - command this cycle
-   * - ``pipe_dat_write``
+     - command for an access in the next cycle
+   * - ``pipe_dcmd_write``
      - in
      - 1
      - 1 writes the full line, 0 reads
-   * - ``pipe_dat_set``, ``pipe_dat_way``
+   * - ``pipe_dcmd_set``, ``pipe_dcmd_way``
      - in
      - SET_W, 4
      - row
    * - ``pipe_dat_wdata``
      - in
      - 512
-     - line to write, check bits generated inside
+     - line to write, in the access cycle, check bits generated inside
    * - ``dat_rd_valid``
      - out
      - 1
@@ -1122,12 +1236,293 @@ them to 0.492 lines per cycle.
      - registered pulse, a response slot of bank *b* for destination 8 is
        free
 
+Prefetcher
+~~~~~~~~~~
+
+The prefetcher (``cl2_prefetch``, built with ``HAS_PREFETCH``) watches the
+demand misses of each core and requests the lines that a stride or a stream
+of that core will need next. A prefetch fills the L2 only. It installs with
+no L1 holder, gets no response and is never retried. Each core has its own
+training queue, region table and line generator, and each bank has its own
+pick stage, recent-issue filter and request queue, whose head goes to the
+crossbar as source 9.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``ctl_init_done``
+     - in
+     - 1
+     - nothing is trained, queued or offered while low
+   * - ``ctl_pf_enable``
+     - in
+     - 8
+     - per core
+   * - ``ctl_pf_degree``
+     - in
+     - 8 x 3
+     - lines per window, 1 to 7 (0 counts as 1)
+   * - ``ctl_pf_distance``
+     - in
+     - 8 x 4
+     - strides from the miss to the first line of a window, 1 to 15 (0
+       counts as 1)
+   * - ``ctl_pf_threshold``
+     - in
+     - 6
+     - a bank is offered prefetches only while its MSHR count is below this,
+       as seen the cycle before
+   * - ``bank_miss_valid``, ``_core``, ``_line``
+     - in
+     - BANKS x (1, 3, 38)
+     - demand miss of a core, a pulse from P4
+   * - ``bank_mshr_used``
+     - in
+     - BANKS x 6
+     - MSHRs in use, registered in the bank
+   * - ``pf_req_valid``
+     - out
+     - BANKS
+     - head for bank *b* offered
+   * - ``pf_req_opcode``
+     - out
+     - BANKS x 3
+     - ``CL2_BOP_PREFETCH``
+   * - ``pf_req_addr``
+     - out
+     - BANKS x 44
+     - line-aligned physical address
+   * - ``pf_req_core``
+     - out
+     - BANKS x 3
+     - core whose misses trained the prefetch, for its partition mask
+   * - ``xbar_pf_grant``
+     - in
+     - BANKS
+     - registered grant, seen in P0 as ``xbar_req_grant``
+
+Training
+^^^^^^^^
+
+A stride is a constant distance in lines between consecutive misses of one
+core inside one 4 KiB page (64 lines), from -63 to 63. A stream is a stride
+of one line up or down. We train on misses only, one page per region entry:
+
+- Misses of a core enter its training queue of four, in bank order when
+  several arrive in one cycle. The queue gives one miss per cycle to the
+  table and drops misses that do not fit. A core issues at most one request
+  per cycle, so the queue overflows only in bursts.
+- Each core has four region entries, each holding a page number, the offset
+  of the last miss, the stride, a 2-bit confidence and the cover (strides past
+  the last miss that earlier windows already requested). A miss to a page
+  with no entry takes the lowest invalid entry, else the least recently used
+  one, with stride and confidence 0. It requests nothing.
+- A miss at the same offset as the last one changes nothing.
+- While an entry holds a stream with a confidence of at least 1, a miss up
+  to four lines ahead in its direction advances it, and a miss up to three
+  lines behind is a late miss of the stream and is ignored. Misses of a
+  stream reach the banks out of order, and this window absorbs that.
+- A miss at the entry's stride from the last one also advances the entry.
+  An advance moves the last offset to the miss, adds one to the confidence
+  (saturating at 3) and lowers the cover by the strides advanced (one, or
+  the lines moved in a stream), not below 0.
+- Any other miss makes its distance the new stride, with confidence 0 and
+  cover 0.
+
+An advance triggers a window when the entry holds a stream, which is after
+three misses in sequence, or when the confidence reaches 2, which is after
+four misses at equal distance. Misses that arrive together in an order other
+than their address order can therefore keep a stream from training, until
+its misses arrive one at a time.
+
+The window of a trigger is the lines at *k* strides past the miss for *k*
+from the distance to distance + degree - 1. Steps up to the cover are
+skipped, because an earlier window requested them, and the cover then
+becomes distance + degree - 1. A window ends at the page boundary, so a
+prefetch never leaves the 4 KiB page of the miss that triggered it. We stop
+there because the next physical page of a core's data is unknown.
+
+For example, with distance 2 and degree 3, misses at offsets 4, 7 and 10
+train a stride of 3, the miss at 13 requests 19, 22 and 25, and a miss at 16
+requests 28 only. A stream of misses at 4, 5 and 6 requests 8, 9 and 10, and
+a miss at 7 then requests 11.
+
+Degree and distance are read when a window is computed. A change while the
+core is training affects the windows from then on.
+
+Generation and issue
+^^^^^^^^^^^^^^^^^^^^
+
+A window becomes a job of the core's generator: first line, stride and line
+count. A job that continues a queued job of the same page and stride, as the
+windows of a steady stride do, is added to it. Otherwise the job takes the
+second of two slots, or is dropped when both are busy. The generator offers
+one line per cycle, from its oldest job, to the bank of that line.
+
+Each bank picks one offered line per cycle, round-robin over the cores. The
+picked line is dropped when it is among the last eight lines queued for the
+bank (the recent-issue filter) or when the bank's queue of two is full.
+Otherwise it is queued and enters the filter. A line that leaves the
+generator is never offered again, so nothing is retried and a full queue
+never holds up another bank.
+
+The head of a bank's queue is offered while ``ctl_init_done`` is high and
+``bank_mshr_used`` was below ``ctl_pf_threshold`` in the cycle before. The
+comparison is registered so that ``pf_req_valid`` leaves flops, as the
+adapters' heads do. A threshold of 0 offers nothing. The head stays in place
+until it is granted, and a grant removes it, so the next head is offered the
+cycle after, as in the core port adapter. With an idle queue the first line
+of a window is offered nine cycles after the miss pulse.
+
+Disabling a core clears its queue, table and jobs at once. Lines already
+queued toward the banks, at most two per bank, are still offered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - storage
+     - instances
+     - size
+   * - training queue
+     - per core
+     - 4 x 38 bits
+   * - region table
+     - per core
+     - 4 x (page 32, last 6, stride 7, confidence 2, cover 5, valid) and an
+       LRU order
+   * - job slots
+     - per core
+     - 2 x (page 32, line 6, stride 7, count 5, follow line 7, bank 2)
+   * - recent-issue filter
+     - per bank
+     - 8 x 38 bits
+   * - request queue
+     - per bank
+     - 2 x (line 38, core 3)
+
+Crossbar and bank
+^^^^^^^^^^^^^^^^^
+
+We want the crossbar to grant source 9 only when no other source has an
+eligible head for the bank. A prefetch granted in a rotation takes a request
+slot from a waiting demand request, and the loaded-hit budget counts no
+prefetches. Prefetches lose nothing by waiting, because their queue drops
+new lines rather than holding them back.
+
+The banks must raise ``bank_miss_valid`` once for each core request that
+misses the tags, at its first P4 and not on replays, with the requesting
+core. Prefetch and I/O operations are not reported. Source 9 needs a free
+MSHR to be eligible and no response slot.
+
+Because only misses train, the demand accesses of a stream that its windows
+cover hit and train nothing, and the stream has to train again after its
+last prefetched line. A bank that also reports the first demand hit on a line
+installed by a prefetch, on the same port, keeps such a stream trained with
+no change to the prefetcher.
+
 Performance events
 ~~~~~~~~~~~~~~~~~~
 
 Each bank drives ``bank_perf_event`` with one pulse per ``CL2_PEV_*`` event
 and cycle. The counter block counts them, the requests of each core and the
 AR and AW handshakes of each memory port.
+
+Error log
+~~~~~~~~~
+
+``cl2_errlog`` takes the three error ports of every bank and the error report
+of each AXI master, up to ``BANKS`` x 3 + 2 events per cycle.
+
+- A tally counts the events of each counter kind straight from the input
+  registers of the sources and registers the counts, their total and the
+  total less one. The counters add the registered counts one cycle later,
+  so the 32-bit adds start from flops.
+- In parallel the inputs are registered, and the decode picks the event to
+  log, lowest bank first, then lowest type, then lowest port with the AXI
+  master last.
+- ``ERR_OVERFLOW`` adds the total, or the total less one when the log takes
+  an event in that cycle.
+
+An event with type 0, 6 or 7 is not an error event. It is neither counted nor
+logged and sets no interrupt bit.
+
+Maintenance sequencer
+~~~~~~~~~~~~~~~~~~~~~
+
+``cl2_maint`` holds the maintenance registers and one ``cl2_maint_walk`` per
+bank. A walk unit drives its bank's ``mnt_req_*`` from registers and has two
+jobs:
+
+- A single operation is loaded into the offer register of its bank when
+  ``MNT_CMD`` is written. The bank of a by-address operation comes from
+  ``cl2_bank_of`` of ``MNT_ADDR``, and its ``mnt_req_set`` is ``cl2_set_of``
+  of the line with way 0. A by-way operation takes bank, set and way from
+  ``MNT_ROW`` and sends line 0.
+- A flush loads row 0 (set 0, way 0) with ``CL2_MOP_CLEAN_INV_WAY`` into
+  every bank at once. In the cycle a row is taken the next one is loaded, so
+  a bank that takes every cycle gets one operation per cycle. The walk never
+  waits for completions.
+
+Each walk unit counts the operations taken and not yet done, and the
+operations done during the flush. ``bank_mnt_done`` carries no tag, so only
+numbers are kept and a bank may finish operations in any order.
+``FLUSH_PROGRESS`` is the sum over banks of the done count without its four
+low bits, registered. The flush ends in the cycle in which no bank has an
+offer or an outstanding operation. That cycle clears ``MNT_STATUS.FLUSH``,
+sets the interrupt bit and loads the last progress value. A single operation
+ends with the first ``bank_mnt_done`` of its bank.
+
+Commands are refused in the setup phase of the write. Nothing else can start
+an operation, so a command not refused finds the sequencer idle in its access
+phase.
+
+The bank must meet the following for the sequencer and the guarantees of the
+Maintenance section in the interface document:
+
+- ``bank_mnt_take`` is high only while ``mnt_req_valid`` is high. The offer
+  does not change until it is taken.
+- Every taken operation gives exactly one ``bank_mnt_done``, at the earliest
+  in the cycle after ``bank_mnt_take``. ``bank_mnt_status`` is valid with it.
+  Operations of the bank's scrubber give no ``bank_mnt_done``.
+- ``bank_mnt_done`` follows the last snoop response of the operation and the
+  last W beat of its memory write, if it has one.
+- A by-way operation also waits for every victim entry of its set that was
+  allocated before it was taken to send its last W beat. A line evicted just
+  ahead of the walk therefore reaches its AXI port before the flush ends.
+- An operation on a line that has an active MSHR waits in that line's chain
+  like a request.
+- A line brought back into a way after the walk has passed it is not
+  cleaned again.
+
+Performance counters
+~~~~~~~~~~~~~~~~~~~~
+
+``cl2_perf`` keeps 76 counter slots: bank *b* event *e* at 16\ *b* + *e*,
+core *c* at 64 + *c*, and AXI port *p* reads and writes at 72 + 2\ *p* and
+73 + 2\ *p*. Only the slots of the build have flops. Each counter has an
+event register, a 32-bit low half, a carry register and a 16-bit high half.
+The event is counted into the low half one cycle after it arrives, and the
+carry out of the low half is added to the high half one cycle later. The
+longest add is therefore a 32-bit increment from flops.
+
+The count of a cycle is the high half plus the pending carry, joined to the
+low half, and that is what a read returns. A low-half read registers the high
+half plus carry of its slot in a snapshot register with the slot number, and
+a high-half read of the same slot as the next read returns the snapshot. A
+write to either half drops the slot's event of that cycle, and a write to the
+high half also drops a pending carry, so the written value is kept exactly.
+FREEZE gates the counting, and pending carries still move, which leaves the
+counts unchanged.
+
+The event inputs must be one-cycle pulses from registers. A bank pulses each
+``CL2_PEV_*`` bit at most once per cycle, and hit and miss count requests of
+the cores and the I/O port at their first pass through P4, not replays.
 
 Budgets
 -------
@@ -1204,10 +1599,23 @@ replayed later.
        slots, ``bank_req_open`` and ``bank_src_ok``
    * - pipeline
      - ``cl2_bank_pipe``
-     - P0 to P4, way predictor, P4 decision, tag initialization
+     - P0 to P4 stage registers, tag initialization, early read, data array
+       command, tag, directory and pLRU write rows, outcomes to the tables
    * - rows
      - ``cl2_bank_rows``
-     - tag, directory and pLRU arrays with row forwarding
+     - tag, directory and pLRU arrays with row forwarding (instances
+       ``u_tag_ram``, ``u_dir_ram`` and ``u_plru_ram`` under ``u_pipe.u_rows``)
+   * - match
+     - ``cl2_bank_match``
+     - P3 tag compare, address match against MSHRs and victim entries, victim
+       choice, P4 pins, chain and victim-entry state
+   * - request decision
+     - ``cl2_bank_decide``
+     - P4 outcome of a request and its directory entry
+   * - SRSP handling
+     - ``cl2_bank_srsp``
+     - P3 write decision and P4 outcome of snoop responses, WriteBacks and
+       Evicts, held WbAcks
    * - pLRU
      - ``cl2_plru``
      - masked tree walk and touch update
@@ -1249,19 +1657,19 @@ issued in the cycle an install writes the tag array.
      - work
    * - P0
      - payload mux (crossbar, MSHR read port, writeback slot read port), MSHR
-       and tracker allocation, tag, directory and pLRU read, way predictor
-       read
+       and tracker allocation, tag, directory and pLRU read (with the MRU way)
    * - P1
      - an install reads half 0 of its line buffer
    * - P2
      - rows in the read registers with forwarded rows applied, an install
-       reads half 1
+       reads half 1, set match against MSHRs, early read of the predicted way
+       registered
    * - P3
      - tag compare, address match against MSHRs and victim entries, AR
-       launch, early read of the predicted way
+       launch, victim choice, data array command registered
    * - P4
-     - decision, tag, directory and pLRU writes, data array command, table
-       updates, response scheduling
+     - decision, tag, directory and pLRU writes, data array access with the
+       write data, table updates, response scheduling
 
 At P4 a request is decided in this order:
 
@@ -1280,13 +1688,20 @@ At P4 a request is decided in this order:
 4. A hit on a way pinned by another MSHR (a way chosen as a victim, or
    reserved by a miss in flight) waits for a way.
 5. A hit is granted from the data array (or with UpgradeAck), or sets up its
-   snoops, pins its way and parks. After the snoops the MSHR replays and
-   decides again from the directory.
-6. A miss chooses its victim (an invalid way first, then pLRU over the
-   partition mask minus pinned ways). A valid victim takes a victim entry, is
-   read from the data array in the same P4 slot and is back-invalidated. With
-   no way or no victim entry the miss waits for a way and is woken by any pin
-   release in the set, any victim retirement or a mask write.
+   snoops, pins its way and parks. A snooping hit still reads the array in
+   its P4 slot, and the line goes into the MSHR's line buffer B.
+6. A miss takes the victim chosen at P3 (an invalid way first, then pLRU
+   over the partition mask minus pinned ways). A valid victim takes a victim
+   entry, is read from the data array in the same P4 slot and is
+   back-invalidated. With no way or no victim entry the miss waits for a way
+   and is woken by any pin release in the set, any victim retirement or a
+   mask write.
+
+The victim choice at P3 counts a pin released at P4 in the same cycle as
+still held, and the way that a request at P4 in the same set may pin as
+taken. A miss that found no way at P3 while P4 sees a free one replays at
+once instead of waiting, and a mask write while the request is at P3 or P4
+wakes it.
 
 A ReadShared merges onto the chain tail while that MSHR is a ReadShared
 miss with its way pinned that has not sent a grant, installed, had a fill
@@ -1311,8 +1726,29 @@ bank reserves a slot when it is picked, so the snoop response that releases
 the WbAck brings its own slot.
 
 Line buffer A takes the R beats of fills. Line buffer B takes WriteBack data
-merged into an MSHR that has not installed. Array reads do not go into a line
-buffer in this release. Their read ports are
-shared by installs (P1 and P2) and sends (two and three cycles after P4), and
-the arbiter does not issue an install on the line buffer of a send issued
-three to seven cycles earlier.
+merged into an MSHR that has not installed, and the line of a snooping hit.
+It is written a full line per cycle. Their read ports are shared by installs
+(P1 and P2) and sends (two and three cycles after P4), and the arbiter does
+not issue an install on the line buffer of a send issued three to seven
+cycles earlier.
+
+A snooping hit completes in one of two ways:
+
+- The snoop response that closes its last outstanding snoop and brings the
+  owner's data, for a ReadShared or ReadUnique, answers the requester at its
+  own P4 through the forward path. The data goes to the core from the
+  writeback slot in the next two cycles, the array takes it in the P4 write
+  slot, the directory takes the owner's change and the requester's grant
+  together, and the MSHR retires. This needs a free response slot for the
+  requester and a free data port in those two cycles, and no fill forward
+  starting in the same cycle.
+- Otherwise the response writes its data into the array and into line buffer
+  B, and when the snoops are over the MSHR is picked as a send. It then
+  decides again from the directory like a replay and answers from line
+  buffer B without reading the array.
+
+The array read of a snooping hit lands in line buffer B three or four cycles
+after its P4. An SRSP message with data is retried at P3 if that write falls
+in its own P4 slot, or if a capture of its line is still to come, so line
+buffer B never takes two writes in a cycle and never loses newer data to an
+older capture.

@@ -65,8 +65,10 @@ of the last ``make test`` run.
      - Writes use the cycles between read windows. Requests and completions
        share read windows, and queued requests per source are bounded.
      - ``bank.loaded_hit`` (one bank, read hits with Evicts and store hits
-       with WriteBacks): worst 62 cycles (reads) and 63 (stores), pass. The top-level test with the
-       I/O port is not written, because the I/O port is not built.
+       with WriteBacks): worst 62 cycles (reads) and 63 (stores), pass.
+       ``top.loaded_hit`` (eight cores, read hits with Evicts on bank 0):
+       worst 54 cycles, pass. The I/O port is not part of the load, because
+       it is not built.
    * - DR-06
      - A word with a double-bit error is merged by an AMO, a partial I/O
        write or the scrubber and written back with fresh check bits, so later
@@ -108,8 +110,10 @@ of the last ``make test`` run.
      - The dirty bit lives in the directory entry. SRAM timing is one access
        per cycle with a read register a cycle later. Line buffers hold one
        row per beat.
-     - ``bank.loaded_hit`` bandwidth figure (one bank): pass. The four-bank
-       throughput test and ``make synth`` have not run.
+     - ``bank.loaded_hit`` bandwidth figure (one bank): pass.
+       ``top.throughput`` (four banks, the L1s keep the lines): 91.7%, pass.
+       ``top.throughput_evict`` (an Evict after every grant): 73.9%, known
+       failure. ``make synth`` has not run.
    * - DR-11
      - Victim entries held until the write response carry 0.09 lines per
        cycle per bank against the 0.25 that a dirty streaming miss needs.
@@ -140,7 +144,9 @@ of the last ``make test`` run.
      - The P4 read goes into the MSHR line buffer and the completion sends
        from there. The throughput test prints the snooped fraction.
      - Not met yet. A snooped hit replays to read the array after its snoop.
-       The four-bank throughput test is not written.
+       ``top.throughput`` prints the snooped fraction, 0% in its stream.
+       ``top.snooped_hit``: 32 cycles from request to first beat with a clean
+       snoop answer, 34 with data (no target).
    * - PR-01
      - A request hits a way that an older miss, one or two cycles ahead in the
        pipeline, has just chosen as its victim. The request is granted while
@@ -189,8 +195,8 @@ of the last ``make test`` run.
      - Three REQ credits, and requests get three of every four read windows
        when completions wait, which gives 25 x 8/3 + 12 = 79 cycles plus
        maintenance slots.
-     - ``bank.loaded_hit``: pass at one bank. The four-bank throughput test
-       is not written.
+     - ``bank.loaded_hit``: pass at one bank. ``top.throughput``: 91.7%,
+       pass.
    * - SR-01
      - While the specification was written: two cores each hold both of
        their response slots with requests waiting for the other core's
@@ -211,3 +217,20 @@ of the last ``make test`` run.
        held, every SRSP message of that core reserves a slot when it is
        picked.
      - ``top.random_lean`` (seed 21): pass after the fix.
+   * - MC-01
+     - Counterexample 1 of the protocol model: two sharers of A, core 0 sends
+       CleanUnique while core 1 evicts, and the bank lists core 0 as owner
+       while its UpgradeAck is in flight and its L1 is still in S.
+     - none (a fault of the model's inclusion check)
+     - The inclusion check accepts an owner in S whose UpgradeAck is in
+       flight (protocol rule 13).
+     - ``top.model_cex_1`` (core 1's Evict swept over 16 cycles in both fill
+       orders, arrays compared with the L1s after every upgrade): pass.
+   * - MC-02
+     - Counterexample 2 of the pipeline model without row forwarding: a
+       ReadShared one read window behind the snoop completion that makes
+       core 2 the owner decides on the old row and snoops core 1.
+     - coherence violation
+     - None needed. Directory row forwarding is part of the architecture.
+     - ``top.model_cex_2`` (core 0's request swept from 19 cycles before to
+       13 cycles after core 2's first beat): pass.

@@ -9,6 +9,9 @@ rtl/bank/cl2_data_array.v
 rtl/bank/cl2_plru.v
 rtl/bank/cl2_bank_arb.v
 rtl/bank/cl2_bank_rows.v
+rtl/bank/cl2_bank_match.v
+rtl/bank/cl2_bank_decide.v
+rtl/bank/cl2_bank_srsp.v
 rtl/bank/cl2_bank_pipe.v
 rtl/bank/cl2_mshr.v
 rtl/bank/cl2_ctrack.v
@@ -30,6 +33,10 @@ rtl/port/cl2_req_arb.v
 rtl/port/cl2_xbar.v
 rtl/mem/cl2_axi_master.v
 rtl/ctl/cl2_regs.v
+rtl/ctl/cl2_errlog.v
+rtl/ctl/cl2_perf.v
+rtl/ctl/cl2_maint_walk.v
+rtl/ctl/cl2_maint.v
 rtl/io/cl2_io_decerr.v
 rtl/io/cl2_io_decode.v
 rtl/io/cl2_io_step.v
@@ -37,4 +44,8 @@ rtl/io/cl2_io_age.v
 rtl/io/cl2_io_rd.v
 rtl/io/cl2_io_wr.v
 rtl/io/cl2_io_port.v
+rtl/pf/cl2_pf_train.v
+rtl/pf/cl2_pf_gen.v
+rtl/pf/cl2_pf_issue.v
+rtl/pf/cl2_prefetch.v
 rtl/top/cl2_top.v

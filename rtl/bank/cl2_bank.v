@@ -2,7 +2,6 @@
 module cl2_bank #(
     parameter integer BANKS = 4,
     parameter integer SETS = 512,
-    parameter integer BANK_ID = 0,
     parameter integer HAS_ECC = 1,
     /* verilator lint_off UNUSEDPARAM */
     parameter integer HAS_ATOMICS = 1  // every AMO is answered UNSUPP until the AMO unit is built
@@ -10,6 +9,7 @@ module cl2_bank #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire [1:0] cfg_bank_id,  // tie-off, the bank number
 
     // REQUEST
     output wire        bank_req_open,
@@ -100,8 +100,10 @@ module cl2_bank #(
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
   /* verilator lint_off UNUSEDSIGNAL */  // the bank hash ignores bank bits above the bank count
+  /* verilator lint_off VARHIDDEN */  // the same functions in the units, seen when inlined
   `include "cl2_defs.vh"
   `include "cl2_geom.vh"
+  /* verilator lint_on VARHIDDEN */
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
@@ -117,7 +119,7 @@ module cl2_bank #(
   wire [CL2_REQ_OP_W-1:0] pipe_p0_opcode;
   wire [CL2_SRC_W-1:0] pipe_p0_src;
   wire [CL2_TXN_W-1:0] pipe_p0_txn;
-  wire pipe_p3_early_resv;
+  wire pipe_p2_early_resv;
   wire pipe_p3_ar;
   wire [CL2_MSHR_W-1:0] pipe_p3_ar_mshr;
   wire [CL2_LA_W-1:0] pipe_p3_ar_line;
@@ -203,12 +205,27 @@ module cl2_bank #(
   wire pipe_lb_rsel;
   wire [CL2_MSHR_W:0] pipe_lb_raddr;
   wire pipe_lbb_we;
-  wire [CL2_MSHR_W:0] pipe_lbb_waddr;
-  wire [CL2_BEAT_W-1:0] pipe_lbb_wdata;
-  wire pipe_dat_valid;
-  wire pipe_dat_write;
-  wire [CL2_SET_W-1:0] pipe_dat_set;
-  wire [CL2_WAY_W-1:0] pipe_dat_way;
+  wire [CL2_MSHR_W-1:0] pipe_lbb_waddr;
+  wire [CL2_LINE_W-1:0] pipe_lbb_wdata;
+  wire pipe_p4_lbhit;
+  wire pipe_p4_sfwd;
+  wire [CL2_MSHR_W-1:0] pipe_p4_sfwd_idx;
+  wire [CL2_RSP_OP_W-1:0] pipe_p4_sfwd_opcode;
+  wire pipe_p4_snp_finish;
+  wire pipe_p4_rspd_ecc;
+  wire pipe_cap_ecc_v;
+  wire pipe_cap_ecc_uncorr;
+  wire [CL2_SYNDROME_W-1:0] pipe_cap_ecc_syndrome;
+  wire [CL2_LA_W-1:0] pipe_cap_ecc_line;
+  wire mshr_rd_lbhit;
+  wire [CL2_REQ_OP_W-1:0] mshr_sfwd_opcode;
+  wire mshr_sfwd_ok;
+  wire [CL2_RSP_OP_W-1:0] mshr_fwd_opcode;
+  wire snp_last;
+  wire pipe_dcmd_valid;
+  wire pipe_dcmd_write;
+  wire [CL2_SET_W-1:0] pipe_dcmd_set;
+  wire [CL2_WAY_W-1:0] pipe_dcmd_way;
   wire [CL2_LINE_W-1:0] pipe_dat_wdata;
   /* verilator lint_off UNUSEDSIGNAL */
   wire pipe_waypred_hit;  // observed by the testbench and the bound checkers
@@ -380,12 +397,12 @@ module cl2_bank #(
 
   // PIPELINE
   cl2_bank_pipe #(
-      .BANKS  (BANKS),
-      .SETS   (SETS),
-      .BANK_ID(BANK_ID)
+      .BANKS(BANKS),
+      .SETS (SETS)
   ) u_pipe (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .cfg_bank_id          (cfg_bank_id),
       .pipe_init_done       (init_done),
       .xbar_req_valid       (xbar_req_valid),
       .xbar_req_src         (xbar_req_src),
@@ -449,7 +466,7 @@ module cl2_bank #(
       .ctl_part_mask        (ctl_part_mask),
       .ctl_mask_write       (ctl_mask_write),
       .rsp_early_ok         (rsp_early_ok),
-      .pipe_p3_early_resv   (pipe_p3_early_resv),
+      .pipe_p2_early_resv   (pipe_p2_early_resv),
       .pipe_p3_ar           (pipe_p3_ar),
       .pipe_p3_ar_mshr      (pipe_p3_ar_mshr),
       .pipe_p3_ar_line      (pipe_p3_ar_line),
@@ -480,6 +497,11 @@ module cl2_bank #(
       .mshr_join_ok         (mshr_join_ok),
       .mshr_rd_vsrc         (mshr_rd_vsrc),
       .mshr_rd_victim       (mshr_rd_victim),
+      .mshr_rd_lbhit        (mshr_rd_lbhit),
+      .mshr_src_flat        (mshr_src_flat),
+      .mshr_sfwd_opcode     (mshr_sfwd_opcode),
+      .mshr_sfwd_ok         (mshr_sfwd_ok),
+      .snp_last             (snp_last),
       .vic_takeable         (vic_takeable),
       .vic_take_data        (vic_take_data),
       .pipe_p4_wait_take    (pipe_p4_wait_take),
@@ -503,6 +525,7 @@ module cl2_bank #(
       .pipe_p4_snp_close    (pipe_p4_snp_close),
       .pipe_p4_snp_unsend   (pipe_p4_snp_unsend),
       .pipe_p4_snp_close_idx(pipe_p4_snp_close_idx),
+      .pipe_p4_snp_finish   (pipe_p4_snp_finish),
       .pipe_p4_vic_alloc    (pipe_p4_vic_alloc),
       .pipe_p4_vic_idx      (pipe_p4_vic_idx),
       .pipe_p4_vic_line     (pipe_p4_vic_line),
@@ -518,6 +541,7 @@ module cl2_bank #(
       .pipe_p4_rspd_lb      (pipe_p4_rspd_lb),
       .pipe_p4_rspd_lbsel   (pipe_p4_rspd_lbsel),
       .pipe_p4_rspd_err     (pipe_p4_rspd_err),
+      .pipe_p4_rspd_ecc     (pipe_p4_rspd_ecc),
       .pipe_p4_rsp_opcode   (pipe_p4_rsp_opcode),
       .pipe_p4_rsp_txn      (pipe_p4_rsp_txn),
       .pipe_p4_rsp_ctag     (pipe_p4_rsp_ctag),
@@ -536,10 +560,22 @@ module cl2_bank #(
       .pipe_lbb_we          (pipe_lbb_we),
       .pipe_lbb_waddr       (pipe_lbb_waddr),
       .pipe_lbb_wdata       (pipe_lbb_wdata),
-      .pipe_dat_valid       (pipe_dat_valid),
-      .pipe_dat_write       (pipe_dat_write),
-      .pipe_dat_set         (pipe_dat_set),
-      .pipe_dat_way         (pipe_dat_way),
+      .pipe_p4_lbhit        (pipe_p4_lbhit),
+      .pipe_p4_sfwd         (pipe_p4_sfwd),
+      .pipe_p4_sfwd_idx     (pipe_p4_sfwd_idx),
+      .pipe_p4_sfwd_opcode  (pipe_p4_sfwd_opcode),
+      .dat_rd_line          (dat_rd_line),
+      .dat_rd_corrected     (dat_rd_corrected),
+      .dat_rd_uncorrectable (dat_rd_uncorrectable),
+      .dat_rd_syndrome      (dat_rd_syndrome),
+      .pipe_cap_ecc_v       (pipe_cap_ecc_v),
+      .pipe_cap_ecc_uncorr  (pipe_cap_ecc_uncorr),
+      .pipe_cap_ecc_syndrome(pipe_cap_ecc_syndrome),
+      .pipe_cap_ecc_line    (pipe_cap_ecc_line),
+      .pipe_dcmd_valid      (pipe_dcmd_valid),
+      .pipe_dcmd_write      (pipe_dcmd_write),
+      .pipe_dcmd_set        (pipe_dcmd_set),
+      .pipe_dcmd_way        (pipe_dcmd_way),
       .pipe_dat_wdata       (pipe_dat_wdata),
       .pipe_waypred_hit     (pipe_waypred_hit),
       .pipe_waypred_miss    (pipe_waypred_miss),
@@ -580,6 +616,7 @@ module cl2_bank #(
       .mshr_rd_dir          (mshr_rd_dir),
       .mshr_rd_vsrc         (mshr_rd_vsrc),
       .mshr_rd_victim       (mshr_rd_victim),
+      .mshr_rd_lbhit        (mshr_rd_lbhit),
       .mshr_want_replay     (mshr_want_replay),
       .mshr_want_send       (mshr_want_send),
       .mshr_want_install    (mshr_want_install),
@@ -620,6 +657,7 @@ module cl2_bank #(
       .pipe_p4_core         (pipe_p4_core),
       .pipe_p4_join         (pipe_p4_join),
       .pipe_p4_join_mshr    (pipe_p4_join_mshr),
+      .pipe_p4_lbhit        (pipe_p4_lbhit),
       .mshr_join_ok         (mshr_join_ok),
       .snp_done_v           (snp_done_v),
       .snp_done_idx         (snp_done_idx),
@@ -661,7 +699,14 @@ module cl2_bank #(
       .mshr_fwd_txn         (mshr_fwd_txn),
       .mshr_fwd_tracker     (mshr_fwd_tracker),
       .mshr_fwd_crit        (mshr_fwd_crit),
-      .mshr_fwd_line        (mshr_fwd_line)
+      .mshr_fwd_line        (mshr_fwd_line),
+      .mshr_fwd_opcode      (mshr_fwd_opcode),
+      .pipe_p4_sfwd_idx     (pipe_p4_sfwd_idx),
+      .mshr_sfwd_opcode     (mshr_sfwd_opcode),
+      .mshr_sfwd_ok         (mshr_sfwd_ok),
+      .pipe_p4_sfwd         (pipe_p4_sfwd),
+      .pipe_p4_sfwd_opcode  (pipe_p4_sfwd_opcode),
+      .pipe_p4_sfwd_data    (wb_p4_data)
   );
 
   // COMPLETION TRACKER
@@ -694,12 +739,12 @@ module cl2_bank #(
 
   // SNOOP ENGINE
   cl2_snoop #(
-      .BANKS  (BANKS),
-      .SETS   (SETS),
-      .BANK_ID(BANK_ID)
+      .BANKS(BANKS),
+      .SETS (SETS)
   ) u_snoop (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .cfg_bank_id          (cfg_bank_id),
       .pipe_p4_snp_new      (pipe_p4_snp_new),
       .pipe_p4_snp_idx      (pipe_p4_snp_idx),
       .pipe_p4_snp_targets  (pipe_p4_snp_targets),
@@ -708,7 +753,9 @@ module cl2_bank #(
       .pipe_p4_snp_close    (pipe_p4_snp_close),
       .pipe_p4_snp_unsend   (pipe_p4_snp_unsend),
       .pipe_p4_snp_close_idx(pipe_p4_snp_close_idx),
+      .pipe_p4_snp_finish   (pipe_p4_snp_finish),
       .pipe_p4_core         (pipe_p4_core),
+      .snp_last             (snp_last),
       .snp_done_v           (snp_done_v),
       .snp_done_idx         (snp_done_idx),
       .snp_query_line       (snp_query_line),
@@ -807,13 +854,13 @@ module cl2_bank #(
 
   // RESPONSE OUTPUT
   cl2_bank_rsp #(
-      .BANKS  (BANKS),
-      .SETS   (SETS),
-      .BANK_ID(BANK_ID)
+      .BANKS(BANKS),
+      .SETS (SETS)
   ) u_rsp (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .pipe_p3_early_resv  (pipe_p3_early_resv),
+      .cfg_bank_id         (cfg_bank_id),
+      .pipe_p2_early_resv  (pipe_p2_early_resv),
       .pipe_waypred_miss   (pipe_waypred_miss),
       .rsp_early_ok        (rsp_early_ok),
       .mshr_fwd_resv       (mshr_fwd_resv),
@@ -824,6 +871,7 @@ module cl2_bank #(
       .pipe_p4_rspd_lb     (pipe_p4_rspd_lb),
       .pipe_p4_rspd_lbsel  (pipe_p4_rspd_lbsel),
       .pipe_p4_rspd_err    (pipe_p4_rspd_err),
+      .pipe_p4_rspd_ecc    (pipe_p4_rspd_ecc),
       .pipe_p4_rsp_opcode  (pipe_p4_rsp_opcode),
       .pipe_p4_rsp_txn     (pipe_p4_rsp_txn),
       .pipe_p4_rsp_ctag    (pipe_p4_rsp_ctag),
@@ -840,6 +888,7 @@ module cl2_bank #(
       .mshr_fwd_txn        (mshr_fwd_txn),
       .mshr_fwd_tracker    (mshr_fwd_tracker),
       .mshr_fwd_crit       (mshr_fwd_crit),
+      .mshr_fwd_opcode     (mshr_fwd_opcode),
       .dat_rd_valid        (dat_rd_valid),
       .dat_rd_line         (dat_rd_line),
       .dat_rd_corrected    (dat_rd_corrected),
@@ -879,10 +928,10 @@ module cl2_bank #(
   ) u_data (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .pipe_dat_valid      (pipe_dat_valid),
-      .pipe_dat_write      (pipe_dat_write),
-      .pipe_dat_set        (pipe_dat_set),
-      .pipe_dat_way        (pipe_dat_way),
+      .pipe_dcmd_valid     (pipe_dcmd_valid),
+      .pipe_dcmd_write     (pipe_dcmd_write),
+      .pipe_dcmd_set       (pipe_dcmd_set),
+      .pipe_dcmd_way       (pipe_dcmd_way),
       .pipe_dat_wdata      (pipe_dat_wdata),
       .dat_rd_valid        (dat_rd_valid),
       .dat_rd_line         (dat_rd_line),
@@ -910,18 +959,60 @@ module cl2_bank #(
       .wdata(mshr_lba_wdata)
   );
 
-  // LINE BUFFER B, MERGED WRITEBACK DATA
+  // LINE BUFFER B, MERGED AND SNOOPED LINES
+  // Written a full line at a time, one row per MSHR in two halves, and read
+  // a half at a time. The half of a read is kept until its data is out.
+  wire lbb_re = lbb_re_pipe || lbb_re_rsp;
+  wire [CL2_MSHR_W:0] lbb_raddr = lbb_re_pipe ? pipe_lb_raddr : rsp_lb_raddr;
+  wire [CL2_BEAT_W-1:0] lbb_lo_rdata;
+  wire [CL2_BEAT_W-1:0] lbb_hi_rdata;
+  reg lbb_re_q;
+  reg lbb_half_q1;
+  reg lbb_half_q2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lbb_re_q <= 1'b0;
+    end else begin
+      lbb_re_q <= lbb_re;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lbb_re) begin
+      lbb_half_q1 <= lbb_raddr[0];
+    end
+    if (lbb_re_q) begin
+      lbb_half_q2 <= lbb_half_q1;
+    end
+  end
+
+  assign lbb_rdata = lbb_half_q2 ? lbb_hi_rdata : lbb_lo_rdata;
+
   cl2_ram_1r1w #(
-      .DEPTH(CL2_MSHRS * 2),
+      .DEPTH(CL2_MSHRS),
       .WIDTH(CL2_BEAT_W)
-  ) u_lbb (
+  ) u_lbb_lo (
       .clk  (clk),
-      .re   (lbb_re_pipe || lbb_re_rsp),
-      .raddr(lbb_re_pipe ? pipe_lb_raddr : rsp_lb_raddr),
-      .rdata(lbb_rdata),
+      .re   (lbb_re),
+      .raddr(lbb_raddr[CL2_MSHR_W:1]),
+      .rdata(lbb_lo_rdata),
       .we   (pipe_lbb_we),
       .waddr(pipe_lbb_waddr),
-      .wdata(pipe_lbb_wdata)
+      .wdata(pipe_lbb_wdata[CL2_BEAT_W-1:0])
+  );
+
+  cl2_ram_1r1w #(
+      .DEPTH(CL2_MSHRS),
+      .WIDTH(CL2_BEAT_W)
+  ) u_lbb_hi (
+      .clk  (clk),
+      .re   (lbb_re),
+      .raddr(lbb_raddr[CL2_MSHR_W:1]),
+      .rdata(lbb_hi_rdata),
+      .we   (pipe_lbb_we),
+      .waddr(pipe_lbb_waddr),
+      .wdata(pipe_lbb_wdata[CL2_LINE_W-1:CL2_BEAT_W])
   );
 
   // ERROR EVENTS
@@ -931,7 +1022,7 @@ module cl2_bank #(
     if (!rst_n) begin
       bank_err_valid <= 1'b0;
     end else begin
-      bank_err_valid <= mshr_fill_err || rsp_ecc_v || vic_ecc_v || pipe_proto_err;
+      bank_err_valid <= mshr_fill_err || rsp_ecc_v || vic_ecc_v || pipe_cap_ecc_v || pipe_proto_err;
     end
   end
 
@@ -948,6 +1039,10 @@ module cl2_bank #(
       bank_err_type     <= vic_ecc_uncorr ? CL2_ERR_ECC_UNCORR : CL2_ERR_ECC_CORR;
       bank_err_line     <= vic_ecc_line;
       bank_err_syndrome <= vic_ecc_syndrome;
+    end else if (pipe_cap_ecc_v) begin
+      bank_err_type     <= pipe_cap_ecc_uncorr ? CL2_ERR_ECC_UNCORR : CL2_ERR_ECC_CORR;
+      bank_err_line     <= pipe_cap_ecc_line;
+      bank_err_syndrome <= pipe_cap_ecc_syndrome;
     end else begin
       bank_err_type     <= CL2_ERR_PROTOCOL;
       bank_err_line     <= pipe_proto_err_line;

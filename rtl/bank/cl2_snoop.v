@@ -1,11 +1,11 @@
 // Snoop engine, one table entry per MSHR and per victim entry.
 module cl2_snoop #(
-    parameter integer BANKS   = 4,
-    parameter integer SETS    = 512,
-    parameter integer BANK_ID = 0
+    parameter integer BANKS = 4,
+    parameter integer SETS  = 512
 ) (
     clk,
     rst_n,
+    cfg_bank_id,
     pipe_p4_snp_new,
     pipe_p4_snp_idx,
     pipe_p4_snp_targets,
@@ -14,7 +14,9 @@ module cl2_snoop #(
     pipe_p4_snp_close,
     pipe_p4_snp_unsend,
     pipe_p4_snp_close_idx,
+    pipe_p4_snp_finish,
     pipe_p4_core,
+    snp_last,
     snp_done_v,
     snp_done_idx,
     snp_query_line,
@@ -39,6 +41,7 @@ module cl2_snoop #(
   // PORTS
   input wire clk;
   input wire rst_n;
+  input wire [CL2_BANK_ID_W-1:0] cfg_bank_id;
 
   // NEW SNOOP SET AND RESPONSES FROM P4
   input wire pipe_p4_snp_new;
@@ -49,7 +52,9 @@ module cl2_snoop #(
   input wire pipe_p4_snp_close;
   input wire pipe_p4_snp_unsend;
   input wire [CL2_STAG_IDX_W-1:0] pipe_p4_snp_close_idx;
+  input wire pipe_p4_snp_finish;  // the closing response completes the entry at P4
   input wire [CL2_CORE_W-1:0] pipe_p4_core;
+  output wire snp_last;  // the entry at the close index waits for this core only
 
   // COMPLETION
   output wire snp_done_v;
@@ -74,7 +79,6 @@ module cl2_snoop #(
   localparam integer ENTRIES = CL2_MSHRS + CL2_VICTIMS;
   localparam integer LAST_ENTRY_I = ENTRIES - 1;
   localparam [CL2_STAG_IDX_W-1:0] LAST_ENTRY = LAST_ENTRY_I[CL2_STAG_IDX_W-1:0];
-  localparam [CL2_BANK_ID_W-1:0] MY_BANK = BANK_ID[CL2_BANK_ID_W-1:0];
 
   // TABLE
   reg     [       ENTRIES-1:0] valid_q;
@@ -178,7 +182,7 @@ module cl2_snoop #(
   assign bank_snp_core   = out_core_q;
   assign bank_snp_opcode = out_opcode_q;
   assign bank_snp_addr   = out_line_q;
-  assign bank_snp_stag   = {MY_BANK, out_idx_q};
+  assign bank_snp_stag   = {cfg_bank_id, out_idx_q};
 
   // COMPLETION PICK
   reg [       ENTRIES-1:0] finished;
@@ -205,6 +209,12 @@ module cl2_snoop #(
   wire [CL2_NCORE-1:0] core_bit = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << pipe_p4_core;
   wire [CL2_NCORE-1:0] send_bit = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << send_core;
 
+  // LAST RESPONSE AT P4
+  wire [CL2_NCORE-1:0] close_left = (pending_q[pipe_p4_snp_close_idx] |
+      outst_q[pipe_p4_snp_close_idx]) & ~core_bit;
+
+  assign snp_last = valid_q[pipe_p4_snp_close_idx] && (close_left == {CL2_NCORE{1'b0}});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= {ENTRIES{1'b0}};
@@ -212,6 +222,9 @@ module cl2_snoop #(
     end else begin
       if (done_v) begin
         valid_q[done_idx] <= 1'b0;
+      end
+      if (pipe_p4_snp_close && pipe_p4_snp_finish) begin
+        valid_q[pipe_p4_snp_close_idx] <= 1'b0;
       end
       if (pipe_p4_snp_new) begin
         valid_q[pipe_p4_snp_idx] <= 1'b1;
