@@ -463,7 +463,8 @@ package cl2_feat_tests_pkg;
         fail($sformatf("%s: ERR_INFO syndrome %h, expected %h", what, regs.info[15:8], syndrome[7:0]));
       if (kind > LOG_ECC_UNCORR && regs.info[15:8] != 0) fail($sformatf("%s: syndrome %h on a bus error", what, regs.info[15:8]));
       if (regs.info[17:16] != 2'(geom.bank_of(la)))
-        fail($sformatf("%s: ERR_INFO bank %0d, line is in bank %0d", what, regs.info[17:16], geom.bank_of(la)));
+        fail($sformatf("%s: ERR_INFO %h gives bank %0d, line is in bank %0d", what, regs.info, regs.info[17:16],
+                       geom.bank_of(la)));
       if (regs.addr != {la, 6'b0}) fail($sformatf("%s: ERR_ADDR %h, expected %h", what, regs.addr, {la, 6'b0}));
     endtask
 
@@ -2208,7 +2209,7 @@ package cl2_feat_tests_pkg;
     endtask
 
     // Starts a flush and follows FLUSH_PROGRESS to the end
-    task automatic run_flush(string what, input int limit = 400000);
+    task automatic run_flush(string what, input int limit = 200000);
       bit [31:0] value, progress;
       bit [31:0] last = 0;
       longint start = env.cycle;
