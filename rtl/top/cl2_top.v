@@ -127,7 +127,10 @@ module cl2_top #(
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, each unit uses a few
+  /* verilator lint_off UNUSEDSIGNAL */  // the geometry functions each use one field
   `include "cl2_defs.vh"
+  `include "cl2_geom.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
   // CONSTANTS
@@ -149,6 +152,10 @@ module cl2_top #(
   localparam integer STRB_W = CL2_BEAT_W / 8;
   localparam integer ID_W = CL2_AXI_ID_W;
   localparam integer BEAT_W = CL2_BEAT_W;
+  localparam integer ERR_PORTS = 3;  // error ports per bank
+  localparam integer PF_DEGREE_W = 3;
+  localparam integer PF_DISTANCE_W = 4;
+  localparam integer USED_W = CL2_MSHR_W + 1;  // MSHR count and threshold
 
   // CLOCK, RESET, INTERRUPT
   input wire clk;
@@ -291,6 +298,11 @@ module cl2_top #(
   wire ctl_init_done;
   wire [MASK_W-1:0] ctl_part_mask;
   wire ctl_mask_write;
+  wire [CL2_SCRUB_INTERVAL_W-1:0] ctl_scrub_interval;
+  wire [N-1:0] ctl_pf_enable;
+  wire [N*PF_DEGREE_W-1:0] ctl_pf_degree;
+  wire [N*PF_DISTANCE_W-1:0] ctl_pf_distance;
+  wire [USED_W-1:0] ctl_pf_threshold;
 
   // ADAPTERS TO CROSSBAR
   wire [N*BANKS-1:0] adp_req_valid;
@@ -390,10 +402,27 @@ module cl2_top #(
 
   // BANKS TO REGISTERS
   wire [BANKS-1:0] bank_init_done;
-  wire [BANKS-1:0] bank_err_valid;
-  wire [BANKS*CL2_ERR_TYPE_W-1:0] bank_err_type;
-  wire [BANKS*CL2_LA_W-1:0] bank_err_line;
-  wire [BANKS*CL2_SYNDROME_W-1:0] bank_err_syndrome;
+  wire [BANKS*ERR_PORTS-1:0] err_port_valid;
+  wire [BANKS*ERR_PORTS*CL2_ERR_TYPE_W-1:0] err_port_type;
+  wire [BANKS*ERR_PORTS*CL2_LA_W-1:0] err_port_line;
+  wire [BANKS*ERR_PORTS*CL2_SYNDROME_W-1:0] err_port_syndrome;
+  wire [BANKS-1:0] bank_scrub_pass;
+  wire [BANKS*CL2_PEV_N-1:0] bank_perf_event;
+
+  // MAINTENANCE PORTS
+  wire [BANKS-1:0] mnt_req_valid;
+  wire [BANKS*CL2_MOP_W-1:0] mnt_req_op;
+  wire [BANKS*CL2_LA_W-1:0] mnt_req_line;
+  wire [BANKS*CL2_SET_W-1:0] mnt_req_set;
+  wire [BANKS*CL2_WAY_W-1:0] mnt_req_way;
+  wire [BANKS-1:0] bank_mnt_take;
+  wire [BANKS-1:0] bank_mnt_done;
+  wire [BANKS*CL2_STATUS_W-1:0] bank_mnt_status;
+
+  // COUNTED EVENTS
+  reg [N-1:0] top_req_event;
+  reg [P-1:0] top_ar_event;
+  reg [P-1:0] top_aw_event;
 
   genvar gc;
   genvar gb;
@@ -563,83 +592,107 @@ module cl2_top #(
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
       localparam [CL2_BANK_ID_W-1:0] BANK_NUMBER = gb;
 
+      /* verilator lint_off UNUSEDSIGNAL */  // prefetcher inputs, not wired yet
+      wire bank_miss_valid_unused;
+      wire [CL2_CORE_W-1:0] bank_miss_core_unused;
+      wire [CL2_LA_W-1:0] bank_miss_line_unused;
+      wire [CL2_MSHR_W:0] bank_mshr_used_unused;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       cl2_bank #(
           .BANKS      (BANKS),
           .SETS       (SETS),
           .HAS_ECC    (HAS_ECC),
           .HAS_ATOMICS(HAS_ATOMICS)
       ) u_bank (
-          .clk              (clk),
-          .rst_n            (sys_rst_n),
-          .cfg_bank_id      (BANK_NUMBER),
-          .bank_req_open    (bank_req_open[gb]),
-          .bank_src_ok      (bank_src_ok[gb*NSRC+:NSRC]),
-          .xbar_req_valid   (xbar_req_valid[gb]),
-          .xbar_req_src     (xbar_req_src[gb*CL2_SRC_W+:CL2_SRC_W]),
-          .xbar_req_opcode  (xbar_req_opcode[gb*CL2_REQ_OP_W+:CL2_REQ_OP_W]),
-          .xbar_req_addr    (xbar_req_addr[gb*CL2_PA_W+:CL2_PA_W]),
-          .xbar_req_txn     (xbar_req_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
-          .xbar_req_amo_op  (xbar_req_amo_op[gb*CL2_AMO_OP_W+:CL2_AMO_OP_W]),
-          .xbar_req_amo_size(xbar_req_amo_size[gb]),
-          .xbar_req_amo_data(xbar_req_amo_data[gb*CL2_AMO_W+:CL2_AMO_W]),
-          .bank_rspd_valid  (bank_rspd_valid[gb]),
-          .bank_rspd_dest   (bank_rspd_dest[gb*CL2_SRC_W+:CL2_SRC_W]),
-          .bank_rspd_opcode (bank_rspd_opcode[gb*CL2_RSP_OP_W+:CL2_RSP_OP_W]),
-          .bank_rspd_status (bank_rspd_status[gb*CL2_STATUS_W+:CL2_STATUS_W]),
-          .bank_rspd_txn    (bank_rspd_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
-          .bank_rspd_ctag   (bank_rspd_ctag[gb*CL2_CTAG_W+:CL2_CTAG_W]),
-          .bank_rspd_half   (bank_rspd_half[gb]),
-          .bank_rspd_last   (bank_rspd_last[gb]),
-          .bank_rspd_data   (bank_rspd_data[gb*BEAT_W+:BEAT_W]),
-          .bank_rspc_valid  (bank_rspc_valid[gb]),
-          .bank_rspc_dest   (bank_rspc_dest[gb*CL2_SRC_W+:CL2_SRC_W]),
-          .bank_rspc_opcode (bank_rspc_opcode[gb*CL2_RSP_OP_W+:CL2_RSP_OP_W]),
-          .bank_rspc_status (bank_rspc_status[gb*CL2_STATUS_W+:CL2_STATUS_W]),
-          .bank_rspc_txn    (bank_rspc_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
-          .bank_rspc_ctag   (bank_rspc_ctag[gb*CL2_CTAG_W+:CL2_CTAG_W]),
-          .xbar_rsp_free    (xbar_rsp_free[gb*NSRC+:NSRC]),
-          .bank_snp_valid   (bank_snp_valid[gb]),
-          .bank_snp_core    (bank_snp_core[gb*CL2_CORE_W+:CL2_CORE_W]),
-          .bank_snp_opcode  (bank_snp_opcode[gb*CL2_SNP_OP_W+:CL2_SNP_OP_W]),
-          .bank_snp_addr    (bank_snp_addr[gb*CL2_LA_W+:CL2_LA_W]),
-          .bank_snp_stag    (bank_snp_stag[gb*CL2_STAG_W+:CL2_STAG_W]),
-          .xbar_snp_ready   (xbar_snp_ready[gb*N+:N]),
-          .bank_srsp_ready  (bank_srsp_ready[gb*N+:N]),
-          .xbar_srsp_valid  (xbar_srsp_valid[gb]),
-          .xbar_srsp_core   (xbar_srsp_core[gb*CL2_CORE_W+:CL2_CORE_W]),
-          .xbar_srsp_opcode (xbar_srsp_opcode[gb*CL2_SRSP_OP_W+:CL2_SRSP_OP_W]),
-          .xbar_srsp_addr   (xbar_srsp_addr[gb*CL2_LA_W+:CL2_LA_W]),
-          .xbar_srsp_stag   (xbar_srsp_stag[gb*CL2_STAG_W+:CL2_STAG_W]),
-          .xbar_srsp_txn    (xbar_srsp_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
-          .xbar_srsp_last   (xbar_srsp_last[gb]),
-          .xbar_srsp_data   (xbar_srsp_data[gb*BEAT_W+:BEAT_W]),
-          .xbar_ack_valid   (xbar_ack_valid[gb*N+:N]),
-          .xbar_ack_tracker (xbar_ack_tracker[gb*N*CL2_TRACKER_W+:N*CL2_TRACKER_W]),
-          .bank_ar_valid    (bank_ar_valid[gb]),
-          .bank_ar_line     (bank_ar_line[gb*CL2_LA_W+:CL2_LA_W]),
-          .bank_ar_half     (bank_ar_half[gb]),
-          .bank_ar_mshr     (bank_ar_mshr[gb*CL2_MSHR_W+:CL2_MSHR_W]),
-          .axm_ar_ready     (axm_ar_ready[gb]),
-          .axm_r_valid      (axm_r_valid[gb]),
-          .axm_r_mshr       (axm_r_mshr[gb*CL2_MSHR_W+:CL2_MSHR_W]),
-          .axm_r_half       (axm_r_half[gb]),
-          .axm_r_last       (axm_r_last[gb]),
-          .axm_r_err        (axm_r_err[gb]),
-          .axm_r_data       (axm_r_data[gb*BEAT_W+:BEAT_W]),
-          .bank_aw_valid    (bank_aw_valid[gb]),
-          .bank_aw_line     (bank_aw_line[gb*CL2_LA_W+:CL2_LA_W]),
-          .axm_aw_ready     (axm_aw_ready[gb]),
-          .bank_w_valid     (bank_w_valid[gb]),
-          .bank_w_data      (bank_w_data[gb*BEAT_W+:BEAT_W]),
-          .bank_w_last      (bank_w_last[gb]),
-          .axm_w_ready      (axm_w_ready[gb]),
-          .ctl_part_mask    (ctl_part_mask),
-          .ctl_mask_write   (ctl_mask_write),
-          .bank_init_done   (bank_init_done[gb]),
-          .bank_err_valid   (bank_err_valid[gb]),
-          .bank_err_type    (bank_err_type[gb*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W]),
-          .bank_err_line    (bank_err_line[gb*CL2_LA_W+:CL2_LA_W]),
-          .bank_err_syndrome(bank_err_syndrome[gb*CL2_SYNDROME_W+:CL2_SYNDROME_W])
+          .clk               (clk),
+          .rst_n             (sys_rst_n),
+          .cfg_bank_id       (BANK_NUMBER),
+          .bank_req_open     (bank_req_open[gb]),
+          .bank_src_ok       (bank_src_ok[gb*NSRC+:NSRC]),
+          .xbar_req_valid    (xbar_req_valid[gb]),
+          .xbar_req_src      (xbar_req_src[gb*CL2_SRC_W+:CL2_SRC_W]),
+          .xbar_req_opcode   ({1'b0, xbar_req_opcode[gb*CL2_REQ_OP_W+:CL2_REQ_OP_W]}),
+          .xbar_req_addr     (xbar_req_addr[gb*CL2_PA_W+:CL2_PA_W]),
+          .xbar_req_txn      (xbar_req_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
+          .xbar_req_amo_op   (xbar_req_amo_op[gb*CL2_AMO_OP_W+:CL2_AMO_OP_W]),
+          .xbar_req_amo_size (xbar_req_amo_size[gb]),
+          .xbar_req_amo_data (xbar_req_amo_data[gb*CL2_AMO_W+:CL2_AMO_W]),
+          .xbar_req_wdata    ({CL2_LINE_W{1'b0}}),
+          .xbar_req_wstrb    ({CL2_STRB_W{1'b0}}),
+          .bank_rspd_valid   (bank_rspd_valid[gb]),
+          .bank_rspd_dest    (bank_rspd_dest[gb*CL2_SRC_W+:CL2_SRC_W]),
+          .bank_rspd_opcode  (bank_rspd_opcode[gb*CL2_RSP_OP_W+:CL2_RSP_OP_W]),
+          .bank_rspd_status  (bank_rspd_status[gb*CL2_STATUS_W+:CL2_STATUS_W]),
+          .bank_rspd_txn     (bank_rspd_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
+          .bank_rspd_ctag    (bank_rspd_ctag[gb*CL2_CTAG_W+:CL2_CTAG_W]),
+          .bank_rspd_half    (bank_rspd_half[gb]),
+          .bank_rspd_last    (bank_rspd_last[gb]),
+          .bank_rspd_data    (bank_rspd_data[gb*BEAT_W+:BEAT_W]),
+          .bank_rspc_valid   (bank_rspc_valid[gb]),
+          .bank_rspc_dest    (bank_rspc_dest[gb*CL2_SRC_W+:CL2_SRC_W]),
+          .bank_rspc_opcode  (bank_rspc_opcode[gb*CL2_RSP_OP_W+:CL2_RSP_OP_W]),
+          .bank_rspc_status  (bank_rspc_status[gb*CL2_STATUS_W+:CL2_STATUS_W]),
+          .bank_rspc_txn     (bank_rspc_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
+          .bank_rspc_ctag    (bank_rspc_ctag[gb*CL2_CTAG_W+:CL2_CTAG_W]),
+          .xbar_rsp_free     (xbar_rsp_free[gb*NSRC+:NSRC]),
+          .bank_snp_valid    (bank_snp_valid[gb]),
+          .bank_snp_core     (bank_snp_core[gb*CL2_CORE_W+:CL2_CORE_W]),
+          .bank_snp_opcode   (bank_snp_opcode[gb*CL2_SNP_OP_W+:CL2_SNP_OP_W]),
+          .bank_snp_addr     (bank_snp_addr[gb*CL2_LA_W+:CL2_LA_W]),
+          .bank_snp_stag     (bank_snp_stag[gb*CL2_STAG_W+:CL2_STAG_W]),
+          .xbar_snp_ready    (xbar_snp_ready[gb*N+:N]),
+          .bank_srsp_ready   (bank_srsp_ready[gb*N+:N]),
+          .xbar_srsp_valid   (xbar_srsp_valid[gb]),
+          .xbar_srsp_core    (xbar_srsp_core[gb*CL2_CORE_W+:CL2_CORE_W]),
+          .xbar_srsp_opcode  (xbar_srsp_opcode[gb*CL2_SRSP_OP_W+:CL2_SRSP_OP_W]),
+          .xbar_srsp_addr    (xbar_srsp_addr[gb*CL2_LA_W+:CL2_LA_W]),
+          .xbar_srsp_stag    (xbar_srsp_stag[gb*CL2_STAG_W+:CL2_STAG_W]),
+          .xbar_srsp_txn     (xbar_srsp_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
+          .xbar_srsp_last    (xbar_srsp_last[gb]),
+          .xbar_srsp_data    (xbar_srsp_data[gb*BEAT_W+:BEAT_W]),
+          .xbar_ack_valid    (xbar_ack_valid[gb*N+:N]),
+          .xbar_ack_tracker  (xbar_ack_tracker[gb*N*CL2_TRACKER_W+:N*CL2_TRACKER_W]),
+          .bank_ar_valid     (bank_ar_valid[gb]),
+          .bank_ar_line      (bank_ar_line[gb*CL2_LA_W+:CL2_LA_W]),
+          .bank_ar_half      (bank_ar_half[gb]),
+          .bank_ar_mshr      (bank_ar_mshr[gb*CL2_MSHR_W+:CL2_MSHR_W]),
+          .axm_ar_ready      (axm_ar_ready[gb]),
+          .axm_r_valid       (axm_r_valid[gb]),
+          .axm_r_mshr        (axm_r_mshr[gb*CL2_MSHR_W+:CL2_MSHR_W]),
+          .axm_r_half        (axm_r_half[gb]),
+          .axm_r_last        (axm_r_last[gb]),
+          .axm_r_err         (axm_r_err[gb]),
+          .axm_r_data        (axm_r_data[gb*BEAT_W+:BEAT_W]),
+          .bank_aw_valid     (bank_aw_valid[gb]),
+          .bank_aw_line      (bank_aw_line[gb*CL2_LA_W+:CL2_LA_W]),
+          .axm_aw_ready      (axm_aw_ready[gb]),
+          .bank_w_valid      (bank_w_valid[gb]),
+          .bank_w_data       (bank_w_data[gb*BEAT_W+:BEAT_W]),
+          .bank_w_last       (bank_w_last[gb]),
+          .axm_w_ready       (axm_w_ready[gb]),
+          .ctl_part_mask     (ctl_part_mask),
+          .ctl_mask_write    (ctl_mask_write),
+          .ctl_scrub_interval(ctl_scrub_interval),
+          .bank_init_done    (bank_init_done[gb]),
+          .bank_err_valid    (err_port_valid[gb*ERR_PORTS+:ERR_PORTS]),
+          .bank_err_type     (err_port_type[gb*ERR_PORTS*CL2_ERR_TYPE_W+:ERR_PORTS*CL2_ERR_TYPE_W]),
+          .bank_err_line     (err_port_line[gb*ERR_PORTS*CL2_LA_W+:ERR_PORTS*CL2_LA_W]),
+          .bank_err_syndrome (err_port_syndrome[gb*ERR_PORTS*CL2_SYNDROME_W+:ERR_PORTS*CL2_SYNDROME_W]),
+          .bank_scrub_pass   (bank_scrub_pass[gb]),
+          .bank_perf_event   (bank_perf_event[gb*CL2_PEV_N+:CL2_PEV_N]),
+          .mnt_req_valid     (mnt_req_valid[gb]),
+          .mnt_req_op        (mnt_req_op[gb*CL2_MOP_W+:CL2_MOP_W]),
+          .mnt_req_line      (mnt_req_line[gb*CL2_LA_W+:CL2_LA_W]),
+          .mnt_req_set       (mnt_req_set[gb*CL2_SET_W+:CL2_SET_W]),
+          .mnt_req_way       (mnt_req_way[gb*CL2_WAY_W+:CL2_WAY_W]),
+          .bank_mnt_take     (bank_mnt_take[gb]),
+          .bank_mnt_done     (bank_mnt_done[gb]),
+          .bank_mnt_status   (bank_mnt_status[gb*CL2_STATUS_W+:CL2_STATUS_W]),
+          .bank_miss_valid   (bank_miss_valid_unused),
+          .bank_miss_core    (bank_miss_core_unused),
+          .bank_miss_line    (bank_miss_line_unused),
+          .bank_mshr_used    (bank_mshr_used_unused)
       );
     end
   endgenerate
@@ -752,6 +805,25 @@ module cl2_top #(
     end
   endgenerate
 
+  /* verilator lint_off UNUSEDSIGNAL */  // prefetcher registers, not wired yet
+  wire unused_outputs = &{1'b0, ctl_pf_enable, ctl_pf_degree, ctl_pf_distance, ctl_pf_threshold};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // COUNTED EVENTS
+  // Registered here, so the counters see pulses from flops. A core sends at
+  // most one request per cycle, each with a credit.
+  always @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      top_req_event <= {N{1'b0}};
+      top_ar_event  <= {P{1'b0}};
+      top_aw_event  <= {P{1'b0}};
+    end else begin
+      top_req_event <= core_req_valid;
+      top_ar_event  <= mem_axi_arvalid & mem_axi_arready;
+      top_aw_event  <= mem_axi_awvalid & mem_axi_awready;
+    end
+  end
+
   // REGISTER BLOCK
   cl2_regs #(
       .BANKS       (BANKS),
@@ -762,30 +834,48 @@ module cl2_top #(
       .HAS_ECC     (HAS_ECC),
       .HAS_COUNTERS(HAS_COUNTERS)
   ) u_regs (
-      .clk              (clk),
-      .rst_n            (sys_rst_n),
-      .apb_psel         (apb_psel),
-      .apb_penable      (apb_penable),
-      .apb_pwrite       (apb_pwrite),
-      .apb_paddr        (apb_paddr),
-      .apb_pwdata       (apb_pwdata),
-      .apb_pstrb        (apb_pstrb),
-      .apb_pprot        (apb_pprot),
-      .apb_prdata       (apb_prdata),
-      .apb_pready       (apb_pready),
-      .apb_pslverr      (apb_pslverr),
-      .irq              (irq),
-      .ctl_part_mask    (ctl_part_mask),
-      .ctl_mask_write   (ctl_mask_write),
-      .ctl_init_done    (ctl_init_done),
-      .bank_init_done   (bank_init_done),
-      .bank_err_valid   (bank_err_valid),
-      .bank_err_type    (bank_err_type),
-      .bank_err_line    (bank_err_line),
-      .bank_err_syndrome(bank_err_syndrome),
-      .axm_err_valid    (axm_err_valid),
-      .axm_err_line     (axm_err_line),
-      .axm_err_bank     (axm_err_bank)
+      .clk               (clk),
+      .rst_n             (sys_rst_n),
+      .apb_psel          (apb_psel),
+      .apb_penable       (apb_penable),
+      .apb_pwrite        (apb_pwrite),
+      .apb_paddr         (apb_paddr),
+      .apb_pwdata        (apb_pwdata),
+      .apb_pstrb         (apb_pstrb),
+      .apb_pprot         (apb_pprot),
+      .apb_prdata        (apb_prdata),
+      .apb_pready        (apb_pready),
+      .apb_pslverr       (apb_pslverr),
+      .irq               (irq),
+      .ctl_part_mask     (ctl_part_mask),
+      .ctl_mask_write    (ctl_mask_write),
+      .ctl_init_done     (ctl_init_done),
+      .ctl_scrub_interval(ctl_scrub_interval),
+      .ctl_pf_enable     (ctl_pf_enable),
+      .ctl_pf_degree     (ctl_pf_degree),
+      .ctl_pf_distance   (ctl_pf_distance),
+      .ctl_pf_threshold  (ctl_pf_threshold),
+      .bank_init_done    (bank_init_done),
+      .bank_err_valid    (err_port_valid),
+      .bank_err_type     (err_port_type),
+      .bank_err_line     (err_port_line),
+      .bank_err_syndrome (err_port_syndrome),
+      .axm_err_valid     (axm_err_valid),
+      .axm_err_line      (axm_err_line),
+      .axm_err_bank      (axm_err_bank),
+      .bank_scrub_pass   (bank_scrub_pass),
+      .bank_perf_event   (bank_perf_event),
+      .adp_req_event     (top_req_event),
+      .axm_ar_event      (top_ar_event),
+      .axm_aw_event      (top_aw_event),
+      .mnt_req_valid     (mnt_req_valid),
+      .mnt_req_op        (mnt_req_op),
+      .mnt_req_line      (mnt_req_line),
+      .mnt_req_set       (mnt_req_set),
+      .mnt_req_way       (mnt_req_way),
+      .bank_mnt_take     (bank_mnt_take),
+      .bank_mnt_done     (bank_mnt_done),
+      .bank_mnt_status   (bank_mnt_status)
   );
 
   // I/O PORT
