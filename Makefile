@@ -5,7 +5,7 @@ BUILD       := build
 TOP         := cl2_top
 FILELIST    := rtl/cl2.f
 NPROC       := $(shell nproc 2>/dev/null || echo 2)
-MUTANT_JOBS := $(shell expr $(NPROC) / 2 + 1)
+MUTANT_JOBS := $(NPROC)
 
 # Shipped builds: the default build and every option left out
 BUILD_DEFAULT := -GBANKS=4 -GSETS=512

@@ -11,6 +11,7 @@ that test fails. A build failure is reported as such and is no kill.
 import argparse
 import concurrent.futures
 import hashlib
+import os
 import pathlib
 import re
 import shutil
@@ -146,7 +147,7 @@ def draw(args):
     print(f"{len(picks)} rows added to {TABLE.relative_to(ROOT)}")
 
 
-def run_one(row):
+def run_one(row, jobs):
     work = ROOT / "build" / "mutants" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     for part in ("rtl", "dv", "scripts"):
@@ -165,7 +166,7 @@ def run_one(row):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     result = subprocess.run(
-        [sys.executable, "scripts/run_tests.py", "--jobs", "2",
+        [sys.executable, "scripts/run_tests.py", "--jobs", str(jobs),
          "--filter", row["test"], row["bench"]],
         cwd=work, capture_output=True, text=True)
     output = result.stdout
@@ -185,8 +186,19 @@ def run(args):
     if not rows:
         print("no mutant rows enabled")
         return 1
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(run_one, rows))
+    # Every copy shares one compiler cache, so the parts of a build that a
+    # mutant leaves alone are compiled once.
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    workers = min(args.jobs, len(rows))
+    jobs = max(1, args.jobs // workers)
+    # largest testbenches first, so that no long build is left to the end
+    order = sorted(rows, key=lambda row: -sum(
+        path.stat().st_size for path in (ROOT / row["bench"]).iterdir()
+        if path.is_file()))
+    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
+        done = dict(zip((row["id"] for row in order),
+                        pool.map(lambda row: run_one(row, jobs), order)))
+    results = [done[row["id"]] for row in rows]
     bad = 0
     for (ident, state, _), row in zip(results, rows):
         waived = row["ci"] == "waived"

@@ -6,15 +6,19 @@ import concurrent.futures
 import os
 import pathlib
 import shlex
+import shutil
 import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SIM_FLAGS = [
-    "--binary", "--timing", "--assert", "-j", "0",
+    "--binary", "--timing", "--assert",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
 ]
+# The generated model is compiled without optimization. That builds about
+# three times faster, and the slower simulation still adds only seconds.
+MAKE_FLAGS = ["OPT_FAST=-O0"]
 
 
 def read_lines(path):
@@ -49,12 +53,29 @@ def bench_name(bench):
     return str(bench.relative_to(ROOT / "dv")).replace("/", "_")
 
 
-def build(bench, variant, extra, coverage):
+def build_cost(bench):
+    return sum(path.stat().st_size for path in bench.iterdir()
+               if path.is_file())
+
+
+def compiler_cache():
+    if not shutil.which("ccache"):
+        return []
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
+    # every translation unit of a build includes the build's own PCH
+    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros")
+    return ["OBJCACHE=ccache"]
+
+
+def build(bench, variant, extra, coverage, threads):
     out = ROOT / os.environ.get("CL2_BUILD", "build/sim") / bench_name(bench) / variant
     out.mkdir(parents=True, exist_ok=True)
     top = top_module(bench)
-    cmd = ["verilator", *SIM_FLAGS, "-Mdir", str(out), "-o", f"V{top}",
-           "-f", str(bench / "sim.f"), *shlex.split(extra)]
+    cmd = ["verilator", *SIM_FLAGS, "-j", str(threads), "-Mdir", str(out),
+           "-o", f"V{top}", "-f", str(bench / "sim.f"), *shlex.split(extra)]
+    for flag in MAKE_FLAGS + compiler_cache():
+        cmd += ["-MAKEFLAGS", flag]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
     log = out / "build.log"
@@ -107,34 +128,59 @@ def main():
             jobs.append((bench, variant, variants[variant], label, plusargs,
                          expected_fail))
 
-    builds = {}
-    wanted = sorted({(job[0], job[1], job[2]) for job in jobs})
-    build_jobs = max(1, args.jobs // 4)
-    with concurrent.futures.ThreadPoolExecutor(build_jobs) as pool:
-        futures = {key: pool.submit(build, *key, args.coverage)
-                   for key in wanted}
-        for key, future in futures.items():
-            builds[key[:2]] = future.result()
-            if not builds[key[:2]][0]:
-                print(f"BUILD FAILED {bench_name(key[0])}/{key[1]}: "
-                      f"{builds[key[:2]][2].relative_to(ROOT)}")
+    # SCHEDULE
+    # Builds and runs share args.jobs slots. A test starts as soon as its
+    # build is done, ahead of any build not yet started. A build gets one
+    # slot while others wait behind it, and shares out the free slots once
+    # it is among the last.
+    wanted = sorted({(job[0], job[1], job[2]) for job in jobs},
+                    key=lambda key: (-build_cost(key[0]), key))
+    tests_of = {}
+    for job in jobs:
+        tests_of.setdefault((job[0], job[1]), []).append(job)
 
+    builds = {}
     results = []
+    ready = []
+    running = {}
+    free = args.jobs
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = []
-        for bench, variant, _, label, plusargs, expected_fail in jobs:
-            ok, binary, build_log = builds[(bench, variant)]
-            if not ok:
-                results.append((label, False, expected_fail,
-                                f"build failed, see {build_log.relative_to(ROOT)}"))
-                continue
-            log = binary.parent / f"{label}.log"
-            futures.append((label, expected_fail, log,
-                            pool.submit(run, binary, label, plusargs, log)))
-        for label, expected_fail, log, future in futures:
-            passed, detail = future.result()
-            results.append((label, passed, expected_fail,
-                            f"{detail} ({log.relative_to(ROOT)})"))
+        while wanted or ready or running:
+            while ready and free > 0:
+                bench, variant, _, label, plusargs, expected_fail = ready.pop(0)
+                binary = builds[(bench, variant)][1]
+                log = binary.parent / f"{label}.log"
+                future = pool.submit(run, binary, label, plusargs, log)
+                running[future] = ("run", label, expected_fail, log, 1)
+                free -= 1
+            while wanted and free > 0 and not ready:
+                key = wanted.pop(0)
+                threads = max(1, free // (len(wanted) + 1))
+                future = pool.submit(build, *key, args.coverage, threads)
+                running[future] = ("build", key, None, None, threads)
+                free -= threads
+
+            done, _ = concurrent.futures.wait(
+                running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, what, expected_fail, log, slots = running.pop(future)
+                free += slots
+                if kind == "run":
+                    passed, detail = future.result()
+                    results.append((what, passed, expected_fail,
+                                    f"{detail} ({log.relative_to(ROOT)})"))
+                    continue
+                builds[what[:2]] = future.result()
+                ok, _, build_log = builds[what[:2]]
+                if ok:
+                    ready += tests_of[what[:2]]
+                    continue
+                print(f"BUILD FAILED {bench_name(what[0])}/{what[1]}: "
+                      f"{build_log.relative_to(ROOT)}")
+                for job in tests_of[what[:2]]:
+                    results.append((job[3], False, job[5],
+                                    f"build failed, see "
+                                    f"{build_log.relative_to(ROOT)}"))
 
     passed = failed = known = 0
     for label, ok, expected_fail, detail in sorted(results):
