@@ -47,12 +47,19 @@ UNITS = [
     ("rtl/bank/cl2_data_array", "data_array", "dv/unit/data_array",
      "unit_data_array."),
     ("rtl/bank/cl2_amo_alu", "amo_alu", "dv/unit/amo_alu", "unit_amo_alu."),
+    ("rtl/bank/cl2_bank_rmw", "rmw", "dv/unit/rmw", "unit_rmw."),
+    ("rtl/bank/cl2_scrub", "scrub", "dv/unit/scrub", "unit_scrub."),
     ("rtl/bank/", "bank", "dv/bank", "bank.random_s4"),
     ("rtl/port/cl2_req_arb", "req_arb", "dv/unit/req_arb", "unit_req_arb."),
     ("rtl/port/", "port", "dv/unit/port", "unit_port."),
     ("rtl/mem/", "axi_master", "dv/unit/axi_master", "unit_axi_master."),
+    ("rtl/ctl/cl2_perf", "perf", "dv/unit/perf", "unit_perf."),
+    ("rtl/ctl/cl2_maint", "maint", "dv/unit/maint", "unit_maint."),
     ("rtl/ctl/", "regs", "dv/unit/regs", "unit_regs."),
-    ("rtl/io/", "io_decerr", "dv/unit/io_decerr", "unit_io_decerr."),
+    ("rtl/io/cl2_io_decerr", "io_decerr", "dv/unit/io_decerr",
+     "unit_io_decerr."),
+    ("rtl/io/", "io_port", "dv/unit/io_port", "unit_io_port."),
+    ("rtl/pf/", "prefetch", "dv/unit/prefetch", "unit_prefetch."),
     ("rtl/top/", "top", "dv/top", "top.random_b"),
 ]
 CONTROL_HINT = re.compile(r"\bif\b|==|!=|&&|\|\||\?|valid|ready|state|busy")
@@ -124,7 +131,10 @@ def unit_of(name):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    files = sorted(path for path in (ROOT / "rtl").rglob("*.v"))
+    files = sorted(path for path in (ROOT / "rtl").rglob("*.v")
+                   if not args.under or any(
+                       str(path.relative_to(ROOT)).startswith(prefix)
+                       for prefix in args.under))
     pools = candidates(files)
     half = args.count // 2
     picks = []
@@ -132,7 +142,7 @@ def draw(args):
         pool = [item for item in pools[kind]
                 if tuple(item.split(":")) not in taken]
         picks += [(kind, item) for item in shuf(pool, count, args.seed)]
-    next_id = len(rows) + 1
+    next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for kind, item in picks:
         name, number = item.split(":")
         text = (ROOT / name).read_text().splitlines()[int(number) - 1]
@@ -216,6 +226,8 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--under", action="append", default=[],
+                             help="draw only from files under this prefix")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--all", action="store_true")
     run_parser.add_argument("--jobs", type=int, default=4)
