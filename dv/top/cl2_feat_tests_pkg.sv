@@ -2204,7 +2204,10 @@ package cl2_feat_tests_pkg;
       $display("%0d commands refused after reset", refused);
       if (refused == 0) fail("no command was tried before INIT_DONE");
       // A command accepted by the loop may still run
-      do env.apb.read(REG_MNT_STATUS, value); while (value[0]);
+      do begin
+        env.apb.read(REG_MNT_STATUS, value);
+        if (env.cycle > release_cycle + 100000) fail("a command taken after INIT_DONE never ended");
+      end while (value[0]);
       env.apb.write(REG_INT_STATUS, 32'h7F);
     endtask
 
