@@ -6,9 +6,11 @@ no part in it, who worked concrete cases through it and recomputed its
 budgets. Every fault they showed is listed below with the fix that went into
 the plan. DR rows come from the first review and PR rows from the second. SR
 rows are faults that changed the architecture later, one found while the
-specification was written and one found by a top-level test. Tests are named as ``bench.test`` (``dv/bank``,
-``dv/top`` and ``dv/unit``) and run under ``make test``. The results are those
-of the last ``make test`` run.
+specification was written and one found by a top-level test. MC rows are
+counterexamples of the protocol models, each replayed by a directed test.
+Tests are named as ``bench.test`` (``dv/bank``, ``dv/top`` and ``dv/unit``)
+and run under ``make test``. The results are those of the last ``make test``
+run.
 
 .. list-table::
    :header-rows: 1

@@ -30,7 +30,8 @@ the testbenches are SystemVerilog for Verilator.
                 v                               v
              memory                          memory
 
-  I/O AXI4 slave port: cl2_io_decerr (the I/O-coherent port is not built yet)
+  I/O AXI4 slave port: cl2_io_port, request source 8 of the crossbar
+  (cl2_io_decerr when HAS_IO = 0). Prefetcher: cl2_prefetch, source 9.
 ```
 
 ## Features
@@ -39,16 +40,20 @@ the testbenches are SystemVerilog for Verilator.
 | --- | --- |
 | eight five-channel core ports with credits and link-ready levels | built |
 | bank hash, 1, 2 or 4 banks by parameter, age-ordered crossbar over the cores and the I/O port, prefetches only in request slots no other source can use | built |
-| tag and directory pipeline, 12-cycle hit, way predictor, pLRU with partition masks | built |
+| tag and directory pipeline, 12-cycle hit, way predictor in the pLRU RAM row, pLRU with partition masks, data array driven from per-sub-bank command registers | built |
 | 32 MSHRs per bank with chains and wake-ups, completion tracker, snoop engine, victim buffer, writeback slots | built |
 | secondary-miss merging of ReadShared before the first grant, victim data handed to a waiting miss | built |
+| cache-to-cache forwarding of snooped data from the writeback slot or line buffer | built |
 | data array with SECDED per 64 bits | built |
-| two AXI4 master ports with ID table, write-address hazard table, SLVERR and DECERR recovery | built |
-| APB4 register block (ID, build, partition masks, error log, interrupts) and C header `sw/cl2_regs.h` | built |
-| I/O-coherent AXI4 slave port | port built and wired to the crossbar as source 8 (`HAS_IO`), the banks do not serve I/O operations yet |
-| far atomics | ALU built and unit tested (`rtl/bank/cl2_amo_alu.v`), not wired, AMOs answer UNSUPP |
-| prefetcher | built and wired to the crossbar as source 9 (`HAS_PREFETCH`), the banks do not report misses or serve prefetches yet |
-| maintenance, flush, scrubber, performance counters | not built |
+| two AXI4 master ports with ID table, write-address hazard table, SLVERR and DECERR recovery, AR channel from a port register | built |
+| APB4 register block, error log with three event ports per bank and an overflow count, C header `sw/cl2_regs.h` | built |
+| performance counters (48 bits, snapshot reads, freeze and clear) | built and wired, checked by their unit test only |
+| I/O-coherent AXI4 slave port | port built and wired; the banks serve I/O reads, I/O writes are answered SLVERR |
+| prefetcher | built and wired, the banks serve prefetches |
+| merge path for AMOs, I/O partial writes and scrubbing (`cl2_bank_rmw`) | built and unit tested, not wired into the banks |
+| far atomics | not wired in this release, AMOs answer UNSUPP |
+| maintenance sequencer and full flush (`cl2_maint`) | built, unit tested and wired; the banks do not take maintenance operations yet |
+| ECC scrubber (`cl2_scrub`) | built and unit tested, not instantiated in the banks |
 
 The specification is in `doc/`: `interface.rst` (ports, messages, coherence,
 registers, reset), `architecture.rst` (units, pipeline, budgets),
@@ -86,7 +91,8 @@ and then runs this command.
 | `make elab` | Yosys reads the whole design (both builds) and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | applies each row of `dv/tests/cases/mutants.tsv` (deliberate test bugs) to a copy and runs its test |
 | `make model` | rumur on `model/` (outside CI, installs rumur) |
-| `make synth` | OpenROAD flow synthesis and slow-corner timing of the full design (outside CI) |
+| `make synth` | OpenROAD flow synthesis of the full design with one module per bank, slow-corner timing and a per-module cell table (outside CI) |
+| `make place` | one bank with all port logic, placed and buffered, timed with placement parasitics (outside CI) |
 | `make pnr` | the two-bank, 128 KiB-per-bank layout build (outside CI) |
 
 A single bench or test runs with `python3 scripts/run_tests.py dv/bank` or
@@ -100,11 +106,14 @@ test that measured it; every test runs under `make test`.
 | figure | target | measured | test |
 | --- | --- | --- | --- |
 | unloaded hit, request valid to first data beat | 12 | 12 (11 when the predicted way's early read is used) | `top.targets` |
-| request to ARVALID on a miss | at most 8 | 7 | `top.targets` |
-| two banks of one port missing in one cycle, first and second ARVALID | at most 8 | 7 and 8 | `top.dr13_two_bank_misses` |
+| request to ARVALID on a miss | at most 8 | printed by the test | `top.targets` |
+| two banks of one port missing in one cycle, first and second ARVALID | at most 8 | printed by the test | `top.dr13_two_bank_misses` |
 | first R beat to first core data beat (forwarded fill) | at most 3 | 3 | `top.targets` |
-| loaded hit, eight cores saturating one bank, worst | at most 96 | 62 (reads with Evicts), 63 (stores with WriteBacks), one bank without the I/O port | `bank.loaded_hit` |
-| hit bandwidth of one bank under that load | at least 90% | 92% (reads), 98% (stores) | `bank.loaded_hit` |
+| loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 54, without the I/O port | `top.loaded_hit` |
+| data-array bandwidth on uniform random hits across four banks | at least 90% | 91.7% (banks 90.8, 92.5, 93.0 and 90.5%), none snooped | `top.throughput` |
+| the same with every line evicted after its grant | at least 90% | 73.4%, listed below | `top.throughput_evict` |
+| snooped hit, request valid to first data beat, owner answering at once | none | 32 (owner without data), 34 (with data) | `top.snooped_hit` |
+| loaded hit at one bank, worst | at most 96 | 62 (reads with Evicts), 63 (stores with WriteBacks) | `bank.loaded_hit` |
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
 
 `make model` (outside CI) checks the protocol model with two cores and two
@@ -112,52 +121,65 @@ lines over its whole state space, and with three cores and two lines to a
 depth of 24 rules. The pipeline model runs to completion. States and times
 are in `doc/protocol_model.rst`.
 
+The mutant table holds 41 rows that CI runs. Rows M08 and M19 left it
+because their lines are gone. M38 (the reset value of the prefetcher's table
+valid bits) is waived: the prefetcher clears those bits in every cycle its
+core is disabled, and `PF_CTRL.ENABLE` resets to 0, so the reset value is
+overwritten before any training.
+
 ## Known issues
 
-- The I/O-coherent port is not built. The AXI slave port answers DECERR, so
-  the loaded-hit target with the I/O port and the I/O corner case (partial
-  write to a line dirty in an L1) are not measured.
-- The far-atomic ALU is not wired into the banks. Every AMO is answered with
-  AmoResult and status UNSUPP, and the corner case of an AMO to a line held
-  exclusive by a core is not run.
-- The prefetcher, maintenance operations, full flush, ECC scrubber and
-  performance counters are not built. DR-06 and the maintenance part of DR-07
-  are not covered.
+- Far atomics are not wired in this release. With `HAS_ATOMICS` = 1 every
+  AMO is still answered UNSUPP, although `BUILD` bit 9 reads 1. The
+  top-level AMO tests (`top.amo_*`, `top.ecc_amo`) are listed as known
+  failures.
+- The merge path (`cl2_bank_rmw`) and the scrubber (`cl2_scrub`) are not
+  instantiated in the banks, so `SCRUB_INTERVAL` has no effect, DR-06 is
+  covered only by `unit_rmw`, and no scrub runs at bank or top level.
+- The banks never take a maintenance operation (`bank_mnt_take` stays low),
+  so `MNT_CMD` and `FLUSH_CTRL` never finish. The maintenance and flush tests
+  (`top.mnt_*`, `top.flush_*`) are listed as known failures, and DR-07 is
+  covered for maintenance only by `unit_maint`.
+- I/O full-line and partial writes are answered SLVERR and leave the line
+  unchanged. A DECERR fill under an I/O read is answered SLVERR, because the
+  AXI master reports one error bit. The top-level I/O tests (`top.io_*`) are
+  listed as known failures, and the loaded-hit target with the I/O port and
+  the I/O corner cases are not measured.
+- A core whose ReadShared was answered ECC_ERR stays recorded as a holder
+  and is snooped later (`top.ecc_double`, seed 82, line 0x4e200), against
+  "Status codes" in `doc/interface.rst`.
+- `top.throughput_evict` gives 73.4% of the data-array bandwidth when every
+  line is evicted after its grant. The Evicts back up behind the two SRSP
+  credits, and the throughput budget counts only the REQ credit loop.
+- The performance counters and the three error ports per bank are checked
+  only by the unit tests of the register block (`unit_perf`, `unit_regs`),
+  not against the banks' events in a top-level run.
+- The prefetcher trains on demand misses only. The first demand hit on a
+  prefetched line is not reported, so a stream retrains after its last
+  prefetched line. Misses of one core arriving in one cycle are trained in
+  bank order, and with two entries per bank queue a window whose lines all
+  map to one bank loses lines after the second.
+- The I/O port keeps 16 read slots, so a read stream falls below the channel
+  rate beyond about 24 cycles of bank latency, and one-line writes that all
+  use one AWID reach only 0.083 lines per cycle because each waits for the
+  one before.
 - Only a new ReadShared merges, and only onto the chain tail. A ReadShared
   behind a chained waiter, or a replayed one, waits in the chain.
 - A dirty victim entry whose memory write has started does not hand its data
   over. The miss reads memory after the write completes.
-- A snooped hit replays to read the data array after its snoop instead of
-  reading into a line buffer at P4 (DR-14), so it costs a second read window.
-- The four-bank throughput test and the top-level loaded-hit test are not
-  written. Both figures above come from one bank.
-- ECC errors are not injected at bank or top level, and the double-bit error
-  on a dirty victim corner case is not run. Only the data array's unit test
-  injects errors.
-- Only one bank error event is reported per cycle. A second event in the
-  same cycle is lost from the log and counters.
 - In the AXI master an AR held for an outstanding write to its line also
   holds back the younger ARs of the same bank.
 - A core cannot be reset alone while the L2 runs.
 - The three-core protocol model runs to a depth of 24 rules only, because
-  the full state space takes more than five minutes.
+  the full state space takes more than five minutes. The model has no
+  messages yet for AMOs, I/O operations or maintenance.
 - Coverage and formal targets are not set up yet.
-- Timing is not met. `bash syn/synth.sh 1` (one bank and all port logic at
-  full size, slow corner, before placement) gives a worst setup slack of
-  -2416 ps, on the path from the registered hit way at P4 to the data array
-  macros' address pins (about 800 ps of logic plus unbuffered fan-out to 60
-  macros). Other failing paths: crossbar grant to the bank arbiter's response
-  slot count (-155 ps) and `mem_axi_bid` to `mem_axi_arvalid` (-254 ps).
-- `make synth` on the full 2 MiB design ran out of memory on a shared
-  machine and has not produced a report. The two-bank layout build has about
-  628,000 cells, too many to route here, and unit-by-unit layout configs are
-  not written, so `make pnr` has not run.
-- CI (`.ci/run`) took 18 minutes on an 8-core machine, longer than the ten
-  minutes aimed at. Most of it is building the top-level testbench in four
-  variants and the 30 mutant builds.
-- Counterexamples 1 and 2 of the Murphi models (`dv/tests/cases/model_cex_1.txt`
-  and `model_cex_2.txt`) have no directed test of their own. The first was a
-  fault in the model's inclusion check, the second is covered only by random
-  traffic through directory row forwarding. Counterexample 3 is
-  `bank.reserved_way_hit`.
+- Timing is not met. The placed one-bank build (`make place`, slow corner,
+  placement parasitics), run on the RTL before the data array was driven
+  from per-sub-bank command registers, gave a worst setup slack of -3526 ps
+  on the SRSP data path from a core adapter's FIFO to the bank's writeback
+  slot, and -3158 ps from P4 to the data array macros. The restructured bank
+  has not been timed after placement.
+- `make synth` on the full design with one module per bank has not
+  finished on a shared machine, and `make pnr` has not run.
 - `cl2_fifo` is a library FIFO with its own test that no unit uses yet.
