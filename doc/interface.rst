@@ -44,7 +44,9 @@ Parameters and build options
      - 0, 1
      - 1
      - With 1 the AXI slave port is I/O coherent. With 0 it answers every
-       burst with DECERR. Both are described in AXI slave behaviour.
+       burst with DECERR. Both are described in AXI slave behaviour. In this
+       release the banks serve I/O reads, and answer I/O writes with SLVERR
+       and leave the line unchanged.
    * - ``HAS_ECC``
      - 0, 1
      - 1
