@@ -5,39 +5,43 @@ The coherence protocol of a bank and the bank pipeline that reads and writes
 its state are checked with rumur before the RTL is written. There are two
 Murphi models in ``model/``:
 
-- ``cl2_protocol.m`` is the message-level protocol of one bank, its L1s and
-  memory, with every transient state.
+- ``cl2_protocol.m`` is the message-level protocol of one bank, its L1s, the
+  I/O port, maintenance and memory, with every transient state.
 - ``cl2_pipeline.m`` is the bank pipeline cycle by cycle, with its tag,
   directory, MSHR and victim tables.
 
 ``model/run.sh`` builds and runs both (``make model``). It fails when a model
-reports an error, a deadlock or a liveness failure, or does not finish. The
-rules that the models fixed are listed under `Protocol rules`_ and bind the RTL
-and the testbench alike.
+reports an error, a deadlock or a liveness failure, or does not finish its
+whole state space within five minutes. There is no depth bound. The rules that
+the models fixed are listed under `Protocol rules`_ and bind the RTL and the
+testbench alike.
 
 Message-level model
 -------------------
 
-The model has three cores, two line addresses and one bank whose cache is a
-single set of one way, so every miss to the second line evicts the first.
-Cores and addresses are scalarsets.
+The model has up to three cores, two line addresses, the I/O port, the
+maintenance sequencer and one bank whose cache is a single set of one way, so
+every miss to the second line evicts the first. Cores and addresses are
+scalarsets.
 
 The bank contains:
 
 - the tag and directory entry of the way (valid, line, L2-dirty, holder per
   core as none, sharer or owner),
-- one active MSHR per line with its requesters, merge state, line buffer and
+- one active MSHR per line with its requester, merge state, line buffer and
   the directory state it holds until install,
 - a chain per line in which requests that cannot merge wait in arrival order,
+  from the cores, the I/O port and maintenance alike,
 - a victim entry per line with the back-invalidation state of every holder,
 - the completion tracker as a count of grants without CompAck per line and
   core,
 - memory, with the write table that holds a read of a line whose write has
   not had its B response.
 
-The channels follow the ordering the design guarantees. REQ, SNP, RSP and ACK
-are unordered (one slot per core and line). SRSP is one FIFO per core, and the
-bank processes its head as the core's writeback slot without any MSHR.
+SRSP is one FIFO per core, and the bank processes its head as the core's
+writeback slot without any MSHR. Grants travel on RSP, one slot per core and
+line. The other channels are folded into the events at their ends (see `Left
+out`_).
 
 The L1s follow their obligations. A snoop is answered as soon as it arrives,
 whatever the core has outstanding. A core with a WriteBack or Evict
@@ -46,23 +50,52 @@ CleanUnique is answered with UpgradeAck, or with DataUnique when the copy was
 lost to a snoop. Every grant is followed by a CompAck. Every message that a
 state does not expect is a model error, on the L1 side and the bank side.
 
-Data is tracked relative to the last write of each line. A store makes its
-copy ``LATEST`` and every other copy of the line (L1s, messages in flight,
-data array, line buffer, victim entry, write table, memory) ``OLD``. Two
-values are enough, because a stale copy that reaches a load or a grant is
-caught as ``OLD``.
+The operations done at the bank work as follows:
+
+- **AMO** from a core in I or S. The bank snoops every holder with
+  SnpInvalidate, the requester included, takes the owner's dirty data and
+  fills on a miss. It then reads the old value, writes the new one, and sends
+  AmoResult. The line ends dirty in the L2 with no L1 copy.
+- **I/O read.** An owner is snooped with SnpShared and becomes a sharer if it
+  answers S. Sharers are not snooped. A miss fills the line into the L2. The
+  I/O port is never listed as a holder.
+- **I/O full-line write.** Every holder gets SnpInvalidate and its data is
+  discarded. A miss takes a way without reading memory. The line is written
+  dirty in the L2.
+- **I/O partial write.** Handled as a ReadUnique whose requester has no L1.
+  Every holder gets SnpInvalidate, the owner's dirty data is taken, a miss
+  fills, and the strobed bytes are merged into the line.
+- **Clean by address.** An owner is snooped with SnpShared for its data. A
+  dirty line is then written to memory and left clean in the L2, and every
+  copy stays.
+- **Invalidate by address.** The line moves to a victim entry as on an
+  eviction. Every L1 copy is back-invalidated, dirty data is written to
+  memory, and the way is left empty.
+
+AMO, I/O and maintenance operations never merge. Like ReadUnique they wait in
+the chain of their line behind the active MSHR.
+
+Data is tracked relative to the last write of each line. A store, an AMO or
+an I/O write makes its copy ``LATEST`` and every other copy of the line (L1s,
+messages in flight, data array, line buffer, victim entry, write table,
+memory) ``OLD``. Two values are enough, because a stale copy that reaches a
+load, a grant or a merge is caught as ``OLD``.
 
 The model checks:
 
 - single writer or multiple readers for every line,
 - every grant carries the latest write, and every valid L1 copy holds it,
+- every AMO, I/O read and partial write reads the latest write at the bank,
+- a clean or invalidate by address leaves memory, or the write on its way to
+  memory, holding the latest write, and an invalidate leaves no L1 copy,
 - inclusion with a matching directory entry: every L1 copy is listed in the
   tags, in an MSHR that has not installed yet, or in a victim entry that is
   still back-invalidating that core, and an L1 in E or M is listed as owner,
 - at most one owner, and no sharer beside it,
 - no deadlock (rumur's stuttering check),
-- liveness: from every state each core can finish its transaction and each
-  line can drain its MSHR, chain and victim entry.
+- liveness: from every state each core can finish its transaction, the I/O
+  port and maintenance can finish their operations, and each line can drain
+  its MSHR, chain and victim entry.
 
 Pipeline model
 --------------
@@ -97,7 +130,35 @@ every request retires.
 Left out
 --------
 
-The message-level model leaves out:
+To explore the whole state space at three cores within five minutes, the
+message-level model folds some channels into the events at their ends and
+limits how much runs at once. Each cut and what it leaves out:
+
+- A request reaches the bank as it is sent. This leaves out a request that is
+  overtaken on the way by a later request of another core. The bank sees the
+  same orders, and the sender's transient state answers snoops as the state
+  before it did.
+- A snoop reaches the L1 as it is sent. This leaves out L1 actions between
+  the two, each of which can happen before the send with the same answer.
+- The CompAck reaches the bank as the L1 takes its grant, so the tracker
+  holds snoops while the grant is in flight. This leaves out a WriteBack or
+  Evict that overtakes its own CompAck, and snoops held during the CompAck's
+  flight.
+- WbAck and AmoResult are taken by the L1 as the bank sends them.
+- At most two requesters (cores, the I/O port, maintenance) have an
+  operation outstanding at once. Two cores can therefore always run together,
+  and the two-core run without the I/O port and maintenance is not limited.
+  Three cores never have a request each in flight, so three-way merges and
+  chains of three core requests are left out.
+- The three-core run has no I/O port and no maintenance. They are checked in
+  a separate run with two cores, where any two of the four requesters run at
+  once.
+- An L1 sends an AMO only from I or S. An owner runs its atomics itself.
+- The I/O port and maintenance have one operation each outstanding. An
+  operation reaches the bank as it is issued and completes when the bank has
+  done it, without the AXI R and B channels.
+
+It also leaves out:
 
 - more than one transaction at a time per core (a core has at most one
   request, WriteBack or Evict outstanding, across both lines),
@@ -105,16 +166,9 @@ The message-level model leaves out:
   and the store follows as E to M),
 - the second SRSP credit (the FIFO holds one message ahead of the writeback
   slot, which keeps the WriteBack-before-snoop-response order),
-- ACK credits beyond one per core and line,
-- AMOs, the I/O port, prefetches, maintenance, ECC, partition masks and error
-  responses,
+- prefetches, flushes, ECC, partition masks and error responses,
 - the fill forward from R beats (a grant before install is modelled, whatever
   its data path).
-
-At three cores the model exceeds the five-minute budget, so ``run.sh`` checks
-it exhaustively at two cores and to a depth of 24 rules at three cores. The
-bounded run has no liveness check, because rumur cannot prove liveness at a
-bound.
 
 The pipeline model leaves out the data values, the way predictor and its
 early read, pLRU (an invalid way is taken first, otherwise the lowest unpinned
@@ -159,56 +213,87 @@ must follow them.
    Evict outstanding with "I, no data". A SnpShared to a core in S is a
    protocol error.
 #. A request from a core that the directory lists as a holder, other than a
-   CleanUnique from a sharer, is a protocol error and is asserted against in
-   the RTL.
+   CleanUnique or an AMO from a sharer, is a protocol error and is asserted
+   against in the RTL.
 #. The directory may list a core as owner while its UpgradeAck is still in
    flight and its L1 is in S. The testbench's inclusion check must accept this
    (see counterexample 1).
 #. P4 treats a hit on a way reserved by a miss in flight as a miss, whether or
    not that way's victim entry has already retired (see counterexample 3).
+#. A clean or invalidate by address that finds its line only in a victim
+   entry waits until that entry retires, so that dirty data has reached the
+   write table before the operation completes (see counterexample 4).
+#. A clean by address of a dirty line completes when its write enters the
+   write table, which waits for any earlier write of the line. The line stays
+   in the L2, clean, with every copy.
+#. An invalidate by address completes when the victim entry it opened
+   retires. Its way is left empty.
+#. An I/O read that misses allocates a way and fills the line, which is
+   installed clean with no holder.
+#. An I/O full-line write that misses takes a way without reading memory. It
+   still waits for a victim entry of its own line and discards that entry's
+   data.
+#. An AMO from a sharer snoops the requester with SnpInvalidate like every
+   other holder before it executes.
 
 Results
 -------
 
-From ``model/run.sh`` on the build machine, with two checking threads:
+From ``model/run.sh`` on the build machine, with three checking threads:
 
 .. list-table::
    :header-rows: 1
 
-   * - model
+   * - run
      - configuration
      - states
      - rules fired
      - time
      - result
-   * - protocol
-     - 2 cores, 2 lines, exhaustive
-     - 2,359,518
-     - 11,138,552
-     - 156 s
+   * - ``protocol_2core``
+     - 2 cores, 2 lines
+     - 206,833
+     - 715,354
+     - 9 s
      - pass
-   * - protocol
-     - 3 cores, 2 lines, depth 24
-     - 2,504,920
-     - 10,433,303
-     - 97 s
+   * - ``protocol_2core_system``
+     - 2 cores, 2 lines, I/O port and maintenance, two requesters active
+     - 3,037,497
+     - 13,844,517
+     - 245 s
      - pass
-   * - pipeline
+   * - ``protocol_3core``
+     - 3 cores, 2 lines, two requesters active
+     - 2,292,167
+     - 9,820,252
+     - 199 s
+     - pass
+   * - ``pipeline``
      - 3 cores, 3 lines, 1 set of 2 ways
      - 361,496
      - 904,730
-     - 20 s
+     - 16 s
      - pass
 
-The whole script took 5 minutes. The build machine was shared with other
-jobs while these numbers were taken, so the times are an upper bound. The
-state count of the bounded run varies slightly from run to run (2,473,005
-and 2,513,921 in two earlier runs), because the threads reach the depth
-bound in a different order.
+Every run covers its whole state space and the liveness checks. The whole
+script took 9 minutes. The build machine was shared with other jobs while
+these numbers were taken (load average about 20 on 8 cores), so the times are
+an upper bound.
+
+Before the cuts, the three-core model without AMOs, I/O and maintenance did
+not finish in five minutes. Folding the REQ, SNP and ACK channels alone took
+the two-core run with AMOs from 5,546,917 to 206,833 states, and limiting the
+active requesters to two took the three-core run from 13,624,023 to 2,292,167
+states. With the I/O port and maintenance both active beside two cores, the
+two-core run passed 27 million states without finishing, which is why the
+system run limits the active requesters as well.
 
 To see that the checks can fail, we removed the completion tracker's hold on
 snoops from the protocol model at two cores. The inclusion check then fails
-after 1770 states, with a back-invalidation that overtakes a grant.
+after 923 states, with a SnpInvalidate that overtakes the DataUnique it
+follows. Counterexample 4 below comes
+from letting a clean by address complete while its line sits in a victim
+entry.
 
 Counterexamples
 ---------------
@@ -245,3 +330,11 @@ Each counterexample is kept as a directed test input in ``dv/tests/cases``.
        while the core holds it.
      - Rule 14: P4 also compares the hit way with every way reserved by a
        miss in flight.
+   * - ``model_cex_4.txt``
+     - protocol model, two cores with the I/O port and maintenance, clean
+       allowed to finish on a victim entry
+     - An I/O full-line write of A installs A dirty with no holder. A
+       ReadShared of B takes the way, so A moves to a dirty victim entry. A
+       clean by address of A then finds A absent and completes while memory
+       still holds the old data.
+     - Rule 15: the clean waits until the victim entry retires.

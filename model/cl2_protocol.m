@@ -1,23 +1,25 @@
--- Message-level MESI protocol of one Chalcocite-L2 bank and its L1s.
+-- Message-level MESI protocol of one Chalcocite-L2 bank, its L1s, the I/O port and maintenance.
 
 -- CONSTANTS
 const
   CORES: 3;
   ADDRS: 2;
   SRSP_CREDITS: 1;                -- the core's two, less the one in the slot
-  ACK_CREDITS: 1;
+  IO_PORT: false;
+  MAINTENANCE: false;
+  ACTIVE: 2;                      -- requesters with an operation outstanding
+  WAITERS: CORES + 2;             -- every core, the I/O port and maintenance
 
 -- TYPES
 type
   Core: scalarset(CORES);
   Addr: scalarset(ADDRS);
   -- Values are named relative to the last write of the line: LATEST or an
-  -- older one. A store makes every other copy of its line OLD.
+  -- older one. A write makes every other copy of its line OLD.
   Value: enum {OLD, LATEST};
   SrspCount: 0..SRSP_CREDITS;
-  AckCount: 0..ACK_CREDITS;
-  ChainIndex: 0..CORES-1;
-  ChainCount: 0..CORES;
+  ChainIndex: 0..WAITERS-1;
+  ChainCount: 0..WAITERS;
 
   L1State: enum {
     L1_I, L1_S, L1_E, L1_M,
@@ -25,13 +27,19 @@ type
     L1_IM_D,                      -- ReadUnique sent
     L1_SM_W,                      -- CleanUnique sent, copy still held
     L1_IM_W,                      -- CleanUnique sent, copy lost to a snoop
-    L1_WB_W                       -- WriteBack or Evict sent, waiting for WbAck
+    L1_WB_W,                      -- WriteBack or Evict sent, waiting for WbAck
+    L1_AS_W,                      -- AMO sent, S copy still held
+    L1_AI_W                       -- AMO sent, no copy
   };
 
-  ReqOp: enum {READ_SHARED, READ_UNIQUE, CLEAN_UNIQUE};
+  ReqOp: enum {
+    READ_SHARED, READ_UNIQUE, CLEAN_UNIQUE, AMO,
+    IO_READ, IO_WRITE_FULL, IO_WRITE_PART,
+    MAINT_CLEAN, MAINT_INVAL
+  };
   SnpOp: enum {SNP_SHARED, SNP_INVALIDATE};
   SrspOp: enum {RESP_I, RESP_S, RESP_I_DATA, RESP_S_DATA, WRITE_BACK, EVICT};
-  RspOp: enum {DATA_SHARED, DATA_UNIQUE, UPGRADE_ACK, WB_ACK};
+  RspOp: enum {DATA_SHARED, DATA_UNIQUE, UPGRADE_ACK};
 
   Holder: enum {H_NONE, H_SHARER, H_OWNER};
 
@@ -45,10 +53,12 @@ type
     MS_VIC,                       -- miss waiting for a victim entry of its line
     MS_AR,                        -- miss waiting to read memory
     MS_FILL,                      -- line buffer holds the line
-    MS_SNOOP                      -- hit waiting for snoop responses
+    MS_SNOOP,                     -- hit waiting for snoop responses
+    MS_CLEAN,                     -- clean waiting to write memory
+    MS_DRAIN                      -- maintenance waiting for the victim entry
   };
 
-  Role: enum {RQ_NONE, RQ_WAIT, RQ_DONE};
+  Role: enum {RQ_NONE, RQ_WAIT};
   WayState: enum {WAY_EMPTY, WAY_VALID, WAY_RESERVED};
 
   L1Line: record
@@ -71,7 +81,7 @@ type
   end;
 
   ChainEntry: record
-    core: Core;
+    core: Core;                   -- core requests only
     op: ReqOp;
   end;
 
@@ -107,16 +117,6 @@ type
     entry: array[0..SRSP_CREDITS-1] of SrspMsg;
   end;
 
-  ReqMsg: record
-    valid: boolean;
-    op: ReqOp;
-  end;
-
-  SnpMsg: record
-    valid: boolean;
-    op: SnpOp;
-  end;
-
   RspMsg: record
     valid: boolean;
     op: RspOp;
@@ -132,17 +132,17 @@ type
 var
   l1: array[Core] of array[Addr] of L1Line;
 
-  req: array[Core] of array[Addr] of ReqMsg;
-  snp: array[Core] of array[Addr] of SnpMsg;
   rsp: array[Core] of array[Addr] of RspMsg;
-  ack: array[Core] of array[Addr] of AckCount;
   srsp: array[Core] of SrspQueue;
+
+  ioBusy: boolean;                -- one I/O transaction at a time
+  maintBusy: boolean;             -- one maintenance operation at a time
 
   way: Way;
   mshr: array[Addr] of Mshr;
   chain: array[Addr] of Chain;
   victim: array[Addr] of Victim;
-  tracker: array[Addr] of array[Core] of AckCount;
+  tracker: array[Addr] of array[Core] of 0..1;   -- grants without CompAck
 
   mem: array[Addr] of Value;
   wtab: array[Addr] of WriteEntry;
@@ -150,7 +150,7 @@ var
 -- HELPERS
 function Valid(s: L1State): boolean;
 begin
-  return s = L1_S | s = L1_E | s = L1_M | s = L1_SM_W;
+  return s = L1_S | s = L1_E | s = L1_M | s = L1_SM_W | s = L1_AS_W;
 end;
 
 function Stable(s: L1State): boolean;
@@ -158,9 +158,25 @@ begin
   return s = L1_I | s = L1_S | s = L1_E | s = L1_M;
 end;
 
+function CoreOp(op: ReqOp): boolean;
+begin
+  return op = READ_SHARED | op = READ_UNIQUE | op = CLEAN_UNIQUE | op = AMO;
+end;
+
+function MaintOp(op: ReqOp): boolean;
+begin
+  return op = MAINT_CLEAN | op = MAINT_INVAL;
+end;
+
 function Resident(a: Addr): boolean;
 begin
   return way.state = WAY_VALID & way.line = a;
+end;
+
+function Missing(a: Addr): boolean;
+begin
+  return mshr[a].state = MS_WAY | mshr[a].state = MS_VIC
+         | mshr[a].state = MS_AR | mshr[a].state = MS_FILL;
 end;
 
 function Pending(s: SnoopStatus): boolean;
@@ -179,6 +195,38 @@ begin
   return exists b: Addr do !Stable(l1[c][b].state) end;
 end;
 
+function Active(): ChainCount;
+var n: 0..WAITERS;
+begin
+  n := 0;
+  for d: Core do
+    if Busy(d) then
+      n := n + 1;
+    end;
+  end;
+  if ioBusy then
+    n := n + 1;
+  end;
+  if maintBusy then
+    n := n + 1;
+  end;
+  return n;
+end;
+
+function MayStart(c: Core): boolean;
+begin
+  return !Busy(c) & Active() < ACTIVE;
+end;
+
+-- Memory, or the write on its way there, holds the latest data.
+function MemoryCurrent(a: Addr): boolean;
+begin
+  if wtab[a].valid then
+    return wtab[a].data = LATEST;
+  end;
+  return mem[a] = LATEST;
+end;
+
 procedure SrspPush(c: Core; op: SrspOp; a: Addr; d: Value);
 begin
   srsp[c].entry[srsp[c].count].op := op;
@@ -195,24 +243,58 @@ begin
   srsp[c].count := srsp[c].count + 1;
 end;
 
-procedure Respond(c: Core; a: Addr; op: RspOp);
+-- An L1 takes a grant and returns its CompAck at once.
+procedure L1Receive(c: Core; a: Addr; op: RspOp; d: Value);
 begin
+  if op != UPGRADE_ACK then
+    assert d = LATEST "load misses the latest write";
+  end;
+
+  switch l1[c][a].state
+  case L1_IS_D:
+    if op = DATA_SHARED then
+      l1[c][a].state := L1_S;
+    elsif op = DATA_UNIQUE then
+      l1[c][a].state := L1_E;
+    else
+      error "unexpected response to ReadShared";
+    end;
+    l1[c][a].data := d;
+  case L1_IM_D, L1_IM_W:
+    if op != DATA_UNIQUE then
+      error "unexpected response to ReadUnique or lost CleanUnique";
+    end;
+    l1[c][a].state := L1_E;
+    l1[c][a].data := d;
+  case L1_SM_W:
+    if op != UPGRADE_ACK then
+      error "unexpected response to CleanUnique";
+    end;
+    l1[c][a].state := L1_E;
+  else
+    error "response in a stable state";
+  end;
+
+  -- CompAck
+  if tracker[a][c] = 0 then
+    error "CompAck without a tracker entry";
+  end;
+  tracker[a][c] := tracker[a][c] - 1;
+end;
+
+-- Every grant takes a tracker entry that lives until its CompAck.
+procedure Grant(c: Core; a: Addr; op: RspOp; d: Value);
+begin
+  tracker[a][c] := tracker[a][c] + 1;
   if rsp[c][a].valid then
     error "response slot already in use";
   end;
   rsp[c][a].valid := true;
   rsp[c][a].op := op;
   undefine rsp[c][a].data;
-end;
-
--- Every grant takes a tracker entry that lives until its CompAck.
-procedure Grant(c: Core; a: Addr; op: RspOp; d: Value);
-begin
-  Respond(c, a, op);
   if op != UPGRADE_ACK then
     rsp[c][a].data := d;
   end;
-  tracker[a][c] := tracker[a][c] + 1;
 end;
 
 procedure ClearMshr(a: Addr);
@@ -228,46 +310,15 @@ begin
   chain[a].count := chain[a].count + 1;
 end;
 
--- The way is taken when it is empty or holds a line with no active MSHR.
--- Its line moves to a victim entry, which back-invalidates every holder.
-function WayFree(): boolean;
+procedure ChainPushSystem(a: Addr; op: ReqOp);
 begin
-  return way.state = WAY_EMPTY
-         | (way.state = WAY_VALID & mshr[way.line].state = MS_IDLE);
+  undefine chain[a].entry[chain[a].count].core;
+  chain[a].entry[chain[a].count].op := op;
+  chain[a].count := chain[a].count + 1;
 end;
 
-procedure TakeWay(a: Addr);
-var b: Addr;
-begin
-  if way.state = WAY_VALID then
-    b := way.line;
-    if victim[b].valid then
-      error "second victim entry for one line";
-    end;
-    victim[b].valid := true;
-    victim[b].data := way.data;
-    victim[b].dirty := way.dirty;
-    for d: Core do
-      if way.holder[d] != H_NONE then
-        victim[b].snoop[d] := SN_PEND;
-      else
-        victim[b].snoop[d] := SN_NONE;
-      end;
-    end;
-  end;
-  undefine way;
-  way.state := WAY_RESERVED;
-  way.line := a;
-
-  if victim[a].valid then
-    mshr[a].state := MS_VIC;
-  else
-    mshr[a].state := MS_AR;
-  end;
-end;
-
--- Silent E to M with a new value. Every copy elsewhere becomes OLD.
-procedure Store(c: Core; a: Addr);
+-- A new value of line a: every copy but the writer's becomes OLD.
+procedure Overwrite(a: Addr);
 begin
   for d: Core do
     if !isundefined(l1[d][a].data) then
@@ -297,88 +348,339 @@ begin
     wtab[a].data := OLD;
   end;
   mem[a] := OLD;
+end;
+
+-- Silent E to M with a new value.
+procedure Store(c: Core; a: Addr);
+begin
+  Overwrite(a);
   l1[c][a].state := L1_M;
   l1[c][a].data := LATEST;
 end;
 
+-- A write at the bank: an AMO or an I/O write into the tags, the line
+-- dirty and held by no L1.
+procedure WriteWay(a: Addr);
+begin
+  Overwrite(a);
+  way.data := LATEST;
+  way.dirty := true;
+end;
+
+procedure IoDone();
+begin
+  if !ioBusy then
+    error "I/O completion without a transaction";
+  end;
+  ioBusy := false;
+end;
+
+procedure MaintDone(a: Addr; op: ReqOp);
+begin
+  if !maintBusy then
+    error "maintenance completion without an operation";
+  end;
+  assert MemoryCurrent(a) "maintenance leaves memory stale";
+  if op = MAINT_INVAL then
+    assert forall d: Core do !Valid(l1[d][a].state) end
+      "invalidate by address leaves an L1 copy";
+  end;
+  maintBusy := false;
+end;
+
+-- The way's line moves to a victim entry, which back-invalidates every
+-- holder and writes memory if the line is dirty.
+procedure EvictWay();
+var b: Addr;
+begin
+  b := way.line;
+  if victim[b].valid then
+    error "second victim entry for one line";
+  end;
+  victim[b].valid := true;
+  victim[b].data := way.data;
+  victim[b].dirty := way.dirty;
+  for d: Core do
+    if way.holder[d] != H_NONE then
+      victim[b].snoop[d] := SN_PEND;
+    else
+      victim[b].snoop[d] := SN_NONE;
+    end;
+  end;
+  undefine way;
+  way.state := WAY_EMPTY;
+end;
+
+-- The way is taken when it is empty or holds a line with no active MSHR.
+function WayFree(): boolean;
+begin
+  return way.state = WAY_EMPTY
+         | (way.state = WAY_VALID & mshr[way.line].state = MS_IDLE);
+end;
+
+-- A full-line write reads nothing. Its data is written at install.
+procedure LineBufferReady(a: Addr);
+begin
+  if mshr[a].op = IO_WRITE_FULL then
+    undefine mshr[a].data;
+    undefine mshr[a].dirty;
+    mshr[a].state := MS_FILL;
+  else
+    mshr[a].state := MS_AR;
+  end;
+end;
+
+procedure TakeWay(a: Addr);
+begin
+  if way.state = WAY_VALID then
+    EvictWay();
+  end;
+  undefine way;
+  way.state := WAY_RESERVED;
+  way.line := a;
+
+  if victim[a].valid then
+    mshr[a].state := MS_VIC;
+  else
+    LineBufferReady(a);
+  end;
+end;
+
+procedure StartMiss(a: Addr; op: ReqOp);
+begin
+  undefine mshr[a];
+  mshr[a].state := MS_WAY;
+  mshr[a].op := op;
+  mshr[a].installed := false;
+  for d: Core do
+    mshr[a].role[d] := RQ_NONE;
+  end;
+  -- grants to L1s fix the directory state at the first grant or install
+  if op = READ_SHARED | op = READ_UNIQUE then
+    mshr[a].closed := false;
+  else
+    mshr[a].closed := true;
+    for d: Core do
+      mshr[a].holder[d] := H_NONE;
+    end;
+  end;
+
+  -- victim chosen in the first pass
+  if WayFree() then
+    TakeWay(a);
+  end;
+end;
+
+procedure StartSnoop(a: Addr; op: ReqOp; s: SnpOp);
+begin
+  undefine mshr[a];
+  mshr[a].state := MS_SNOOP;
+  mshr[a].op := op;
+  mshr[a].installed := true;
+  mshr[a].snpOp := s;
+  for d: Core do
+    mshr[a].role[d] := RQ_NONE;
+    mshr[a].snoop[d] := SN_NONE;
+  end;
+end;
+
+-- Work of a core request once no snoop is outstanding.
+procedure FinishCore(c: Core; a: Addr; op: ReqOp);
+begin
+  switch op
+  case READ_SHARED:
+    Grant(c, a, DATA_SHARED, way.data);
+    way.holder[c] := H_SHARER;
+  case READ_UNIQUE:
+    Grant(c, a, DATA_UNIQUE, way.data);
+    way.holder[c] := H_OWNER;
+  case CLEAN_UNIQUE:
+    Grant(c, a, UPGRADE_ACK, way.data);
+    way.holder[c] := H_OWNER;
+  case AMO:
+    assert way.data = LATEST "AMO reads a stale value";
+    WriteWay(a);
+    -- AmoResult
+    if l1[c][a].state != L1_AI_W then
+      error "AMO done while its requester holds the line";
+    end;
+    l1[c][a].state := L1_I;
+  else
+    error "core work for an I/O or maintenance operation";
+  end;
+end;
+
+-- Work of an I/O or maintenance operation once no snoop is outstanding.
+-- A clean of a dirty line returns false and goes on to write memory.
+function FinishSystem(a: Addr; op: ReqOp): boolean;
+begin
+  switch op
+  case IO_READ:
+    assert way.data = LATEST "I/O read returns a stale value";
+    IoDone();
+  case IO_WRITE_PART:
+    assert way.data = LATEST "partial write merges into a stale line";
+    WriteWay(a);
+    IoDone();
+  case IO_WRITE_FULL:
+    WriteWay(a);
+    IoDone();
+  case MAINT_CLEAN:
+    if way.dirty then
+      return false;
+    end;
+    MaintDone(a, op);
+  else
+    error "system work for a core request";
+  end;
+  return true;
+end;
+
 -- BANK DIRECTORY DECISION
-procedure Dispatch(c: Core; a: Addr; opIn: ReqOp);
+procedure DispatchCore(c: Core; a: Addr; opIn: ReqOp);
 var op: ReqOp;
     others: boolean;
     otherOwner: boolean;
 begin
   op := opIn;
 
-  if Resident(a) then
-    if op = CLEAN_UNIQUE & way.holder[c] != H_SHARER then
-      op := READ_UNIQUE;
-    end;
-    if op != CLEAN_UNIQUE & way.holder[c] != H_NONE then
-      error "request from a core the directory lists as holder";
-    end;
-
-    others := false;
-    otherOwner := false;
-    for d: Core do
-      if d != c & way.holder[d] != H_NONE then
-        others := true;
-        if way.holder[d] = H_OWNER then
-          otherOwner := true;
-        end;
-      end;
-    end;
-
-    if !others then
-      -- no snoop needed
-      if op = READ_SHARED | op = READ_UNIQUE then
-        Grant(c, a, DATA_UNIQUE, way.data);
-      else
-        Grant(c, a, UPGRADE_ACK, way.data);
-      end;
-      way.holder[c] := H_OWNER;
-    elsif op = READ_SHARED & !otherOwner then
-      Grant(c, a, DATA_SHARED, way.data);
-      way.holder[c] := H_SHARER;
-    else
-      -- snoop the holders from an MSHR
-      undefine mshr[a];
-      mshr[a].state := MS_SNOOP;
-      mshr[a].op := op;
-      mshr[a].installed := true;
-      for d: Core do
-        mshr[a].role[d] := RQ_NONE;
-        mshr[a].snoop[d] := SN_NONE;
-        if d != c & way.holder[d] != H_NONE then
-          mshr[a].snoop[d] := SN_PEND;
-        end;
-      end;
-      mshr[a].role[c] := RQ_WAIT;
-      if op = READ_SHARED then
-        mshr[a].snpOp := SNP_SHARED;
-      else
-        mshr[a].snpOp := SNP_INVALIDATE;
-      end;
-    end;
-
-  else
+  if !Resident(a) then
     -- miss, a CleanUnique becomes a ReadUnique
     if op = CLEAN_UNIQUE then
       op := READ_UNIQUE;
     end;
-    undefine mshr[a];
-    mshr[a].state := MS_WAY;
-    mshr[a].op := op;
-    mshr[a].closed := false;
-    mshr[a].installed := false;
+    StartMiss(a, op);
+    mshr[a].role[c] := RQ_WAIT;
+    return;
+  end;
+
+  if op = CLEAN_UNIQUE & way.holder[c] != H_SHARER then
+    op := READ_UNIQUE;
+  end;
+  if way.holder[c] != H_NONE
+     & !(op = CLEAN_UNIQUE | (op = AMO & way.holder[c] = H_SHARER)) then
+    error "request from a core the directory lists as holder";
+  end;
+
+  others := false;
+  otherOwner := false;
+  for d: Core do
+    if d != c & way.holder[d] != H_NONE then
+      others := true;
+      if way.holder[d] = H_OWNER then
+        otherOwner := true;
+      end;
+    end;
+  end;
+
+  if op = AMO then
+    -- every holder goes, the requester included
+    if !others & way.holder[c] = H_NONE then
+      FinishCore(c, a, op);
+    else
+      StartSnoop(a, op, SNP_INVALIDATE);
+      for d: Core do
+        if way.holder[d] != H_NONE then
+          mshr[a].snoop[d] := SN_PEND;
+        end;
+      end;
+      mshr[a].role[c] := RQ_WAIT;
+    end;
+
+  elsif !others then
+    -- no snoop needed
+    if op = READ_SHARED | op = READ_UNIQUE then
+      Grant(c, a, DATA_UNIQUE, way.data);
+    else
+      Grant(c, a, UPGRADE_ACK, way.data);
+    end;
+    way.holder[c] := H_OWNER;
+
+  elsif op = READ_SHARED & !otherOwner then
+    Grant(c, a, DATA_SHARED, way.data);
+    way.holder[c] := H_SHARER;
+
+  else
+    -- snoop the holders from an MSHR
+    if op = READ_SHARED then
+      StartSnoop(a, op, SNP_SHARED);
+    else
+      StartSnoop(a, op, SNP_INVALIDATE);
+    end;
     for d: Core do
-      mshr[a].role[d] := RQ_NONE;
+      if d != c & way.holder[d] != H_NONE then
+        mshr[a].snoop[d] := SN_PEND;
+      end;
     end;
     mshr[a].role[c] := RQ_WAIT;
+  end;
+end;
 
-    -- victim chosen in the first pass
-    if WayFree() then
-      TakeWay(a);
+-- I/O and maintenance requests have no L1 of their own.
+procedure DispatchSystem(a: Addr; op: ReqOp);
+var owned: boolean;
+    held: boolean;
+begin
+  if !Resident(a) then
+    if MaintOp(op) then
+      if victim[a].valid then
+        undefine mshr[a];
+        mshr[a].state := MS_DRAIN;
+        mshr[a].op := op;
+      else
+        MaintDone(a, op);
+      end;
+    else
+      StartMiss(a, op);
     end;
+    return;
+  end;
+
+  if op = MAINT_INVAL then
+    EvictWay();
+    undefine mshr[a];
+    mshr[a].state := MS_DRAIN;
+    mshr[a].op := op;
+    return;
+  end;
+
+  owned := exists d: Core do way.holder[d] = H_OWNER end;
+  held := exists d: Core do way.holder[d] != H_NONE end;
+
+  if op = IO_READ | op = MAINT_CLEAN then
+    -- only an owner can have newer data
+    if owned then
+      StartSnoop(a, op, SNP_SHARED);
+      for d: Core do
+        if way.holder[d] = H_OWNER then
+          mshr[a].snoop[d] := SN_PEND;
+        end;
+      end;
+      return;
+    end;
+  elsif held then
+    StartSnoop(a, op, SNP_INVALIDATE);
+    for d: Core do
+      if way.holder[d] != H_NONE then
+        mshr[a].snoop[d] := SN_PEND;
+      end;
+    end;
+    return;
+  end;
+
+  if !FinishSystem(a, op) then
+    undefine mshr[a];
+    mshr[a].state := MS_CLEAN;
+    mshr[a].op := op;
+  end;
+end;
+
+procedure Dispatch(a: Addr; e: ChainEntry);
+begin
+  if CoreOp(e.op) then
+    DispatchCore(e.core, a, e.op);
+  else
+    DispatchSystem(a, e.op);
   end;
 end;
 
@@ -411,12 +713,10 @@ end;
 -- The next waiter of the chain replays through the directory once the
 -- line has no active MSHR.
 procedure Wake(a: Addr);
-var c: Core;
-    op: ReqOp;
+var e: ChainEntry;
 begin
   while mshr[a].state = MS_IDLE & chain[a].count > 0 do
-    c := chain[a].entry[0].core;
-    op := chain[a].entry[0].op;
+    e := chain[a].entry[0];
     for i: ChainIndex do
       if i < chain[a].count - 1 then
         chain[a].entry[i] := chain[a].entry[i + 1];
@@ -424,8 +724,14 @@ begin
     end;
     chain[a].count := chain[a].count - 1;
     undefine chain[a].entry[chain[a].count];
-    Dispatch(c, a, op);
+    Dispatch(a, e);
   end;
+end;
+
+procedure Retire(a: Addr);
+begin
+  ClearMshr(a);
+  Wake(a);
 end;
 
 procedure TryRetireFill(a: Addr);
@@ -438,35 +744,26 @@ begin
     end;
   end;
   if mshr[a].installed & !waiting then
-    ClearMshr(a);
-    Wake(a);
+    Retire(a);
   end;
 end;
 
 procedure CompleteHit(a: Addr);
-var c: Core;
 begin
   if exists d: Core do mshr[a].snoop[d] != SN_NONE end then
     return;
   end;
-  for d: Core do
-    if mshr[a].role[d] = RQ_WAIT then
-      c := d;
+  if CoreOp(mshr[a].op) then
+    for d: Core do
+      if mshr[a].role[d] = RQ_WAIT then
+        FinishCore(d, a, mshr[a].op);
+      end;
     end;
+  elsif !FinishSystem(a, mshr[a].op) then
+    mshr[a].state := MS_CLEAN;
+    return;
   end;
-  switch mshr[a].op
-  case READ_SHARED:
-    Grant(c, a, DATA_SHARED, way.data);
-    way.holder[c] := H_SHARER;
-  case READ_UNIQUE:
-    Grant(c, a, DATA_UNIQUE, way.data);
-    way.holder[c] := H_OWNER;
-  case CLEAN_UNIQUE:
-    Grant(c, a, UPGRADE_ACK, way.data);
-    way.holder[c] := H_OWNER;
-  end;
-  ClearMshr(a);
-  Wake(a);
+  Retire(a);
 end;
 
 -- SRSP MATCHING
@@ -524,7 +821,11 @@ begin
     error "writeback or evict matches no holder";
   end;
 
-  Respond(c, a, WB_ACK);
+  -- WbAck
+  if l1[c][a].state != L1_WB_W then
+    error "WriteBack or Evict from a core not waiting for WbAck";
+  end;
+  l1[c][a].state := L1_I;
 end;
 
 procedure SnoopResponse(c: Core; a: Addr; op: SrspOp; d: Value);
@@ -578,6 +879,82 @@ begin
   end;
 end;
 
+-- A request merges onto a ReadShared miss that has not granted yet,
+-- otherwise it waits in the line's chain in arrival order.
+procedure CoreRequest(c: Core; a: Addr; op: ReqOp);
+begin
+  if mshr[a].state != MS_IDLE | chain[a].count > 0 then
+    if op = READ_SHARED & mshr[a].op = READ_SHARED & Missing(a)
+       & !mshr[a].closed then
+      mshr[a].role[c] := RQ_WAIT;
+    else
+      ChainPush(a, c, op);
+    end;
+  else
+    DispatchCore(c, a, op);
+  end;
+end;
+
+procedure SystemRequest(a: Addr; op: ReqOp);
+begin
+  if mshr[a].state != MS_IDLE | chain[a].count > 0 then
+    ChainPushSystem(a, op);
+  else
+    DispatchSystem(a, op);
+  end;
+end;
+
+-- L1 SNOOPS
+-- Answered at once, whatever the core has outstanding.
+procedure L1Snoop(c: Core; a: Addr; op: SnpOp);
+begin
+  switch l1[c][a].state
+  case L1_M:
+    if op = SNP_SHARED then
+      SrspPush(c, RESP_S_DATA, a, l1[c][a].data);
+      l1[c][a].state := L1_S;
+    else
+      SrspPush(c, RESP_I_DATA, a, l1[c][a].data);
+      l1[c][a].state := L1_I;
+      undefine l1[c][a].data;
+    end;
+  case L1_E:
+    if op = SNP_SHARED then
+      SrspPushNoData(c, RESP_S, a);
+      l1[c][a].state := L1_S;
+    else
+      SrspPushNoData(c, RESP_I, a);
+      l1[c][a].state := L1_I;
+      undefine l1[c][a].data;
+    end;
+  case L1_S:
+    if op = SNP_SHARED then
+      error "SnpShared to a sharer";
+    end;
+    SrspPushNoData(c, RESP_I, a);
+    l1[c][a].state := L1_I;
+    undefine l1[c][a].data;
+  case L1_SM_W:
+    if op = SNP_SHARED then
+      error "SnpShared to an upgrading sharer";
+    end;
+    SrspPushNoData(c, RESP_I, a);
+    l1[c][a].state := L1_IM_W;
+    undefine l1[c][a].data;
+  case L1_AS_W:
+    if op = SNP_SHARED then
+      error "SnpShared to a sharer with an AMO outstanding";
+    end;
+    SrspPushNoData(c, RESP_I, a);
+    l1[c][a].state := L1_AI_W;
+    undefine l1[c][a].data;
+  case L1_I, L1_IS_D, L1_IM_D, L1_IM_W, L1_WB_W, L1_AI_W:
+    SrspPushNoData(c, RESP_I, a);
+  else
+    error "snoop in an unexpected state";
+  end;
+end;
+
 -- START
 startstate
 begin
@@ -585,19 +962,17 @@ begin
     for a: Addr do
       l1[c][a].state := L1_I;
       undefine l1[c][a].data;
-      req[c][a].valid := false;
-      undefine req[c][a].op;
-      snp[c][a].valid := false;
-      undefine snp[c][a].op;
       rsp[c][a].valid := false;
       undefine rsp[c][a].op;
       undefine rsp[c][a].data;
-      ack[c][a] := 0;
       tracker[a][c] := 0;
     end;
     srsp[c].count := 0;
     undefine srsp[c].entry;
   end;
+
+  ioBusy := false;
+  maintBusy := false;
 
   undefine way;
   way.state := WAY_EMPTY;
@@ -618,33 +993,44 @@ end;
 ruleset c: Core; a: Addr do
 
   rule "L1 ReadShared"
-    l1[c][a].state = L1_I & !req[c][a].valid & ack[c][a] < ACK_CREDITS
-    & !Busy(c)
+    l1[c][a].state = L1_I
+    & MayStart(c)
   ==>
   begin
-    req[c][a].valid := true;
-    req[c][a].op := READ_SHARED;
     l1[c][a].state := L1_IS_D;
+    CoreRequest(c, a, READ_SHARED);
   end;
 
   rule "L1 ReadUnique"
-    l1[c][a].state = L1_I & !req[c][a].valid & ack[c][a] < ACK_CREDITS
-    & !Busy(c)
+    l1[c][a].state = L1_I
+    & MayStart(c)
   ==>
   begin
-    req[c][a].valid := true;
-    req[c][a].op := READ_UNIQUE;
     l1[c][a].state := L1_IM_D;
+    CoreRequest(c, a, READ_UNIQUE);
   end;
 
   rule "L1 CleanUnique"
-    l1[c][a].state = L1_S & !req[c][a].valid & ack[c][a] < ACK_CREDITS
-    & !Busy(c)
+    l1[c][a].state = L1_S
+    & MayStart(c)
   ==>
   begin
-    req[c][a].valid := true;
-    req[c][a].op := CLEAN_UNIQUE;
     l1[c][a].state := L1_SM_W;
+    CoreRequest(c, a, CLEAN_UNIQUE);
+  end;
+
+  -- An L1 that owns the line runs its atomics itself.
+  rule "L1 AMO"
+    (l1[c][a].state = L1_I | l1[c][a].state = L1_S)
+    & MayStart(c)
+  ==>
+  begin
+    if l1[c][a].state = L1_S then
+      l1[c][a].state := L1_AS_W;
+    else
+      l1[c][a].state := L1_AI_W;
+    end;
+    CoreRequest(c, a, AMO);
   end;
 
   rule "L1 store"
@@ -655,7 +1041,7 @@ ruleset c: Core; a: Addr do
   end;
 
   rule "L1 Evict"
-    (l1[c][a].state = L1_S | l1[c][a].state = L1_E) & SrspRoom(c) & !Busy(c)
+    (l1[c][a].state = L1_S | l1[c][a].state = L1_E) & SrspRoom(c) & MayStart(c)
   ==>
   begin
     SrspPushNoData(c, EVICT, a);
@@ -664,67 +1050,12 @@ ruleset c: Core; a: Addr do
   end;
 
   rule "L1 WriteBack"
-    l1[c][a].state = L1_M & SrspRoom(c) & !Busy(c)
+    l1[c][a].state = L1_M & SrspRoom(c) & MayStart(c)
   ==>
   begin
     SrspPush(c, WRITE_BACK, a, l1[c][a].data);
     l1[c][a].state := L1_WB_W;
     undefine l1[c][a].data;
-  end;
-
-end;
-
--- L1 SNOOPS
--- Answered at once, whatever the core has outstanding.
-ruleset c: Core; a: Addr do
-
-  rule "L1 snoop"
-    snp[c][a].valid & SrspRoom(c)
-  ==>
-  var op: SnpOp;
-  begin
-    op := snp[c][a].op;
-    snp[c][a].valid := false;
-    undefine snp[c][a].op;
-
-    switch l1[c][a].state
-    case L1_M:
-      if op = SNP_SHARED then
-        SrspPush(c, RESP_S_DATA, a, l1[c][a].data);
-        l1[c][a].state := L1_S;
-      else
-        SrspPush(c, RESP_I_DATA, a, l1[c][a].data);
-        l1[c][a].state := L1_I;
-        undefine l1[c][a].data;
-      end;
-    case L1_E:
-      if op = SNP_SHARED then
-        SrspPushNoData(c, RESP_S, a);
-        l1[c][a].state := L1_S;
-      else
-        SrspPushNoData(c, RESP_I, a);
-        l1[c][a].state := L1_I;
-        undefine l1[c][a].data;
-      end;
-    case L1_S:
-      if op = SNP_SHARED then
-        error "SnpShared to a sharer";
-      end;
-      SrspPushNoData(c, RESP_I, a);
-      l1[c][a].state := L1_I;
-      undefine l1[c][a].data;
-    case L1_SM_W:
-      if op = SNP_SHARED then
-        error "SnpShared to an upgrading sharer";
-      end;
-      SrspPushNoData(c, RESP_I, a);
-      l1[c][a].state := L1_IM_W;
-      undefine l1[c][a].data;
-    case L1_I, L1_IS_D, L1_IM_D, L1_IM_W, L1_WB_W:
-      SrspPushNoData(c, RESP_I, a);
-    else
-      error "snoop in an unexpected state";
-    end;
   end;
 
 end;
@@ -739,75 +1070,60 @@ ruleset c: Core; a: Addr do
       d: Value;
   begin
     op := rsp[c][a].op;
-    if op = DATA_SHARED | op = DATA_UNIQUE then
+    if op != UPGRADE_ACK then
       d := rsp[c][a].data;
-      assert d = LATEST "load misses the latest write";
     end;
     rsp[c][a].valid := false;
     undefine rsp[c][a].op;
     undefine rsp[c][a].data;
-
-    switch l1[c][a].state
-    case L1_IS_D:
-      if op = DATA_SHARED then
-        l1[c][a].state := L1_S;
-      elsif op = DATA_UNIQUE then
-        l1[c][a].state := L1_E;
-      else
-        error "unexpected response to ReadShared";
-      end;
-      l1[c][a].data := d;
-    case L1_IM_D, L1_IM_W:
-      if op != DATA_UNIQUE then
-        error "unexpected response to ReadUnique or lost CleanUnique";
-      end;
-      l1[c][a].state := L1_E;
-      l1[c][a].data := d;
-    case L1_SM_W:
-      if op != UPGRADE_ACK then
-        error "unexpected response to CleanUnique";
-      end;
-      l1[c][a].state := L1_E;
-    case L1_WB_W:
-      if op != WB_ACK then
-        error "unexpected response to WriteBack or Evict";
-      end;
-      l1[c][a].state := L1_I;
-    else
-      error "response in a stable state";
-    end;
-
-    if op != WB_ACK then
-      ack[c][a] := ack[c][a] + 1;
-    end;
+    L1Receive(c, a, op, d);
   end;
 
 end;
 
--- BANK REQUESTS
--- REQ is unordered. A request merges onto a ReadShared miss that has not
--- granted yet, otherwise it waits in the line's chain in arrival order.
-ruleset c: Core; a: Addr do
+-- I/O PORT AND MAINTENANCE
+-- Each has one operation outstanding, which reaches the bank as it is
+-- issued and completes when the bank has done it.
+ruleset a: Addr do
 
-  rule "bank request"
-    req[c][a].valid
+  rule "I/O read"
+    IO_PORT & !ioBusy & Active() < ACTIVE
   ==>
-  var op: ReqOp;
   begin
-    op := req[c][a].op;
-    req[c][a].valid := false;
-    undefine req[c][a].op;
+    ioBusy := true;
+    SystemRequest(a, IO_READ);
+  end;
 
-    if mshr[a].state != MS_IDLE | chain[a].count > 0 then
-      if mshr[a].state != MS_IDLE & mshr[a].state != MS_SNOOP
-         & !mshr[a].closed & mshr[a].op = READ_SHARED & op = READ_SHARED then
-        mshr[a].role[c] := RQ_WAIT;
-      else
-        ChainPush(a, c, op);
-      end;
-    else
-      Dispatch(c, a, op);
-    end;
+  rule "I/O full-line write"
+    IO_PORT & !ioBusy & Active() < ACTIVE
+  ==>
+  begin
+    ioBusy := true;
+    SystemRequest(a, IO_WRITE_FULL);
+  end;
+
+  rule "I/O partial write"
+    IO_PORT & !ioBusy & Active() < ACTIVE
+  ==>
+  begin
+    ioBusy := true;
+    SystemRequest(a, IO_WRITE_PART);
+  end;
+
+  rule "clean by address"
+    MAINTENANCE & !maintBusy & Active() < ACTIVE
+  ==>
+  begin
+    maintBusy := true;
+    SystemRequest(a, MAINT_CLEAN);
+  end;
+
+  rule "invalidate by address"
+    MAINTENANCE & !maintBusy & Active() < ACTIVE
+  ==>
+  begin
+    maintBusy := true;
+    SystemRequest(a, MAINT_INVAL);
   end;
 
 end;
@@ -844,7 +1160,9 @@ ruleset a: Addr do
   rule "fill install"
     mshr[a].state = MS_FILL & !mshr[a].installed
   ==>
+  var op: ReqOp;
   begin
+    op := mshr[a].op;
     if !mshr[a].closed then
       CloseMerge(a);
     end;
@@ -852,11 +1170,27 @@ ruleset a: Addr do
       error "install without a reserved way";
     end;
     way.state := WAY_VALID;
-    way.data := mshr[a].data;
-    way.dirty := mshr[a].dirty;
+    if op != IO_WRITE_FULL then
+      way.data := mshr[a].data;
+      way.dirty := mshr[a].dirty;
+    end;
     way.holder := mshr[a].holder;
     mshr[a].installed := true;
     undefine mshr[a].holder;
+
+    -- operations done at the bank run on the installed line
+    if op = AMO then
+      for d: Core do
+        if mshr[a].role[d] = RQ_WAIT then
+          FinishCore(d, a, op);
+          mshr[a].role[d] := RQ_NONE;
+        end;
+      end;
+    elsif !CoreOp(op) then
+      if !FinishSystem(a, op) then
+        error "miss left unfinished at install";
+      end;
+    end;
     TryRetireFill(a);
   end;
 
@@ -869,12 +1203,14 @@ ruleset a: Addr do
   ==>
   begin
     if mshr[a].state = MS_VIC then
-      if victim[a].dirty then
+      if mshr[a].op = IO_WRITE_FULL then
+        LineBufferReady(a);
+      elsif victim[a].dirty then
         mshr[a].data := victim[a].data;
         mshr[a].dirty := true;
         mshr[a].state := MS_FILL;
       else
-        mshr[a].state := MS_AR;
+        LineBufferReady(a);
       end;
     elsif victim[a].dirty then
       wtab[a].valid := true;
@@ -882,6 +1218,23 @@ ruleset a: Addr do
     end;
     undefine victim[a];
     victim[a].valid := false;
+
+    if mshr[a].state = MS_DRAIN then
+      MaintDone(a, mshr[a].op);
+      Retire(a);
+    end;
+  end;
+
+  rule "clean writes memory"
+    mshr[a].state = MS_CLEAN & !wtab[a].valid
+  ==>
+  begin
+    assert way.data = LATEST "clean writes a stale line";
+    wtab[a].valid := true;
+    wtab[a].data := way.data;
+    way.dirty := false;
+    MaintDone(a, MAINT_CLEAN);
+    Retire(a);
   end;
 
 end;
@@ -890,6 +1243,7 @@ ruleset c: Core; a: Addr do
 
   rule "fill grant"
     mshr[a].state = MS_FILL & mshr[a].role[c] = RQ_WAIT
+    & (mshr[a].op = READ_SHARED | mshr[a].op = READ_UNIQUE)
   ==>
   begin
     if !mshr[a].closed then
@@ -900,25 +1254,24 @@ ruleset c: Core; a: Addr do
     else
       Grant(c, a, DATA_UNIQUE, mshr[a].data);
     end;
-    mshr[a].role[c] := RQ_DONE;
+    mshr[a].role[c] := RQ_NONE;
     TryRetireFill(a);
   end;
 
 end;
 
 -- SNOOP ENGINE
--- A snoop to a core is held while that core has a grant of the line
--- without its CompAck.
+-- A snoop to a core is held while that core has a grant of the line in
+-- flight. The L1 answers it as it is sent.
 ruleset c: Core; a: Addr do
 
   rule "snoop from MSHR"
     mshr[a].state = MS_SNOOP
     & (mshr[a].snoop[c] = SN_PEND | mshr[a].snoop[c] = SN_PEND_DONE)
-    & tracker[a][c] = 0 & !snp[c][a].valid
+    & tracker[a][c] = 0 & SrspRoom(c)
   ==>
   begin
-    snp[c][a].valid := true;
-    snp[c][a].op := mshr[a].snpOp;
+    L1Snoop(c, a, mshr[a].snpOp);
     if mshr[a].snoop[c] = SN_PEND then
       mshr[a].snoop[c] := SN_SENT;
     else
@@ -929,11 +1282,10 @@ ruleset c: Core; a: Addr do
   rule "snoop from victim"
     victim[a].valid
     & (victim[a].snoop[c] = SN_PEND | victim[a].snoop[c] = SN_PEND_DONE)
-    & tracker[a][c] = 0 & !snp[c][a].valid
+    & tracker[a][c] = 0 & SrspRoom(c)
   ==>
   begin
-    snp[c][a].valid := true;
-    snp[c][a].op := SNP_INVALIDATE;
+    L1Snoop(c, a, SNP_INVALIDATE);
     if victim[a].snoop[c] = SN_PEND then
       victim[a].snoop[c] := SN_SENT;
     else
@@ -943,7 +1295,7 @@ ruleset c: Core; a: Addr do
 
 end;
 
--- SRSP AND ACK
+-- SRSP
 -- SRSP is one FIFO per core, so a WriteBack sent before a snoop response
 -- always reaches the bank first. The head of the FIFO is the core's
 -- writeback slot, which is always taken without an MSHR.
@@ -973,21 +1325,6 @@ ruleset c: Core do
     case RESP_I_DATA, RESP_S_DATA:
       SnoopResponse(c, m.addr, m.op, m.data);
     end;
-  end;
-
-end;
-
-ruleset c: Core; a: Addr do
-
-  rule "bank takes CompAck"
-    ack[c][a] > 0
-  ==>
-  begin
-    if tracker[a][c] = 0 then
-      error "CompAck without a tracker entry";
-    end;
-    ack[c][a] := ack[c][a] - 1;
-    tracker[a][c] := tracker[a][c] - 1;
   end;
 
 end;
@@ -1041,7 +1378,8 @@ invariant "inclusion with a matching directory entry"
     forall c: Core do
       ((l1[c][a].state = L1_E | l1[c][a].state = L1_M) -> Listed(c, a, true))
       &
-      ((l1[c][a].state = L1_S | l1[c][a].state = L1_SM_W) -> Listed(c, a, false))
+      ((l1[c][a].state = L1_S | l1[c][a].state = L1_SM_W
+        | l1[c][a].state = L1_AS_W) -> Listed(c, a, false))
     end
   end;
 
@@ -1060,6 +1398,10 @@ invariant "directory has at most one owner and no sharers beside it"
 ruleset c: Core; a: Addr do
   liveness "every request completes" Stable(l1[c][a].state);
 end;
+
+liveness "every I/O transaction completes" !ioBusy;
+
+liveness "every maintenance operation completes" !maintBusy;
 
 ruleset a: Addr do
   liveness "every line drains" mshr[a].state = MS_IDLE & chain[a].count = 0

@@ -5,27 +5,29 @@ set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(dirname "$here")
 build="$root/build/model"
-threads=${MODEL_THREADS:-2}
+threads=${MODEL_THREADS:-3}
+limit=${MODEL_TIMEOUT:-300}
 mkdir -p "$build"
 
 status=0
 
-# name, source, core count (empty keeps the file's), extra rumur options
+# name, source, constants as NAME=VALUE (the file's own for the rest), then
+# extra rumur options after --
 check() {
   name=$1
   source=$2
-  cores=$3
-  shift 3
-  if [ -n "$cores" ]; then
-    sed "s/^  CORES: [0-9]*;/  CORES: $cores;/" "$source" > "$build/$name.m"
-  else
-    cp "$source" "$build/$name.m"
-  fi
-
-  # Liveness cannot be proved at a depth bound, so a bounded run drops it.
-  case " $* " in
-    *" --bound "*) sed -i '/^-- LIVENESS/,$d' "$build/$name.m" ;;
-  esac
+  shift 2
+  cp "$source" "$build/$name.m"
+  while [ $# -gt 0 ] && [ "$1" != "--" ]; do
+    sed -i "s/^  ${1%%=*}: [a-z0-9]*;/  ${1%%=*}: ${1#*=};/" "$build/$name.m"
+    if ! grep -q "^  ${1%%=*}: ${1#*=};" "$build/$name.m"; then
+      echo "$name: no constant ${1%%=*} in $source"
+      status=1
+      return
+    fi
+    shift
+  done
+  [ $# -gt 0 ] && shift
 
   if ! rumur --threads "$threads" "$@" --output "$build/$name.c" "$build/$name.m"; then
     echo "$name: rumur failed"
@@ -37,13 +39,19 @@ check() {
     status=1
     return
   fi
+
+  # A run stopped by the time limit has not seen the whole state space and
+  # fails like an error.
   start=$(date +%s)
-  timeout "${MODEL_TIMEOUT:-900}" "$build/$name" > "$build/$name.log" 2>&1
+  timeout "$limit" "$build/$name" > "$build/$name.log" 2>&1
   result=$?
   elapsed=$(( $(date +%s) - start ))
   explored=$(grep -E '^[[:space:]]+[0-9]+ states, [0-9]+ rules fired' "$build/$name.log" | tail -n 1 | sed 's/^[[:space:]]*//; s/ in [0-9]*s\.$//')
   if [ $result -eq 0 ] && grep -q 'No error found' "$build/$name.log"; then
     echo "$name: pass, $explored, ${elapsed} s"
+  elif [ $result -eq 124 ]; then
+    echo "$name: FAIL, stopped after ${limit} s, see $build/$name.log"
+    status=1
   else
     echo "$name: FAIL (exit $result), ${explored:-no summary}, ${elapsed} s, see $build/$name.log"
     status=1
@@ -52,8 +60,10 @@ check() {
 
 command -v rumur > /dev/null || { echo "rumur not found"; exit 1; }
 
-check protocol_2core "$here/cl2_protocol.m" 2
-check protocol_3core "$here/cl2_protocol.m" 3 --bound 24
-check pipeline "$here/cl2_pipeline.m" "" --deadlock-detection stuck
+protocol="$here/cl2_protocol.m"
+check protocol_2core "$protocol" CORES=2 ACTIVE=2 IO_PORT=false MAINTENANCE=false
+check protocol_2core_system "$protocol" CORES=2 ACTIVE=2 IO_PORT=true MAINTENANCE=true
+check protocol_3core "$protocol" CORES=3 ACTIVE=2 IO_PORT=false MAINTENANCE=false
+check pipeline "$here/cl2_pipeline.m" -- --deadlock-detection stuck
 
 exit $status
