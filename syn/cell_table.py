@@ -36,24 +36,33 @@ def parse(path):
     return modules
 
 
+PORT_MODULES = ("cl2_top", "cl2_core_adapter", "cl2_req_pool", "cl2_rsp_queue", "cl2_snp_queue",
+                "cl2_srsp_fifo", "cl2_credit_return", "cl2_xbar", "cl2_req_arb", "cl2_axi_master",
+                "cl2_regs", "cl2_io_decerr", "cl2_rst_sync")
+
+
 def main():
     modules = parse(sys.argv[1])
     rows = OrderedDict()
     for name, counts in modules.items():
-        module, _, instance = name.partition("$")
+        module = name.partition("$")[0]
         row = rows.setdefault(module, {"instances": 0, "cells": 0, "flops": 0, "macros": 0})
         row["instances"] += 1
         for key in ("cells", "flops", "macros"):
             row[key] += counts[key]
-    print("| module | instances | cells | flops | macros |")
-    print("| --- | ---: | ---: | ---: | ---: |")
-    total = {"cells": 0, "flops": 0, "macros": 0}
-    for module, row in sorted(rows.items(), key=lambda item: -item[1]["cells"]):
-        print(f"| `{module}` | {row['instances']} | {row['cells']:,} | {row['flops']:,} | "
-              f"{row['macros']} |")
-        for key in total:
-            total[key] += row[key]
-    print(f"| total | | {total['cells']:,} | {total['flops']:,} | {total['macros']} |")
+    print("| part | module | instances | cells | flops | macros |")
+    print("| --- | --- | ---: | ---: | ---: | ---: |")
+    for part in ("bank", "port"):
+        total = {"cells": 0, "flops": 0, "macros": 0}
+        members = [(module, row) for module, row in rows.items()
+                   if (module in PORT_MODULES) == (part == "port")]
+        for module, row in sorted(members, key=lambda item: -item[1]["cells"]):
+            print(f"| {part} | `{module}` | {row['instances']} | {row['cells']:,} | "
+                  f"{row['flops']:,} | {row['macros']} |")
+            for key in total:
+                total[key] += row[key]
+        print(f"| {part} | total | | {total['cells']:,} | {total['flops']:,} | "
+              f"{total['macros']} |")
 
 
 if __name__ == "__main__":

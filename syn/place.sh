@@ -4,8 +4,9 @@ cd "$(dirname "$0")/.."
 : "${FLOW_HOME:?set FLOW_HOME to the OpenROAD flow scripts}"
 
 # Placement of the build with the given bank count (default 1) up to the
-# resized and detail-placed netlist, then slow-corner timing with parasitics
-# estimated from the placement.
+# resized netlist, whose nets carry the buffer trees of repair_design, then
+# slow-corner timing with parasitics estimated from the placement. Detailed
+# placement only legalizes, so it is left to the layout run.
 banks="${1:-1}"
 mode="$([ "$banks" = 1 ] && echo flat || echo banks)"
 name="cl2_b${banks}_place"
@@ -14,11 +15,11 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG=syn/config_place.mk WORK_HOME=
   DESIGN_NICKNAME="$name" VERILOG_TOP_PARAMS="BANKS $banks SETS 512" SYNTH_MODE="$mode")
 mkdir -p "$work"
 
-"${flow[@]}" NUM_CORES="${NUM_CORES:-4}" 3_5_place_dp
+"${flow[@]}" NUM_CORES="${NUM_CORES:-4}" 3_4_place_resized
 
 # TIMING AFTER PLACEMENT
 results="$work/results/asap7/$name/base"
-export ODB_FILE="$results/3_5_place_dp.odb"
+export ODB_FILE="$results/3_4_place_resized.odb"
 export SDC_FILE=syn/cl2.sdc
 export REPORT="$work/place_paths.rpt"
 export LIB_FILES="$("${flow[@]}" --no-print-directory print-LIB_FILES | sed 's/^LIB_FILES: //')"
