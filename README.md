@@ -116,10 +116,11 @@ test that measured it; every test runs under `make test`.
 | loaded hit at one bank, worst | at most 96 | 62 (reads with Evicts), 63 (stores with WriteBacks) | `bank.loaded_hit` |
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
 
-`make model` (outside CI) checks the protocol model with two cores and two
-lines over its whole state space, and with three cores and two lines to a
-depth of 24 rules. The pipeline model runs to completion. States and times
-are in `doc/protocol_model.rst`.
+`make model` (outside CI) explores the whole state space of every run: the
+message model at two cores and two lines (206,833 states), at three cores and
+two lines with two requesters active (2,292,167 states, 199 s), and at two
+cores with the I/O port and maintenance (3,037,497 states, 245 s), and the
+pipeline model. What the cuts leave out is in `doc/protocol_model.rst`.
 
 The mutant table holds 41 rows that CI runs. Rows M08 and M19 left it
 because their lines are gone. M38 (the reset value of the prefetcher's table
@@ -170,9 +171,9 @@ overwritten before any training.
 - In the AXI master an AR held for an outstanding write to its line also
   holds back the younger ARs of the same bank.
 - A core cannot be reset alone while the L2 runs.
-- The three-core protocol model runs to a depth of 24 rules only, because
-  the full state space takes more than five minutes. The model has no
-  messages yet for AMOs, I/O operations or maintenance.
+- Counterexample 4 of the protocol model (a clean by address finishing
+  while its line sits in a dirty victim entry, rule 15) has no directed test,
+  because the banks do not take maintenance operations yet.
 - Coverage and formal targets are not set up yet.
 - Timing is not met. The placed one-bank build (`make place`, slow corner,
   placement parasitics), run on the RTL before the data array was driven
