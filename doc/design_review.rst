@@ -236,3 +236,12 @@ run.
      - None needed. Directory row forwarding is part of the architecture.
      - ``top.model_cex_2`` (core 0's request swept from 19 cycles before to
        13 cycles after core 2's first beat): pass.
+   * - MC-03
+     - Counterexample 4 of the protocol model: a clean by address finishes
+       while its line sits in a dirty victim entry whose write has not
+       reached memory, so memory is stale after the clean has ended.
+     - data corruption in memory
+     - Rule 15 of the protocol model. A clean waits until the victim entry
+       of its line has written memory.
+     - No test yet. The banks do not take maintenance operations in this
+       release, and the case is listed as a known issue.
