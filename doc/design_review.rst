@@ -145,10 +145,11 @@ run.
      - target risk
      - The P4 read goes into the MSHR line buffer and the completion sends
        from there. The throughput test prints the snooped fraction.
-     - Not met yet. A snooped hit replays to read the array after its snoop.
-       ``top.throughput`` prints the snooped fraction, 0% in its stream.
-       ``top.snooped_hit``: 32 cycles from request to first beat with a clean
-       snoop answer, 34 with data (no target).
+     - Built. A snooping hit reads its line into line buffer B at P4, and the
+       owner's data goes to the requester from the writeback slot or the line
+       buffer. ``bank.snooped_hit`` and ``top.snooped_hit`` print the latency
+       from request to first beat (no target). ``top.throughput`` prints the
+       snooped fraction, 0% in its stream.
    * - PR-01
      - A request hits a way that an older miss, one or two cycles ahead in the
        pipeline, has just chosen as its victim. The request is granted while
