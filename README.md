@@ -183,4 +183,7 @@ overwritten before any training.
   has not been timed after placement.
 - `make synth` on the full design with one module per bank has not
   finished on a shared machine, and `make pnr` has not run.
+- The time of a whole CI run with the new benches and 41 mutants has not
+  been measured on an unloaded machine. Test and mutant builds now compile
+  the generated models at -O0 through ccache and share their job slots.
 - `cl2_fifo` is a library FIFO with its own test that no unit uses yet.
