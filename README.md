@@ -146,6 +146,10 @@ overwritten before any training.
   AXI master reports one error bit. The top-level I/O tests (`top.io_*`) are
   listed as known failures, and the loaded-hit target with the I/O port and
   the I/O corner cases are not measured.
+- `top.ecc_random_b4` (seed 86) fails at cycle 132: a DataUnique for a
+  ReadShared of line 0x4e4af carries the words of line 0x4e3a3 in its low
+  half, with status OKAY. The cause is not found yet, so this is an open data
+  corruption case on four banks with injected single-bit errors.
 - A core whose ReadShared was answered ECC_ERR stays recorded as a holder
   and is snooped later (`top.ecc_double`, seed 82, line 0x4e200), against
   "Status codes" in `doc/interface.rst`.
