@@ -106,13 +106,13 @@ test that measured it; every test runs under `make test`.
 | figure | target | measured | test |
 | --- | --- | --- | --- |
 | unloaded hit, request valid to first data beat | 12 | 12 (11 when the predicted way's early read is used) | `top.targets` |
-| request to ARVALID on a miss | at most 8 | printed by the test | `top.targets` |
-| two banks of one port missing in one cycle, first and second ARVALID | at most 8 | printed by the test | `top.dr13_two_bank_misses` |
+| request to ARVALID on a miss | at most 8 | 8 | `top.targets` |
+| two banks of one port missing in one cycle, first and second ARVALID | at most 8 | 8 and 9, listed below | `top.dr13_two_bank_misses` |
 | first R beat to first core data beat (forwarded fill) | at most 3 | 3 | `top.targets` |
 | loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 54, without the I/O port | `top.loaded_hit` |
 | data-array bandwidth on uniform random hits across four banks | at least 90% | 91.7% (banks 90.8, 92.5, 93.0 and 90.5%), none snooped | `top.throughput` |
 | the same with every line evicted after its grant | at least 90% | 73.4%, listed below | `top.throughput_evict` |
-| snooped hit, request valid to first data beat, owner answering at once | none | 32 (owner without data), 34 (with data) | `top.snooped_hit` |
+| snooped hit, request valid to first data beat, owner answering at once | none | 32 (owner without data), 25 (with data) | `top.snooped_hit` |
 | loaded hit at one bank, worst | at most 96 | 62 (reads with Evicts), 63 (stores with WriteBacks) | `bank.loaded_hit` |
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
 
@@ -168,6 +168,10 @@ overwritten before any training.
   rate beyond about 24 cycles of bank latency, and one-line writes that all
   use one AWID reach only 0.083 lines per cycle because each waits for the
   one before.
+- Request to ARVALID is 8 cycles now that ARVALID, ARID and ARADDR come from
+  a port register. When both banks of a port miss in one cycle the second
+  ARVALID comes 9 cycles after its request, one over the target
+  (`top.dr13_two_bank_misses` checks only the first).
 - Only a new ReadShared merges, and only onto the chain tail. A ReadShared
   behind a chained waiter, or a replayed one, waits in the chain.
 - A dirty victim entry whose memory write has started does not hand its data
