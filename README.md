@@ -109,8 +109,8 @@ test that measured it; every test runs under `make test`.
 | request to ARVALID on a miss | at most 8 | 8 | `top.targets` |
 | two banks of one port missing in one cycle, first and second ARVALID | at most 8 | 8 and 9, listed below | `top.dr13_two_bank_misses` |
 | first R beat to first core data beat (forwarded fill) | at most 3 | 3 | `top.targets` |
-| loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 54, without the I/O port | `top.loaded_hit` |
-| data-array bandwidth on uniform random hits across four banks | at least 90% | 91.7% (banks 90.8, 92.5, 93.0 and 90.5%), none snooped | `top.throughput` |
+| loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 58, without the I/O port | `top.loaded_hit` |
+| data-array bandwidth on uniform random hits across four banks | at least 90% | 91.5%, none snooped | `top.throughput` |
 | the same with every line evicted after its grant | at least 90% | 73.4%, listed below | `top.throughput_evict` |
 | snooped hit, request valid to first data beat, owner answering at once | none | 32 (owner without data), 25 (with data) | `top.snooped_hit` |
 | loaded hit at one bank, worst | at most 96 | 62 (reads with Evicts), 63 (stores with WriteBacks) | `bank.loaded_hit` |
