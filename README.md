@@ -145,7 +145,11 @@ overwritten before any training.
   unchanged. A DECERR fill under an I/O read is answered SLVERR, because the
   AXI master reports one error bit. The top-level I/O tests (`top.io_*`) are
   listed as known failures, and the loaded-hit target with the I/O port and
-  the I/O corner cases are not measured.
+  the I/O corner cases are not measured. `top.reset_mid_traffic` and
+  `top.io_decerr` expect the DECERR responder and are listed as known
+  failures on the default build; `top.reset_mid_traffic_lean` and
+  `top.io_decerr_lean` run the same cases without the I/O port. The bank
+  tests `bank.io_write` and `bank.io_merge` are listed as known failures.
 - `top.ecc_random_b4` (seed 86) fails at cycle 132: a DataUnique for a
   ReadShared of line 0x4e4af carries the words of line 0x4e3a3 in its low
   half, with status OKAY. The cause is not found yet, so this is an open data
