@@ -192,7 +192,11 @@ overwritten before any training.
   from per-sub-bank command registers, gave a worst setup slack of -3526 ps
   on the SRSP data path from a core adapter's FIFO to the bank's writeback
   slot, and -3158 ps from P4 to the data array macros. The restructured bank
-  has not been timed after placement.
+  has not been timed after placement. Synthesized alone at 512 sets (flow
+  synthesis, slow corner, before placement, 40% of the cycle on every port),
+  `cl2_bank` has +1100 ps at the data array macros' address pins, -640 ps from
+  the input `xbar_req_src` to the arbiter's `bank_src_ok`, and -46 ps worst
+  between registers, in the arbiter.
 - `make synth` on the full design with one module per bank has not
   finished on a shared machine, and `make pnr` has not run.
 - The time of a whole CI run with the new benches and 41 mutants has not
