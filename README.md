@@ -199,7 +199,10 @@ overwritten before any training.
   between registers, in the arbiter.
 - `make synth` on the full design with one module per bank has not
   finished on a shared machine, and `make pnr` has not run.
-- The time of a whole CI run with the new benches and 41 mutants has not
-  been measured on an unloaded machine. Test and mutant builds now compile
-  the generated models at -O0 through ccache and share their job slots.
+- CI time is not measured on an unloaded machine. Test and mutant builds
+  now compile the generated models at -O0 through ccache and share their job
+  slots. On a shared 8-core machine (load 6 to 50) `make test` went from
+  714 s to 586 s and `make mutants` from 3234 s to 534 s, and a whole
+  `.ci/run` from a fresh clone took 13 min 9 s, before the new benches and
+  the 13 new mutant rows were added.
 - `cl2_fifo` is a library FIFO with its own test that no unit uses yet.
