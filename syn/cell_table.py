@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Per-module cell, flop and macro counts from a Yosys synth_stat.txt."""
+"""Per-module cell, flop and macro counts from Yosys synth_stat.txt reports.
+
+Each argument is a report, optionally followed by ":N" when its netlist is
+instantiated N times, as the bank netlist is in the full design.
+"""
 
 import re
 import sys
@@ -29,7 +33,10 @@ def parse(path):
         cell = re.match(r"^\s+(\d+)\s+\S+\s+(\S+)$", line)
         if cell:
             count, kind = int(cell.group(1)), cell.group(2)
-            if FLOP.match(kind):
+            if kind == "cl2_bank":
+                # a bank black box, counted from its own report
+                modules[name]["cells"] -= count
+            elif FLOP.match(kind):
                 modules[name]["flops"] += count
             elif MACRO.match(kind):
                 modules[name]["macros"] += count
@@ -42,14 +49,16 @@ PORT_MODULES = ("cl2_top", "cl2_core_adapter", "cl2_req_pool", "cl2_rsp_queue", 
 
 
 def main():
-    modules = parse(sys.argv[1])
     rows = OrderedDict()
-    for name, counts in modules.items():
-        module = name.partition("$")[0]
-        row = rows.setdefault(module, {"instances": 0, "cells": 0, "flops": 0, "macros": 0})
-        row["instances"] += 1
-        for key in ("cells", "flops", "macros"):
-            row[key] += counts[key]
+    for argument in sys.argv[1:]:
+        path, _, times = argument.partition(":")
+        times = int(times) if times else 1
+        for name, counts in parse(path).items():
+            module = name.partition("$")[0]
+            row = rows.setdefault(module, {"instances": 0, "cells": 0, "flops": 0, "macros": 0})
+            row["instances"] += times
+            for key in ("cells", "flops", "macros"):
+                row[key] += counts[key] * times
     print("| part | module | instances | cells | flops | macros |")
     print("| --- | --- | ---: | ---: | ---: | ---: |")
     for part in ("bank", "port"):

@@ -21,15 +21,14 @@ export SYNTH_ARGS = -noabc
 
 # HIERARCHY
 # flat: one module, so ABC sees every path whole (one bank fits in memory).
-# banks: each bank stays a module and everything else is flattened, which
-# bounds the memory of each ABC run on the full design.
+# top: the banks are black boxes, synthesized once on their own from
+# config_bank.mk and joined to this netlist for timing.
 # units: every unit stays a module, for the per-module cell counts.
 SYNTH_MODE ?= flat
-BANK_COUNT = $(word 2,$(VERILOG_TOP_PARAMS))
 ifeq ($(SYNTH_MODE),units)
 export SYNTH_HIERARCHICAL = 1
-else ifeq ($(SYNTH_MODE),banks)
-export SYNTH_KEEP_MODULES = $(foreach bank,$(shell seq 0 $$(($(BANK_COUNT) - 1))),cl2_bank$$cl2_top.g_bank[$(bank)].u_bank)
+else ifeq ($(SYNTH_MODE),top)
+export SYNTH_BLACKBOXES = cl2_bank
 endif
 export ADDER_MAP_FILE :=
 

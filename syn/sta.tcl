@@ -2,7 +2,10 @@ suppress_msg 1212
 foreach lib $env(LIB_FILES) {
   read_liberty $lib
 }
-read_verilog $env(NETLIST)
+# The full design comes as the top netlist and the bank netlist.
+foreach netlist $env(NETLIST) {
+  read_verilog $netlist
+}
 link_design cl2_top
 read_sdc $env(SDC_FILE)
 source [file join [file dirname [info script]] report_paths.tcl]

@@ -85,8 +85,14 @@ and then runs this command.
 | `make elab` | Yosys reads the whole design (both builds) and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | applies each row of `dv/tests/cases/mutants.tsv` (deliberate test bugs) to a copy and runs its test |
 | `make model` | rumur on `model/` (outside CI, installs rumur) |
-| `make synth` | OpenROAD flow synthesis and slow-corner timing of the full design (outside CI) |
+| `make synth` | OpenROAD flow synthesis of the full design with one module per bank, slow-corner timing and a per-module cell table (outside CI) |
+| `make place` | one bank with all port logic, placed and buffered, timed with placement parasitics (outside CI) |
 | `make pnr` | the two-bank, 128 KiB-per-bank layout build (outside CI) |
+
+`bash syn/synth.sh 1` synthesizes one bank with every port, the crossbar and
+the AXI master at full size as one flat module, and `bash syn/synth.sh 1
+units` keeps every unit as its own module for the cell table below. Flow jobs
+take several GiB each, so run one at a time.
 
 A single bench or test runs with `python3 scripts/run_tests.py dv/bank` or
 `python3 scripts/run_tests.py --filter top.targets dv/top`.
@@ -99,8 +105,8 @@ test that measured it; every test runs under `make test`.
 | figure | target | measured | test |
 | --- | --- | --- | --- |
 | unloaded hit, request valid to first data beat | 12 | 12 (11 when the predicted way's early read is used) | `top.targets` |
-| request to ARVALID on a miss | at most 8 | 7 | `top.targets` |
-| two banks of one port missing in one cycle, first and second ARVALID | at most 8 | 7 and 8 | `top.dr13_two_bank_misses` |
+| request to ARVALID on a miss | at most 8 | 8 | `top.targets` |
+| two banks of one port missing in one cycle, first and second ARVALID | at most 8 | 8 and 9 | `top.dr13_two_bank_misses` |
 | first R beat to first core data beat (forwarded fill) | at most 3 | 3 | `top.targets` |
 | loaded hit, eight cores saturating one bank, worst | at most 96 | 62 (reads with Evicts), 63 (stores with WriteBacks), one bank without the I/O port | `bank.loaded_hit` |
 | hit bandwidth of one bank under that load | at least 90% | 92% (reads), 98% (stores) | `bank.loaded_hit` |
@@ -110,6 +116,51 @@ test that measured it; every test runs under `make test`.
 lines over its whole state space, and with three cores and two lines to a
 depth of 24 rules. The pipeline model runs to completion. States and times
 are in `doc/protocol_model.rst`.
+
+## Timing and cells
+
+Timing is taken at the ASAP7 slow corner (SS, 0.63 V, 100 °C) against the
+1739 ps clock. Every port has its own minimum and maximum delay in
+`syn/cl2.sdc`, with 40% of the cycle outside the block. The only paths from
+an input port to an output port are the four APB handshake paths listed
+there, and the timing scripts fail on any other.
+
+| figure | target | measured | command |
+| --- | --- | --- | --- |
+| worst setup slack, full 2 MiB design, before placement | 0 ps or more | -2336 ps | `make synth` |
+| worst setup slack, one bank and all port logic, before placement | 0 ps or more | -2286 ps | `bash syn/synth.sh 1` |
+| worst setup slack, the same after placement and buffering | 0 ps or more | -3526 ps | `make place` |
+| cells of the full 2 MiB design | | 1,255,341 (186,393 flops, 368 macros), of which the port logic 421,997 | `make synth` |
+
+The cells and flops of one bank and of the port logic at full size come from
+`bash syn/synth.sh 1 units`. The macro column counts SRAM macros, which are
+included in the cells.
+
+| part | module | instances | cells | flops | macros |
+| --- | --- | ---: | ---: | ---: | ---: |
+| bank | `cl2_mshr` | 1 | 53,134 | 6,910 | 0 |
+| bank | `cl2_victim` | 1 | 40,073 | 4,473 | 0 |
+| bank | `cl2_bank_pipe` | 1 | 25,174 | 3,192 | 0 |
+| bank | `cl2_wbslot` | 1 | 23,285 | 4,568 | 0 |
+| bank | `cl2_snoop` | 1 | 16,932 | 2,998 | 0 |
+| bank | `cl2_ram_sp` | 5 | 10,607 | 2,790 | 64 |
+| bank | `cl2_bank_rows` | 1 | 9,499 | 1,926 | 0 |
+| bank | `cl2_data_array` | 1 | 9,171 | 1,122 | 0 |
+| bank | `cl2_ctrack` | 1 | 8,097 | 1,038 | 0 |
+| bank | `cl2_bank_rsp` | 1 | 5,184 | 577 | 0 |
+| bank | `cl2_bank_arb` | 1 | 3,779 | 103 | 0 |
+| bank | `cl2_secded_dec` | 8 | 3,480 | 0 | 0 |
+| bank | `cl2_ram_1r1w` | 4 | 3,240 | 743 | 28 |
+| bank | `cl2_plru` | 1 | 183 | 0 | 0 |
+| bank | total | | 211,838 | 30,440 | 92 |
+| port | `cl2_rsp_queue` | 8 | 53,971 | 10,888 | 0 |
+| port | `cl2_srsp_fifo` | 8 | 47,680 | 9,168 | 0 |
+| port | `cl2_axi_master` | 1 | 29,171 | 4,205 | 0 |
+| port | `cl2_core_adapter` | 8 | 28,641 | 7,504 | 0 |
+| port | `cl2_xbar` | 1 | 7,238 | 275 | 0 |
+| port | `cl2_regs` | 1 | 2,792 | 507 | 0 |
+| port | `cl2_top` | 1 | 1,169 | 77 | 0 |
+| port | total | | 170,662 | 32,624 | 0 |
 
 ## Known issues
 
@@ -141,16 +192,34 @@ are in `doc/protocol_model.rst`.
 - The three-core protocol model runs to a depth of 24 rules only, because
   the full state space takes more than five minutes.
 - Coverage and formal targets are not set up yet.
-- Timing is not met. `bash syn/synth.sh 1` (one bank and all port logic at
-  full size, slow corner, before placement) gives a worst setup slack of
-  -2416 ps, on the path from the registered hit way at P4 to the data array
-  macros' address pins (about 800 ps of logic plus unbuffered fan-out to 60
-  macros). Other failing paths: crossbar grant to the bank arbiter's response
-  slot count (-155 ps) and `mem_axi_bid` to `mem_axi_arvalid` (-254 ps).
-- `make synth` on the full 2 MiB design ran out of memory on a shared
-  machine and has not produced a report. The two-bank layout build has about
-  628,000 cells, too many to route here, and unit-by-unit layout configs are
-  not written, so `make pnr` has not run.
+- Timing is not met. Before placement every failing endpoint is on the
+  bank's path from the registered hit way at P4 to the data array macros:
+  -2336 ps and 787 endpoints per bank in the full design (`make synth`),
+  -2286 ps with one bank (`bash syn/synth.sh 1`). Every other path meets,
+  the closest being `mem_axi_bid` into the AXI master's AR queues (92 ps).
+- After placement and buffering (`make place`) the worst slack is -3526 ps
+  and most paths between units fail. The placement is neither timing- nor
+  routability-driven, to keep the run inside an hour, so the core adapters
+  end up far from the bank on an 827 µm die. The worst groups are SRSP data
+  from the adapters through the crossbar into the writeback slots
+  (-3526 ps), the bank pipeline to the data array (-3158 ps), the data
+  array's own ECC check (-2956 ps), the SRSP take handshake between the
+  adapters and the crossbar (-2328 ps), the bank pipeline into the snoop,
+  MSHR and victim tables (about -2000 ps), RSP data from the bank into the
+  adapters (-1821 ps) and the AXI inputs into the AXI master (-1374 ps).
+- When both banks of one AXI port miss in the same cycle the second AR
+  issues in cycle 9, one cycle past the target, because ARVALID comes from
+  the master's port register behind the bank's own AR register.
+- `make synth` synthesizes bank 0 on its own and the rest of the design
+  with the banks as black boxes, and times the two netlists together. The
+  whole design in one Yosys run reached 10.3 GiB and was stopped by the
+  shared machine's memory limit. Until the bank number becomes a tie-off
+  input, banks 1 to 3 are timed with bank 0's netlist.
+- The two-bank layout build of `make pnr` has about 628,000 cells, too many
+  to route here within an hour, so `make pnr` has not run. Most of them are
+  flop storage and the enable and read muxes around it, since the flow uses
+  no clock gating (see the table above). Unit-by-unit layout configs are
+  not written.
 - CI (`.ci/run`) took 18 minutes on an 8-core machine, longer than the ten
   minutes aimed at. Most of it is building the top-level testbench in four
   variants and the 30 mutant builds.
