@@ -138,9 +138,9 @@ included in the cells.
 
 | part | module | instances | cells | flops | macros |
 | --- | --- | ---: | ---: | ---: | ---: |
-| bank | `cl2_mshr` | 1 | 53,134 | 6,910 | 0 |
+| bank | `cl2_mshr` | 1 | 53,435 | 6,910 | 0 |
 | bank | `cl2_victim` | 1 | 40,073 | 4,473 | 0 |
-| bank | `cl2_bank_pipe` | 1 | 25,174 | 3,192 | 0 |
+| bank | `cl2_bank_pipe` | 1 | 25,922 | 3,192 | 0 |
 | bank | `cl2_wbslot` | 1 | 23,285 | 4,568 | 0 |
 | bank | `cl2_snoop` | 1 | 16,932 | 2,998 | 0 |
 | bank | `cl2_ram_sp` | 5 | 10,607 | 2,790 | 64 |
@@ -148,19 +148,19 @@ included in the cells.
 | bank | `cl2_data_array` | 1 | 9,171 | 1,122 | 0 |
 | bank | `cl2_ctrack` | 1 | 8,097 | 1,038 | 0 |
 | bank | `cl2_bank_rsp` | 1 | 5,184 | 577 | 0 |
-| bank | `cl2_bank_arb` | 1 | 3,779 | 103 | 0 |
-| bank | `cl2_secded_dec` | 8 | 3,480 | 0 | 0 |
+| bank | `cl2_bank_arb` | 1 | 3,735 | 123 | 0 |
+| bank | `cl2_secded_dec` | 8 | 3,664 | 0 | 0 |
 | bank | `cl2_ram_1r1w` | 4 | 3,240 | 743 | 28 |
-| bank | `cl2_plru` | 1 | 183 | 0 | 0 |
-| bank | total | | 211,838 | 30,440 | 92 |
+| bank | `cl2_plru` | 1 | 179 | 0 | 0 |
+| bank | total | | 213,023 | 30,460 | 92 |
 | port | `cl2_rsp_queue` | 8 | 53,971 | 10,888 | 0 |
 | port | `cl2_srsp_fifo` | 8 | 47,680 | 9,168 | 0 |
-| port | `cl2_axi_master` | 1 | 29,171 | 4,205 | 0 |
+| port | `cl2_axi_master` | 1 | 29,038 | 4,205 | 0 |
 | port | `cl2_core_adapter` | 8 | 28,641 | 7,504 | 0 |
 | port | `cl2_xbar` | 1 | 7,238 | 275 | 0 |
 | port | `cl2_regs` | 1 | 2,792 | 507 | 0 |
-| port | `cl2_top` | 1 | 1,169 | 77 | 0 |
-| port | total | | 170,662 | 32,624 | 0 |
+| port | `cl2_top` | 1 | 1,138 | 77 | 0 |
+| port | total | | 170,498 | 32,624 | 0 |
 
 ## Known issues
 
