@@ -197,8 +197,20 @@ overwritten before any training.
   `cl2_bank` has +1100 ps at the data array macros' address pins, -640 ps from
   the input `xbar_req_src` to the arbiter's `bank_src_ok`, and -46 ps worst
   between registers, in the arbiter.
-- `make synth` on the full design with one module per bank has not
-  finished on a shared machine, and `make pnr` has not run.
+- `make synth` (bank 0 synthesized alone, the rest with the banks as black
+  boxes, the two netlists timed together at the slow corner before placement)
+  gives -2336 ps on the full 2 MiB design, 1,255,341 cells with 186,393 flops
+  and 368 macros. It was run before the data array was driven from
+  per-sub-bank command registers, and every failing endpoint was on the path
+  from P4 to the data array. `make pnr` has not run. The two-bank layout
+  build is about 628,000 cells, most of them flop storage (victim and
+  writeback-slot data, MSHR tables, response queues) that is not yet behind
+  RAM wrappers.
+- After placement the port logic fails too: the SRSP data path from the
+  adapters through the crossbar into the writeback slots (-3526 ps), the SRSP
+  take handshake (-2328 ps), the response path to the adapters (-1821 ps) and
+  inputs into the AXI master (-1374 ps). These need registers in the
+  crossbar.
 - CI time is not measured on an unloaded machine. Test and mutant builds
   now compile the generated models at -O0 through ccache and share their job
   slots. On a shared 8-core machine (load 6 to 50) `make test` went from
