@@ -22,6 +22,7 @@ rtl/bank/cl2_bank_rsp.v
 rtl/bank/cl2_amo_alu.v
 rtl/bank/cl2_bank_rmw.v
 rtl/bank/cl2_scrub.v
+rtl/bank/cl2_bank_mrg.v
 rtl/bank/cl2_bank_events.v
 rtl/bank/cl2_bank.v
 rtl/port/cl2_credit_return.v

@@ -31,6 +31,9 @@ package bank_tb_pkg;
     int store_on_grant_pct = 40;
     int e_data_pct = 30;
     int amo_pct = 0;
+    int amo_bad_op_pct = 0;  // AMO operations above maxu
+    bit has_atomics = 1;
+    bit has_ecc = 1;
     int mask_pm = 0;  // partition mask writes, per mille per cycle
 
     // crossbar and L1 delays, cycles
@@ -94,6 +97,8 @@ package bank_tb_pkg;
     bit [3:0] amo_op;
     bit amo_size;
     word_t amo_data;
+    bit [5:0] amo_offset;
+    word_t amo_old;
     longint t_create;
     longint t_p0 = -1;
     longint t_grant = -1;
@@ -298,11 +303,44 @@ package bank_tb_pkg;
     bit [3:0] mnt_way;
   endclass
 
+  // REFERENCE MODEL OF THE BANK
+  // The shared model answers every AMO with UNSUPP. Here the AMO results are
+  // checked by the environment when they leave the bank, so the model only
+  // closes the transaction. A line with an uncorrectable word in the L2 copy
+  // may be answered with ECC_ERR.
+  class bank_model extends cl2_ref_model;
+    bit poisoned[line_t];
+    int stat_ecc_grants;
+
+    function new(cl2_geometry geom);
+      super.new(geom);
+    endfunction
+
+    function mesi_t response(cl2_response rsp);
+      cl2_request req = lookup(rsp.core, rsp.txn);
+      if (rsp.opcode != CL2_RSP_WB_ACK && req != null && req.opcode == CL2_REQ_AMO) begin
+        outstanding[rsp.core].delete(int'(rsp.txn));
+        stat_grants[CL2_RSP_AMO_RESULT]++;
+        if (rsp.opcode != CL2_RSP_AMO_RESULT)
+          error($sformatf("core %0d AMO %h txn %0d answered with %s", rsp.core, req.line, req.txn,
+                          rsp_name(rsp.opcode)));
+        return MESI_I;
+      end
+      if (rsp.status == CL2_STATUS_ECC_ERR && req != null && poisoned.exists(req.line) &&
+          rsp.opcode inside {CL2_RSP_DATA_SHARED, CL2_RSP_DATA_UNIQUE}) begin
+        outstanding[rsp.core].delete(int'(rsp.txn));
+        stat_ecc_grants++;
+        return MESI_I;
+      end
+      return super.response(rsp);
+    endfunction
+  endclass
+
   // ENVIRONMENT
   class bank_env;
     bank_cfg cfg;
     bank_pins pins;
-    cl2_ref_model model;
+    bank_model model;
     cl2_invariant_checker invariants;
     bank_agent agents[CL2_NCORE];
     bit changed[line_t];  // lines whose L1 state changed this cycle
@@ -355,6 +393,11 @@ package bank_tb_pkg;
     int stat_r_gaps;
     int stat_backinv;
     int stat_amo_control;
+    int stat_amo_ok;
+    int stat_amo_status[4];
+    int ecc_events[line_t][3];  // per line: corrected, uncorrectable, syndrome zero
+    bit ecc_allow[line_t];
+    int stat_miss_events;
     int stat_stale_snoops;
     int stat_fill_err;
     longint last_r0_cycle[line_t];
@@ -405,6 +448,7 @@ package bank_tb_pkg;
       monitor_srsp();
       monitor_axi();
       monitor_errors();
+      monitor_events();
 
       pins.rsp_free = '0;
       pins.mask_write = mask_write_request;
@@ -464,7 +508,7 @@ package bank_tb_pkg;
       pins.req_amo_op = op.amo_op;
       pins.req_amo_size = op.amo_size;
       pins.req_amo_data = op.amo_data;
-      if (op.opcode == CL2_REQ_AMO) pins.req_addr[5:0] = op.amo_size ? 6'h08 : 6'h04;
+      if (op.opcode == CL2_REQ_AMO) pins.req_addr[5:0] = op.amo_offset;
     endfunction
 
     // RESPONSE PORTS
@@ -557,6 +601,7 @@ package bank_tb_pkg;
             end
             CL2_RSP_AMO_RESULT: begin
               if (!pins.rspd_last) fail("AmoResult without last");
+              check_amo(msg, pins.rspd_data[63:0]);
               complete_response(msg);
             end
             default: fail($sformatf("opcode %0d on the data port", msg.opcode));
@@ -587,6 +632,7 @@ package bank_tb_pkg;
               if (msg.op.is_release || msg.op.opcode != CL2_REQ_AMO) fail("AmoResult answers no AMO");
               if (msg.status == CL2_STATUS_OKAY) fail("AmoResult with data on the control port");
               stat_amo_control++;
+              check_amo(msg, '0);
             end
             CL2_RSP_WB_ACK: begin
               if (!msg.op.is_release) fail($sformatf("WbAck to core %0d answers a request", msg.dest));
@@ -598,6 +644,75 @@ package bank_tb_pkg;
           complete_response(msg);
         end
       end
+    endfunction
+
+    // AMO RESULTS
+    // An AMO takes effect at the bank when its AmoResult leaves. Every later
+    // grant of the line is issued after that, so the model applies the
+    // operation to the latest value here.
+    static function word_t amo_apply(bit [3:0] op, bit size, word_t old, word_t operand);
+      word_t a = size ? old : word_t'(signed'(old[31:0]));
+      word_t b = size ? operand : word_t'(signed'(operand[31:0]));
+      word_t ua = size ? old : {32'd0, old[31:0]};
+      word_t ub = size ? operand : {32'd0, operand[31:0]};
+      case (op)
+        CL2_AMO_SWAP: return operand;
+        CL2_AMO_ADD: return old + operand;
+        CL2_AMO_AND: return old & operand;
+        CL2_AMO_OR: return old | operand;
+        CL2_AMO_XOR: return old ^ operand;
+        CL2_AMO_MIN: return (signed'(a) < signed'(b)) ? old : operand;
+        CL2_AMO_MAX: return (signed'(a) > signed'(b)) ? old : operand;
+        CL2_AMO_MINU: return (ua < ub) ? old : operand;
+        default: return (ua > ub) ? old : operand;
+      endcase
+    endfunction
+
+    function void check_amo(rsp_msg msg, word_t value);
+      bank_op op = msg.op;
+      cl2_line_record record;
+      cl2_request req;
+      bit misaligned;
+      string where;
+      if (op.opcode != CL2_REQ_AMO) begin
+        fail($sformatf("AmoResult to core %0d answers a %s", msg.dest, cl2_ref_model::req_name(op.opcode)));
+        return;
+      end
+      record = model.line(op.line);
+      req = model.lookup(op.core, op.txn);
+      misaligned = op.amo_size ? (op.amo_offset[2:0] != 0) : (op.amo_offset[1:0] != 0);
+      where = $sformatf("core %0d AMO op %0d size %0d %h+%0d txn %0d: status %0d", op.core, op.amo_op, op.amo_size,
+                        op.line, op.amo_offset, op.txn, msg.status);
+      stat_amo_status[msg.status]++;
+      if (!cfg.has_atomics || op.amo_op > CL2_AMO_MAXU) begin
+        if (msg.status != CL2_STATUS_UNSUPP) fail({where, ", UNSUPP expected"});
+        return;
+      end
+      if (misaligned) begin
+        if (msg.status != CL2_STATUS_BUS_ERR) fail({where, ", BUS_ERR expected for a misaligned AMO"});
+        return;
+      end
+      case (msg.status)
+        CL2_STATUS_OKAY: begin
+          int word = op.amo_offset[5:3];
+          int lane = op.amo_offset[2] * 32;
+          word_t current = record.latest[word*64+:64];
+          word_t old = op.amo_size ? current : word_t'(signed'(current[lane+:32]));
+          word_t result = amo_apply(op.amo_op, op.amo_size, old, op.amo_data);
+          if (value != old) fail($sformatf("%s old value %h, expected %h", where, value, old));
+          if (model.holders(op.line) != 0)
+            fail($sformatf("%s while %0d L1s hold the line", where, model.holders(op.line)));
+          if (op.amo_size) record.latest[word*64+:64] = result;
+          else record.latest[word*64+lane+:32] = result[31:0];
+          op.amo_old = value;
+          stat_amo_ok++;
+        end
+        CL2_STATUS_BUS_ERR:
+        if (req == null || record.fill_errors <= req.fill_errors_at_issue)
+          fail({where, " without a failed fill since the request"});
+        CL2_STATUS_ECC_ERR: if (!model.poisoned.exists(op.line)) fail({where, " without an uncorrectable word"});
+        default: fail({where, " (unexpected status)"});
+      endcase
     endfunction
 
     function void complete_response(rsp_msg msg);
@@ -873,6 +988,10 @@ package bank_tb_pkg;
       op.amo_op = 4'($urandom_range(8, 0));
       op.amo_size = 1'($urandom_range(1, 0));
       op.amo_data = {$urandom(), $urandom()};
+      if (opcode == CL2_REQ_AMO) begin
+        if (chance(cfg.amo_bad_op_pct)) op.amo_op = 4'($urandom_range(15, 9));
+        op.amo_offset = op.amo_size ? {3'($urandom_range(7, 0)), 3'd0} : {4'($urandom_range(15, 0)), 2'd0};
+      end
       agent.serial++;
       agent.by_txn[txn] = op;
       agent.pool.push_back(op);
@@ -1154,6 +1273,15 @@ package bank_tb_pkg;
       pins.w_ready = chance(cfg.w_ready_pct);
     endfunction
 
+    // MISS AND MSHR REPORTS
+    function void monitor_events();
+      if (pins.mshr_used > CL2_MSHRS) fail($sformatf("bank_mshr_used %0d above %0d", pins.mshr_used, CL2_MSHRS));
+      if (!pins.miss_valid) return;
+      stat_miss_events++;
+      if (model.geom.bank_of(pins.miss_line) != cfg.bank_id)
+        fail($sformatf("miss reported for %h of another bank", pins.miss_line));
+    endfunction
+
     // ERROR EVENTS
     function void monitor_errors();
       for (int port = 0; port < 3; port++) begin
@@ -1176,6 +1304,13 @@ package bank_tb_pkg;
             if (syndrome != 0) fail("fill bus error with a non-zero syndrome");
           end
           CL2_ERR_PROTOCOL: fail($sformatf("protocol error logged for %h, every L1 agent is compliant", la));
+          CL2_ERR_ECC_CORR, CL2_ERR_ECC_UNCORR: begin
+            if (!cfg.has_ecc) fail($sformatf("ECC event for %h in a build without ECC", la));
+            else if (!ecc_allow.exists(la)) fail($sformatf("ECC event type %0d for %h with no error injected", kind, la));
+            if (!ecc_events.exists(la)) ecc_events[la] = '{0, 0, 0};
+            ecc_events[la][kind == CL2_ERR_ECC_CORR ? 0 : 1]++;
+            if (syndrome == 0) ecc_events[la][2]++;
+          end
           default: fail($sformatf("error event type %0d for %h with no error injected", kind, la));
         endcase
       end
@@ -1266,6 +1401,9 @@ package bank_tb_pkg;
       $display("BANK crossings: release=%0d cleanunique=%0d; CleanUnique answered UpgradeAck=%0d DataUnique=%0d",
                stat_cross_release, stat_cross_upgrade, stat_upgrade_ack, stat_upgrade_data);
       if (stat_amo_control != 0) $display("BANK AmoResult on the control port: %0d", stat_amo_control);
+      if (stat_amo_status.sum() != 0)
+        $display("BANK AMO results: OKAY=%0d BUS_ERR=%0d ECC_ERR=%0d UNSUPP=%0d", stat_amo_status[0],
+                 stat_amo_status[1], stat_amo_status[2], stat_amo_status[3]);
       $display("BANK fills: failed=%0d beat1_only=%0d gaps=%0d bus_err_grants=%0d", stat_fill_err, stat_err_beat1,
                stat_r_gaps, stat_bus_err);
     endfunction

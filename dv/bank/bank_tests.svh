@@ -835,6 +835,355 @@ task automatic test_reset_mid();
   run_random();
 endtask
 
+// DATA ARRAY ERROR INJECTION
+// Bits are flipped in the behavioural RAMs. The way of a line is found in
+// the tag array, and way w of set s lives in sub-bank w/4 at row 4s+w%4.
+// Data bit b of word k is bit 64k+b of the row.
+function automatic int way_of(line_t la);
+  logic [CL2_WAYS*(CL2_TAG_W+1)-1:0] row = dut.u_pipe.u_rows.u_tag_ram.mem[cl2_set_of(la)];
+  for (int w = 0; w < CL2_WAYS; w++) begin
+    logic [CL2_TAG_W:0] entry = row[w*(CL2_TAG_W+1)+:(CL2_TAG_W+1)];
+    if (entry[CL2_TAG_W] && entry[CL2_TAG_W-1:0] == cl2_tag_of(la)) return w;
+  end
+  return -1;
+endfunction
+
+task automatic flip_data_bit(line_t la, int bit_index);
+  int way = way_of(la);
+  int row = int'(cl2_set_of(la)) * 4 + way % 4;
+  if (way < 0) finish_fail($sformatf("%h is not in the tags, no bit to flip", la));
+  case (way / 4)
+    0: dut.u_data.g_subbank[0].u_ram.mem[row][bit_index] ^= 1'b1;
+    1: dut.u_data.g_subbank[1].u_ram.mem[row][bit_index] ^= 1'b1;
+    2: dut.u_data.g_subbank[2].u_ram.mem[row][bit_index] ^= 1'b1;
+    default: dut.u_data.g_subbank[3].u_ram.mem[row][bit_index] ^= 1'b1;
+  endcase
+endtask
+
+// One bit of a word gives a corrected error.
+task automatic inject_single(line_t la, int word);
+  env.ecc_allow[la] = 1;
+  flip_data_bit(la, word * 64 + $urandom_range(63, 0));
+endtask
+
+// Two bits of one word give an uncorrectable error. The L2 copy now holds
+// the flipped word, and a dirty line is written to memory that way.
+task automatic inject_double(line_t la, int word, bit dirty);
+  int first = $urandom_range(63, 0);
+  int second = (first + $urandom_range(63, 1)) % 64;
+  env.ecc_allow[la] = 1;
+  env.model.poisoned[la] = 1;
+  flip_data_bit(la, word * 64 + first);
+  flip_data_bit(la, word * 64 + second);
+  if (dirty) begin
+    cl2_line_record record = env.model.line(la);
+    record.latest[word*64+first] ^= 1'b1;
+    record.latest[word*64+second] ^= 1'b1;
+  end
+endtask
+
+function automatic int ecc_count(line_t la, int kind);
+  return env.ecc_events.exists(la) ? env.ecc_events[la][kind] : 0;
+endfunction
+
+// Lines of the set are read and dropped until la has left the tags.
+task automatic evict_line(line_t la);
+  int fills = 0;
+  bank_op op;
+  while (way_of(la) >= 0) begin
+    issue(7, CL2_REQ_READ_SHARED, fresh_line(int'(cl2_set_of(la))), op);
+    wait_done(op);
+    drop_all();
+    if (++fills > 64) finish_fail($sformatf("%h still cached after %0d fills of its set", la, fills));
+  end
+  wait_quiet();
+endtask
+
+task automatic expect_status(bank_op op, bit [1:0] status, string what);
+  if (op.rsp_status != status)
+    finish_fail($sformatf("%s: core %0d %h answered status %0d, %0d expected", what, op.core, op.line,
+                          op.rsp_status, status));
+endtask
+
+// Corrected errors on hits, uncorrectable errors on clean and dirty victims
+task automatic test_ecc();
+  bank_op op;
+  cfg.r_err_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  for (int round = 0; round < 4; round++) begin
+    int set = round % SETS;
+    line_t la = fresh_line(set);
+    line_t lb = fresh_line(set);
+    int word = $urandom_range(7, 0);
+
+    // hit on a line with a corrected word, logged at every read
+    issue(0, CL2_REQ_READ_UNIQUE, la, op);
+    wait_done(op);
+    drop_all();
+    inject_single(la, word);
+    for (int k = 1; k <= 2; k++) begin
+      issue(k, CL2_REQ_READ_SHARED, la, op);
+      wait_done(op);
+      step(4);
+      expect_status(op, CL2_STATUS_OKAY, "read of a corrected line");
+      if (ecc_count(la, 0) != k || ecc_count(la, 1) != 0)
+        finish_fail($sformatf("%h: %0d corrected and %0d uncorrectable events after %0d corrected reads", la,
+                              ecc_count(la, 0), ecc_count(la, 1), k));
+      // dropped clean, because snoop data would rewrite the line
+      drop_all();
+    end
+
+    // the clean line with a bad word is dropped at its eviction
+    inject_double(la, (word + $urandom_range(7, 1)) % 8, 0);
+    evict_line(la);
+    if (ecc_count(la, 1) != 1) finish_fail($sformatf("%h: clean victim with an uncorrectable word not logged", la));
+    if (ecc_count(la, 2) != 0) finish_fail($sformatf("%h: ECC event with a zero syndrome", la));
+    env.model.poisoned.delete(la);
+    issue(3, CL2_REQ_READ_SHARED, la, op);
+    wait_done(op);
+    expect_status(op, CL2_STATUS_OKAY, "refill after a dropped clean victim");
+    drop_all();
+
+    // a dirty line with a bad word is written to memory as read
+    issue(4, CL2_REQ_READ_UNIQUE, lb, op);
+    wait_done(op);
+    env.store(4, lb);
+    drop_all();
+    inject_double(lb, $urandom_range(7, 0), 1);
+    evict_line(lb);
+    if (ecc_count(lb, 1) != 1) finish_fail($sformatf("%h: dirty victim with an uncorrectable word not logged", lb));
+    env.model.poisoned.delete(lb);
+    issue(5, CL2_REQ_READ_SHARED, lb, op);
+    wait_done(op);
+    expect_status(op, CL2_STATUS_OKAY, "refill of a victim written as read");
+    drop_all();
+  end
+  $display("ECC events checked on %0d lines", env.ecc_events.num());
+endtask
+
+// A read hit on an uncorrectable line is answered ECC_ERR and leaves the
+// requester out of the directory, so the line's later eviction snoops no
+// one.
+task automatic test_ecc_uncorr_hit();
+  bank_op op;
+  cfg.r_err_pct = 0;
+  for (int round = 0; round < 4; round++) begin
+    line_t la = fresh_line(round % SETS);
+    issue(0, CL2_REQ_READ_UNIQUE, la, op);
+    wait_done(op);
+    drop_all();
+    inject_double(la, $urandom_range(7, 0), 0);
+    issue(2, CL2_REQ_READ_UNIQUE, la, op);
+    wait_done(op);
+    step(4);
+    expect_status(op, CL2_STATUS_ECC_ERR, "read of an uncorrectable line");
+    if (ecc_count(la, 1) != 1) finish_fail($sformatf("%h: uncorrectable read not logged once", la));
+    issue(3, CL2_REQ_READ_SHARED, la, op);
+    wait_done(op);
+    expect_status(op, CL2_STATUS_ECC_ERR, "second read of an uncorrectable line");
+    drop_all();
+    evict_line(la);
+    env.model.poisoned.delete(la);
+  end
+endtask
+
+// FAR ATOMICS
+// An AMO from a core on a line in a chosen state. Holders: 0 none, 1 other
+// core owner, 2 requester owner, 3 sharers including the requester, 4 absent.
+task automatic amo_on_state(int core, int holders, bit dirty, output bank_op amo);
+  int other = (core + 1 + $urandom_range(5, 0)) % CL2_NCORE;
+  line_t la = fresh_line($urandom_range(SETS - 1, 0));
+  bank_op op;
+  case (holders)
+    1, 2: begin
+      int owner = (holders == 1) ? other : core;
+      issue(owner, CL2_REQ_READ_UNIQUE, la, op);
+      wait_done(op);
+      if (dirty) env.store(owner, la);
+    end
+    3: begin
+      issue(core, CL2_REQ_READ_SHARED, la, op);
+      wait_done(op);
+      issue(other, CL2_REQ_READ_SHARED, la, op);
+      wait_done(op);
+    end
+    0: begin
+      issue(other, CL2_REQ_READ_UNIQUE, la, op);
+      wait_done(op);
+      if (dirty) env.store(other, la);
+      void'(env.release_line(other, la));
+      wait_quiet();
+    end
+    default: ;
+  endcase
+  issue(core, CL2_REQ_AMO, la, amo);
+  wait_done(amo);
+  if (amo.rsp_status != CL2_STATUS_OKAY)
+    finish_fail($sformatf("AMO on %h with holders %0d answered status %0d", la, holders, amo.rsp_status));
+endtask
+
+task automatic test_amo_ops();
+  bank_op op;
+  int count[9][2];
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 0;
+  for (int i = 0; i < 360; i++) begin
+    amo_on_state(i % CL2_NCORE, $urandom_range(4, 0), 1'($urandom_range(1, 0)), op);
+    count[op.amo_op][op.amo_size]++;
+    // a second AMO on the same line, which is now uncached and dirty
+    issue((i + 3) % CL2_NCORE, CL2_REQ_AMO, op.line, op);
+    wait_done(op);
+    count[op.amo_op][op.amo_size]++;
+    if (i % 16 == 15) drop_all();
+  end
+  foreach (count[o, z]) require(count[o][z], 5, $sformatf("AMO op %0d size %0d", o, z));
+  require(env.stat_amo_ok, 700, "AMO executed");
+endtask
+
+// Holder cases one by one, every case several times
+task automatic test_amo_states();
+  bank_op op;
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 0;
+  for (int holders = 0; holders <= 4; holders++)
+    for (int dirty = 0; dirty < 2; dirty++)
+      for (int k = 0; k < 8; k++) begin
+        amo_on_state(k, holders, 1'(dirty), op);
+        drop_all();
+      end
+endtask
+
+// AMOs racing other requests and releases of the same line
+task automatic test_amo_race();
+  bank_op ops[$];
+  bank_op op;
+  int upgrades = 0;
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 30;
+  for (int round = 0; round < 60; round++) begin
+    line_t la = fresh_line(round % SETS);
+    int owner = round % CL2_NCORE;
+    int amo_core = (owner + 1) % CL2_NCORE;
+    int reader = (owner + 2) % CL2_NCORE;
+    int sharer = (owner + 3) % CL2_NCORE;
+    ops.delete();
+    case (round % 3)
+      // owner writes the line back while the AMO arrives
+      0: begin
+        issue(owner, CL2_REQ_READ_UNIQUE, la, op);
+        wait_done(op);
+        env.store(owner, la);
+        issue(amo_core, CL2_REQ_AMO, la, op);
+        ops.push_back(op);
+        void'(env.release_line(owner, la));
+        issue(reader, CL2_REQ_READ_UNIQUE, la, op);
+        ops.push_back(op);
+      end
+      // a sharer upgrades while the AMO arrives
+      1: begin
+        issue(sharer, CL2_REQ_READ_SHARED, la, op);
+        wait_done(op);
+        issue(reader, CL2_REQ_READ_SHARED, la, op);
+        wait_done(op);
+        issue(amo_core, CL2_REQ_AMO, la, op);
+        ops.push_back(op);
+        // the sharer may have lost its copy to a crossing already
+        op = env.request(sharer, CL2_REQ_CLEAN_UNIQUE, la, 1'($urandom_range(1, 0)));
+        if (op != null) begin
+          ops.push_back(op);
+          upgrades++;
+        end
+      end
+      // ReadUnique and AMOs from several cores in one burst
+      default: begin
+        issue(reader, CL2_REQ_READ_UNIQUE, la, op);
+        ops.push_back(op);
+        issue(amo_core, CL2_REQ_AMO, la, op);
+        ops.push_back(op);
+        issue(owner, CL2_REQ_AMO, la, op);
+        ops.push_back(op);
+        issue(sharer, CL2_REQ_AMO, la, op);
+        ops.push_back(op);
+      end
+    endcase
+    wait_all(ops, 4000, "the race");
+    foreach (ops[i])
+      if (ops[i].opcode == CL2_REQ_AMO) expect_status(ops[i], CL2_STATUS_OKAY, "AMO in a race");
+    drop_all();
+  end
+  require(env.stat_amo_ok, 100, "AMO executed in races");
+  require(upgrades, 10, "CleanUnique racing an AMO");
+endtask
+
+// Fill errors, uncorrectable words, misaligned addresses and unknown
+// operations under an AMO
+task automatic test_amo_err();
+  bank_op op;
+  int fill_err = 0;
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 0;
+  for (int round = 0; round < 24; round++) begin
+    line_t la = fresh_line(round % SETS);
+    int core = round % CL2_NCORE;
+    int events;
+    case (round % 4)
+      0: begin
+        env.force_err[la] = (round % 8 == 0) ? 2'b01 : 2'b10;
+        issue(core, CL2_REQ_AMO, la, op);
+        wait_done(op);
+        expect_status(op, CL2_STATUS_BUS_ERR, "AMO whose fill failed");
+        if (way_of(la) >= 0) finish_fail($sformatf("%h installed after a failed fill", la));
+        fill_err++;
+      end
+      1: begin
+        issue(core, CL2_REQ_READ_UNIQUE, la, op);
+        wait_done(op);
+        env.store(core, la);
+        drop_all();
+        inject_double(la, $urandom_range(7, 0), 1);
+        events = ecc_count(la, 1);
+        issue(core, CL2_REQ_AMO, la, op);
+        wait_done(op);
+        step(4);
+        expect_status(op, CL2_STATUS_ECC_ERR, "AMO on an uncorrectable line");
+        if (ecc_count(la, 1) != events + 1) finish_fail($sformatf("%h: AMO read not logged", la));
+        evict_line(la);
+        env.model.poisoned.delete(la);
+      end
+      2: begin
+        issue(core, CL2_REQ_READ_SHARED, la, op);
+        wait_done(op);
+        drop_all();
+        inject_single(la, $urandom_range(7, 0));
+        issue(core, CL2_REQ_AMO, la, op);
+        wait_done(op);
+        step(4);
+        expect_status(op, CL2_STATUS_OKAY, "AMO on a corrected line");
+        events = ecc_count(la, 0);
+        if (events != 1) finish_fail($sformatf("%h: corrected AMO read logged %0d times", la, events));
+        // the AMO wrote fresh check bits
+        issue((core + 1) % CL2_NCORE, CL2_REQ_READ_SHARED, la, op);
+        wait_done(op);
+        step(4);
+        if (ecc_count(la, 0) != events) finish_fail($sformatf("%h: corrected word still there after the AMO", la));
+      end
+      default: begin
+        int snoops;
+        issue(core, CL2_REQ_READ_UNIQUE, la, op);
+        wait_done(op);
+        snoops = env.stat_snoops;
+        issue((core + 1) % CL2_NCORE, CL2_REQ_AMO, la, op);
+        if (round % 8 == 3) op.amo_offset[1:0] = 2'b10;
+        else op.amo_op = 4'($urandom_range(15, 9));
+        wait_done(op);
+        if (env.stat_snoops != snoops) finish_fail($sformatf("%h: refused AMO sent a snoop", la));
+      end
+    endcase
+    drop_all();
+  end
+  require(fill_err, 6, "AMO fill errors");
+endtask
+
 // END OF TEST
 task automatic end_of_test();
   int core = 0;
@@ -862,8 +1211,21 @@ task automatic run();
     "random": run_random();
     "amo_unsupp": begin
       cfg.amo_pct = 15;
+      cfg.amo_bad_op_pct = 20;
       run_random();
     end
+    "amo_random": begin
+      cfg.amo_pct = 25;
+      cfg.amo_bad_op_pct = 5;
+      run_random();
+      require(env.stat_amo_ok, 50, "AMO executed");
+    end
+    "amo_ops": test_amo_ops();
+    "amo_states": test_amo_states();
+    "amo_race": test_amo_race();
+    "amo_err": test_amo_err();
+    "ecc": test_ecc();
+    "ecc_uncorr_hit": test_ecc_uncorr_hit();
     "hit_latency": test_hit_latency();
     "loaded_hit": test_loaded_hit();
     "dr01": test_dr01();

@@ -218,6 +218,8 @@ module tb_bank #(
     cfg.banks = BANKS;
     cfg.sets = SETS;
     cfg.bank_id = BANK_ID;
+    cfg.has_atomics = HAS_ATOMICS != 0;
+    cfg.has_ecc = HAS_ECC != 0;
     cfg.sets_used = (SETS < 4) ? SETS : 4;
     cfg.load_plusargs();
     env = new(cfg);

@@ -61,7 +61,16 @@ module cl2_bank_chk #(
     input logic        early_p4,
     input logic        v_p0,
     input logic        v_p4,
-    input logic        tag_we_p4
+    input logic        tag_we_p4,
+    input logic        pipe_p4_rmw,
+    input logic        pipe_lbb_we,
+    input logic        mrg_lbb_we,
+    input logic        mrg_amo_v,
+    input logic        rsp_beat0,
+    input logic        rsp_b1_v,
+    input logic        mshr_fwd_go_q,
+    input logic [31:0] mshr_rmw_wait,
+    input logic [31:0] mshr_rmw_ready
 );
 
   bit trace;
@@ -119,6 +128,20 @@ module cl2_bank_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) v_p0 |-> ##4 v_p4);
   a_tag_write_slot :
   assert property (@(posedge clk) disable iff (!rst_n) tag_we_p4 |-> !v_p0);
+
+  // MERGE PATH
+  // The AmoResult beat finds the data port free, and merge results never
+  // meet a WriteBack merge on the write port of line buffer B.
+  a_amo_beat_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) mrg_amo_v |-> !rsp_beat0 && !rsp_b1_v && !mshr_fwd_go_q);
+  a_amo_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_p4_rmw |-> !rsp_busy[6]);
+  a_lbb_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pipe_lbb_we && mrg_lbb_we));
+  a_rmw_one_state :
+  assert property (@(posedge clk) disable iff (!rst_n) (mshr_rmw_wait & mshr_rmw_ready) == 32'd0);
+  a_rmw_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ((mshr_rmw_wait | mshr_rmw_ready) & ~mshr_valid) == 32'd0);
 
   // TABLE CONSISTENCY
   a_linked_valid :
@@ -338,5 +361,14 @@ bind cl2_bank cl2_bank_chk #(
     .early_p4             (u_pipe.early_p4),
     .v_p0                 (u_pipe.v_p0),
     .v_p4                 (u_pipe.v_p4),
-    .tag_we_p4            (u_pipe.tag_we_p4)
+    .tag_we_p4            (u_pipe.tag_we_p4),
+    .pipe_p4_rmw          (pipe_p4_rmw),
+    .pipe_lbb_we          (pipe_lbb_we),
+    .mrg_lbb_we           (mrg_lbb_we),
+    .mrg_amo_v            (mrg_amo_v),
+    .rsp_beat0            (u_rsp.beat0),
+    .rsp_b1_v             (u_rsp.b1_v_q),
+    .mshr_fwd_go_q        (mshr_fwd_go),
+    .mshr_rmw_wait        (u_mshr.rmw_wait_q),
+    .mshr_rmw_ready       (u_mshr.rmw_ready_q)
 );

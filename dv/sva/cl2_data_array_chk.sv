@@ -12,6 +12,8 @@ module cl2_data_array_chk #(
     input logic                    dat_rd_corrected,
     input logic                    dat_rd_uncorrectable,
     input logic [             7:0] dat_rd_syndrome,
+    input logic [             7:0] dat_rd_corr_word,
+    input logic [             7:0] dat_rd_uncorr_word,
     input logic [             3:0] subbank_en
 );
 
@@ -61,9 +63,27 @@ module cl2_data_array_chk #(
     dat_rd_valid |-> ((dat_rd_syndrome != 0) == (dat_rd_corrected || dat_rd_uncorrectable)))
   else $error("cl2_data_array: syndrome %h disagrees with the error flags", dat_rd_syndrome);
 
+  // WORD FLAGS
+  a_word_flags_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !dat_rd_valid |-> dat_rd_corr_word == 0 && dat_rd_uncorr_word == 0)
+  else $error("cl2_data_array: word flags %h %h without a read result", dat_rd_corr_word,
+              dat_rd_uncorr_word);
+
+  a_word_flags_summary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dat_rd_corr_word != 0) == dat_rd_corrected && (dat_rd_uncorr_word != 0) == dat_rd_uncorrectable)
+  else $error("cl2_data_array: word flags %h %h disagree with the line flags", dat_rd_corr_word,
+              dat_rd_uncorr_word);
+
+  a_word_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) (dat_rd_corr_word & dat_rd_uncorr_word) == 0)
+  else $error("cl2_data_array: a word both corrected and uncorrectable");
+
   if (HAS_ECC == 0) begin : g_no_ecc
     a_no_flags :
-    assert property (@(posedge clk) disable iff (!rst_n) !dat_rd_corrected && !dat_rd_uncorrectable)
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !dat_rd_corrected && !dat_rd_uncorrectable && dat_rd_corr_word == 0 && dat_rd_uncorr_word == 0)
     else $error("cl2_data_array: error flag in a build without ECC");
   end
 
@@ -83,5 +103,7 @@ bind cl2_data_array cl2_data_array_chk #(
     .dat_rd_corrected    (dat_rd_corrected),
     .dat_rd_uncorrectable(dat_rd_uncorrectable),
     .dat_rd_syndrome     (dat_rd_syndrome),
+    .dat_rd_corr_word    (dat_rd_corr_word),
+    .dat_rd_uncorr_word  (dat_rd_uncorr_word),
     .subbank_en          (subbank_en)
 );

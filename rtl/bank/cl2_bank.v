@@ -3,9 +3,7 @@ module cl2_bank #(
     parameter integer BANKS = 4,
     parameter integer SETS = 512,
     parameter integer HAS_ECC = 1,
-    /* verilator lint_off UNUSEDPARAM */
-    parameter integer HAS_ATOMICS = 1  // every AMO is answered UNSUPP until the AMO unit is built
-    /* verilator lint_on UNUSEDPARAM */
+    parameter integer HAS_ATOMICS = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,13 +14,13 @@ module cl2_bank #(
     output wire [  9:0] bank_src_ok,
     input  wire         xbar_req_valid,
     input  wire [  3:0] xbar_req_src,
-    /* verilator lint_off UNUSEDSIGNAL */  // AMO operands and I/O operations wait for their units
     input  wire [  2:0] xbar_req_opcode,    // CL2_BOP_*
     input  wire [ 43:0] xbar_req_addr,
     input  wire [  5:0] xbar_req_txn,
     input  wire [  3:0] xbar_req_amo_op,
     input  wire         xbar_req_amo_size,
     input  wire [ 63:0] xbar_req_amo_data,
+    /* verilator lint_off UNUSEDSIGNAL */  // I/O operations wait for their unit
     input  wire [511:0] xbar_req_wdata,     // I/O write line
     input  wire [ 63:0] xbar_req_wstrb,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -353,16 +351,46 @@ module cl2_bank #(
   wire [7:0] rsp_busy;  // observed by the testbench and the bound checkers
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // MERGE PATH
+  wire pipe_p4_rmw;
+  wire [CL2_RMW_KIND_W-1:0] pipe_p4_rmw_kind;
+  wire pipe_p4_amo_resv;
+  wire mshr_rd_nowrite;
+  wire [CL2_MSHRS-1:0] mshr_amo;
+  wire mrg_lbb_we;
+  wire [CL2_MSHR_W:0] mrg_lbb_waddr;
+  wire [CL2_BEAT_W-1:0] mrg_lbb_wdata;
+  wire mrg_lbb_busy;
+  wire mrg_done_v;
+  wire [CL2_MSHR_W-1:0] mrg_done_mshr;
+  wire mrg_done_write;
+  wire mrg_amo_v;
+  wire [CL2_SRC_W-1:0] mrg_amo_dest;
+  wire [CL2_TXN_W-1:0] mrg_amo_txn;
+  wire [CL2_STATUS_W-1:0] mrg_amo_status;
+  wire [CL2_AMO_W-1:0] mrg_amo_old;
+  wire mrg_ecc_v;
+  wire mrg_ecc_uncorr;
+  wire [CL2_SYNDROME_W-1:0] mrg_ecc_syndrome;
+  wire [CL2_LA_W-1:0] mrg_ecc_line;
+
   // DATA ARRAY AND LINE BUFFERS
   wire dat_rd_valid;
   wire [CL2_LINE_W-1:0] dat_rd_line;
   wire dat_rd_corrected;
   wire dat_rd_uncorrectable;
   wire [CL2_SYNDROME_W-1:0] dat_rd_syndrome;
+  wire [CL2_WORDS-1:0] dat_rd_corr_word;
+  wire [CL2_WORDS-1:0] dat_rd_uncorr_word;
   wire [CL2_BEAT_W-1:0] lba_rdata;
   wire [CL2_BEAT_W-1:0] lbb_rdata;
 
   assign bank_init_done = init_done;
+
+  // AMO CHECKS AT P0
+  wire amo_unsupp = xbar_req_amo_op > CL2_AMO_MAXU;
+  wire amo_misaligned = xbar_req_amo_size ? (xbar_req_addr[2:0] != 3'd0) :
+      (xbar_req_addr[1:0] != 2'd0);
 
   // ARBITER
   cl2_bank_arb #(
@@ -376,6 +404,7 @@ module cl2_bank #(
       .bank_src_ok         (bank_src_ok),
       .xbar_req_valid      (xbar_req_valid),
       .xbar_req_src        (xbar_req_src),
+      .xbar_req_amo        (xbar_req_opcode == CL2_BOP_AMO),
       .xbar_rsp_free       (xbar_rsp_free),
       .mshr_free_ok        (mshr_free_ok),
       .trk_free_ok         (trk_free_ok),
@@ -383,6 +412,7 @@ module cl2_bank #(
       .mshr_want_send      (mshr_want_send),
       .mshr_want_install   (mshr_want_install),
       .mshr_lbsel          (mshr_lbsel),
+      .mshr_amo            (mshr_amo),
       .wb_want             (wb_want),
       .wb_need_ack         (wb_need_ack),
       .pipe_p4_release_slot(pipe_p4_release_slot),
@@ -410,8 +440,9 @@ module cl2_bank #(
 
   // PIPELINE
   cl2_bank_pipe #(
-      .BANKS(BANKS),
-      .SETS (SETS)
+      .BANKS      (BANKS),
+      .SETS       (SETS),
+      .HAS_ATOMICS(HAS_ATOMICS)
   ) u_pipe (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -422,6 +453,8 @@ module cl2_bank #(
       .xbar_req_opcode      (xbar_req_opcode[CL2_REQ_OP_W-1:0]),
       .xbar_req_addr        (xbar_req_addr),
       .xbar_req_txn         (xbar_req_txn),
+      .xbar_amo_unsupp      (amo_unsupp),
+      .xbar_amo_misalign    (amo_misaligned),
       .arb_pick_valid       (arb_pick_valid),
       .arb_pick_replay      (arb_pick_replay),
       .arb_pick_send        (arb_pick_send),
@@ -451,6 +484,7 @@ module cl2_bank #(
       .mshr_rd_lbsel        (mshr_rd_lbsel),
       .mshr_rd_fill_err     (mshr_rd_fill_err),
       .mshr_rd_dir          (mshr_rd_dir),
+      .mshr_rd_nowrite      (mshr_rd_nowrite),
       .wb_rd_opcode         (wb_rd_opcode),
       .wb_rd_line           (wb_rd_line),
       .wb_rd_stag           (wb_rd_stag),
@@ -577,7 +611,11 @@ module cl2_bank #(
       .pipe_proto_err_line  (pipe_proto_err_line),
       .pipe_p4_lookup       (pipe_p4_lookup),
       .pipe_p4_lookup_hit   (pipe_p4_lookup_hit),
-      .pipe_p4_src          (pipe_p4_src)
+      .pipe_p4_src          (pipe_p4_src),
+      .pipe_p4_rmw          (pipe_p4_rmw),
+      .pipe_p4_rmw_kind     (pipe_p4_rmw_kind),
+      .pipe_p4_amo_resv     (pipe_p4_amo_resv),
+      .mrg_lbb_busy         (mrg_lbb_busy)
   );
 
   // MSHR FILE
@@ -613,6 +651,8 @@ module cl2_bank #(
       .mshr_rd_dir          (mshr_rd_dir),
       .mshr_rd_vsrc         (mshr_rd_vsrc),
       .mshr_rd_victim       (mshr_rd_victim),
+      .mshr_rd_nowrite      (mshr_rd_nowrite),
+      .mshr_amo             (mshr_amo),
       .mshr_want_replay     (mshr_want_replay),
       .mshr_want_send       (mshr_want_send),
       .mshr_want_install    (mshr_want_install),
@@ -653,6 +693,10 @@ module cl2_bank #(
       .pipe_p4_core         (pipe_p4_core),
       .pipe_p4_join         (pipe_p4_join),
       .pipe_p4_join_mshr    (pipe_p4_join_mshr),
+      .pipe_p4_rmw          (pipe_p4_rmw),
+      .mrg_done_v           (mrg_done_v),
+      .mrg_done_mshr        (mrg_done_mshr),
+      .mrg_done_write       (mrg_done_write),
       .mshr_join_ok         (mshr_join_ok),
       .snp_done_v           (snp_done_v),
       .snp_done_idx         (snp_done_idx),
@@ -866,6 +910,12 @@ module cl2_bank #(
       .pipe_p4_line        (pipe_p4_line),
       .pipe_p4_rspc        (pipe_p4_rspc),
       .pipe_p4_rspc_status (pipe_p4_rspc_status),
+      .pipe_p4_amo_resv    (pipe_p4_amo_resv),
+      .mrg_amo_v           (mrg_amo_v),
+      .mrg_amo_dest        (mrg_amo_dest),
+      .mrg_amo_txn         (mrg_amo_txn),
+      .mrg_amo_status      (mrg_amo_status),
+      .mrg_amo_old         (mrg_amo_old),
       .mshr_fwd_go         (mshr_fwd_go),
       .mshr_fwd_data0      (mshr_fwd_data0),
       .mshr_fwd_data1      (mshr_fwd_data1),
@@ -921,7 +971,50 @@ module cl2_bank #(
       .dat_rd_line         (dat_rd_line),
       .dat_rd_corrected    (dat_rd_corrected),
       .dat_rd_uncorrectable(dat_rd_uncorrectable),
-      .dat_rd_syndrome     (dat_rd_syndrome)
+      .dat_rd_syndrome     (dat_rd_syndrome),
+      .dat_rd_corr_word    (dat_rd_corr_word),
+      .dat_rd_uncorr_word  (dat_rd_uncorr_word)
+  );
+
+  // MERGE PATH
+  cl2_bank_mrg #(
+      .HAS_ECC(HAS_ECC)
+  ) u_mrg (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .pipe_p0_alloc     (pipe_p0_alloc),
+      .pipe_p0_alloc_mshr(pipe_p0_alloc_mshr),
+      .xbar_req_addr     (xbar_req_addr),
+      .xbar_req_amo_op   (xbar_req_amo_op),
+      .xbar_req_amo_size (xbar_req_amo_size),
+      .xbar_req_amo_data (xbar_req_amo_data),
+      .pipe_p4_rmw       (pipe_p4_rmw),
+      .pipe_p4_rmw_kind  (pipe_p4_rmw_kind),
+      .pipe_p4_mshr      (pipe_p4_mshr),
+      .pipe_p4_line      (pipe_p4_line),
+      .pipe_p4_rsp_dest  (pipe_p4_rsp_dest),
+      .pipe_p4_rsp_txn   (pipe_p4_rsp_txn),
+      .dat_rd_valid      (dat_rd_valid),
+      .dat_rd_line       (dat_rd_line),
+      .dat_rd_corr_word  (dat_rd_corr_word),
+      .dat_rd_uncorr_word(dat_rd_uncorr_word),
+      .dat_rd_syndrome   (dat_rd_syndrome),
+      .mrg_lbb_we        (mrg_lbb_we),
+      .mrg_lbb_waddr     (mrg_lbb_waddr),
+      .mrg_lbb_wdata     (mrg_lbb_wdata),
+      .mrg_lbb_busy      (mrg_lbb_busy),
+      .mrg_done_v        (mrg_done_v),
+      .mrg_done_mshr     (mrg_done_mshr),
+      .mrg_done_write    (mrg_done_write),
+      .mrg_amo_v         (mrg_amo_v),
+      .mrg_amo_dest      (mrg_amo_dest),
+      .mrg_amo_txn       (mrg_amo_txn),
+      .mrg_amo_status    (mrg_amo_status),
+      .mrg_amo_old       (mrg_amo_old),
+      .mrg_ecc_v         (mrg_ecc_v),
+      .mrg_ecc_uncorr    (mrg_ecc_uncorr),
+      .mrg_ecc_syndrome  (mrg_ecc_syndrome),
+      .mrg_ecc_line      (mrg_ecc_line)
   );
 
   // LINE BUFFER A, FILL BEATS
@@ -943,7 +1036,9 @@ module cl2_bank #(
       .wdata(mshr_lba_wdata)
   );
 
-  // LINE BUFFER B, MERGED WRITEBACK DATA
+  // LINE BUFFER B, MERGED WRITEBACK DATA AND MERGE RESULTS
+  // A WriteBack merge retries while the merge path writes, so the two never
+  // meet on the write port.
   cl2_ram_1r1w #(
       .DEPTH(CL2_MSHRS * 2),
       .WIDTH(CL2_BEAT_W)
@@ -952,18 +1047,20 @@ module cl2_bank #(
       .re   (lbb_re_pipe || lbb_re_rsp),
       .raddr(lbb_re_pipe ? pipe_lb_raddr : rsp_lb_raddr),
       .rdata(lbb_rdata),
-      .we   (pipe_lbb_we),
-      .waddr(pipe_lbb_waddr),
-      .wdata(pipe_lbb_wdata)
+      .we   (pipe_lbb_we || mrg_lbb_we),
+      .waddr(mrg_lbb_we ? mrg_lbb_waddr : pipe_lbb_waddr),
+      .wdata(mrg_lbb_we ? mrg_lbb_wdata : pipe_lbb_wdata)
   );
 
   // ERROR PORTS, PERFORMANCE EVENTS AND DEMAND MISSES
-  // The array reads one line per cycle, so a response read and a victim read
-  // never report in the same cycle.
-  wire array_evt_v = rsp_ecc_v || vic_ecc_v;
-  wire array_evt_uncorr = rsp_ecc_v ? rsp_ecc_uncorr : vic_ecc_uncorr;
-  wire [CL2_SYNDROME_W-1:0] array_evt_syndrome = rsp_ecc_v ? rsp_ecc_syndrome : vic_ecc_syndrome;
-  wire [CL2_LA_W-1:0] array_evt_line = rsp_ecc_v ? rsp_ecc_line : vic_ecc_line;
+  // The array reads one line per cycle, so a response read, a victim read
+  // and a merge read never report in the same cycle.
+  wire array_evt_v = rsp_ecc_v || vic_ecc_v || mrg_ecc_v;
+  wire array_evt_uncorr = rsp_ecc_v ? rsp_ecc_uncorr : vic_ecc_v ? vic_ecc_uncorr : mrg_ecc_uncorr;
+  wire [CL2_SYNDROME_W-1:0] array_evt_syndrome = rsp_ecc_v ? rsp_ecc_syndrome :
+      vic_ecc_v ? vic_ecc_syndrome : mrg_ecc_syndrome;
+  wire [CL2_LA_W-1:0] array_evt_line = rsp_ecc_v ? rsp_ecc_line : vic_ecc_v ? vic_ecc_line :
+      mrg_ecc_line;
   wire aw_evt = bank_aw_valid && axm_aw_ready;
   wire snp_evt = bank_snp_valid && xbar_snp_ready[bank_snp_core];
   wire grant_evt = pipe_p4_rspd && !pipe_p4_rspd_lb;

@@ -10,6 +10,7 @@ module cl2_bank_arb #(
     bank_src_ok,
     xbar_req_valid,
     xbar_req_src,
+    xbar_req_amo,
     xbar_rsp_free,
     mshr_free_ok,
     trk_free_ok,
@@ -17,6 +18,7 @@ module cl2_bank_arb #(
     mshr_want_send,
     mshr_want_install,
     mshr_lbsel,
+    mshr_amo,
     wb_want,
     wb_need_ack,
     pipe_p4_release_slot,
@@ -59,6 +61,7 @@ module cl2_bank_arb #(
   output reg [CL2_NSRC-1:0] bank_src_ok;
   input wire xbar_req_valid;
   input wire [CL2_SRC_W-1:0] xbar_req_src;
+  input wire xbar_req_amo;
   input wire [CL2_NSRC-1:0] xbar_rsp_free;
   input wire mshr_free_ok;
   input wire trk_free_ok;
@@ -68,6 +71,7 @@ module cl2_bank_arb #(
   input wire [CL2_MSHRS-1:0] mshr_want_send;
   input wire [CL2_MSHRS-1:0] mshr_want_install;
   input wire [CL2_MSHRS-1:0] mshr_lbsel;
+  input wire [CL2_MSHRS-1:0] mshr_amo;
   input wire [CL2_NCORE-1:0] wb_want;
   input wire [CL2_NCORE-1:0] wb_need_ack;
 
@@ -109,6 +113,22 @@ module cl2_bank_arb #(
   // two cycles apart, which keeps the data port and the array free for them.
   wire read_p0 = xbar_req_valid || (arb_pick_valid && (arb_pick_replay || arb_pick_send));
   wire nonread_p0 = arb_pick_valid && (arb_pick_install || arb_pick_srsp);
+
+  // An AMO may send its AmoResult six cycles after its P4, in the first beat
+  // of the next read window. That window is therefore closed, and the cycle
+  // stays empty, because two non-read operations in a row would read the
+  // line buffers in the same cycle.
+  wire amo_p0 = (xbar_req_valid && xbar_req_amo) || (arb_pick_valid && !pipe_p0_drop &&
+      (arb_pick_replay || arb_pick_send) && mshr_amo[arb_pick_mshr]);
+  reg amo_p1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_p1_q <= 1'b0;
+    end else begin
+      amo_p1_q <= amo_p0;
+    end
+  end
 
   // ROTATING PICKS
   function [CL2_MSHR_W:0] pick32;
@@ -311,13 +331,13 @@ module cl2_bank_arb #(
 
   // The next cycle is a read window unless P0 holds a read, a tag write takes
   // the next cycle, or non-read work waits and did not get this cycle.
-  wire read_slot = init_done && !read_p0 && !tag_blocked && !(w_work && !nonread_p0);
+  wire read_slot = init_done && !read_p0 && !amo_p1_q && !tag_blocked && !(w_work && !nonread_p0);
 
   assign bank_req_open = read_slot && req_turn;
   assign r_take        = read_slot && read_work;
   assign r_take_mshr   = rpick[CL2_MSHR_W-1:0];
 
-  wire w_slot = init_done && !read_slot && !tag_blocked;
+  wire w_slot = init_done && !read_slot && !tag_blocked && !amo_p1_q;
   wire force_install = ipick[CL2_MSHR_W] && (wturn_q == TURN_LIMIT);
   wire i_take = w_slot && ipick[CL2_MSHR_W] && (!spick[CL2_CORE_W] || force_install);
   wire s_take = w_slot && spick[CL2_CORE_W] && !i_take;

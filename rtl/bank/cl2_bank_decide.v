@@ -1,5 +1,7 @@
 // P4 decision for requests: grant, snoop, chain, victim wait or miss.
-module cl2_bank_decide (
+module cl2_bank_decide #(
+    parameter integer HAS_ATOMICS = 1
+) (
     req_v_p4,
     req_new_p4,
     req_opcode_p4,
@@ -8,6 +10,8 @@ module cl2_bank_decide (
     req_early_way_p4,
     req_ar_p4,
     req_lbhit_p4,
+    req_unsupp_p4,
+    req_misalign_p4,
     hit_p4,
     hit_way_p4,
     hdir_p4,
@@ -24,6 +28,8 @@ module cl2_bank_decide (
     wake_now_p4,
     vic_retire,
     dec_amo,
+    dec_amo_status,
+    dec_rmw,
     dec_join,
     dec_chain,
     dec_wait_victim,
@@ -60,6 +66,8 @@ module cl2_bank_decide (
   input wire [CL2_WAY_W-1:0] req_early_way_p4;
   input wire req_ar_p4;  // the AXI read went out at P3
   input wire req_lbhit_p4;  // the line is in the MSHR's line buffer
+  input wire req_unsupp_p4;  // AMO operation above maxu, first pass only
+  input wire req_misalign_p4;
 
   // TAGS, DIRECTORY AND PINS
   input wire hit_p4;
@@ -85,7 +93,9 @@ module cl2_bank_decide (
   input wire vic_retire;
 
   // OUTCOMES
-  output wire dec_amo;
+  output wire dec_amo;  // AMO answered at once without touching the line
+  output wire [CL2_STATUS_W-1:0] dec_amo_status;
+  output wire dec_rmw;  // AMO executed through the merge path
   output wire dec_join;
   output wire dec_chain;
   output wire dec_wait_victim;
@@ -125,7 +135,13 @@ module cl2_bank_decide (
   wire op_cu_p4 = (req_opcode_p4 == CL2_REQ_CLEAN_UNIQUE);
   wire op_amo_p4 = (req_opcode_p4 == CL2_REQ_AMO);
   wire upgrade_p4 = op_cu_p4 && self_holds_p4;
-  wire need_snoop_p4 = op_rs_p4 ? other_owner_p4 : |others_p4;
+  wire [CL2_NCORE-1:0] holders_p4 = sharers_p4 | owner_bit_p4;
+  wire need_snoop_p4 = op_rs_p4 ? other_owner_p4 : op_amo_p4 ? |holders_p4 : |others_p4;
+
+  // AMO REFUSED AT ONCE
+  // Without the AMO unit, or for an operation or address it cannot take,
+  // the AMO is answered at its first P4 with no snoop and no fill.
+  wire amo_now_p4 = (HAS_ATOMICS == 0) || req_unsupp_p4 || req_misalign_p4;
 
   assign dec_shared = op_rs_p4 && |others_p4;
 
@@ -147,8 +163,9 @@ module cl2_bank_decide (
   // has not installed, the old tag still hits on its pinned way, so the miss
   // waits for that pin to go and never puts the line into a second way.
   wire vic_take_p4 = vic_hit_p4 && !vfix_p4 && !hit_p4 && vic_takeable_p4;
-  wire clear_p4 = req_v_p4 && !op_amo_p4 && !(req_new_p4 && busy_p4);
-  wire behind_p4 = req_v_p4 && !op_amo_p4 && req_new_p4 && busy_p4;
+  wire amo_refused_p4 = op_amo_p4 && amo_now_p4;
+  wire clear_p4 = req_v_p4 && !amo_refused_p4 && !(req_new_p4 && busy_p4);
+  wire behind_p4 = req_v_p4 && !amo_refused_p4 && req_new_p4 && busy_p4;
   wire vic_wait_p4 = clear_p4 && vic_hit_p4 && !vic_take_p4;
   wire go_p4 = clear_p4 && (!vic_hit_p4 || vic_take_p4);
   wire blocked_p4 = go_p4 && hit_p4 && pins_p4[hit_way_p4];
@@ -158,11 +175,14 @@ module cl2_bank_decide (
   // were in the way, so the request replays at once.
   wire noway_retry_p4 = miss_p4 && !vfound_p4 && found_exact_p4;
 
-  assign dec_amo = req_v_p4 && op_amo_p4;
+  assign dec_amo = req_v_p4 && amo_refused_p4;
+  assign dec_amo_status = ((HAS_ATOMICS == 0) || req_unsupp_p4) ? CL2_STATUS_UNSUPP :
+      CL2_STATUS_BUS_ERR;
   assign dec_join = behind_p4 && op_rs_p4 && (req_src_p4 < CL2_SRC_IO) && tail_join_ok_p4;
   assign dec_chain = behind_p4 && !dec_join;
   assign dec_snoop = hit_go_p4 && need_snoop_p4;
-  assign dec_grant = hit_go_p4 && !need_snoop_p4;
+  assign dec_rmw = hit_go_p4 && !need_snoop_p4 && op_amo_p4;
+  assign dec_grant = hit_go_p4 && !need_snoop_p4 && !op_amo_p4;
   assign dec_upgrade = dec_grant && upgrade_p4;
   assign dec_data = dec_grant && !upgrade_p4;
   assign dec_noway = miss_p4 && (!vfound_p4 || (vvalid_p4 && !vic_any_free));
@@ -177,10 +197,10 @@ module cl2_bank_decide (
   assign dec_ar_defer = miss_p4 && !req_ar_p4 && !vic_take_p4;
   assign dec_early_use = dec_data && !req_lbhit_p4 && req_early_p4 &&
       (req_early_way_p4 == hit_way_p4);
-  assign dec_release = req_v_p4 && !dec_amo && !dec_grant;
+  assign dec_release = req_v_p4 && !dec_amo && !dec_grant && !dec_rmw;
 
   // SNOOPS
-  assign dec_snp_targets = op_rs_p4 ? owner_bit_p4 : others_p4;
+  assign dec_snp_targets = op_rs_p4 ? owner_bit_p4 : op_amo_p4 ? holders_p4 : others_p4;
   assign dec_snp_opcode = op_rs_p4 ? CL2_SNP_SHARED : CL2_SNP_INVALIDATE;
 
 endmodule

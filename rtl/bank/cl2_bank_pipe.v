@@ -1,7 +1,8 @@
 // Bank tag and directory pipeline, P0 issue to P4 decision.
 module cl2_bank_pipe #(
-    parameter integer BANKS = 4,
-    parameter integer SETS  = 512
+    parameter integer BANKS       = 4,
+    parameter integer SETS        = 512,
+    parameter integer HAS_ATOMICS = 1
 ) (
     clk,
     rst_n,
@@ -12,6 +13,8 @@ module cl2_bank_pipe #(
     xbar_req_opcode,
     xbar_req_addr,
     xbar_req_txn,
+    xbar_amo_unsupp,
+    xbar_amo_misalign,
     arb_pick_valid,
     arb_pick_replay,
     arb_pick_send,
@@ -41,6 +44,7 @@ module cl2_bank_pipe #(
     mshr_rd_lbsel,
     mshr_rd_fill_err,
     mshr_rd_dir,
+    mshr_rd_nowrite,
     wb_rd_opcode,
     wb_rd_line,
     wb_rd_stag,
@@ -167,7 +171,11 @@ module cl2_bank_pipe #(
     pipe_proto_err_line,
     pipe_p4_lookup,
     pipe_p4_lookup_hit,
-    pipe_p4_src
+    pipe_p4_src,
+    pipe_p4_rmw,
+    pipe_p4_rmw_kind,
+    pipe_p4_amo_resv,
+    mrg_lbb_busy
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
@@ -191,6 +199,8 @@ module cl2_bank_pipe #(
   input wire [CL2_REQ_OP_W-1:0] xbar_req_opcode;
   input wire [CL2_PA_W-1:0] xbar_req_addr;
   input wire [CL2_TXN_W-1:0] xbar_req_txn;
+  input wire xbar_amo_unsupp;  // AMO operation above maxu
+  input wire xbar_amo_misalign;
 
   // ARBITER PICK AT P0
   input wire arb_pick_valid;
@@ -226,6 +236,7 @@ module cl2_bank_pipe #(
   input wire mshr_rd_lbsel;
   input wire mshr_rd_fill_err;
   input wire [CL2_DIR_W-1:0] mshr_rd_dir;
+  input wire mshr_rd_nowrite;
   input wire [CL2_SRSP_OP_W-1:0] wb_rd_opcode;
   input wire [CL2_LA_W-1:0] wb_rd_line;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -386,6 +397,12 @@ module cl2_bank_pipe #(
   output wire pipe_p4_lookup_hit;
   output wire [CL2_SRC_W-1:0] pipe_p4_src;
 
+  // MERGE PATH
+  output wire pipe_p4_rmw;
+  output wire [CL2_RMW_KIND_W-1:0] pipe_p4_rmw_kind;
+  output wire pipe_p4_amo_resv;  // the AmoResult takes the data port six cycles on
+  input wire mrg_lbb_busy;
+
   localparam integer TAGE_W = CL2_TAG_W + 1;
   localparam integer TROW_W = CL2_WAYS * TAGE_W;
   localparam integer DROW_W = CL2_WAYS * CL2_DIR_W;
@@ -476,6 +493,9 @@ module cl2_bank_pipe #(
   reg [CL2_VICTIM_W-1:0] vidx_p1, vidx_p2, vidx_p3, vidx_p4;
   reg [CL2_SRSP_OP_W-1:0] sop_p1, sop_p2, sop_p3, sop_p4;
   reg [CL2_STAG_IDX_W-1:0] stag_p1, stag_p2, stag_p3, stag_p4;  // bank field dropped
+  reg aun_p1, aun_p2, aun_p3, aun_p4;  // AMO operation unsupported
+  reg amis_p1, amis_p2, amis_p3, amis_p4;  // AMO address misaligned
+  reg nwr_p1, nwr_p2, nwr_p3;  // merge result without a data write
 
   wire [ CL2_SET_W-1:0] set_p1 = cl2_set_of(line_p1);
   wire [ CL2_SET_W-1:0] set_p2 = cl2_set_of(line_p2);
@@ -520,6 +540,9 @@ module cl2_bank_pipe #(
     vidx_p1   <= mshr_rd_victim;
     sop_p1    <= wb_rd_opcode;
     stag_p1   <= wb_rd_stag[CL2_STAG_IDX_W-1:0];
+    aun_p1    <= is_new_p0 && xbar_amo_unsupp;
+    amis_p1   <= is_new_p0 && xbar_amo_misalign;
+    nwr_p1    <= mshr_rd_nowrite;
 
     req_p2    <= req_p1;
     new_p2    <= new_p1;
@@ -542,6 +565,9 @@ module cl2_bank_pipe #(
     vidx_p2   <= vidx_p1;
     sop_p2    <= sop_p1;
     stag_p2   <= stag_p1;
+    aun_p2    <= aun_p1;
+    amis_p2   <= amis_p1;
+    nwr_p2    <= nwr_p1;
 
     req_p3    <= req_p2;
     new_p3    <= new_p2;
@@ -564,6 +590,9 @@ module cl2_bank_pipe #(
     vidx_p3   <= vidx_p2;
     sop_p3    <= sop_p2;
     stag_p3   <= stag_p2;
+    aun_p3    <= aun_p2;
+    amis_p3   <= amis_p2;
+    nwr_p3    <= nwr_p2;
 
     req_p4    <= req_p3;
     new_p4    <= new_p3;
@@ -585,6 +614,8 @@ module cl2_bank_pipe #(
     vidx_p4   <= vidx_p3;
     sop_p4    <= sop_p3;
     stag_p4   <= stag_p3;
+    aun_p4    <= aun_p3;
+    amis_p4   <= amis_p3;
   end
 
   // ARRAY WRITES AT P4
@@ -741,7 +772,9 @@ module cl2_bank_pipe #(
   // Launched only when nothing else can own the line. Otherwise P4 defers
   // the read to the MSHR file, which sends it when the register frees.
   wire p4_may_alloc = v_p4 && req_p4 && (set_p4 == set_p3);
-  wire ar_ok_p3 = v_p3 && req_p3 && (opcode_p3 != CL2_REQ_AMO) && !hit_p3 &&
+  wire amo_p3 = opcode_p3 == CL2_REQ_AMO;
+  wire amo_refused_p3 = amo_p3 && ((HAS_ATOMICS == 0) || aun_p3 || amis_p3);
+  wire ar_ok_p3 = v_p3 && req_p3 && !amo_refused_p3 && !hit_p3 &&
       !mshr_ar_done[mshr_p3] && !(new_p3 && line_match_any_p3) && !vic_match_any_p3 &&
       !p4_may_alloc && init_done_q;
   reg ar_p4;
@@ -774,9 +807,8 @@ module cl2_bank_pipe #(
   // uses the result or lets it go. Writes are exact.
   wire srp_write_p3;
   wire early_hit_p3 = early_p3 && hit_vec_p3[pred_p3];
-  wire cmd_read_p3 = v_p3 && req_p3 && (opcode_p3 != CL2_REQ_AMO) &&
-      (hit_p3 ? !early_hit_p3 : vvalid_p3);
-  wire cmd_write_p3 = (v_p3 && inst_p3 && !ferr_p3) || srp_write_p3;
+  wire cmd_read_p3 = v_p3 && req_p3 && !amo_refused_p3 && (hit_p3 ? !early_hit_p3 : vvalid_p3);
+  wire cmd_write_p3 = (v_p3 && inst_p3 && !ferr_p3 && !nwr_p3) || srp_write_p3;
   wire cmd_p3 = cmd_read_p3 || cmd_write_p3;
   wire early_go_p2 = early_want_p2 && !cmd_p3;
 
@@ -806,6 +838,8 @@ module cl2_bank_pipe #(
   // P4 REQUEST DECISION
   reg mask_write_p4;
   wire dec_amo;
+  wire [CL2_STATUS_W-1:0] dec_amo_status;
+  wire dec_rmw;
   wire dec_join;
   wire dec_chain;
   wire dec_wait_victim;
@@ -837,7 +871,9 @@ module cl2_bank_pipe #(
     end
   end
 
-  cl2_bank_decide u_decide (
+  cl2_bank_decide #(
+      .HAS_ATOMICS(HAS_ATOMICS)
+  ) u_decide (
       .req_v_p4        (v_p4 && req_p4),
       .req_new_p4      (new_p4),
       .req_opcode_p4   (opcode_p4),
@@ -846,6 +882,8 @@ module cl2_bank_pipe #(
       .req_early_way_p4(early_way_p4),
       .req_ar_p4       (ar_p4),
       .req_lbhit_p4    (1'b0),
+      .req_unsupp_p4   (aun_p4),
+      .req_misalign_p4 (amis_p4),
       .hit_p4          (hit_p4),
       .hit_way_p4      (hit_way_p4),
       .hdir_p4         (hdir_p4),
@@ -862,6 +900,8 @@ module cl2_bank_pipe #(
       .wake_now_p4     (vic_retire || ctl_mask_write || mask_write_p4),
       .vic_retire      (vic_retire),
       .dec_amo         (dec_amo),
+      .dec_amo_status  (dec_amo_status),
+      .dec_rmw         (dec_rmw),
       .dec_join        (dec_join),
       .dec_chain       (dec_chain),
       .dec_wait_victim (dec_wait_victim),
@@ -886,6 +926,7 @@ module cl2_bank_pipe #(
   );
 
   wire rq_amo_p4 = dec_amo;
+  wire amo_p4 = opcode_p4 == CL2_REQ_AMO;
   wire early_use_p4 = dec_early_use;
 
   // P4 SNOOP RESPONSE, WRITEBACK AND EVICT
@@ -931,6 +972,7 @@ module cl2_bank_pipe #(
       .merge_mshr_p4     (merge_mshr_p4),
       .snooper_hit_p4    (snooper_hit_p4),
       .mshr_inpipe       (mshr_inpipe),
+      .lbb_busy          (mrg_lbb_busy),
       .snp_core_busy     (snp_core_busy),
       .snp_busy_line_flat(snp_busy_line_flat),
       .srp_write_p3      (srp_write_p3),
@@ -1059,10 +1101,11 @@ module cl2_bank_pipe #(
   assign pipe_p4_victim = vic_hit_idx_p4;
   assign pipe_p4_wait_way = dec_wait_way;
   assign pipe_p4_replay = dec_replay;
-  assign pipe_p4_pin = dec_snoop || dec_alloc;
+  assign pipe_p4_pin = dec_snoop || dec_alloc || dec_rmw;
   assign pipe_p4_miss = dec_alloc || dec_noway;
   assign pipe_p4_way = dec_alloc ? vway_p4 : hit_way_p4;
-  assign pipe_p4_dir_final = dec_take ? taken_dir : owner_clean_dir;
+  assign pipe_p4_dir_final = dec_take ? taken_dir : !amo_p4 ? owner_clean_dir :
+      dec_rmw ? hdir_p4 : {CL2_DIR_W{1'b0}};
   assign pipe_p4_ar_defer = dec_ar_defer;
   assign pipe_p4_wait_take = dec_wait_take;
   assign pipe_p4_take = dec_take;
@@ -1080,11 +1123,11 @@ module cl2_bank_pipe #(
   assign pipe_p4_slot = core_p4;
 
   // OUTCOMES TO THE TRACKER
-  assign pipe_p4_trk_act = dec_grant || sd_p4;
+  assign pipe_p4_trk_act = dec_grant || (sd_p4 && !amo_p4);
   assign pipe_p4_trk_idx = trk_p4;
   assign pipe_p4_line = line_p4;
   assign pipe_p4_trk_core = core_p4;
-  assign pipe_p4_trk_free = rq_amo_p4 && (src_p4 < CL2_SRC_IO);
+  assign pipe_p4_trk_free = v_p4 && req_p4 && new_p4 && amo_p4 && (src_p4 < CL2_SRC_IO);
 
   // OUTCOMES TO THE SNOOP ENGINE
   assign pipe_p4_snp_new = dec_snoop || (dec_evict && |vholders_p4);
@@ -1113,21 +1156,25 @@ module cl2_bank_pipe #(
   assign pipe_p4_vic_drop_idx = vidx_p4;
 
   // OUTCOMES TO THE RESPONSE UNIT
-  assign pipe_p4_rspd = dec_data || sd_p4;
+  // An AMO whose fill failed is answered from its send on the control port.
+  wire amo_send_p4 = sd_p4 && amo_p4;
+
+  assign pipe_p4_rspd = dec_data || (sd_p4 && !amo_p4);
   assign pipe_p4_rspd_early = early_use_p4;
   assign pipe_p4_rspd_lb = sd_p4;
   assign pipe_p4_rspd_lbsel = lbsel_p4;
   assign pipe_p4_rspd_err = sd_p4 && ferr_p4;
   assign pipe_p4_rsp_opcode = dec_upgrade ? CL2_RSP_UPGRADE_ACK :
-      rq_amo_p4 ? CL2_RSP_AMO_RESULT : srsp_p4 ? CL2_RSP_WB_ACK :
+      (rq_amo_p4 || amo_send_p4) ? CL2_RSP_AMO_RESULT : srsp_p4 ? CL2_RSP_WB_ACK :
       ((dec_data && dec_shared) || (sd_p4 && !dfin_p4[CL2_DIR_OWNER_V])) ?
       CL2_RSP_DATA_SHARED : CL2_RSP_DATA_UNIQUE;
   assign pipe_p4_rsp_txn = srp_wback_txn_p4;
-  assign pipe_p4_rsp_ctag = (rq_amo_p4 || srsp_p4) ? {CL2_CTAG_W{1'b0}} : {cfg_bank_id, trk_p4};
+  assign pipe_p4_rsp_ctag = (amo_p4 || srsp_p4) ? {CL2_CTAG_W{1'b0}} : {cfg_bank_id, trk_p4};
   assign pipe_p4_rsp_dest = src_p4;
   assign pipe_p4_rsp_crit = crit_p4;
-  assign pipe_p4_rspc = dec_upgrade || rq_amo_p4 || srp_wback_p4;
-  assign pipe_p4_rspc_status = rq_amo_p4 ? CL2_STATUS_UNSUPP : CL2_STATUS_OKAY;
+  assign pipe_p4_rspc = dec_upgrade || rq_amo_p4 || amo_send_p4 || srp_wback_p4;
+  assign pipe_p4_rspc_status = rq_amo_p4 ? dec_amo_status : amo_send_p4 ? CL2_STATUS_BUS_ERR :
+      CL2_STATUS_OKAY;
   assign pipe_p4_release_slot = srp_retry_p4 || srp_wback_hold_p4 || dec_release;
   assign pipe_p4_release_dest = src_p4;
 
@@ -1168,5 +1215,10 @@ module cl2_bank_pipe #(
   assign pipe_p4_lookup      = v_p4 && req_p4 && new_p4;
   assign pipe_p4_lookup_hit  = hit_p4;
   assign pipe_p4_src         = src_p4;
+
+  // MERGE PATH
+  assign pipe_p4_rmw         = dec_rmw;
+  assign pipe_p4_rmw_kind    = CL2_RMW_AMO;
+  assign pipe_p4_amo_resv    = dec_rmw;
 
 endmodule

@@ -26,6 +26,12 @@ module cl2_bank_rsp #(
     pipe_p4_line,
     pipe_p4_rspc,
     pipe_p4_rspc_status,
+    pipe_p4_amo_resv,
+    mrg_amo_v,
+    mrg_amo_dest,
+    mrg_amo_txn,
+    mrg_amo_status,
+    mrg_amo_old,
     mshr_fwd_go,
     mshr_fwd_data0,
     mshr_fwd_data1,
@@ -103,6 +109,14 @@ module cl2_bank_rsp #(
   input wire pipe_p4_rspc;
   input wire [CL2_STATUS_W-1:0] pipe_p4_rspc_status;
 
+  // AMORESULT FROM THE MERGE PATH, SIX CYCLES AFTER P4
+  input wire pipe_p4_amo_resv;
+  input wire mrg_amo_v;
+  input wire [CL2_SRC_W-1:0] mrg_amo_dest;
+  input wire [CL2_TXN_W-1:0] mrg_amo_txn;
+  input wire [CL2_STATUS_W-1:0] mrg_amo_status;
+  input wire [CL2_AMO_W-1:0] mrg_amo_old;
+
   // FORWARDED FILL
   input wire mshr_fwd_go;
   input wire [CL2_BEAT_W-1:0] mshr_fwd_data0;
@@ -174,6 +188,9 @@ module cl2_bank_rsp #(
     if (pipe_p4_rspd && !pipe_p4_rspd_early) begin
       busy_now[4] = 1'b1;
       busy_now[5] = 1'b1;
+    end
+    if (pipe_p4_amo_resv) begin
+      busy_now[6] = 1'b1;
     end
     if (pipe_p2_early_resv) begin
       busy_now[5] = 1'b1;
@@ -325,16 +342,25 @@ module cl2_bank_rsp #(
   wire [CL2_BEAT_W-1:0] b1_data = b1_lb_q ? (b1_lbsel_q ? lbb_rdata : lba_rdata) : b1_data_q;
 
   // DATA PORT
-  assign bank_rspd_valid = beat0 || b1_v_q || mshr_fwd_go;
-  assign bank_rspd_dest = beat0 ? pend_dest_q[0] : b1_v_q ? b1_dest_q : mshr_fwd_dest;
-  assign bank_rspd_opcode = beat0 ? pend_opcode_q[0] : b1_v_q ? b1_opcode_q : CL2_RSP_DATA_UNIQUE;
-  assign bank_rspd_status = beat0 ? beat0_status : b1_v_q ? b1_status_q : CL2_STATUS_OKAY;
-  assign bank_rspd_txn = beat0 ? pend_txn_q[0] : b1_v_q ? b1_txn_q : mshr_fwd_txn;
-  assign bank_rspd_ctag = beat0 ? pend_ctag_q[0] : b1_v_q ? b1_ctag_q : {cfg_bank_id, mshr_fwd_tracker};
-  assign bank_rspd_half = beat0 ? pend_crit_q[0] : b1_v_q ? b1_half_q : mshr_fwd_crit;
-  assign bank_rspd_last = !beat0 && b1_v_q;
+  // The schedule keeps the sources apart. An AmoResult is a single beat
+  // with the old value in the low bits.
+  wire [CL2_BEAT_W-1:0] amo_data = {{(CL2_BEAT_W - CL2_AMO_W) {1'b0}}, mrg_amo_old};
+
+  assign bank_rspd_valid = beat0 || b1_v_q || mshr_fwd_go || mrg_amo_v;
+  assign bank_rspd_dest = beat0 ? pend_dest_q[0] : b1_v_q ? b1_dest_q : mrg_amo_v ? mrg_amo_dest :
+      mshr_fwd_dest;
+  assign bank_rspd_opcode = beat0 ? pend_opcode_q[0] : b1_v_q ? b1_opcode_q :
+      mrg_amo_v ? CL2_RSP_AMO_RESULT : CL2_RSP_DATA_UNIQUE;
+  assign bank_rspd_status = beat0 ? beat0_status : b1_v_q ? b1_status_q :
+      mrg_amo_v ? mrg_amo_status : CL2_STATUS_OKAY;
+  assign bank_rspd_txn = beat0 ? pend_txn_q[0] : b1_v_q ? b1_txn_q : mrg_amo_v ? mrg_amo_txn :
+      mshr_fwd_txn;
+  assign bank_rspd_ctag = beat0 ? pend_ctag_q[0] : b1_v_q ? b1_ctag_q :
+      mrg_amo_v ? {CL2_CTAG_W{1'b0}} : {cfg_bank_id, mshr_fwd_tracker};
+  assign bank_rspd_half = beat0 ? pend_crit_q[0] : b1_v_q ? b1_half_q : !mrg_amo_v && mshr_fwd_crit;
+  assign bank_rspd_last = (!beat0 && b1_v_q) || mrg_amo_v;
   assign bank_rspd_data = beat0 ? (pend_lb_q[0] ? lb_rdata0 : arr_crit) :
-      b1_v_q ? b1_data : mshr_fwd_data0;
+      b1_v_q ? b1_data : mrg_amo_v ? amo_data : mshr_fwd_data0;
 
   // CONTROL PORT
   always @(posedge clk or negedge rst_n) begin

@@ -26,6 +26,7 @@ module cl2_bank_srsp (
     merge_mshr_p4,
     snooper_hit_p4,
     mshr_inpipe,
+    lbb_busy,
     snp_core_busy,
     snp_busy_line_flat,
     srp_write_p3,
@@ -84,6 +85,7 @@ module cl2_bank_srsp (
   input wire [CL2_MSHR_W-1:0] merge_mshr_p4;
   input wire snooper_hit_p4;
   input wire [CL2_MSHRS-1:0] mshr_inpipe;
+  input wire lbb_busy;  // the merge path writes line buffer B now or next cycle
   input wire [CL2_NCORE-1:0] snp_core_busy;
   input wire [CL2_NCORE*CL2_LA_W-1:0] snp_busy_line_flat;
 
@@ -150,7 +152,9 @@ module cl2_bank_srsp (
   wire sr_wb_merge_p4 = sr_wbe_p4 && !vic_hit_p4 && merge_hit_p4;
   wire sr_wb_tag_p4 = sr_wbe_p4 && !vic_hit_p4 && !merge_hit_p4;
 
-  assign srp_retry_p4 = sr_wb_merge_p4 && mshr_inpipe[merge_mshr_p4];
+  // A merge into line buffer B retries while the merge path owns its write
+  // port.
+  assign srp_retry_p4 = sr_wb_merge_p4 && (mshr_inpipe[merge_mshr_p4] || lbb_busy);
   assign srp_go_p4 = sr_p4 && !srp_retry_p4;
   assign srp_snp_p4 = sr_snp_p4;
   assign srp_vsnp_p4 = sr_snp_p4 && (stag_p4 >= VIC_BASE);

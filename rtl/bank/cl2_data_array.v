@@ -14,7 +14,9 @@ module cl2_data_array #(
     dat_rd_line,
     dat_rd_corrected,
     dat_rd_uncorrectable,
-    dat_rd_syndrome
+    dat_rd_syndrome,
+    dat_rd_corr_word,
+    dat_rd_uncorr_word
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
@@ -48,6 +50,8 @@ module cl2_data_array #(
   output reg dat_rd_corrected;
   output reg dat_rd_uncorrectable;
   output reg [CL2_SYNDROME_W-1:0] dat_rd_syndrome;
+  output reg [WORDS-1:0] dat_rd_corr_word;  // per 64-bit word, 0 without a read
+  output reg [WORDS-1:0] dat_rd_uncorr_word;
 
   // ROW LAYOUT
   // Data word w is held in bits [64w+63:64w] and its check bits in
@@ -218,11 +222,15 @@ module cl2_data_array #(
       dat_rd_corrected     <= 1'b0;
       dat_rd_uncorrectable <= 1'b0;
       dat_rd_syndrome      <= {CL2_SYNDROME_W{1'b0}};
+      dat_rd_corr_word     <= {WORDS{1'b0}};
+      dat_rd_uncorr_word   <= {WORDS{1'b0}};
     end else begin
       dat_rd_valid         <= read_c3;
       dat_rd_corrected     <= |single_c3;
       dat_rd_uncorrectable <= |double_c3;
       dat_rd_syndrome      <= first_syndrome_c3;
+      dat_rd_corr_word     <= single_c3;
+      dat_rd_uncorr_word   <= double_c3;
     end
   end
 

@@ -31,6 +31,8 @@ module cl2_mshr #(
     mshr_rd_dir,
     mshr_rd_vsrc,
     mshr_rd_victim,
+    mshr_rd_nowrite,
+    mshr_amo,
     mshr_want_replay,
     mshr_want_send,
     mshr_want_install,
@@ -71,6 +73,10 @@ module cl2_mshr #(
     pipe_p4_core,
     pipe_p4_join,
     pipe_p4_join_mshr,
+    pipe_p4_rmw,
+    mrg_done_v,
+    mrg_done_mshr,
+    mrg_done_write,
     mshr_join_ok,
     snp_done_v,
     snp_done_idx,
@@ -155,6 +161,8 @@ module cl2_mshr #(
   output wire [CL2_DIR_W-1:0] mshr_rd_dir;
   output wire mshr_rd_vsrc;
   output wire [CL2_VICTIM_W-1:0] mshr_rd_victim;
+  output wire mshr_rd_nowrite;  // a merge result that writes no data
+  output wire [CL2_MSHRS-1:0] mshr_amo;
 
   // WORK OFFERED TO THE ARBITER
   output wire [CL2_MSHRS-1:0] mshr_want_replay;
@@ -201,6 +209,12 @@ module cl2_mshr #(
   input wire [CL2_CORE_W-1:0] pipe_p4_core;
   input wire pipe_p4_join;
   input wire [CL2_MSHR_W-1:0] pipe_p4_join_mshr;
+  input wire pipe_p4_rmw;  // the line went into the merge path
+
+  // MERGE RESULT IN LINE BUFFER B
+  input wire mrg_done_v;
+  input wire [CL2_MSHR_W-1:0] mrg_done_mshr;
+  input wire mrg_done_write;
   output wire [CL2_MSHRS-1:0] mshr_join_ok;
 
   // WAKE-UP SOURCES
@@ -274,17 +288,20 @@ module cl2_mshr #(
   reg     [    CL2_MSHRS-1:0] first_q;
   reg     [    CL2_MSHRS-1:0] wait_t_q;
   reg     [    CL2_MSHRS-1:0] vsrc_q;
+  reg     [    CL2_MSHRS-1:0] rmw_wait_q;  // line in the merge path
+  reg     [    CL2_MSHRS-1:0] rmw_ready_q;  // merge result waits for its write slot
+  reg     [    CL2_MSHRS-1:0] rmw_nowr_q;
 
-  reg     [     CL2_LA_W-1:0] line_q                      [0:CL2_MSHRS-1];
-  reg                         crit_q                      [0:CL2_MSHRS-1];
-  reg     [ CL2_REQ_OP_W-1:0] opcode_q                    [0:CL2_MSHRS-1];
-  reg     [    CL2_SRC_W-1:0] src_q                       [0:CL2_MSHRS-1];
-  reg     [    CL2_TXN_W-1:0] txn_q                       [0:CL2_MSHRS-1];
-  reg     [CL2_TRACKER_W-1:0] trk_q                       [0:CL2_MSHRS-1];
-  reg     [   CL2_MSHR_W-1:0] wait_mi_q                   [0:CL2_MSHRS-1];
-  reg     [ CL2_VICTIM_W-1:0] wait_vi_q                   [0:CL2_MSHRS-1];
-  reg     [    CL2_WAY_W-1:0] way_q                       [0:CL2_MSHRS-1];
-  reg     [    CL2_DIR_W-1:0] dir_q                       [0:CL2_MSHRS-1];
+  reg     [     CL2_LA_W-1:0] line_q                                                [0:CL2_MSHRS-1];
+  reg                         crit_q                                                [0:CL2_MSHRS-1];
+  reg     [ CL2_REQ_OP_W-1:0] opcode_q                                              [0:CL2_MSHRS-1];
+  reg     [    CL2_SRC_W-1:0] src_q                                                 [0:CL2_MSHRS-1];
+  reg     [    CL2_TXN_W-1:0] txn_q                                                 [0:CL2_MSHRS-1];
+  reg     [CL2_TRACKER_W-1:0] trk_q                                                 [0:CL2_MSHRS-1];
+  reg     [   CL2_MSHR_W-1:0] wait_mi_q                                             [0:CL2_MSHRS-1];
+  reg     [ CL2_VICTIM_W-1:0] wait_vi_q                                             [0:CL2_MSHRS-1];
+  reg     [    CL2_WAY_W-1:0] way_q                                                 [0:CL2_MSHRS-1];
+  reg     [    CL2_DIR_W-1:0] dir_q                                                 [0:CL2_MSHRS-1];
 
   wire    [    CL2_MSHRS-1:0] fill_done = got0_q & got1_q;
 
@@ -370,6 +387,7 @@ module cl2_mshr #(
   wire r_entry_ok = valid_q[axm_r_mshr] && miss_q[axm_r_mshr] && pin_q[axm_r_mshr] &&
       !sent_q[axm_r_mshr] && !got0_q[axm_r_mshr] && !got1_q[axm_r_mshr] &&
       !inpipe_q[axm_r_mshr] && (axm_r_half == crit_q[axm_r_mshr]) &&
+      (opcode_q[axm_r_mshr] != CL2_REQ_AMO) &&
       (join_vec_q[axm_r_mshr*CL2_NCORE+:CL2_NCORE] == {CL2_NCORE{1'b0}});
   wire r_join_now = pipe_p4_join && (pipe_p4_join_mshr == axm_r_mshr);
   wire fwd_arm = axm_r_valid && !axm_r_err && !axm_r_last && r_entry_ok && !r_join_now &&
@@ -469,6 +487,7 @@ module cl2_mshr #(
   reg [CL2_MSHRS-1:0] valid_d, inpipe_d, linked_d, tail_d, wait_m_d, wait_v_d, wait_w_d;
   reg [CL2_MSHRS-1:0] replay_d, miss_d, pin_d, ar_need_d, ar_done_d, got0_d, got1_d;
   reg [CL2_MSHRS-1:0] ferr_d, lbsel_d, installed_d, sent_d, first_d, wait_t_d, vsrc_d;
+  reg [CL2_MSHRS-1:0] rmw_wait_d, rmw_ready_d, rmw_nowr_d;
   reg [CL2_MSHRS*CL2_NCORE-1:0] join_vec_d;
   reg [CL2_DIR_W-1:0] merged_dir;
   integer j;
@@ -495,6 +514,9 @@ module cl2_mshr #(
     first_d     = first_q;
     wait_t_d    = wait_t_q;
     vsrc_d      = vsrc_q;
+    rmw_wait_d  = rmw_wait_q;
+    rmw_ready_d = rmw_ready_q;
+    rmw_nowr_d  = rmw_nowr_q;
     join_vec_d  = join_vec_q;
 
     for (j = 0; j < CL2_MSHRS; j = j + 1) begin
@@ -577,6 +599,14 @@ module cl2_mshr #(
       lbsel_d[pipe_p4_merge_mshr] = 1'b1;
     end
 
+    // merge path result in line buffer B
+    if (mrg_done_v) begin
+      rmw_wait_d[mrg_done_mshr]  = 1'b0;
+      rmw_ready_d[mrg_done_mshr] = 1'b1;
+      rmw_nowr_d[mrg_done_mshr]  = !mrg_done_write;
+      lbsel_d[mrg_done_mshr]     = 1'b1;
+    end
+
     // P4 outcome
     if (pipe_p4_mshr_v) begin
       inpipe_d[pipe_p4_mshr] = 1'b0;
@@ -624,10 +654,18 @@ module cl2_mshr #(
       if (pipe_p4_installed) begin
         installed_d[pipe_p4_mshr] = 1'b1;
       end
-      // installed from a victim entry, answered by a replay that hits
-      if (pipe_p4_installed && vsrc_q[pipe_p4_mshr]) begin
+      // installed from a victim entry, or the fill of an AMO, answered by a
+      // replay that hits
+      if (pipe_p4_installed && !rmw_ready_q[pipe_p4_mshr] && (vsrc_q[pipe_p4_mshr] ||
+          ((opcode_q[pipe_p4_mshr] == CL2_REQ_AMO) && !ferr_q[pipe_p4_mshr]))) begin
         miss_d[pipe_p4_mshr]   = 1'b0;
         replay_d[pipe_p4_mshr] = 1'b1;
+      end
+      // an AMO in the merge path has its answer scheduled and retires at
+      // the write of its result
+      if (pipe_p4_rmw) begin
+        rmw_wait_d[pipe_p4_mshr] = 1'b1;
+        sent_d[pipe_p4_mshr]     = 1'b1;
       end
       if (pipe_p4_sent) begin
         first_d[pipe_p4_mshr] = 1'b1;
@@ -661,6 +699,9 @@ module cl2_mshr #(
       first_d[retire_idx]     = 1'b0;
       wait_t_d[retire_idx]    = 1'b0;
       vsrc_d[retire_idx]      = 1'b0;
+      rmw_wait_d[retire_idx]  = 1'b0;
+      rmw_ready_d[retire_idx] = 1'b0;
+      rmw_nowr_d[retire_idx]  = 1'b0;
     end
 
     // allocation at P0
@@ -686,6 +727,9 @@ module cl2_mshr #(
       first_d[pipe_p0_alloc_mshr]     = 1'b0;
       wait_t_d[pipe_p0_alloc_mshr]    = 1'b0;
       vsrc_d[pipe_p0_alloc_mshr]      = 1'b0;
+      rmw_wait_d[pipe_p0_alloc_mshr]  = 1'b0;
+      rmw_ready_d[pipe_p0_alloc_mshr] = 1'b0;
+      rmw_nowr_d[pipe_p0_alloc_mshr]  = 1'b0;
     end
   end
 
@@ -712,6 +756,9 @@ module cl2_mshr #(
       first_q     <= {CL2_MSHRS{1'b0}};
       wait_t_q    <= {CL2_MSHRS{1'b0}};
       vsrc_q      <= {CL2_MSHRS{1'b0}};
+      rmw_wait_q  <= {CL2_MSHRS{1'b0}};
+      rmw_ready_q <= {CL2_MSHRS{1'b0}};
+      rmw_nowr_q  <= {CL2_MSHRS{1'b0}};
       join_vec_q  <= {(CL2_MSHRS * CL2_NCORE) {1'b0}};
     end else begin
       valid_q     <= valid_d;
@@ -735,6 +782,9 @@ module cl2_mshr #(
       first_q     <= first_d;
       wait_t_q    <= wait_t_d;
       vsrc_q      <= vsrc_d;
+      rmw_wait_q  <= rmw_wait_d;
+      rmw_ready_q <= rmw_ready_d;
+      rmw_nowr_q  <= rmw_nowr_d;
       join_vec_q  <= join_vec_d;
     end
   end
@@ -783,9 +833,13 @@ module cl2_mshr #(
     end
     if (pipe_p4_mshr_v && pipe_p4_pin) begin
       way_q[pipe_p4_mshr] <= pipe_p4_way;
-      if (pipe_p4_miss) begin
+      if (pipe_p4_miss || pipe_p4_rmw) begin
         dir_q[pipe_p4_mshr] <= pipe_p4_dir_final;
       end
+    end
+    // a written merge result leaves the line dirty
+    if (mrg_done_v && mrg_done_write) begin
+      dir_q[mrg_done_mshr][CL2_DIR_DIRTY] <= 1'b1;
     end
     if (pipe_p4_merge) begin
       dir_q[pipe_p4_merge_mshr] <= merged_dir;
@@ -831,16 +885,28 @@ module cl2_mshr #(
   assign mshr_rd_lbsel    = lbsel_q[arb_pick_mshr];
   assign mshr_rd_fill_err = ferr_q[arb_pick_mshr];
   assign mshr_rd_dir      = dir_q[arb_pick_mshr];
-  assign mshr_rd_vsrc     = vsrc_q[arb_pick_mshr];
+  assign mshr_rd_vsrc     = vsrc_q[arb_pick_mshr] && !rmw_ready_q[arb_pick_mshr];
+  assign mshr_rd_nowrite  = rmw_ready_q[arb_pick_mshr] && rmw_nowr_q[arb_pick_mshr];
   assign mshr_rd_victim   = wait_vi_q[arb_pick_mshr];
 
   // WORK OFFERED
+  reg [CL2_MSHRS-1:0] amo_vec;
+
+  always @(*) begin
+    for (i = 0; i < CL2_MSHRS; i = i + 1) begin
+      amo_vec[i] = valid_q[i] && (opcode_q[i] == CL2_REQ_AMO);
+    end
+  end
+
+  assign mshr_amo = amo_vec;
+
   wire [CL2_MSHRS-1:0] idle = valid_q & ~inpipe_q;
 
   assign mshr_want_replay = idle & replay_q;
   assign mshr_want_send = idle & ~replay_q & miss_q & fill_done & ~sent_q & ~vsrc_q &
-      (pin_q | installed_q);
-  assign mshr_want_install = idle & ~replay_q & miss_q & fill_done & pin_q & ~installed_q;
+      (pin_q | installed_q) & ~(amo_vec & ~ferr_q);
+  assign mshr_want_install = (idle & ~replay_q & miss_q & fill_done & pin_q & ~installed_q) |
+      (idle & rmw_ready_q);
   assign mshr_lbsel = lbsel_q;
 
   // STATE OUT

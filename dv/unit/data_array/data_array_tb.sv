@@ -39,6 +39,8 @@ module data_array_tb #(
   logic              dat_rd_corrected;
   logic              dat_rd_uncorrectable;
   logic [       7:0] dat_rd_syndrome;
+  logic [ WORDS-1:0] dat_rd_corr_word;
+  logic [ WORDS-1:0] dat_rd_uncorr_word;
 
   cl2_data_array #(
       .SETS   (SETS),
@@ -55,7 +57,9 @@ module data_array_tb #(
       .dat_rd_line         (dat_rd_line),
       .dat_rd_corrected    (dat_rd_corrected),
       .dat_rd_uncorrectable(dat_rd_uncorrectable),
-      .dat_rd_syndrome     (dat_rd_syndrome)
+      .dat_rd_syndrome     (dat_rd_syndrome),
+      .dat_rd_corr_word    (dat_rd_corr_word),
+      .dat_rd_uncorr_word  (dat_rd_uncorr_word)
   );
 
   // ERROR INJECTION HOOK
@@ -90,6 +94,8 @@ module data_array_tb #(
     bit                corrected;
     bit                uncorrectable;
     logic [7:0]        syndrome;
+    logic [WORDS-1:0]  corr_word;
+    logic [WORDS-1:0]  uncorr_word;
   } result_t;
 
   result_t expected[$];
@@ -116,6 +122,8 @@ module data_array_tb #(
     result.corrected = 1'b0;
     result.uncorrectable = 1'b0;
     result.syndrome = '0;
+    result.corr_word = '0;
+    result.uncorr_word = '0;
     result.line = model_line[row] ^ model_data_flip[row];
     if (model_data_flip[row] != 0 || model_check_flip[row] != 0) flipped_reads++;
     if (HAS_ECC != 0) begin
@@ -129,6 +137,8 @@ module data_array_tb #(
           result.syndrome = word.syndrome;
         result.corrected |= word.single;
         result.uncorrectable |= word.double;
+        result.corr_word[w] = word.single;
+        result.uncorr_word[w] = word.double;
       end
     end
     return result;
@@ -162,7 +172,8 @@ module data_array_tb #(
       return;
     end
     if (!due) begin
-      if (dat_rd_corrected !== 1'b0 || dat_rd_uncorrectable !== 1'b0 || dat_rd_syndrome !== '0)
+      if (dat_rd_corrected !== 1'b0 || dat_rd_uncorrectable !== 1'b0 || dat_rd_syndrome !== '0 ||
+          dat_rd_corr_word !== '0 || dat_rd_uncorr_word !== '0)
         mismatch("error flags without a read result");
       return;
     end
@@ -182,6 +193,9 @@ module data_array_tb #(
                want.uncorrectable,
                want.syndrome
                ));
+    if (dat_rd_corr_word !== want.corr_word || dat_rd_uncorr_word !== want.uncorr_word)
+      mismatch($sformatf("row %0d word flags %b %b, expected %b %b", want.row, dat_rd_corr_word,
+                         dat_rd_uncorr_word, want.corr_word, want.uncorr_word));
     if (want.corrected) corrected_seen++;
     if (want.uncorrectable) uncorrectable_seen++;
   endfunction
