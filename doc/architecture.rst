@@ -203,7 +203,14 @@ every other cycle. The cycles between are non-read cycles.
   non-read work, then prefetches. When MSHR work waits it gets at least one of
   every four non-read cycles, oldest first. SRSP messages take the rest.
 - One cycle in every 16 (``CL2_MAINT_PERIOD``) is a maintenance slot for
-  maintenance, flush and scrub operations.
+  maintenance, flush and scrub operations. A waiting operation is also
+  taken in a read window that no MSHR work or SRSP message wants, but never
+  in two such windows in a row, so a flush leaves every other window to
+  the crossbar.
+- An AMO sends its AmoResult six cycles after its P4, in the first beat
+  of the read window that follows its own. That window is closed and the
+  cycle between stays empty, because two non-read operations in a row
+  would read the line buffers in the same cycle.
 
 A new request is eligible when the bank has a free MSHR, a response slot for
 its destination and, for a core, a free completion-tracker entry. Eligibility
@@ -787,6 +794,11 @@ is registered in *t*\ +4. One access per cycle is allowed in total.
      - out
      - 8
      - syndrome of the lowest failing word, 0 if none
+   * - ``dat_rd_corr_word``, ``dat_rd_uncorr_word``
+     - out
+     - 8, 8
+     - corrected and uncorrectable flag of each 64-bit word, 0 without a
+       read
 
 Library
 ~~~~~~~
@@ -908,6 +920,17 @@ inside the 1739 ps period at the slow corner.
      - 64
      - AMO old value, sign-extended for 32 bits, 0 unless the AMO was
        written
+
+In the bank the merge path sits in ``cl2_bank_mrg`` with the operand store,
+a ``cl2_ram_1r1w`` of one row per MSHR that takes the AMO operation, size,
+offset and operand when a request allocates its MSHR. The row is read two
+cycles after P4 and arrives with the line. The result goes into line buffer
+B of the MSHR, half 0 six cycles after P4 and half 1 a cycle later, and the
+MSHR then asks for an install slot, whose P4 writes the line. A WriteBack
+that would merge into line buffer B in those cycles is retried, so the two
+never meet on the write port. An AmoResult leaves on the data port in the
+cycle the result is registered. The install of a scrub result writes the
+data only, because the directory may have changed since the scrub read it.
 
 We added ``rmw_in_corr`` because a scrub writes its line back only when a
 word was corrected. The outcome of each kind is:
@@ -1627,6 +1650,19 @@ replayed later.
    * - request decision
      - ``cl2_bank_decide``
      - P4 outcome of a request and its directory entry
+   * - maintenance decision
+     - ``cl2_bank_mnt``
+     - P4 outcome of scrubs, cleans and clean-and-invalidates
+   * - merge path
+     - ``cl2_bank_mrg``
+     - AMO operand store, ``cl2_bank_rmw``, results into line buffer B,
+       AmoResult
+   * - events
+     - ``cl2_bank_events``
+     - error ports, performance events, demand misses, MSHR count
+   * - scrubber
+     - ``cl2_scrub``
+     - patrol walk and the maintenance port mux, built with ``HAS_ECC``
    * - SRSP handling
      - ``cl2_bank_srsp``
      - P3 write decision and P4 outcome of snoop responses, WriteBacks and
@@ -1688,8 +1724,11 @@ issued in the cycle an install writes the tag array.
 
 At P4 a request is decided in this order:
 
-1. An AMO is answered with AmoResult UNSUPP and its MSHR and tracker entry are
-   freed.
+1. An AMO is answered at its first P4, with no snoop and no fill, when the
+   build has no AMO unit or the operation is above maxu (UNSUPP) or its
+   address is not aligned to its size (BUS_ERR). Its MSHR and tracker entry
+   are freed. Every other AMO frees its tracker entry at its first P4 and
+   goes on like a ReadUnique.
 2. A request whose line has an active MSHR waits at the tail of that line's
    chain, except that a core's new ReadShared joins the tail when its merge
    window is open (see below).
@@ -1704,13 +1743,20 @@ At P4 a request is decided in this order:
    reserved by a miss in flight) waits for a way.
 5. A hit is granted from the data array (or with UpgradeAck), or sets up its
    snoops, pins its way and parks. After the snoops the MSHR replays and
-   decides again from the directory.
+   decides again from the directory. An AMO snoops every holder, itself
+   included, with SnpInvalidate. With no holder left its line is read into
+   the merge path, the MSHR pins the way and keeps the line until the
+   install of the result, and later requests of the line wait in its chain.
 6. A miss takes the victim chosen at P3 (an invalid way first, then pLRU
    over the partition mask minus pinned ways). A valid victim takes a victim
    entry, is read from the data array in the same P4 slot and is
    back-invalidated. With no way or no victim entry the miss waits for a way
    and is woken by any pin release in the set, any victim retirement or a
    mask write.
+
+An AMO that misses installs its fill, or the data of a victim entry, with
+no L1 holder and then replays, so it executes like a hit. A fill error is
+answered with AmoResult BUS_ERR on the control port from the MSHR's send.
 
 The victim choice at P3 counts a pin released at P4 in the same cycle as
 still held, and the way that a request at P4 in the same set may pin as
@@ -1740,8 +1786,35 @@ slot. While a WbAck of a core is held, every SRSP message of that core to the
 bank reserves a slot when it is picked, so the snoop response that releases
 the WbAck brings its own slot.
 
+Maintenance operations take an MSHR as well, with source number 10, and are
+decided at P4 by ``cl2_bank_mnt``. A by-way operation names its set in the
+MSHR's line at P0 and takes the line held in its way at P3. On that first
+pass it gives way, and replays, if any operation of its set is at P3,
+because that operation matched the MSHRs before the line was known.
+
+- A line with an active MSHR makes a clean wait in that line's chain, and a
+  line in a victim entry makes it wait for the entry. A by-way clean also
+  waits for every victim entry of its set.
+- A clean snoops an owner with SnpShared, a clean-and-invalidate every
+  holder with SnpInvalidate, and both replay after the snoops.
+- A dirty line is then handed to a victim entry with no holders, which reads
+  it in the same P4 slot and writes it to memory. A clean keeps the line in
+  the tags with the dirty bit cleared, a clean-and-invalidate clears the tag
+  and the directory entry. The MSHR waits for the victim entry to retire,
+  so ``bank_mnt_done`` follows its last W beat.
+- A line that is absent, or a way that holds no line, ends the operation at
+  once.
+- A scrub never waits. It passes over an invalid way, a line that an MSHR
+  or a victim entry is working on, a pinned way and a line an L1 owns, which
+  can be written back at any time. Otherwise the line goes into the merge
+  path.
+
+``bank_mnt_status`` is always OKAY. The bank sees no write response, and an
+uncorrectable word in a cleaned line is logged on the error port but not
+reported in the status.
+
 Line buffer A takes the R beats of fills. Line buffer B takes WriteBack data
-merged into an MSHR that has not installed. Array reads do not go into a line
+merged into an MSHR that has not installed, and merge results. Array reads do not go into a line
 buffer in this release. Their read ports are
 shared by installs (P1 and P2) and sends (two and three cycles after P4), and
 the arbiter does not issue an install on the line buffer of a send issued

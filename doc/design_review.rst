@@ -74,9 +74,10 @@ of the last ``make test`` run.
      - data corruption
      - An uncorrectable word is never re-encoded. The line is left
        unchanged, the operation returns an error and the event is logged.
-     - Not run. The AMO unit, the I/O port and the scrubber are not built.
-       ``unit_data_array`` checks that a double-bit word is flagged and
-       passed as read.
+     - ``bank.amo_err`` (AMO on an uncorrectable line answers ECC_ERR and
+       writes nothing), ``bank.scrub`` (an uncorrectable line is logged at
+       every pass and never rewritten), ``unit_rmw``, ``unit_data_array``:
+       pass. The I/O port is not built.
    * - DR-07
      - A set-and-way clean or a flush started just after reset reads tags
        that are not yet initialized and writes random data to memory.
@@ -84,7 +85,8 @@ of the last ``make test`` run.
      - Maintenance, flush and scrub report busy until every bank has finished
        tag initialization.
      - ``top.reset_mid_traffic``, ``top.apb_first_cycle``: pass for the
-       request and register parts. Maintenance is not built.
+       request and register parts. ``bank.mnt_init``: an operation offered
+       from reset release is taken after ``bank_init_done``, pass.
    * - DR-08
      - A partition mask passes through zero while a miss waits for a way.
        Nothing in the set installs or retires, so the miss and its chain

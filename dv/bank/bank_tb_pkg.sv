@@ -316,6 +316,24 @@ package bank_tb_pkg;
       super.new(geom);
     endfunction
 
+    // A clean by maintenance writes memory and keeps the line, so its holders
+    // are not due a back-invalidation.
+    bit cleaning[line_t];
+
+    function void mem_write(line_t la, line_data_t data);
+      cl2_line_record record = line(la);
+      bit dirty_above = 0;
+      if (!cleaning.exists(la)) begin
+        super.mem_write(la, data);
+        return;
+      end
+      stat_mem_writes++;
+      memory[la] = data;
+      foreach (record.holder[c]) if (record.holder[c] == MESI_M || record.release_pending[c]) dirty_above = 1;
+      if (!dirty_above && data != record.latest)
+        error($sformatf("clean of %h wrote %h, latest %h", la, data, record.latest));
+    endfunction
+
     function mesi_t response(cl2_response rsp);
       cl2_request req = lookup(rsp.core, rsp.txn);
       if (rsp.opcode != CL2_RSP_WB_ACK && req != null && req.opcode == CL2_REQ_AMO) begin
@@ -398,6 +416,11 @@ package bank_tb_pkg;
     int ecc_events[line_t][3];  // per line: corrected, uncorrectable, syndrome zero
     bit ecc_allow[line_t];
     int stat_miss_events;
+
+    // maintenance port
+    int mnt_taken;
+    int mnt_done_count;
+    int scrub_passes;
     int stat_stale_snoops;
     int stat_fill_err;
     longint last_r0_cycle[line_t];
@@ -449,6 +472,7 @@ package bank_tb_pkg;
       monitor_axi();
       monitor_errors();
       monitor_events();
+      monitor_maintenance();
 
       pins.rsp_free = '0;
       pins.mask_write = mask_write_request;
@@ -1271,6 +1295,23 @@ package bank_tb_pkg;
       pins.ar_ready = chance(cfg.ar_ready_pct);
       pins.aw_ready = chance(cfg.aw_ready_pct);
       pins.w_ready = chance(cfg.w_ready_pct);
+    endfunction
+
+    // MAINTENANCE PORT
+    // The offer stays on the port until the bank takes it.
+    function void monitor_maintenance();
+      if (pins.mnt_take) begin
+        if (!pins.mnt_valid) fail("bank_mnt_take without an offer");
+        if (!pins.init_done) fail("maintenance operation taken before tag initialization");
+        mnt_taken++;
+        pins.mnt_valid = 0;
+      end
+      if (pins.mnt_done) begin
+        mnt_done_count++;
+        if (mnt_done_count > mnt_taken) fail("bank_mnt_done without an operation taken");
+        if (pins.mnt_status != CL2_STATUS_OKAY) fail($sformatf("maintenance status %0d", pins.mnt_status));
+      end
+      if (pins.scrub_pass) scrub_passes++;
     endfunction
 
     // MISS AND MSHR REPORTS

@@ -1184,6 +1184,217 @@ task automatic test_amo_err();
   require(fill_err, 6, "AMO fill errors");
 endtask
 
+// MAINTENANCE
+// One operation on the port, waited for until taken and, except for a
+// scrub, until done.
+task automatic maintain(bit [2:0] op, line_t la, int set, int way);
+  int taken = env.mnt_taken;
+  int done = env.mnt_done_count;
+  longint start = cycle;
+  env.pins.mnt_op = op;
+  env.pins.mnt_line = la;
+  env.pins.mnt_set = set;
+  env.pins.mnt_way = 4'(way);
+  env.pins.mnt_valid = 1;
+  while (env.mnt_taken == taken) begin
+    step();
+    if (cycle - start > cfg.progress_limit) finish_fail($sformatf("maintenance op %0d never taken", op));
+  end
+  while (env.mnt_done_count == done) begin
+    step();
+    if (cycle - start > cfg.progress_limit) finish_fail($sformatf("maintenance op %0d on %h never done", op, la));
+  end
+endtask
+
+function automatic bit memory_current(line_t la);
+  return env.model.memory_value(la) == env.model.line(la).latest;
+endfunction
+
+// Line states before a maintenance operation: 0 dirty in the L2 only,
+// 1 modified in an L1, 2 shared by two L1s, 3 clean and uncached, 4 absent.
+task automatic prepare_line(line_t la, int kind);
+  bank_op op;
+  case (kind)
+    0: begin
+      issue(0, CL2_REQ_READ_UNIQUE, la, op);
+      wait_done(op);
+      env.store(0, la);
+      void'(env.release_line(0, la));
+    end
+    1: begin
+      issue(1, CL2_REQ_READ_UNIQUE, la, op);
+      wait_done(op);
+      env.store(1, la);
+    end
+    2: begin
+      issue(2, CL2_REQ_READ_SHARED, la, op);
+      wait_done(op);
+      issue(3, CL2_REQ_READ_SHARED, la, op);
+      wait_done(op);
+    end
+    3: begin
+      issue(4, CL2_REQ_READ_SHARED, la, op);
+      wait_done(op);
+      void'(env.release_line(4, la));
+    end
+    default: ;
+  endcase
+  wait_quiet();
+  // the fill may be forwarded before it is installed
+  if (kind != 4)
+    while (way_of(la) < 0) begin
+      step();
+      if (cycle > cfg.max_cycles / 2) finish_fail($sformatf("%h never installed", la));
+    end
+endtask
+
+task automatic test_mnt_clean();
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  for (int round = 0; round < 40; round++) begin
+    int kind = round % 5;
+    bit by_way = round % 10 >= 5;
+    line_t la = fresh_line(round % SETS);
+    int way;
+    prepare_line(la, kind);
+    way = way_of(la);
+    env.model.cleaning[la] = 1;
+    if (by_way && kind != 4) maintain(CL2_MOP_CLEAN_WAY, '0, int'(cl2_set_of(la)), way);
+    else maintain(CL2_MOP_CLEAN_ADDR, la, 0, 0);
+    wait_quiet();
+    env.model.cleaning.delete(la);
+    if (!memory_current(la)) finish_fail($sformatf("clean of %h (state %0d) left memory stale", la, kind));
+    if (kind != 4 && way_of(la) != way) finish_fail($sformatf("clean of %h moved or dropped the line", la));
+    if (env.model.owners(la) != 0) finish_fail($sformatf("clean of %h left an L1 owner", la));
+    drop_all();
+  end
+endtask
+
+task automatic test_mnt_clean_inv();
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  for (int round = 0; round < 40; round++) begin
+    int kind = round % 5;
+    bit by_way = round % 10 >= 5;
+    line_t la = fresh_line(round % SETS);
+    prepare_line(la, kind);
+    if (by_way && kind != 4) maintain(CL2_MOP_CLEAN_INV_WAY, '0, int'(cl2_set_of(la)), way_of(la));
+    else maintain(CL2_MOP_CLEAN_INV_ADDR, la, 0, 0);
+    if (env.model.holders(la) != 0) finish_fail($sformatf("clean and invalidate of %h left an L1 copy", la));
+    if (way_of(la) >= 0) finish_fail($sformatf("clean and invalidate of %h left the line cached", la));
+    wait_quiet();
+    if (!memory_current(la)) finish_fail($sformatf("clean and invalidate of %h (state %0d) left memory stale", la, kind));
+    drop_all();
+  end
+  // empty ways need no work
+  for (int way = 0; way < CL2_WAYS; way++) maintain(CL2_MOP_CLEAN_INV_WAY, '0, 0, way);
+  for (int way = 0; way < CL2_WAYS; way++) maintain(CL2_MOP_CLEAN_WAY, '0, 0, way);
+endtask
+
+// Clean-and-invalidate operations on the lines of random traffic, by address
+// and by way, with every op waited for.
+task automatic test_mnt_traffic();
+  int ops = 0;
+  cfg.ops = 6000;
+  env.generating = 1;
+  while (env.generating) begin
+    line_t la = env.lines[$urandom_range(env.lines.size() - 1, 0)];
+    if ($urandom_range(1, 0)) maintain(CL2_MOP_CLEAN_INV_ADDR, la, 0, 0);
+    else maintain(CL2_MOP_CLEAN_INV_WAY, '0, $urandom_range(cfg.sets_used - 1, 0), $urandom_range(15, 0));
+    ops++;
+    step($urandom_range(8, 0));
+  end
+  $display("MAINTENANCE %0d operations during traffic", ops);
+  require(ops, 100, "maintenance operations during traffic");
+endtask
+
+// The patrol scrubber repairs corrected words, logs uncorrectable ones at
+// every pass and gives no bank_mnt_done.
+task automatic test_scrub();
+  line_t fixed[$];
+  line_t bad[$];
+  bank_op op;
+  int passes;
+  cfg.r_err_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  for (int k = 0; k < 12; k++) begin
+    line_t la = fresh_line(k % SETS);
+    issue(k % CL2_NCORE, CL2_REQ_READ_UNIQUE, la, op);
+    wait_done(op);
+    if (k % 2 == 0) env.store(k % CL2_NCORE, la);
+    void'(env.release_line(k % CL2_NCORE, la));
+    wait_quiet();
+    if (k % 3 == 2) begin
+      inject_double(la, $urandom_range(7, 0), k % 2 == 0);
+      bad.push_back(la);
+    end else begin
+      inject_single(la, $urandom_range(7, 0));
+      fixed.push_back(la);
+    end
+  end
+  env.pins.scrub_interval = 3;
+  passes = env.scrub_passes;
+  while (env.scrub_passes < passes + 3) begin
+    step();
+    if (cycle > cfg.max_cycles / 2) finish_fail("scrub passes not completed");
+  end
+  env.pins.scrub_interval = 0;
+  step(20);
+  foreach (fixed[i])
+    if (ecc_count(fixed[i], 0) != 1 || ecc_count(fixed[i], 1) != 0)
+      finish_fail($sformatf("%h: %0d corrected events over three scrub passes, one expected", fixed[i],
+                            ecc_count(fixed[i], 0)));
+  foreach (bad[i])
+    if (ecc_count(bad[i], 1) < 3)
+      finish_fail($sformatf("%h: uncorrectable word logged %0d times in three passes", bad[i], ecc_count(bad[i], 1)));
+  if (env.mnt_done_count != 0) finish_fail("bank_mnt_done raised for a scrub");
+  foreach (bad[i]) begin
+    evict_line(bad[i]);
+    env.model.poisoned.delete(bad[i]);
+  end
+  $display("SCRUB %0d passes, %0d lines repaired, %0d uncorrectable lines logged", env.scrub_passes, fixed.size(),
+           bad.size());
+endtask
+
+// Scrubbing and sequencer operations share the port under traffic
+task automatic test_scrub_traffic();
+  int ops = 0;
+  env.pins.scrub_interval = 2;
+  cfg.ops = 3000;
+  env.generating = 1;
+  while (env.generating) begin
+    maintain(CL2_MOP_CLEAN_INV_WAY, '0, $urandom_range(cfg.sets_used - 1, 0), $urandom_range(15, 0));
+    ops++;
+    step($urandom_range(60, 0));
+  end
+  env.pins.scrub_interval = 0;
+  require(env.scrub_passes, 2, "scrub passes under traffic");
+  if (env.mnt_done_count != env.mnt_taken) finish_fail("dones differ from the sequencer's operations taken");
+endtask
+
+// An operation offered before initialization waits for it
+task automatic test_mnt_init();
+  line_t la = fresh_line(0);
+  rst_n = 0;
+  step(3);
+  env.reset();
+  env.pins.mnt_op = CL2_MOP_CLEAN_INV_ADDR;
+  env.pins.mnt_line = la;
+  env.pins.mnt_valid = 1;
+  rst_n = 1;
+  while (env.mnt_taken == 0) begin
+    step();
+    if (!bank_init_done && env.mnt_taken != 0) finish_fail("maintenance taken before initialization");
+    if (cycle > 100000) finish_fail("maintenance operation never taken after initialization");
+  end
+  while (env.mnt_done_count == 0) step();
+  env.mnt_taken = 0;
+  env.mnt_done_count = 0;
+  run_random();
+endtask
+
 // END OF TEST
 task automatic end_of_test();
   int core = 0;
@@ -1226,6 +1437,12 @@ task automatic run();
     "amo_err": test_amo_err();
     "ecc": test_ecc();
     "ecc_uncorr_hit": test_ecc_uncorr_hit();
+    "mnt_clean": test_mnt_clean();
+    "mnt_clean_inv": test_mnt_clean_inv();
+    "mnt_traffic": test_mnt_traffic();
+    "mnt_init": test_mnt_init();
+    "scrub": test_scrub();
+    "scrub_traffic": test_scrub_traffic();
     "hit_latency": test_hit_latency();
     "loaded_hit": test_loaded_hit();
     "dr01": test_dr01();

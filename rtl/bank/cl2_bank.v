@@ -91,9 +91,7 @@ module cl2_bank #(
     // REGISTER BLOCK
     input  wire [9*16-1:0] ctl_part_mask,
     input  wire            ctl_mask_write,
-    /* verilator lint_off UNUSEDSIGNAL */  // the scrubber is wired in a later step
     input  wire [    23:0] ctl_scrub_interval,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire            bank_init_done,
     output wire [     2:0] bank_err_valid,      // ports: data array, fill, protocol
     output wire [ 3*3-1:0] bank_err_type,
@@ -103,13 +101,11 @@ module cl2_bank #(
     output wire [    12:0] bank_perf_event,     // CL2_PEV_*
 
     // MAINTENANCE PORT
-    /* verilator lint_off UNUSEDSIGNAL */  // maintenance operations are wired in a later step
     input  wire                    mnt_req_valid,
     input  wire [             2:0] mnt_req_op,
     input  wire [            37:0] mnt_req_line,
     input  wire [$clog2(SETS)-1:0] mnt_req_set,
     input  wire [             3:0] mnt_req_way,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                    bank_mnt_take,
     output wire                    bank_mnt_done,
     output wire [             1:0] bank_mnt_status,
@@ -351,6 +347,22 @@ module cl2_bank #(
   wire [7:0] rsp_busy;  // observed by the testbench and the bound checkers
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // MAINTENANCE
+  wire mnt_valid;
+  wire [CL2_MOP_W-1:0] mnt_op;
+  wire [CL2_LA_W-1:0] mnt_line;
+  wire [CL2_SET_W-1:0] mnt_set;
+  wire [CL2_WAY_W-1:0] mnt_way;
+  wire arb_pick_mnt;
+  wire mnt_take = arb_pick_valid && arb_pick_mnt;
+  wire [CL2_MOP_W-1:0] pipe_p0_mop;
+  wire mshr_rd_mnt;
+  wire [CL2_MOP_W-1:0] mshr_rd_mop;
+  wire [CL2_MSHRS-1:0] mshr_mnt;
+  wire pipe_p4_relink;
+  wire pipe_p4_mnt_done;
+  wire pipe_p4_evict;
+
   // MERGE PATH
   wire pipe_p4_rmw;
   wire [CL2_RMW_KIND_W-1:0] pipe_p4_rmw_kind;
@@ -413,6 +425,8 @@ module cl2_bank #(
       .mshr_want_install   (mshr_want_install),
       .mshr_lbsel          (mshr_lbsel),
       .mshr_amo            (mshr_amo),
+      .mshr_mnt            (mshr_mnt),
+      .mnt_req_valid       (mnt_valid),
       .wb_want             (wb_want),
       .wb_need_ack         (wb_need_ack),
       .pipe_p4_release_slot(pipe_p4_release_slot),
@@ -435,6 +449,7 @@ module cl2_bank #(
       .arb_pick_srsp       (arb_pick_srsp),
       .arb_pick_mshr       (arb_pick_mshr),
       .arb_pick_slot       (arb_pick_slot),
+      .arb_pick_mnt        (arb_pick_mnt),
       .arb_rsp_avail_flat  (arb_rsp_avail_flat)
   );
 
@@ -462,6 +477,11 @@ module cl2_bank #(
       .arb_pick_srsp        (arb_pick_srsp),
       .arb_pick_mshr        (arb_pick_mshr),
       .arb_pick_slot        (arb_pick_slot),
+      .arb_pick_mnt         (arb_pick_mnt),
+      .mnt_op               (mnt_op),
+      .mnt_line             (mnt_line),
+      .mnt_set              (mnt_set),
+      .mnt_way              (mnt_way),
       .pipe_p0_drop         (pipe_p0_drop),
       .mshr_free_idx        (mshr_free_idx),
       .trk_free_idx         (trk_free_idx),
@@ -485,6 +505,9 @@ module cl2_bank #(
       .mshr_rd_fill_err     (mshr_rd_fill_err),
       .mshr_rd_dir          (mshr_rd_dir),
       .mshr_rd_nowrite      (mshr_rd_nowrite),
+      .mshr_rd_mnt          (mshr_rd_mnt),
+      .mshr_rd_mop          (mshr_rd_mop),
+      .pipe_p0_mop          (pipe_p0_mop),
       .wb_rd_opcode         (wb_rd_opcode),
       .wb_rd_line           (wb_rd_line),
       .wb_rd_stag           (wb_rd_stag),
@@ -615,7 +638,10 @@ module cl2_bank #(
       .pipe_p4_rmw          (pipe_p4_rmw),
       .pipe_p4_rmw_kind     (pipe_p4_rmw_kind),
       .pipe_p4_amo_resv     (pipe_p4_amo_resv),
-      .mrg_lbb_busy         (mrg_lbb_busy)
+      .mrg_lbb_busy         (mrg_lbb_busy),
+      .pipe_p4_relink       (pipe_p4_relink),
+      .pipe_p4_mnt_done     (pipe_p4_mnt_done),
+      .pipe_p4_evict        (pipe_p4_evict)
   );
 
   // MSHR FILE
@@ -633,6 +659,7 @@ module cl2_bank #(
       .pipe_p0_src          (pipe_p0_src),
       .pipe_p0_txn          (pipe_p0_txn),
       .pipe_p0_alloc_trk_idx(pipe_p0_alloc_trk_idx),
+      .pipe_p0_mop          (pipe_p0_mop),
       .mshr_free_idx        (mshr_free_idx),
       .mshr_free_ok         (mshr_free_ok),
       .arb_next_mshr_v      (arb_next_mshr_v),
@@ -652,7 +679,10 @@ module cl2_bank #(
       .mshr_rd_vsrc         (mshr_rd_vsrc),
       .mshr_rd_victim       (mshr_rd_victim),
       .mshr_rd_nowrite      (mshr_rd_nowrite),
+      .mshr_rd_mnt          (mshr_rd_mnt),
+      .mshr_rd_mop          (mshr_rd_mop),
       .mshr_amo             (mshr_amo),
+      .mshr_mnt             (mshr_mnt),
       .mshr_want_replay     (mshr_want_replay),
       .mshr_want_send       (mshr_want_send),
       .mshr_want_install    (mshr_want_install),
@@ -694,6 +724,8 @@ module cl2_bank #(
       .pipe_p4_join         (pipe_p4_join),
       .pipe_p4_join_mshr    (pipe_p4_join_mshr),
       .pipe_p4_rmw          (pipe_p4_rmw),
+      .pipe_p4_relink       (pipe_p4_relink),
+      .pipe_p4_line         (pipe_p4_line),
       .mrg_done_v           (mrg_done_v),
       .mrg_done_mshr        (mrg_done_mshr),
       .mrg_done_write       (mrg_done_write),
@@ -1085,7 +1117,7 @@ module cl2_bank #(
       .evt_lookup_src    (pipe_p4_src),
       .evt_lookup_hit    (pipe_p4_lookup_hit),
       .evt_lookup_line   (pipe_p4_line),
-      .evt_evict         (pipe_p4_vic_alloc),
+      .evt_evict         (pipe_p4_evict),
       .evt_dirty_wb      (aw_evt),
       .evt_snoop         (snp_evt),
       .evt_snp_data      (snp_data_evt),
@@ -1110,24 +1142,84 @@ module cl2_bank #(
       .bank_mshr_used    (bank_mshr_used)
   );
 
-  // OUTPUTS OF UNITS NOT YET WIRED
-  reg scrub_pass_q;
-  reg mnt_take_q;
-  reg mnt_done_q;
-  reg [CL2_STATUS_W-1:0] mnt_status_q;
+  // SCRUBBER AND MAINTENANCE PORT
+  // The scrubber shares the port behind the sequencer. Without ECC there is
+  // nothing to scrub, and the sequencer drives the port alone.
+  wire scrub_take;
+  reg  scrub_pass_q;
+  reg  mnt_done_q;
 
+  generate
+    if (HAS_ECC != 0) begin : g_scrub
+      wire [15:0] pass_count;
+      reg  [15:0] pass_seen_q;
+
+      cl2_scrub #(
+          .SETS      (SETS),
+          .INTERVAL_W(24),
+          .PASS_W    (16)
+      ) u_scrub (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .bank_init_done    (init_done),
+          .ctl_scrub_interval(ctl_scrub_interval),
+          .seq_req_valid     (mnt_req_valid),
+          .seq_req_op        (mnt_req_op),
+          .seq_req_line      (mnt_req_line),
+          .seq_req_set       (mnt_req_set),
+          .seq_req_way       (mnt_req_way),
+          .scr_seq_take      (scrub_take),
+          .mnt_req_valid     (mnt_valid),
+          .mnt_req_op        (mnt_op),
+          .mnt_req_line      (mnt_line),
+          .mnt_req_set       (mnt_set),
+          .mnt_req_way       (mnt_way),
+          .bank_mnt_take     (mnt_take),
+          .scr_pass_count    (pass_count)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pass_seen_q  <= 16'd0;
+          scrub_pass_q <= 1'b0;
+        end else begin
+          pass_seen_q  <= pass_count;
+          scrub_pass_q <= pass_count != pass_seen_q;
+        end
+      end
+    end else begin : g_no_scrub
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [23:0] interval_unused = ctl_scrub_interval;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign mnt_valid  = mnt_req_valid;
+      assign mnt_op     = mnt_req_op;
+      assign mnt_line   = mnt_req_line;
+      assign mnt_set    = mnt_req_set;
+      assign mnt_way    = mnt_req_way;
+      assign scrub_take = mnt_take;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          scrub_pass_q <= 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // A maintenance operation ends when its MSHR retires. Memory writes it
+  // needed were handed to a victim entry that has sent its last W beat.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scrub_pass_q <= 1'b0;
-      mnt_take_q   <= 1'b0;
-      mnt_done_q   <= 1'b0;
-      mnt_status_q <= CL2_STATUS_OKAY;
+      mnt_done_q <= 1'b0;
+    end else begin
+      mnt_done_q <= pipe_p4_mnt_done;
     end
   end
 
   assign bank_scrub_pass = scrub_pass_q;
-  assign bank_mnt_take   = mnt_take_q;
+  assign bank_mnt_take   = scrub_take;
   assign bank_mnt_done   = mnt_done_q;
-  assign bank_mnt_status = mnt_status_q;
+  assign bank_mnt_status = CL2_STATUS_OKAY;
 
 endmodule

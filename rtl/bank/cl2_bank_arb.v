@@ -19,6 +19,8 @@ module cl2_bank_arb #(
     mshr_want_install,
     mshr_lbsel,
     mshr_amo,
+    mshr_mnt,
+    mnt_req_valid,
     wb_want,
     wb_need_ack,
     pipe_p4_release_slot,
@@ -41,6 +43,7 @@ module cl2_bank_arb #(
     arb_pick_srsp,
     arb_pick_mshr,
     arb_pick_slot,
+    arb_pick_mnt,
     arb_rsp_avail_flat
 );
 
@@ -72,6 +75,10 @@ module cl2_bank_arb #(
   input wire [CL2_MSHRS-1:0] mshr_want_install;
   input wire [CL2_MSHRS-1:0] mshr_lbsel;
   input wire [CL2_MSHRS-1:0] mshr_amo;
+  input wire [CL2_MSHRS-1:0] mshr_mnt;
+
+  // MAINTENANCE OFFER
+  input wire mnt_req_valid;
   input wire [CL2_NCORE-1:0] wb_want;
   input wire [CL2_NCORE-1:0] wb_need_ack;
 
@@ -100,6 +107,7 @@ module cl2_bank_arb #(
   output reg arb_pick_srsp;
   output reg [CL2_MSHR_W-1:0] arb_pick_mshr;
   output reg [CL2_CORE_W-1:0] arb_pick_slot;
+  output reg arb_pick_mnt;  // a maintenance operation enters P0, bank_mnt_take
 
   // STATE FOR CHECKERS
   output wire [CL2_NSRC*3-1:0] arb_rsp_avail_flat;
@@ -111,7 +119,8 @@ module cl2_bank_arb #(
   // A read window may follow any cycle whose P0 holds no read operation, so a
   // request on an idle bank never waits for a phase. Reads are still at least
   // two cycles apart, which keeps the data port and the array free for them.
-  wire read_p0 = xbar_req_valid || (arb_pick_valid && (arb_pick_replay || arb_pick_send));
+  wire read_p0 = xbar_req_valid ||
+      (arb_pick_valid && (arb_pick_replay || arb_pick_send || arb_pick_mnt));
   wire nonread_p0 = arb_pick_valid && (arb_pick_install || arb_pick_srsp);
 
   // An AMO may send its AmoResult six cycles after its P4, in the first beat
@@ -199,7 +208,9 @@ module cl2_bank_arb #(
       slot_ok[d] = (avail_p0[d] > ((!read_p0 && bank_src_ok[d]) ? 3'd1 : 3'd0));
     end
     for (d = 0; d < CL2_MSHRS; d = d + 1) begin
-      mshr_slot_ok[d] = slot_ok[mshr_src_flat[d*CL2_SRC_W+:CL2_SRC_W]];
+      // maintenance operations answer no source
+      mshr_slot_ok[d] = (mshr_src_flat[d*CL2_SRC_W+:CL2_SRC_W] >= CL2_NSRC[CL2_SRC_W-1:0]) ||
+          slot_ok[mshr_src_flat[d*CL2_SRC_W+:CL2_SRC_W]];
     end
   end
 
@@ -288,7 +299,10 @@ module cl2_bank_arb #(
   reg [5:0] send_hist_q;
   reg [5:0] send_sel_q;
 
-  wire p0_install = arb_pick_valid && arb_pick_install;
+  // A maintenance operation may clear a tag at its P4, so it counts as an
+  // install here.
+  wire p0_install = arb_pick_valid && (arb_pick_install || arb_pick_mnt ||
+      (arb_pick_replay && !pipe_p0_drop && mshr_mnt[arb_pick_mshr]));
   wire p0_send = arb_pick_valid && arb_pick_send && !pipe_p0_drop;
 
   always @(posedge clk or negedge rst_n) begin
@@ -331,13 +345,47 @@ module cl2_bank_arb #(
 
   // The next cycle is a read window unless P0 holds a read, a tag write takes
   // the next cycle, or non-read work waits and did not get this cycle.
-  wire read_slot = init_done && !read_p0 && !amo_p1_q && !tag_blocked && !(w_work && !nonread_p0);
+  wire read_ok = init_done && !read_p0 && !amo_p1_q && !tag_blocked;
+  wire read_slot_free = read_ok && !(w_work && !nonread_p0);
+
+  // MAINTENANCE
+  // An operation is taken in the maintenance slot, one cycle in every
+  // CL2_MAINT_PERIOD, or in a read window that nothing else wants. An idle
+  // window is taken only if the previous one was opened to requests, so a
+  // flush never shuts the crossbar out.
+  localparam integer PERIOD_W = $clog2(CL2_MAINT_PERIOD);
+  reg [PERIOD_W-1:0] period_q;
+  reg due_q;
+  reg idle_used_q;
+  wire idle_window = !read_work && !w_work && !idle_used_q;
+  wire mnt_take = read_ok && mnt_req_valid && mshr_free_ok && (due_q || idle_window);
+  wire read_slot = read_slot_free && !mnt_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_q    <= {PERIOD_W{1'b0}};
+      due_q       <= 1'b0;
+      idle_used_q <= 1'b0;
+    end else begin
+      if (mnt_take) begin
+        idle_used_q <= 1'b1;
+      end else if (read_slot) begin
+        idle_used_q <= 1'b0;
+      end
+      period_q <= period_q + 1'b1;
+      if (mnt_take || !mnt_req_valid) begin
+        due_q <= 1'b0;
+      end else if (period_q == {PERIOD_W{1'b1}}) begin
+        due_q <= 1'b1;
+      end
+    end
+  end
 
   assign bank_req_open = read_slot && req_turn;
   assign r_take        = read_slot && read_work;
   assign r_take_mshr   = rpick[CL2_MSHR_W-1:0];
 
-  wire w_slot = init_done && !read_slot && !tag_blocked && !amo_p1_q;
+  wire w_slot = init_done && !read_slot && !tag_blocked && !amo_p1_q && !mnt_take;
   wire force_install = ipick[CL2_MSHR_W] && (wturn_q == TURN_LIMIT);
   wire i_take = w_slot && ipick[CL2_MSHR_W] && (!spick[CL2_CORE_W] || force_install);
   wire s_take = w_slot && spick[CL2_CORE_W] && !i_take;
@@ -357,13 +405,15 @@ module cl2_bank_arb #(
       arb_pick_send    <= 1'b0;
       arb_pick_install <= 1'b0;
       arb_pick_srsp    <= 1'b0;
+      arb_pick_mnt     <= 1'b0;
       rptr_q           <= {CL2_MSHR_W{1'b0}};
       wptr_q           <= {CL2_MSHR_W{1'b0}};
       sptr_q           <= {CL2_CORE_W{1'b0}};
       turn_q           <= 2'd0;
       wturn_q          <= 2'd0;
     end else begin
-      arb_pick_valid   <= r_take || i_take || s_take;
+      arb_pick_valid   <= r_take || i_take || s_take || mnt_take;
+      arb_pick_mnt     <= mnt_take;
       arb_pick_replay  <= r_take && mshr_want_replay[rpick[CL2_MSHR_W-1:0]];
       arb_pick_send    <= r_take && !mshr_want_replay[rpick[CL2_MSHR_W-1:0]];
       arb_pick_install <= i_take;

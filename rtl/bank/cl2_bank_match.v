@@ -20,6 +20,7 @@ module cl2_bank_match #(
     line_p4,
     core_p4,
     evict_p4,
+    mvic_p4,
     trow_p4,
     drow_p4,
     mshr_line_flat,
@@ -100,6 +101,7 @@ module cl2_bank_match #(
   input wire [CL2_LA_W-1:0] line_p4;
   input wire [CL2_CORE_W-1:0] core_p4;
   input wire evict_p4;
+  input wire mvic_p4;  // a maintenance operation hands its own line to a victim entry
   input wire [TROW_W-1:0] trow_p4;
   input wire [DROW_W-1:0] drow_p4;
 
@@ -202,7 +204,7 @@ module cl2_bank_match #(
   assign vic_match_any_p3 = |vic_match_p3;
 
   // Victim allocated by the operation at P4, not yet in the victim table.
-  assign vfix_p3 = evict_p4 && (vline_p4 == line_p3);
+  assign vfix_p3 = (evict_p4 && (vline_p4 == line_p3)) || (mvic_p4 && (line_p4 == line_p3));
 
   // P3 VICTIM CHOICE
   // Pins come from the MSHR table, plus the way the request at P4 may pin

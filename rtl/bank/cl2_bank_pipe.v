@@ -22,6 +22,11 @@ module cl2_bank_pipe #(
     arb_pick_srsp,
     arb_pick_mshr,
     arb_pick_slot,
+    arb_pick_mnt,
+    mnt_op,
+    mnt_line,
+    mnt_set,
+    mnt_way,
     pipe_p0_drop,
     mshr_free_idx,
     trk_free_idx,
@@ -45,6 +50,9 @@ module cl2_bank_pipe #(
     mshr_rd_fill_err,
     mshr_rd_dir,
     mshr_rd_nowrite,
+    mshr_rd_mnt,
+    mshr_rd_mop,
+    pipe_p0_mop,
     wb_rd_opcode,
     wb_rd_line,
     wb_rd_stag,
@@ -175,7 +183,10 @@ module cl2_bank_pipe #(
     pipe_p4_rmw,
     pipe_p4_rmw_kind,
     pipe_p4_amo_resv,
-    mrg_lbb_busy
+    mrg_lbb_busy,
+    pipe_p4_relink,
+    pipe_p4_mnt_done,
+    pipe_p4_evict
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
@@ -212,6 +223,13 @@ module cl2_bank_pipe #(
   input wire [CL2_CORE_W-1:0] arb_pick_slot;
   output wire pipe_p0_drop;
 
+  // MAINTENANCE OPERATION TAKEN AT P0
+  input wire arb_pick_mnt;
+  input wire [CL2_MOP_W-1:0] mnt_op;
+  input wire [CL2_LA_W-1:0] mnt_line;
+  input wire [CL2_SET_W-1:0] mnt_set;
+  input wire [CL2_WAY_W-1:0] mnt_way;
+
   // ALLOCATION AT P0
   input wire [CL2_MSHR_W-1:0] mshr_free_idx;
   input wire [CL2_TRACKER_W-1:0] trk_free_idx;
@@ -237,6 +255,9 @@ module cl2_bank_pipe #(
   input wire mshr_rd_fill_err;
   input wire [CL2_DIR_W-1:0] mshr_rd_dir;
   input wire mshr_rd_nowrite;
+  input wire mshr_rd_mnt;  // the entry holds a maintenance operation
+  input wire [CL2_MOP_W-1:0] mshr_rd_mop;
+  output wire [CL2_MOP_W-1:0] pipe_p0_mop;
   input wire [CL2_SRSP_OP_W-1:0] wb_rd_opcode;
   input wire [CL2_LA_W-1:0] wb_rd_line;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -403,6 +424,11 @@ module cl2_bank_pipe #(
   output wire pipe_p4_amo_resv;  // the AmoResult takes the data port six cycles on
   input wire mrg_lbb_busy;
 
+  // MAINTENANCE OUTCOMES
+  output wire pipe_p4_relink;  // the MSHR takes the line found in its way
+  output wire pipe_p4_mnt_done;  // a maintenance operation other than a scrub finished
+  output wire pipe_p4_evict;  // a miss chose a valid victim
+
   localparam integer TAGE_W = CL2_TAG_W + 1;
   localparam integer TROW_W = CL2_WAYS * TAGE_W;
   localparam integer DROW_W = CL2_WAYS * CL2_DIR_W;
@@ -430,28 +456,43 @@ module cl2_bank_pipe #(
   assign pipe_init_done = init_done_q;
 
   // P0 OPERATION SELECT
+  // A maintenance operation is never taken in a request slot, so it is a pick
+  // that allocates an MSHR like a new request.
+  localparam [CL2_SRC_W-1:0] SRC_MNT = CL2_NSRC[CL2_SRC_W-1:0];
+  localparam [CL2_TAG_W-1:0] NO_TAG = {CL2_TAG_W{1'b0}};
   wire is_new_p0 = xbar_req_valid;
   wire is_pick_p0 = arb_pick_valid && !xbar_req_valid;
+  wire take_p0 = is_pick_p0 && arb_pick_mnt;
   assign pipe_p0_drop = arb_pick_valid && xbar_req_valid;
 
-  wire                     v_p0 = is_new_p0 || is_pick_p0;
-  wire                     req_p0 = is_new_p0 || (is_pick_p0 && arb_pick_replay);
-  wire                     send_p0 = is_pick_p0 && arb_pick_send;
-  wire                     inst_p0 = is_pick_p0 && arb_pick_install;
-  wire                     srsp_p0 = is_pick_p0 && arb_pick_srsp;
-  wire [   CL2_MSHR_W-1:0] mshr_p0 = is_new_p0 ? mshr_free_idx : arb_pick_mshr;
-  wire [     CL2_LA_W-1:0] line_p0;
-  wire                     crit_p0;
-  wire [ CL2_REQ_OP_W-1:0] opcode_p0;
-  wire [    CL2_SRC_W-1:0] src_p0;
-  wire [    CL2_TXN_W-1:0] txn_p0;
+  wire v_p0 = is_new_p0 || is_pick_p0;
+  wire mntq_p0 = take_p0 || (is_pick_p0 && mshr_rd_mnt);
+  wire mnt_p0 = take_p0 || (is_pick_p0 && arb_pick_replay && mshr_rd_mnt);
+  wire req_p0 = is_new_p0 || (is_pick_p0 && arb_pick_replay && !mshr_rd_mnt);
+  wire send_p0 = is_pick_p0 && arb_pick_send;
+  wire inst_p0 = is_pick_p0 && arb_pick_install;
+  wire srsp_p0 = is_pick_p0 && arb_pick_srsp;
+  wire [CL2_MSHR_W-1:0] mshr_p0 = (is_new_p0 || take_p0) ? mshr_free_idx : arb_pick_mshr;
+  wire                     way_op_p0 = (mnt_op == CL2_MOP_CLEAN_WAY) ||
+      (mnt_op == CL2_MOP_CLEAN_INV_WAY) || (mnt_op == CL2_MOP_SCRUB_WAY);
+  wire [CL2_LA_W-1:0] mnt_line_p0 = way_op_p0 ? cl2_line_of(
+      cfg_bank_id, mnt_set, NO_TAG
+  ) : mnt_line;
+  wire [CL2_LA_W-1:0] line_p0;
+  wire crit_p0;
+  wire [CL2_REQ_OP_W-1:0] opcode_p0;
+  wire [CL2_SRC_W-1:0] src_p0;
+  wire [CL2_TXN_W-1:0] txn_p0;
   wire [CL2_TRACKER_W-1:0] trk_p0;
 
-  assign line_p0 = is_new_p0 ? xbar_req_addr[CL2_PA_W-1:CL2_OFFSET_W] :
+  assign line_p0 = is_new_p0 ? xbar_req_addr[CL2_PA_W-1:CL2_OFFSET_W] : take_p0 ? mnt_line_p0 :
       srsp_p0 ? wb_rd_line : mshr_rd_line;
   assign crit_p0 = is_new_p0 ? xbar_req_addr[CL2_OFFSET_W-1] : mshr_rd_crit;
-  assign opcode_p0 = is_new_p0 ? xbar_req_opcode : mshr_rd_opcode;
-  assign src_p0 = is_new_p0 ? xbar_req_src : srsp_p0 ? {1'b0, arb_pick_slot} : mshr_rd_src;
+  assign opcode_p0 = is_new_p0 ? xbar_req_opcode : take_p0 ? CL2_REQ_READ_SHARED : mshr_rd_opcode;
+  assign src_p0 = is_new_p0 ? xbar_req_src : take_p0 ? SRC_MNT :
+      srsp_p0 ? {1'b0, arb_pick_slot} : mshr_rd_src;
+
+  wire [CL2_MOP_W-1:0] mop_p0 = take_p0 ? mnt_op : mshr_rd_mop;
   assign txn_p0 = is_new_p0 ? xbar_req_txn : srsp_p0 ? wb_rd_txn : mshr_rd_txn;
   assign trk_p0 = is_new_p0 ? trk_free_idx : mshr_rd_tracker;
 
@@ -460,7 +501,8 @@ module cl2_bank_pipe #(
       (wb_rd_opcode == CL2_SRSP_INV_DATA) || (wb_rd_opcode == CL2_SRSP_SHARED_DATA);
   wire may_write_p0 = (inst_p0 && !mshr_rd_fill_err) || (srsp_p0 && srsp_data_p0);
 
-  assign pipe_p0_alloc         = is_new_p0;
+  assign pipe_p0_alloc         = is_new_p0 || take_p0;
+  assign pipe_p0_mop           = mnt_op;
   assign pipe_p0_alloc_mshr    = mshr_free_idx;
   assign pipe_p0_alloc_trk     = is_new_p0 && (xbar_req_src < CL2_SRC_IO);
   assign pipe_p0_alloc_trk_idx = trk_free_idx;
@@ -496,6 +538,10 @@ module cl2_bank_pipe #(
   reg aun_p1, aun_p2, aun_p3, aun_p4;  // AMO operation unsupported
   reg amis_p1, amis_p2, amis_p3, amis_p4;  // AMO address misaligned
   reg nwr_p1, nwr_p2, nwr_p3;  // merge result without a data write
+  reg mnt_p1, mnt_p2, mnt_p3, mnt_p4;  // maintenance operation to decide
+  reg mntq_p1, mntq_p2, mntq_p3, mntq_p4;  // any operation of a maintenance MSHR
+  reg [CL2_MOP_W-1:0] mop_p1, mop_p2, mop_p3, mop_p4;
+  reg [CL2_WAY_W-1:0] mway_p1, mway_p2, mway_p3;
 
   wire [ CL2_SET_W-1:0] set_p1 = cl2_set_of(line_p1);
   wire [ CL2_SET_W-1:0] set_p2 = cl2_set_of(line_p2);
@@ -506,21 +552,29 @@ module cl2_bank_pipe #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v_p1 <= 1'b0;
-      v_p2 <= 1'b0;
-      v_p3 <= 1'b0;
-      v_p4 <= 1'b0;
+      v_p1   <= 1'b0;
+      v_p2   <= 1'b0;
+      v_p3   <= 1'b0;
+      v_p4   <= 1'b0;
+      mnt_p1 <= 1'b0;
+      mnt_p2 <= 1'b0;
+      mnt_p3 <= 1'b0;
+      mnt_p4 <= 1'b0;
     end else begin
-      v_p1 <= v_p0;
-      v_p2 <= v_p1;
-      v_p3 <= v_p2;
-      v_p4 <= v_p3;
+      v_p1   <= v_p0;
+      v_p2   <= v_p1;
+      v_p3   <= v_p2;
+      v_p4   <= v_p3;
+      mnt_p1 <= v_p0 && mnt_p0;
+      mnt_p2 <= mnt_p1;
+      mnt_p3 <= mnt_p2;
+      mnt_p4 <= mnt_p3;
     end
   end
 
   always @(posedge clk) begin
     req_p1    <= req_p0;
-    new_p1    <= is_new_p0;
+    new_p1    <= is_new_p0 || take_p0;
     send_p1   <= send_p0;
     inst_p1   <= inst_p0;
     srsp_p1   <= srsp_p0;
@@ -543,6 +597,9 @@ module cl2_bank_pipe #(
     aun_p1    <= is_new_p0 && xbar_amo_unsupp;
     amis_p1   <= is_new_p0 && xbar_amo_misalign;
     nwr_p1    <= mshr_rd_nowrite;
+    mntq_p1   <= mntq_p0;
+    mop_p1    <= mop_p0;
+    mway_p1   <= mnt_way;
 
     req_p2    <= req_p1;
     new_p2    <= new_p1;
@@ -568,6 +625,9 @@ module cl2_bank_pipe #(
     aun_p2    <= aun_p1;
     amis_p2   <= amis_p1;
     nwr_p2    <= nwr_p1;
+    mntq_p2   <= mntq_p1;
+    mop_p2    <= mop_p1;
+    mway_p2   <= mway_p1;
 
     req_p3    <= req_p2;
     new_p3    <= new_p2;
@@ -593,6 +653,9 @@ module cl2_bank_pipe #(
     aun_p3    <= aun_p2;
     amis_p3   <= amis_p2;
     nwr_p3    <= nwr_p2;
+    mntq_p3   <= mntq_p2;
+    mop_p3    <= mop_p2;
+    mway_p3   <= mway_p2;
 
     req_p4    <= req_p3;
     new_p4    <= new_p3;
@@ -600,7 +663,7 @@ module cl2_bank_pipe #(
     inst_p4   <= inst_p3;
     srsp_p4   <= srsp_p3;
     mshr_p4   <= mshr_p3;
-    line_p4   <= line_p3;
+    line_p4   <= cmp_line_p3;
     crit_p4   <= crit_p3;
     opcode_p4 <= opcode_p3;
     src_p4    <= src_p3;
@@ -616,6 +679,8 @@ module cl2_bank_pipe #(
     stag_p4   <= stag_p3;
     aun_p4    <= aun_p3;
     amis_p4   <= amis_p3;
+    mntq_p4   <= mntq_p3;
+    mop_p4    <= mop_p3;
   end
 
   // ARRAY WRITES AT P4
@@ -628,6 +693,25 @@ module cl2_bank_pipe #(
   wire hint_early_we_p4;
   wire [HROW_W-1:0] hint_wrow_p4;
   wire [TAGE_W-1:0] tag_went_p4 = {!ferr_p4, cl2_tag_of(line_p4)};
+  wire [CL2_WAY_W-1:0] tag_wway_p4;
+  wire [TAGE_W-1:0] tag_wentry_p4;
+
+  // MAINTENANCE OUTCOMES AT P4
+  wire mnt_done;
+  wire mnt_chain;
+  wire mnt_wait_victim;
+  wire mnt_wait_set;
+  wire mnt_wait_way;
+  wire mnt_replay;
+  wire mnt_snoop;
+  wire [CL2_NCORE-1:0] mnt_snp_targets;
+  wire [CL2_SNP_OP_W-1:0] mnt_snp_opcode;
+  wire mnt_scrub;
+  wire mnt_vic;
+  wire mnt_vic_dirty;
+  wire mnt_inval;
+  wire mnt_dir_we;
+  wire [CL2_DIR_W-1:0] mnt_dir;
 
   // TAG, DIRECTORY AND HINT ROWS
   wire [TROW_W-1:0] trow_p2;
@@ -654,8 +738,8 @@ module cl2_bank_pipe #(
       .set_p3          (set_p3),
       .set_p4          (set_p4),
       .tag_we_p4       (tag_we_p4),
-      .tag_way_p4      (way_p4),
-      .tag_entry_p4    (tag_went_p4),
+      .tag_way_p4      (tag_wway_p4),
+      .tag_entry_p4    (tag_wentry_p4),
       .dir_we_p4       (dir_we_p4),
       .dir_wrow_p4     (dir_wrow_p4),
       .hint_we_p4      (hint_we_p4),
@@ -670,6 +754,16 @@ module cl2_bank_pipe #(
       .drow_p4         (drow_p4),
       .prow_p4         (prow_p4)
   );
+
+  // LINE OF A BY-WAY MAINTENANCE OPERATION
+  // On its first pass the operation takes the line held in its way, and
+  // every match from P3 on uses that line.
+  wire way_op_p3 = (mop_p3 == CL2_MOP_CLEAN_WAY) || (mop_p3 == CL2_MOP_CLEAN_INV_WAY) ||
+      (mop_p3 == CL2_MOP_SCRUB_WAY);
+  wire first_way_p3 = mnt_p3 && new_p3 && way_op_p3;
+  wire [CL2_TAG_W-1:0] mway_tag_p3 = trow_cmp_p3[mway_p3*TAGE_W+:CL2_TAG_W];
+  wire [CL2_LA_W-1:0] line_way_p3 = cl2_line_of(cfg_bank_id, set_p3, mway_tag_p3);
+  wire [CL2_LA_W-1:0] cmp_line_p3 = first_way_p3 ? line_way_p3 : line_p3;
 
   // TAG COMPARE, MATCHES AND VICTIM CHOICE
   wire [CL2_WAYS-1:0] hit_vec_p3;
@@ -714,15 +808,16 @@ module cl2_bank_pipe #(
       .set_p2           (set_p2),
       .srsp_p3          (srsp_p3),
       .mshr_p3          (mshr_p3),
-      .line_p3          (line_p3),
+      .line_p3          (cmp_line_p3),
       .core_p3          (core_p3),
       .trow_cmp_p3      (trow_cmp_p3),
       .prow_cmp_p3      (prow_cmp_p3),
       .v_p4             (v_p4),
-      .req_p4           (req_p4),
+      .req_p4           (req_p4 || mnt_p4),
       .line_p4          (line_p4),
       .core_p4          (core_p4),
       .evict_p4         (dec_evict),
+      .mvic_p4          (mnt_vic),
       .trow_p4          (trow_p4),
       .drow_p4          (drow_p4),
       .mshr_line_flat   (mshr_line_flat),
@@ -807,7 +902,8 @@ module cl2_bank_pipe #(
   // uses the result or lets it go. Writes are exact.
   wire srp_write_p3;
   wire early_hit_p3 = early_p3 && hit_vec_p3[pred_p3];
-  wire cmd_read_p3 = v_p3 && req_p3 && !amo_refused_p3 && (hit_p3 ? !early_hit_p3 : vvalid_p3);
+  wire cmd_read_p3 = (v_p3 && req_p3 && !amo_refused_p3 && (hit_p3 ? !early_hit_p3 : vvalid_p3)) ||
+      (mnt_p3 && hit_p3);
   wire cmd_write_p3 = (v_p3 && inst_p3 && !ferr_p3 && !nwr_p3) || srp_write_p3;
   wire cmd_p3 = cmd_read_p3 || cmd_write_p3;
   wire early_go_p2 = early_want_p2 && !cmd_p3;
@@ -929,6 +1025,76 @@ module cl2_bank_pipe #(
   wire amo_p4 = opcode_p4 == CL2_REQ_AMO;
   wire early_use_p4 = dec_early_use;
 
+  // P4 MAINTENANCE DECISION
+  // A by-way operation on its first pass gives way to any younger operation
+  // of its set at P3, because that one matched the MSHRs before this
+  // operation's line was known.
+  reg first_way_p4;
+  reg way_op_p4;
+  reg [CL2_VICTIMS-1:0] vset_p4;
+
+  always @(posedge clk) begin
+    first_way_p4 <= first_way_p3;
+    way_op_p4    <= way_op_p3;
+  end
+
+  integer vs;
+  reg [CL2_VICTIMS-1:0] vset_p3;
+
+  always @(*) begin
+    for (vs = 0; vs < CL2_VICTIMS; vs = vs + 1) begin
+      vset_p3[vs] = vic_valid[vs] && (cl2_set_of(vic_line_flat[vs*CL2_LA_W+:CL2_LA_W]) == set_p3);
+    end
+  end
+
+  always @(posedge clk) begin
+    vset_p4 <= vset_p3;
+  end
+
+  wire [ CL2_VICTIMS-1:0] vset_live_p4 = vset_p4 & vic_valid;
+  reg  [CL2_VICTIM_W-1:0] vset_idx_p4;
+
+  always @(*) begin
+    vset_idx_p4 = {CL2_VICTIM_W{1'b0}};
+    for (vs = CL2_VICTIMS - 1; vs >= 0; vs = vs - 1) begin
+      if (vset_live_p4[vs]) begin
+        vset_idx_p4 = vs[CL2_VICTIM_W-1:0];
+      end
+    end
+  end
+
+  wire mnt_abort_p4 = first_way_p4 && v_p3 && (set_p3 == set_p4);
+
+  cl2_bank_mnt u_mnt (
+      .mnt_v_p4       (mnt_p4),
+      .mnt_new_p4     (new_p4),
+      .mnt_op_p4      (mop_p4),
+      .mnt_abort_p4   (mnt_abort_p4),
+      .hit_p4         (hit_p4),
+      .hdir_p4        (hdir_p4),
+      .pinned_p4      (pins_p4[hit_way_p4]),
+      .busy_p4        (busy_p4),
+      .vic_hit_p4     (vic_hit_p4),
+      .vic_set_p4     (way_op_p4 && |vset_live_p4),
+      .vic_any_free   (vic_any_free),
+      .wake_now_p4    (vic_retire || ctl_mask_write || mask_write_p4),
+      .mnt_done       (mnt_done),
+      .mnt_chain      (mnt_chain),
+      .mnt_wait_victim(mnt_wait_victim),
+      .mnt_wait_set   (mnt_wait_set),
+      .mnt_wait_way   (mnt_wait_way),
+      .mnt_replay     (mnt_replay),
+      .mnt_snoop      (mnt_snoop),
+      .mnt_snp_targets(mnt_snp_targets),
+      .mnt_snp_opcode (mnt_snp_opcode),
+      .mnt_scrub      (mnt_scrub),
+      .mnt_vic        (mnt_vic),
+      .mnt_vic_dirty  (mnt_vic_dirty),
+      .mnt_inval      (mnt_inval),
+      .mnt_dir_we     (mnt_dir_we),
+      .mnt_dir        (mnt_dir)
+  );
+
   // P4 SNOOP RESPONSE, WRITEBACK AND EVICT
   wire srp_go_p4;
   wire srp_retry_p4;
@@ -1027,16 +1193,22 @@ module cl2_bank_pipe #(
       .plru_updated  (plru_touched_p4)
   );
 
-  assign tag_we_p4 = in_p4;
-  assign dir_we_p4 = in_p4 || dec_grant || (srp_go_p4 && srp_dir_we_p4);
+  // The install of a scrub result writes data only, because the directory
+  // may have changed since the scrub read it.
+  assign tag_we_p4 = in_p4 || mnt_inval;
+  assign tag_wway_p4 = mnt_inval ? hit_way_p4 : way_p4;
+  assign tag_wentry_p4 = mnt_inval ? {TAGE_W{1'b0}} : tag_went_p4;
+  assign dir_we_p4 = (in_p4 && !mntq_p4) || dec_grant || mnt_dir_we || (srp_go_p4 && srp_dir_we_p4);
   assign dir_wrow_p4 = in_p4 ? put_dir(
       drow_p4, way_p4, ferr_p4 ? {CL2_DIR_W{1'b0}} : dfin_p4
   ) : dec_grant ? put_dir(
       drow_p4, hit_way_p4, dec_grant_dir
+  ) : mnt_dir_we ? put_dir(
+      drow_p4, hit_way_p4, mnt_dir
   ) : put_dir(
       drow_p4, hit_way_p4, srp_leave_dir_p4
   );
-  assign hint_early_we_p4 = in_p4 && !ferr_p4;
+  assign hint_early_we_p4 = in_p4 && !ferr_p4 && !mntq_p4;
   assign hint_we_p4 = hint_early_we_p4 || dec_grant;
   assign hint_wrow_p4 = {touch_way_p4, plru_touched_p4};
 
@@ -1067,7 +1239,7 @@ module cl2_bank_pipe #(
     if (!rst_n) begin
       vrd_v_q <= 4'd0;
     end else begin
-      vrd_v_q <= {vrd_v_q[2:0], dec_evict};
+      vrd_v_q <= {vrd_v_q[2:0], dec_evict || mnt_vic};
     end
   end
 
@@ -1091,23 +1263,24 @@ module cl2_bank_pipe #(
   assign owner_clean_dir[CL2_DIR_SHARER_LSB+:CL2_NCORE] = {CL2_NCORE{1'b0}};
   assign owner_clean_dir[CL2_DIR_DIRTY] = 1'b0;
 
-  assign pipe_p4_mshr_v = v_p4 && (req_p4 || send_p4 || inst_p4);
+  assign pipe_p4_mshr_v = v_p4 && (req_p4 || send_p4 || inst_p4 || mnt_p4);
   assign pipe_p4_mshr = mshr_p4;
   assign pipe_p4_new = new_p4;
-  assign pipe_p4_retire = dec_amo || dec_grant || dec_join;
-  assign pipe_p4_wait_mshr = dec_chain;
+  assign pipe_p4_retire = dec_amo || dec_grant || dec_join || mnt_done;
+  assign pipe_p4_wait_mshr = dec_chain || mnt_chain;
   assign pipe_p4_pred = tail_p4;
-  assign pipe_p4_wait_victim = dec_wait_victim;
-  assign pipe_p4_victim = vic_hit_idx_p4;
-  assign pipe_p4_wait_way = dec_wait_way;
-  assign pipe_p4_replay = dec_replay;
-  assign pipe_p4_pin = dec_snoop || dec_alloc || dec_rmw;
+  assign pipe_p4_wait_victim = dec_wait_victim || mnt_wait_victim;
+  assign pipe_p4_victim = !mnt_p4 ? vic_hit_idx_p4 : mnt_vic ? vic_free_idx :
+      mnt_wait_set ? vset_idx_p4 : vic_hit_idx_p4;
+  assign pipe_p4_wait_way = dec_wait_way || mnt_wait_way;
+  assign pipe_p4_replay = dec_replay || mnt_replay;
+  assign pipe_p4_pin = dec_snoop || dec_alloc || dec_rmw || mnt_snoop || mnt_scrub;
   assign pipe_p4_miss = dec_alloc || dec_noway;
   assign pipe_p4_way = dec_alloc ? vway_p4 : hit_way_p4;
-  assign pipe_p4_dir_final = dec_take ? taken_dir : !amo_p4 ? owner_clean_dir :
-      dec_rmw ? hdir_p4 : {CL2_DIR_W{1'b0}};
+  assign pipe_p4_dir_final = dec_take ? taken_dir : (dec_rmw || mnt_scrub) ? hdir_p4 :
+      !amo_p4 ? owner_clean_dir : {CL2_DIR_W{1'b0}};
   assign pipe_p4_ar_defer = dec_ar_defer;
-  assign pipe_p4_wait_take = dec_wait_take;
+  assign pipe_p4_wait_take = dec_wait_take && !mnt_p4;
   assign pipe_p4_take = dec_take;
   assign pipe_p4_installed = in_p4;
   assign pipe_p4_sent = sd_p4;
@@ -1130,22 +1303,26 @@ module cl2_bank_pipe #(
   assign pipe_p4_trk_free = v_p4 && req_p4 && new_p4 && amo_p4 && (src_p4 < CL2_SRC_IO);
 
   // OUTCOMES TO THE SNOOP ENGINE
-  assign pipe_p4_snp_new = dec_snoop || (dec_evict && |vholders_p4);
-  assign pipe_p4_snp_idx = dec_snoop ? {1'b0, mshr_p4} : (VIC_BASE | {3'd0, vic_free_idx});
-  assign pipe_p4_snp_targets = dec_snoop ? dec_snp_targets : vholders_p4;
-  assign pipe_p4_snp_opcode = dec_snoop ? dec_snp_opcode : CL2_SNP_INVALIDATE;
-  assign pipe_p4_snp_line = dec_snoop ? line_p4 : vline_p4;
+  wire msnp_p4 = dec_snoop || mnt_snoop;
+
+  assign pipe_p4_snp_new = msnp_p4 || (dec_evict && |vholders_p4);
+  assign pipe_p4_snp_idx = msnp_p4 ? {1'b0, mshr_p4} : (VIC_BASE | {3'd0, vic_free_idx});
+  assign pipe_p4_snp_targets = dec_snoop ? dec_snp_targets : mnt_snoop ? mnt_snp_targets :
+      vholders_p4;
+  assign pipe_p4_snp_opcode = dec_snoop ? dec_snp_opcode : mnt_snoop ? mnt_snp_opcode :
+      CL2_SNP_INVALIDATE;
+  assign pipe_p4_snp_line = msnp_p4 ? line_p4 : vline_p4;
   assign pipe_p4_snp_close = srp_snp_p4;
   assign pipe_p4_snp_unsend = srp_unsend_p4;
   assign pipe_p4_snp_close_idx = srp_snp_p4 ? stag_p4 : srp_wb_vic_p4 ?
       (VIC_BASE | {3'd0, vic_hit_idx_p4}) : {1'b0, snooper_p4};
 
   // OUTCOMES TO THE VICTIM BUFFER
-  assign pipe_p4_vic_alloc = dec_evict;
+  assign pipe_p4_vic_alloc = dec_evict || mnt_vic;
   assign pipe_p4_vic_idx = vic_free_idx;
-  assign pipe_p4_vic_line = vline_p4;
-  assign pipe_p4_vic_holders = vholders_p4;
-  assign pipe_p4_vic_dirty = vdir_p4[CL2_DIR_DIRTY];
+  assign pipe_p4_vic_line = mnt_vic ? line_p4 : vline_p4;
+  assign pipe_p4_vic_holders = mnt_vic ? {CL2_NCORE{1'b0}} : vholders_p4;
+  assign pipe_p4_vic_dirty = mnt_vic ? mnt_vic_dirty : vdir_p4[CL2_DIR_DIRTY];
   assign pipe_p4_vic_upd = srp_vsnp_p4 || srp_wb_vic_p4;
   assign pipe_p4_vic_upd_idx = srp_vsnp_p4 ? stag_p4[CL2_VICTIM_W-1:0] : vic_hit_idx_p4;
   assign pipe_p4_vic_upd_data = srp_data_p4;
@@ -1217,8 +1394,13 @@ module cl2_bank_pipe #(
   assign pipe_p4_src         = src_p4;
 
   // MERGE PATH
-  assign pipe_p4_rmw         = dec_rmw;
-  assign pipe_p4_rmw_kind    = CL2_RMW_AMO;
+  assign pipe_p4_rmw         = dec_rmw || mnt_scrub;
+  assign pipe_p4_rmw_kind    = mnt_p4 ? CL2_RMW_SCRUB : CL2_RMW_AMO;
+
+  // MAINTENANCE
+  assign pipe_p4_relink      = mnt_p4 && first_way_p4;
+  assign pipe_p4_mnt_done    = mnt_done && (mop_p4 != CL2_MOP_SCRUB_WAY);
+  assign pipe_p4_evict       = dec_evict;
   assign pipe_p4_amo_resv    = dec_rmw;
 
 endmodule

@@ -13,6 +13,7 @@ module cl2_mshr #(
     pipe_p0_src,
     pipe_p0_txn,
     pipe_p0_alloc_trk_idx,
+    pipe_p0_mop,
     mshr_free_idx,
     mshr_free_ok,
     arb_next_mshr_v,
@@ -32,7 +33,10 @@ module cl2_mshr #(
     mshr_rd_vsrc,
     mshr_rd_victim,
     mshr_rd_nowrite,
+    mshr_rd_mnt,
+    mshr_rd_mop,
     mshr_amo,
+    mshr_mnt,
     mshr_want_replay,
     mshr_want_send,
     mshr_want_install,
@@ -74,6 +78,8 @@ module cl2_mshr #(
     pipe_p4_join,
     pipe_p4_join_mshr,
     pipe_p4_rmw,
+    pipe_p4_relink,
+    pipe_p4_line,
     mrg_done_v,
     mrg_done_mshr,
     mrg_done_write,
@@ -141,6 +147,7 @@ module cl2_mshr #(
   input wire [CL2_SRC_W-1:0] pipe_p0_src;
   input wire [CL2_TXN_W-1:0] pipe_p0_txn;
   input wire [CL2_TRACKER_W-1:0] pipe_p0_alloc_trk_idx;
+  input wire [CL2_MOP_W-1:0] pipe_p0_mop;
   output wire [CL2_MSHR_W-1:0] mshr_free_idx;
   output wire mshr_free_ok;
 
@@ -163,6 +170,9 @@ module cl2_mshr #(
   output wire [CL2_VICTIM_W-1:0] mshr_rd_victim;
   output wire mshr_rd_nowrite;  // a merge result that writes no data
   output wire [CL2_MSHRS-1:0] mshr_amo;
+  output wire mshr_rd_mnt;
+  output wire [CL2_MOP_W-1:0] mshr_rd_mop;
+  output wire [CL2_MSHRS-1:0] mshr_mnt;
 
   // WORK OFFERED TO THE ARBITER
   output wire [CL2_MSHRS-1:0] mshr_want_replay;
@@ -210,6 +220,8 @@ module cl2_mshr #(
   input wire pipe_p4_join;
   input wire [CL2_MSHR_W-1:0] pipe_p4_join_mshr;
   input wire pipe_p4_rmw;  // the line went into the merge path
+  input wire pipe_p4_relink;  // a by-way operation found its line
+  input wire [CL2_LA_W-1:0] pipe_p4_line;
 
   // MERGE RESULT IN LINE BUFFER B
   input wire mrg_done_v;
@@ -302,6 +314,7 @@ module cl2_mshr #(
   reg     [ CL2_VICTIM_W-1:0] wait_vi_q                                             [0:CL2_MSHRS-1];
   reg     [    CL2_WAY_W-1:0] way_q                                                 [0:CL2_MSHRS-1];
   reg     [    CL2_DIR_W-1:0] dir_q                                                 [0:CL2_MSHRS-1];
+  reg     [    CL2_MOP_W-1:0] mop_q                                                 [0:CL2_MSHRS-1];
 
   wire    [    CL2_MSHRS-1:0] fill_done = got0_q & got1_q;
 
@@ -824,6 +837,10 @@ module cl2_mshr #(
       src_q[pipe_p0_alloc_mshr]    <= pipe_p0_src;
       txn_q[pipe_p0_alloc_mshr]    <= pipe_p0_txn;
       trk_q[pipe_p0_alloc_mshr]    <= pipe_p0_alloc_trk_idx;
+      mop_q[pipe_p0_alloc_mshr]    <= pipe_p0_mop;
+    end
+    if (pipe_p4_mshr_v && pipe_p4_relink) begin
+      line_q[pipe_p4_mshr] <= pipe_p4_line;
     end
     if (pipe_p4_mshr_v && pipe_p4_wait_mshr) begin
       wait_mi_q[pipe_p4_mshr] <= pipe_p4_pred;
@@ -899,6 +916,20 @@ module cl2_mshr #(
   end
 
   assign mshr_amo = amo_vec;
+
+  // Maintenance operations hold source number CL2_NSRC, past every requester.
+  localparam [CL2_SRC_W-1:0] SRC_MNT = CL2_NSRC[CL2_SRC_W-1:0];
+  reg [CL2_MSHRS-1:0] mnt_vec;
+
+  always @(*) begin
+    for (i = 0; i < CL2_MSHRS; i = i + 1) begin
+      mnt_vec[i] = valid_q[i] && (src_q[i] == SRC_MNT);
+    end
+  end
+
+  assign mshr_mnt    = mnt_vec;
+  assign mshr_rd_mnt = src_q[arb_pick_mshr] == SRC_MNT;
+  assign mshr_rd_mop = mop_q[arb_pick_mshr];
 
   wire [CL2_MSHRS-1:0] idle = valid_q & ~inpipe_q;
 
