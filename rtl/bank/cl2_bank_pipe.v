@@ -542,6 +542,7 @@ module cl2_bank_pipe #(
   reg mntq_p1, mntq_p2, mntq_p3, mntq_p4;  // any operation of a maintenance MSHR
   reg [CL2_MOP_W-1:0] mop_p1, mop_p2, mop_p3, mop_p4;
   reg [CL2_WAY_W-1:0] mway_p1, mway_p2, mway_p3;
+  wire [  CL2_LA_W-1:0] cmp_line_p3;  // line_p3, or the line of a by-way operation's way
 
   wire [ CL2_SET_W-1:0] set_p1 = cl2_set_of(line_p1);
   wire [ CL2_SET_W-1:0] set_p2 = cl2_set_of(line_p2);
@@ -763,7 +764,7 @@ module cl2_bank_pipe #(
   wire first_way_p3 = mnt_p3 && new_p3 && way_op_p3;
   wire [CL2_TAG_W-1:0] mway_tag_p3 = trow_cmp_p3[mway_p3*TAGE_W+:CL2_TAG_W];
   wire [CL2_LA_W-1:0] line_way_p3 = cl2_line_of(cfg_bank_id, set_p3, mway_tag_p3);
-  wire [CL2_LA_W-1:0] cmp_line_p3 = first_way_p3 ? line_way_p3 : line_p3;
+  assign cmp_line_p3 = first_way_p3 ? line_way_p3 : line_p3;
 
   // TAG COMPARE, MATCHES AND VICTIM CHOICE
   wire [CL2_WAYS-1:0] hit_vec_p3;
