@@ -850,9 +850,11 @@ module cl2_mshr #(
     end
     if (pipe_p4_mshr_v && pipe_p4_pin) begin
       way_q[pipe_p4_mshr] <= pipe_p4_way;
-      if (pipe_p4_miss || pipe_p4_rmw) begin
-        dir_q[pipe_p4_mshr] <= pipe_p4_dir_final;
-      end
+    end
+    // A miss still waiting for a way keeps its entry too, because a failed
+    // fill is answered without a way from that entry.
+    if (pipe_p4_mshr_v && (pipe_p4_miss || (pipe_p4_pin && pipe_p4_rmw))) begin
+      dir_q[pipe_p4_mshr] <= pipe_p4_dir_final;
     end
     // a written merge result leaves the line dirty
     if (mrg_done_v && mrg_done_write) begin
