@@ -28,6 +28,7 @@ module cl2_bank_srsp (
     snooper_hit_p4,
     snooper_p4,
     mshr_inpipe,
+    lbb_busy,
     snp_core_busy,
     snp_busy_line_flat,
     snp_last_p3,
@@ -98,6 +99,7 @@ module cl2_bank_srsp (
   input wire snooper_hit_p4;
   input wire [CL2_MSHR_W-1:0] snooper_p4;
   input wire [CL2_MSHRS-1:0] mshr_inpipe;
+  input wire lbb_busy;  // the merge path writes line buffer B in the next cycle or soon after
   input wire [CL2_NCORE-1:0] snp_core_busy;
   input wire [CL2_NCORE*CL2_LA_W-1:0] snp_busy_line_flat;
 
@@ -157,9 +159,10 @@ module cl2_bank_srsp (
   );
 
   // A message with data may write line buffer B at P4. While an array read
-  // for that buffer is due in the same cycle, or later for the same line,
-  // the message is retried and writes nothing.
-  wire retry_p3 = v_p3 && srsp_p3 && carries_data(sop_p3) && lbb_busy_p3;
+  // for that buffer is due in the same cycle, or later for the same line, or
+  // while the merge path owns the write port, the message is retried and
+  // writes nothing.
+  wire retry_p3 = v_p3 && srsp_p3 && carries_data(sop_p3) && (lbb_busy_p3 || lbb_busy);
   reg wb_write_p4;
   reg retry_q;
 
