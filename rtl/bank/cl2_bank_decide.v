@@ -1,5 +1,7 @@
 // P4 decision for requests: grant, snoop, chain, victim wait or miss.
-module cl2_bank_decide (
+module cl2_bank_decide #(
+    parameter integer HAS_ATOMICS = 1
+) (
     req_v_p4,
     req_new_p4,
     req_opcode_p4,
@@ -10,6 +12,8 @@ module cl2_bank_decide (
     req_lbhit_p4,
     req_io_p4,
     req_pf_p4,
+    req_unsupp_p4,
+    req_misalign_p4,
     hit_p4,
     hit_way_p4,
     hdir_p4,
@@ -28,6 +32,8 @@ module cl2_bank_decide (
     dec_amo,
     dec_refuse,
     dec_drop,
+    dec_amo_status,
+    dec_rmw,
     dec_join,
     dec_chain,
     dec_wait_victim,
@@ -66,6 +72,8 @@ module cl2_bank_decide (
   input wire req_lbhit_p4;  // the line is in the MSHR's line buffer
   input wire req_io_p4;  // I/O port, no L1 copy of its own
   input wire req_pf_p4;  // prefetch, no response
+  input wire req_unsupp_p4;  // AMO operation above maxu, first pass only
+  input wire req_misalign_p4;
 
   // TAGS, DIRECTORY AND PINS
   input wire hit_p4;
@@ -91,7 +99,9 @@ module cl2_bank_decide (
   input wire vic_retire;
 
   // OUTCOMES
-  output wire dec_amo;
+  output wire dec_amo;  // AMO answered at once without touching the line
+  output wire [CL2_STATUS_W-1:0] dec_amo_status;
+  output wire dec_rmw;  // AMO executed through the merge path
   output wire dec_refuse;  // I/O write answered at once with an error
   output wire dec_drop;  // prefetch of a line already here or on its way
   output wire dec_join;
@@ -135,7 +145,13 @@ module cl2_bank_decide (
   wire op_amo_p4 = (req_opcode_p4 == CL2_REQ_AMO);
   wire op_io_write_p4 = req_io_p4 && !op_rs_p4;
   wire upgrade_p4 = op_cu_p4 && self_holds_p4;
-  wire need_snoop_p4 = op_rs_p4 ? other_owner_p4 : |others_p4;
+  wire [CL2_NCORE-1:0] holders_p4 = sharers_p4 | owner_bit_p4;
+  wire need_snoop_p4 = op_rs_p4 ? other_owner_p4 : op_amo_p4 ? |holders_p4 : |others_p4;
+
+  // AMO REFUSED AT ONCE
+  // Without the AMO unit, or for an operation or address it cannot take,
+  // the AMO is answered at its first P4 with no snoop and no fill.
+  wire amo_now_p4 = (HAS_ATOMICS == 0) || req_unsupp_p4 || req_misalign_p4;
 
   assign dec_shared = op_rs_p4 && |others_p4;
 
@@ -158,8 +174,9 @@ module cl2_bank_decide (
   // has not installed, the old tag still hits on its pinned way, so the miss
   // waits for that pin to go and never puts the line into a second way.
   wire vic_take_p4 = vic_hit_p4 && !vfix_p4 && !hit_p4 && vic_takeable_p4;
+  wire amo_refused_p4 = op_amo_p4 && !req_io_p4 && amo_now_p4;
   wire pf_here_p4 = req_pf_p4 && (hit_p4 || vic_hit_p4 || (req_new_p4 && busy_p4));
-  wire special_p4 = op_amo_p4 || op_io_write_p4 || pf_here_p4;
+  wire special_p4 = amo_refused_p4 || op_io_write_p4 || pf_here_p4;
   wire clear_p4 = req_v_p4 && !special_p4 && !(req_new_p4 && busy_p4);
   wire behind_p4 = req_v_p4 && !special_p4 && req_new_p4 && busy_p4;
   wire vic_wait_p4 = clear_p4 && vic_hit_p4 && !vic_take_p4;
@@ -171,13 +188,16 @@ module cl2_bank_decide (
   // were in the way, so the request replays at once.
   wire noway_retry_p4 = miss_p4 && !vfound_p4 && found_exact_p4;
 
-  assign dec_amo = req_v_p4 && op_amo_p4 && !req_io_p4;
+  assign dec_amo = req_v_p4 && amo_refused_p4;
+  assign dec_amo_status = ((HAS_ATOMICS == 0) || req_unsupp_p4) ? CL2_STATUS_UNSUPP :
+      CL2_STATUS_BUS_ERR;
   assign dec_refuse = req_v_p4 && op_io_write_p4;
   assign dec_drop = req_v_p4 && pf_here_p4;
   assign dec_join = behind_p4 && op_rs_p4 && (req_src_p4 < CL2_SRC_IO) && tail_join_ok_p4;
   assign dec_chain = behind_p4 && !dec_join;
   assign dec_snoop = hit_go_p4 && need_snoop_p4;
-  assign dec_grant = hit_go_p4 && !need_snoop_p4;
+  assign dec_rmw = hit_go_p4 && !need_snoop_p4 && op_amo_p4;
+  assign dec_grant = hit_go_p4 && !need_snoop_p4 && !op_amo_p4;
   assign dec_upgrade = dec_grant && upgrade_p4;
   assign dec_data = dec_grant && !upgrade_p4;
   assign dec_noway = miss_p4 && (!vfound_p4 || (vvalid_p4 && !vic_any_free));
@@ -192,10 +212,10 @@ module cl2_bank_decide (
   assign dec_ar_defer = miss_p4 && !req_ar_p4 && !vic_take_p4;
   assign dec_early_use = dec_data && !req_lbhit_p4 && req_early_p4 &&
       (req_early_way_p4 == hit_way_p4);
-  assign dec_release = req_v_p4 && !dec_amo && !dec_refuse && !dec_grant;
+  assign dec_release = req_v_p4 && !dec_amo && !dec_refuse && !dec_grant && !dec_rmw;
 
   // SNOOPS
-  assign dec_snp_targets = op_rs_p4 ? owner_bit_p4 : others_p4;
+  assign dec_snp_targets = op_rs_p4 ? owner_bit_p4 : op_amo_p4 ? holders_p4 : others_p4;
   assign dec_snp_opcode = op_rs_p4 ? CL2_SNP_SHARED : CL2_SNP_INVALIDATE;
 
 endmodule
