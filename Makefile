@@ -5,7 +5,7 @@ BUILD       := build
 TOP         := cl2_top
 FILELIST    := rtl/cl2.f
 NPROC       := $(shell nproc 2>/dev/null || echo 2)
-MUTANT_JOBS := $(shell expr $(NPROC) / 2 + 1)
+MUTANT_JOBS := $(NPROC)
 
 # Shipped builds: the default build and every option left out
 BUILD_DEFAULT := -GBANKS=4 -GSETS=512
@@ -15,7 +15,7 @@ SLANG_DEFAULT := -G BANKS=4 -G SETS=512
 SLANG_MIN     := -G BANKS=4 -G SETS=512 -G HAS_PREFETCH=0 -G HAS_ATOMICS=0 \
                  -G HAS_IO=0 -G HAS_ECC=0 -G HAS_COUNTERS=0
 
-.PHONY: all lint test elab model mutants synth pnr clean
+.PHONY: all lint test elab model mutants synth place pnr clean
 
 all: lint test elab
 
@@ -46,8 +46,13 @@ model:
 mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
+# SYNTHESIS AND LAYOUT (outside CI)
+# Flow jobs take several GiB each, so run one at a time.
 synth:
 	bash syn/synth.sh
+
+place:
+	bash syn/place.sh 1
 
 pnr:
 	bash syn/pnr.sh

@@ -33,8 +33,8 @@ Units
    * - crossbar
      - ``cl2_xbar``
      - 1
-     - request arbiter per bank, routing of snoops, snoop responses, acks and
-       responses
+     - request arbiter per bank over the ten sources, routing of snoops, snoop
+       responses, acks and responses
    * - bank
      - ``cl2_bank``
      - 4
@@ -67,22 +67,34 @@ Units
      - 2
      - ID allocation, out-of-order completion, write table, error reporting
    * - I/O port
+     - ``cl2_io_port``
+     - 1
+     - AXI4 slave, bursts split into line operations of request source 8
+       (``HAS_IO``)
+   * - DECERR responder
      - ``cl2_io_decerr``
      - 1
-     - DECERR responder in this release
+     - answers the AXI4 slave when ``HAS_IO`` is 0
+   * - prefetcher
+     - ``cl2_prefetch``
+     - 1
+     - stride and stream training per core, request source 9
+       (``HAS_PREFETCH``)
    * - registers
      - ``cl2_regs``
      - 1
-     - APB4 registers, partition masks, error log and counters
+     - APB4 registers, partition masks, error log, counters and the
+       maintenance sequencer
    * - top level
      - ``cl2_top``
      - 1
      - reset synchronizer and the units above
 
-The far-atomic unit, prefetcher, I/O-coherent port, maintenance sequencer,
-scrubber and performance counters are not built in this release. The places
-they take in the pipeline (the ninth and tenth request sources and the
-maintenance slot) are kept.
+The I/O port and the prefetcher present their requests to the crossbar
+beside the cores, as sources 8 and 9. The register block drives the
+maintenance port of every bank. With ``HAS_IO`` = 0 the DECERR responder
+takes the place of the I/O port, and with ``HAS_PREFETCH`` = 0 source 9
+never offers a request.
 
 Block diagram
 -------------
@@ -94,15 +106,21 @@ Block diagram
      +-----------------------------+
      |   core port adapters (8)    |
      +-----------------------------+
-                    |
-     +-----------------------------+        +-----------+
-     |          crossbar           |--------|  I/O port |---- io_axi
-     +-----------------------------+        +-----------+
-        |        |        |        |
-     +------+ +------+ +------+ +------+    +-----------+
-     |bank 0| |bank 1| |bank 2| |bank 3|----| registers |---- apb, irq
-     +------+ +------+ +------+ +------+    +-----------+
-        |        |        |        |
+                    |                       +-----------+
+     +-----------------------------+  src 8 |  I/O port |---- io_axi
+     |          crossbar           |--------|           |
+     |                             |        +-----------+
+     |                             |  src 9 +------------+
+     |                             |--------| prefetcher |
+     +-----------------------------+        +------------+
+        |        |        |        |               ^ misses
+     +------+ +------+ +------+ +------+           |
+     |bank 0| |bank 1| |bank 2| |bank 3|-----------+
+     +------+ +------+ +------+ +------+
+        |        |        |        |  errors, events, maintenance
+        |        |        |        +-------------+-----------+
+        |        |        |        |             | registers |---- apb, irq
+        |        |        |        |             +-----------+
      +---------------+ +---------------+
      | AXI master 0  | | AXI master 1  |
      +---------------+ +---------------+
@@ -330,9 +348,11 @@ Memory side
 Each AXI master serves two banks. Reads are WRAP bursts of two beats that
 start at the critical half. The ID of a read comes from a free list of the
 port, and its table entry keeps the bank, MSHR, core, transaction ID and
-critical half, so an R beat is routed without a second look-up. The AR is
-driven from the two banks' registered requests through a 2:1 mux. RREADY and
-BREADY are held high, because every read owns a line buffer.
+critical half, so an R beat is routed without a second look-up. ARVALID,
+ARID and ARADDR come from a port register, which is loaded from the two
+banks' requests through a 2:1 mux. No AXI output depends on an AXI input
+within the cycle. RREADY and BREADY are held high, because every read owns a
+line buffer.
 
 Writes come from victim entries. The write table keeps one entry per write ID
 with the line address until the B, so a victim entry frees its data at the
@@ -370,8 +390,8 @@ RAMs
      - 64 x 256 bits
      - one read, one write (``cl2_ram_1r1w``)
    * - merge line buffer
-     - 64 x 256 bits
-     - one read, one write (``cl2_ram_1r1w``)
+     - 2 x 32 x 256 bits, written a line at a time
+     - one read, one write each (``cl2_ram_1r1w``)
 
 Victim data, queues and tables are flops. The initialization zeroes the
 pLRU row with its MRU way, which is only a hint. With ``HAS_ECC`` = 0 the data
@@ -417,7 +437,10 @@ that bank, with its own copy of the fields.
      - registered, the snoop slot for bank *b* is empty
 
 The per-bank head updates in cycle 4, so one bank never grants a source in two
-consecutive cycles. The response queue holds two message slots per bank and
+consecutive cycles. At the crossbar ``xbar_req_grant``, ``xbar_rspd_valid``
+and ``xbar_rspc_valid`` are vectors over nine sources with the field of
+source *s* and bank *b* at bit *s* x BANKS + *b*, so the I/O port takes
+field 8. The response queue holds two message slots per bank and
 drains one beat per cycle under the core's RSP credits. A beat offered in
 cycle *N* reaches the core port in cycle *N*\ +1 when the queue is empty and a
 credit is held. Snoop slots drain round-robin under SNP credits, and a
@@ -465,26 +488,27 @@ Sources 0 to 7 are the cores, 8 the I/O port and 9 the prefetcher.
    * - ``xbar_req_amo_op``, ``_amo_size``, ``_amo_data``
      - in
      - 4, 1, 64
-     - AMO fields
+     - AMO fields, zero for sources 8 and 9
    * - ``xbar_req_wdata``, ``_wstrb``
      - in
      - 512, 64
      - line data and byte strobes of an I/O write, stored with the
-       operation at P0
+       operation at P0, zero for other sources
    * - ``bank_rspd_valid``, ``_dest``, ``_opcode``, ``_status``, ``_txn``,
        ``_ctag``, ``_half``, ``_last``, ``_data``
      - out
      - 1, 4, 3, 2, 6, 7, 1, 1, 256
-     - response data port, one beat per cycle
+     - response data port, one beat per cycle, destination 0 to 8
    * - ``bank_rspc_valid``, ``_dest``, ``_opcode``, ``_status``, ``_txn``,
        ``_ctag``
      - out
      - 1, 4, 3, 2, 6, 7
-     - response control port (UpgradeAck, WbAck), one message per cycle
+     - response control port (UpgradeAck, WbAck, ``CL2_RSP_IO_DONE``), one message per
+       cycle, destination 0 to 8
    * - ``xbar_rsp_free``
      - in
      - 10
-     - pulse when a response slot of that destination is freed
+     - pulse when a response slot of that destination is freed, never for 9
    * - ``bank_snp_valid``, ``_core``, ``_opcode``, ``_addr``, ``_stag``
      - out
      - 1, 3, 1, 38, 8
@@ -517,6 +541,32 @@ Sources 0 to 7 are the cores, 8 the I/O port and 9 the prefetcher.
      - 6
      - registered, MSHRs in use
 
+The P0 fields come from a mux driven by the registered grant. A core's REQ
+opcode is zero-extended to ``CL2_BOP_W``, and the I/O port and the
+prefetcher send ``CL2_BOP_*`` codes of their own. A prefetch carries the
+core that trained it in ``xbar_req_txn[2:0]``, with the upper bits zero.
+
+Each bank has its own request arbiter (``cl2_req_arb``), which registers a
+one-hot grant in the cycle after ``bank_req_open``. Sources 0 to 8 are served
+in rotations by age, as the interface document requires. Core heads are
+ordered by the cycle their pool entries were allocated. An I/O head is as old
+as the cycle it comes on view, and a core entry allocated in that same cycle
+counts as older. One flop per bank, core and pool entry records whether the
+entry arrived before the bank's current I/O head.
+
+Source 9 is the arbiter's fill source. A prefetch is granted only when the
+bank opens a slot and none of sources 0 to 8 has an eligible head, and it
+leaves the rotation as it was. We do this so that prefetches can never push
+a hit past the loaded-hit target (96 cycles, see Performance targets in the
+interface document). A waiting request of sources 0 to 8 is never held back
+by a prefetch, so it waits for at most two rotations of the other eight
+sources, 16 grants. The prefetcher loses nothing by waiting, because its
+queues drop new lines rather than holding them back.
+
+The grant is taken from flops. ``bank_src_ok`` and the heads are registered
+at their sources, so the only path from a bank's state to the grant flops is
+the arbiter itself, with ``bank_req_open`` at its last gate.
+
 Every bank picks among the cores' SRSP heads round-robin. A core whose head
 is offered while the bank's writeback slot for it is free is taken before
 the bank takes two messages from any other core.
@@ -545,7 +595,8 @@ At the AXI master every signal is a vector over the banks it serves.
    * - ``axm_ar_ready``
      - in
      - 1
-     - registered, low while the line matches the write table
+     - registered, low while the bank's two-entry AR queue in the master is
+       full
    * - ``axm_r_valid``
      - in
      - 1
@@ -574,14 +625,20 @@ At the AXI master every signal is a vector over the banks it serves.
      - W ready
 
 A miss found in P3 (cycle 6) sets ``bank_ar_valid`` from a register in
-cycle 7. The master drives ARVALID, ARID and ARADDR from a 2:1 mux of the
-two banks' registered requests with no further register, and takes the ID
-from a registered free-list head. A single miss therefore shows ARVALID in
-cycle 7. When both banks of a port miss in one cycle the second AR follows in
-cycle 8, so both meet the 8-cycle target. Once ARVALID is high the chosen
-bank is held until ARREADY, which keeps the payload stable. An R beat on the port in
-cycle 0 is ``axm_r_valid`` in cycle 1, a forwarded fill drives ``bank_rspd``
-in cycle 2 and reaches the core port in cycle 3.
+cycle 7. The master keeps two AR entries per bank. Each entry records at
+capture the write IDs whose table entry matches its line and waits for their
+B responses. An entry whose wait set is empty is eligible, and a request that
+arrives at an empty queue with nothing to wait for is eligible in its arrival
+cycle. The port register takes one eligible request per cycle, round-robin
+between the banks, together with the registered head of the read ID free
+list, and writes the ID table entry at the same time. It reloads in the cycle
+its AR is accepted. A single miss therefore shows ARVALID in cycle 8. When
+both banks of a port miss in the same cycle the second AR follows in cycle 9,
+one cycle past the 8-cycle target. The register is kept because the AR
+channel would otherwise depend on BID and BVALID in the same cycle.
+
+An R beat on the port in cycle 0 is ``axm_r_valid`` in cycle 1, a forwarded
+fill drives ``bank_rspd`` in cycle 2 and reaches the core port in cycle 3.
 
 ``cl2_axi_master`` has the parameters ``NBANK`` (1 or 2) and ``BANK_BASE``,
 the bank side above as vectors over ``NBANK``, the memory side as
@@ -1742,11 +1799,12 @@ At P4 a request is decided in this order:
 4. A hit on a way pinned by another MSHR (a way chosen as a victim, or
    reserved by a miss in flight) waits for a way.
 5. A hit is granted from the data array (or with UpgradeAck), or sets up its
-   snoops, pins its way and parks. After the snoops the MSHR replays and
-   decides again from the directory. An AMO snoops every holder, itself
-   included, with SnpInvalidate. With no holder left its line is read into
-   the merge path, the MSHR pins the way and keeps the line until the
-   install of the result, and later requests of the line wait in its chain.
+   snoops, pins its way and parks. A snooping hit still reads the array in
+   its P4 slot, and the line goes into the MSHR's line buffer B. An AMO
+   snoops every holder, itself included, with SnpInvalidate. With no holder
+   left its line is read into the merge path, the MSHR pins the way and
+   keeps the line until the install of the result, and later requests of
+   the line wait in its chain.
 6. A miss takes the victim chosen at P3 (an invalid way first, then pLRU
    over the partition mask minus pinned ways). A valid victim takes a victim
    entry, is read from the data array in the same P4 slot and is
@@ -1814,8 +1872,72 @@ uncorrectable word in a cleaned line is logged on the error port but not
 reported in the status.
 
 Line buffer A takes the R beats of fills. Line buffer B takes WriteBack data
-merged into an MSHR that has not installed, and merge results. Array reads do not go into a line
-buffer in this release. Their read ports are
-shared by installs (P1 and P2) and sends (two and three cycles after P4), and
-the arbiter does not issue an install on the line buffer of a send issued
-three to seven cycles earlier.
+merged into an MSHR that has not installed, the line of a snooping hit and
+merge results.
+It is written a full line per cycle. Their read ports are shared by installs
+(P1 and P2) and sends (two and three cycles after P4), and the arbiter does
+not issue an install on the line buffer of a send issued three to seven
+cycles earlier.
+
+A snooping hit completes in one of two ways:
+
+- The snoop response that closes its last outstanding snoop and brings the
+  owner's data, for a ReadShared or ReadUnique, answers the requester
+  through the forward path. The path is reserved at the response's P3 when
+  the requester has a free response slot, the data port is free two and
+  three cycles later and no fill forward starts in that cycle. At P4 the
+  line is taken from the writeback slot and goes to the core in the next
+  two cycles, the array takes it in the P4 write slot, the directory takes
+  the owner's change and the requester's grant together, and the MSHR
+  retires.
+- Otherwise the response writes its data into the array and into line buffer
+  B, and when the snoops are over the MSHR is picked as a send. It then
+  decides again from the directory like a replay and answers from line
+  buffer B without reading the array.
+
+The array read of a snooping hit lands in line buffer B three or four cycles
+after its P4. An SRSP message with data is retried at P3 if that write falls
+in its own P4 slot, or if a capture of its line is still to come, so line
+buffer B never takes two writes in a cycle and never loses newer data to an
+older capture.
+
+I/O and prefetch operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bank tells I/O operations (source 8) and prefetches (source 9) apart by
+their source, so the pipeline and the MSHRs keep the 2-bit request code. An
+I/O read and a prefetch run as a ReadShared. An I/O write and an I/O merge
+keep the ReadUnique and CleanUnique codes, and no AR or array read is started
+for them at P2 or P3.
+
+- The I/O port is eligible with a free MSHR and a response slot for
+  destination 8. A prefetch needs a free MSHR only, and its response-slot
+  count stays full because it is never answered. Neither takes a tracker
+  entry.
+- An I/O read has no L1 copy of its own. A hit with no owner is answered
+  with ``CL2_RSP_IO_DATA`` and writes the directory entry back unchanged. A
+  hit with an owner sends SnpShared to the owner and completes from line
+  buffer B after the snoop, because the snoop data forward serves cores
+  only. A miss installs with no holder and is answered from the line buffer,
+  and a failed fill answers BUS_ERR.
+- A prefetch is dropped at P4 when its line hits in the tags, is held by a
+  victim entry, or, on its first pass, has an active MSHR. Otherwise it
+  allocates as a miss under the partition mask of the core in its
+  transaction ID, installs with no holder and a clean entry, and retires at
+  its install. A prefetch MSHR takes no joined readers, so a demand request
+  for its line waits in the chain and hits after the install. A failed
+  prefetch fill is logged on the fill error port and nothing is installed.
+- I/O and prefetch fills are never forwarded from the R beats.
+
+``CL2_PEV_PF_ISSUE`` pulses when a prefetch allocates for a miss.
+``CL2_PEV_PF_USEFUL`` pulses on the first core hit to a way whose line a
+prefetch installed. We keep one bit per way and set (``cl2_bank_pfuse``, a
+``SETS`` x 16 RAM). Every install writes its way's bit, set for a prefetch
+and clear otherwise, and the first core hit clears it. The row is read at P2
+and written at P4, and the rows written by the two operations ahead are
+forwarded.
+
+I/O writes and merges are not built yet. Both are answered at P4 with
+``CL2_RSP_IO_DONE`` and BUS_ERR and leave the line unchanged. The AXI master
+reports one error bit per R beat, so a fill that got DECERR is answered with
+BUS_ERR as well, not DEC_ERR.

@@ -383,5 +383,6 @@ module tb_bank #(
   endfunction
 
   `include "bank_tests.svh"
+  `include "bank_io_tests.svh"
 
 endmodule

@@ -179,7 +179,9 @@ module cl2_bank #(
   wire [CL2_VICTIM_W-1:0] pipe_p4_vic_drop_idx;
   wire pipe_p4_srsp_done;
   wire pipe_p4_srsp_retry;
+  wire [CL2_CORE_W-1:0] pipe_p3_slot;
   wire [CL2_CORE_W-1:0] pipe_p4_slot;
+  wire [CL2_VICTIM_W-1:0] pipe_p3_take_idx;
   wire pipe_p4_trk_act;
   wire [CL2_TRACKER_W-1:0] pipe_p4_trk_idx;
   wire [CL2_LA_W-1:0] pipe_p4_line;
@@ -224,8 +226,29 @@ module cl2_bank #(
   wire pipe_lb_rsel;
   wire [CL2_MSHR_W:0] pipe_lb_raddr;
   wire pipe_lbb_we;
-  wire [CL2_MSHR_W:0] pipe_lbb_waddr;
-  wire [CL2_BEAT_W-1:0] pipe_lbb_wdata;
+  wire [CL2_MSHR_W-1:0] pipe_lbb_waddr;
+  wire [CL2_LINE_W-1:0] pipe_lbb_wdata;
+  wire pipe_p4_lbhit;
+  wire pipe_p4_sfwd;
+  wire [CL2_MSHR_W-1:0] pipe_p4_sfwd_idx;
+  wire [CL2_RSP_OP_W-1:0] pipe_p4_sfwd_opcode;
+  wire pipe_p4_snp_finish;
+  wire pipe_p4_rspd_ecc;
+  wire pipe_cap_ecc_v;
+  wire pipe_cap_ecc_uncorr;
+  wire [CL2_SYNDROME_W-1:0] pipe_cap_ecc_syndrome;
+  wire [CL2_LA_W-1:0] pipe_cap_ecc_line;
+  wire mshr_rd_lbhit;
+  wire [CL2_REQ_OP_W-1:0] mshr_sfwd_opcode;
+  wire mshr_sfwd_ok;
+  wire [CL2_RSP_OP_W-1:0] mshr_fwd_opcode;
+  wire snp_last_p3;
+  wire pipe_p3_sfwd;
+  wire [CL2_MSHR_W-1:0] pipe_p3_sfwd_idx;
+  wire [CL2_STAG_IDX_W-1:0] pipe_p3_snp_idx;
+  wire [CL2_CORE_W-1:0] pipe_p3_core;
+  wire mshr_sfwd_resv;
+  wire rsp_sfwd_ok;
   wire pipe_dcmd_valid;
   wire pipe_dcmd_write;
   wire [CL2_SET_W-1:0] pipe_dcmd_set;
@@ -240,6 +263,26 @@ module cl2_bank #(
   wire pipe_p4_lookup;
   wire pipe_p4_lookup_hit;
   wire [CL2_SRC_W-1:0] pipe_p4_src;
+  wire pipe_pf_issue;
+  wire pipe_pf_useful;
+
+  // REQUEST OPCODE IN THE PIPELINE
+  // I/O and prefetch operations are told apart by their source. An I/O read
+  // and a prefetch run as a ReadShared, and I/O writes keep distinct codes.
+  reg [CL2_REQ_OP_W-1:0] req_opcode;
+
+  always @(*) begin
+    case (xbar_req_opcode)
+      CL2_BOP_IO_READ:  req_opcode = CL2_REQ_READ_SHARED;
+      CL2_BOP_IO_WRITE: req_opcode = CL2_REQ_READ_UNIQUE;
+      CL2_BOP_IO_MERGE: req_opcode = CL2_REQ_CLEAN_UNIQUE;
+      CL2_BOP_PREFETCH: req_opcode = CL2_REQ_READ_SHARED;
+      default:          req_opcode = xbar_req_opcode[CL2_REQ_OP_W-1:0];
+    endcase
+  end
+
+  // Only a core takes the owner's data straight from a snoop response.
+  wire [CL2_SRC_W-1:0] sfwd_src = mshr_src_flat[pipe_p3_sfwd_idx*CL2_SRC_W+:CL2_SRC_W];
 
   // ARBITER
   wire arb_next_mshr_v;
@@ -370,8 +413,8 @@ module cl2_bank #(
   wire mshr_rd_nowrite;
   wire [CL2_MSHRS-1:0] mshr_amo;
   wire mrg_lbb_we;
-  wire [CL2_MSHR_W:0] mrg_lbb_waddr;
-  wire [CL2_BEAT_W-1:0] mrg_lbb_wdata;
+  wire [CL2_MSHR_W-1:0] mrg_lbb_waddr;
+  wire [CL2_LINE_W-1:0] mrg_lbb_wdata;
   wire mrg_lbb_busy;
   wire mrg_done_v;
   wire [CL2_MSHR_W-1:0] mrg_done_mshr;
@@ -398,6 +441,9 @@ module cl2_bank #(
   wire [CL2_BEAT_W-1:0] lbb_rdata;
 
   assign bank_init_done = init_done;
+
+  // A fill or a snoop response takes a response slot.
+  wire fwd_resv_any = mshr_fwd_resv || mshr_sfwd_resv;
 
   // AMO CHECKS AT P0
   wire amo_unsupp = xbar_req_amo_op > CL2_AMO_MAXU;
@@ -432,7 +478,7 @@ module cl2_bank #(
       .pipe_p4_release_slot(pipe_p4_release_slot),
       .pipe_p4_release_dest(pipe_p4_release_dest),
       .mshr_src_flat       (mshr_src_flat),
-      .mshr_fwd_resv       (mshr_fwd_resv),
+      .mshr_fwd_resv       (fwd_resv_any),
       .mshr_fwd_cancel     (mshr_fwd_cancel),
       .mshr_fwd_dest       (mshr_fwd_dest),
       .mshr_fwd_query_dest (mshr_fwd_query_dest),
@@ -465,7 +511,7 @@ module cl2_bank #(
       .pipe_init_done       (init_done),
       .xbar_req_valid       (xbar_req_valid),
       .xbar_req_src         (xbar_req_src),
-      .xbar_req_opcode      (xbar_req_opcode[CL2_REQ_OP_W-1:0]),
+      .xbar_req_opcode      (req_opcode),
       .xbar_req_addr        (xbar_req_addr),
       .xbar_req_txn         (xbar_req_txn),
       .xbar_amo_unsupp      (amo_unsupp),
@@ -512,6 +558,7 @@ module cl2_bank #(
       .wb_rd_line           (wb_rd_line),
       .wb_rd_stag           (wb_rd_stag),
       .wb_rd_txn            (wb_rd_txn),
+      .pipe_p3_slot         (pipe_p3_slot),
       .pipe_p4_slot         (pipe_p4_slot),
       .wb_p4_data           (wb_p4_data),
       .mshr_line_flat       (mshr_line_flat),
@@ -567,6 +614,15 @@ module cl2_bank #(
       .mshr_join_ok         (mshr_join_ok),
       .mshr_rd_vsrc         (mshr_rd_vsrc),
       .mshr_rd_victim       (mshr_rd_victim),
+      .mshr_rd_lbhit        (mshr_rd_lbhit),
+      .mshr_src_flat        (mshr_src_flat),
+      .mshr_sfwd_opcode     (mshr_sfwd_opcode),
+      .mshr_sfwd_ok         (mshr_sfwd_ok && (sfwd_src < CL2_SRC_IO)),
+      .snp_last_p3          (snp_last_p3),
+      .pipe_p3_sfwd         (pipe_p3_sfwd),
+      .pipe_p3_sfwd_idx     (pipe_p3_sfwd_idx),
+      .pipe_p3_snp_idx      (pipe_p3_snp_idx),
+      .pipe_p3_core         (pipe_p3_core),
       .vic_takeable         (vic_takeable),
       .vic_take_data        (vic_take_data),
       .pipe_p4_wait_take    (pipe_p4_wait_take),
@@ -575,6 +631,7 @@ module cl2_bank #(
       .pipe_p4_vic_claim_idx(pipe_p4_vic_claim_idx),
       .pipe_p4_vic_drop     (pipe_p4_vic_drop),
       .pipe_p4_vic_drop_idx (pipe_p4_vic_drop_idx),
+      .pipe_p3_take_idx     (pipe_p3_take_idx),
       .pipe_p4_srsp_done    (pipe_p4_srsp_done),
       .pipe_p4_srsp_retry   (pipe_p4_srsp_retry),
       .pipe_p4_trk_act      (pipe_p4_trk_act),
@@ -590,6 +647,7 @@ module cl2_bank #(
       .pipe_p4_snp_close    (pipe_p4_snp_close),
       .pipe_p4_snp_unsend   (pipe_p4_snp_unsend),
       .pipe_p4_snp_close_idx(pipe_p4_snp_close_idx),
+      .pipe_p4_snp_finish   (pipe_p4_snp_finish),
       .pipe_p4_vic_alloc    (pipe_p4_vic_alloc),
       .pipe_p4_vic_idx      (pipe_p4_vic_idx),
       .pipe_p4_vic_line     (pipe_p4_vic_line),
@@ -605,6 +663,7 @@ module cl2_bank #(
       .pipe_p4_rspd_lb      (pipe_p4_rspd_lb),
       .pipe_p4_rspd_lbsel   (pipe_p4_rspd_lbsel),
       .pipe_p4_rspd_err     (pipe_p4_rspd_err),
+      .pipe_p4_rspd_ecc     (pipe_p4_rspd_ecc),
       .pipe_p4_rsp_opcode   (pipe_p4_rsp_opcode),
       .pipe_p4_rsp_txn      (pipe_p4_rsp_txn),
       .pipe_p4_rsp_ctag     (pipe_p4_rsp_ctag),
@@ -623,6 +682,18 @@ module cl2_bank #(
       .pipe_lbb_we          (pipe_lbb_we),
       .pipe_lbb_waddr       (pipe_lbb_waddr),
       .pipe_lbb_wdata       (pipe_lbb_wdata),
+      .pipe_p4_lbhit        (pipe_p4_lbhit),
+      .pipe_p4_sfwd         (pipe_p4_sfwd),
+      .pipe_p4_sfwd_idx     (pipe_p4_sfwd_idx),
+      .pipe_p4_sfwd_opcode  (pipe_p4_sfwd_opcode),
+      .dat_rd_line          (dat_rd_line),
+      .dat_rd_corrected     (dat_rd_corrected),
+      .dat_rd_uncorrectable (dat_rd_uncorrectable),
+      .dat_rd_syndrome      (dat_rd_syndrome),
+      .pipe_cap_ecc_v       (pipe_cap_ecc_v),
+      .pipe_cap_ecc_uncorr  (pipe_cap_ecc_uncorr),
+      .pipe_cap_ecc_syndrome(pipe_cap_ecc_syndrome),
+      .pipe_cap_ecc_line    (pipe_cap_ecc_line),
       .pipe_dcmd_valid      (pipe_dcmd_valid),
       .pipe_dcmd_write      (pipe_dcmd_write),
       .pipe_dcmd_set        (pipe_dcmd_set),
@@ -635,6 +706,8 @@ module cl2_bank #(
       .pipe_p4_lookup       (pipe_p4_lookup),
       .pipe_p4_lookup_hit   (pipe_p4_lookup_hit),
       .pipe_p4_src          (pipe_p4_src),
+      .pipe_pf_issue        (pipe_pf_issue),
+      .pipe_pf_useful       (pipe_pf_useful),
       .pipe_p4_rmw          (pipe_p4_rmw),
       .pipe_p4_rmw_kind     (pipe_p4_rmw_kind),
       .pipe_p4_amo_resv     (pipe_p4_amo_resv),
@@ -678,6 +751,7 @@ module cl2_bank #(
       .mshr_rd_dir          (mshr_rd_dir),
       .mshr_rd_vsrc         (mshr_rd_vsrc),
       .mshr_rd_victim       (mshr_rd_victim),
+      .mshr_rd_lbhit        (mshr_rd_lbhit),
       .mshr_rd_nowrite      (mshr_rd_nowrite),
       .mshr_rd_mnt          (mshr_rd_mnt),
       .mshr_rd_mop          (mshr_rd_mop),
@@ -723,6 +797,7 @@ module cl2_bank #(
       .pipe_p4_core         (pipe_p4_core),
       .pipe_p4_join         (pipe_p4_join),
       .pipe_p4_join_mshr    (pipe_p4_join_mshr),
+      .pipe_p4_lbhit        (pipe_p4_lbhit),
       .pipe_p4_rmw          (pipe_p4_rmw),
       .pipe_p4_relink       (pipe_p4_relink),
       .pipe_p4_line         (pipe_p4_line),
@@ -758,6 +833,7 @@ module cl2_bank #(
       .mshr_fill_err        (mshr_fill_err),
       .mshr_fill_err_line   (mshr_fill_err_line),
       .rsp_fwd_ok           (rsp_fwd_ok),
+      .rsp_sfwd_ok          (rsp_sfwd_ok),
       .arb_fwd_slot_ok      (arb_fwd_slot_ok),
       .mshr_fwd_query_dest  (mshr_fwd_query_dest),
       .mshr_src_flat        (mshr_src_flat),
@@ -770,7 +846,17 @@ module cl2_bank #(
       .mshr_fwd_txn         (mshr_fwd_txn),
       .mshr_fwd_tracker     (mshr_fwd_tracker),
       .mshr_fwd_crit        (mshr_fwd_crit),
-      .mshr_fwd_line        (mshr_fwd_line)
+      .mshr_fwd_line        (mshr_fwd_line),
+      .mshr_fwd_opcode      (mshr_fwd_opcode),
+      .pipe_p3_sfwd_idx     (pipe_p3_sfwd_idx),
+      .mshr_sfwd_opcode     (mshr_sfwd_opcode),
+      .mshr_sfwd_ok         (mshr_sfwd_ok),
+      .pipe_p3_sfwd         (pipe_p3_sfwd),
+      .mshr_sfwd_resv       (mshr_sfwd_resv),
+      .pipe_p4_sfwd_idx     (pipe_p4_sfwd_idx),
+      .pipe_p4_sfwd         (pipe_p4_sfwd),
+      .pipe_p4_sfwd_opcode  (pipe_p4_sfwd_opcode),
+      .pipe_p4_sfwd_data    (wb_p4_data)
   );
 
   // COMPLETION TRACKER
@@ -817,7 +903,11 @@ module cl2_bank #(
       .pipe_p4_snp_close    (pipe_p4_snp_close),
       .pipe_p4_snp_unsend   (pipe_p4_snp_unsend),
       .pipe_p4_snp_close_idx(pipe_p4_snp_close_idx),
+      .pipe_p4_snp_finish   (pipe_p4_snp_finish),
       .pipe_p4_core         (pipe_p4_core),
+      .pipe_p3_snp_idx      (pipe_p3_snp_idx),
+      .pipe_p3_core         (pipe_p3_core),
+      .snp_last_p3          (snp_last_p3),
       .snp_done_v           (snp_done_v),
       .snp_done_idx         (snp_done_idx),
       .snp_query_line       (snp_query_line),
@@ -854,6 +944,7 @@ module cl2_bank #(
       .pipe_p4_vic_claim_idx(pipe_p4_vic_claim_idx),
       .pipe_p4_vic_drop     (pipe_p4_vic_drop),
       .pipe_p4_vic_drop_idx (pipe_p4_vic_drop_idx),
+      .pipe_p3_take_idx     (pipe_p3_take_idx),
       .vic_takeable         (vic_takeable),
       .vic_take_data        (vic_take_data),
       .dat_rd_valid         (dat_rd_valid),
@@ -908,6 +999,7 @@ module cl2_bank #(
       .wb_rd_line        (wb_rd_line),
       .wb_rd_stag        (wb_rd_stag),
       .wb_rd_txn         (wb_rd_txn),
+      .pipe_p3_slot      (pipe_p3_slot),
       .pipe_p4_slot      (pipe_p4_slot),
       .pipe_p4_srsp_done (pipe_p4_srsp_done),
       .pipe_p4_srsp_retry(pipe_p4_srsp_retry),
@@ -928,11 +1020,14 @@ module cl2_bank #(
       .mshr_fwd_resv       (mshr_fwd_resv),
       .mshr_fwd_cancel     (mshr_fwd_cancel),
       .rsp_fwd_ok          (rsp_fwd_ok),
+      .mshr_sfwd_resv      (mshr_sfwd_resv),
+      .rsp_sfwd_ok         (rsp_sfwd_ok),
       .pipe_p4_rspd        (pipe_p4_rspd),
       .pipe_p4_rspd_early  (pipe_p4_rspd_early),
       .pipe_p4_rspd_lb     (pipe_p4_rspd_lb),
       .pipe_p4_rspd_lbsel  (pipe_p4_rspd_lbsel),
       .pipe_p4_rspd_err    (pipe_p4_rspd_err),
+      .pipe_p4_rspd_ecc    (pipe_p4_rspd_ecc),
       .pipe_p4_rsp_opcode  (pipe_p4_rsp_opcode),
       .pipe_p4_rsp_txn     (pipe_p4_rsp_txn),
       .pipe_p4_rsp_ctag    (pipe_p4_rsp_ctag),
@@ -955,6 +1050,7 @@ module cl2_bank #(
       .mshr_fwd_txn        (mshr_fwd_txn),
       .mshr_fwd_tracker    (mshr_fwd_tracker),
       .mshr_fwd_crit       (mshr_fwd_crit),
+      .mshr_fwd_opcode     (mshr_fwd_opcode),
       .dat_rd_valid        (dat_rd_valid),
       .dat_rd_line         (dat_rd_line),
       .dat_rd_corrected    (dat_rd_corrected),
@@ -1068,31 +1164,76 @@ module cl2_bank #(
       .wdata(mshr_lba_wdata)
   );
 
-  // LINE BUFFER B, MERGED WRITEBACK DATA AND MERGE RESULTS
-  // A WriteBack merge retries while the merge path writes, so the two never
-  // meet on the write port.
+  // LINE BUFFER B, MERGED AND SNOOPED LINES AND MERGE RESULTS
+  // Written a full line at a time, one row per MSHR in two halves, and read
+  // a half at a time. The half of a read is kept until its data is out. An
+  // SRSP message with data retries while the merge path writes, so the two
+  // never meet on the write port.
+  wire lbb_re = lbb_re_pipe || lbb_re_rsp;
+  wire [CL2_MSHR_W:0] lbb_raddr = lbb_re_pipe ? pipe_lb_raddr : rsp_lb_raddr;
+  wire [CL2_BEAT_W-1:0] lbb_lo_rdata;
+  wire [CL2_BEAT_W-1:0] lbb_hi_rdata;
+  wire lbb_we = pipe_lbb_we || mrg_lbb_we;
+  wire [CL2_MSHR_W-1:0] lbb_waddr = mrg_lbb_we ? mrg_lbb_waddr : pipe_lbb_waddr;
+  wire [CL2_LINE_W-1:0] lbb_wdata = mrg_lbb_we ? mrg_lbb_wdata : pipe_lbb_wdata;
+  reg lbb_re_q;
+  reg lbb_half_q1;
+  reg lbb_half_q2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lbb_re_q <= 1'b0;
+    end else begin
+      lbb_re_q <= lbb_re;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lbb_re) begin
+      lbb_half_q1 <= lbb_raddr[0];
+    end
+    if (lbb_re_q) begin
+      lbb_half_q2 <= lbb_half_q1;
+    end
+  end
+
+  assign lbb_rdata = lbb_half_q2 ? lbb_hi_rdata : lbb_lo_rdata;
+
   cl2_ram_1r1w #(
-      .DEPTH(CL2_MSHRS * 2),
+      .DEPTH(CL2_MSHRS),
       .WIDTH(CL2_BEAT_W)
-  ) u_lbb (
+  ) u_lbb_lo (
       .clk  (clk),
-      .re   (lbb_re_pipe || lbb_re_rsp),
-      .raddr(lbb_re_pipe ? pipe_lb_raddr : rsp_lb_raddr),
-      .rdata(lbb_rdata),
-      .we   (pipe_lbb_we || mrg_lbb_we),
-      .waddr(mrg_lbb_we ? mrg_lbb_waddr : pipe_lbb_waddr),
-      .wdata(mrg_lbb_we ? mrg_lbb_wdata : pipe_lbb_wdata)
+      .re   (lbb_re),
+      .raddr(lbb_raddr[CL2_MSHR_W:1]),
+      .rdata(lbb_lo_rdata),
+      .we   (lbb_we),
+      .waddr(lbb_waddr),
+      .wdata(lbb_wdata[CL2_BEAT_W-1:0])
+  );
+
+  cl2_ram_1r1w #(
+      .DEPTH(CL2_MSHRS),
+      .WIDTH(CL2_BEAT_W)
+  ) u_lbb_hi (
+      .clk  (clk),
+      .re   (lbb_re),
+      .raddr(lbb_raddr[CL2_MSHR_W:1]),
+      .rdata(lbb_hi_rdata),
+      .we   (lbb_we),
+      .waddr(lbb_waddr),
+      .wdata(lbb_wdata[CL2_LINE_W-1:CL2_BEAT_W])
   );
 
   // ERROR PORTS, PERFORMANCE EVENTS AND DEMAND MISSES
-  // The array reads one line per cycle, so a response read, a victim read
-  // and a merge read never report in the same cycle.
-  wire array_evt_v = rsp_ecc_v || vic_ecc_v || mrg_ecc_v;
-  wire array_evt_uncorr = rsp_ecc_v ? rsp_ecc_uncorr : vic_ecc_v ? vic_ecc_uncorr : mrg_ecc_uncorr;
+  // One array read per cycle, so at most one of the four is valid.
+  wire array_evt_v = rsp_ecc_v || vic_ecc_v || pipe_cap_ecc_v || mrg_ecc_v;
+  wire array_evt_uncorr = rsp_ecc_v ? rsp_ecc_uncorr : vic_ecc_v ? vic_ecc_uncorr :
+      pipe_cap_ecc_v ? pipe_cap_ecc_uncorr : mrg_ecc_uncorr;
   wire [CL2_SYNDROME_W-1:0] array_evt_syndrome = rsp_ecc_v ? rsp_ecc_syndrome :
-      vic_ecc_v ? vic_ecc_syndrome : mrg_ecc_syndrome;
+      vic_ecc_v ? vic_ecc_syndrome : pipe_cap_ecc_v ? pipe_cap_ecc_syndrome : mrg_ecc_syndrome;
   wire [CL2_LA_W-1:0] array_evt_line = rsp_ecc_v ? rsp_ecc_line : vic_ecc_v ? vic_ecc_line :
-      mrg_ecc_line;
+      pipe_cap_ecc_v ? pipe_cap_ecc_line : mrg_ecc_line;
   wire aw_evt = bank_aw_valid && axm_aw_ready;
   wire snp_evt = bank_snp_valid && xbar_snp_ready[bank_snp_core];
   wire grant_evt = pipe_p4_rspd && !pipe_p4_rspd_lb;
@@ -1128,8 +1269,8 @@ module cl2_bank #(
       .evt_alloc_mshr    (pipe_p0_alloc_mshr),
       .evt_wp_right      (pipe_waypred_hit),
       .evt_wp_wrong      (pipe_waypred_miss),
-      .evt_pf_issue      (1'b0),
-      .evt_pf_useful     (1'b0),
+      .evt_pf_issue      (pipe_pf_issue),
+      .evt_pf_useful     (pipe_pf_useful),
       .mshr_valid        (mshr_valid),
       .bank_err_valid    (bank_err_valid),
       .bank_err_type     (bank_err_type),
@@ -1201,6 +1342,8 @@ module cl2_bank #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          scrub_pass_q <= 1'b0;
+        end else begin
           scrub_pass_q <= 1'b0;
         end
       end

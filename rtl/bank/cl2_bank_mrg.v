@@ -44,7 +44,7 @@ module cl2_bank_mrg #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer OPND_W = CL2_AMO_OP_W + 1 + CL2_OFFSET_W + CL2_AMO_W;
-  localparam integer DELAY = 7;  // P4 to the second line buffer write
+  localparam integer DELAY = 5;  // P4 to the cycle before the result write
 
   input wire clk;
   input wire rst_n;
@@ -74,11 +74,11 @@ module cl2_bank_mrg #(
   input wire [CL2_WORDS-1:0] dat_rd_uncorr_word;
   input wire [CL2_SYNDROME_W-1:0] dat_rd_syndrome;
 
-  // RESULT INTO LINE BUFFER B, HALF 0 THEN HALF 1
+  // RESULT INTO LINE BUFFER B, A FULL LINE
   output wire mrg_lbb_we;
-  output wire [CL2_MSHR_W:0] mrg_lbb_waddr;
-  output wire [CL2_BEAT_W-1:0] mrg_lbb_wdata;
-  output wire mrg_lbb_busy;  // a result write now or in the next cycle
+  output wire [CL2_MSHR_W-1:0] mrg_lbb_waddr;
+  output wire [CL2_LINE_W-1:0] mrg_lbb_wdata;
+  output wire mrg_lbb_busy;  // a result write in the next cycle
 
   // RESULT TO THE MSHR FILE
   output wire mrg_done_v;
@@ -206,34 +206,34 @@ module cl2_bank_mrg #(
   assign mrg_amo_old      = rmw_out_old;
 
   // LINE BUFFER WRITE
-  reg                  half1_v_q;
-  reg                  half1_write_q;
-  reg [CL2_MSHR_W-1:0] half1_mshr_q;
-  reg [CL2_BEAT_W-1:0] half1_data_q;
+  // Line buffer B is written a full line per cycle, so the result goes in
+  // at once, six cycles after P4.
+  reg                  done_v_q;
+  reg                  done_write_q;
+  reg [CL2_MSHR_W-1:0] done_mshr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half1_v_q     <= 1'b0;
-      half1_write_q <= 1'b0;
+      done_v_q     <= 1'b0;
+      done_write_q <= 1'b0;
     end else begin
-      half1_v_q     <= rmw_out_valid;
-      half1_write_q <= rmw_out_valid && rmw_out_write;
+      done_v_q     <= rmw_out_valid;
+      done_write_q <= rmw_out_valid && rmw_out_write;
     end
   end
 
   always @(posedge clk) begin
-    half1_mshr_q <= rmw_out_mshr;
-    half1_data_q <= rmw_out_line[CL2_LINE_W-1:CL2_BEAT_W];
+    done_mshr_q <= rmw_out_mshr;
   end
 
-  assign mrg_lbb_we = (rmw_out_valid && rmw_out_write) || half1_write_q;
-  assign mrg_lbb_waddr = half1_write_q ? {half1_mshr_q, 1'b1} : {rmw_out_mshr, 1'b0};
-  assign mrg_lbb_wdata = half1_write_q ? half1_data_q : rmw_out_line[CL2_BEAT_W-1:0];
-  assign mrg_lbb_busy = stage_v[5] || stage_v[6] || stage_v[7];
+  assign mrg_lbb_we = rmw_out_valid && rmw_out_write;
+  assign mrg_lbb_waddr = rmw_out_mshr;
+  assign mrg_lbb_wdata = rmw_out_line;
+  assign mrg_lbb_busy = stage_v[5];
 
-  // The result is ready for its write slot once the second half is written.
-  assign mrg_done_v = half1_v_q;
-  assign mrg_done_mshr = half1_mshr_q;
-  assign mrg_done_write = half1_write_q;
+  // The result is ready for its write slot a cycle after the buffer write.
+  assign mrg_done_v = done_v_q;
+  assign mrg_done_mshr = done_mshr_q;
+  assign mrg_done_write = done_write_q;
 
 endmodule
