@@ -13,6 +13,7 @@ module tb_top #(
   import cl2_ref_pkg::*;
   import cl2_env_pkg::*;
   import cl2_top_tests_pkg::*;
+  import cl2_feat_tests_pkg::*;
 
   localparam integer N = 8;
 
@@ -22,6 +23,12 @@ module tb_top #(
 
   // INTERFACES
   cl2_sys_if sys (clk);
+
+  // The level starts high so that the environment's reset at 1 ns is a
+  // falling edge, which resets the synchronizer before the first clock edge.
+  // Otherwise a random initial low level gives no edge, and the first edge
+  // sees flops that have not been reset.
+  initial sys.rst_n = 1'b1;
   cl2_core_if core[N] (clk);
   cl2_axi_if mem[2] (clk);
   cl2_axi_if io (clk);
@@ -303,6 +310,8 @@ module tb_top #(
       .apb_pslverr         (apb.pslverr)
   );
 
+  `include "cl2_ecc_inject.svh"
+
   // TEST
   virtual cl2_core_if core_vif[N];
   virtual cl2_axi_if mem_vif[2];
@@ -318,6 +327,8 @@ module tb_top #(
     cl2_build build = new();
     cl2_env env;
     cl2_top_tests tests;
+    cl2_feat_tests feat_tests;
+    cl2_ecc_backdoor ecc_door;
     string name;
     int seed;
 
@@ -333,12 +344,15 @@ module tb_top #(
     #1;
     env = new(name, build, sys, core_vif, mem_vif, io, apb);
     tests = new(env);
+    ecc_door = new();
+    feat_tests = new(env, ecc_door);
     $display("test %s BANKS=%0d SETS=%0d HAS=%0d%0d%0d%0d%0d", name, BANKS, SETS, HAS_PREFETCH, HAS_ATOMICS, HAS_IO,
              HAS_ECC, HAS_COUNTERS);
     fork
       env.run();
     join_none
-    tests.run(name);
+    if (feat_tests.owns(name)) feat_tests.run(name);
+    else tests.run(name);
   end
 
   final if (passed_message != "") $display("%s", passed_message);

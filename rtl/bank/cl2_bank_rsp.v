@@ -12,11 +12,14 @@ module cl2_bank_rsp #(
     mshr_fwd_resv,
     mshr_fwd_cancel,
     rsp_fwd_ok,
+    mshr_sfwd_resv,
+    rsp_sfwd_ok,
     pipe_p4_rspd,
     pipe_p4_rspd_early,
     pipe_p4_rspd_lb,
     pipe_p4_rspd_lbsel,
     pipe_p4_rspd_err,
+    pipe_p4_rspd_ecc,
     pipe_p4_rsp_opcode,
     pipe_p4_rsp_txn,
     pipe_p4_rsp_ctag,
@@ -39,6 +42,7 @@ module cl2_bank_rsp #(
     mshr_fwd_txn,
     mshr_fwd_tracker,
     mshr_fwd_crit,
+    mshr_fwd_opcode,
     dat_rd_valid,
     dat_rd_line,
     dat_rd_corrected,
@@ -90,6 +94,8 @@ module cl2_bank_rsp #(
   input wire mshr_fwd_resv;
   input wire mshr_fwd_cancel;
   output wire rsp_fwd_ok;
+  input wire mshr_sfwd_resv;
+  output wire rsp_sfwd_ok;
 
   // DATA MESSAGE FROM P4
   input wire pipe_p4_rspd;
@@ -97,6 +103,7 @@ module cl2_bank_rsp #(
   input wire pipe_p4_rspd_lb;
   input wire pipe_p4_rspd_lbsel;
   input wire pipe_p4_rspd_err;
+  input wire pipe_p4_rspd_ecc;  // a line-buffer line read from the array with a double-bit error
   input wire [CL2_RSP_OP_W-1:0] pipe_p4_rsp_opcode;
   input wire [CL2_TXN_W-1:0] pipe_p4_rsp_txn;
   input wire [CL2_CTAG_W-1:0] pipe_p4_rsp_ctag;
@@ -125,6 +132,7 @@ module cl2_bank_rsp #(
   input wire [CL2_TXN_W-1:0] mshr_fwd_txn;
   input wire [CL2_TRACKER_W-1:0] mshr_fwd_tracker;
   input wire mshr_fwd_crit;
+  input wire [CL2_RSP_OP_W-1:0] mshr_fwd_opcode;
 
   // DATA SOURCES
   input wire dat_rd_valid;
@@ -169,7 +177,7 @@ module cl2_bank_rsp #(
   // DATA PORT SCHEDULE
   // Bit k is set when the data port is taken k cycles from now. P4 reads
   // take cycles 4 and 5, early reads decided at P2 take 5 and 6, fills 1
-  // and 2.
+  // and 2, and snoop data forwards reserved at P3 take 2 and 3.
   reg [7:0] busy_q;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [7:0] busy_now;  // bit 0 is the current cycle and is not carried on
@@ -200,6 +208,10 @@ module cl2_bank_rsp #(
       busy_now[1] = 1'b1;
       busy_now[2] = 1'b1;
     end
+    if (mshr_sfwd_resv) begin
+      busy_now[2] = 1'b1;
+      busy_now[3] = 1'b1;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -212,6 +224,7 @@ module cl2_bank_rsp #(
 
   assign rsp_early_ok = !busy_q[5] && !busy_q[6];
   assign rsp_fwd_ok   = !busy_q[1] && !busy_q[2];
+  assign rsp_sfwd_ok  = !busy_q[2] && !busy_q[3];
   assign rsp_busy     = busy_q;
 
   // MESSAGES WAITING FOR THEIR DATA
@@ -225,6 +238,7 @@ module cl2_bank_rsp #(
   reg pend_lb_q[0:DEPTH-1];
   reg pend_lbsel_q[0:DEPTH-1];
   reg pend_err_q[0:DEPTH-1];
+  reg pend_ecc_q[0:DEPTH-1];
   reg [CL2_MSHR_W-1:0] pend_mshr_q[0:DEPTH-1];
   reg [CL2_LA_W-1:0] pend_line_q[0:DEPTH-1];
   integer p;
@@ -252,6 +266,7 @@ module cl2_bank_rsp #(
       pend_lb_q[p]     <= pend_lb_q[p+1];
       pend_lbsel_q[p]  <= pend_lbsel_q[p+1];
       pend_err_q[p]    <= pend_err_q[p+1];
+      pend_ecc_q[p]    <= pend_ecc_q[p+1];
       pend_mshr_q[p]   <= pend_mshr_q[p+1];
       pend_line_q[p]   <= pend_line_q[p+1];
     end
@@ -264,6 +279,7 @@ module cl2_bank_rsp #(
       pend_lb_q[ins_pos]     <= pipe_p4_rspd_lb;
       pend_lbsel_q[ins_pos]  <= pipe_p4_rspd_lbsel;
       pend_err_q[ins_pos]    <= pipe_p4_rspd_err;
+      pend_ecc_q[ins_pos]    <= pipe_p4_rspd_ecc;
       pend_mshr_q[ins_pos]   <= pipe_p4_mshr;
       pend_line_q[ins_pos]   <= pipe_p4_line;
     end
@@ -285,7 +301,7 @@ module cl2_bank_rsp #(
       dat_rd_line[CL2_BEAT_W-1:0];
   wire [CL2_BEAT_W-1:0] arr_other = pend_crit_q[0] ? dat_rd_line[CL2_BEAT_W-1:0] :
       dat_rd_line[CL2_LINE_W-1:CL2_BEAT_W];
-  wire arr_uncorr = !pend_lb_q[0] && dat_rd_uncorrectable;
+  wire arr_uncorr = pend_lb_q[0] ? pend_ecc_q[0] : dat_rd_uncorrectable;
   wire [CL2_STATUS_W-1:0] beat0_status = pend_err_q[0] ? CL2_STATUS_BUS_ERR :
       arr_uncorr ? CL2_STATUS_ECC_ERR : CL2_STATUS_OKAY;
 
@@ -330,7 +346,7 @@ module cl2_bank_rsp #(
       b1_lb_q     <= 1'b0;
       b1_lbsel_q  <= 1'b0;
       b1_dest_q   <= mshr_fwd_dest;
-      b1_opcode_q <= CL2_RSP_DATA_UNIQUE;
+      b1_opcode_q <= mshr_fwd_opcode;
       b1_status_q <= CL2_STATUS_OKAY;
       b1_txn_q    <= mshr_fwd_txn;
       b1_ctag_q   <= {cfg_bank_id, mshr_fwd_tracker};
@@ -350,7 +366,7 @@ module cl2_bank_rsp #(
   assign bank_rspd_dest = beat0 ? pend_dest_q[0] : b1_v_q ? b1_dest_q : mrg_amo_v ? mrg_amo_dest :
       mshr_fwd_dest;
   assign bank_rspd_opcode = beat0 ? pend_opcode_q[0] : b1_v_q ? b1_opcode_q :
-      mrg_amo_v ? CL2_RSP_AMO_RESULT : CL2_RSP_DATA_UNIQUE;
+      mrg_amo_v ? CL2_RSP_AMO_RESULT : mshr_fwd_opcode;
   assign bank_rspd_status = beat0 ? beat0_status : b1_v_q ? b1_status_q :
       mrg_amo_v ? mrg_amo_status : CL2_STATUS_OKAY;
   assign bank_rspd_txn = beat0 ? pend_txn_q[0] : b1_v_q ? b1_txn_q : mrg_amo_v ? mrg_amo_txn :

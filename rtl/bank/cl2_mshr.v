@@ -32,6 +32,7 @@ module cl2_mshr #(
     mshr_rd_dir,
     mshr_rd_vsrc,
     mshr_rd_victim,
+    mshr_rd_lbhit,
     mshr_rd_nowrite,
     mshr_rd_mnt,
     mshr_rd_mop,
@@ -77,6 +78,7 @@ module cl2_mshr #(
     pipe_p4_core,
     pipe_p4_join,
     pipe_p4_join_mshr,
+    pipe_p4_lbhit,
     pipe_p4_rmw,
     pipe_p4_relink,
     pipe_p4_line,
@@ -112,6 +114,7 @@ module cl2_mshr #(
     mshr_fill_err,
     mshr_fill_err_line,
     rsp_fwd_ok,
+    rsp_sfwd_ok,
     arb_fwd_slot_ok,
     mshr_fwd_query_dest,
     mshr_src_flat,
@@ -124,7 +127,17 @@ module cl2_mshr #(
     mshr_fwd_txn,
     mshr_fwd_tracker,
     mshr_fwd_crit,
-    mshr_fwd_line
+    mshr_fwd_line,
+    mshr_fwd_opcode,
+    pipe_p3_sfwd_idx,
+    mshr_sfwd_opcode,
+    mshr_sfwd_ok,
+    pipe_p3_sfwd,
+    mshr_sfwd_resv,
+    pipe_p4_sfwd_idx,
+    pipe_p4_sfwd,
+    pipe_p4_sfwd_opcode,
+    pipe_p4_sfwd_data
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
@@ -168,6 +181,7 @@ module cl2_mshr #(
   output wire [CL2_DIR_W-1:0] mshr_rd_dir;
   output wire mshr_rd_vsrc;
   output wire [CL2_VICTIM_W-1:0] mshr_rd_victim;
+  output wire mshr_rd_lbhit;
   output wire mshr_rd_nowrite;  // a merge result that writes no data
   output wire [CL2_MSHRS-1:0] mshr_amo;
   output wire mshr_rd_mnt;
@@ -219,6 +233,7 @@ module cl2_mshr #(
   input wire [CL2_CORE_W-1:0] pipe_p4_core;
   input wire pipe_p4_join;
   input wire [CL2_MSHR_W-1:0] pipe_p4_join_mshr;
+  input wire pipe_p4_lbhit;  // a snooping hit whose line goes into line buffer B
   input wire pipe_p4_rmw;  // the line went into the merge path
   input wire pipe_p4_relink;  // a by-way operation found its line
   input wire [CL2_LA_W-1:0] pipe_p4_line;
@@ -264,6 +279,7 @@ module cl2_mshr #(
 
   // FILL FORWARDING
   input wire rsp_fwd_ok;
+  input wire rsp_sfwd_ok;  // the data port is free two and three cycles on
   input wire arb_fwd_slot_ok;
   output wire [CL2_SRC_W-1:0] mshr_fwd_query_dest;
   output wire [CL2_MSHRS*CL2_SRC_W-1:0] mshr_src_flat;
@@ -277,6 +293,21 @@ module cl2_mshr #(
   output wire [CL2_TRACKER_W-1:0] mshr_fwd_tracker;
   output wire mshr_fwd_crit;
   output wire [CL2_LA_W-1:0] mshr_fwd_line;
+  output wire [CL2_RSP_OP_W-1:0] mshr_fwd_opcode;
+
+  // SNOOP DATA FORWARDING
+  // A snoop response that completes a snooping hit's snoops reserves the
+  // forward path at P3, loads it with its data at P4 and sends in the two
+  // cycles after. The MSHR retires at that P4.
+  input wire [CL2_MSHR_W-1:0] pipe_p3_sfwd_idx;
+  output wire [CL2_REQ_OP_W-1:0] mshr_sfwd_opcode;
+  output wire mshr_sfwd_ok;
+  input wire pipe_p3_sfwd;
+  output wire mshr_sfwd_resv;
+  input wire [CL2_MSHR_W-1:0] pipe_p4_sfwd_idx;
+  input wire pipe_p4_sfwd;
+  input wire [CL2_RSP_OP_W-1:0] pipe_p4_sfwd_opcode;
+  input wire [CL2_LINE_W-1:0] pipe_p4_sfwd_data;
 
   // ENTRY STATE
   reg     [    CL2_MSHRS-1:0] valid_q;
@@ -300,6 +331,7 @@ module cl2_mshr #(
   reg     [    CL2_MSHRS-1:0] first_q;
   reg     [    CL2_MSHRS-1:0] wait_t_q;
   reg     [    CL2_MSHRS-1:0] vsrc_q;
+  reg     [    CL2_MSHRS-1:0] lbhit_q;
   reg     [    CL2_MSHRS-1:0] rmw_wait_q;  // line in the merge path
   reg     [    CL2_MSHRS-1:0] rmw_ready_q;  // merge result waits for its write slot
   reg     [    CL2_MSHRS-1:0] rmw_nowr_q;
@@ -360,6 +392,20 @@ module cl2_mshr #(
     end
   end
 
+  // REQUESTER KINDS
+  // A prefetch entry answers nobody, and neither it nor an I/O entry takes
+  // joined readers or forwards its fill.
+  reg [CL2_MSHRS-1:0] quiet;
+  reg [CL2_MSHRS-1:0] from_core;
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < CL2_MSHRS; k = k + 1) begin
+      quiet[k]     = (src_q[k] == CL2_SRC_PF);
+      from_core[k] = (src_q[k] < CL2_SRC_IO);
+    end
+  end
+
   // RETIREMENT
   wire p4_sent_evt = pipe_p4_mshr_v && pipe_p4_sent;
   wire p4_inst_evt = pipe_p4_mshr_v && pipe_p4_installed;
@@ -368,7 +414,7 @@ module cl2_mshr #(
       next_core[pipe_p4_mshr]);
   wire p4_last_send = (p4_join_left == {CL2_NCORE{1'b0}});
   wire retire = pipe_p4_mshr_v && (pipe_p4_retire ||
-      (p4_inst_evt && sent_q[pipe_p4_mshr]) ||
+      (p4_inst_evt && (sent_q[pipe_p4_mshr] || quiet[pipe_p4_mshr])) ||
       (p4_sent_evt && p4_last_send && installed_q[pipe_p4_mshr]));
   wire [CL2_MSHR_W-1:0] retire_idx = pipe_p4_mshr;
 
@@ -392,47 +438,82 @@ module cl2_mshr #(
   wire [CL2_SET_W-1:0] release_set = cl2_set_of(line_q[pipe_p4_mshr]);
 
   // FILL FORWARDING
+  // A fill is armed on its first beat and goes with the second. A snoop
+  // response reserves at its P3, is loaded with the whole line at its P4
+  // and goes in the next cycle. A fill that could arm takes the slot query,
+  // so a snoop response in that cycle completes through its MSHR instead.
   reg fwd_q;
+  reg fwd_snoop_q;
   reg [CL2_MSHR_W-1:0] fwd_mshr_q;
   reg [CL2_BEAT_W-1:0] fwd_data0_q;
+  reg [CL2_BEAT_W-1:0] fwd_data1_q;
+  reg [CL2_SRC_W-1:0] fwd_dest_q;
+  reg [CL2_TXN_W-1:0] fwd_txn_q;
+  reg [CL2_TRACKER_W-1:0] fwd_trk_q;
+  reg fwd_crit_q;
+  reg [CL2_LA_W-1:0] fwd_line_q;
+  reg [CL2_RSP_OP_W-1:0] fwd_opcode_q;
   // A fill with joined requesters is answered from the line buffer, and a
   // join in this cycle wins over the forward.
   wire r_entry_ok = valid_q[axm_r_mshr] && miss_q[axm_r_mshr] && pin_q[axm_r_mshr] &&
       !sent_q[axm_r_mshr] && !got0_q[axm_r_mshr] && !got1_q[axm_r_mshr] &&
-      !inpipe_q[axm_r_mshr] && (axm_r_half == crit_q[axm_r_mshr]) &&
+      !inpipe_q[axm_r_mshr] && (axm_r_half == crit_q[axm_r_mshr]) && from_core[axm_r_mshr] &&
       (opcode_q[axm_r_mshr] != CL2_REQ_AMO) &&
       (join_vec_q[axm_r_mshr*CL2_NCORE+:CL2_NCORE] == {CL2_NCORE{1'b0}});
   wire r_join_now = pipe_p4_join && (pipe_p4_join_mshr == axm_r_mshr);
-  wire fwd_arm = axm_r_valid && !axm_r_err && !axm_r_last && r_entry_ok && !r_join_now &&
-      rsp_fwd_ok && arb_fwd_slot_ok && !fwd_q;
-  wire fwd_go = fwd_q && axm_r_valid && (axm_r_mshr == fwd_mshr_q) && !axm_r_err;
+  wire fill_cand = axm_r_valid && !axm_r_err && !axm_r_last && r_entry_ok && !r_join_now && !fwd_q;
+  wire fwd_arm = fill_cand && rsp_fwd_ok && arb_fwd_slot_ok;
+  wire sfwd_ok = !fill_cand && !fwd_q && rsp_sfwd_ok && arb_fwd_slot_ok;
+  wire fwd_go = fwd_q && (fwd_snoop_q || (axm_r_valid && (axm_r_mshr == fwd_mshr_q) && !axm_r_err));
+  wire [CL2_MSHR_W-1:0] arm_mshr = pipe_p4_sfwd ? pipe_p4_sfwd_idx : axm_r_mshr;
+  wire sfwd_crit = crit_q[pipe_p4_sfwd_idx];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_q <= 1'b0;
+      fwd_q       <= 1'b0;
+      fwd_snoop_q <= 1'b0;
     end else begin
-      fwd_q <= fwd_arm;
+      fwd_q       <= fwd_arm || pipe_p4_sfwd;
+      fwd_snoop_q <= pipe_p4_sfwd;
     end
   end
 
   always @(posedge clk) begin
-    if (fwd_arm) begin
-      fwd_mshr_q  <= axm_r_mshr;
-      fwd_data0_q <= axm_r_data;
+    if (fwd_arm || pipe_p4_sfwd) begin
+      fwd_mshr_q <= arm_mshr;
+      fwd_dest_q <= src_q[arm_mshr];
+      fwd_txn_q  <= txn_q[arm_mshr];
+      fwd_trk_q  <= trk_q[arm_mshr];
+      fwd_crit_q <= crit_q[arm_mshr];
+      fwd_line_q <= line_q[arm_mshr];
+    end
+    if (pipe_p4_sfwd) begin
+      fwd_data0_q  <= sfwd_crit ? pipe_p4_sfwd_data[CL2_LINE_W-1:CL2_BEAT_W] :
+          pipe_p4_sfwd_data[CL2_BEAT_W-1:0];
+      fwd_data1_q  <= sfwd_crit ? pipe_p4_sfwd_data[CL2_BEAT_W-1:0] :
+          pipe_p4_sfwd_data[CL2_LINE_W-1:CL2_BEAT_W];
+      fwd_opcode_q <= pipe_p4_sfwd_opcode;
+    end else if (fwd_arm) begin
+      fwd_data0_q  <= axm_r_data;
+      fwd_opcode_q <= CL2_RSP_DATA_UNIQUE;
     end
   end
 
   assign mshr_fwd_resv       = fwd_arm;
-  assign mshr_fwd_query_dest = src_q[axm_r_mshr];
+  assign mshr_sfwd_resv      = pipe_p3_sfwd;
+  assign mshr_fwd_query_dest = fill_cand ? src_q[axm_r_mshr] : src_q[pipe_p3_sfwd_idx];
   assign mshr_fwd_cancel     = fwd_q && !fwd_go;
   assign mshr_fwd_go         = fwd_go;
   assign mshr_fwd_data0      = fwd_data0_q;
-  assign mshr_fwd_data1      = axm_r_data;
-  assign mshr_fwd_dest       = src_q[fwd_mshr_q];
-  assign mshr_fwd_txn        = txn_q[fwd_mshr_q];
-  assign mshr_fwd_tracker    = trk_q[fwd_mshr_q];
-  assign mshr_fwd_crit       = crit_q[fwd_mshr_q];
-  assign mshr_fwd_line       = line_q[fwd_mshr_q];
+  assign mshr_fwd_data1      = fwd_snoop_q ? fwd_data1_q : axm_r_data;
+  assign mshr_fwd_dest       = fwd_dest_q;
+  assign mshr_fwd_txn        = fwd_txn_q;
+  assign mshr_fwd_tracker    = fwd_trk_q;
+  assign mshr_fwd_crit       = fwd_crit_q;
+  assign mshr_fwd_line       = fwd_line_q;
+  assign mshr_fwd_opcode     = fwd_opcode_q;
+  assign mshr_sfwd_ok        = sfwd_ok;
+  assign mshr_sfwd_opcode    = opcode_q[pipe_p3_sfwd_idx];
 
   // AXI READ REGISTER
   reg                   ar_v_q;
@@ -500,6 +581,7 @@ module cl2_mshr #(
   reg [CL2_MSHRS-1:0] valid_d, inpipe_d, linked_d, tail_d, wait_m_d, wait_v_d, wait_w_d;
   reg [CL2_MSHRS-1:0] replay_d, miss_d, pin_d, ar_need_d, ar_done_d, got0_d, got1_d;
   reg [CL2_MSHRS-1:0] ferr_d, lbsel_d, installed_d, sent_d, first_d, wait_t_d, vsrc_d;
+  reg [CL2_MSHRS-1:0] lbhit_d;
   reg [CL2_MSHRS-1:0] rmw_wait_d, rmw_ready_d, rmw_nowr_d;
   reg [CL2_MSHRS*CL2_NCORE-1:0] join_vec_d;
   reg [CL2_DIR_W-1:0] merged_dir;
@@ -527,6 +609,7 @@ module cl2_mshr #(
     first_d     = first_q;
     wait_t_d    = wait_t_q;
     vsrc_d      = vsrc_q;
+    lbhit_d     = lbhit_q;
     rmw_wait_d  = rmw_wait_q;
     rmw_ready_d = rmw_ready_q;
     rmw_nowr_d  = rmw_nowr_q;
@@ -580,7 +663,7 @@ module cl2_mshr #(
         ferr_d[axm_r_mshr] = 1'b1;
       end
     end
-    if (fwd_go) begin
+    if (fwd_go && !fwd_snoop_q) begin
       sent_d[fwd_mshr_q]  = 1'b1;
       first_d[fwd_mshr_q] = 1'b1;
     end
@@ -667,6 +750,11 @@ module cl2_mshr #(
       if (pipe_p4_installed) begin
         installed_d[pipe_p4_mshr] = 1'b1;
       end
+      // the line of a snooping hit is read into line buffer B
+      if (pipe_p4_lbhit) begin
+        lbsel_d[pipe_p4_mshr] = 1'b1;
+        lbhit_d[pipe_p4_mshr] = 1'b1;
+      end
       // installed from a victim entry, or the fill of an AMO, answered by a
       // replay that hits
       if (pipe_p4_installed && !rmw_ready_q[pipe_p4_mshr] && (vsrc_q[pipe_p4_mshr] ||
@@ -712,6 +800,7 @@ module cl2_mshr #(
       first_d[retire_idx]     = 1'b0;
       wait_t_d[retire_idx]    = 1'b0;
       vsrc_d[retire_idx]      = 1'b0;
+      lbhit_d[retire_idx]     = 1'b0;
       rmw_wait_d[retire_idx]  = 1'b0;
       rmw_ready_d[retire_idx] = 1'b0;
       rmw_nowr_d[retire_idx]  = 1'b0;
@@ -740,6 +829,7 @@ module cl2_mshr #(
       first_d[pipe_p0_alloc_mshr]     = 1'b0;
       wait_t_d[pipe_p0_alloc_mshr]    = 1'b0;
       vsrc_d[pipe_p0_alloc_mshr]      = 1'b0;
+      lbhit_d[pipe_p0_alloc_mshr]     = 1'b0;
       rmw_wait_d[pipe_p0_alloc_mshr]  = 1'b0;
       rmw_ready_d[pipe_p0_alloc_mshr] = 1'b0;
       rmw_nowr_d[pipe_p0_alloc_mshr]  = 1'b0;
@@ -769,6 +859,7 @@ module cl2_mshr #(
       first_q     <= {CL2_MSHRS{1'b0}};
       wait_t_q    <= {CL2_MSHRS{1'b0}};
       vsrc_q      <= {CL2_MSHRS{1'b0}};
+      lbhit_q     <= {CL2_MSHRS{1'b0}};
       rmw_wait_q  <= {CL2_MSHRS{1'b0}};
       rmw_ready_q <= {CL2_MSHRS{1'b0}};
       rmw_nowr_q  <= {CL2_MSHRS{1'b0}};
@@ -795,6 +886,7 @@ module cl2_mshr #(
       first_q     <= first_d;
       wait_t_q    <= wait_t_d;
       vsrc_q      <= vsrc_d;
+      lbhit_q     <= lbhit_d;
       rmw_wait_q  <= rmw_wait_d;
       rmw_ready_q <= rmw_ready_d;
       rmw_nowr_q  <= rmw_nowr_d;
@@ -881,6 +973,7 @@ module cl2_mshr #(
     for (i = 0; i < CL2_MSHRS; i = i + 1) begin
       join_ok[i] = valid_q[i] && miss_q[i] && pin_q[i] && !first_q[i] && !installed_q[i] &&
           !inpipe_q[i] && !ferr_q[i] && !vsrc_q[i] && (opcode_q[i] == CL2_REQ_READ_SHARED) &&
+          from_core[i] &&
           !(fwd_q && (fwd_mshr_q == i[CL2_MSHR_W-1:0])) &&
           !join_vec_q[{i[CL2_MSHR_W-1:0], pipe_p4_core}] &&
           (src_q[i] != {{(CL2_SRC_W - CL2_CORE_W) {1'b0}}, pipe_p4_core});
@@ -907,6 +1000,7 @@ module cl2_mshr #(
   assign mshr_rd_vsrc     = vsrc_q[arb_pick_mshr] && !rmw_ready_q[arb_pick_mshr];
   assign mshr_rd_nowrite  = rmw_ready_q[arb_pick_mshr] && rmw_nowr_q[arb_pick_mshr];
   assign mshr_rd_victim   = wait_vi_q[arb_pick_mshr];
+  assign mshr_rd_lbhit    = lbhit_q[arb_pick_mshr];
 
   // WORK OFFERED
   reg [CL2_MSHRS-1:0] amo_vec;
@@ -935,9 +1029,14 @@ module cl2_mshr #(
 
   wire [CL2_MSHRS-1:0] idle = valid_q & ~inpipe_q;
 
-  assign mshr_want_replay = idle & replay_q;
-  assign mshr_want_send = idle & ~replay_q & miss_q & fill_done & ~sent_q & ~vsrc_q &
-      (pin_q | installed_q) & ~(amo_vec & ~ferr_q);
+  // A snooping hit whose line is in the line buffer completes as a send, so
+  // the arbiter keeps installs off that line buffer's read port. A prefetch
+  // retires at its install, or with a silent send after a failed fill that
+  // had no way.
+  assign mshr_want_replay = idle & replay_q & ~lbhit_q;
+  assign mshr_want_send = (idle & replay_q & lbhit_q) |
+      (idle & ~replay_q & miss_q & fill_done & ~sent_q & ~vsrc_q & (pin_q | installed_q) &
+      ~(quiet & pin_q) & ~(amo_vec & ~ferr_q));
   assign mshr_want_install = (idle & ~replay_q & miss_q & fill_done & pin_q & ~installed_q) |
       (idle & rmw_ready_q);
   assign mshr_lbsel = lbsel_q;

@@ -127,13 +127,17 @@ module cl2_top #(
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, each unit uses a few
+  /* verilator lint_off UNUSEDSIGNAL */  // the geometry functions each use one field
   `include "cl2_defs.vh"
+  `include "cl2_geom.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
   // CONSTANTS
   localparam integer N = CL2_NCORE;
   localparam integer P = 2;  // AXI master ports
   localparam integer NSRC = CL2_NSRC;
+  localparam integer NREQ = N + 1;  // cores and the I/O port, granted and answered by source
   localparam integer POOL = CL2_REQ_CREDITS;
   localparam integer POOL_W = 2;
   localparam integer PORT_BANKS = (BANKS == 4) ? 2 : 1;
@@ -149,6 +153,10 @@ module cl2_top #(
   localparam integer STRB_W = CL2_BEAT_W / 8;
   localparam integer ID_W = CL2_AXI_ID_W;
   localparam integer BEAT_W = CL2_BEAT_W;
+  localparam integer ERR_PORTS = 3;  // error ports per bank
+  localparam integer PF_DEGREE_W = 3;
+  localparam integer PF_DISTANCE_W = 4;
+  localparam integer USED_W = CL2_MSHR_W + 1;  // MSHR count and threshold
 
   // CLOCK, RESET, INTERRUPT
   input wire clk;
@@ -291,6 +299,11 @@ module cl2_top #(
   wire ctl_init_done;
   wire [MASK_W-1:0] ctl_part_mask;
   wire ctl_mask_write;
+  wire [CL2_SCRUB_INTERVAL_W-1:0] ctl_scrub_interval;
+  wire [N-1:0] ctl_pf_enable;
+  wire [N*PF_DEGREE_W-1:0] ctl_pf_degree;
+  wire [N*PF_DISTANCE_W-1:0] ctl_pf_distance;
+  wire [USED_W-1:0] ctl_pf_threshold;
 
   // ADAPTERS TO CROSSBAR
   wire [N*BANKS-1:0] adp_req_valid;
@@ -302,9 +315,9 @@ module cl2_top #(
   wire [N*BANKS*CL2_AMO_OP_W-1:0] adp_req_amo_op;
   wire [N*BANKS-1:0] adp_req_amo_size;
   wire [N*BANKS*CL2_AMO_W-1:0] adp_req_amo_data;
-  wire [N*BANKS-1:0] xbar_req_grant;
-  wire [N*BANKS-1:0] xbar_rspd_valid;
-  wire [N*BANKS-1:0] xbar_rspc_valid;
+  wire [NREQ*BANKS-1:0] xbar_req_grant;
+  wire [NREQ*BANKS-1:0] xbar_rspd_valid;
+  wire [NREQ*BANKS-1:0] xbar_rspc_valid;
   wire [N*BANKS-1:0] adp_rsp_free;
   wire [N*BANKS-1:0] xbar_snp_valid;
   wire [N*BANKS-1:0] adp_snp_ready;
@@ -320,17 +333,33 @@ module cl2_top #(
   wire [N-1:0] adp_ack_valid;
   wire [N*CL2_CTAG_W-1:0] adp_ack_ctag;
 
+  // I/O PORT AND PREFETCHER TO CROSSBAR
+  wire [BANKS-1:0] iop_req_valid;
+  wire [BANKS*CL2_BOP_W-1:0] iop_req_opcode;
+  wire [BANKS*CL2_PA_W-1:0] iop_req_addr;
+  wire [BANKS*CL2_TXN_W-1:0] iop_req_txn;
+  wire [BANKS*CL2_LINE_W-1:0] iop_req_wdata;
+  wire [BANKS*CL2_STRB_W-1:0] iop_req_wstrb;
+  wire [BANKS-1:0] iop_rsp_free;
+  wire [BANKS-1:0] pf_req_valid;
+  wire [BANKS*CL2_BOP_W-1:0] pf_req_opcode;
+  wire [BANKS*CL2_PA_W-1:0] pf_req_addr;
+  wire [BANKS*CL2_CORE_W-1:0] pf_req_core;
+  wire [BANKS-1:0] xbar_pf_grant;
+
   // CROSSBAR TO BANKS
   wire [BANKS-1:0] bank_req_open;
   wire [BANKS*NSRC-1:0] bank_src_ok;
   wire [BANKS-1:0] xbar_req_valid;
   wire [BANKS*CL2_SRC_W-1:0] xbar_req_src;
-  wire [BANKS*CL2_REQ_OP_W-1:0] xbar_req_opcode;
+  wire [BANKS*CL2_BOP_W-1:0] xbar_req_bop;  // CL2_BOP_* per bank
   wire [BANKS*CL2_PA_W-1:0] xbar_req_addr;
   wire [BANKS*CL2_TXN_W-1:0] xbar_req_txn;
   wire [BANKS*CL2_AMO_OP_W-1:0] xbar_req_amo_op;
   wire [BANKS-1:0] xbar_req_amo_size;
   wire [BANKS*CL2_AMO_W-1:0] xbar_req_amo_data;
+  wire [BANKS*CL2_LINE_W-1:0] xbar_req_wdata;
+  wire [BANKS*CL2_STRB_W-1:0] xbar_req_wstrb;
   wire [BANKS-1:0] bank_rspd_valid;
   wire [BANKS*CL2_SRC_W-1:0] bank_rspd_dest;
   wire [BANKS*CL2_RSP_OP_W-1:0] bank_rspd_opcode;
@@ -390,10 +419,33 @@ module cl2_top #(
 
   // BANKS TO REGISTERS
   wire [BANKS-1:0] bank_init_done;
-  wire [BANKS-1:0] bank_err_valid;
-  wire [BANKS*CL2_ERR_TYPE_W-1:0] bank_err_type;
-  wire [BANKS*CL2_LA_W-1:0] bank_err_line;
-  wire [BANKS*CL2_SYNDROME_W-1:0] bank_err_syndrome;
+  wire [BANKS*ERR_PORTS-1:0] err_port_valid;
+  wire [BANKS*ERR_PORTS*CL2_ERR_TYPE_W-1:0] err_port_type;
+  wire [BANKS*ERR_PORTS*CL2_LA_W-1:0] err_port_line;
+  wire [BANKS*ERR_PORTS*CL2_SYNDROME_W-1:0] err_port_syndrome;
+  wire [BANKS-1:0] bank_scrub_pass;
+  wire [BANKS*CL2_PEV_N-1:0] bank_perf_event;
+
+  // BANKS TO PREFETCHER
+  wire [BANKS-1:0] bank_miss_valid;
+  wire [BANKS*CL2_CORE_W-1:0] bank_miss_core;
+  wire [BANKS*CL2_LA_W-1:0] bank_miss_line;
+  wire [BANKS*USED_W-1:0] bank_mshr_used;
+
+  // MAINTENANCE PORTS
+  wire [BANKS-1:0] mnt_req_valid;
+  wire [BANKS*CL2_MOP_W-1:0] mnt_req_op;
+  wire [BANKS*CL2_LA_W-1:0] mnt_req_line;
+  wire [BANKS*CL2_SET_W-1:0] mnt_req_set;
+  wire [BANKS*CL2_WAY_W-1:0] mnt_req_way;
+  wire [BANKS-1:0] bank_mnt_take;
+  wire [BANKS-1:0] bank_mnt_done;
+  wire [BANKS*CL2_STATUS_W-1:0] bank_mnt_status;
+
+  // COUNTED EVENTS
+  reg [N-1:0] top_req_event;
+  reg [P-1:0] top_ar_event;
+  reg [P-1:0] top_aw_event;
 
   genvar gc;
   genvar gb;
@@ -510,17 +562,30 @@ module cl2_top #(
       .adp_req_amo_op   (adp_req_amo_op),
       .adp_req_amo_size (adp_req_amo_size),
       .adp_req_amo_data (adp_req_amo_data),
+      .iop_req_valid    (iop_req_valid),
+      .iop_req_opcode   (iop_req_opcode),
+      .iop_req_addr     (iop_req_addr),
+      .iop_req_txn      (iop_req_txn),
+      .iop_req_wdata    (iop_req_wdata),
+      .iop_req_wstrb    (iop_req_wstrb),
       .xbar_req_grant   (xbar_req_grant),
+      .pf_req_valid     (pf_req_valid),
+      .pf_req_opcode    (pf_req_opcode),
+      .pf_req_addr      (pf_req_addr),
+      .pf_req_core      (pf_req_core),
+      .xbar_pf_grant    (xbar_pf_grant),
       .bank_req_open    (bank_req_open),
       .bank_src_ok      (bank_src_ok),
       .xbar_req_valid   (xbar_req_valid),
       .xbar_req_src     (xbar_req_src),
-      .xbar_req_opcode  (xbar_req_opcode),
+      .xbar_req_opcode  (xbar_req_bop),
       .xbar_req_addr    (xbar_req_addr),
       .xbar_req_txn     (xbar_req_txn),
       .xbar_req_amo_op  (xbar_req_amo_op),
       .xbar_req_amo_size(xbar_req_amo_size),
       .xbar_req_amo_data(xbar_req_amo_data),
+      .xbar_req_wdata   (xbar_req_wdata),
+      .xbar_req_wstrb   (xbar_req_wstrb),
       .bank_rspd_valid  (bank_rspd_valid),
       .bank_rspd_dest   (bank_rspd_dest),
       .xbar_rspd_valid  (xbar_rspd_valid),
@@ -528,6 +593,7 @@ module cl2_top #(
       .bank_rspc_dest   (bank_rspc_dest),
       .xbar_rspc_valid  (xbar_rspc_valid),
       .adp_rsp_free     (adp_rsp_free),
+      .iop_rsp_free     (iop_rsp_free),
       .xbar_rsp_free    (xbar_rsp_free),
       .bank_snp_valid   (bank_snp_valid),
       .bank_snp_core    (bank_snp_core),
@@ -563,34 +629,6 @@ module cl2_top #(
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_bank
       localparam [CL2_BANK_ID_W-1:0] BANK_NUMBER = gb;
 
-      // Bank outputs the register block does not take yet. The three error
-      // ports (data array, fill, protocol) are folded into the single port of
-      // the register block, fill errors first.
-      localparam integer ERR_PORTS = 3;
-      wire [ERR_PORTS-1:0] err_valid_ports;
-      wire [ERR_PORTS*CL2_ERR_TYPE_W-1:0] err_type_ports;
-      wire [ERR_PORTS*CL2_LA_W-1:0] err_line_ports;
-      wire [ERR_PORTS*CL2_SYNDROME_W-1:0] err_syndrome_ports;
-      wire [1:0] err_port = err_valid_ports[1] ? 2'd1 : err_valid_ports[0] ? 2'd0 : 2'd2;
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire bank_scrub_pass_unused;
-      wire [CL2_PEV_N-1:0] bank_perf_event_unused;
-      wire bank_mnt_take_unused;
-      wire bank_mnt_done_unused;
-      wire [CL2_STATUS_W-1:0] bank_mnt_status_unused;
-      wire bank_miss_valid_unused;
-      wire [CL2_CORE_W-1:0] bank_miss_core_unused;
-      wire [CL2_LA_W-1:0] bank_miss_line_unused;
-      wire [CL2_MSHR_W:0] bank_mshr_used_unused;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign bank_err_valid[gb] = |err_valid_ports;
-      assign bank_err_type[gb*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W] =
-          err_type_ports[err_port*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W];
-      assign bank_err_line[gb*CL2_LA_W+:CL2_LA_W] = err_line_ports[err_port*CL2_LA_W+:CL2_LA_W];
-      assign bank_err_syndrome[gb*CL2_SYNDROME_W+:CL2_SYNDROME_W] =
-          err_syndrome_ports[err_port*CL2_SYNDROME_W+:CL2_SYNDROME_W];
-
       cl2_bank #(
           .BANKS      (BANKS),
           .SETS       (SETS),
@@ -604,14 +642,14 @@ module cl2_top #(
           .bank_src_ok       (bank_src_ok[gb*NSRC+:NSRC]),
           .xbar_req_valid    (xbar_req_valid[gb]),
           .xbar_req_src      (xbar_req_src[gb*CL2_SRC_W+:CL2_SRC_W]),
-          .xbar_req_opcode   ({1'b0, xbar_req_opcode[gb*CL2_REQ_OP_W+:CL2_REQ_OP_W]}),
+          .xbar_req_opcode   (xbar_req_bop[gb*CL2_BOP_W+:CL2_BOP_W]),
           .xbar_req_addr     (xbar_req_addr[gb*CL2_PA_W+:CL2_PA_W]),
           .xbar_req_txn      (xbar_req_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
           .xbar_req_amo_op   (xbar_req_amo_op[gb*CL2_AMO_OP_W+:CL2_AMO_OP_W]),
           .xbar_req_amo_size (xbar_req_amo_size[gb]),
           .xbar_req_amo_data (xbar_req_amo_data[gb*CL2_AMO_W+:CL2_AMO_W]),
-          .xbar_req_wdata    ({CL2_LINE_W{1'b0}}),
-          .xbar_req_wstrb    ({CL2_STRB_W{1'b0}}),
+          .xbar_req_wdata    (xbar_req_wdata[gb*CL2_LINE_W+:CL2_LINE_W]),
+          .xbar_req_wstrb    (xbar_req_wstrb[gb*CL2_STRB_W+:CL2_STRB_W]),
           .bank_rspd_valid   (bank_rspd_valid[gb]),
           .bank_rspd_dest    (bank_rspd_dest[gb*CL2_SRC_W+:CL2_SRC_W]),
           .bank_rspd_opcode  (bank_rspd_opcode[gb*CL2_RSP_OP_W+:CL2_RSP_OP_W]),
@@ -665,26 +703,26 @@ module cl2_top #(
           .axm_w_ready       (axm_w_ready[gb]),
           .ctl_part_mask     (ctl_part_mask),
           .ctl_mask_write    (ctl_mask_write),
-          .ctl_scrub_interval(24'd0),
+          .ctl_scrub_interval(ctl_scrub_interval),
           .bank_init_done    (bank_init_done[gb]),
-          .bank_err_valid    (err_valid_ports),
-          .bank_err_type     (err_type_ports),
-          .bank_err_line     (err_line_ports),
-          .bank_err_syndrome (err_syndrome_ports),
-          .bank_scrub_pass   (bank_scrub_pass_unused),
-          .bank_perf_event   (bank_perf_event_unused),
-          .mnt_req_valid     (1'b0),
-          .mnt_req_op        ({CL2_MOP_W{1'b0}}),
-          .mnt_req_line      ({CL2_LA_W{1'b0}}),
-          .mnt_req_set       ({$clog2(SETS) {1'b0}}),
-          .mnt_req_way       ({CL2_WAY_W{1'b0}}),
-          .bank_mnt_take     (bank_mnt_take_unused),
-          .bank_mnt_done     (bank_mnt_done_unused),
-          .bank_mnt_status   (bank_mnt_status_unused),
-          .bank_miss_valid   (bank_miss_valid_unused),
-          .bank_miss_core    (bank_miss_core_unused),
-          .bank_miss_line    (bank_miss_line_unused),
-          .bank_mshr_used    (bank_mshr_used_unused)
+          .bank_err_valid    (err_port_valid[gb*ERR_PORTS+:ERR_PORTS]),
+          .bank_err_type     (err_port_type[gb*ERR_PORTS*CL2_ERR_TYPE_W+:ERR_PORTS*CL2_ERR_TYPE_W]),
+          .bank_err_line     (err_port_line[gb*ERR_PORTS*CL2_LA_W+:ERR_PORTS*CL2_LA_W]),
+          .bank_err_syndrome (err_port_syndrome[gb*ERR_PORTS*CL2_SYNDROME_W+:ERR_PORTS*CL2_SYNDROME_W]),
+          .bank_scrub_pass   (bank_scrub_pass[gb]),
+          .bank_perf_event   (bank_perf_event[gb*CL2_PEV_N+:CL2_PEV_N]),
+          .mnt_req_valid     (mnt_req_valid[gb]),
+          .mnt_req_op        (mnt_req_op[gb*CL2_MOP_W+:CL2_MOP_W]),
+          .mnt_req_line      (mnt_req_line[gb*CL2_LA_W+:CL2_LA_W]),
+          .mnt_req_set       (mnt_req_set[gb*CL2_SET_W+:CL2_SET_W]),
+          .mnt_req_way       (mnt_req_way[gb*CL2_WAY_W+:CL2_WAY_W]),
+          .bank_mnt_take     (bank_mnt_take[gb]),
+          .bank_mnt_done     (bank_mnt_done[gb]),
+          .bank_mnt_status   (bank_mnt_status[gb*CL2_STATUS_W+:CL2_STATUS_W]),
+          .bank_miss_valid   (bank_miss_valid[gb]),
+          .bank_miss_core    (bank_miss_core[gb*CL2_CORE_W+:CL2_CORE_W]),
+          .bank_miss_line    (bank_miss_line[gb*CL2_LA_W+:CL2_LA_W]),
+          .bank_mshr_used    (bank_mshr_used[gb*USED_W+:USED_W])
       );
     end
   endgenerate
@@ -797,6 +835,21 @@ module cl2_top #(
     end
   endgenerate
 
+  // COUNTED EVENTS
+  // Registered here, so the counters see pulses from flops. A core sends at
+  // most one request per cycle, each with a credit.
+  always @(posedge clk or negedge sys_rst_n) begin
+    if (!sys_rst_n) begin
+      top_req_event <= {N{1'b0}};
+      top_ar_event  <= {P{1'b0}};
+      top_aw_event  <= {P{1'b0}};
+    end else begin
+      top_req_event <= core_req_valid;
+      top_ar_event  <= mem_axi_arvalid & mem_axi_arready;
+      top_aw_event  <= mem_axi_awvalid & mem_axi_awready;
+    end
+  end
+
   // REGISTER BLOCK
   cl2_regs #(
       .BANKS       (BANKS),
@@ -807,74 +860,209 @@ module cl2_top #(
       .HAS_ECC     (HAS_ECC),
       .HAS_COUNTERS(HAS_COUNTERS)
   ) u_regs (
-      .clk              (clk),
-      .rst_n            (sys_rst_n),
-      .apb_psel         (apb_psel),
-      .apb_penable      (apb_penable),
-      .apb_pwrite       (apb_pwrite),
-      .apb_paddr        (apb_paddr),
-      .apb_pwdata       (apb_pwdata),
-      .apb_pstrb        (apb_pstrb),
-      .apb_pprot        (apb_pprot),
-      .apb_prdata       (apb_prdata),
-      .apb_pready       (apb_pready),
-      .apb_pslverr      (apb_pslverr),
-      .irq              (irq),
-      .ctl_part_mask    (ctl_part_mask),
-      .ctl_mask_write   (ctl_mask_write),
-      .ctl_init_done    (ctl_init_done),
-      .bank_init_done   (bank_init_done),
-      .bank_err_valid   (bank_err_valid),
-      .bank_err_type    (bank_err_type),
-      .bank_err_line    (bank_err_line),
-      .bank_err_syndrome(bank_err_syndrome),
-      .axm_err_valid    (axm_err_valid),
-      .axm_err_line     (axm_err_line),
-      .axm_err_bank     (axm_err_bank)
+      .clk               (clk),
+      .rst_n             (sys_rst_n),
+      .apb_psel          (apb_psel),
+      .apb_penable       (apb_penable),
+      .apb_pwrite        (apb_pwrite),
+      .apb_paddr         (apb_paddr),
+      .apb_pwdata        (apb_pwdata),
+      .apb_pstrb         (apb_pstrb),
+      .apb_pprot         (apb_pprot),
+      .apb_prdata        (apb_prdata),
+      .apb_pready        (apb_pready),
+      .apb_pslverr       (apb_pslverr),
+      .irq               (irq),
+      .ctl_part_mask     (ctl_part_mask),
+      .ctl_mask_write    (ctl_mask_write),
+      .ctl_init_done     (ctl_init_done),
+      .ctl_scrub_interval(ctl_scrub_interval),
+      .ctl_pf_enable     (ctl_pf_enable),
+      .ctl_pf_degree     (ctl_pf_degree),
+      .ctl_pf_distance   (ctl_pf_distance),
+      .ctl_pf_threshold  (ctl_pf_threshold),
+      .bank_init_done    (bank_init_done),
+      .bank_err_valid    (err_port_valid),
+      .bank_err_type     (err_port_type),
+      .bank_err_line     (err_port_line),
+      .bank_err_syndrome (err_port_syndrome),
+      .axm_err_valid     (axm_err_valid),
+      .axm_err_line      (axm_err_line),
+      .axm_err_bank      (axm_err_bank),
+      .bank_scrub_pass   (bank_scrub_pass),
+      .bank_perf_event   (bank_perf_event),
+      .adp_req_event     (top_req_event),
+      .axm_ar_event      (top_ar_event),
+      .axm_aw_event      (top_aw_event),
+      .mnt_req_valid     (mnt_req_valid),
+      .mnt_req_op        (mnt_req_op),
+      .mnt_req_line      (mnt_req_line),
+      .mnt_req_set       (mnt_req_set),
+      .mnt_req_way       (mnt_req_way),
+      .bank_mnt_take     (bank_mnt_take),
+      .bank_mnt_done     (bank_mnt_done),
+      .bank_mnt_status   (bank_mnt_status)
   );
 
   // I/O PORT
-  // The I/O-coherent port is not built in this release. Its slave pins
-  // answer every burst with DECERR whatever HAS_IO says.
-  cl2_io_decerr u_io_decerr (
-      .clk           (clk),
-      .rst_n         (sys_rst_n),
-      .ctl_init_done (ctl_init_done),
-      .io_axi_awvalid(io_axi_awvalid),
-      .io_axi_awready(io_axi_awready),
-      .io_axi_awid   (io_axi_awid),
-      .io_axi_awaddr (io_axi_awaddr),
-      .io_axi_awlen  (io_axi_awlen),
-      .io_axi_awsize (io_axi_awsize),
-      .io_axi_awburst(io_axi_awburst),
-      .io_axi_awlock (io_axi_awlock),
-      .io_axi_awcache(io_axi_awcache),
-      .io_axi_awprot (io_axi_awprot),
-      .io_axi_wvalid (io_axi_wvalid),
-      .io_axi_wready (io_axi_wready),
-      .io_axi_wdata  (io_axi_wdata),
-      .io_axi_wstrb  (io_axi_wstrb),
-      .io_axi_wlast  (io_axi_wlast),
-      .io_axi_bvalid (io_axi_bvalid),
-      .io_axi_bready (io_axi_bready),
-      .io_axi_bid    (io_axi_bid),
-      .io_axi_bresp  (io_axi_bresp),
-      .io_axi_arvalid(io_axi_arvalid),
-      .io_axi_arready(io_axi_arready),
-      .io_axi_arid   (io_axi_arid),
-      .io_axi_araddr (io_axi_araddr),
-      .io_axi_arlen  (io_axi_arlen),
-      .io_axi_arsize (io_axi_arsize),
-      .io_axi_arburst(io_axi_arburst),
-      .io_axi_arlock (io_axi_arlock),
-      .io_axi_arcache(io_axi_arcache),
-      .io_axi_arprot (io_axi_arprot),
-      .io_axi_rvalid (io_axi_rvalid),
-      .io_axi_rready (io_axi_rready),
-      .io_axi_rid    (io_axi_rid),
-      .io_axi_rdata  (io_axi_rdata),
-      .io_axi_rresp  (io_axi_rresp),
-      .io_axi_rlast  (io_axi_rlast)
-  );
+  generate
+    if (HAS_IO != 0) begin : g_io
+      cl2_io_port #(
+          .BANKS(BANKS),
+          .SETS (SETS)
+      ) u_io_port (
+          .clk             (clk),
+          .rst_n           (sys_rst_n),
+          .ctl_init_done   (ctl_init_done),
+          .io_axi_awvalid  (io_axi_awvalid),
+          .io_axi_awready  (io_axi_awready),
+          .io_axi_awid     (io_axi_awid),
+          .io_axi_awaddr   (io_axi_awaddr),
+          .io_axi_awlen    (io_axi_awlen),
+          .io_axi_awsize   (io_axi_awsize),
+          .io_axi_awburst  (io_axi_awburst),
+          .io_axi_awlock   (io_axi_awlock),
+          .io_axi_awcache  (io_axi_awcache),
+          .io_axi_awprot   (io_axi_awprot),
+          .io_axi_wvalid   (io_axi_wvalid),
+          .io_axi_wready   (io_axi_wready),
+          .io_axi_wdata    (io_axi_wdata),
+          .io_axi_wstrb    (io_axi_wstrb),
+          .io_axi_wlast    (io_axi_wlast),
+          .io_axi_bvalid   (io_axi_bvalid),
+          .io_axi_bready   (io_axi_bready),
+          .io_axi_bid      (io_axi_bid),
+          .io_axi_bresp    (io_axi_bresp),
+          .io_axi_arvalid  (io_axi_arvalid),
+          .io_axi_arready  (io_axi_arready),
+          .io_axi_arid     (io_axi_arid),
+          .io_axi_araddr   (io_axi_araddr),
+          .io_axi_arlen    (io_axi_arlen),
+          .io_axi_arsize   (io_axi_arsize),
+          .io_axi_arburst  (io_axi_arburst),
+          .io_axi_arlock   (io_axi_arlock),
+          .io_axi_arcache  (io_axi_arcache),
+          .io_axi_arprot   (io_axi_arprot),
+          .io_axi_rvalid   (io_axi_rvalid),
+          .io_axi_rready   (io_axi_rready),
+          .io_axi_rid      (io_axi_rid),
+          .io_axi_rdata    (io_axi_rdata),
+          .io_axi_rresp    (io_axi_rresp),
+          .io_axi_rlast    (io_axi_rlast),
+          .iop_req_valid   (iop_req_valid),
+          .iop_req_opcode  (iop_req_opcode),
+          .iop_req_addr    (iop_req_addr),
+          .iop_req_txn     (iop_req_txn),
+          .iop_req_wdata   (iop_req_wdata),
+          .iop_req_wstrb   (iop_req_wstrb),
+          .xbar_req_grant  (xbar_req_grant[N*BANKS+:BANKS]),
+          .xbar_rspd_valid (xbar_rspd_valid[N*BANKS+:BANKS]),
+          .bank_rspd_opcode(bank_rspd_opcode),
+          .bank_rspd_status(bank_rspd_status),
+          .bank_rspd_txn   (bank_rspd_txn),
+          .bank_rspd_half  (bank_rspd_half),
+          .bank_rspd_last  (bank_rspd_last),
+          .bank_rspd_data  (bank_rspd_data),
+          .xbar_rspc_valid (xbar_rspc_valid[N*BANKS+:BANKS]),
+          .bank_rspc_opcode(bank_rspc_opcode),
+          .bank_rspc_status(bank_rspc_status),
+          .bank_rspc_txn   (bank_rspc_txn),
+          .iop_rsp_free    (iop_rsp_free)
+      );
+    end else begin : g_no_io
+      // The slave port answers every burst with DECERR and source 8 stays
+      // idle.
+      /* verilator lint_off UNUSEDSIGNAL */  // grants and responses of source 8 never come
+      wire idle_inputs = &{1'b0, xbar_req_grant[N*BANKS+:BANKS], xbar_rspd_valid[N*BANKS+:BANKS],
+          xbar_rspc_valid[N*BANKS+:BANKS]};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign iop_req_valid  = {BANKS{1'b0}};
+      assign iop_req_opcode = {(BANKS * CL2_BOP_W) {1'b0}};
+      assign iop_req_addr   = {(BANKS * CL2_PA_W) {1'b0}};
+      assign iop_req_txn    = {(BANKS * CL2_TXN_W) {1'b0}};
+      assign iop_req_wdata  = {(BANKS * CL2_LINE_W) {1'b0}};
+      assign iop_req_wstrb  = {(BANKS * CL2_STRB_W) {1'b0}};
+      assign iop_rsp_free   = {BANKS{1'b0}};
+
+      cl2_io_decerr u_io_decerr (
+          .clk           (clk),
+          .rst_n         (sys_rst_n),
+          .ctl_init_done (ctl_init_done),
+          .io_axi_awvalid(io_axi_awvalid),
+          .io_axi_awready(io_axi_awready),
+          .io_axi_awid   (io_axi_awid),
+          .io_axi_awaddr (io_axi_awaddr),
+          .io_axi_awlen  (io_axi_awlen),
+          .io_axi_awsize (io_axi_awsize),
+          .io_axi_awburst(io_axi_awburst),
+          .io_axi_awlock (io_axi_awlock),
+          .io_axi_awcache(io_axi_awcache),
+          .io_axi_awprot (io_axi_awprot),
+          .io_axi_wvalid (io_axi_wvalid),
+          .io_axi_wready (io_axi_wready),
+          .io_axi_wdata  (io_axi_wdata),
+          .io_axi_wstrb  (io_axi_wstrb),
+          .io_axi_wlast  (io_axi_wlast),
+          .io_axi_bvalid (io_axi_bvalid),
+          .io_axi_bready (io_axi_bready),
+          .io_axi_bid    (io_axi_bid),
+          .io_axi_bresp  (io_axi_bresp),
+          .io_axi_arvalid(io_axi_arvalid),
+          .io_axi_arready(io_axi_arready),
+          .io_axi_arid   (io_axi_arid),
+          .io_axi_araddr (io_axi_araddr),
+          .io_axi_arlen  (io_axi_arlen),
+          .io_axi_arsize (io_axi_arsize),
+          .io_axi_arburst(io_axi_arburst),
+          .io_axi_arlock (io_axi_arlock),
+          .io_axi_arcache(io_axi_arcache),
+          .io_axi_arprot (io_axi_arprot),
+          .io_axi_rvalid (io_axi_rvalid),
+          .io_axi_rready (io_axi_rready),
+          .io_axi_rid    (io_axi_rid),
+          .io_axi_rdata  (io_axi_rdata),
+          .io_axi_rresp  (io_axi_rresp),
+          .io_axi_rlast  (io_axi_rlast)
+      );
+    end
+  endgenerate
+
+  // PREFETCHER
+  generate
+    if (HAS_PREFETCH != 0) begin : g_prefetch
+      cl2_prefetch #(
+          .BANKS(BANKS),
+          .SETS (SETS)
+      ) u_prefetch (
+          .clk             (clk),
+          .rst_n           (sys_rst_n),
+          .ctl_init_done   (ctl_init_done),
+          .ctl_pf_enable   (ctl_pf_enable),
+          .ctl_pf_degree   (ctl_pf_degree),
+          .ctl_pf_distance (ctl_pf_distance),
+          .ctl_pf_threshold(ctl_pf_threshold),
+          .bank_miss_valid (bank_miss_valid),
+          .bank_miss_core  (bank_miss_core),
+          .bank_miss_line  (bank_miss_line),
+          .bank_mshr_used  (bank_mshr_used),
+          .pf_req_valid    (pf_req_valid),
+          .pf_req_opcode   (pf_req_opcode),
+          .pf_req_addr     (pf_req_addr),
+          .pf_req_core     (pf_req_core),
+          .xbar_pf_grant   (xbar_pf_grant)
+      );
+    end else begin : g_no_prefetch
+      /* verilator lint_off UNUSEDSIGNAL */  // the prefetcher's inputs have no sink
+      wire idle_inputs = &{1'b0, ctl_pf_enable, ctl_pf_degree, ctl_pf_distance, ctl_pf_threshold,
+          bank_miss_valid, bank_miss_core, bank_miss_line, bank_mshr_used, xbar_pf_grant};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign pf_req_valid  = {BANKS{1'b0}};
+      assign pf_req_opcode = {(BANKS * CL2_BOP_W) {1'b0}};
+      assign pf_req_addr   = {(BANKS * CL2_PA_W) {1'b0}};
+      assign pf_req_core   = {(BANKS * CL2_CORE_W) {1'b0}};
+    end
+  endgenerate
 
 endmodule

@@ -94,7 +94,7 @@ module tb_port;
   logic [BANKS*NSRC-1:0] bank_src_ok;
   wire [BANKS-1:0] xbar_req_valid;
   wire [BANKS*4-1:0] xbar_req_src;
-  wire [BANKS*2-1:0] xbar_req_opcode;
+  wire [BANKS*3-1:0] xbar_req_opcode;
   wire [BANKS*44-1:0] xbar_req_addr;
   wire [BANKS*6-1:0] xbar_req_txn;
   wire [BANKS*4-1:0] xbar_req_amo_op;
@@ -235,7 +235,18 @@ module tb_port;
       .adp_req_amo_op   (adp_req_amo_op),
       .adp_req_amo_size (adp_req_amo_size),
       .adp_req_amo_data (adp_req_amo_data),
+      .iop_req_valid    ('0),
+      .iop_req_opcode   ('0),
+      .iop_req_addr     ('0),
+      .iop_req_txn      ('0),
+      .iop_req_wdata    ('0),
+      .iop_req_wstrb    ('0),
       .xbar_req_grant   (xbar_req_grant),
+      .pf_req_valid     ('0),
+      .pf_req_opcode    ('0),
+      .pf_req_addr      ('0),
+      .pf_req_core      ('0),
+      .xbar_pf_grant    (),
       .bank_req_open    (bank_req_open),
       .bank_src_ok      (bank_src_ok),
       .xbar_req_valid   (xbar_req_valid),
@@ -246,6 +257,8 @@ module tb_port;
       .xbar_req_amo_op  (xbar_req_amo_op),
       .xbar_req_amo_size(xbar_req_amo_size),
       .xbar_req_amo_data(xbar_req_amo_data),
+      .xbar_req_wdata   (),
+      .xbar_req_wstrb   (),
       .bank_rspd_valid  (bank_rspd_valid),
       .bank_rspd_dest   (bank_rspd_dest),
       .xbar_rspd_valid  (xbar_rspd_valid),
@@ -253,6 +266,7 @@ module tb_port;
       .bank_rspc_dest   (bank_rspc_dest),
       .xbar_rspc_valid  (xbar_rspc_valid),
       .adp_rsp_free     (adp_rsp_free),
+      .iop_rsp_free     ('0),
       .xbar_rsp_free    (xbar_rsp_free),
       .bank_snp_valid   (bank_snp_valid),
       .bank_snp_core    (bank_snp_core),
@@ -365,6 +379,7 @@ module tb_port;
   int rsp_beats[N];
   int hit_latency_min;
   int hit_latency_max;
+  int hit_latency_count;
   int total_requests;
   int total_responses;
   int total_snoops;
@@ -435,6 +450,7 @@ module tb_port;
           latency = cycle - r.sent;
           if (latency < hit_latency_min) hit_latency_min = latency;
           if (latency > hit_latency_max) hit_latency_max = latency;
+          hit_latency_count++;
           if (latency < HIT_CYCLES)
             fail($sformatf("core %0d response after %0d cycles", c, latency));
           if (r.opcode == REQ_CU) begin
@@ -586,7 +602,7 @@ module tb_port;
       if (src >= N) fail("grant to a source that is not built");
       r = outstanding[src][txn];
       if (!txn_busy[src][txn] || r.line != xbar_req_addr[b*44+6+:38]
-          || r.opcode != xbar_req_opcode[b*2+:2])
+          || r.opcode != xbar_req_opcode[b*3+:2] || xbar_req_opcode[b*3+2])
         fail($sformatf("bank %0d got a request that core %0d did not send", b, src));
       if (r.bank != b) fail($sformatf("request for bank %0d reached bank %0d", r.bank, b));
       if (cycle - r.sent < P0_CYCLES) fail("request reached P0 too early");
@@ -862,6 +878,7 @@ module tb_port;
     passed = 0;
     hit_latency_min = 1 << 30;
     hit_latency_max = 0;
+    hit_latency_count = 0;
     core_ready = '0;
     req_valid = '0;
     srsp_valid = '0;
@@ -1033,10 +1050,12 @@ module tb_port;
     $display(
         "port: %0d requests, %0d responses, %0d snoops, %0d snoop responses and writebacks, %0d acks in %0d cycles",
         total_requests, total_responses, total_snoops, total_srsp, total_acks, cycles);
-    $display(
-        "port: directed hit %0d cycles to P0, %0d to the first beat; loaded first beat %0d..%0d cycles",
-        directed_p0 - directed_sent, directed_first - directed_sent, hit_latency_min,
-        hit_latency_max);
+    $display("port: directed hit %0d cycles to P0, %0d to the first beat",
+             directed_p0 - directed_sent, directed_first - directed_sent);
+    // Flood runs send no requests, so they have no loaded figure.
+    if (hit_latency_count > 0)
+      $display("port: loaded first beat %0d..%0d cycles over %0d responses", hit_latency_min,
+               hit_latency_max, hit_latency_count);
     if (flood == "srsp") begin
       int least;
       least = flood_messages;
