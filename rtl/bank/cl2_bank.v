@@ -403,6 +403,8 @@ module cl2_bank #(
   wire [CL2_MOP_W-1:0] mshr_rd_mop;
   wire [CL2_MSHRS-1:0] mshr_mnt;
   wire pipe_p4_relink;
+  wire pipe_p4_nolink;
+  wire mshr_rd_linked;
   wire pipe_p4_mnt_done;
   wire pipe_p4_evict;
 
@@ -553,6 +555,7 @@ module cl2_bank #(
       .mshr_rd_nowrite      (mshr_rd_nowrite),
       .mshr_rd_mnt          (mshr_rd_mnt),
       .mshr_rd_mop          (mshr_rd_mop),
+      .mshr_rd_linked       (mshr_rd_linked),
       .pipe_p0_mop          (pipe_p0_mop),
       .wb_rd_opcode         (wb_rd_opcode),
       .wb_rd_line           (wb_rd_line),
@@ -713,6 +716,7 @@ module cl2_bank #(
       .pipe_p4_amo_resv     (pipe_p4_amo_resv),
       .mrg_lbb_busy         (mrg_lbb_busy),
       .pipe_p4_relink       (pipe_p4_relink),
+      .pipe_p4_nolink       (pipe_p4_nolink),
       .pipe_p4_mnt_done     (pipe_p4_mnt_done),
       .pipe_p4_evict        (pipe_p4_evict)
   );
@@ -755,6 +759,7 @@ module cl2_bank #(
       .mshr_rd_nowrite      (mshr_rd_nowrite),
       .mshr_rd_mnt          (mshr_rd_mnt),
       .mshr_rd_mop          (mshr_rd_mop),
+      .mshr_rd_linked       (mshr_rd_linked),
       .mshr_amo             (mshr_amo),
       .mshr_mnt             (mshr_mnt),
       .mshr_want_replay     (mshr_want_replay),
@@ -800,6 +805,7 @@ module cl2_bank #(
       .pipe_p4_lbhit        (pipe_p4_lbhit),
       .pipe_p4_rmw          (pipe_p4_rmw),
       .pipe_p4_relink       (pipe_p4_relink),
+      .pipe_p4_nolink       (pipe_p4_nolink),
       .pipe_p4_line         (pipe_p4_line),
       .mrg_done_v           (mrg_done_v),
       .mrg_done_mshr        (mrg_done_mshr),

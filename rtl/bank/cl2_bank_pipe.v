@@ -52,6 +52,7 @@ module cl2_bank_pipe #(
     mshr_rd_nowrite,
     mshr_rd_mnt,
     mshr_rd_mop,
+    mshr_rd_linked,
     pipe_p0_mop,
     wb_rd_opcode,
     wb_rd_line,
@@ -212,6 +213,7 @@ module cl2_bank_pipe #(
     pipe_p4_amo_resv,
     mrg_lbb_busy,
     pipe_p4_relink,
+    pipe_p4_nolink,
     pipe_p4_mnt_done,
     pipe_p4_evict
 );
@@ -284,6 +286,7 @@ module cl2_bank_pipe #(
   input wire mshr_rd_nowrite;
   input wire mshr_rd_mnt;  // the entry holds a maintenance operation
   input wire [CL2_MOP_W-1:0] mshr_rd_mop;
+  input wire mshr_rd_linked;
   output wire [CL2_MOP_W-1:0] pipe_p0_mop;
   input wire [CL2_SRSP_OP_W-1:0] wb_rd_opcode;
   input wire [CL2_LA_W-1:0] wb_rd_line;
@@ -486,6 +489,7 @@ module cl2_bank_pipe #(
 
   // MAINTENANCE OUTCOMES
   output wire pipe_p4_relink;  // the MSHR takes the line found in its way
+  output wire pipe_p4_nolink;  // the MSHR stays out of the chains and starts again
   output wire pipe_p4_mnt_done;  // a maintenance operation other than a scrub finished
   output wire pipe_p4_evict;  // a miss chose a valid victim
 
@@ -538,8 +542,9 @@ module cl2_bank_pipe #(
   wire [CL2_MSHR_W-1:0] mshr_p0 = (is_new_p0 || take_p0) ? mshr_free_idx : arb_pick_mshr;
   wire way_op_p0 = (mnt_op == CL2_MOP_CLEAN_WAY) || (mnt_op == CL2_MOP_CLEAN_INV_WAY) ||
       (mnt_op == CL2_MOP_SCRUB_WAY);
-  wire [CL2_LA_W-1:0] mnt_line_p0 = way_op_p0 ? cl2_line_of(cfg_bank_id, mnt_set, NO_TAG) :
-      mnt_line;
+  wire [CL2_LA_W-1:0] mnt_line_p0 = way_op_p0 ? cl2_line_of(
+      cfg_bank_id, mnt_set, NO_TAG
+  ) : mnt_line;
   wire [CL2_LA_W-1:0] line_p0;
   wire crit_p0;
   wire [CL2_REQ_OP_W-1:0] opcode_p0;
@@ -605,7 +610,7 @@ module cl2_bank_pipe #(
   reg mntq_p1, mntq_p2, mntq_p3, mntq_p4;  // any operation of a maintenance MSHR
   reg [CL2_MOP_W-1:0] mop_p1, mop_p2, mop_p3, mop_p4;
   reg [CL2_WAY_W-1:0] mway_p1, mway_p2, mway_p3;
-  wire [  CL2_LA_W-1:0] cmp_line_p3;  // line_p3, or the line of a by-way operation's way
+  wire [CL2_LA_W-1:0] cmp_line_p3;  // line_p3, or the line of a by-way operation's way
 
   wire [CL2_SET_W-1:0] set_p1 = cl2_set_of(line_p1);
   wire [CL2_SET_W-1:0] set_p2 = cl2_set_of(line_p2);
@@ -659,7 +664,7 @@ module cl2_bank_pipe #(
 
   always @(posedge clk) begin
     req_p1    <= req_p0;
-    new_p1    <= is_new_p0 || take_p0;
+    new_p1    <= is_new_p0 || take_p0 || (mnt_p0 && !mshr_rd_linked);
     send_p1   <= send_p0;
     inst_p1   <= inst_p0;
     srsp_p1   <= srsp_p0;
@@ -1590,7 +1595,9 @@ module cl2_bank_pipe #(
   assign pipe_p4_rmw_kind    = mnt_p4 ? CL2_RMW_SCRUB : CL2_RMW_AMO;
 
   // MAINTENANCE
-  assign pipe_p4_relink      = mnt_p4 && first_way_p4;
+  // A by-way operation that gave way takes its first pass again, unlinked.
+  assign pipe_p4_relink      = mnt_p4 && first_way_p4 && !mnt_abort_p4;
+  assign pipe_p4_nolink      = mnt_p4 && mnt_abort_p4;
   assign pipe_p4_mnt_done    = mnt_done && (mop_p4 != CL2_MOP_SCRUB_WAY);
   assign pipe_p4_evict       = dec_evict;
   assign pipe_p4_amo_resv    = dec_rmw;

@@ -36,6 +36,7 @@ module cl2_mshr #(
     mshr_rd_nowrite,
     mshr_rd_mnt,
     mshr_rd_mop,
+    mshr_rd_linked,
     mshr_amo,
     mshr_mnt,
     mshr_want_replay,
@@ -81,6 +82,7 @@ module cl2_mshr #(
     pipe_p4_lbhit,
     pipe_p4_rmw,
     pipe_p4_relink,
+    pipe_p4_nolink,
     pipe_p4_line,
     mrg_done_v,
     mrg_done_mshr,
@@ -186,6 +188,7 @@ module cl2_mshr #(
   output wire [CL2_MSHRS-1:0] mshr_amo;
   output wire mshr_rd_mnt;
   output wire [CL2_MOP_W-1:0] mshr_rd_mop;
+  output wire mshr_rd_linked;
   output wire [CL2_MSHRS-1:0] mshr_mnt;
 
   // WORK OFFERED TO THE ARBITER
@@ -236,6 +239,7 @@ module cl2_mshr #(
   input wire pipe_p4_lbhit;  // a snooping hit whose line goes into line buffer B
   input wire pipe_p4_rmw;  // the line went into the merge path
   input wire pipe_p4_relink;  // a by-way operation found its line
+  input wire pipe_p4_nolink;  // a by-way operation gave way and starts again
   input wire [CL2_LA_W-1:0] pipe_p4_line;
 
   // MERGE RESULT IN LINE BUFFER B
@@ -707,8 +711,8 @@ module cl2_mshr #(
     if (pipe_p4_mshr_v) begin
       inpipe_d[pipe_p4_mshr] = 1'b0;
       replay_d[pipe_p4_mshr] = 1'b0;
-      if (pipe_p4_wait_mshr || pipe_p4_wait_victim || pipe_p4_wait_way || pipe_p4_replay ||
-          pipe_p4_pin) begin
+      if ((pipe_p4_wait_mshr || pipe_p4_wait_victim || pipe_p4_wait_way || pipe_p4_replay ||
+          pipe_p4_pin) && !pipe_p4_nolink) begin
         linked_d[pipe_p4_mshr] = 1'b1;
         if (pipe_p4_new) begin
           tail_d[pipe_p4_mshr] = 1'b1;
@@ -1026,6 +1030,7 @@ module cl2_mshr #(
   assign mshr_mnt    = mnt_vec;
   assign mshr_rd_mnt = src_q[arb_pick_mshr] == SRC_MNT;
   assign mshr_rd_mop = mop_q[arb_pick_mshr];
+  assign mshr_rd_linked = linked_q[arb_pick_mshr];
 
   wire [CL2_MSHRS-1:0] idle = valid_q & ~inpipe_q;
 
