@@ -1847,8 +1847,9 @@ the WbAck brings its own slot.
 Maintenance operations take an MSHR as well, with source number 10, and are
 decided at P4 by ``cl2_bank_mnt``. A by-way operation names its set in the
 MSHR's line at P0 and takes the line held in its way at P3. On that first
-pass it gives way, and replays, if any operation of its set is at P3,
-because that operation matched the MSHRs before the line was known.
+pass it gives way if any operation of its set is at P3, because that
+operation matched the MSHRs before the line was known. It then stays out of
+the chains and takes its first pass again.
 
 - A line with an active MSHR makes a clean wait in that line's chain, and a
   line in a victim entry makes it wait for the entry. A by-way clean also
