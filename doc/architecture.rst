@@ -225,10 +225,14 @@ every other cycle. The cycles between are non-read cycles.
   taken in a read window that no MSHR work or SRSP message wants, but never
   in two such windows in a row, so a flush leaves every other window to
   the crossbar.
-- An AMO sends its AmoResult six cycles after its P4, in the first beat
-  of the read window that follows its own. That window is closed and the
-  cycle between stays empty, because two non-read operations in a row
-  would read the line buffers in the same cycle.
+- An operation that may go into the merge path (an AMO, an I/O write or
+  merge, a maintenance operation) writes its result into line buffer B six
+  cycles after its P4, and an AMO sends its AmoResult then. A snooping hit
+  captures its line in line buffer B three or four cycles after its P4, so
+  no read is issued two or three cycles after such an operation. The cycle
+  right after it may take a non-read operation and the next stays empty,
+  because two non-read operations in a row would read the line buffers in
+  the same cycle.
 
 A new request is eligible when the bank has a free MSHR, a response slot for
 its destination and, for a core, a free completion-tracker entry. Eligibility
@@ -1908,8 +1912,8 @@ I/O and prefetch operations
 The bank tells I/O operations (source 8) and prefetches (source 9) apart by
 their source, so the pipeline and the MSHRs keep the 2-bit request code. An
 I/O read and a prefetch run as a ReadShared. An I/O write and an I/O merge
-keep the ReadUnique and CleanUnique codes, and no AR or array read is started
-for them at P2 or P3.
+keep the ReadUnique and CleanUnique codes. No AR is started for them at P3
+and no early read at P2. A merge that misses sends its AR from the MSHR.
 
 - The I/O port is eligible with a free MSHR and a response slot for
   destination 8. A prefetch needs a free MSHR only, and its response-slot
@@ -1938,7 +1942,22 @@ and clear otherwise, and the first core hit clears it. The row is read at P2
 and written at P4, and the rows written by the two operations ahead are
 forwarded.
 
-I/O writes and merges are not built yet. Both are answered at P4 with
-``CL2_RSP_IO_DONE`` and BUS_ERR and leave the line unchanged. The AXI master
-reports one error bit per R beat, so a fill that got DECERR is answered with
-BUS_ERR as well, not DEC_ERR.
+I/O writes and merges end in the merge path, as an AMO does. The write data
+and strobes are stored with the operation when it allocates its MSHR, in a
+``cl2_ram_1r1w`` beside the AMO operands.
+
+- A hit with L1 holders sends SnpInvalidate to every holder and replays
+  after the snoops. With no holder left the line is read into the merge
+  path as a byte merge, and the result is installed dirty with no holder.
+- An I/O merge that misses fills first and then replays like a hit. A
+  failed fill is answered BUS_ERR from the MSHR's send.
+- An I/O write of a whole line that misses reads no memory. It allocates
+  its way, evicting the victim as any miss does, and merges at once over
+  the victim's read, or over nothing when the way was empty. The flags of
+  the old words are dropped, because every byte is replaced.
+- The ``CL2_RSP_IO_DONE`` goes out on the control port at the install of
+  the result, when the line is in the array. A merge that found an
+  uncorrectable word writes nothing and answers ECC_ERR.
+
+The AXI master reports one error bit per R beat, so a fill that got DECERR
+is answered with BUS_ERR as well, not DEC_ERR.

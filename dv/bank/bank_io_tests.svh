@@ -282,6 +282,66 @@ task automatic test_io_merge();
   for (int k = 0; k < 4; k++) io_write_round(1'b0);
 endtask
 
+// I/O writes and merges on absent, owned, failing and uncorrectable lines
+task automatic io_write_op(bit full, line_t la, bit [1:0] status, string what);
+  line_data_t wdata = {16{$urandom()}};
+  bit [63:0] wstrb = full ? '1 : {$urandom(), $urandom()};
+  line_data_t expect_data = env.model.latest(la);
+  io_op wr;
+  for (int b = 0; b < 64; b++) if (wstrb[b]) expect_data[b*8+:8] = wdata[b*8+:8];
+  io_send(full ? CL2_BOP_IO_WRITE : CL2_BOP_IO_MERGE, la, 1'b0, wdata, wstrb, wr);
+  io_wait(wr, what);
+  if (wr.rsp_status != status)
+    finish_fail($sformatf("%s of %h: status %0d, %0d expected", what, la, wr.rsp_status, status));
+  if (status == CL2_STATUS_OKAY) env.model.line(la).latest = expect_data;
+  wait_quiet();
+  if (env.model.holders(la) != 0) finish_fail($sformatf("%s of %h left an L1 copy", what, la));
+endtask
+
+task automatic test_io_write_cases();
+  bank_op op;
+  int reads;
+  quiet_setup();
+  cfg.store_on_grant_pct = 0;
+  for (int round = 0; round < 3; round++) begin
+    line_t la = fresh_line(round % SETS);
+    line_t lb = fresh_line(round % SETS);
+    line_t lc = fresh_line(round % SETS);
+    line_t ld = fresh_line(round % SETS);
+
+    // absent: a whole-line write reads no memory, a merge fills first
+    reads = reads_of(la);
+    io_write_op(1'b1, la, CL2_STATUS_OKAY, "I/O write of an absent line");
+    if (reads_of(la) != reads) finish_fail($sformatf("I/O write of absent %h read memory", la));
+    io_read(la, 1'b0, CL2_STATUS_OKAY, "read after a whole-line write");
+    io_write_op(1'b0, lb, CL2_STATUS_OKAY, "I/O merge of an absent line");
+    io_read(lb, 1'b1, CL2_STATUS_OKAY, "read after a merge");
+
+    // a modified copy in an L1 is taken first
+    issue(3, CL2_REQ_READ_UNIQUE, lc, op);
+    wait_done(op);
+    env.store(3, lc);
+    io_write_op(1'b0, lc, CL2_STATUS_OKAY, "I/O merge of a modified line");
+    issue(4, CL2_REQ_READ_SHARED, lc, op);
+    wait_done(op);
+    drop_all();
+
+    // a failed fill leaves the line out
+    env.force_err[ld] = 2'b10;
+    io_write_op(1'b0, ld, CL2_STATUS_BUS_ERR, "I/O merge with a failed fill");
+    if (way_of(ld) >= 0) finish_fail($sformatf("%h installed after a failed fill", ld));
+    io_read(ld, 1'b0, CL2_STATUS_OKAY, "read after a failed merge");
+
+    // an uncorrectable word refuses a merge and is replaced by a whole write
+    inject_double(la, $urandom_range(7, 0), 1);
+    io_write_op(1'b0, la, CL2_STATUS_ECC_ERR, "I/O merge of an uncorrectable line");
+    io_write_op(1'b1, la, CL2_STATUS_OKAY, "I/O write over an uncorrectable line");
+    env.model.poisoned.delete(la);
+    io_read(la, 1'b0, CL2_STATUS_OKAY, "read after an overwrite");
+    drop_all();
+  end
+endtask
+
 task automatic run_io_test(string name);
   case (name)
     "pf_basic": test_pf_basic();
@@ -289,6 +349,7 @@ task automatic run_io_test(string name);
     "io_read": test_io_read();
     "io_write": test_io_write();
     "io_merge": test_io_merge();
+    "io_write_cases": test_io_write_cases();
     default: finish_fail({"unknown test ", name});
   endcase
 endtask

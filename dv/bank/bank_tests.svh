@@ -923,8 +923,20 @@ task automatic flip_data_bit(line_t la, int bit_index);
   endcase
 endtask
 
+// A line is written into the RAM a cycle after its tag, so the flips wait
+// for the install to settle.
+task automatic settle_line(line_t la);
+  longint start = cycle;
+  while (way_of(la) < 0) begin
+    step();
+    if (cycle - start > 2000) finish_fail($sformatf("%h never installed", la));
+  end
+  step(3);
+endtask
+
 // One bit of a word gives a corrected error.
 task automatic inject_single(line_t la, int word);
+  settle_line(la);
   env.ecc_allow[la] = 1;
   flip_data_bit(la, word * 64 + $urandom_range(63, 0));
 endtask
@@ -934,6 +946,7 @@ endtask
 task automatic inject_double(line_t la, int word, bit dirty);
   int first = $urandom_range(63, 0);
   int second = (first + $urandom_range(63, 1)) % 64;
+  settle_line(la);
   env.ecc_allow[la] = 1;
   env.model.poisoned[la] = 1;
   flip_data_bit(la, word * 64 + first);

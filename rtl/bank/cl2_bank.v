@@ -20,10 +20,8 @@ module cl2_bank #(
     input  wire [  3:0] xbar_req_amo_op,
     input  wire         xbar_req_amo_size,
     input  wire [ 63:0] xbar_req_amo_data,
-    /* verilator lint_off UNUSEDSIGNAL */  // I/O operations wait for their unit
     input  wire [511:0] xbar_req_wdata,     // I/O write line
     input  wire [ 63:0] xbar_req_wstrb,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // RESPONSE DATA PORT
     output wire         bank_rspd_valid,
@@ -269,6 +267,8 @@ module cl2_bank #(
   // REQUEST OPCODE IN THE PIPELINE
   // I/O and prefetch operations are told apart by their source. An I/O read
   // and a prefetch run as a ReadShared, and I/O writes keep distinct codes.
+  wire req_mrg = (xbar_req_opcode == CL2_BOP_AMO) || (xbar_req_opcode == CL2_BOP_IO_WRITE) ||
+      (xbar_req_opcode == CL2_BOP_IO_MERGE);
   reg [CL2_REQ_OP_W-1:0] req_opcode;
 
   always @(*) begin
@@ -399,6 +399,8 @@ module cl2_bank #(
   wire arb_pick_mnt;
   wire mnt_take = arb_pick_valid && arb_pick_mnt;
   wire [CL2_MOP_W-1:0] pipe_p0_mop;
+  wire [CL2_WAY_W-1:0] pipe_p0_mway;
+  wire [CL2_WAY_W-1:0] mshr_rd_mway;
   wire mshr_rd_mnt;
   wire [CL2_MOP_W-1:0] mshr_rd_mop;
   wire [CL2_MSHRS-1:0] mshr_mnt;
@@ -412,8 +414,11 @@ module cl2_bank #(
   wire pipe_p4_rmw;
   wire [CL2_RMW_KIND_W-1:0] pipe_p4_rmw_kind;
   wire pipe_p4_amo_resv;
+  wire pipe_p4_rmw_full;
+  wire pipe_p4_rmw_nodata;
+  wire mshr_rd_rmw;
   wire mshr_rd_nowrite;
-  wire [CL2_MSHRS-1:0] mshr_amo;
+  wire [CL2_MSHRS-1:0] mshr_mrg;
   wire mrg_lbb_we;
   wire [CL2_MSHR_W-1:0] mrg_lbb_waddr;
   wire [CL2_LINE_W-1:0] mrg_lbb_wdata;
@@ -464,7 +469,7 @@ module cl2_bank #(
       .bank_src_ok         (bank_src_ok),
       .xbar_req_valid      (xbar_req_valid),
       .xbar_req_src        (xbar_req_src),
-      .xbar_req_amo        (xbar_req_opcode == CL2_BOP_AMO),
+      .xbar_req_mrg        (req_mrg),
       .xbar_rsp_free       (xbar_rsp_free),
       .mshr_free_ok        (mshr_free_ok),
       .trk_free_ok         (trk_free_ok),
@@ -472,7 +477,7 @@ module cl2_bank #(
       .mshr_want_send      (mshr_want_send),
       .mshr_want_install   (mshr_want_install),
       .mshr_lbsel          (mshr_lbsel),
-      .mshr_amo            (mshr_amo),
+      .mshr_mrg            (mshr_mrg),
       .mshr_mnt            (mshr_mnt),
       .mnt_req_valid       (mnt_valid),
       .wb_want             (wb_want),
@@ -553,10 +558,13 @@ module cl2_bank #(
       .mshr_rd_fill_err     (mshr_rd_fill_err),
       .mshr_rd_dir          (mshr_rd_dir),
       .mshr_rd_nowrite      (mshr_rd_nowrite),
+      .mshr_rd_rmw          (mshr_rd_rmw),
       .mshr_rd_mnt          (mshr_rd_mnt),
       .mshr_rd_mop          (mshr_rd_mop),
+      .mshr_rd_mway         (mshr_rd_mway),
       .mshr_rd_linked       (mshr_rd_linked),
       .pipe_p0_mop          (pipe_p0_mop),
+      .pipe_p0_mway         (pipe_p0_mway),
       .wb_rd_opcode         (wb_rd_opcode),
       .wb_rd_line           (wb_rd_line),
       .wb_rd_stag           (wb_rd_stag),
@@ -714,6 +722,8 @@ module cl2_bank #(
       .pipe_p4_rmw          (pipe_p4_rmw),
       .pipe_p4_rmw_kind     (pipe_p4_rmw_kind),
       .pipe_p4_amo_resv     (pipe_p4_amo_resv),
+      .pipe_p4_rmw_full     (pipe_p4_rmw_full),
+      .pipe_p4_rmw_nodata   (pipe_p4_rmw_nodata),
       .mrg_lbb_busy         (mrg_lbb_busy),
       .pipe_p4_relink       (pipe_p4_relink),
       .pipe_p4_nolink       (pipe_p4_nolink),
@@ -737,6 +747,7 @@ module cl2_bank #(
       .pipe_p0_txn          (pipe_p0_txn),
       .pipe_p0_alloc_trk_idx(pipe_p0_alloc_trk_idx),
       .pipe_p0_mop          (pipe_p0_mop),
+      .pipe_p0_mway         (pipe_p0_mway),
       .mshr_free_idx        (mshr_free_idx),
       .mshr_free_ok         (mshr_free_ok),
       .arb_next_mshr_v      (arb_next_mshr_v),
@@ -757,10 +768,12 @@ module cl2_bank #(
       .mshr_rd_victim       (mshr_rd_victim),
       .mshr_rd_lbhit        (mshr_rd_lbhit),
       .mshr_rd_nowrite      (mshr_rd_nowrite),
+      .mshr_rd_rmw          (mshr_rd_rmw),
       .mshr_rd_mnt          (mshr_rd_mnt),
       .mshr_rd_mop          (mshr_rd_mop),
+      .mshr_rd_mway         (mshr_rd_mway),
       .mshr_rd_linked       (mshr_rd_linked),
-      .mshr_amo             (mshr_amo),
+      .mshr_mrg             (mshr_mrg),
       .mshr_mnt             (mshr_mnt),
       .mshr_want_replay     (mshr_want_replay),
       .mshr_want_send       (mshr_want_send),
@@ -1122,8 +1135,12 @@ module cl2_bank #(
       .xbar_req_amo_op   (xbar_req_amo_op),
       .xbar_req_amo_size (xbar_req_amo_size),
       .xbar_req_amo_data (xbar_req_amo_data),
+      .xbar_req_wdata    (xbar_req_wdata),
+      .xbar_req_wstrb    (xbar_req_wstrb),
       .pipe_p4_rmw       (pipe_p4_rmw),
       .pipe_p4_rmw_kind  (pipe_p4_rmw_kind),
+      .pipe_p4_rmw_full  (pipe_p4_rmw_full),
+      .pipe_p4_rmw_nodata(pipe_p4_rmw_nodata),
       .pipe_p4_mshr      (pipe_p4_mshr),
       .pipe_p4_line      (pipe_p4_line),
       .pipe_p4_rsp_dest  (pipe_p4_rsp_dest),

@@ -10,7 +10,7 @@ module cl2_bank_arb #(
     bank_src_ok,
     xbar_req_valid,
     xbar_req_src,
-    xbar_req_amo,
+    xbar_req_mrg,
     xbar_rsp_free,
     mshr_free_ok,
     trk_free_ok,
@@ -18,7 +18,7 @@ module cl2_bank_arb #(
     mshr_want_send,
     mshr_want_install,
     mshr_lbsel,
-    mshr_amo,
+    mshr_mrg,
     mshr_mnt,
     mnt_req_valid,
     wb_want,
@@ -64,7 +64,7 @@ module cl2_bank_arb #(
   output reg [CL2_NSRC-1:0] bank_src_ok;
   input wire xbar_req_valid;
   input wire [CL2_SRC_W-1:0] xbar_req_src;
-  input wire xbar_req_amo;
+  input wire xbar_req_mrg;  // the request may end in the merge path
   input wire [CL2_NSRC-1:0] xbar_rsp_free;
   input wire mshr_free_ok;
   input wire trk_free_ok;
@@ -74,7 +74,7 @@ module cl2_bank_arb #(
   input wire [CL2_MSHRS-1:0] mshr_want_send;
   input wire [CL2_MSHRS-1:0] mshr_want_install;
   input wire [CL2_MSHRS-1:0] mshr_lbsel;
-  input wire [CL2_MSHRS-1:0] mshr_amo;
+  input wire [CL2_MSHRS-1:0] mshr_mrg;
   input wire [CL2_MSHRS-1:0] mshr_mnt;
 
   // MAINTENANCE OFFER
@@ -123,19 +123,25 @@ module cl2_bank_arb #(
       (arb_pick_valid && (arb_pick_replay || arb_pick_send || arb_pick_mnt));
   wire nonread_p0 = arb_pick_valid && (arb_pick_install || arb_pick_srsp);
 
-  // An AMO may send its AmoResult six cycles after its P4, in the first beat
-  // of the next read window. That window is therefore closed, and the cycle
-  // stays empty, because two non-read operations in a row would read the
-  // line buffers in the same cycle.
-  wire amo_p0 = (xbar_req_valid && xbar_req_amo) || (arb_pick_valid && !pipe_p0_drop &&
-      (arb_pick_replay || arb_pick_send) && mshr_amo[arb_pick_mshr]);
+  // An operation that may go into the merge path writes its result into line
+  // buffer B six cycles after its P4, and an AMO sends its AmoResult then.
+  // A snooping hit captures its line there three or four cycles after its
+  // P4, so no read is issued two or three cycles after such an operation.
+  // The cycle after it takes a non-read operation and the next stays empty,
+  // because two non-read operations in a row would read the line buffers in
+  // the same cycle.
+  wire amo_p0 = (xbar_req_valid && xbar_req_mrg) || (arb_pick_valid && !pipe_p0_drop &&
+      (((arb_pick_replay || arb_pick_send) && mshr_mrg[arb_pick_mshr]) || arb_pick_mnt));
   reg amo_p1_q;
+  reg amo_p2_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       amo_p1_q <= 1'b0;
+      amo_p2_q <= 1'b0;
     end else begin
       amo_p1_q <= amo_p0;
+      amo_p2_q <= amo_p1_q;
     end
   end
 
@@ -441,7 +447,7 @@ module cl2_bank_arb #(
 
   // The next cycle is a read window unless P0 holds a read, a tag write takes
   // the next cycle, or non-read work waits and did not get this cycle.
-  wire read_ok = init_done && !read_p0 && !amo_p1_q && !tag_blocked;
+  wire read_ok = init_done && !read_p0 && !amo_p1_q && !amo_p2_q && !tag_blocked;
   wire read_slot_free = read_ok && !(w_work_idle && !nonread_p0);
 
   // MAINTENANCE

@@ -30,7 +30,7 @@ module cl2_bank_decide #(
     wake_now_p4,
     vic_retire,
     dec_amo,
-    dec_refuse,
+    dec_rmw_miss,
     dec_drop,
     dec_amo_status,
     dec_rmw,
@@ -102,7 +102,7 @@ module cl2_bank_decide #(
   output wire dec_amo;  // AMO answered at once without touching the line
   output wire [CL2_STATUS_W-1:0] dec_amo_status;
   output wire dec_rmw;  // AMO executed through the merge path
-  output wire dec_refuse;  // I/O write answered at once with an error
+  output wire dec_rmw_miss;  // I/O write of a whole line merged into the way it allocates
   output wire dec_drop;  // prefetch of a line already here or on its way
   output wire dec_join;
   output wire dec_chain;
@@ -144,6 +144,8 @@ module cl2_bank_decide #(
   wire op_cu_p4 = (req_opcode_p4 == CL2_REQ_CLEAN_UNIQUE);
   wire op_amo_p4 = (req_opcode_p4 == CL2_REQ_AMO);
   wire op_io_write_p4 = req_io_p4 && !op_rs_p4;
+  wire op_io_full_p4 = req_io_p4 && (req_opcode_p4 == CL2_REQ_READ_UNIQUE);
+  wire op_rmw_p4 = op_amo_p4 || op_io_write_p4;
   wire upgrade_p4 = op_cu_p4 && self_holds_p4;
   wire [CL2_NCORE-1:0] holders_p4 = sharers_p4 | owner_bit_p4;
   wire need_snoop_p4 = op_rs_p4 ? other_owner_p4 : op_amo_p4 ? |holders_p4 : |others_p4;
@@ -173,10 +175,10 @@ module cl2_bank_decide #(
   // to the miss once its back-invalidation is over. While the evicting miss
   // has not installed, the old tag still hits on its pinned way, so the miss
   // waits for that pin to go and never puts the line into a second way.
-  wire vic_take_p4 = vic_hit_p4 && !vfix_p4 && !hit_p4 && vic_takeable_p4;
+  wire vic_take_p4 = vic_hit_p4 && !vfix_p4 && !hit_p4 && vic_takeable_p4 && !op_io_full_p4;
   wire amo_refused_p4 = op_amo_p4 && !req_io_p4 && amo_now_p4;
   wire pf_here_p4 = req_pf_p4 && (hit_p4 || vic_hit_p4 || (req_new_p4 && busy_p4));
-  wire special_p4 = amo_refused_p4 || op_io_write_p4 || pf_here_p4;
+  wire special_p4 = amo_refused_p4 || pf_here_p4;
   wire clear_p4 = req_v_p4 && !special_p4 && !(req_new_p4 && busy_p4);
   wire behind_p4 = req_v_p4 && !special_p4 && req_new_p4 && busy_p4;
   wire vic_wait_p4 = clear_p4 && vic_hit_p4 && !vic_take_p4;
@@ -191,13 +193,15 @@ module cl2_bank_decide #(
   assign dec_amo = req_v_p4 && amo_refused_p4;
   assign dec_amo_status = ((HAS_ATOMICS == 0) || req_unsupp_p4) ? CL2_STATUS_UNSUPP :
       CL2_STATUS_BUS_ERR;
-  assign dec_refuse = req_v_p4 && op_io_write_p4;
+  // A whole-line I/O write needs no fill, so it merges at once into the
+  // victim way it allocates.
+  assign dec_rmw_miss = dec_alloc && op_io_full_p4;
   assign dec_drop = req_v_p4 && pf_here_p4;
   assign dec_join = behind_p4 && op_rs_p4 && (req_src_p4 < CL2_SRC_IO) && tail_join_ok_p4;
   assign dec_chain = behind_p4 && !dec_join;
   assign dec_snoop = hit_go_p4 && need_snoop_p4;
-  assign dec_rmw = hit_go_p4 && !need_snoop_p4 && op_amo_p4;
-  assign dec_grant = hit_go_p4 && !need_snoop_p4 && !op_amo_p4;
+  assign dec_rmw = hit_go_p4 && !need_snoop_p4 && op_rmw_p4;
+  assign dec_grant = hit_go_p4 && !need_snoop_p4 && !op_rmw_p4;
   assign dec_upgrade = dec_grant && upgrade_p4;
   assign dec_data = dec_grant && !upgrade_p4;
   assign dec_noway = miss_p4 && (!vfound_p4 || (vvalid_p4 && !vic_any_free));
@@ -209,10 +213,10 @@ module cl2_bank_decide #(
   assign dec_wait_take = !hit_p4;
   assign dec_replay = ((blocked_p4 || dec_noway) && (wake_now_p4 || noway_retry_p4)) ||
       (vic_wait_p4 && vic_retire);
-  assign dec_ar_defer = miss_p4 && !req_ar_p4 && !vic_take_p4;
+  assign dec_ar_defer = miss_p4 && !req_ar_p4 && !vic_take_p4 && !op_io_full_p4;
   assign dec_early_use = dec_data && !req_lbhit_p4 && req_early_p4 &&
       (req_early_way_p4 == hit_way_p4);
-  assign dec_release = req_v_p4 && !dec_amo && !dec_refuse && !dec_grant && !dec_rmw;
+  assign dec_release = req_v_p4 && !dec_amo && !dec_grant && !dec_rmw && !dec_rmw_miss;
 
   // SNOOPS
   assign dec_snp_targets = op_rs_p4 ? owner_bit_p4 : op_amo_p4 ? holders_p4 : others_p4;

@@ -10,8 +10,12 @@ module cl2_bank_mrg #(
     xbar_req_amo_op,
     xbar_req_amo_size,
     xbar_req_amo_data,
+    xbar_req_wdata,
+    xbar_req_wstrb,
     pipe_p4_rmw,
     pipe_p4_rmw_kind,
+    pipe_p4_rmw_full,
+    pipe_p4_rmw_nodata,
     pipe_p4_mshr,
     pipe_p4_line,
     pipe_p4_rsp_dest,
@@ -58,10 +62,14 @@ module cl2_bank_mrg #(
   input wire [CL2_AMO_OP_W-1:0] xbar_req_amo_op;
   input wire xbar_req_amo_size;
   input wire [CL2_AMO_W-1:0] xbar_req_amo_data;
+  input wire [CL2_LINE_W-1:0] xbar_req_wdata;  // I/O write line
+  input wire [CL2_STRB_W-1:0] xbar_req_wstrb;
 
   // MERGE STARTED AT P4, THE LINE READ IN THE SAME SLOT
   input wire pipe_p4_rmw;
   input wire [CL2_RMW_KIND_W-1:0] pipe_p4_rmw_kind;
+  input wire pipe_p4_rmw_full;  // every byte is written
+  input wire pipe_p4_rmw_nodata;  // no line was read, the way was empty
   input wire [CL2_MSHR_W-1:0] pipe_p4_mshr;
   input wire [CL2_LA_W-1:0] pipe_p4_line;
   input wire [CL2_SRC_W-1:0] pipe_p4_rsp_dest;
@@ -110,6 +118,8 @@ module cl2_bank_mrg #(
   // Stage k holds the operation k cycles after its P4.
   reg [DELAY:1] stage_v;
   reg [CL2_RMW_KIND_W-1:0] kind_q[1:4];
+  reg [4:1] full_q;
+  reg [4:1] nodata_q;
   reg [CL2_MSHR_W-1:0] mshr_q[1:4];
   reg [CL2_LA_W-1:0] line_q[1:4];
   reg [CL2_SRC_W-1:0] dest_q[1:6];
@@ -126,6 +136,8 @@ module cl2_bank_mrg #(
 
   always @(posedge clk) begin
     kind_q[1] <= pipe_p4_rmw_kind;
+    full_q    <= {full_q[3:1], pipe_p4_rmw_full};
+    nodata_q  <= {nodata_q[3:1], pipe_p4_rmw_nodata};
     mshr_q[1] <= pipe_p4_mshr;
     line_q[1] <= pipe_p4_line;
     dest_q[1] <= pipe_p4_rsp_dest;
@@ -154,9 +166,29 @@ module cl2_bank_mrg #(
       .wdata(opnd_wdata)
   );
 
+  // I/O WRITE DATA, STORED LIKE THE OPERANDS
+  wire [CL2_LINE_W+CL2_STRB_W-1:0] wdat_rdata;
+
+  cl2_ram_1r1w #(
+      .DEPTH(CL2_MSHRS),
+      .WIDTH(CL2_LINE_W + CL2_STRB_W)
+  ) u_wdat (
+      .clk  (clk),
+      .re   (stage_v[2]),
+      .raddr(mshr_q[2]),
+      .rdata(wdat_rdata),
+      .we   (pipe_p0_alloc),
+      .waddr(pipe_p0_alloc_mshr),
+      .wdata({xbar_req_wstrb, xbar_req_wdata})
+  );
+
   // MERGE UNIT
   // The line reaches the read register four cycles after P4.
-  wire rmw_in_valid = stage_v[4] && dat_rd_valid;
+  // A whole-line write replaces every word, so the flags of the old words are
+  // dropped, and it starts without a read when its way held no line.
+  wire rmw_in_valid = stage_v[4] && (dat_rd_valid || nodata_q[4]);
+  wire [CL2_WORDS-1:0] in_uncorr = full_q[4] ? {CL2_WORDS{1'b0}} : dat_rd_uncorr_word;
+  wire [CL2_WORDS-1:0] in_corr = full_q[4] ? {CL2_WORDS{1'b0}} : dat_rd_corr_word;
   wire rmw_out_valid;
   wire [CL2_RMW_KIND_W-1:0] rmw_out_kind;
   wire [CL2_MSHR_W-1:0] rmw_out_mshr;
@@ -172,14 +204,14 @@ module cl2_bank_mrg #(
       .rmw_in_kind    (kind_q[4]),
       .rmw_in_mshr    (mshr_q[4]),
       .rmw_in_line    (dat_rd_line),
-      .rmw_in_uncorr  (dat_rd_uncorr_word),
-      .rmw_in_corr    (dat_rd_corr_word),
+      .rmw_in_uncorr  (in_uncorr),
+      .rmw_in_corr    (in_corr),
       .rmw_in_amo_op  (opnd_rdata[OPND_W-1-:CL2_AMO_OP_W]),
       .rmw_in_amo_size(opnd_rdata[CL2_OFFSET_W+CL2_AMO_W]),
       .rmw_in_offset  (opnd_rdata[CL2_AMO_W+:CL2_OFFSET_W]),
       .rmw_in_amo_data(opnd_rdata[CL2_AMO_W-1:0]),
-      .rmw_in_wdata   ({CL2_LINE_W{1'b0}}),
-      .rmw_in_wstrb   ({CL2_STRB_W{1'b0}}),
+      .rmw_in_wdata   (wdat_rdata[CL2_LINE_W-1:0]),
+      .rmw_in_wstrb   (wdat_rdata[CL2_LINE_W+:CL2_STRB_W]),
       .rmw_out_valid  (rmw_out_valid),
       .rmw_out_kind   (rmw_out_kind),
       .rmw_out_mshr   (rmw_out_mshr),

@@ -50,10 +50,13 @@ module cl2_bank_pipe #(
     mshr_rd_fill_err,
     mshr_rd_dir,
     mshr_rd_nowrite,
+    mshr_rd_rmw,
     mshr_rd_mnt,
     mshr_rd_mop,
+    mshr_rd_mway,
     mshr_rd_linked,
     pipe_p0_mop,
+    pipe_p0_mway,
     wb_rd_opcode,
     wb_rd_line,
     wb_rd_stag,
@@ -211,6 +214,8 @@ module cl2_bank_pipe #(
     pipe_p4_rmw,
     pipe_p4_rmw_kind,
     pipe_p4_amo_resv,
+    pipe_p4_rmw_full,
+    pipe_p4_rmw_nodata,
     mrg_lbb_busy,
     pipe_p4_relink,
     pipe_p4_nolink,
@@ -284,10 +289,13 @@ module cl2_bank_pipe #(
   input wire mshr_rd_fill_err;
   input wire [CL2_DIR_W-1:0] mshr_rd_dir;
   input wire mshr_rd_nowrite;
+  input wire mshr_rd_rmw;
   input wire mshr_rd_mnt;  // the entry holds a maintenance operation
   input wire [CL2_MOP_W-1:0] mshr_rd_mop;
+  input wire [CL2_WAY_W-1:0] mshr_rd_mway;
   input wire mshr_rd_linked;
   output wire [CL2_MOP_W-1:0] pipe_p0_mop;
+  output wire [CL2_WAY_W-1:0] pipe_p0_mway;
   input wire [CL2_SRSP_OP_W-1:0] wb_rd_opcode;
   input wire [CL2_LA_W-1:0] wb_rd_line;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -485,6 +493,8 @@ module cl2_bank_pipe #(
   output wire pipe_p4_rmw;
   output wire [CL2_RMW_KIND_W-1:0] pipe_p4_rmw_kind;
   output wire pipe_p4_amo_resv;  // the AmoResult takes the data port six cycles on
+  output wire pipe_p4_rmw_full;  // every byte is written, old word errors do not matter
+  output wire pipe_p4_rmw_nodata;  // no array read, the way held no line
   input wire mrg_lbb_busy;
 
   // MAINTENANCE OUTCOMES
@@ -570,6 +580,7 @@ module cl2_bank_pipe #(
 
   assign pipe_p0_alloc         = is_new_p0 || take_p0;
   assign pipe_p0_mop           = mnt_op;
+  assign pipe_p0_mway          = mnt_way;
   assign pipe_p0_alloc_mshr    = mshr_free_idx;
   assign pipe_p0_alloc_trk     = is_new_p0 && (xbar_req_src < CL2_SRC_IO);
   assign pipe_p0_alloc_trk_idx = trk_free_idx;
@@ -605,7 +616,8 @@ module cl2_bank_pipe #(
   reg [CL2_STAG_IDX_W-1:0] stag_p1, stag_p2, stag_p3, stag_p4;  // bank field dropped
   reg aun_p1, aun_p2, aun_p3, aun_p4;  // AMO operation unsupported
   reg amis_p1, amis_p2, amis_p3, amis_p4;  // AMO address misaligned
-  reg nwr_p1, nwr_p2, nwr_p3;  // merge result without a data write
+  reg nwr_p1, nwr_p2, nwr_p3, nwr_p4;  // merge result without a data write
+  reg rmwi_p1, rmwi_p2, rmwi_p3, rmwi_p4;  // install of a merge result
   reg mnt_p1, mnt_p2, mnt_p3, mnt_p4;  // maintenance operation to decide
   reg mntq_p1, mntq_p2, mntq_p3, mntq_p4;  // any operation of a maintenance MSHR
   reg [CL2_MOP_W-1:0] mop_p1, mop_p2, mop_p3, mop_p4;
@@ -688,9 +700,10 @@ module cl2_bank_pipe #(
     aun_p1    <= is_new_p0 && xbar_amo_unsupp;
     amis_p1   <= is_new_p0 && xbar_amo_misalign;
     nwr_p1    <= mshr_rd_nowrite;
+    rmwi_p1   <= mshr_rd_rmw;
     mntq_p1   <= mntq_p0;
     mop_p1    <= mop_p0;
-    mway_p1   <= mnt_way;
+    mway_p1   <= take_p0 ? mnt_way : mshr_rd_mway;
 
     req_p2    <= req_p1;
     new_p2    <= new_p1;
@@ -717,6 +730,7 @@ module cl2_bank_pipe #(
     aun_p2    <= aun_p1;
     amis_p2   <= amis_p1;
     nwr_p2    <= nwr_p1;
+    rmwi_p2   <= rmwi_p1;
     mntq_p2   <= mntq_p1;
     mop_p2    <= mop_p1;
     mway_p2   <= mway_p1;
@@ -746,6 +760,7 @@ module cl2_bank_pipe #(
     aun_p3    <= aun_p2;
     amis_p3   <= amis_p2;
     nwr_p3    <= nwr_p2;
+    rmwi_p3   <= rmwi_p2;
     mntq_p3   <= mntq_p2;
     mop_p3    <= mop_p2;
     mway_p3   <= mway_p2;
@@ -774,6 +789,8 @@ module cl2_bank_pipe #(
     aun_p4    <= aun_p3;
     amis_p4   <= amis_p3;
     mntq_p4   <= mntq_p3;
+    nwr_p4    <= nwr_p3;
+    rmwi_p4   <= rmwi_p3;
     mop_p4    <= mop_p3;
   end
 
@@ -998,7 +1015,7 @@ module cl2_bank_pipe #(
   // uses the result or lets it go. Writes are exact.
   wire srp_write_p3;
   wire early_hit_p3 = early_p3 && hit_vec_p3[pred_p3];
-  wire cmd_read_p3 = (v_p3 && req_p3 && !amo_refused_p3 && !io_write_p3 &&
+  wire cmd_read_p3 = (v_p3 && req_p3 && !amo_refused_p3 &&
       (hit_p3 ? !early_hit_p3 && !lbhit_p3 : vvalid_p3)) || (mnt_p3 && hit_p3);
   wire cmd_write_p3 = (v_p3 && inst_p3 && !ferr_p3 && !nwr_p3) || srp_write_p3;
   wire cmd_p3 = cmd_read_p3 || cmd_write_p3;
@@ -1035,7 +1052,7 @@ module cl2_bank_pipe #(
   // P4 REQUEST DECISION
   reg mask_write_p4;
   wire dec_amo;
-  wire dec_refuse;
+  wire dec_rmw_miss;
   wire dec_drop;
   wire [CL2_STATUS_W-1:0] dec_amo_status;
   wire dec_rmw;
@@ -1101,7 +1118,7 @@ module cl2_bank_pipe #(
       .wake_now_p4     (vic_retire || ctl_mask_write || mask_write_p4),
       .vic_retire      (vic_retire),
       .dec_amo         (dec_amo),
-      .dec_refuse      (dec_refuse),
+      .dec_rmw_miss    (dec_rmw_miss),
       .dec_drop        (dec_drop),
       .dec_amo_status  (dec_amo_status),
       .dec_rmw         (dec_rmw),
@@ -1130,6 +1147,7 @@ module cl2_bank_pipe #(
 
   wire rq_amo_p4 = dec_amo;
   wire amo_p4 = opcode_p4 == CL2_REQ_AMO;
+  wire io_write_p4 = io_p4 && (opcode_p4 != CL2_REQ_READ_SHARED);
   wire early_use_p4 = dec_early_use || (dec_data && lbhit_p4 && early_p4);
 
   // LINE BUFFER CAPTURE OF SNOOPING HITS
@@ -1141,9 +1159,9 @@ module cl2_bank_pipe #(
   reg [CL2_MSHR_W-1:0] cap_mshr_q[0:CAP_DEPTH-1];
   reg [CL2_LA_W-1:0] cap_line_q[0:CAP_DEPTH-1];
   reg [CL2_MSHRS-1:0] lb_uncorr_q;
-  // An AMO reads the array again into the merge path once its snoops are
-  // done, so its line is not captured.
-  wire cap_p4 = dec_snoop && !lbhit_p4 && !amo_p4;
+  // An AMO or I/O write reads its line again after the snoops, into the
+  // merge path, so its snooping pass captures nothing.
+  wire cap_p4 = dec_snoop && !lbhit_p4 && !amo_p4 && !io_write_p4;
   wire cap_early_p4 = early_p4 && (early_way_p4 == hit_way_p4);
   wire cap_due = cap_v_q[0];
   integer d;
@@ -1466,8 +1484,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_mshr_v = (v_p4 && (req_p4 || send_p4 || inst_p4 || mnt_p4)) || srp_sfwd_p4;
   assign pipe_p4_mshr = srp_sfwd_p4 ? sidx_p4 : mshr_p4;
   assign pipe_p4_new = new_p4;
-  assign pipe_p4_retire = dec_amo || dec_refuse || dec_drop || dec_grant || dec_join || srp_sfwd_p4 ||
-      mnt_done;
+  assign pipe_p4_retire = dec_amo || dec_drop || dec_grant || dec_join || srp_sfwd_p4 || mnt_done;
   assign pipe_p4_wait_mshr = dec_chain || mnt_chain;
   assign pipe_p4_pred = tail_p4;
   assign pipe_p4_wait_victim = dec_wait_victim || mnt_wait_victim;
@@ -1537,16 +1554,20 @@ module cl2_bank_pipe #(
   assign pipe_p3_take_idx = vidx_p3;
 
   // OUTCOMES TO THE RESPONSE UNIT
-  // An AMO whose fill failed is answered from its send on the control port.
+  // An AMO or I/O merge whose fill failed is answered from its send on the
+  // control port. An I/O write or merge is answered at the install of its
+  // merge result, once the line is in the array.
   wire amo_send_p4 = sd_p4 && amo_p4;
+  wire io_send_p4 = sd_p4 && io_write_p4;
+  wire io_done_p4 = in_p4 && rmwi_p4 && io_write_p4;
 
-  assign pipe_p4_rspd = dec_data || (sd_p4 && !pf_p4 && !amo_p4);
+  assign pipe_p4_rspd = dec_data || (sd_p4 && !pf_p4 && !amo_p4 && !io_write_p4);
   assign pipe_p4_rspd_early = early_use_p4;
   assign pipe_p4_rspd_lb = sd_p4 || lbhit_p4;
   assign pipe_p4_rspd_lbsel = lbsel_p4;
   assign pipe_p4_rspd_err = sd_p4 && ferr_p4;
   assign pipe_p4_rspd_ecc = lbhit_p4 && lb_uncorr_q[mshr_p4];
-  assign pipe_p4_rsp_opcode = dec_refuse ? CL2_RSP_IO_DONE : io_p4 ? CL2_RSP_IO_DATA :
+  assign pipe_p4_rsp_opcode = io_write_p4 ? CL2_RSP_IO_DONE : io_p4 ? CL2_RSP_IO_DATA :
       dec_upgrade ? CL2_RSP_UPGRADE_ACK :
       (rq_amo_p4 || amo_send_p4) ? CL2_RSP_AMO_RESULT : srsp_p4 ? CL2_RSP_WB_ACK :
       ((dec_data && dec_shared) || (sd_p4 && !dfin_p4[CL2_DIR_OWNER_V])) ?
@@ -1556,10 +1577,11 @@ module cl2_bank_pipe #(
       {cfg_bank_id, trk_p4};
   assign pipe_p4_rsp_dest = src_p4;
   assign pipe_p4_rsp_crit = crit_p4;
-  assign pipe_p4_rspc = dec_upgrade || rq_amo_p4 || amo_send_p4 || dec_refuse || srp_wback_p4;
+  assign pipe_p4_rspc = dec_upgrade || rq_amo_p4 || amo_send_p4 || io_send_p4 || io_done_p4 ||
+      srp_wback_p4;
   assign pipe_p4_rspc_status = rq_amo_p4 ? dec_amo_status :
-      (amo_send_p4 || dec_refuse) ? CL2_STATUS_BUS_ERR :
-      CL2_STATUS_OKAY;
+      (amo_send_p4 || io_send_p4) ? CL2_STATUS_BUS_ERR : (io_done_p4 && nwr_p4) ?
+      CL2_STATUS_ECC_ERR : CL2_STATUS_OKAY;
   assign pipe_p4_release_slot = srp_retry_release_p4 || srp_wback_hold_p4 || dec_release;
   assign pipe_p4_release_dest = src_p4;
 
@@ -1591,8 +1613,10 @@ module cl2_bank_pipe #(
   assign pipe_p4_src         = src_p4;
 
   // MERGE PATH
-  assign pipe_p4_rmw         = dec_rmw || mnt_scrub;
-  assign pipe_p4_rmw_kind    = mnt_p4 ? CL2_RMW_SCRUB : CL2_RMW_AMO;
+  assign pipe_p4_rmw         = dec_rmw || dec_rmw_miss || mnt_scrub;
+  assign pipe_p4_rmw_kind    = mnt_p4 ? CL2_RMW_SCRUB : io_p4 ? CL2_RMW_MERGE : CL2_RMW_AMO;
+  assign pipe_p4_rmw_full    = io_p4 && (opcode_p4 == CL2_REQ_READ_UNIQUE);
+  assign pipe_p4_rmw_nodata  = dec_rmw_miss && !vvalid_p4;
 
   // MAINTENANCE
   // A by-way operation that gave way takes its first pass again, unlinked.

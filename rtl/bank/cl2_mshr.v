@@ -14,6 +14,7 @@ module cl2_mshr #(
     pipe_p0_txn,
     pipe_p0_alloc_trk_idx,
     pipe_p0_mop,
+    pipe_p0_mway,
     mshr_free_idx,
     mshr_free_ok,
     arb_next_mshr_v,
@@ -34,10 +35,12 @@ module cl2_mshr #(
     mshr_rd_victim,
     mshr_rd_lbhit,
     mshr_rd_nowrite,
+    mshr_rd_rmw,
     mshr_rd_mnt,
     mshr_rd_mop,
+    mshr_rd_mway,
     mshr_rd_linked,
-    mshr_amo,
+    mshr_mrg,
     mshr_mnt,
     mshr_want_replay,
     mshr_want_send,
@@ -163,6 +166,7 @@ module cl2_mshr #(
   input wire [CL2_TXN_W-1:0] pipe_p0_txn;
   input wire [CL2_TRACKER_W-1:0] pipe_p0_alloc_trk_idx;
   input wire [CL2_MOP_W-1:0] pipe_p0_mop;
+  input wire [CL2_WAY_W-1:0] pipe_p0_mway;  // way of a by-way operation
   output wire [CL2_MSHR_W-1:0] mshr_free_idx;
   output wire mshr_free_ok;
 
@@ -185,9 +189,11 @@ module cl2_mshr #(
   output wire [CL2_VICTIM_W-1:0] mshr_rd_victim;
   output wire mshr_rd_lbhit;
   output wire mshr_rd_nowrite;  // a merge result that writes no data
-  output wire [CL2_MSHRS-1:0] mshr_amo;
+  output wire mshr_rd_rmw;  // the install writes a merge result
+  output wire [CL2_MSHRS-1:0] mshr_mrg;  // the entry may go into the merge path
   output wire mshr_rd_mnt;
   output wire [CL2_MOP_W-1:0] mshr_rd_mop;
+  output wire [CL2_WAY_W-1:0] mshr_rd_mway;
   output wire mshr_rd_linked;
   output wire [CL2_MSHRS-1:0] mshr_mnt;
 
@@ -351,6 +357,7 @@ module cl2_mshr #(
   reg     [    CL2_WAY_W-1:0] way_q                                                 [0:CL2_MSHRS-1];
   reg     [    CL2_DIR_W-1:0] dir_q                                                 [0:CL2_MSHRS-1];
   reg     [    CL2_MOP_W-1:0] mop_q                                                 [0:CL2_MSHRS-1];
+  reg     [    CL2_WAY_W-1:0] mway_q                                                [0:CL2_MSHRS-1];
 
   wire    [    CL2_MSHRS-1:0] fill_done = got0_q & got1_q;
 
@@ -400,12 +407,15 @@ module cl2_mshr #(
   // A prefetch entry answers nobody, and neither it nor an I/O entry takes
   // joined readers or forwards its fill.
   reg [CL2_MSHRS-1:0] quiet;
+  reg [CL2_MSHRS-1:0] rmw_vec;  // AMOs and I/O writes, which end in the merge path
   reg [CL2_MSHRS-1:0] from_core;
   integer k;
 
   always @(*) begin
     for (k = 0; k < CL2_MSHRS; k = k + 1) begin
-      quiet[k]     = (src_q[k] == CL2_SRC_PF);
+      quiet[k] = (src_q[k] == CL2_SRC_PF);
+      rmw_vec[k]   = (opcode_q[k] == CL2_REQ_AMO) ||
+          ((src_q[k] == CL2_SRC_IO) && (opcode_q[k] != CL2_REQ_READ_SHARED));
       from_core[k] = (src_q[k] < CL2_SRC_IO);
     end
   end
@@ -759,10 +769,10 @@ module cl2_mshr #(
         lbsel_d[pipe_p4_mshr] = 1'b1;
         lbhit_d[pipe_p4_mshr] = 1'b1;
       end
-      // installed from a victim entry, or the fill of an AMO, answered by a
-      // replay that hits
+      // installed from a victim entry, or the fill of an AMO or I/O merge,
+      // answered by a replay that hits
       if (pipe_p4_installed && !rmw_ready_q[pipe_p4_mshr] && (vsrc_q[pipe_p4_mshr] ||
-          ((opcode_q[pipe_p4_mshr] == CL2_REQ_AMO) && !ferr_q[pipe_p4_mshr]))) begin
+          (rmw_vec[pipe_p4_mshr] && !ferr_q[pipe_p4_mshr]))) begin
         miss_d[pipe_p4_mshr]   = 1'b0;
         replay_d[pipe_p4_mshr] = 1'b1;
       end
@@ -934,6 +944,7 @@ module cl2_mshr #(
       txn_q[pipe_p0_alloc_mshr]    <= pipe_p0_txn;
       trk_q[pipe_p0_alloc_mshr]    <= pipe_p0_alloc_trk_idx;
       mop_q[pipe_p0_alloc_mshr]    <= pipe_p0_mop;
+      mway_q[pipe_p0_alloc_mshr]   <= pipe_p0_mway;
     end
     if (pipe_p4_mshr_v && pipe_p4_relink) begin
       line_q[pipe_p4_mshr] <= pipe_p4_line;
@@ -1003,19 +1014,11 @@ module cl2_mshr #(
   assign mshr_rd_dir      = dir_q[arb_pick_mshr];
   assign mshr_rd_vsrc     = vsrc_q[arb_pick_mshr] && !rmw_ready_q[arb_pick_mshr];
   assign mshr_rd_nowrite  = rmw_ready_q[arb_pick_mshr] && rmw_nowr_q[arb_pick_mshr];
+  assign mshr_rd_rmw      = rmw_ready_q[arb_pick_mshr];
   assign mshr_rd_victim   = wait_vi_q[arb_pick_mshr];
   assign mshr_rd_lbhit    = lbhit_q[arb_pick_mshr];
 
   // WORK OFFERED
-  reg [CL2_MSHRS-1:0] amo_vec;
-
-  always @(*) begin
-    for (i = 0; i < CL2_MSHRS; i = i + 1) begin
-      amo_vec[i] = valid_q[i] && (opcode_q[i] == CL2_REQ_AMO);
-    end
-  end
-
-  assign mshr_amo = amo_vec;
 
   // Maintenance operations hold source number CL2_NSRC, past every requester.
   localparam [CL2_SRC_W-1:0] SRC_MNT = CL2_NSRC[CL2_SRC_W-1:0];
@@ -1028,8 +1031,10 @@ module cl2_mshr #(
   end
 
   assign mshr_mnt    = mnt_vec;
+  assign mshr_mrg    = (rmw_vec & valid_q) | mnt_vec;
   assign mshr_rd_mnt = src_q[arb_pick_mshr] == SRC_MNT;
   assign mshr_rd_mop = mop_q[arb_pick_mshr];
+  assign mshr_rd_mway = mway_q[arb_pick_mshr];
   assign mshr_rd_linked = linked_q[arb_pick_mshr];
 
   wire [CL2_MSHRS-1:0] idle = valid_q & ~inpipe_q;
@@ -1041,7 +1046,7 @@ module cl2_mshr #(
   assign mshr_want_replay = idle & replay_q & ~lbhit_q;
   assign mshr_want_send = (idle & replay_q & lbhit_q) |
       (idle & ~replay_q & miss_q & fill_done & ~sent_q & ~vsrc_q & (pin_q | installed_q) &
-      ~(quiet & pin_q) & ~(amo_vec & ~ferr_q));
+      ~(quiet & pin_q) & ~(rmw_vec & ~ferr_q));
   assign mshr_want_install = (idle & ~replay_q & miss_q & fill_done & pin_q & ~installed_q) |
       (idle & rmw_ready_q);
   assign mshr_lbsel = lbsel_q;
