@@ -982,14 +982,15 @@ inside the 1739 ps period at the slow corner.
      - AMO old value, sign-extended for 32 bits, 0 unless the AMO was
        written
 
-In the bank the merge path sits in ``cl2_bank_mrg`` with the operand store,
-a ``cl2_ram_1r1w`` of one row per MSHR that takes the AMO operation, size,
-offset and operand when a request allocates its MSHR. The row is read two
-cycles after P4 and arrives with the line. The result goes into line buffer
-B of the MSHR, half 0 six cycles after P4 and half 1 a cycle later, and the
-MSHR then asks for an install slot, whose P4 writes the line. A WriteBack
-that would merge into line buffer B in those cycles is retried, so the two
-never meet on the write port. An AmoResult leaves on the data port in the
+In the bank the merge path sits in ``cl2_bank_mrg`` with two stores of one
+row per MSHR (``cl2_ram_1r1w``), written when a request allocates its MSHR:
+the AMO operation, size, offset and operand, and the I/O write data and
+strobes. The rows are read two cycles after P4 and arrive with the line. The
+result goes into line buffer B of the MSHR six cycles after P4, and the MSHR
+then asks for an install slot, whose P4 writes the line. An SRSP message
+that would write line buffer B in that cycle is retried, and the arbiter
+keeps snooping-hit captures out of it, so the writes never meet on the
+write port. An AmoResult leaves on the data port in the
 cycle the result is registered. The install of a scrub result writes the
 data only, because the directory may have changed since the scrub read it.
 
