@@ -1873,9 +1873,10 @@ the chains and takes its first pass again.
   can be written back at any time. Otherwise the line goes into the merge
   path.
 
-``bank_mnt_status`` is always OKAY. The bank sees no write response, and an
-uncorrectable word in a cleaned line is logged on the error port but not
-reported in the status.
+``bank_mnt_status`` is ECC_ERR when the victim entry of the operation read an
+uncorrectable word, and OKAY otherwise. The bank sees no write response, so
+a memory write that got SLVERR or DECERR is reported by the AXI master on
+its own error port and not in the status.
 
 Line buffer A takes the R beats of fills. Line buffer B takes WriteBack data
 merged into an MSHR that has not installed, the line of a snooping hit and

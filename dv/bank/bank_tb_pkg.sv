@@ -422,6 +422,7 @@ package bank_tb_pkg;
     // maintenance port
     int mnt_taken;
     int mnt_done_count;
+    bit [1:0] mnt_last_status;
     int scrub_passes;
     int stat_stale_snoops;
     int stat_fill_err;
@@ -1316,7 +1317,11 @@ package bank_tb_pkg;
       if (pins.mnt_done) begin
         mnt_done_count++;
         if (mnt_done_count > mnt_taken) fail("bank_mnt_done without an operation taken");
-        if (pins.mnt_status != CL2_STATUS_OKAY) fail($sformatf("maintenance status %0d", pins.mnt_status));
+        mnt_last_status = pins.mnt_status;
+        if (pins.mnt_status == CL2_STATUS_ECC_ERR && (!cfg.has_ecc || ecc_allow.num() == 0))
+          fail("maintenance status ECC_ERR with no error injected");
+        else if (!(pins.mnt_status inside {CL2_STATUS_OKAY, CL2_STATUS_ECC_ERR}))
+          fail($sformatf("maintenance status %0d", pins.mnt_status));
       end
       if (pins.scrub_pass) scrub_passes++;
     endfunction

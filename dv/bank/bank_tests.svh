@@ -1369,6 +1369,33 @@ task automatic test_mnt_clean_inv();
   for (int way = 0; way < CL2_WAYS; way++) maintain(CL2_MOP_CLEAN_WAY, '0, 0, way);
 endtask
 
+// A cleaned line with an uncorrectable word is written as read and the
+// operation ends with ECC_ERR. A clean line is only dropped.
+task automatic test_mnt_ecc();
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  for (int round = 0; round < 8; round++) begin
+    int kind = round % 2 == 0 ? 0 : 3;
+    bit inv = round % 4 >= 2;
+    line_t la = fresh_line(round % SETS);
+    prepare_line(la, kind);
+    inject_double(la, $urandom_range(7, 0), kind == 0);
+    env.model.cleaning[la] = !inv;
+    if (inv) maintain(CL2_MOP_CLEAN_INV_ADDR, la, 0, 0);
+    else maintain(CL2_MOP_CLEAN_ADDR, la, 0, 0);
+    wait_quiet();
+    env.model.cleaning.delete(la);
+    if ((kind == 0 || inv) && env.mnt_last_status != CL2_STATUS_ECC_ERR)
+      finish_fail($sformatf("maintenance of %h with an uncorrectable word ended with status %0d", la,
+                            env.mnt_last_status));
+    if (kind == 0 && !memory_current(la)) finish_fail($sformatf("%h not written as read", la));
+    if (!inv) evict_line(la);
+    env.model.poisoned.delete(la);
+    drop_all();
+  end
+endtask
+
 // Clean-and-invalidate operations on the lines of random traffic, by address
 // and by way, with every op waited for.
 task automatic test_mnt_traffic();
@@ -1517,6 +1544,7 @@ task automatic run();
     "mnt_clean_inv": test_mnt_clean_inv();
     "mnt_traffic": test_mnt_traffic();
     "mnt_init": test_mnt_init();
+    "mnt_ecc": test_mnt_ecc();
     "scrub": test_scrub();
     "scrub_traffic": test_scrub_traffic();
     "hit_latency": test_hit_latency();

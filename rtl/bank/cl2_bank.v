@@ -408,6 +408,7 @@ module cl2_bank #(
   wire pipe_p4_nolink;
   wire mshr_rd_linked;
   wire pipe_p4_mnt_done;
+  wire pipe_p4_mnt_vic;
   wire pipe_p4_evict;
 
   // MERGE PATH
@@ -728,6 +729,7 @@ module cl2_bank #(
       .pipe_p4_relink       (pipe_p4_relink),
       .pipe_p4_nolink       (pipe_p4_nolink),
       .pipe_p4_mnt_done     (pipe_p4_mnt_done),
+      .pipe_p4_mnt_vic      (pipe_p4_mnt_vic),
       .pipe_p4_evict        (pipe_p4_evict)
   );
 
@@ -1375,17 +1377,44 @@ module cl2_bank #(
 
   // A maintenance operation ends when its MSHR retires. Memory writes it
   // needed were handed to a victim entry that has sent its last W beat.
+  // An uncorrectable word found when that entry read the line is kept for
+  // the operation's status.
+  reg [CL2_MSHR_W-1:0] vic_owner_q[0:CL2_VICTIMS-1];
+  reg [CL2_VICTIMS-1:0] vic_mnt_q;
+  reg [CL2_MSHRS-1:0] mnt_ecc_q;
+  reg [CL2_STATUS_W-1:0] mnt_status_q;
+  wire vic_bad = vic_ecc_v && vic_ecc_uncorr && vic_mnt_q[pipe_vic_rd_idx];
+
+  always @(posedge clk) begin
+    if (pipe_p4_vic_alloc) begin
+      vic_owner_q[pipe_p4_vic_idx] <= pipe_p4_mshr;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mnt_done_q <= 1'b0;
+      vic_mnt_q    <= {CL2_VICTIMS{1'b0}};
+      mnt_ecc_q    <= {CL2_MSHRS{1'b0}};
+      mnt_done_q   <= 1'b0;
+      mnt_status_q <= CL2_STATUS_OKAY;
     end else begin
-      mnt_done_q <= pipe_p4_mnt_done;
+      if (pipe_p4_vic_alloc) begin
+        vic_mnt_q[pipe_p4_vic_idx] <= pipe_p4_mnt_vic;
+      end
+      if (pipe_p0_alloc) begin
+        mnt_ecc_q[pipe_p0_alloc_mshr] <= 1'b0;
+      end
+      if (vic_bad) begin
+        mnt_ecc_q[vic_owner_q[pipe_vic_rd_idx]] <= 1'b1;
+      end
+      mnt_done_q   <= pipe_p4_mnt_done;
+      mnt_status_q <= mnt_ecc_q[pipe_p4_mshr] ? CL2_STATUS_ECC_ERR : CL2_STATUS_OKAY;
     end
   end
 
   assign bank_scrub_pass = scrub_pass_q;
   assign bank_mnt_take   = scrub_take;
   assign bank_mnt_done   = mnt_done_q;
-  assign bank_mnt_status = CL2_STATUS_OKAY;
+  assign bank_mnt_status = mnt_status_q;
 
 endmodule

@@ -220,6 +220,7 @@ module cl2_bank_pipe #(
     pipe_p4_relink,
     pipe_p4_nolink,
     pipe_p4_mnt_done,
+    pipe_p4_mnt_vic,
     pipe_p4_evict
 );
 
@@ -501,6 +502,7 @@ module cl2_bank_pipe #(
   output wire pipe_p4_relink;  // the MSHR takes the line found in its way
   output wire pipe_p4_nolink;  // the MSHR stays out of the chains and starts again
   output wire pipe_p4_mnt_done;  // a maintenance operation other than a scrub finished
+  output wire pipe_p4_mnt_vic;  // a maintenance operation hands its line to a victim entry
   output wire pipe_p4_evict;  // a miss chose a valid victim
 
   localparam integer TAGE_W = CL2_TAG_W + 1;
@@ -1623,6 +1625,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_relink      = mnt_p4 && first_way_p4 && !mnt_abort_p4;
   assign pipe_p4_nolink      = mnt_p4 && mnt_abort_p4;
   assign pipe_p4_mnt_done    = mnt_done && (mop_p4 != CL2_MOP_SCRUB_WAY);
+  assign pipe_p4_mnt_vic     = mnt_vic;
   assign pipe_p4_evict       = dec_evict;
   assign pipe_p4_amo_resv    = dec_rmw;
 
