@@ -12,6 +12,7 @@ rtl/bank/cl2_bank_rows.v
 rtl/bank/cl2_bank_match.v
 rtl/bank/cl2_bank_pfuse.v
 rtl/bank/cl2_bank_decide.v
+rtl/bank/cl2_bank_mnt.v
 rtl/bank/cl2_bank_srsp.v
 rtl/bank/cl2_bank_pipe.v
 rtl/bank/cl2_mshr.v
@@ -23,6 +24,7 @@ rtl/bank/cl2_bank_rsp.v
 rtl/bank/cl2_amo_alu.v
 rtl/bank/cl2_bank_rmw.v
 rtl/bank/cl2_scrub.v
+rtl/bank/cl2_bank_mrg.v
 rtl/bank/cl2_bank_events.v
 rtl/bank/cl2_bank.v
 rtl/port/cl2_credit_return.v

@@ -898,6 +898,606 @@ task automatic test_reset_mid();
   run_random();
 endtask
 
+// DATA ARRAY ERROR INJECTION
+// Bits are flipped in the behavioural RAMs. The way of a line is found in
+// the tag array, and way w of set s lives in sub-bank w/4 at row 4s+w%4.
+// Data bit b of word k is bit 64k+b of the row.
+function automatic int way_of(line_t la);
+  logic [CL2_WAYS*(CL2_TAG_W+1)-1:0] row = dut.u_pipe.u_rows.u_tag_ram.mem[cl2_set_of(la)];
+  for (int w = 0; w < CL2_WAYS; w++) begin
+    logic [CL2_TAG_W:0] entry = row[w*(CL2_TAG_W+1)+:(CL2_TAG_W+1)];
+    if (entry[CL2_TAG_W] && entry[CL2_TAG_W-1:0] == cl2_tag_of(la)) return w;
+  end
+  return -1;
+endfunction
+
+task automatic flip_data_bit(line_t la, int bit_index);
+  int way = way_of(la);
+  int row = int'(cl2_set_of(la)) * 4 + way % 4;
+  if (way < 0) finish_fail($sformatf("%h is not in the tags, no bit to flip", la));
+  case (way / 4)
+    0: dut.u_data.g_subbank[0].u_ram.mem[row][bit_index] ^= 1'b1;
+    1: dut.u_data.g_subbank[1].u_ram.mem[row][bit_index] ^= 1'b1;
+    2: dut.u_data.g_subbank[2].u_ram.mem[row][bit_index] ^= 1'b1;
+    default: dut.u_data.g_subbank[3].u_ram.mem[row][bit_index] ^= 1'b1;
+  endcase
+endtask
+
+// A line is written into the RAM a cycle after its tag, so the flips wait
+// for the install to settle.
+task automatic settle_line(line_t la);
+  longint start = cycle;
+  while (way_of(la) < 0) begin
+    step();
+    if (cycle - start > 2000) finish_fail($sformatf("%h never installed", la));
+  end
+  step(3);
+endtask
+
+// One bit of a word gives a corrected error.
+task automatic inject_single(line_t la, int word);
+  settle_line(la);
+  env.ecc_allow[la] = 1;
+  flip_data_bit(la, word * 64 + $urandom_range(63, 0));
+endtask
+
+// Two bits of one word give an uncorrectable error. The L2 copy now holds
+// the flipped word, and a dirty line is written to memory that way.
+task automatic inject_double(line_t la, int word, bit dirty);
+  int first = $urandom_range(63, 0);
+  int second = (first + $urandom_range(63, 1)) % 64;
+  settle_line(la);
+  env.ecc_allow[la] = 1;
+  env.model.poisoned[la] = 1;
+  flip_data_bit(la, word * 64 + first);
+  flip_data_bit(la, word * 64 + second);
+  if (dirty) begin
+    cl2_line_record record = env.model.line(la);
+    record.latest[word*64+first] ^= 1'b1;
+    record.latest[word*64+second] ^= 1'b1;
+  end
+endtask
+
+function automatic int ecc_count(line_t la, int kind);
+  return env.ecc_events.exists(la) ? env.ecc_events[la][kind] : 0;
+endfunction
+
+// Lines of the set are read and dropped until la has left the tags.
+task automatic evict_line(line_t la);
+  int fills = 0;
+  bank_op op;
+  while (way_of(la) >= 0) begin
+    issue(7, CL2_REQ_READ_SHARED, fresh_line(int'(cl2_set_of(la))), op);
+    wait_done(op);
+    drop_all();
+    if (++fills > 64) finish_fail($sformatf("%h still cached after %0d fills of its set", la, fills));
+  end
+  wait_quiet();
+endtask
+
+task automatic expect_status(bank_op op, bit [1:0] status, string what);
+  if (op.rsp_status != status)
+    finish_fail($sformatf("%s: core %0d %h answered status %0d, %0d expected", what, op.core, op.line,
+                          op.rsp_status, status));
+endtask
+
+// Corrected errors on hits, uncorrectable errors on clean and dirty victims
+task automatic test_ecc();
+  bank_op op;
+  cfg.r_err_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  for (int round = 0; round < 4; round++) begin
+    int set = round % SETS;
+    line_t la = fresh_line(set);
+    line_t lb = fresh_line(set);
+    int word = $urandom_range(7, 0);
+
+    // hit on a line with a corrected word, logged at every read
+    issue(0, CL2_REQ_READ_UNIQUE, la, op);
+    wait_done(op);
+    drop_all();
+    inject_single(la, word);
+    for (int k = 1; k <= 2; k++) begin
+      issue(k, CL2_REQ_READ_SHARED, la, op);
+      wait_done(op);
+      step(4);
+      expect_status(op, CL2_STATUS_OKAY, "read of a corrected line");
+      if (ecc_count(la, 0) != k || ecc_count(la, 1) != 0)
+        finish_fail($sformatf("%h: %0d corrected and %0d uncorrectable events after %0d corrected reads", la,
+                              ecc_count(la, 0), ecc_count(la, 1), k));
+      // dropped clean, because snoop data would rewrite the line
+      drop_all();
+    end
+
+    // the clean line with a bad word is dropped at its eviction
+    inject_double(la, (word + $urandom_range(7, 1)) % 8, 0);
+    evict_line(la);
+    if (ecc_count(la, 1) != 1) finish_fail($sformatf("%h: clean victim with an uncorrectable word not logged", la));
+    if (ecc_count(la, 2) != 0) finish_fail($sformatf("%h: ECC event with a zero syndrome", la));
+    env.model.poisoned.delete(la);
+    issue(3, CL2_REQ_READ_SHARED, la, op);
+    wait_done(op);
+    expect_status(op, CL2_STATUS_OKAY, "refill after a dropped clean victim");
+    drop_all();
+
+    // a dirty line with a bad word is written to memory as read
+    issue(4, CL2_REQ_READ_UNIQUE, lb, op);
+    wait_done(op);
+    env.store(4, lb);
+    drop_all();
+    inject_double(lb, $urandom_range(7, 0), 1);
+    evict_line(lb);
+    if (ecc_count(lb, 1) != 1) finish_fail($sformatf("%h: dirty victim with an uncorrectable word not logged", lb));
+    env.model.poisoned.delete(lb);
+    issue(5, CL2_REQ_READ_SHARED, lb, op);
+    wait_done(op);
+    expect_status(op, CL2_STATUS_OKAY, "refill of a victim written as read");
+    drop_all();
+  end
+  $display("ECC events checked on %0d lines", env.ecc_events.num());
+endtask
+
+// A read hit on an uncorrectable line is answered ECC_ERR and leaves the
+// requester out of the directory, so the line's later eviction snoops no
+// one.
+task automatic test_ecc_uncorr_hit();
+  bank_op op;
+  cfg.r_err_pct = 0;
+  for (int round = 0; round < 4; round++) begin
+    line_t la = fresh_line(round % SETS);
+    issue(0, CL2_REQ_READ_UNIQUE, la, op);
+    wait_done(op);
+    drop_all();
+    inject_double(la, $urandom_range(7, 0), 0);
+    issue(2, CL2_REQ_READ_UNIQUE, la, op);
+    wait_done(op);
+    step(4);
+    expect_status(op, CL2_STATUS_ECC_ERR, "read of an uncorrectable line");
+    if (ecc_count(la, 1) != 1) finish_fail($sformatf("%h: uncorrectable read not logged once", la));
+    issue(3, CL2_REQ_READ_SHARED, la, op);
+    wait_done(op);
+    expect_status(op, CL2_STATUS_ECC_ERR, "second read of an uncorrectable line");
+    drop_all();
+    evict_line(la);
+    env.model.poisoned.delete(la);
+  end
+endtask
+
+// FAR ATOMICS
+// An AMO from a core on a line in a chosen state. Holders: 0 none, 1 other
+// core owner, 2 requester owner, 3 sharers including the requester, 4 absent.
+task automatic amo_on_state(int core, int holders, bit dirty, output bank_op amo);
+  int other = (core + 1 + $urandom_range(5, 0)) % CL2_NCORE;
+  line_t la = fresh_line($urandom_range(SETS - 1, 0));
+  bank_op op;
+  case (holders)
+    1, 2: begin
+      int owner = (holders == 1) ? other : core;
+      issue(owner, CL2_REQ_READ_UNIQUE, la, op);
+      wait_done(op);
+      if (dirty) env.store(owner, la);
+    end
+    3: begin
+      issue(core, CL2_REQ_READ_SHARED, la, op);
+      wait_done(op);
+      issue(other, CL2_REQ_READ_SHARED, la, op);
+      wait_done(op);
+    end
+    0: begin
+      issue(other, CL2_REQ_READ_UNIQUE, la, op);
+      wait_done(op);
+      if (dirty) env.store(other, la);
+      void'(env.release_line(other, la));
+      wait_quiet();
+    end
+    default: ;
+  endcase
+  issue(core, CL2_REQ_AMO, la, amo);
+  wait_done(amo);
+  if (amo.rsp_status != CL2_STATUS_OKAY)
+    finish_fail($sformatf("AMO on %h with holders %0d answered status %0d", la, holders, amo.rsp_status));
+endtask
+
+task automatic test_amo_ops();
+  bank_op op;
+  int count[9][2];
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 0;
+  for (int i = 0; i < 360; i++) begin
+    amo_on_state(i % CL2_NCORE, $urandom_range(4, 0), 1'($urandom_range(1, 0)), op);
+    count[op.amo_op][op.amo_size]++;
+    // a second AMO on the same line, which is now uncached and dirty
+    issue((i + 3) % CL2_NCORE, CL2_REQ_AMO, op.line, op);
+    wait_done(op);
+    count[op.amo_op][op.amo_size]++;
+    if (i % 16 == 15) drop_all();
+  end
+  foreach (count[o, z]) require(count[o][z], 5, $sformatf("AMO op %0d size %0d", o, z));
+  require(env.stat_amo_ok, 700, "AMO executed");
+endtask
+
+// Holder cases one by one, every case several times
+task automatic test_amo_states();
+  bank_op op;
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 0;
+  for (int holders = 0; holders <= 4; holders++)
+    for (int dirty = 0; dirty < 2; dirty++)
+      for (int k = 0; k < 8; k++) begin
+        amo_on_state(k, holders, 1'(dirty), op);
+        drop_all();
+      end
+endtask
+
+// AMOs racing other requests and releases of the same line
+task automatic test_amo_race();
+  bank_op ops[$];
+  bank_op op;
+  int upgrades = 0;
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 30;
+  for (int round = 0; round < 60; round++) begin
+    line_t la = fresh_line(round % SETS);
+    int owner = round % CL2_NCORE;
+    int amo_core = (owner + 1) % CL2_NCORE;
+    int reader = (owner + 2) % CL2_NCORE;
+    int sharer = (owner + 3) % CL2_NCORE;
+    ops.delete();
+    case (round % 3)
+      // owner writes the line back while the AMO arrives
+      0: begin
+        issue(owner, CL2_REQ_READ_UNIQUE, la, op);
+        wait_done(op);
+        env.store(owner, la);
+        issue(amo_core, CL2_REQ_AMO, la, op);
+        ops.push_back(op);
+        void'(env.release_line(owner, la));
+        issue(reader, CL2_REQ_READ_UNIQUE, la, op);
+        ops.push_back(op);
+      end
+      // a sharer upgrades while the AMO arrives
+      1: begin
+        issue(sharer, CL2_REQ_READ_SHARED, la, op);
+        wait_done(op);
+        issue(reader, CL2_REQ_READ_SHARED, la, op);
+        wait_done(op);
+        issue(amo_core, CL2_REQ_AMO, la, op);
+        ops.push_back(op);
+        // the sharer may have lost its copy to a crossing already
+        op = env.request(sharer, CL2_REQ_CLEAN_UNIQUE, la, 1'($urandom_range(1, 0)));
+        if (op != null) begin
+          ops.push_back(op);
+          upgrades++;
+        end
+      end
+      // ReadUnique and AMOs from several cores in one burst
+      default: begin
+        issue(reader, CL2_REQ_READ_UNIQUE, la, op);
+        ops.push_back(op);
+        issue(amo_core, CL2_REQ_AMO, la, op);
+        ops.push_back(op);
+        issue(owner, CL2_REQ_AMO, la, op);
+        ops.push_back(op);
+        issue(sharer, CL2_REQ_AMO, la, op);
+        ops.push_back(op);
+      end
+    endcase
+    wait_all(ops, 4000, "the race");
+    foreach (ops[i])
+      if (ops[i].opcode == CL2_REQ_AMO) expect_status(ops[i], CL2_STATUS_OKAY, "AMO in a race");
+    drop_all();
+  end
+  require(env.stat_amo_ok, 100, "AMO executed in races");
+  require(upgrades, 10, "CleanUnique racing an AMO");
+endtask
+
+// Fill errors, uncorrectable words, misaligned addresses and unknown
+// operations under an AMO
+task automatic test_amo_err();
+  bank_op op;
+  int fill_err = 0;
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 0;
+  for (int round = 0; round < 24; round++) begin
+    line_t la = fresh_line(round % SETS);
+    int core = round % CL2_NCORE;
+    int events;
+    case (round % 4)
+      0: begin
+        env.force_err[la] = (round % 8 == 0) ? 2'b01 : 2'b10;
+        issue(core, CL2_REQ_AMO, la, op);
+        wait_done(op);
+        expect_status(op, CL2_STATUS_BUS_ERR, "AMO whose fill failed");
+        if (way_of(la) >= 0) finish_fail($sformatf("%h installed after a failed fill", la));
+        fill_err++;
+      end
+      1: begin
+        issue(core, CL2_REQ_READ_UNIQUE, la, op);
+        wait_done(op);
+        env.store(core, la);
+        drop_all();
+        inject_double(la, $urandom_range(7, 0), 1);
+        events = ecc_count(la, 1);
+        issue(core, CL2_REQ_AMO, la, op);
+        wait_done(op);
+        step(4);
+        expect_status(op, CL2_STATUS_ECC_ERR, "AMO on an uncorrectable line");
+        if (ecc_count(la, 1) != events + 1) finish_fail($sformatf("%h: AMO read not logged", la));
+        evict_line(la);
+        env.model.poisoned.delete(la);
+      end
+      2: begin
+        issue(core, CL2_REQ_READ_SHARED, la, op);
+        wait_done(op);
+        drop_all();
+        inject_single(la, $urandom_range(7, 0));
+        issue(core, CL2_REQ_AMO, la, op);
+        wait_done(op);
+        step(4);
+        expect_status(op, CL2_STATUS_OKAY, "AMO on a corrected line");
+        events = ecc_count(la, 0);
+        if (events != 1) finish_fail($sformatf("%h: corrected AMO read logged %0d times", la, events));
+        // the AMO wrote fresh check bits
+        issue((core + 1) % CL2_NCORE, CL2_REQ_READ_SHARED, la, op);
+        wait_done(op);
+        step(4);
+        if (ecc_count(la, 0) != events) finish_fail($sformatf("%h: corrected word still there after the AMO", la));
+      end
+      default: begin
+        int snoops;
+        issue(core, CL2_REQ_READ_UNIQUE, la, op);
+        wait_done(op);
+        snoops = env.stat_snoops;
+        issue((core + 1) % CL2_NCORE, CL2_REQ_AMO, la, op);
+        if (round % 8 == 3) op.amo_offset[1:0] = 2'b10;
+        else op.amo_op = 4'($urandom_range(15, 9));
+        wait_done(op);
+        if (env.stat_snoops != snoops) finish_fail($sformatf("%h: refused AMO sent a snoop", la));
+      end
+    endcase
+    drop_all();
+  end
+  require(fill_err, 6, "AMO fill errors");
+endtask
+
+// MAINTENANCE
+// One operation on the port, waited for until taken and, except for a
+// scrub, until done.
+task automatic maintain(bit [2:0] op, line_t la, int set, int way);
+  int taken = env.mnt_taken;
+  int done = env.mnt_done_count;
+  longint start = cycle;
+  env.pins.mnt_op = op;
+  env.pins.mnt_line = la;
+  env.pins.mnt_set = set;
+  env.pins.mnt_way = 4'(way);
+  env.pins.mnt_valid = 1;
+  while (env.mnt_taken == taken) begin
+    step();
+    if (cycle - start > cfg.progress_limit) finish_fail($sformatf("maintenance op %0d never taken", op));
+  end
+  while (env.mnt_done_count == done) begin
+    step();
+    if (cycle - start > cfg.progress_limit) finish_fail($sformatf("maintenance op %0d on %h never done", op, la));
+  end
+endtask
+
+function automatic bit memory_current(line_t la);
+  return env.model.memory_value(la) == env.model.line(la).latest;
+endfunction
+
+// Line states before a maintenance operation: 0 dirty in the L2 only,
+// 1 modified in an L1, 2 shared by two L1s, 3 clean and uncached, 4 absent.
+task automatic prepare_line(line_t la, int kind);
+  bank_op op;
+  case (kind)
+    0: begin
+      issue(0, CL2_REQ_READ_UNIQUE, la, op);
+      wait_done(op);
+      env.store(0, la);
+      void'(env.release_line(0, la));
+    end
+    1: begin
+      issue(1, CL2_REQ_READ_UNIQUE, la, op);
+      wait_done(op);
+      env.store(1, la);
+    end
+    2: begin
+      issue(2, CL2_REQ_READ_SHARED, la, op);
+      wait_done(op);
+      issue(3, CL2_REQ_READ_SHARED, la, op);
+      wait_done(op);
+    end
+    3: begin
+      issue(4, CL2_REQ_READ_SHARED, la, op);
+      wait_done(op);
+      void'(env.release_line(4, la));
+    end
+    default: ;
+  endcase
+  wait_quiet();
+  // the fill may be forwarded before it is installed
+  if (kind != 4)
+    while (way_of(la) < 0) begin
+      step();
+      if (cycle > cfg.max_cycles / 2) finish_fail($sformatf("%h never installed", la));
+    end
+endtask
+
+task automatic test_mnt_clean();
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  for (int round = 0; round < 40; round++) begin
+    int kind = round % 5;
+    bit by_way = round % 10 >= 5;
+    line_t la = fresh_line(round % SETS);
+    int way;
+    prepare_line(la, kind);
+    way = way_of(la);
+    env.model.cleaning[la] = 1;
+    if (by_way && kind != 4) maintain(CL2_MOP_CLEAN_WAY, '0, int'(cl2_set_of(la)), way);
+    else maintain(CL2_MOP_CLEAN_ADDR, la, 0, 0);
+    wait_quiet();
+    env.model.cleaning.delete(la);
+    if (!memory_current(la)) finish_fail($sformatf("clean of %h (state %0d) left memory stale", la, kind));
+    if (kind != 4 && way_of(la) != way) finish_fail($sformatf("clean of %h moved or dropped the line", la));
+    if (env.model.owners(la) != 0) finish_fail($sformatf("clean of %h left an L1 owner", la));
+    drop_all();
+  end
+endtask
+
+task automatic test_mnt_clean_inv();
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  for (int round = 0; round < 40; round++) begin
+    int kind = round % 5;
+    bit by_way = round % 10 >= 5;
+    line_t la = fresh_line(round % SETS);
+    prepare_line(la, kind);
+    if (by_way && kind != 4) maintain(CL2_MOP_CLEAN_INV_WAY, '0, int'(cl2_set_of(la)), way_of(la));
+    else maintain(CL2_MOP_CLEAN_INV_ADDR, la, 0, 0);
+    if (env.model.holders(la) != 0) finish_fail($sformatf("clean and invalidate of %h left an L1 copy", la));
+    if (way_of(la) >= 0) finish_fail($sformatf("clean and invalidate of %h left the line cached", la));
+    wait_quiet();
+    if (!memory_current(la)) finish_fail($sformatf("clean and invalidate of %h (state %0d) left memory stale", la, kind));
+    drop_all();
+  end
+  // empty ways need no work
+  for (int way = 0; way < CL2_WAYS; way++) maintain(CL2_MOP_CLEAN_INV_WAY, '0, 0, way);
+  for (int way = 0; way < CL2_WAYS; way++) maintain(CL2_MOP_CLEAN_WAY, '0, 0, way);
+endtask
+
+// A cleaned line with an uncorrectable word is written as read and the
+// operation ends with ECC_ERR. A clean line is only dropped.
+task automatic test_mnt_ecc();
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  for (int round = 0; round < 8; round++) begin
+    int kind = round % 2 == 0 ? 0 : 3;
+    bit inv = round % 4 >= 2;
+    line_t la = fresh_line(round % SETS);
+    prepare_line(la, kind);
+    inject_double(la, $urandom_range(7, 0), kind == 0);
+    env.model.cleaning[la] = !inv;
+    if (inv) maintain(CL2_MOP_CLEAN_INV_ADDR, la, 0, 0);
+    else maintain(CL2_MOP_CLEAN_ADDR, la, 0, 0);
+    wait_quiet();
+    env.model.cleaning.delete(la);
+    if ((kind == 0 || inv) && env.mnt_last_status != CL2_STATUS_ECC_ERR)
+      finish_fail($sformatf("maintenance of %h with an uncorrectable word ended with status %0d", la,
+                            env.mnt_last_status));
+    if (kind == 0 && !memory_current(la)) finish_fail($sformatf("%h not written as read", la));
+    if (!inv) evict_line(la);
+    env.model.poisoned.delete(la);
+    drop_all();
+  end
+endtask
+
+// Clean-and-invalidate operations on the lines of random traffic, by address
+// and by way, with every op waited for.
+task automatic test_mnt_traffic();
+  int ops = 0;
+  cfg.ops = 6000;
+  env.generating = 1;
+  while (env.generating) begin
+    line_t la = env.lines[$urandom_range(env.lines.size() - 1, 0)];
+    if ($urandom_range(1, 0)) maintain(CL2_MOP_CLEAN_INV_ADDR, la, 0, 0);
+    else maintain(CL2_MOP_CLEAN_INV_WAY, '0, $urandom_range(cfg.sets_used - 1, 0), $urandom_range(15, 0));
+    ops++;
+    step($urandom_range(8, 0));
+  end
+  $display("MAINTENANCE %0d operations during traffic", ops);
+  require(ops, 100, "maintenance operations during traffic");
+endtask
+
+// The patrol scrubber repairs corrected words, logs uncorrectable ones at
+// every pass and gives no bank_mnt_done.
+task automatic test_scrub();
+  line_t fixed[$];
+  line_t bad[$];
+  bank_op op;
+  int passes;
+  cfg.r_err_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  for (int k = 0; k < 12; k++) begin
+    line_t la = fresh_line(k % SETS);
+    issue(k % CL2_NCORE, CL2_REQ_READ_UNIQUE, la, op);
+    wait_done(op);
+    if (k % 2 == 0) env.store(k % CL2_NCORE, la);
+    void'(env.release_line(k % CL2_NCORE, la));
+    wait_quiet();
+    if (k % 3 == 2) begin
+      inject_double(la, $urandom_range(7, 0), k % 2 == 0);
+      bad.push_back(la);
+    end else begin
+      inject_single(la, $urandom_range(7, 0));
+      fixed.push_back(la);
+    end
+  end
+  env.pins.scrub_interval = 3;
+  passes = env.scrub_passes;
+  while (env.scrub_passes < passes + 3) begin
+    step();
+    if (cycle > cfg.max_cycles / 2) finish_fail("scrub passes not completed");
+  end
+  env.pins.scrub_interval = 0;
+  step(20);
+  foreach (fixed[i])
+    if (ecc_count(fixed[i], 0) != 1 || ecc_count(fixed[i], 1) != 0)
+      finish_fail($sformatf("%h: %0d corrected events over three scrub passes, one expected", fixed[i],
+                            ecc_count(fixed[i], 0)));
+  foreach (bad[i])
+    if (ecc_count(bad[i], 1) < 3)
+      finish_fail($sformatf("%h: uncorrectable word logged %0d times in three passes", bad[i], ecc_count(bad[i], 1)));
+  if (env.mnt_done_count != 0) finish_fail("bank_mnt_done raised for a scrub");
+  foreach (bad[i]) begin
+    evict_line(bad[i]);
+    env.model.poisoned.delete(bad[i]);
+  end
+  $display("SCRUB %0d passes, %0d lines repaired, %0d uncorrectable lines logged", env.scrub_passes, fixed.size(),
+           bad.size());
+endtask
+
+// Scrubbing and sequencer operations share the port under traffic
+task automatic test_scrub_traffic();
+  int ops = 0;
+  env.pins.scrub_interval = 2;
+  cfg.ops = 3000;
+  env.generating = 1;
+  while (env.generating) begin
+    maintain(CL2_MOP_CLEAN_INV_WAY, '0, $urandom_range(cfg.sets_used - 1, 0), $urandom_range(15, 0));
+    ops++;
+    step($urandom_range(60, 0));
+  end
+  env.pins.scrub_interval = 0;
+  require(env.scrub_passes, 2, "scrub passes under traffic");
+  if (env.mnt_done_count != env.mnt_taken) finish_fail("dones differ from the sequencer's operations taken");
+endtask
+
+// An operation offered before initialization waits for it
+task automatic test_mnt_init();
+  line_t la = fresh_line(0);
+  rst_n = 0;
+  step(3);
+  env.reset();
+  env.pins.mnt_op = CL2_MOP_CLEAN_INV_ADDR;
+  env.pins.mnt_line = la;
+  env.pins.mnt_valid = 1;
+  rst_n = 1;
+  while (env.mnt_taken == 0) begin
+    step();
+    if (!bank_init_done && env.mnt_taken != 0) finish_fail("maintenance taken before initialization");
+    if (cycle > 100000) finish_fail("maintenance operation never taken after initialization");
+  end
+  while (env.mnt_done_count == 0) step();
+  env.mnt_taken = 0;
+  env.mnt_done_count = 0;
+  run_random();
+endtask
+
 // END OF TEST
 task automatic end_of_test();
   int core = 0;
@@ -925,8 +1525,28 @@ task automatic run();
     "random": run_random();
     "amo_unsupp": begin
       cfg.amo_pct = 15;
+      cfg.amo_bad_op_pct = 20;
       run_random();
     end
+    "amo_random": begin
+      cfg.amo_pct = 25;
+      cfg.amo_bad_op_pct = 5;
+      run_random();
+      require(env.stat_amo_ok, 50, "AMO executed");
+    end
+    "amo_ops": test_amo_ops();
+    "amo_states": test_amo_states();
+    "amo_race": test_amo_race();
+    "amo_err": test_amo_err();
+    "ecc": test_ecc();
+    "ecc_uncorr_hit": test_ecc_uncorr_hit();
+    "mnt_clean": test_mnt_clean();
+    "mnt_clean_inv": test_mnt_clean_inv();
+    "mnt_traffic": test_mnt_traffic();
+    "mnt_init": test_mnt_init();
+    "mnt_ecc": test_mnt_ecc();
+    "scrub": test_scrub();
+    "scrub_traffic": test_scrub_traffic();
     "hit_latency": test_hit_latency();
     "loaded_hit": test_loaded_hit();
     "snooped_hit": test_snooped_hit();

@@ -3,9 +3,7 @@ module cl2_bank #(
     parameter integer BANKS = 4,
     parameter integer SETS = 512,
     parameter integer HAS_ECC = 1,
-    /* verilator lint_off UNUSEDPARAM */
-    parameter integer HAS_ATOMICS = 1  // every AMO is answered UNSUPP until the AMO unit is built
-    /* verilator lint_on UNUSEDPARAM */
+    parameter integer HAS_ATOMICS = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,7 +14,6 @@ module cl2_bank #(
     output wire [  9:0] bank_src_ok,
     input  wire         xbar_req_valid,
     input  wire [  3:0] xbar_req_src,
-    /* verilator lint_off UNUSEDSIGNAL */  // AMO operands and I/O operations wait for their units
     input  wire [  2:0] xbar_req_opcode,    // CL2_BOP_*
     input  wire [ 43:0] xbar_req_addr,
     input  wire [  5:0] xbar_req_txn,
@@ -25,7 +22,6 @@ module cl2_bank #(
     input  wire [ 63:0] xbar_req_amo_data,
     input  wire [511:0] xbar_req_wdata,     // I/O write line
     input  wire [ 63:0] xbar_req_wstrb,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // RESPONSE DATA PORT
     output wire         bank_rspd_valid,
@@ -93,9 +89,7 @@ module cl2_bank #(
     // REGISTER BLOCK
     input  wire [9*16-1:0] ctl_part_mask,
     input  wire            ctl_mask_write,
-    /* verilator lint_off UNUSEDSIGNAL */  // the scrubber is wired in a later step
     input  wire [    23:0] ctl_scrub_interval,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire            bank_init_done,
     output wire [     2:0] bank_err_valid,      // ports: data array, fill, protocol
     output wire [ 3*3-1:0] bank_err_type,
@@ -105,13 +99,11 @@ module cl2_bank #(
     output wire [    12:0] bank_perf_event,     // CL2_PEV_*
 
     // MAINTENANCE PORT
-    /* verilator lint_off UNUSEDSIGNAL */  // maintenance operations are wired in a later step
     input  wire                    mnt_req_valid,
     input  wire [             2:0] mnt_req_op,
     input  wire [            37:0] mnt_req_line,
     input  wire [$clog2(SETS)-1:0] mnt_req_set,
     input  wire [             3:0] mnt_req_way,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                    bank_mnt_take,
     output wire                    bank_mnt_done,
     output wire [             1:0] bank_mnt_status,
@@ -275,6 +267,8 @@ module cl2_bank #(
   // REQUEST OPCODE IN THE PIPELINE
   // I/O and prefetch operations are told apart by their source. An I/O read
   // and a prefetch run as a ReadShared, and I/O writes keep distinct codes.
+  wire req_mrg = (xbar_req_opcode == CL2_BOP_AMO) || (xbar_req_opcode == CL2_BOP_IO_WRITE) ||
+      (xbar_req_opcode == CL2_BOP_IO_MERGE);
   reg [CL2_REQ_OP_W-1:0] req_opcode;
 
   always @(*) begin
@@ -396,12 +390,61 @@ module cl2_bank #(
   wire [7:0] rsp_busy;  // observed by the testbench and the bound checkers
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // MAINTENANCE
+  wire mnt_valid;
+  wire [CL2_MOP_W-1:0] mnt_op;
+  wire [CL2_LA_W-1:0] mnt_line;
+  wire [CL2_SET_W-1:0] mnt_set;
+  wire [CL2_WAY_W-1:0] mnt_way;
+  wire arb_pick_mnt;
+  wire mnt_take = arb_pick_valid && arb_pick_mnt;
+  wire [CL2_MOP_W-1:0] pipe_p0_mop;
+  wire [CL2_WAY_W-1:0] pipe_p0_mway;
+  wire [CL2_WAY_W-1:0] mshr_rd_mway;
+  wire mshr_rd_mnt;
+  wire [CL2_MOP_W-1:0] mshr_rd_mop;
+  wire [CL2_MSHRS-1:0] mshr_mnt;
+  wire pipe_p4_relink;
+  wire pipe_p4_nolink;
+  wire mshr_rd_linked;
+  wire pipe_p4_mnt_done;
+  wire pipe_p4_mnt_vic;
+  wire pipe_p4_evict;
+
+  // MERGE PATH
+  wire pipe_p4_rmw;
+  wire [CL2_RMW_KIND_W-1:0] pipe_p4_rmw_kind;
+  wire pipe_p4_amo_resv;
+  wire pipe_p4_rmw_full;
+  wire pipe_p4_rmw_nodata;
+  wire mshr_rd_rmw;
+  wire mshr_rd_nowrite;
+  wire [CL2_MSHRS-1:0] mshr_mrg;
+  wire mrg_lbb_we;
+  wire [CL2_MSHR_W-1:0] mrg_lbb_waddr;
+  wire [CL2_LINE_W-1:0] mrg_lbb_wdata;
+  wire mrg_lbb_busy;
+  wire mrg_done_v;
+  wire [CL2_MSHR_W-1:0] mrg_done_mshr;
+  wire mrg_done_write;
+  wire mrg_amo_v;
+  wire [CL2_SRC_W-1:0] mrg_amo_dest;
+  wire [CL2_TXN_W-1:0] mrg_amo_txn;
+  wire [CL2_STATUS_W-1:0] mrg_amo_status;
+  wire [CL2_AMO_W-1:0] mrg_amo_old;
+  wire mrg_ecc_v;
+  wire mrg_ecc_uncorr;
+  wire [CL2_SYNDROME_W-1:0] mrg_ecc_syndrome;
+  wire [CL2_LA_W-1:0] mrg_ecc_line;
+
   // DATA ARRAY AND LINE BUFFERS
   wire dat_rd_valid;
   wire [CL2_LINE_W-1:0] dat_rd_line;
   wire dat_rd_corrected;
   wire dat_rd_uncorrectable;
   wire [CL2_SYNDROME_W-1:0] dat_rd_syndrome;
+  wire [CL2_WORDS-1:0] dat_rd_corr_word;
+  wire [CL2_WORDS-1:0] dat_rd_uncorr_word;
   wire [CL2_BEAT_W-1:0] lba_rdata;
   wire [CL2_BEAT_W-1:0] lbb_rdata;
 
@@ -409,6 +452,11 @@ module cl2_bank #(
 
   // A fill or a snoop response takes a response slot.
   wire fwd_resv_any = mshr_fwd_resv || mshr_sfwd_resv;
+
+  // AMO CHECKS AT P0
+  wire amo_unsupp = xbar_req_amo_op > CL2_AMO_MAXU;
+  wire amo_misaligned = xbar_req_amo_size ? (xbar_req_addr[2:0] != 3'd0) :
+      (xbar_req_addr[1:0] != 2'd0);
 
   // ARBITER
   cl2_bank_arb #(
@@ -422,6 +470,7 @@ module cl2_bank #(
       .bank_src_ok         (bank_src_ok),
       .xbar_req_valid      (xbar_req_valid),
       .xbar_req_src        (xbar_req_src),
+      .xbar_req_mrg        (req_mrg),
       .xbar_rsp_free       (xbar_rsp_free),
       .mshr_free_ok        (mshr_free_ok),
       .trk_free_ok         (trk_free_ok),
@@ -429,6 +478,9 @@ module cl2_bank #(
       .mshr_want_send      (mshr_want_send),
       .mshr_want_install   (mshr_want_install),
       .mshr_lbsel          (mshr_lbsel),
+      .mshr_mrg            (mshr_mrg),
+      .mshr_mnt            (mshr_mnt),
+      .mnt_req_valid       (mnt_valid),
       .wb_want             (wb_want),
       .wb_need_ack         (wb_need_ack),
       .pipe_p4_release_slot(pipe_p4_release_slot),
@@ -451,13 +503,15 @@ module cl2_bank #(
       .arb_pick_srsp       (arb_pick_srsp),
       .arb_pick_mshr       (arb_pick_mshr),
       .arb_pick_slot       (arb_pick_slot),
+      .arb_pick_mnt        (arb_pick_mnt),
       .arb_rsp_avail_flat  (arb_rsp_avail_flat)
   );
 
   // PIPELINE
   cl2_bank_pipe #(
-      .BANKS(BANKS),
-      .SETS (SETS)
+      .BANKS      (BANKS),
+      .SETS       (SETS),
+      .HAS_ATOMICS(HAS_ATOMICS)
   ) u_pipe (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -468,6 +522,8 @@ module cl2_bank #(
       .xbar_req_opcode      (req_opcode),
       .xbar_req_addr        (xbar_req_addr),
       .xbar_req_txn         (xbar_req_txn),
+      .xbar_amo_unsupp      (amo_unsupp),
+      .xbar_amo_misalign    (amo_misaligned),
       .arb_pick_valid       (arb_pick_valid),
       .arb_pick_replay      (arb_pick_replay),
       .arb_pick_send        (arb_pick_send),
@@ -475,6 +531,11 @@ module cl2_bank #(
       .arb_pick_srsp        (arb_pick_srsp),
       .arb_pick_mshr        (arb_pick_mshr),
       .arb_pick_slot        (arb_pick_slot),
+      .arb_pick_mnt         (arb_pick_mnt),
+      .mnt_op               (mnt_op),
+      .mnt_line             (mnt_line),
+      .mnt_set              (mnt_set),
+      .mnt_way              (mnt_way),
       .pipe_p0_drop         (pipe_p0_drop),
       .mshr_free_idx        (mshr_free_idx),
       .trk_free_idx         (trk_free_idx),
@@ -497,6 +558,14 @@ module cl2_bank #(
       .mshr_rd_lbsel        (mshr_rd_lbsel),
       .mshr_rd_fill_err     (mshr_rd_fill_err),
       .mshr_rd_dir          (mshr_rd_dir),
+      .mshr_rd_nowrite      (mshr_rd_nowrite),
+      .mshr_rd_rmw          (mshr_rd_rmw),
+      .mshr_rd_mnt          (mshr_rd_mnt),
+      .mshr_rd_mop          (mshr_rd_mop),
+      .mshr_rd_mway         (mshr_rd_mway),
+      .mshr_rd_linked       (mshr_rd_linked),
+      .pipe_p0_mop          (pipe_p0_mop),
+      .pipe_p0_mway         (pipe_p0_mway),
       .wb_rd_opcode         (wb_rd_opcode),
       .wb_rd_line           (wb_rd_line),
       .wb_rd_stag           (wb_rd_stag),
@@ -650,7 +719,18 @@ module cl2_bank #(
       .pipe_p4_lookup_hit   (pipe_p4_lookup_hit),
       .pipe_p4_src          (pipe_p4_src),
       .pipe_pf_issue        (pipe_pf_issue),
-      .pipe_pf_useful       (pipe_pf_useful)
+      .pipe_pf_useful       (pipe_pf_useful),
+      .pipe_p4_rmw          (pipe_p4_rmw),
+      .pipe_p4_rmw_kind     (pipe_p4_rmw_kind),
+      .pipe_p4_amo_resv     (pipe_p4_amo_resv),
+      .pipe_p4_rmw_full     (pipe_p4_rmw_full),
+      .pipe_p4_rmw_nodata   (pipe_p4_rmw_nodata),
+      .mrg_lbb_busy         (mrg_lbb_busy),
+      .pipe_p4_relink       (pipe_p4_relink),
+      .pipe_p4_nolink       (pipe_p4_nolink),
+      .pipe_p4_mnt_done     (pipe_p4_mnt_done),
+      .pipe_p4_mnt_vic      (pipe_p4_mnt_vic),
+      .pipe_p4_evict        (pipe_p4_evict)
   );
 
   // MSHR FILE
@@ -668,6 +748,8 @@ module cl2_bank #(
       .pipe_p0_src          (pipe_p0_src),
       .pipe_p0_txn          (pipe_p0_txn),
       .pipe_p0_alloc_trk_idx(pipe_p0_alloc_trk_idx),
+      .pipe_p0_mop          (pipe_p0_mop),
+      .pipe_p0_mway         (pipe_p0_mway),
       .mshr_free_idx        (mshr_free_idx),
       .mshr_free_ok         (mshr_free_ok),
       .arb_next_mshr_v      (arb_next_mshr_v),
@@ -687,6 +769,14 @@ module cl2_bank #(
       .mshr_rd_vsrc         (mshr_rd_vsrc),
       .mshr_rd_victim       (mshr_rd_victim),
       .mshr_rd_lbhit        (mshr_rd_lbhit),
+      .mshr_rd_nowrite      (mshr_rd_nowrite),
+      .mshr_rd_rmw          (mshr_rd_rmw),
+      .mshr_rd_mnt          (mshr_rd_mnt),
+      .mshr_rd_mop          (mshr_rd_mop),
+      .mshr_rd_mway         (mshr_rd_mway),
+      .mshr_rd_linked       (mshr_rd_linked),
+      .mshr_mrg             (mshr_mrg),
+      .mshr_mnt             (mshr_mnt),
       .mshr_want_replay     (mshr_want_replay),
       .mshr_want_send       (mshr_want_send),
       .mshr_want_install    (mshr_want_install),
@@ -728,6 +818,13 @@ module cl2_bank #(
       .pipe_p4_join         (pipe_p4_join),
       .pipe_p4_join_mshr    (pipe_p4_join_mshr),
       .pipe_p4_lbhit        (pipe_p4_lbhit),
+      .pipe_p4_rmw          (pipe_p4_rmw),
+      .pipe_p4_relink       (pipe_p4_relink),
+      .pipe_p4_nolink       (pipe_p4_nolink),
+      .pipe_p4_line         (pipe_p4_line),
+      .mrg_done_v           (mrg_done_v),
+      .mrg_done_mshr        (mrg_done_mshr),
+      .mrg_done_write       (mrg_done_write),
       .mshr_join_ok         (mshr_join_ok),
       .snp_done_v           (snp_done_v),
       .snp_done_idx         (snp_done_idx),
@@ -961,6 +1058,12 @@ module cl2_bank #(
       .pipe_p4_line        (pipe_p4_line),
       .pipe_p4_rspc        (pipe_p4_rspc),
       .pipe_p4_rspc_status (pipe_p4_rspc_status),
+      .pipe_p4_amo_resv    (pipe_p4_amo_resv),
+      .mrg_amo_v           (mrg_amo_v),
+      .mrg_amo_dest        (mrg_amo_dest),
+      .mrg_amo_txn         (mrg_amo_txn),
+      .mrg_amo_status      (mrg_amo_status),
+      .mrg_amo_old         (mrg_amo_old),
       .mshr_fwd_go         (mshr_fwd_go),
       .mshr_fwd_data0      (mshr_fwd_data0),
       .mshr_fwd_data1      (mshr_fwd_data1),
@@ -1017,7 +1120,54 @@ module cl2_bank #(
       .dat_rd_line         (dat_rd_line),
       .dat_rd_corrected    (dat_rd_corrected),
       .dat_rd_uncorrectable(dat_rd_uncorrectable),
-      .dat_rd_syndrome     (dat_rd_syndrome)
+      .dat_rd_syndrome     (dat_rd_syndrome),
+      .dat_rd_corr_word    (dat_rd_corr_word),
+      .dat_rd_uncorr_word  (dat_rd_uncorr_word)
+  );
+
+  // MERGE PATH
+  cl2_bank_mrg #(
+      .HAS_ECC(HAS_ECC)
+  ) u_mrg (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .pipe_p0_alloc     (pipe_p0_alloc),
+      .pipe_p0_alloc_mshr(pipe_p0_alloc_mshr),
+      .xbar_req_addr     (xbar_req_addr),
+      .xbar_req_amo_op   (xbar_req_amo_op),
+      .xbar_req_amo_size (xbar_req_amo_size),
+      .xbar_req_amo_data (xbar_req_amo_data),
+      .xbar_req_wdata    (xbar_req_wdata),
+      .xbar_req_wstrb    (xbar_req_wstrb),
+      .pipe_p4_rmw       (pipe_p4_rmw),
+      .pipe_p4_rmw_kind  (pipe_p4_rmw_kind),
+      .pipe_p4_rmw_full  (pipe_p4_rmw_full),
+      .pipe_p4_rmw_nodata(pipe_p4_rmw_nodata),
+      .pipe_p4_mshr      (pipe_p4_mshr),
+      .pipe_p4_line      (pipe_p4_line),
+      .pipe_p4_rsp_dest  (pipe_p4_rsp_dest),
+      .pipe_p4_rsp_txn   (pipe_p4_rsp_txn),
+      .dat_rd_valid      (dat_rd_valid),
+      .dat_rd_line       (dat_rd_line),
+      .dat_rd_corr_word  (dat_rd_corr_word),
+      .dat_rd_uncorr_word(dat_rd_uncorr_word),
+      .dat_rd_syndrome   (dat_rd_syndrome),
+      .mrg_lbb_we        (mrg_lbb_we),
+      .mrg_lbb_waddr     (mrg_lbb_waddr),
+      .mrg_lbb_wdata     (mrg_lbb_wdata),
+      .mrg_lbb_busy      (mrg_lbb_busy),
+      .mrg_done_v        (mrg_done_v),
+      .mrg_done_mshr     (mrg_done_mshr),
+      .mrg_done_write    (mrg_done_write),
+      .mrg_amo_v         (mrg_amo_v),
+      .mrg_amo_dest      (mrg_amo_dest),
+      .mrg_amo_txn       (mrg_amo_txn),
+      .mrg_amo_status    (mrg_amo_status),
+      .mrg_amo_old       (mrg_amo_old),
+      .mrg_ecc_v         (mrg_ecc_v),
+      .mrg_ecc_uncorr    (mrg_ecc_uncorr),
+      .mrg_ecc_syndrome  (mrg_ecc_syndrome),
+      .mrg_ecc_line      (mrg_ecc_line)
   );
 
   // LINE BUFFER A, FILL BEATS
@@ -1039,13 +1189,18 @@ module cl2_bank #(
       .wdata(mshr_lba_wdata)
   );
 
-  // LINE BUFFER B, MERGED AND SNOOPED LINES
+  // LINE BUFFER B, MERGED AND SNOOPED LINES AND MERGE RESULTS
   // Written a full line at a time, one row per MSHR in two halves, and read
-  // a half at a time. The half of a read is kept until its data is out.
+  // a half at a time. The half of a read is kept until its data is out. An
+  // SRSP message with data retries while the merge path writes, so the two
+  // never meet on the write port.
   wire lbb_re = lbb_re_pipe || lbb_re_rsp;
   wire [CL2_MSHR_W:0] lbb_raddr = lbb_re_pipe ? pipe_lb_raddr : rsp_lb_raddr;
   wire [CL2_BEAT_W-1:0] lbb_lo_rdata;
   wire [CL2_BEAT_W-1:0] lbb_hi_rdata;
+  wire lbb_we = pipe_lbb_we || mrg_lbb_we;
+  wire [CL2_MSHR_W-1:0] lbb_waddr = mrg_lbb_we ? mrg_lbb_waddr : pipe_lbb_waddr;
+  wire [CL2_LINE_W-1:0] lbb_wdata = mrg_lbb_we ? mrg_lbb_wdata : pipe_lbb_wdata;
   reg lbb_re_q;
   reg lbb_half_q1;
   reg lbb_half_q2;
@@ -1077,9 +1232,9 @@ module cl2_bank #(
       .re   (lbb_re),
       .raddr(lbb_raddr[CL2_MSHR_W:1]),
       .rdata(lbb_lo_rdata),
-      .we   (pipe_lbb_we),
-      .waddr(pipe_lbb_waddr),
-      .wdata(pipe_lbb_wdata[CL2_BEAT_W-1:0])
+      .we   (lbb_we),
+      .waddr(lbb_waddr),
+      .wdata(lbb_wdata[CL2_BEAT_W-1:0])
   );
 
   cl2_ram_1r1w #(
@@ -1090,20 +1245,20 @@ module cl2_bank #(
       .re   (lbb_re),
       .raddr(lbb_raddr[CL2_MSHR_W:1]),
       .rdata(lbb_hi_rdata),
-      .we   (pipe_lbb_we),
-      .waddr(pipe_lbb_waddr),
-      .wdata(pipe_lbb_wdata[CL2_LINE_W-1:CL2_BEAT_W])
+      .we   (lbb_we),
+      .waddr(lbb_waddr),
+      .wdata(lbb_wdata[CL2_LINE_W-1:CL2_BEAT_W])
   );
 
   // ERROR PORTS, PERFORMANCE EVENTS AND DEMAND MISSES
-  // The array reads one line per cycle, so a response read and a victim read
-  // never report in the same cycle.
-  // One array read per cycle, so at most one of the three is valid
-  wire array_evt_v = rsp_ecc_v || vic_ecc_v || pipe_cap_ecc_v;
-  wire array_evt_uncorr = rsp_ecc_v ? rsp_ecc_uncorr : vic_ecc_v ? vic_ecc_uncorr : pipe_cap_ecc_uncorr;
+  // One array read per cycle, so at most one of the four is valid.
+  wire array_evt_v = rsp_ecc_v || vic_ecc_v || pipe_cap_ecc_v || mrg_ecc_v;
+  wire array_evt_uncorr = rsp_ecc_v ? rsp_ecc_uncorr : vic_ecc_v ? vic_ecc_uncorr :
+      pipe_cap_ecc_v ? pipe_cap_ecc_uncorr : mrg_ecc_uncorr;
   wire [CL2_SYNDROME_W-1:0] array_evt_syndrome = rsp_ecc_v ? rsp_ecc_syndrome :
-      vic_ecc_v ? vic_ecc_syndrome : pipe_cap_ecc_syndrome;
-  wire [CL2_LA_W-1:0] array_evt_line = rsp_ecc_v ? rsp_ecc_line : vic_ecc_v ? vic_ecc_line : pipe_cap_ecc_line;
+      vic_ecc_v ? vic_ecc_syndrome : pipe_cap_ecc_v ? pipe_cap_ecc_syndrome : mrg_ecc_syndrome;
+  wire [CL2_LA_W-1:0] array_evt_line = rsp_ecc_v ? rsp_ecc_line : vic_ecc_v ? vic_ecc_line :
+      pipe_cap_ecc_v ? pipe_cap_ecc_line : mrg_ecc_line;
   wire aw_evt = bank_aw_valid && axm_aw_ready;
   wire snp_evt = bank_snp_valid && xbar_snp_ready[bank_snp_core];
   wire grant_evt = pipe_p4_rspd && !pipe_p4_rspd_lb;
@@ -1128,7 +1283,7 @@ module cl2_bank #(
       .evt_lookup_src    (pipe_p4_src),
       .evt_lookup_hit    (pipe_p4_lookup_hit),
       .evt_lookup_line   (pipe_p4_line),
-      .evt_evict         (pipe_p4_vic_alloc),
+      .evt_evict         (pipe_p4_evict),
       .evt_dirty_wb      (aw_evt),
       .evt_snoop         (snp_evt),
       .evt_snp_data      (snp_data_evt),
@@ -1153,28 +1308,112 @@ module cl2_bank #(
       .bank_mshr_used    (bank_mshr_used)
   );
 
-  // OUTPUTS OF UNITS NOT YET WIRED
-  reg scrub_pass_q;
-  reg mnt_take_q;
-  reg mnt_done_q;
+  // SCRUBBER AND MAINTENANCE PORT
+  // The scrubber shares the port behind the sequencer. Without ECC there is
+  // nothing to scrub, and the sequencer drives the port alone.
+  wire scrub_take;
+  reg  scrub_pass_q;
+  reg  mnt_done_q;
+
+  generate
+    if (HAS_ECC != 0) begin : g_scrub
+      wire [15:0] pass_count;
+      reg  [15:0] pass_seen_q;
+
+      cl2_scrub #(
+          .SETS      (SETS),
+          .INTERVAL_W(24),
+          .PASS_W    (16)
+      ) u_scrub (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .bank_init_done    (init_done),
+          .ctl_scrub_interval(ctl_scrub_interval),
+          .seq_req_valid     (mnt_req_valid),
+          .seq_req_op        (mnt_req_op),
+          .seq_req_line      (mnt_req_line),
+          .seq_req_set       (mnt_req_set),
+          .seq_req_way       (mnt_req_way),
+          .scr_seq_take      (scrub_take),
+          .mnt_req_valid     (mnt_valid),
+          .mnt_req_op        (mnt_op),
+          .mnt_req_line      (mnt_line),
+          .mnt_req_set       (mnt_set),
+          .mnt_req_way       (mnt_way),
+          .bank_mnt_take     (mnt_take),
+          .scr_pass_count    (pass_count)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pass_seen_q  <= 16'd0;
+          scrub_pass_q <= 1'b0;
+        end else begin
+          pass_seen_q  <= pass_count;
+          scrub_pass_q <= pass_count != pass_seen_q;
+        end
+      end
+    end else begin : g_no_scrub
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [23:0] interval_unused = ctl_scrub_interval;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign mnt_valid  = mnt_req_valid;
+      assign mnt_op     = mnt_req_op;
+      assign mnt_line   = mnt_req_line;
+      assign mnt_set    = mnt_req_set;
+      assign mnt_way    = mnt_req_way;
+      assign scrub_take = mnt_take;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          scrub_pass_q <= 1'b0;
+        end else begin
+          scrub_pass_q <= 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // A maintenance operation ends when its MSHR retires. Memory writes it
+  // needed were handed to a victim entry that has sent its last W beat.
+  // An uncorrectable word found when that entry read the line is kept for
+  // the operation's status.
+  reg [CL2_MSHR_W-1:0] vic_owner_q[0:CL2_VICTIMS-1];
+  reg [CL2_VICTIMS-1:0] vic_mnt_q;
+  reg [CL2_MSHRS-1:0] mnt_ecc_q;
   reg [CL2_STATUS_W-1:0] mnt_status_q;
+  wire vic_bad = vic_ecc_v && vic_ecc_uncorr && vic_mnt_q[pipe_vic_rd_idx];
+
+  always @(posedge clk) begin
+    if (pipe_p4_vic_alloc) begin
+      vic_owner_q[pipe_p4_vic_idx] <= pipe_p4_mshr;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scrub_pass_q <= 1'b0;
-      mnt_take_q   <= 1'b0;
+      vic_mnt_q    <= {CL2_VICTIMS{1'b0}};
+      mnt_ecc_q    <= {CL2_MSHRS{1'b0}};
       mnt_done_q   <= 1'b0;
       mnt_status_q <= CL2_STATUS_OKAY;
     end else begin
-      scrub_pass_q <= 1'b0;
-      mnt_take_q   <= 1'b0;
-      mnt_done_q   <= 1'b0;
-      mnt_status_q <= CL2_STATUS_OKAY;
+      if (pipe_p4_vic_alloc) begin
+        vic_mnt_q[pipe_p4_vic_idx] <= pipe_p4_mnt_vic;
+      end
+      if (pipe_p0_alloc) begin
+        mnt_ecc_q[pipe_p0_alloc_mshr] <= 1'b0;
+      end
+      if (vic_bad) begin
+        mnt_ecc_q[vic_owner_q[pipe_vic_rd_idx]] <= 1'b1;
+      end
+      mnt_done_q   <= pipe_p4_mnt_done;
+      mnt_status_q <= mnt_ecc_q[pipe_p4_mshr] ? CL2_STATUS_ECC_ERR : CL2_STATUS_OKAY;
     end
   end
 
   assign bank_scrub_pass = scrub_pass_q;
-  assign bank_mnt_take   = mnt_take_q;
+  assign bank_mnt_take   = scrub_take;
   assign bank_mnt_done   = mnt_done_q;
   assign bank_mnt_status = mnt_status_q;
 

@@ -10,6 +10,7 @@ module cl2_bank_arb #(
     bank_src_ok,
     xbar_req_valid,
     xbar_req_src,
+    xbar_req_mrg,
     xbar_rsp_free,
     mshr_free_ok,
     trk_free_ok,
@@ -17,6 +18,9 @@ module cl2_bank_arb #(
     mshr_want_send,
     mshr_want_install,
     mshr_lbsel,
+    mshr_mrg,
+    mshr_mnt,
+    mnt_req_valid,
     wb_want,
     wb_need_ack,
     pipe_p4_release_slot,
@@ -39,6 +43,7 @@ module cl2_bank_arb #(
     arb_pick_srsp,
     arb_pick_mshr,
     arb_pick_slot,
+    arb_pick_mnt,
     arb_rsp_avail_flat
 );
 
@@ -59,6 +64,7 @@ module cl2_bank_arb #(
   output reg [CL2_NSRC-1:0] bank_src_ok;
   input wire xbar_req_valid;
   input wire [CL2_SRC_W-1:0] xbar_req_src;
+  input wire xbar_req_mrg;  // the request may end in the merge path
   input wire [CL2_NSRC-1:0] xbar_rsp_free;
   input wire mshr_free_ok;
   input wire trk_free_ok;
@@ -68,6 +74,11 @@ module cl2_bank_arb #(
   input wire [CL2_MSHRS-1:0] mshr_want_send;
   input wire [CL2_MSHRS-1:0] mshr_want_install;
   input wire [CL2_MSHRS-1:0] mshr_lbsel;
+  input wire [CL2_MSHRS-1:0] mshr_mrg;
+  input wire [CL2_MSHRS-1:0] mshr_mnt;
+
+  // MAINTENANCE OFFER
+  input wire mnt_req_valid;
   input wire [CL2_NCORE-1:0] wb_want;
   input wire [CL2_NCORE-1:0] wb_need_ack;
 
@@ -96,6 +107,7 @@ module cl2_bank_arb #(
   output reg arb_pick_srsp;
   output reg [CL2_MSHR_W-1:0] arb_pick_mshr;
   output reg [CL2_CORE_W-1:0] arb_pick_slot;
+  output reg arb_pick_mnt;  // a maintenance operation enters P0, bank_mnt_take
 
   // STATE FOR CHECKERS
   output wire [CL2_NSRC*3-1:0] arb_rsp_avail_flat;
@@ -107,8 +119,31 @@ module cl2_bank_arb #(
   // A read window may follow any cycle whose P0 holds no read operation, so a
   // request on an idle bank never waits for a phase. Reads are still at least
   // two cycles apart, which keeps the data port and the array free for them.
-  wire read_p0 = xbar_req_valid || (arb_pick_valid && (arb_pick_replay || arb_pick_send));
+  wire read_p0 = xbar_req_valid ||
+      (arb_pick_valid && (arb_pick_replay || arb_pick_send || arb_pick_mnt));
   wire nonread_p0 = arb_pick_valid && (arb_pick_install || arb_pick_srsp);
+
+  // An operation that may go into the merge path writes its result into line
+  // buffer B six cycles after its P4, and an AMO sends its AmoResult then.
+  // A snooping hit captures its line there three or four cycles after its
+  // P4, so no read is issued two or three cycles after such an operation.
+  // The cycle after it takes a non-read operation and the next stays empty,
+  // because two non-read operations in a row would read the line buffers in
+  // the same cycle.
+  wire amo_p0 = (xbar_req_valid && xbar_req_mrg) || (arb_pick_valid && !pipe_p0_drop &&
+      (((arb_pick_replay || arb_pick_send) && mshr_mrg[arb_pick_mshr]) || arb_pick_mnt));
+  reg amo_p1_q;
+  reg amo_p2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_p1_q <= 1'b0;
+      amo_p2_q <= 1'b0;
+    end else begin
+      amo_p1_q <= amo_p0;
+      amo_p2_q <= amo_p1_q;
+    end
+  end
 
   // ROTATING PICKS
   // One-hot first set bit at or above the pointer, wrapping to the bottom.
@@ -238,8 +273,9 @@ module cl2_bank_arb #(
     for (d = 0; d < CL2_NCORE; d = d + 1) begin
       slot_ok[d] = keep_one[d] ? free_two_q[d] : free_one_q[d];
     end
+    // maintenance operations answer no source
     for (k = 0; k < CL2_MSHRS; k = k + 1) begin
-      mshr_slot_ok[k] = 1'b0;
+      mshr_slot_ok[k] = mshr_mnt[k];
       for (d = 0; d < CL2_NSRC; d = d + 1) begin
         mshr_slot_ok[k] = mshr_slot_ok[k] | (slot_ok_idle[d] && src_is[d][k]);
       end
@@ -358,7 +394,10 @@ module cl2_bank_arb #(
   reg [5:0] send_hist_q;
   reg [5:0] send_sel_q;
 
-  wire p0_install = arb_pick_valid && arb_pick_install;
+  // A maintenance operation may clear a tag at its P4, so it counts as an
+  // install here.
+  wire p0_install = arb_pick_valid && (arb_pick_install || arb_pick_mnt ||
+      (arb_pick_replay && !pipe_p0_drop && mshr_mnt[arb_pick_mshr]));
   wire p0_send = arb_pick_valid && arb_pick_send && !pipe_p0_drop;
 
   always @(posedge clk or negedge rst_n) begin
@@ -408,13 +447,47 @@ module cl2_bank_arb #(
 
   // The next cycle is a read window unless P0 holds a read, a tag write takes
   // the next cycle, or non-read work waits and did not get this cycle.
-  wire read_slot = init_done && !read_p0 && !tag_blocked && !(w_work_idle && !nonread_p0);
+  wire read_ok = init_done && !read_p0 && !amo_p1_q && !amo_p2_q && !tag_blocked;
+  wire read_slot_free = read_ok && !(w_work_idle && !nonread_p0);
+
+  // MAINTENANCE
+  // An operation is taken in the maintenance slot, one cycle in every
+  // CL2_MAINT_PERIOD, or in a read window that nothing else wants. An idle
+  // window is taken only if the previous one was opened to requests, so a
+  // flush never shuts the crossbar out.
+  localparam integer PERIOD_W = $clog2(CL2_MAINT_PERIOD);
+  reg [PERIOD_W-1:0] period_q;
+  reg due_q;
+  reg idle_used_q;
+  wire idle_window = !read_work && !w_work_idle && !idle_used_q;
+  wire mnt_take = read_ok && mnt_req_valid && mshr_free_ok && (due_q || idle_window);
+  wire read_slot = read_slot_free && !mnt_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_q    <= {PERIOD_W{1'b0}};
+      due_q       <= 1'b0;
+      idle_used_q <= 1'b0;
+    end else begin
+      if (mnt_take) begin
+        idle_used_q <= 1'b1;
+      end else if (read_slot) begin
+        idle_used_q <= 1'b0;
+      end
+      period_q <= period_q + 1'b1;
+      if (mnt_take || !mnt_req_valid) begin
+        due_q <= 1'b0;
+      end else if (period_q == {PERIOD_W{1'b1}}) begin
+        due_q <= 1'b1;
+      end
+    end
+  end
 
   assign bank_req_open = read_slot && req_turn;
   assign r_take        = read_slot && read_work;
   assign r_take_onehot = rpick_onehot;
 
-  wire w_slot = init_done && !read_slot && !tag_blocked;
+  wire w_slot = init_done && !read_slot && !tag_blocked && !amo_p1_q && !mnt_take;
   wire force_install = install_work && (wturn_q == TURN_LIMIT);
   wire i_take = w_slot && install_work && (!srsp_work || force_install);
   wire s_take = w_slot && srsp_work && !i_take;
@@ -434,13 +507,15 @@ module cl2_bank_arb #(
       arb_pick_send    <= 1'b0;
       arb_pick_install <= 1'b0;
       arb_pick_srsp    <= 1'b0;
+      arb_pick_mnt     <= 1'b0;
       rptr_q           <= {CL2_MSHR_W{1'b0}};
       wptr_q           <= {CL2_MSHR_W{1'b0}};
       sptr_q           <= {CL2_CORE_W{1'b0}};
       turn_q           <= 2'd0;
       wturn_q          <= 2'd0;
     end else begin
-      arb_pick_valid   <= r_take || i_take || s_take;
+      arb_pick_valid   <= r_take || i_take || s_take || mnt_take;
+      arb_pick_mnt     <= mnt_take;
       arb_pick_replay  <= r_take && rpick_replay;
       arb_pick_send    <= r_take && !rpick_replay;
       arb_pick_install <= i_take;

@@ -21,6 +21,7 @@ module cl2_bank_match #(
     set_eq_p3,
     part_p4,
     evict_p4,
+    mvic_p4,
     trow_p4,
     drow_p4,
     mshr_line_flat,
@@ -102,6 +103,7 @@ module cl2_bank_match #(
   input wire set_eq_p3;
   input wire [CL2_SRC_W-1:0] part_p4;
   input wire evict_p4;
+  input wire mvic_p4;  // a maintenance operation hands its own line to a victim entry
   input wire [TROW_W-1:0] trow_p4;
   input wire [DROW_W-1:0] drow_p4;
 
@@ -204,7 +206,7 @@ module cl2_bank_match #(
   assign vic_match_any_p3 = |vic_match_p3;
 
   // Victim allocated by the operation at P4, not yet in the victim table.
-  assign vfix_p3 = evict_p4 && (vline_p4 == line_p3);
+  assign vfix_p3 = (evict_p4 && (vline_p4 == line_p3)) || (mvic_p4 && (line_p4 == line_p3));
 
   // P3 VICTIM CHOICE
   // Pins come from the MSHR table, plus the way the request at P4 may pin
