@@ -38,15 +38,13 @@ Parameters and build options
    * - ``HAS_ATOMICS``
      - 0, 1
      - 1
-     - With 0 every AMO is answered with AmoResult and status UNSUPP. The AMO
-       unit is not built in this release, so the same answer is given with 1.
+     - With 1 the banks execute AMOs as described in Far atomics. With 0
+       every AMO is answered with AmoResult and status UNSUPP.
    * - ``HAS_IO``
      - 0, 1
      - 1
      - With 1 the AXI slave port is I/O coherent. With 0 it answers every
-       burst with DECERR. Both are described in AXI slave behaviour. In this
-       release the banks serve I/O reads, and answer I/O writes with SLVERR
-       and leave the line unchanged.
+       burst with DECERR. Both are described in AXI slave behaviour.
    * - ``HAS_ECC``
      - 0, 1
      - 1
