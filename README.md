@@ -47,13 +47,13 @@ the testbenches are SystemVerilog for Verilator.
 | data array with SECDED per 64 bits | built |
 | two AXI4 master ports with ID table, write-address hazard table, SLVERR and DECERR recovery, AR channel from a port register | built |
 | APB4 register block, error log with three event ports per bank and an overflow count, C header `sw/cl2_regs.h` | built |
-| performance counters (48 bits, snapshot reads, freeze and clear) | built and wired, checked by their unit test only |
-| I/O-coherent AXI4 slave port | port built and wired; the banks serve I/O reads, I/O writes are answered SLVERR |
-| prefetcher | built and wired, the banks serve prefetches |
-| merge path for AMOs, I/O partial writes and scrubbing (`cl2_bank_rmw`) | built and unit tested, not wired into the banks |
-| far atomics | not wired in this release, AMOs answer UNSUPP |
-| maintenance sequencer and full flush (`cl2_maint`) | built, unit tested and wired; the banks do not take maintenance operations yet |
-| ECC scrubber (`cl2_scrub`) | built and unit tested, not instantiated in the banks |
+| performance counters (48 bits, snapshot reads, freeze and clear) | built and wired |
+| I/O-coherent AXI4 slave port: bursts split into line requests, same-ID write ordering, reads that snoop dirty L1s, full-line writes that invalidate, partial writes merged under ownership | built |
+| prefetcher (per-core stride and stream, MSHR-occupancy throttle) | built and wired, the banks serve prefetches |
+| merge path for AMOs, I/O partial writes and scrubbing (`cl2_bank_rmw`), set interlock held from read to write | built |
+| far atomics (the nine A-extension operations, 32 and 64 bits, at the bank once no L1 holds the line) | built |
+| maintenance: clean and clean-and-invalidate by address and by set and way, full flush under traffic with progress and interrupt (`cl2_maint`, `cl2_bank_mnt`) | built |
+| ECC scrubber (`cl2_scrub`) in the banks' maintenance slots, rate from `SCRUB_INTERVAL` | built |
 
 The specification is in `doc/`: `interface.rst` (ports, messages, coherence,
 registers, reset), `architecture.rst` (units, pipeline, budgets),
@@ -130,26 +130,15 @@ overwritten before any training.
 
 ## Known issues
 
-- Far atomics are not wired in this release. With `HAS_ATOMICS` = 1 every
-  AMO is still answered UNSUPP, although `BUILD` bit 9 reads 1. The
-  top-level AMO tests (`top.amo_*`, `top.ecc_amo`) are listed as known
-  failures.
-- The merge path (`cl2_bank_rmw`) and the scrubber (`cl2_scrub`) are not
-  instantiated in the banks, so `SCRUB_INTERVAL` has no effect, DR-06 is
-  covered only by `unit_rmw`, and no scrub runs at bank or top level.
-- The banks never take a maintenance operation (`bank_mnt_take` stays low),
-  so `MNT_CMD` and `FLUSH_CTRL` never finish. The maintenance and flush tests
-  (`top.mnt_*`, `top.flush_*`) are listed as known failures, and DR-07 is
-  covered for maintenance only by `unit_maint`.
-- I/O full-line and partial writes are answered SLVERR and leave the line
-  unchanged. A DECERR fill under an I/O read is answered SLVERR, because the
-  AXI master reports one error bit. The top-level I/O tests (`top.io_*`) are
-  listed as known failures, and the loaded-hit target with the I/O port and
-  the I/O corner cases are not measured. `top.reset_mid_traffic` and
-  `top.io_decerr` expect the DECERR responder and are listed as known
-  failures on the default build; `top.reset_mid_traffic_lean` and
-  `top.io_decerr_lean` run the same cases without the I/O port. The bank
-  tests `bank.io_write` and `bank.io_merge` are listed as known failures.
+- These top-level tests fail on the merged bank (cases in the test logs):
+  `top.amo_serial` (an AMO taken after three younger requests to its line),
+  `top.ecc_amo` (a memory write after an AMO on an uncorrectable word),
+  `top.io_cases` (a DECERR fill under an I/O read answered SLVERR, because
+  the AXI master reports one error bit), `top.mnt_ops` and `top.mnt_ops_b1`
+  (the test expects no memory write after a snoop returned data).
+  `top.amo_unsupported`, `top.io_decerr` and `top.reset_mid_traffic` expect
+  the answers of a build without the AMO unit or the I/O port and run on the
+  default build.
 - `top.ecc_random_b4` (seed 86) fails at cycle 132: a DataUnique for a
   ReadShared of line 0x4e4af carries the words of line 0x4e3a3 in its low
   half, with status OKAY. The cause is not found yet, so this is an open data
