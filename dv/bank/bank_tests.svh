@@ -305,6 +305,37 @@ task automatic test_snooped_hit();
   $display("LATENCY snooped ReadShared hit, clean owner, P0 to first beat:%s", list_text(clean_shared));
 endtask
 
+// INSTALL AFTER A WRITEBACK MERGE
+// A WriteBack that merges into an MSHR moves its line to line buffer B. An
+// install picked in that cycle must keep off a line-buffer-B send whose
+// reads fall on the install's. Snooped clean hits make the sends.
+int merge_pick_count;
+
+always @(posedge clk)
+  if (rst_n && dut.u_arb.i_take && dut.pipe_p4_merge && dut.pipe_p4_merge_data &&
+      (dut.pipe_p4_merge_mshr == dut.u_arb.ipick))
+    merge_pick_count <= merge_pick_count + 1;
+
+task automatic test_merge_install();
+  cfg.issue_pm = 300;
+  cfg.read_unique_pct = 50;
+  cfg.clean_unique_pct = 20;
+  cfg.store_on_grant_pct = 100;
+  cfg.release_m_pct = 70;
+  cfg.e_data_pct = 0;
+  cfg.r_lat_min = 3;
+  cfg.r_lat_max = 12;
+  cfg.r_gap_pct = 0;
+  cfg.r_err_pct = 0;
+  cfg.rsp_delay_max = 0;
+  cfg.ack_delay_max = 0;
+  cfg.snp_delay_max = 1;
+  env.release_after_ack_pct = 100;
+  run_random();
+  require(merge_pick_count, 10, "install picked in the cycle of a WriteBack merge into its MSHR");
+  require(lb_answer_count, 20, "snooped hit answered from line buffer B");
+endtask
+
 // LOADED HIT
 // Every core reads its own resident lines as fast as its credits allow, so
 // every request is a hit without snoops. Each grant is followed by an Evict,
@@ -1567,6 +1598,7 @@ task automatic run();
     "wb_cross_snoop": test_wb_cross_snoop();
     "cu_cross_backinv": test_cu_cross_backinv();
     "srsp_load": test_srsp_load();
+    "merge_install": test_merge_install();
     "reset_mid": test_reset_mid();
     default: run_io_test(cfg.test);
   endcase

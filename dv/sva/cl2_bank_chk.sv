@@ -70,7 +70,11 @@ module cl2_bank_chk #(
     input logic        rsp_b1_v,
     input logic        mshr_fwd_go_q,
     input logic [31:0] mshr_rmw_wait,
-    input logic [31:0] mshr_rmw_ready
+    input logic [31:0] mshr_rmw_ready,
+    input logic        lba_read_pipe,
+    input logic        lba_read_rsp,
+    input logic        lbb_read_pipe,
+    input logic        lbb_read_rsp
 );
 
   bit trace;
@@ -196,6 +200,14 @@ module cl2_bank_chk #(
   a_capture_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       (u_pipe.cap_p4 && u_pipe.cap_early_p4) |-> !u_pipe.cap_v_q[3]);
+
+  // LINE BUFFER READ PORTS
+  // The pipeline's install reads win the read port, so a response read
+  // falling in the same cycle would return another MSHR's half.
+  a_lba_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lba_read_pipe && lba_read_rsp));
+  a_lbb_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lbb_read_pipe && lbb_read_rsp));
 
   // SNOOP DATA FORWARD
   // A forward reserved at P3 is always taken at P4, by a snoop response with
@@ -390,5 +402,9 @@ bind cl2_bank cl2_bank_chk #(
     .rsp_b1_v             (u_rsp.b1_v_q),
     .mshr_fwd_go_q        (mshr_fwd_go),
     .mshr_rmw_wait        (u_mshr.rmw_wait_q),
-    .mshr_rmw_ready       (u_mshr.rmw_ready_q)
+    .mshr_rmw_ready       (u_mshr.rmw_ready_q),
+    .lba_read_pipe        (lba_re_pipe),
+    .lba_read_rsp         (lba_re_rsp),
+    .lbb_read_pipe        (lbb_re_pipe),
+    .lbb_read_rsp         (lbb_re_rsp)
 );

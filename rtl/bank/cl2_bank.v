@@ -478,6 +478,8 @@ module cl2_bank #(
       .mshr_want_send      (mshr_want_send),
       .mshr_want_install   (mshr_want_install),
       .mshr_lbsel          (mshr_lbsel),
+      .pipe_p4_merge_lbb   (pipe_p4_merge && pipe_p4_merge_data),
+      .pipe_p4_merge_mshr  (pipe_p4_merge_mshr),
       .mshr_mrg            (mshr_mrg),
       .mshr_mnt            (mshr_mnt),
       .mnt_req_valid       (mnt_valid),

@@ -18,6 +18,8 @@ module cl2_bank_arb #(
     mshr_want_send,
     mshr_want_install,
     mshr_lbsel,
+    pipe_p4_merge_lbb,
+    pipe_p4_merge_mshr,
     mshr_mrg,
     mshr_mnt,
     mnt_req_valid,
@@ -74,6 +76,8 @@ module cl2_bank_arb #(
   input wire [CL2_MSHRS-1:0] mshr_want_send;
   input wire [CL2_MSHRS-1:0] mshr_want_install;
   input wire [CL2_MSHRS-1:0] mshr_lbsel;
+  input wire pipe_p4_merge_lbb;  // a WriteBack merged at P4 moves its MSHR to line buffer B
+  input wire [CL2_MSHR_W-1:0] pipe_p4_merge_mshr;
   input wire [CL2_MSHRS-1:0] mshr_mrg;
   input wire [CL2_MSHRS-1:0] mshr_mnt;
 
@@ -433,8 +437,13 @@ module cl2_bank_arb #(
 
 
   // NON-READ PICK
+  // An install reads the line buffer its MSHR selects at P0, so a WriteBack
+  // merged at P4 in this cycle already counts as line buffer B.
+  wire [CL2_MSHRS-1:0] merge_onehot = {{(CL2_MSHRS - 1) {1'b0}}, pipe_p4_merge_lbb} <<
+      pipe_p4_merge_mshr;
+  wire [CL2_MSHRS-1:0] lbsel_p0 = mshr_lbsel | merge_onehot;
   wire [CL2_MSHRS-1:0] inst_ok = mshr_want_install &
-      ~(send_on_a ? ~mshr_lbsel : {CL2_MSHRS{1'b0}}) & ~(send_on_b ? mshr_lbsel : {CL2_MSHRS{1'b0}});
+      ~(send_on_a ? ~lbsel_p0 : {CL2_MSHRS{1'b0}}) & ~(send_on_b ? lbsel_p0 : {CL2_MSHRS{1'b0}});
   wire [CL2_MSHR_W-1:0] ipick = index32(first32(inst_ok, wptr_q));
   wire install_work = inst_ok != {CL2_MSHRS{1'b0}};
   wire [CL2_NCORE-1:0] wb_ok = wb_want & (~wb_need_ack | slot_ok);
