@@ -1715,6 +1715,10 @@ replayed later.
    * - maintenance decision
      - ``cl2_bank_mnt``
      - P4 outcome of scrubs, cleans and clean-and-invalidates
+   * - directory repair
+     - ``cl2_bank_fix``
+     - queue of lines whose grant was answered ECC_ERR after the directory
+       recorded the requester
    * - merge path
      - ``cl2_bank_mrg``
      - AMO operand store, ``cl2_bank_rmw``, results into line buffer B,
@@ -1884,7 +1888,9 @@ merge results.
 It is written a full line per cycle. Their read ports are shared by installs
 (P1 and P2) and sends (two and three cycles after P4), and the arbiter does
 not issue an install on the line buffer of a send issued three to seven
-cycles earlier.
+cycles earlier. The install's buffer is judged with a WriteBack merging into
+its MSHR at P4 in the same cycle already counted, because that merge moves
+the MSHR to line buffer B before the install's P0.
 
 A snooping hit completes in one of two ways:
 
@@ -1907,6 +1913,27 @@ after its P4. An SRSP message with data is retried at P3 if that write falls
 in its own P4 slot, or if a capture of its line is still to come, so line
 buffer B never takes two writes in a cycle and never loses newer data to an
 older capture.
+
+Directory repair after ECC_ERR
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A hit that reads the array writes its grant into the directory at P4, but
+the ECC result of the line is known only at the first beat, three or four
+cycles later. We keep the hit at 12 cycles and correct the directory
+afterwards:
+
+- The response unit marks every core grant read from the array. When the
+  first beat of such a grant has an uncorrectable word, the line and the
+  core go into a four-entry repair queue (``cl2_bank_fix``).
+- The arbiter takes a repair ahead of any other non-read work. The repair
+  runs through P0 to P4 like other operations and at P4 removes the core
+  from the owner and sharer fields of the line's entry. It reads no data.
+- From the grant's P4 until the repair's P4, a request on the line, a miss
+  in its set and a maintenance operation in its set replay at P4, and no
+  miss in the set starts its AXI read at P3. These are the only operations
+  that could snoop the core before the repair or evict the line.
+- A snooping hit answered from line buffer B knows the ECC result of its
+  line at P4, so a requester answered ECC_ERR is never recorded.
 
 I/O and prefetch operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -13,6 +13,7 @@ rtl/bank/cl2_bank_match.v
 rtl/bank/cl2_bank_pfuse.v
 rtl/bank/cl2_bank_decide.v
 rtl/bank/cl2_bank_mnt.v
+rtl/bank/cl2_bank_fix.v
 rtl/bank/cl2_bank_srsp.v
 rtl/bank/cl2_bank_pipe.v
 rtl/bank/cl2_mshr.v

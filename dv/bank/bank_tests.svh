@@ -250,8 +250,12 @@ endtask
 int sfwd_count;
 int lb_answer_count;
 
+int ecc_hold_count;
+
 always @(posedge clk)
   if (rst_n) begin
+    if (dut.u_pipe.v_p4 && dut.u_pipe.req_p4 && dut.u_pipe.hold_line_p4 && dut.u_pipe.dec_replay)
+      ecc_hold_count <= ecc_hold_count + 1;
     if (dut.u_pipe.pipe_p4_sfwd) sfwd_count <= sfwd_count + 1;
     if (dut.u_pipe.v_p4 && dut.u_pipe.lbhit_p4 && dut.u_pipe.dec_data) lb_answer_count <= lb_answer_count + 1;
   end
@@ -1071,9 +1075,62 @@ endtask
 // A read hit on an uncorrectable line is answered ECC_ERR and leaves the
 // requester out of the directory, so the line's later eviction snoops no
 // one.
+// A request on the line close behind a grant whose read turns out
+// uncorrectable, and a snooped hit answered from line buffer B with an
+// uncorrectable word. Neither requester may be snooped later.
+task automatic test_ecc_uncorr_race();
+  bank_op op;
+  bank_op late;
+  int held_before = ecc_hold_count;
+  cfg.r_err_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  cfg.e_data_pct = 0;
+  for (int round = 0; round < 12; round++) begin
+    line_t la = fresh_line(round % SETS);
+    issue(0, CL2_REQ_READ_UNIQUE, la, op);
+    wait_done(op);
+    drop_all();
+    inject_double(la, $urandom_range(7, 0), 0);
+    issue(2, (round % 2) ? CL2_REQ_READ_SHARED : CL2_REQ_READ_UNIQUE, la, op);
+    step(round % 6);
+    issue(3, (round % 3 == 0) ? CL2_REQ_READ_UNIQUE : CL2_REQ_READ_SHARED, la, late);
+    wait_done(op);
+    wait_done(late);
+    step(4);
+    expect_status(op, CL2_STATUS_ECC_ERR, "read of an uncorrectable line");
+    expect_status(late, CL2_STATUS_ECC_ERR, "read close behind an uncorrectable grant");
+    issue(4, CL2_REQ_READ_UNIQUE, la, op);
+    wait_done(op);
+    expect_status(op, CL2_STATUS_ECC_ERR, "third read of an uncorrectable line");
+    drop_all();
+    evict_line(la);
+    env.model.poisoned.delete(la);
+  end
+  require(ecc_hold_count - held_before, 4, "request replayed behind a grant waiting for its ECC result");
+  for (int round = 0; round < 4; round++) begin
+    line_t la = fresh_line(round % SETS);
+    int lb_before = lb_answer_count;
+    issue(0, CL2_REQ_READ_UNIQUE, la, op);
+    wait_done(op);
+    inject_double(la, $urandom_range(7, 0), 0);
+    issue(5, CL2_REQ_READ_SHARED, la, op);
+    wait_done(op);
+    step(4);
+    expect_status(op, CL2_STATUS_ECC_ERR, "snooped hit on an uncorrectable line");
+    require(lb_answer_count - lb_before, 1, "snooped hit answered from line buffer B");
+    issue(6, CL2_REQ_READ_UNIQUE, la, op);
+    wait_done(op);
+    drop_all();
+    evict_line(la);
+    env.model.poisoned.delete(la);
+  end
+endtask
+
 task automatic test_ecc_uncorr_hit();
   bank_op op;
   cfg.r_err_pct = 0;
+  // the injected line must stay clean, since its model copy is not flipped
+  cfg.store_on_grant_pct = 0;
   for (int round = 0; round < 4; round++) begin
     line_t la = fresh_line(round % SETS);
     issue(0, CL2_REQ_READ_UNIQUE, la, op);
@@ -1571,6 +1628,7 @@ task automatic run();
     "amo_err": test_amo_err();
     "ecc": test_ecc();
     "ecc_uncorr_hit": test_ecc_uncorr_hit();
+    "ecc_uncorr_race": test_ecc_uncorr_race();
     "mnt_clean": test_mnt_clean();
     "mnt_clean_inv": test_mnt_clean_inv();
     "mnt_traffic": test_mnt_traffic();

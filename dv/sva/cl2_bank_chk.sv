@@ -74,7 +74,12 @@ module cl2_bank_chk #(
     input logic        lba_read_pipe,
     input logic        lba_read_rsp,
     input logic        lbb_read_pipe,
-    input logic        lbb_read_rsp
+    input logic        lbb_read_rsp,
+    input logic        fix_push,
+    input logic        fix_full,
+    input logic        fix_take,
+    input logic        fix_p4,
+    input logic        fix_hit_p4
 );
 
   bit trace;
@@ -208,6 +213,14 @@ module cl2_bank_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(lba_read_pipe && lba_read_rsp));
   a_lbb_read_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(lbb_read_pipe && lbb_read_rsp));
+
+  // DIRECTORY REPAIR
+  // The repair queue never overflows, and a repair finds its line in the
+  // tags, because every request that could evict it replays meanwhile.
+  a_fix_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fix_push |-> !fix_full || fix_take);
+  a_fix_hits :
+  assert property (@(posedge clk) disable iff (!rst_n) fix_p4 |-> fix_hit_p4);
 
   // SNOOP DATA FORWARD
   // A forward reserved at P3 is always taken at P4, by a snoop response with
@@ -406,5 +419,10 @@ bind cl2_bank cl2_bank_chk #(
     .lba_read_pipe        (lba_re_pipe),
     .lba_read_rsp         (lba_re_rsp),
     .lbb_read_pipe        (lbb_re_pipe),
-    .lbb_read_rsp         (lbb_re_rsp)
+    .lbb_read_rsp         (lbb_re_rsp),
+    .fix_push             (rsp_fix_v),
+    .fix_full             (fix_full),
+    .fix_take             (arb_fix_take),
+    .fix_p4               (u_pipe.v_p4 && u_pipe.fix_p4),
+    .fix_hit_p4           (u_pipe.hit_p4)
 );

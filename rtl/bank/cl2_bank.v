@@ -390,6 +390,42 @@ module cl2_bank #(
   wire [7:0] rsp_busy;  // observed by the testbench and the bound checkers
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // DIRECTORY REPAIR
+  wire pipe_p4_rspd_watch;
+  wire rsp_fix_v;
+  wire [CL2_LA_W-1:0] rsp_fix_line;
+  wire [CL2_CORE_W-1:0] rsp_fix_core;
+  wire [3:0] rsp_watch_v;
+  wire [4*CL2_LA_W-1:0] rsp_watch_line_flat;
+  wire fix_valid;
+  wire arb_fix_take;
+  wire arb_pick_fix;
+  wire [CL2_LA_W-1:0] fix_pick_line;
+  wire [CL2_CORE_W-1:0] fix_pick_core;
+  wire [3:0] fix_pend_v;
+  wire [4*CL2_LA_W-1:0] fix_line_flat;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fix_full;  // observed by the bound checkers
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cl2_bank_fix #(
+      .BANKS(BANKS),
+      .SETS (SETS)
+  ) u_fix (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rsp_fix_v    (rsp_fix_v),
+      .rsp_fix_line (rsp_fix_line),
+      .rsp_fix_core (rsp_fix_core),
+      .arb_fix_take (arb_fix_take),
+      .fix_valid    (fix_valid),
+      .fix_pick_line(fix_pick_line),
+      .fix_pick_core(fix_pick_core),
+      .fix_line_flat(fix_line_flat),
+      .fix_pend_v   (fix_pend_v),
+      .fix_full     (fix_full)
+  );
+
   // MAINTENANCE
   wire mnt_valid;
   wire [CL2_MOP_W-1:0] mnt_op;
@@ -483,6 +519,8 @@ module cl2_bank #(
       .mshr_mrg            (mshr_mrg),
       .mshr_mnt            (mshr_mnt),
       .mnt_req_valid       (mnt_valid),
+      .fix_valid           (fix_valid),
+      .arb_fix_take        (arb_fix_take),
       .wb_want             (wb_want),
       .wb_need_ack         (wb_need_ack),
       .pipe_p4_release_slot(pipe_p4_release_slot),
@@ -506,6 +544,7 @@ module cl2_bank #(
       .arb_pick_mshr       (arb_pick_mshr),
       .arb_pick_slot       (arb_pick_slot),
       .arb_pick_mnt        (arb_pick_mnt),
+      .arb_pick_fix        (arb_pick_fix),
       .arb_rsp_avail_flat  (arb_rsp_avail_flat)
   );
 
@@ -534,6 +573,14 @@ module cl2_bank #(
       .arb_pick_mshr        (arb_pick_mshr),
       .arb_pick_slot        (arb_pick_slot),
       .arb_pick_mnt         (arb_pick_mnt),
+      .arb_pick_fix         (arb_pick_fix),
+      .fix_pick_line        (fix_pick_line),
+      .fix_pick_core        (fix_pick_core),
+      .fix_pend_v           (fix_pend_v),
+      .fix_line_flat        (fix_line_flat),
+      .rsp_watch_v          (rsp_watch_v),
+      .rsp_watch_line_flat  (rsp_watch_line_flat),
+      .pipe_p4_rspd_watch   (pipe_p4_rspd_watch),
       .mnt_op               (mnt_op),
       .mnt_line             (mnt_line),
       .mnt_set              (mnt_set),
@@ -1051,6 +1098,7 @@ module cl2_bank #(
       .pipe_p4_rspd_lbsel  (pipe_p4_rspd_lbsel),
       .pipe_p4_rspd_err    (pipe_p4_rspd_err),
       .pipe_p4_rspd_ecc    (pipe_p4_rspd_ecc),
+      .pipe_p4_rspd_watch  (pipe_p4_rspd_watch),
       .pipe_p4_rsp_opcode  (pipe_p4_rsp_opcode),
       .pipe_p4_rsp_txn     (pipe_p4_rsp_txn),
       .pipe_p4_rsp_ctag    (pipe_p4_rsp_ctag),
@@ -1103,6 +1151,11 @@ module cl2_bank #(
       .rsp_ecc_uncorr      (rsp_ecc_uncorr),
       .rsp_ecc_syndrome    (rsp_ecc_syndrome),
       .rsp_ecc_line        (rsp_ecc_line),
+      .rsp_fix_v           (rsp_fix_v),
+      .rsp_fix_line        (rsp_fix_line),
+      .rsp_fix_core        (rsp_fix_core),
+      .rsp_watch_v         (rsp_watch_v),
+      .rsp_watch_line_flat (rsp_watch_line_flat),
       .rsp_busy            (rsp_busy)
   );
 

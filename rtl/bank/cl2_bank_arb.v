@@ -23,6 +23,8 @@ module cl2_bank_arb #(
     mshr_mrg,
     mshr_mnt,
     mnt_req_valid,
+    fix_valid,
+    arb_fix_take,
     wb_want,
     wb_need_ack,
     pipe_p4_release_slot,
@@ -46,6 +48,7 @@ module cl2_bank_arb #(
     arb_pick_mshr,
     arb_pick_slot,
     arb_pick_mnt,
+    arb_pick_fix,
     arb_rsp_avail_flat
 );
 
@@ -83,6 +86,11 @@ module cl2_bank_arb #(
 
   // MAINTENANCE OFFER
   input wire mnt_req_valid;
+
+  // DIRECTORY REPAIR OFFER
+  input wire fix_valid;
+  output wire arb_fix_take;
+
   input wire [CL2_NCORE-1:0] wb_want;
   input wire [CL2_NCORE-1:0] wb_need_ack;
 
@@ -112,6 +120,7 @@ module cl2_bank_arb #(
   output reg [CL2_MSHR_W-1:0] arb_pick_mshr;
   output reg [CL2_CORE_W-1:0] arb_pick_slot;
   output reg arb_pick_mnt;  // a maintenance operation enters P0, bank_mnt_take
+  output reg arb_pick_fix;
 
   // STATE FOR CHECKERS
   output wire [CL2_NSRC*3-1:0] arb_rsp_avail_flat;
@@ -125,7 +134,7 @@ module cl2_bank_arb #(
   // two cycles apart, which keeps the data port and the array free for them.
   wire read_p0 = xbar_req_valid ||
       (arb_pick_valid && (arb_pick_replay || arb_pick_send || arb_pick_mnt));
-  wire nonread_p0 = arb_pick_valid && (arb_pick_install || arb_pick_srsp);
+  wire nonread_p0 = arb_pick_valid && (arb_pick_install || arb_pick_srsp || arb_pick_fix);
 
   // An operation that may go into the merge path writes its result into line
   // buffer B six cycles after its P4, and an AMO sends its AmoResult then.
@@ -452,7 +461,7 @@ module cl2_bank_arb #(
   wire srsp_work = wb_ok != {CL2_NCORE{1'b0}};
   wire srsp_work_idle = (wb_want & (~wb_need_ack | slot_ok_idle[CL2_NCORE-1:0])) !=
       {CL2_NCORE{1'b0}};
-  wire w_work_idle = install_work || srsp_work_idle;
+  wire w_work_idle = install_work || srsp_work_idle || fix_valid;
 
   // The next cycle is a read window unless P0 holds a read, a tag write takes
   // the next cycle, or non-read work waits and did not get this cycle.
@@ -497,9 +506,14 @@ module cl2_bank_arb #(
   assign r_take_onehot = rpick_onehot;
 
   wire w_slot = init_done && !read_slot && !tag_blocked && !amo_p1_q && !mnt_take;
+  // A directory repair goes first, because requests on its line replay
+  // until it is done.
+  wire f_take = w_slot && fix_valid;
   wire force_install = install_work && (wturn_q == TURN_LIMIT);
-  wire i_take = w_slot && install_work && (!srsp_work || force_install);
-  wire s_take = w_slot && srsp_work && !i_take;
+  wire i_take = w_slot && !f_take && install_work && (!srsp_work || force_install);
+  wire s_take = w_slot && !f_take && srsp_work && !i_take;
+
+  assign arb_fix_take    = f_take;
 
   assign wb_take         = s_take && ((spick_onehot & wb_need_ack) != {CL2_NCORE{1'b0}});
   assign wb_take_core    = spick;
@@ -517,14 +531,16 @@ module cl2_bank_arb #(
       arb_pick_install <= 1'b0;
       arb_pick_srsp    <= 1'b0;
       arb_pick_mnt     <= 1'b0;
+      arb_pick_fix     <= 1'b0;
       rptr_q           <= {CL2_MSHR_W{1'b0}};
       wptr_q           <= {CL2_MSHR_W{1'b0}};
       sptr_q           <= {CL2_CORE_W{1'b0}};
       turn_q           <= 2'd0;
       wturn_q          <= 2'd0;
     end else begin
-      arb_pick_valid   <= r_take || i_take || s_take || mnt_take;
+      arb_pick_valid   <= r_take || i_take || s_take || mnt_take || f_take;
       arb_pick_mnt     <= mnt_take;
+      arb_pick_fix     <= f_take;
       arb_pick_replay  <= r_take && rpick_replay;
       arb_pick_send    <= r_take && !rpick_replay;
       arb_pick_install <= i_take;

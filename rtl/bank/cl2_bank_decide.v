@@ -14,6 +14,8 @@ module cl2_bank_decide #(
     req_pf_p4,
     req_unsupp_p4,
     req_misalign_p4,
+    req_hold_p4,
+    req_hold_miss_p4,
     hit_p4,
     hit_way_p4,
     hdir_p4,
@@ -74,6 +76,8 @@ module cl2_bank_decide #(
   input wire req_pf_p4;  // prefetch, no response
   input wire req_unsupp_p4;  // AMO operation above maxu, first pass only
   input wire req_misalign_p4;
+  input wire req_hold_p4;  // the line waits for a directory repair
+  input wire req_hold_miss_p4;  // a line of the set waits for a directory repair
 
   // TAGS, DIRECTORY AND PINS
   input wire hit_p4;
@@ -181,8 +185,9 @@ module cl2_bank_decide #(
   wire special_p4 = amo_refused_p4 || pf_here_p4;
   wire clear_p4 = req_v_p4 && !special_p4 && !(req_new_p4 && busy_p4);
   wire behind_p4 = req_v_p4 && !special_p4 && req_new_p4 && busy_p4;
-  wire vic_wait_p4 = clear_p4 && vic_hit_p4 && !vic_take_p4;
-  wire go_p4 = clear_p4 && (!vic_hit_p4 || vic_take_p4);
+  wire held_p4 = clear_p4 && (req_hold_p4 || (!hit_p4 && req_hold_miss_p4));
+  wire vic_wait_p4 = clear_p4 && !held_p4 && vic_hit_p4 && !vic_take_p4;
+  wire go_p4 = clear_p4 && !held_p4 && (!vic_hit_p4 || vic_take_p4);
   wire blocked_p4 = go_p4 && hit_p4 && pins_p4[hit_way_p4];
   wire hit_go_p4 = go_p4 && hit_p4 && !pins_p4[hit_way_p4];
   wire miss_p4 = go_p4 && !hit_p4;
@@ -212,7 +217,7 @@ module cl2_bank_decide #(
   assign dec_wait_victim = vic_wait_p4 && !vic_retire;
   assign dec_wait_take = !hit_p4;
   assign dec_replay = ((blocked_p4 || dec_noway) && (wake_now_p4 || noway_retry_p4)) ||
-      (vic_wait_p4 && vic_retire);
+      (vic_wait_p4 && vic_retire) || held_p4;
   assign dec_ar_defer = miss_p4 && !req_ar_p4 && !vic_take_p4 && !op_io_full_p4;
   assign dec_early_use = dec_data && !req_lbhit_p4 && req_early_p4 &&
       (req_early_way_p4 == hit_way_p4);

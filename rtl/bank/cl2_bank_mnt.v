@@ -4,6 +4,7 @@ module cl2_bank_mnt (
     mnt_new_p4,
     mnt_op_p4,
     mnt_abort_p4,
+    mnt_hold_p4,
     hit_p4,
     hdir_p4,
     pinned_p4,
@@ -38,6 +39,7 @@ module cl2_bank_mnt (
   input wire mnt_new_p4;
   input wire [CL2_MOP_W-1:0] mnt_op_p4;
   input wire mnt_abort_p4;  // a by-way operation met a younger operation of its set
+  input wire mnt_hold_p4;  // a line of the set waits for a directory repair
 
   // LINE STATE
   input wire hit_p4;
@@ -83,7 +85,8 @@ module cl2_bank_mnt (
   // OUTCOME
   // A scrub never waits. A line that another unit is working on, or that an
   // L1 owns and may write back at any time, is passed over.
-  wire go = mnt_v_p4 && !mnt_abort_p4;
+  wire held = mnt_v_p4 && !mnt_abort_p4 && mnt_hold_p4 && !(mnt_new_p4 && busy_p4);
+  wire go = mnt_v_p4 && !mnt_abort_p4 && !held;
   wire chained = go && mnt_new_p4 && busy_p4;
   wire at_victim = go && !chained && vic_hit_p4;
   wire set_wait = go && !chained && !vic_hit_p4 && op_way && vic_set_p4;
@@ -104,7 +107,7 @@ module cl2_bank_mnt (
   assign mnt_wait_set = set_wait && !op_scrub;
   assign mnt_wait_way = ((blocked || (present && !op_scrub && !need_snoop && no_entry)) &&
       !op_scrub) && !wake_now_p4;
-  assign mnt_replay = (mnt_v_p4 && mnt_abort_p4) || (((blocked && !op_scrub) ||
+  assign mnt_replay = (mnt_v_p4 && mnt_abort_p4) || held || (((blocked && !op_scrub) ||
       (present && !op_scrub && !need_snoop && no_entry)) && wake_now_p4);
   assign mnt_done = (go && op_scrub && !mnt_scrub) ||
       (clear && !op_scrub && !hit_p4) ||

@@ -23,6 +23,14 @@ module cl2_bank_pipe #(
     arb_pick_mshr,
     arb_pick_slot,
     arb_pick_mnt,
+    arb_pick_fix,
+    fix_pick_line,
+    fix_pick_core,
+    fix_pend_v,
+    fix_line_flat,
+    rsp_watch_v,
+    rsp_watch_line_flat,
+    pipe_p4_rspd_watch,
     mnt_op,
     mnt_line,
     mnt_set,
@@ -257,6 +265,16 @@ module cl2_bank_pipe #(
   input wire [CL2_MSHR_W-1:0] arb_pick_mshr;
   input wire [CL2_CORE_W-1:0] arb_pick_slot;
   output wire pipe_p0_drop;
+
+  // DIRECTORY REPAIR AFTER AN ECC_ERR GRANT
+  input wire arb_pick_fix;
+  input wire [CL2_LA_W-1:0] fix_pick_line;
+  input wire [CL2_CORE_W-1:0] fix_pick_core;
+  input wire [3:0] fix_pend_v;
+  input wire [4*CL2_LA_W-1:0] fix_line_flat;
+  input wire [3:0] rsp_watch_v;
+  input wire [4*CL2_LA_W-1:0] rsp_watch_line_flat;
+  output wire pipe_p4_rspd_watch;
 
   // MAINTENANCE OPERATION TAKEN AT P0
   input wire arb_pick_mnt;
@@ -539,13 +557,14 @@ module cl2_bank_pipe #(
   wire is_new_p0 = xbar_req_valid;
   wire is_pick_p0 = arb_pick_valid && !xbar_req_valid;
   wire take_p0 = is_pick_p0 && arb_pick_mnt;
+  wire fix_p0 = is_pick_p0 && arb_pick_fix;
   assign pipe_p0_drop = arb_pick_valid && xbar_req_valid;
 
   wire v_p0 = is_new_p0 || is_pick_p0;
   // A snooping hit whose line waits in its line buffer is picked as a send
   // and runs as a replay that answers from the line buffer.
   wire lbhit_p0 = is_pick_p0 && arb_pick_send && mshr_rd_lbhit;
-  wire mntq_p0 = take_p0 || (is_pick_p0 && mshr_rd_mnt);
+  wire mntq_p0 = take_p0 || (is_pick_p0 && !arb_pick_fix && mshr_rd_mnt);
   wire mnt_p0 = take_p0 || (is_pick_p0 && arb_pick_replay && mshr_rd_mnt);
   wire req_p0 = is_new_p0 || (is_pick_p0 && arb_pick_replay && !mshr_rd_mnt) || lbhit_p0;
   wire send_p0 = is_pick_p0 && arb_pick_send && !mshr_rd_lbhit;
@@ -565,10 +584,10 @@ module cl2_bank_pipe #(
   wire [CL2_TRACKER_W-1:0] trk_p0;
 
   assign line_p0 = is_new_p0 ? xbar_req_addr[CL2_PA_W-1:CL2_OFFSET_W] : take_p0 ? mnt_line_p0 :
-      srsp_p0 ? wb_rd_line : mshr_rd_line;
+      fix_p0 ? fix_pick_line : srsp_p0 ? wb_rd_line : mshr_rd_line;
   assign crit_p0 = is_new_p0 ? xbar_req_addr[CL2_OFFSET_W-1] : mshr_rd_crit;
   assign opcode_p0 = is_new_p0 ? xbar_req_opcode : take_p0 ? CL2_REQ_READ_SHARED : mshr_rd_opcode;
-  assign src_p0 = is_new_p0 ? xbar_req_src : take_p0 ? SRC_MNT :
+  assign src_p0 = is_new_p0 ? xbar_req_src : take_p0 ? SRC_MNT : fix_p0 ? {1'b0, fix_pick_core} :
       srsp_p0 ? {1'b0, arb_pick_slot} : mshr_rd_src;
 
   wire [CL2_MOP_W-1:0] mop_p0 = take_p0 ? mnt_op : mshr_rd_mop;
@@ -621,6 +640,7 @@ module cl2_bank_pipe #(
   reg nwr_p1, nwr_p2, nwr_p3, nwr_p4;  // merge result without a data write
   reg rmwi_p1, rmwi_p2, rmwi_p3, rmwi_p4;  // install of a merge result
   reg mnt_p1, mnt_p2, mnt_p3, mnt_p4;  // maintenance operation to decide
+  reg fix_p1, fix_p2, fix_p3, fix_p4;  // directory repair
   reg mntq_p1, mntq_p2, mntq_p3, mntq_p4;  // any operation of a maintenance MSHR
   reg [CL2_MOP_W-1:0] mop_p1, mop_p2, mop_p3, mop_p4;
   reg [CL2_WAY_W-1:0] mway_p1, mway_p2, mway_p3;
@@ -678,6 +698,7 @@ module cl2_bank_pipe #(
 
   always @(posedge clk) begin
     req_p1    <= req_p0;
+    fix_p1    <= fix_p0;
     new_p1    <= is_new_p0 || take_p0 || (mnt_p0 && !mshr_rd_linked);
     send_p1   <= send_p0;
     inst_p1   <= inst_p0;
@@ -708,6 +729,7 @@ module cl2_bank_pipe #(
     mway_p1   <= take_p0 ? mnt_way : mshr_rd_mway;
 
     req_p2    <= req_p1;
+    fix_p2    <= fix_p1;
     new_p2    <= new_p1;
     send_p2   <= send_p1;
     inst_p2   <= inst_p1;
@@ -738,6 +760,7 @@ module cl2_bank_pipe #(
     mway_p2   <= mway_p1;
 
     req_p3    <= req_p2;
+    fix_p3    <= fix_p2;
     new_p3    <= new_p2;
     send_p3   <= send_p2;
     inst_p3   <= inst_p2;
@@ -768,6 +791,7 @@ module cl2_bank_pipe #(
     mway_p3   <= mway_p2;
 
     req_p4    <= req_p3;
+    fix_p4    <= fix_p3;
     new_p4    <= new_p3;
     send_p4   <= send_p3;
     inst_p4   <= inst_p3;
@@ -977,6 +1001,53 @@ module cl2_bank_pipe #(
       .vholders_p4      (vholders_p4)
   );
 
+  // LINES WAITING FOR A DIRECTORY REPAIR
+  // A grant read from the array records its requester at P4, and an
+  // uncorrectable word found at the first beat takes the requester out
+  // again in a repair pass. Until that pass is over, a request on the line,
+  // or a miss in its set that may evict it, replays. Otherwise it could
+  // snoop a core that installed nothing.
+  reg hold_line_p4;
+  reg hold_set_p4;
+  reg hold_line_p3;
+  reg hold_set_p3;
+  integer h;
+
+  // The grant at P4 itself is left out of the set hold that stops the AXI
+  // read at P3, because any request at P4 in the set already stops it.
+  always @(*) begin
+    hold_line_p3 = 1'b0;
+    hold_set_p3  = 1'b0;
+    for (h = 0; h < 4; h = h + 1) begin
+      if (rsp_watch_v[h]) begin
+        hold_line_p3 = hold_line_p3 || (rsp_watch_line_flat[h*CL2_LA_W+:CL2_LA_W] == cmp_line_p3);
+        hold_set_p3 = hold_set_p3 ||
+            (cl2_set_of(rsp_watch_line_flat[h*CL2_LA_W+:CL2_LA_W]) == set_p3);
+      end
+      if (fix_pend_v[h]) begin
+        hold_line_p3 = hold_line_p3 || (fix_line_flat[h*CL2_LA_W+:CL2_LA_W] == cmp_line_p3);
+        hold_set_p3  = hold_set_p3 || (cl2_set_of(fix_line_flat[h*CL2_LA_W+:CL2_LA_W]) == set_p3);
+      end
+    end
+    if (v_p0 && fix_p0) begin
+      hold_line_p3 = hold_line_p3 || (line_p0 == cmp_line_p3);
+      hold_set_p3  = hold_set_p3 || (set_p0 == set_p3);
+    end
+    if (v_p1 && fix_p1) begin
+      hold_line_p3 = hold_line_p3 || (line_p1 == cmp_line_p3);
+      hold_set_p3  = hold_set_p3 || (set_p1 == set_p3);
+    end
+    if (v_p2 && fix_p2) begin
+      hold_line_p3 = hold_line_p3 || (line_p2 == cmp_line_p3);
+      hold_set_p3  = hold_set_p3 || (set_p2 == set_p3);
+    end
+  end
+
+  always @(posedge clk) begin
+    hold_line_p4 <= hold_line_p3 || (pipe_p4_rspd_watch && (line_p4 == cmp_line_p3));
+    hold_set_p4  <= hold_set_p3 || (pipe_p4_rspd_watch && set_eq_p3);
+  end
+
   // P3 AXI READ LAUNCH
   // Launched only when nothing else can own the line. Otherwise P4 defers
   // the read to the MSHR file, which sends it when the register frees.
@@ -985,7 +1056,7 @@ module cl2_bank_pipe #(
   wire amo_refused_p3 = amo_p3 && ((HAS_ATOMICS == 0) || aun_p3 || amis_p3);
   wire ar_ok_p3 = v_p3 && req_p3 && !amo_refused_p3 && !io_write_p3 && !hit_p3 &&
       !mshr_ar_done[mshr_p3] && !(new_p3 && line_match_any_p3) && !vic_match_any_p3 &&
-      !p4_may_alloc && init_done_q;
+      !p4_may_alloc && !hold_set_p3 && init_done_q;
   reg ar_p4;
 
   assign pipe_p3_ar      = ar_ok_p3 && mshr_ar_free;
@@ -1104,6 +1175,8 @@ module cl2_bank_pipe #(
       .req_pf_p4       (pf_p4),
       .req_unsupp_p4   (aun_p4),
       .req_misalign_p4 (amis_p4),
+      .req_hold_p4     (hold_line_p4),
+      .req_hold_miss_p4(hold_set_p4),
       .hit_p4          (hit_p4),
       .hit_way_p4      (hit_way_p4),
       .hdir_p4         (hdir_p4),
@@ -1251,6 +1324,7 @@ module cl2_bank_pipe #(
       .mnt_new_p4     (new_p4),
       .mnt_op_p4      (mop_p4),
       .mnt_abort_p4   (mnt_abort_p4),
+      .mnt_hold_p4    (hold_line_p4 || hold_set_p4),
       .hit_p4         (hit_p4),
       .hdir_p4        (hdir_p4),
       .pinned_p4      (pins_p4[hit_way_p4]),
@@ -1395,6 +1469,21 @@ module cl2_bank_pipe #(
     end
   endfunction
 
+  function [CL2_DIR_W-1:0] drop_holder;
+    input [CL2_DIR_W-1:0] entry;
+    input [CL2_CORE_W-1:0] core;
+    reg [CL2_DIR_W-1:0] result;
+    begin
+      result = entry;
+      result[CL2_DIR_SHARER_LSB+:CL2_NCORE] = entry[CL2_DIR_SHARER_LSB+:CL2_NCORE] &
+          ~({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << core);
+      if (entry[CL2_DIR_OWNER_LSB+:CL2_CORE_W] == core) begin
+        result[CL2_DIR_OWNER_V] = 1'b0;
+      end
+      drop_holder = result;
+    end
+  endfunction
+
   wire [CL2_WAY_W-1:0] touch_way_p4 = in_p4 ? way_p4 : hit_way_p4;
   wire [CL2_PLRU_W-1:0] plru_touched_p4;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -1417,11 +1506,22 @@ module cl2_bank_pipe #(
   assign tag_we_p4 = in_p4 || mnt_inval;
   assign tag_wway_p4 = mnt_inval ? hit_way_p4 : way_p4;
   assign tag_wentry_p4 = mnt_inval ? {TAGE_W{1'b0}} : tag_went_p4;
-  assign dir_we_p4 = (in_p4 && !mntq_p4) || dec_grant || mnt_dir_we || (srp_go_p4 && srp_dir_we_p4);
+  // A grant answered from line buffer B already knows its ECC result, so a
+  // requester answered ECC_ERR is never recorded.
+  wire fix_we_p4 = v_p4 && fix_p4 && hit_p4;
+  wire lb_uncorr_p4 = lbhit_p4 && lb_uncorr_q[mshr_p4] && core_src_p4;
+  wire [CL2_DIR_W-1:0] grant_dir_p4 = lb_uncorr_p4 ? drop_holder(
+      dec_grant_dir, core_p4
+  ) : dec_grant_dir;
+
+  assign dir_we_p4 = (in_p4 && !mntq_p4) || dec_grant || mnt_dir_we || fix_we_p4 ||
+      (srp_go_p4 && srp_dir_we_p4);
   assign dir_wrow_p4 = in_p4 ? put_dir(
       drow_p4, way_p4, ferr_p4 ? {CL2_DIR_W{1'b0}} : dfin_p4
   ) : dec_grant ? put_dir(
-      drow_p4, hit_way_p4, dec_grant_dir
+      drow_p4, hit_way_p4, grant_dir_p4
+  ) : fix_we_p4 ? put_dir(
+      drow_p4, hit_way_p4, drop_holder(hdir_p4, core_p4)
   ) : mnt_dir_we ? put_dir(
       drow_p4, hit_way_p4, mnt_dir
   ) : put_dir(
@@ -1565,6 +1665,7 @@ module cl2_bank_pipe #(
 
   assign pipe_p4_rspd = dec_data || (sd_p4 && !pf_p4 && !amo_p4 && !io_write_p4);
   assign pipe_p4_rspd_early = early_use_p4;
+  assign pipe_p4_rspd_watch = dec_data && !lbhit_p4 && core_src_p4;
   assign pipe_p4_rspd_lb = sd_p4 || lbhit_p4;
   assign pipe_p4_rspd_lbsel = lbsel_p4;
   assign pipe_p4_rspd_err = sd_p4 && ferr_p4;

@@ -20,6 +20,7 @@ module cl2_bank_rsp #(
     pipe_p4_rspd_lbsel,
     pipe_p4_rspd_err,
     pipe_p4_rspd_ecc,
+    pipe_p4_rspd_watch,
     pipe_p4_rsp_opcode,
     pipe_p4_rsp_txn,
     pipe_p4_rsp_ctag,
@@ -72,6 +73,11 @@ module cl2_bank_rsp #(
     rsp_ecc_uncorr,
     rsp_ecc_syndrome,
     rsp_ecc_line,
+    rsp_fix_v,
+    rsp_fix_line,
+    rsp_fix_core,
+    rsp_watch_v,
+    rsp_watch_line_flat,
     rsp_busy
 );
 
@@ -104,6 +110,7 @@ module cl2_bank_rsp #(
   input wire pipe_p4_rspd_lbsel;
   input wire pipe_p4_rspd_err;
   input wire pipe_p4_rspd_ecc;  // a line-buffer line read from the array with a double-bit error
+  input wire pipe_p4_rspd_watch;  // a grant whose holder entry waits for the array read
   input wire [CL2_RSP_OP_W-1:0] pipe_p4_rsp_opcode;
   input wire [CL2_TXN_W-1:0] pipe_p4_rsp_txn;
   input wire [CL2_CTAG_W-1:0] pipe_p4_rsp_ctag;
@@ -168,6 +175,13 @@ module cl2_bank_rsp #(
   output wire rsp_ecc_uncorr;
   output wire [CL2_SYNDROME_W-1:0] rsp_ecc_syndrome;
   output wire [CL2_LA_W-1:0] rsp_ecc_line;
+
+  // GRANTS WAITING FOR THEIR ECC RESULT
+  output wire rsp_fix_v;  // the holder written at P4 must be taken out again
+  output wire [CL2_LA_W-1:0] rsp_fix_line;
+  output wire [CL2_CORE_W-1:0] rsp_fix_core;
+  output wire [3:0] rsp_watch_v;
+  output wire [4*CL2_LA_W-1:0] rsp_watch_line_flat;
 
   // SCHEDULE FOR CHECKERS
   output wire [7:0] rsp_busy;
@@ -239,6 +253,7 @@ module cl2_bank_rsp #(
   reg pend_lbsel_q[0:DEPTH-1];
   reg pend_err_q[0:DEPTH-1];
   reg pend_ecc_q[0:DEPTH-1];
+  reg [DEPTH-1:0] pend_watch_q;
   reg [CL2_MSHR_W-1:0] pend_mshr_q[0:DEPTH-1];
   reg [CL2_LA_W-1:0] pend_line_q[0:DEPTH-1];
   integer p;
@@ -267,6 +282,7 @@ module cl2_bank_rsp #(
       pend_lbsel_q[p]  <= pend_lbsel_q[p+1];
       pend_err_q[p]    <= pend_err_q[p+1];
       pend_ecc_q[p]    <= pend_ecc_q[p+1];
+      pend_watch_q[p]  <= pend_watch_q[p+1];
       pend_mshr_q[p]   <= pend_mshr_q[p+1];
       pend_line_q[p]   <= pend_line_q[p+1];
     end
@@ -280,6 +296,7 @@ module cl2_bank_rsp #(
       pend_lbsel_q[ins_pos]  <= pipe_p4_rspd_lbsel;
       pend_err_q[ins_pos]    <= pipe_p4_rspd_err;
       pend_ecc_q[ins_pos]    <= pipe_p4_rspd_ecc;
+      pend_watch_q[ins_pos]  <= pipe_p4_rspd_watch;
       pend_mshr_q[ins_pos]   <= pipe_p4_mshr;
       pend_line_q[ins_pos]   <= pipe_p4_line;
     end
@@ -310,6 +327,20 @@ module cl2_bank_rsp #(
   assign rsp_ecc_uncorr = dat_rd_uncorrectable;
   assign rsp_ecc_syndrome = dat_rd_syndrome;
   assign rsp_ecc_line = pend_line_q[0];
+
+  // An uncorrectable word in a grant read from the array is known only now,
+  // after the directory recorded the requester at P4.
+  assign rsp_fix_v = beat0 && pend_watch_q[0] && dat_rd_uncorrectable;
+  assign rsp_fix_line = pend_line_q[0];
+  assign rsp_fix_core = pend_dest_q[0][CL2_CORE_W-1:0];
+
+  genvar g;
+  generate
+    for (g = 0; g < DEPTH; g = g + 1) begin : g_watch
+      assign rsp_watch_v[g] = pend_v_q[g] && pend_watch_q[g];
+      assign rsp_watch_line_flat[g*CL2_LA_W+:CL2_LA_W] = pend_line_q[g];
+    end
+  endgenerate
 
   // SECOND BEAT
   reg                    b1_v_q;
