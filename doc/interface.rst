@@ -1094,6 +1094,13 @@ lines of one burst are served in parallel.
 
 The data of an R beat that carries the error of its line is undefined.
 
+The bank keeps the kind of a failed fill with the line's MSHR, from
+``axm_r_dec`` of the AXI master, which is valid with ``axm_r_err``. An I/O read
+or write whose fill returned DECERR is answered to the slave port with status
+code 3 (DEC_ERR), and one whose fill returned SLVERR with BUS_ERR, so that
+RRESP and BRESP follow the table above. A core request with either fill error
+is answered BUS_ERR.
+
 With ``HAS_IO`` = 0 the port is a DECERR responder. Every write burst is
 accepted and answered with one B of DECERR (BID equal to AWID) after its last
 W beat, with the bursts answered in AW order. W beats are counted by WLAST.

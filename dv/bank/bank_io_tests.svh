@@ -342,6 +342,35 @@ task automatic test_io_write_cases();
   end
 endtask
 
+// DECERR FILLS
+// An I/O read or merge whose fill returned DECERR is answered DEC_ERR, one
+// that returned SLVERR BUS_ERR, and a core read BUS_ERR for either.
+task automatic test_io_decerr();
+  bank_op op;
+  cfg.r_err_pct = 0;
+  for (int k = 0; k < 4; k++) begin
+    line_t la = fresh_line(k % SETS);
+    line_t lb = fresh_line((k + 1) % SETS);
+    line_t lc = fresh_line((k + 2) % SETS);
+    env.force_err[la] = (k % 2) ? 2'b01 : 2'b10;
+    env.force_dec[la] = 1;
+    io_read(la, 1'(k), CL2_STATUS_DEC_ERR, "I/O read with a DECERR fill");
+    env.force_err[la] = 2'b11;
+    io_read(la, 1'(k), CL2_STATUS_BUS_ERR, "I/O read with an SLVERR fill");
+    io_read(la, 1'(k), CL2_STATUS_OKAY, "I/O read after failed fills");
+    env.force_err[lb] = 2'b11;
+    env.force_dec[lb] = 1;
+    io_write_op(1'b0, lb, CL2_STATUS_DEC_ERR, "I/O merge with a DECERR fill");
+    if (way_of(lb) >= 0) finish_fail($sformatf("%h installed after a DECERR fill", lb));
+    env.force_err[lc] = 2'b01;
+    env.force_dec[lc] = 1;
+    issue(k, CL2_REQ_READ_SHARED, lc, op);
+    wait_done(op);
+    expect_status(op, CL2_STATUS_BUS_ERR, "core read with a DECERR fill");
+    drop_all();
+  end
+endtask
+
 task automatic run_io_test(string name);
   case (name)
     "pf_basic": test_pf_basic();
@@ -350,6 +379,7 @@ task automatic run_io_test(string name);
     "io_write": test_io_write();
     "io_merge": test_io_merge();
     "io_write_cases": test_io_write_cases();
+    "io_decerr": test_io_decerr();
     default: finish_fail({"unknown test ", name});
   endcase
 endtask

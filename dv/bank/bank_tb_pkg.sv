@@ -150,6 +150,7 @@ package bank_tb_pkg;
     longint t_next;
     int sent;
     bit err[2];
+    bit dec;  // the error beats carry DECERR
     bit err_noted;
     line_data_t data;
     bit close;  // beat 1 right after beat 0
@@ -292,6 +293,7 @@ package bank_tb_pkg;
     bit r_half;
     bit r_last;
     bit r_err;
+    bit r_dec;
     beat_t r_data;
     bit aw_ready;
     bit w_ready;
@@ -391,6 +393,7 @@ package bank_tb_pkg;
     axi_read r_cur;  // read whose beat 1 must go next
     bit hold_line[line_t];
     bit [1:0] force_err[line_t];
+    bit force_dec[line_t];  // a forced error of the line is a DECERR
     int fill_err_pending[line_t];
     int fixed_latency = -1;
     bit mask_write_request;
@@ -1254,7 +1257,9 @@ package bank_tb_pkg;
         if (force_err.exists(rd.line)) begin
           rd.err[0] = force_err[rd.line][0];
           rd.err[1] = force_err[rd.line][1];
+          rd.dec = force_dec.exists(rd.line);
           force_err.delete(rd.line);
+          force_dec.delete(rd.line);
         end else if (chance(cfg.r_err_pct)) begin
           int kind = $urandom_range(3, 0);
           rd.err[0] = (kind == 2 || kind == 3);
@@ -1283,6 +1288,7 @@ package bank_tb_pkg;
         pins.r_half = half;
         pins.r_last = (beat == 1);
         pins.r_err = pick.err[beat];
+        pins.r_dec = pick.err[beat] && pick.dec;
         pins.r_data = pick.err[beat] ? ~pick.data[half*CL2_BEAT_W+:CL2_BEAT_W] : pick.data[half*CL2_BEAT_W+:CL2_BEAT_W];
         if (pick.err[beat] && !pick.err_noted) begin
           pick.err_noted = 1;
@@ -1405,6 +1411,7 @@ package bank_tb_pkg;
       r_cur = null;
       hold_line.delete();
       force_err.delete();
+      force_dec.delete();
       fill_err_pending.delete();
     endfunction
 

@@ -79,6 +79,7 @@ module tb_bank #(
   logic                  axm_r_half;
   logic                  axm_r_last;
   logic                  axm_r_err;
+  logic                  axm_r_dec;
   logic [         255:0] axm_r_data;
   logic                  bank_aw_valid;
   logic [          37:0] bank_aw_line;
@@ -175,6 +176,7 @@ module tb_bank #(
       .axm_r_half       (axm_r_half),
       .axm_r_last       (axm_r_last),
       .axm_r_err        (axm_r_err),
+      .axm_r_dec        (axm_r_dec),
       .axm_r_data       (axm_r_data),
       .bank_aw_valid    (bank_aw_valid),
       .bank_aw_line     (bank_aw_line),
@@ -320,6 +322,7 @@ module tb_bank #(
       axm_r_half <= pins.r_half;
       axm_r_last <= pins.r_last;
       axm_r_err <= pins.r_err;
+      axm_r_dec <= pins.r_dec;
       axm_r_data <= pins.r_data;
       axm_aw_ready <= pins.aw_ready;
       axm_w_ready <= pins.w_ready;
@@ -363,6 +366,7 @@ module tb_bank #(
     axm_r_half <= 0;
     axm_r_last <= 0;
     axm_r_err <= 0;
+    axm_r_dec <= 0;
     axm_r_data <= 0;
     axm_aw_ready <= 0;
     axm_w_ready <= 0;

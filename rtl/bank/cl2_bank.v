@@ -77,6 +77,7 @@ module cl2_bank #(
     input  wire         axm_r_half,
     input  wire         axm_r_last,
     input  wire         axm_r_err,
+    input  wire         axm_r_dec,          // with axm_r_err, RRESP was DECERR
     input  wire [255:0] axm_r_data,
     output wire         bank_aw_valid,
     output wire [ 37:0] bank_aw_line,
@@ -208,6 +209,7 @@ module cl2_bank #(
   wire pipe_p4_rspd_lb;
   wire pipe_p4_rspd_lbsel;
   wire pipe_p4_rspd_err;
+  wire pipe_p4_rspd_dec;
   wire [CL2_RSP_OP_W-1:0] pipe_p4_rsp_opcode;
   wire [CL2_TXN_W-1:0] pipe_p4_rsp_txn;
   wire [CL2_CTAG_W-1:0] pipe_p4_rsp_ctag;
@@ -312,6 +314,7 @@ module cl2_bank #(
   wire [CL2_WAY_W-1:0] mshr_rd_way;
   wire mshr_rd_lbsel;
   wire mshr_rd_fill_err;
+  wire mshr_rd_fill_dec;
   wire [CL2_DIR_W-1:0] mshr_rd_dir;
   wire [CL2_MSHRS-1:0] mshr_want_replay;
   wire [CL2_MSHRS-1:0] mshr_want_send;
@@ -606,6 +609,7 @@ module cl2_bank #(
       .mshr_rd_way          (mshr_rd_way),
       .mshr_rd_lbsel        (mshr_rd_lbsel),
       .mshr_rd_fill_err     (mshr_rd_fill_err),
+      .mshr_rd_fill_dec     (mshr_rd_fill_dec),
       .mshr_rd_dir          (mshr_rd_dir),
       .mshr_rd_nowrite      (mshr_rd_nowrite),
       .mshr_rd_rmw          (mshr_rd_rmw),
@@ -724,6 +728,7 @@ module cl2_bank #(
       .pipe_p4_rspd_lb      (pipe_p4_rspd_lb),
       .pipe_p4_rspd_lbsel   (pipe_p4_rspd_lbsel),
       .pipe_p4_rspd_err     (pipe_p4_rspd_err),
+      .pipe_p4_rspd_dec     (pipe_p4_rspd_dec),
       .pipe_p4_rspd_ecc     (pipe_p4_rspd_ecc),
       .pipe_p4_rsp_opcode   (pipe_p4_rsp_opcode),
       .pipe_p4_rsp_txn      (pipe_p4_rsp_txn),
@@ -1097,6 +1102,7 @@ module cl2_bank #(
       .pipe_p4_rspd_lb     (pipe_p4_rspd_lb),
       .pipe_p4_rspd_lbsel  (pipe_p4_rspd_lbsel),
       .pipe_p4_rspd_err    (pipe_p4_rspd_err),
+      .pipe_p4_rspd_dec    (pipe_p4_rspd_dec),
       .pipe_p4_rspd_ecc    (pipe_p4_rspd_ecc),
       .pipe_p4_rspd_watch  (pipe_p4_rspd_watch),
       .pipe_p4_rsp_opcode  (pipe_p4_rsp_opcode),

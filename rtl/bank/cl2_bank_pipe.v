@@ -56,6 +56,7 @@ module cl2_bank_pipe #(
     mshr_rd_way,
     mshr_rd_lbsel,
     mshr_rd_fill_err,
+    mshr_rd_fill_dec,
     mshr_rd_dir,
     mshr_rd_nowrite,
     mshr_rd_rmw,
@@ -174,6 +175,7 @@ module cl2_bank_pipe #(
     pipe_p4_rspd_lb,
     pipe_p4_rspd_lbsel,
     pipe_p4_rspd_err,
+    pipe_p4_rspd_dec,
     pipe_p4_rspd_ecc,
     pipe_p4_rsp_opcode,
     pipe_p4_rsp_txn,
@@ -306,6 +308,7 @@ module cl2_bank_pipe #(
   input wire [CL2_WAY_W-1:0] mshr_rd_way;
   input wire mshr_rd_lbsel;
   input wire mshr_rd_fill_err;
+  input wire mshr_rd_fill_dec;  // the fill error was a DECERR
   input wire [CL2_DIR_W-1:0] mshr_rd_dir;
   input wire mshr_rd_nowrite;
   input wire mshr_rd_rmw;
@@ -448,6 +451,7 @@ module cl2_bank_pipe #(
   output wire pipe_p4_rspd_lb;
   output wire pipe_p4_rspd_lbsel;
   output wire pipe_p4_rspd_err;
+  output wire pipe_p4_rspd_dec;  // an I/O read whose fill returned DECERR
   output wire pipe_p4_rspd_ecc;
   output wire [CL2_RSP_OP_W-1:0] pipe_p4_rsp_opcode;
   output wire [CL2_TXN_W-1:0] pipe_p4_rsp_txn;
@@ -630,6 +634,7 @@ module cl2_bank_pipe #(
   reg [CL2_WAY_W-1:0] way_p1, way_p2, way_p3, way_p4;
   reg lbsel_p1, lbsel_p2, lbsel_p3, lbsel_p4;
   reg ferr_p1, ferr_p2, ferr_p3, ferr_p4;
+  reg fdec_p1, fdec_p2, fdec_p3, fdec_p4;
   reg [CL2_DIR_W-1:0] dfin_p1, dfin_p2, dfin_p3, dfin_p4;
   reg vsrc_p1, vsrc_p2, vsrc_p3, vsrc_p4;
   reg [CL2_VICTIM_W-1:0] vidx_p1, vidx_p2, vidx_p3, vidx_p4;
@@ -715,6 +720,7 @@ module cl2_bank_pipe #(
     way_p1    <= mshr_rd_way;
     lbsel_p1  <= mshr_rd_lbsel;
     ferr_p1   <= mshr_rd_fill_err;
+    fdec_p1   <= mshr_rd_fill_dec;
     dfin_p1   <= mshr_rd_dir;
     vsrc_p1   <= mshr_rd_vsrc;
     vidx_p1   <= mshr_rd_victim;
@@ -746,6 +752,7 @@ module cl2_bank_pipe #(
     way_p2    <= way_p1;
     lbsel_p2  <= lbsel_p1;
     ferr_p2   <= ferr_p1;
+    fdec_p2   <= fdec_p1;
     dfin_p2   <= dfin_p1;
     vsrc_p2   <= vsrc_p1;
     vidx_p2   <= vidx_p1;
@@ -777,6 +784,7 @@ module cl2_bank_pipe #(
     way_p3    <= way_p2;
     lbsel_p3  <= lbsel_p2;
     ferr_p3   <= ferr_p2;
+    fdec_p3   <= fdec_p2;
     dfin_p3   <= dfin_p2;
     vsrc_p3   <= vsrc_p2;
     vidx_p3   <= vidx_p2;
@@ -807,6 +815,7 @@ module cl2_bank_pipe #(
     way_p4    <= way_p3;
     lbsel_p4  <= lbsel_p3;
     ferr_p4   <= ferr_p3;
+    fdec_p4   <= fdec_p3;
     dfin_p4   <= dfin_p3;
     vsrc_p4   <= vsrc_p3;
     vidx_p4   <= vidx_p3;
@@ -1669,6 +1678,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_rspd_lb = sd_p4 || lbhit_p4;
   assign pipe_p4_rspd_lbsel = lbsel_p4;
   assign pipe_p4_rspd_err = sd_p4 && ferr_p4;
+  assign pipe_p4_rspd_dec = io_p4 && fdec_p4;
   assign pipe_p4_rspd_ecc = lbhit_p4 && lb_uncorr_q[mshr_p4];
   assign pipe_p4_rsp_opcode = io_write_p4 ? CL2_RSP_IO_DONE : io_p4 ? CL2_RSP_IO_DATA :
       dec_upgrade ? CL2_RSP_UPGRADE_ACK :
@@ -1683,6 +1693,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_rspc = dec_upgrade || rq_amo_p4 || amo_send_p4 || io_send_p4 || io_done_p4 ||
       srp_wback_p4;
   assign pipe_p4_rspc_status = rq_amo_p4 ? dec_amo_status :
+      (io_send_p4 && fdec_p4) ? CL2_STATUS_DEC_ERR :
       (amo_send_p4 || io_send_p4) ? CL2_STATUS_BUS_ERR : (io_done_p4 && nwr_p4) ?
       CL2_STATUS_ECC_ERR : CL2_STATUS_OKAY;
   assign pipe_p4_release_slot = srp_retry_release_p4 || srp_wback_hold_p4 || dec_release;

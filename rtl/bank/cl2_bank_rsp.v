@@ -19,6 +19,7 @@ module cl2_bank_rsp #(
     pipe_p4_rspd_lb,
     pipe_p4_rspd_lbsel,
     pipe_p4_rspd_err,
+    pipe_p4_rspd_dec,
     pipe_p4_rspd_ecc,
     pipe_p4_rspd_watch,
     pipe_p4_rsp_opcode,
@@ -109,6 +110,7 @@ module cl2_bank_rsp #(
   input wire pipe_p4_rspd_lb;
   input wire pipe_p4_rspd_lbsel;
   input wire pipe_p4_rspd_err;
+  input wire pipe_p4_rspd_dec;  // I/O read, the fill error was a DECERR
   input wire pipe_p4_rspd_ecc;  // a line-buffer line read from the array with a double-bit error
   input wire pipe_p4_rspd_watch;  // a grant whose holder entry waits for the array read
   input wire [CL2_RSP_OP_W-1:0] pipe_p4_rsp_opcode;
@@ -252,6 +254,7 @@ module cl2_bank_rsp #(
   reg pend_lb_q[0:DEPTH-1];
   reg pend_lbsel_q[0:DEPTH-1];
   reg pend_err_q[0:DEPTH-1];
+  reg pend_dec_q[0:DEPTH-1];
   reg pend_ecc_q[0:DEPTH-1];
   reg [DEPTH-1:0] pend_watch_q;
   reg [CL2_MSHR_W-1:0] pend_mshr_q[0:DEPTH-1];
@@ -281,6 +284,7 @@ module cl2_bank_rsp #(
       pend_lb_q[p]     <= pend_lb_q[p+1];
       pend_lbsel_q[p]  <= pend_lbsel_q[p+1];
       pend_err_q[p]    <= pend_err_q[p+1];
+      pend_dec_q[p]    <= pend_dec_q[p+1];
       pend_ecc_q[p]    <= pend_ecc_q[p+1];
       pend_watch_q[p]  <= pend_watch_q[p+1];
       pend_mshr_q[p]   <= pend_mshr_q[p+1];
@@ -295,6 +299,7 @@ module cl2_bank_rsp #(
       pend_lb_q[ins_pos]     <= pipe_p4_rspd_lb;
       pend_lbsel_q[ins_pos]  <= pipe_p4_rspd_lbsel;
       pend_err_q[ins_pos]    <= pipe_p4_rspd_err;
+      pend_dec_q[ins_pos]    <= pipe_p4_rspd_dec;
       pend_ecc_q[ins_pos]    <= pipe_p4_rspd_ecc;
       pend_watch_q[ins_pos]  <= pipe_p4_rspd_watch;
       pend_mshr_q[ins_pos]   <= pipe_p4_mshr;
@@ -319,7 +324,8 @@ module cl2_bank_rsp #(
   wire [CL2_BEAT_W-1:0] arr_other = pend_crit_q[0] ? dat_rd_line[CL2_BEAT_W-1:0] :
       dat_rd_line[CL2_LINE_W-1:CL2_BEAT_W];
   wire arr_uncorr = pend_lb_q[0] ? pend_ecc_q[0] : dat_rd_uncorrectable;
-  wire [CL2_STATUS_W-1:0] beat0_status = pend_err_q[0] ? CL2_STATUS_BUS_ERR :
+  wire [CL2_STATUS_W-1:0] beat0_status = pend_err_q[0] ?
+      (pend_dec_q[0] ? CL2_STATUS_DEC_ERR : CL2_STATUS_BUS_ERR) :
       arr_uncorr ? CL2_STATUS_ECC_ERR : CL2_STATUS_OKAY;
 
   assign rsp_ecc_v        = beat0 && !pend_lb_q[0] && dat_rd_valid &&
