@@ -198,11 +198,14 @@ its hit way, or the victim way when it misses, before P4 has decided whether
 it needs the line, and an unused read is dropped. Writes are exact at P3:
 installs, snoop responses with data for an MSHR snoop, and a WriteBack from
 the owner, whose directory entry is read at P3 with the P4 write of that cycle
-applied.
+applied. The command row, set and way are chosen from the registered kind of
+the operation at P3 (a request, a maintenance operation or a possible write),
+and the sub-bank row and write-flag registers load every cycle, so only the
+enable of a sub-bank waits for the P3 decision.
 
 The way predictor keeps the most recently used way of each set beside the
 pLRU bits in the same RAM row, read at P0. At P2 the predicted way's tag is
-compared in the row, and when the operation at P3 leaves the array free and
+compared in the row, and when the operation at P3 can use no array slot and
 the response port is free the early read is registered for P3. A confirmed
 prediction puts the first beat at the core in cycle 11. The fixed read at P4
 is still reserved, so a wrong prediction costs nothing.
@@ -1827,9 +1830,9 @@ answered with AmoResult BUS_ERR on the control port from the MSHR's send.
 
 The victim choice at P3 counts a pin released at P4 in the same cycle as
 still held, and the way that a request at P4 in the same set may pin as
-taken. A miss that found no way at P3 while P4 sees a free one replays at
-once instead of waiting, and a mask write while the request is at P3 or P4
-wakes it.
+taken, and the partition mask is the one sampled at P2. A miss that found
+no way at P3 while P4 sees a free one replays at once instead of waiting, and
+a mask write while the request is at P2, P3 or P4 wakes it.
 
 A ReadShared merges onto the chain tail while that MSHR is a ReadShared
 miss with its way pinned that has not sent a grant, installed, had a fill

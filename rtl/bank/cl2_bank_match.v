@@ -12,7 +12,7 @@ module cl2_bank_match #(
     srsp_p3,
     mshr_p3,
     line_p3,
-    part_p3,
+    part_p2,
     trow_cmp_p3,
     prow_cmp_p3,
     v_p4,
@@ -92,7 +92,7 @@ module cl2_bank_match #(
   input wire srsp_p3;
   input wire [CL2_MSHR_W-1:0] mshr_p3;
   input wire [CL2_LA_W-1:0] line_p3;
-  input wire [CL2_SRC_W-1:0] part_p3;  // partition mask index
+  input wire [CL2_SRC_W-1:0] part_p2;  // partition mask index
   input wire [TROW_W-1:0] trow_cmp_p3;
   input wire [CL2_PLRU_W-1:0] prow_cmp_p3;
 
@@ -212,8 +212,15 @@ module cl2_bank_match #(
   // Pins come from the MSHR table, plus the way the request at P4 may pin
   // in this cycle. A way released at P4 counts as pinned for one more cycle.
   wire [CL2_SET_W-1:0] set_p4 = cl2_set_of(line_p4);
-  wire [CL2_WAYS-1:0] mask_raw_p3 = ctl_part_mask[part_p3*CL2_WAYS+:CL2_WAYS];
-  wire [CL2_WAYS-1:0] mask_p3 = (mask_raw_p3 == {CL2_WAYS{1'b0}}) ? {CL2_WAYS{1'b1}} : mask_raw_p3;
+  // The partition mask is selected at P2. A request that found no way with
+  // a mask written since is woken or replayed at P4.
+  wire [ CL2_WAYS-1:0] mask_raw_p2 = ctl_part_mask[part_p2*CL2_WAYS+:CL2_WAYS];
+  reg  [ CL2_WAYS-1:0] mask_p3;
+
+  always @(posedge clk) begin
+    mask_p3 <= (mask_raw_p2 == {CL2_WAYS{1'b0}}) ? {CL2_WAYS{1'b1}} : mask_raw_p2;
+  end
+
   wire [CL2_WAY_W-1:0] ahead_way_p4 = hit_p4 ? hit_way_p4 : vway_p4;
   wire ahead_pin_p4 = v_p4 && req_p4 && set_eq_p3;
   reg [CL2_WAYS-1:0] pins_p3;

@@ -676,7 +676,7 @@ module cl2_bank_pipe #(
   wire core_src_p4 = (src_p4 < CL2_SRC_IO);
   wire io_write_p2 = io_p2 && (opcode_p2 != CL2_REQ_READ_SHARED);
   wire io_write_p3 = io_p3 && (opcode_p3 != CL2_REQ_READ_SHARED);
-  wire [CL2_SRC_W-1:0] part_p3 = (src_p3 == CL2_SRC_PF) ? {1'b0, txn_p3[CL2_CORE_W-1:0]} : src_p3;
+  wire [CL2_SRC_W-1:0] part_p2 = (src_p2 == CL2_SRC_PF) ? {1'b0, txn_p2[CL2_CORE_W-1:0]} : src_p2;
   wire [CL2_SRC_W-1:0] part_p4 = pf_p4 ? {1'b0, txn_p4[CL2_CORE_W-1:0]} : src_p4;
 
   always @(posedge clk or negedge rst_n) begin
@@ -955,7 +955,7 @@ module cl2_bank_pipe #(
       .srsp_p3          (srsp_p3),
       .mshr_p3          (mshr_p3),
       .line_p3          (cmp_line_p3),
-      .part_p3          (part_p3),
+      .part_p2          (part_p2),
       .trow_cmp_p3      (trow_cmp_p3),
       .prow_cmp_p3      (prow_cmp_p3),
       .v_p4             (v_p4),
@@ -1084,7 +1084,7 @@ module cl2_bank_pipe #(
   ));
   wire early_want_p2 = v_p2 && req_p2 && !lbhit_p2 && (opcode_p2 != CL2_REQ_AMO) && !io_write_p2 &&
       (src_p2 != CL2_SRC_PF) && pred_match_p2 &&
-      !(v_p3 && (mayw_p3 || req_p3 || send_p3)) && !(v_p4 && (req_p4 || send_p4)) &&
+      !(v_p3 && (mayw_p3 || req_p3 || send_p3 || mnt_p3)) && !(v_p4 && (req_p4 || send_p4)) &&
       rsp_early_ok;
   reg early_p3;
   reg [CL2_WAY_W-1:0] pred_p3;
@@ -1103,6 +1103,10 @@ module cl2_bank_pipe #(
   wire cmd_p3 = cmd_read_p3 || cmd_write_p3;
   wire early_go_p2 = early_want_p2 && !cmd_p3;
 
+  // An early read is only wanted when the operation at P3 can use no slot,
+  // so the row is chosen from registered flags.
+  wire cmd_row_p3 = v_p3 && (req_p3 || mayw_p3 || mnt_p3);
+
   // A line-buffer hit needs no array slot, so it takes the early response
   // timing whenever the response port is free, and answers a cycle sooner.
   wire lb_early_p2 = v_p2 && lbhit_p2 && !(v_p3 && (req_p3 || send_p3)) &&
@@ -1111,8 +1115,8 @@ module cl2_bank_pipe #(
   assign pipe_p2_early_resv = early_go_p2 || lb_early_p2;
   assign pipe_dcmd_valid = cmd_p3 || early_go_p2;
   assign pipe_dcmd_write = cmd_write_p3;
-  assign pipe_dcmd_set = cmd_p3 ? set_p3 : set_p2;
-  assign pipe_dcmd_way = !cmd_p3 ? mru_p2 : inst_p3 ? way_p3 : hit_p3 ? hit_way_p3 : vway_p3;
+  assign pipe_dcmd_set = cmd_row_p3 ? set_p3 : set_p2;
+  assign pipe_dcmd_way = !cmd_row_p3 ? mru_p2 : inst_p3 ? way_p3 : hit_p3 ? hit_way_p3 : vway_p3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1159,13 +1163,17 @@ module cl2_bank_pipe #(
   wire [CL2_NCORE-1:0] dec_snp_targets;
   wire [CL2_SNP_OP_W-1:0] dec_snp_opcode;
 
-  // A mask write seen while the request was at P3 wakes it as well, because
-  // its victim choice used the old masks.
+  // A mask write seen while the request was at P2 or P3 wakes it as well,
+  // because its victim choice used the mask sampled at P2.
+  reg mask_write_p3;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      mask_write_p3 <= 1'b0;
       mask_write_p4 <= 1'b0;
     end else begin
-      mask_write_p4 <= ctl_mask_write;
+      mask_write_p3 <= ctl_mask_write;
+      mask_write_p4 <= ctl_mask_write || mask_write_p3;
     end
   end
 

@@ -98,11 +98,11 @@ module cl2_data_array #(
         end
       end
 
+      // The row and write flag are loaded every cycle and only matter with
+      // the enable.
       always @(posedge clk) begin
-        if (pipe_dcmd_valid && (cmd_subbank == k)) begin
-          subbank_we[k]  <= pipe_dcmd_write;
-          subbank_row[k] <= cmd_row;
-        end
+        subbank_we[k]  <= pipe_dcmd_write;
+        subbank_row[k] <= cmd_row;
       end
 
       cl2_ram_sp #(
