@@ -198,11 +198,14 @@ its hit way, or the victim way when it misses, before P4 has decided whether
 it needs the line, and an unused read is dropped. Writes are exact at P3:
 installs, snoop responses with data for an MSHR snoop, and a WriteBack from
 the owner, whose directory entry is read at P3 with the P4 write of that cycle
-applied.
+applied. The command row, set and way are chosen from the registered kind of
+the operation at P3 (a request, a maintenance operation or a possible write),
+and the sub-bank row and write-flag registers load every cycle, so only the
+enable of a sub-bank waits for the P3 decision.
 
 The way predictor keeps the most recently used way of each set beside the
 pLRU bits in the same RAM row, read at P0. At P2 the predicted way's tag is
-compared in the row, and when the operation at P3 leaves the array free and
+compared in the row, and when the operation at P3 can use no array slot and
 the response port is free the early read is registered for P3. A confirmed
 prediction puts the first beat at the core in cycle 11. The fixed read at P4
 is still reserved, so a wrong prediction costs nothing.
@@ -1715,6 +1718,10 @@ replayed later.
    * - maintenance decision
      - ``cl2_bank_mnt``
      - P4 outcome of scrubs, cleans and clean-and-invalidates
+   * - directory repair
+     - ``cl2_bank_fix``
+     - queue of lines whose grant was answered ECC_ERR after the directory
+       recorded the requester
    * - merge path
      - ``cl2_bank_mrg``
      - AMO operand store, ``cl2_bank_rmw``, results into line buffer B,
@@ -1823,9 +1830,9 @@ answered with AmoResult BUS_ERR on the control port from the MSHR's send.
 
 The victim choice at P3 counts a pin released at P4 in the same cycle as
 still held, and the way that a request at P4 in the same set may pin as
-taken. A miss that found no way at P3 while P4 sees a free one replays at
-once instead of waiting, and a mask write while the request is at P3 or P4
-wakes it.
+taken, and the partition mask is the one sampled at P2. A miss that found
+no way at P3 while P4 sees a free one replays at once instead of waiting, and
+a mask write while the request is at P2, P3 or P4 wakes it.
 
 A ReadShared merges onto the chain tail while that MSHR is a ReadShared
 miss with its way pinned that has not sent a grant, installed, had a fill
@@ -1884,7 +1891,9 @@ merge results.
 It is written a full line per cycle. Their read ports are shared by installs
 (P1 and P2) and sends (two and three cycles after P4), and the arbiter does
 not issue an install on the line buffer of a send issued three to seven
-cycles earlier.
+cycles earlier. The install's buffer is judged with a WriteBack merging into
+its MSHR at P4 in the same cycle already counted, because that merge moves
+the MSHR to line buffer B before the install's P0.
 
 A snooping hit completes in one of two ways:
 
@@ -1907,6 +1916,27 @@ after its P4. An SRSP message with data is retried at P3 if that write falls
 in its own P4 slot, or if a capture of its line is still to come, so line
 buffer B never takes two writes in a cycle and never loses newer data to an
 older capture.
+
+Directory repair after ECC_ERR
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A hit that reads the array writes its grant into the directory at P4, but
+the ECC result of the line is known only at the first beat, three or four
+cycles later. We keep the hit at 12 cycles and correct the directory
+afterwards:
+
+- The response unit marks every core grant read from the array. When the
+  first beat of such a grant has an uncorrectable word, the line and the
+  core go into a four-entry repair queue (``cl2_bank_fix``).
+- The arbiter takes a repair ahead of any other non-read work. The repair
+  runs through P0 to P4 like other operations and at P4 removes the core
+  from the owner and sharer fields of the line's entry. It reads no data.
+- From the grant's P4 until the repair's P4, a request on the line, a miss
+  in its set and a maintenance operation in its set replay at P4, and no
+  miss in the set starts its AXI read at P3. These are the only operations
+  that could snoop the core before the repair or evict the line.
+- A snooping hit answered from line buffer B knows the ECC result of its
+  line at P4, so a requester answered ECC_ERR is never recorded.
 
 I/O and prefetch operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
