@@ -15,6 +15,11 @@ rtl/bank/cl2_bank_decide.v
 rtl/bank/cl2_bank_mnt.v
 rtl/bank/cl2_bank_srsp.v
 rtl/bank/cl2_bank_pipe.v
+rtl/bank/cl2_mshr_table.v
+rtl/bank/cl2_mshr_join.v
+rtl/bank/cl2_mshr_fwd.v
+rtl/bank/cl2_mshr_ar.v
+rtl/bank/cl2_mshr_wake.v
 rtl/bank/cl2_mshr.v
 rtl/bank/cl2_ctrack.v
 rtl/bank/cl2_snoop.v

@@ -129,8 +129,8 @@ bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
     .got0_q            (got0_q),
     .got1_q            (got1_q),
     .vsrc_q            (vsrc_q),
-    .join_vec_q        (join_vec_q),
-    .join_vec_d        (join_vec_d),
+    .join_vec_q        (u_join.join_vec_q),
+    .join_vec_d        (u_join.join_vec_d),
     .mshr_line_flat    (mshr_line_flat),
     .retire            (retire),
     .retire_idx        (retire_idx),
@@ -142,6 +142,6 @@ bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
     .axm_r_mshr        (axm_r_mshr),
     .axm_r_half        (axm_r_half),
     .mshr_fwd_go       (mshr_fwd_go),
-    .fwd_snoop_q       (fwd_snoop_q),
-    .fwd_mshr_q        (fwd_mshr_q)
+    .fwd_snoop_q       (u_fwd.fwd_snoop_q),
+    .fwd_mshr_q        (u_fwd.fwd_mshr_q)
 );

@@ -1,0 +1,189 @@
+// Fill and snoop-response forwarding from the MSHR file to the response port.
+module cl2_mshr_fwd #(
+    parameter integer BANKS = 4,
+    parameter integer SETS  = 512
+) (
+    clk,
+    rst_n,
+    src_flat,
+    txn_flat,
+    trk_flat,
+    crit_vec,
+    line_flat,
+    opcode_flat,
+    fill_entry_ok,
+    axm_r_valid,
+    axm_r_mshr,
+    axm_r_last,
+    axm_r_err,
+    axm_r_data,
+    rsp_fwd_ok,
+    rsp_sfwd_ok,
+    arb_fwd_slot_ok,
+    pipe_p3_sfwd,
+    pipe_p3_sfwd_idx,
+    pipe_p4_sfwd,
+    pipe_p4_sfwd_idx,
+    pipe_p4_sfwd_opcode,
+    pipe_p4_sfwd_data,
+    fwd_armed,
+    fwd_mshr,
+    fwd_fill_sent,
+    mshr_fwd_query_dest,
+    mshr_fwd_resv,
+    mshr_fwd_cancel,
+    mshr_fwd_go,
+    mshr_fwd_data0,
+    mshr_fwd_data1,
+    mshr_fwd_dest,
+    mshr_fwd_txn,
+    mshr_fwd_tracker,
+    mshr_fwd_crit,
+    mshr_fwd_line,
+    mshr_fwd_opcode,
+    mshr_sfwd_opcode,
+    mshr_sfwd_ok,
+    mshr_sfwd_resv
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
+  /* verilator lint_off UNUSEDSIGNAL */  // the bank hash ignores bank bits above the bank count
+  `include "cl2_defs.vh"
+  `include "cl2_geom.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDPARAM */
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+
+  // ENTRY PAYLOAD
+  input wire [CL2_MSHRS*CL2_SRC_W-1:0] src_flat;
+  input wire [CL2_MSHRS*CL2_TXN_W-1:0] txn_flat;
+  input wire [CL2_MSHRS*CL2_TRACKER_W-1:0] trk_flat;
+  input wire [CL2_MSHRS-1:0] crit_vec;
+  input wire [CL2_MSHRS*CL2_LA_W-1:0] line_flat;
+  input wire [CL2_MSHRS*CL2_REQ_OP_W-1:0] opcode_flat;
+  input wire fill_entry_ok;  // the entry of the R beat may forward it
+
+  // FILL BEATS
+  input wire axm_r_valid;
+  input wire [CL2_MSHR_W-1:0] axm_r_mshr;
+  input wire axm_r_last;
+  input wire axm_r_err;
+  input wire [CL2_BEAT_W-1:0] axm_r_data;
+
+  // SLOT QUERY
+  input wire rsp_fwd_ok;
+  input wire rsp_sfwd_ok;
+  input wire arb_fwd_slot_ok;
+
+  // SNOOP RESPONSE AT P3 AND P4
+  input wire pipe_p3_sfwd;
+  input wire [CL2_MSHR_W-1:0] pipe_p3_sfwd_idx;
+  input wire pipe_p4_sfwd;
+  input wire [CL2_MSHR_W-1:0] pipe_p4_sfwd_idx;
+  input wire [CL2_RSP_OP_W-1:0] pipe_p4_sfwd_opcode;
+  input wire [CL2_LINE_W-1:0] pipe_p4_sfwd_data;
+
+  // STATE FOR THE ENTRIES
+  output wire fwd_armed;
+  output wire [CL2_MSHR_W-1:0] fwd_mshr;
+  output wire fwd_fill_sent;  // a forwarded fill went out this cycle
+
+  // FORWARD PATH
+  output wire [CL2_SRC_W-1:0] mshr_fwd_query_dest;
+  output wire mshr_fwd_resv;
+  output wire mshr_fwd_cancel;
+  output wire mshr_fwd_go;
+  output wire [CL2_BEAT_W-1:0] mshr_fwd_data0;
+  output wire [CL2_BEAT_W-1:0] mshr_fwd_data1;
+  output wire [CL2_SRC_W-1:0] mshr_fwd_dest;
+  output wire [CL2_TXN_W-1:0] mshr_fwd_txn;
+  output wire [CL2_TRACKER_W-1:0] mshr_fwd_tracker;
+  output wire mshr_fwd_crit;
+  output wire [CL2_LA_W-1:0] mshr_fwd_line;
+  output wire [CL2_RSP_OP_W-1:0] mshr_fwd_opcode;
+  output wire [CL2_REQ_OP_W-1:0] mshr_sfwd_opcode;
+  output wire mshr_sfwd_ok;
+  output wire mshr_sfwd_resv;
+
+  // ARMING
+  // A fill is armed on its first beat and goes with the second. A snoop
+  // response reserves at its P3, is loaded with the whole line at its P4
+  // and goes in the next cycle. A fill that could arm takes the slot query,
+  // so a snoop response in that cycle completes through its MSHR instead.
+  reg fwd_q;
+  reg fwd_snoop_q;
+  reg [CL2_MSHR_W-1:0] fwd_mshr_q;
+  reg [CL2_BEAT_W-1:0] fwd_data0_q;
+  reg [CL2_BEAT_W-1:0] fwd_data1_q;
+  reg [CL2_SRC_W-1:0] fwd_dest_q;
+  reg [CL2_TXN_W-1:0] fwd_txn_q;
+  reg [CL2_TRACKER_W-1:0] fwd_trk_q;
+  reg fwd_crit_q;
+  reg [CL2_LA_W-1:0] fwd_line_q;
+  reg [CL2_RSP_OP_W-1:0] fwd_opcode_q;
+
+  wire fill_cand = axm_r_valid && !axm_r_err && !axm_r_last && fill_entry_ok && !fwd_q;
+  wire fwd_arm = fill_cand && rsp_fwd_ok && arb_fwd_slot_ok;
+  wire sfwd_ok = !fill_cand && !fwd_q && rsp_sfwd_ok && arb_fwd_slot_ok;
+  wire fwd_go = fwd_q && (fwd_snoop_q || (axm_r_valid && (axm_r_mshr == fwd_mshr_q) && !axm_r_err));
+  wire [CL2_MSHR_W-1:0] arm_mshr = pipe_p4_sfwd ? pipe_p4_sfwd_idx : axm_r_mshr;
+  wire sfwd_crit = crit_vec[pipe_p4_sfwd_idx];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_q       <= 1'b0;
+      fwd_snoop_q <= 1'b0;
+    end else begin
+      fwd_q       <= fwd_arm || pipe_p4_sfwd;
+      fwd_snoop_q <= pipe_p4_sfwd;
+    end
+  end
+
+  // FORWARD REGISTERS
+  always @(posedge clk) begin
+    if (fwd_arm || pipe_p4_sfwd) begin
+      fwd_mshr_q <= arm_mshr;
+      fwd_dest_q <= src_flat[arm_mshr*CL2_SRC_W+:CL2_SRC_W];
+      fwd_txn_q  <= txn_flat[arm_mshr*CL2_TXN_W+:CL2_TXN_W];
+      fwd_trk_q  <= trk_flat[arm_mshr*CL2_TRACKER_W+:CL2_TRACKER_W];
+      fwd_crit_q <= crit_vec[arm_mshr];
+      fwd_line_q <= line_flat[arm_mshr*CL2_LA_W+:CL2_LA_W];
+    end
+    if (pipe_p4_sfwd) begin
+      fwd_data0_q  <= sfwd_crit ? pipe_p4_sfwd_data[CL2_LINE_W-1:CL2_BEAT_W] :
+          pipe_p4_sfwd_data[CL2_BEAT_W-1:0];
+      fwd_data1_q  <= sfwd_crit ? pipe_p4_sfwd_data[CL2_BEAT_W-1:0] :
+          pipe_p4_sfwd_data[CL2_LINE_W-1:CL2_BEAT_W];
+      fwd_opcode_q <= pipe_p4_sfwd_opcode;
+    end else if (fwd_arm) begin
+      fwd_data0_q  <= axm_r_data;
+      fwd_opcode_q <= CL2_RSP_DATA_UNIQUE;
+    end
+  end
+
+  // OUTPUTS
+  assign fwd_armed = fwd_q;
+  assign fwd_mshr = fwd_mshr_q;
+  assign fwd_fill_sent = fwd_go && !fwd_snoop_q;
+
+  assign mshr_fwd_resv = fwd_arm;
+  assign mshr_sfwd_resv = pipe_p3_sfwd;
+  assign mshr_fwd_query_dest = fill_cand ? src_flat[axm_r_mshr*CL2_SRC_W+:CL2_SRC_W] :
+      src_flat[pipe_p3_sfwd_idx*CL2_SRC_W+:CL2_SRC_W];
+  assign mshr_fwd_cancel = fwd_q && !fwd_go;
+  assign mshr_fwd_go = fwd_go;
+  assign mshr_fwd_data0 = fwd_data0_q;
+  assign mshr_fwd_data1 = fwd_snoop_q ? fwd_data1_q : axm_r_data;
+  assign mshr_fwd_dest = fwd_dest_q;
+  assign mshr_fwd_txn = fwd_txn_q;
+  assign mshr_fwd_tracker = fwd_trk_q;
+  assign mshr_fwd_crit = fwd_crit_q;
+  assign mshr_fwd_line = fwd_line_q;
+  assign mshr_fwd_opcode = fwd_opcode_q;
+  assign mshr_sfwd_ok = sfwd_ok;
+  assign mshr_sfwd_opcode = opcode_flat[pipe_p3_sfwd_idx*CL2_REQ_OP_W+:CL2_REQ_OP_W];
+
+endmodule
