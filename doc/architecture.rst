@@ -330,6 +330,69 @@ its chain, as the interface document sets out. The snoop tag index names the
 snooping entry: 0 to 31 an MSHR, 32 to 39 a victim entry. The snoop engine
 holds a snoop while a tracker entry matches its line and core.
 
+An MSHR records a fill error when any R beat of its fill has ``axm_r_err``,
+and records DECERR as well when such a beat also has ``axm_r_dec``. The
+pipeline reads both with the entry at P0 (``mshr_rd_fill_err`` and
+``mshr_rd_fill_dec``), so an I/O read can answer DECERR rather than SLVERR.
+
+Storage
+~~~~~~~
+
+The line data of the victim buffer and the writeback slots is held in
+``cl2_ram_1r1w`` arrays. Fields that are compared against every entry each
+cycle, or read at P0 in the cycle after the arbiter picks the entry, stay in
+flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 34 46
+
+   * - unit
+     - RAM
+     - read
+   * - writeback slots
+     - 2 x 8 x 256 bits, one array per half line
+     - issued at P2, data in the read registers at P4
+   * - victim buffer
+     - 2 x 8 x (512 + 64) bits, array copy and L1 copy
+     - install of a taken line at P1, registered for P4 after correction.
+       The writeback engine reads in any other cycle.
+
+The line of an SRSP message is read at P2 because the RAM read takes two
+cycles. The pipeline carries the slot number only from P3 on, so
+``cl2_wbslot`` tracks the slot of P1 and P2 from the arbiter pick. A slot
+whose message is in the pipeline takes no beats, so the line cannot change
+during the read. ``wb_p4_data`` is valid at P4.
+
+A capture of an array read and an L1 update of another victim entry can fall
+in the same cycle, so the array copy and the L1 copy of a line have a RAM
+each, and ``newer_q`` selects the copy when the read is issued. No L1 data
+may arrive for an entry once its writeback has started or its data has been
+handed to a miss. Both copies hold SECDED check bits per 64-bit word in the
+data array's layout. A single-bit error is corrected on the read. An
+uncorrectable word read from a victim RAM is passed on as read and is not
+reported.
+
+The install of a taken line reads the entry at P1 from its own copy of the
+victim number read at P0, so ``vic_take_data`` is registered in time for
+the array write at P4. The writeback engine sends AW as soon as it chooses an entry, reads
+the line when no install takes the read port and sends W from a line
+register. The first W beat therefore comes at least three cycles after the
+entry is chosen.
+
+The snoop table stays in flops. Its opcode and line are read by index, but
+from a RAM they would arrive two cycles after the pick instead of one, which
+adds a cycle to every snoop, and 40 x 39 bits is below the size that
+synthesis maps to a macro.
+
+The MSHR tables stay in flops. Line, way, source, opcode, critical half and
+the numbers of the awaited victim entry and predecessor are compared against
+every entry each cycle. Transaction ID, tracker, directory copy, maintenance
+fields and the joined-requester table are read from ``arb_pick_mshr`` at
+P0, which is known one cycle before P0. A RAM would need the index two cycles
+before P0 and return the fields at P1, so these fields can move only when the
+pipeline takes them at P1 or later.
+
 Line buffers
 ~~~~~~~~~~~~
 
@@ -397,8 +460,9 @@ RAMs
      - 2 x 32 x 256 bits, written a line at a time
      - one read, one write each (``cl2_ram_1r1w``)
 
-Victim data, queues and tables are flops. The initialization zeroes the
-pLRU row with its MRU way, which is only a hint. With ``HAS_ECC`` = 0 the data
+The victim buffer and the writeback slots have arrays of their own, listed
+under Storage. Queues and the other tables are flops. The initialization
+zeroes the pLRU row with its MRU way, which is only a hint. With ``HAS_ECC`` = 0 the data
 array is 512 bits wide. The layout flow maps the large arrays to ASAP7 fakeram
 and fakeregfile macros.
 
@@ -1734,7 +1798,11 @@ replayed later.
      - masked tree walk and touch update
    * - MSHR file
      - ``cl2_mshr``
-     - 32 entries, chains, way pins, AR register, fill beats, fill forwarding
+     - 32 entries, chains, way pins (entry state and update). Payload and
+       directory copy in ``cl2_mshr_table``, joined requesters in
+       ``cl2_mshr_join``, fill and snoop-data forwarding in ``cl2_mshr_fwd``,
+       AR register and fill beats in ``cl2_mshr_ar``, wake-ups in
+       ``cl2_mshr_wake``
    * - tracker
      - ``cl2_ctrack``
      - 24 entries, reserved at P0, active from the grant to the CompAck,
@@ -1745,10 +1813,10 @@ replayed later.
        outstanding snoop per core
    * - victim buffer
      - ``cl2_victim``
-     - 8 entries with their data, back-invalidation, AW and W
+     - 8 entries with their data in two RAMs, back-invalidation, AW and W
    * - writeback slots
      - ``cl2_wbslot``
-     - one SRSP message with its data per core
+     - one SRSP message per core, its data in two RAMs
    * - response unit
      - ``cl2_bank_rsp``
      - data-port schedule, beats from the array, line buffers and fills,

@@ -145,3 +145,8 @@ bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
     .fwd_snoop_q       (u_fwd.fwd_snoop_q),
     .fwd_mshr_q        (u_fwd.fwd_mshr_q)
 );
+
+// The checkers of the victim buffer and the writeback slots come in with
+// this file, which every bank and top testbench already lists.
+`include "dv/sva/cl2_victim_chk.sv"
+`include "dv/sva/cl2_wbslot_chk.sv"

@@ -20,6 +20,11 @@ module cl2_victim #(
     pipe_p4_vic_claim_idx,
     pipe_p4_vic_drop,
     pipe_p4_vic_drop_idx,
+    xbar_req_valid,
+    arb_pick_valid,
+    arb_pick_install,
+    mshr_rd_vsrc,
+    mshr_rd_victim,
     pipe_p3_take_idx,
     vic_takeable,
     vic_take_data,
@@ -79,7 +84,14 @@ module cl2_victim #(
   input wire [CL2_VICTIM_W-1:0] pipe_p4_vic_claim_idx;
   input wire pipe_p4_vic_drop;
   input wire [CL2_VICTIM_W-1:0] pipe_p4_vic_drop_idx;
-  input wire [CL2_VICTIM_W-1:0] pipe_p3_take_idx;
+  input wire xbar_req_valid;
+  input wire arb_pick_valid;
+  input wire arb_pick_install;
+  input wire mshr_rd_vsrc;  // the MSHR at P0 installs a taken line
+  input wire [CL2_VICTIM_W-1:0] mshr_rd_victim;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CL2_VICTIM_W-1:0] pipe_p3_take_idx;  // for the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire [CL2_VICTIMS-1:0] vic_takeable;
   output reg [CL2_LINE_W-1:0] vic_take_data;  // the entry of P3, registered
   input wire dat_rd_valid;
@@ -108,11 +120,16 @@ module cl2_victim #(
   output wire bank_w_last;
   input wire axm_w_ready;
 
-  // ECC EVENTS ON VICTIM READS
+  // ECC EVENTS ON ARRAY READS OF A VICTIM
   output wire vic_ecc_v;
   output wire vic_ecc_uncorr;
   output wire [CL2_SYNDROME_W-1:0] vic_ecc_syndrome;
   output wire [CL2_LA_W-1:0] vic_ecc_line;
+
+  localparam integer WORD_W = 64;
+  localparam integer CHECK_W = CL2_SYNDROME_W;
+  localparam integer WORDS = CL2_LINE_W / WORD_W;
+  localparam integer STORED_W = CL2_LINE_W + CL2_ECC_W;
 
   // ENTRY STATE
   reg [CL2_VICTIMS-1:0] valid_q;
@@ -123,8 +140,7 @@ module cl2_victim #(
   reg [CL2_VICTIMS-1:0] writing_q;
   reg [CL2_VICTIMS-1:0] claim_q;  // data promised to a miss, no memory write
   reg [CL2_VICTIMS-1:0] bad_q;  // uncorrectable array read, never handed over
-  reg [   CL2_LA_W-1:0] line_q  [0:CL2_VICTIMS-1];
-  reg [ CL2_LINE_W-1:0] data_q  [0:CL2_VICTIMS-1];
+  reg [   CL2_LA_W-1:0] line_q   [0:CL2_VICTIMS-1];
 
   integer i;
 
@@ -139,11 +155,132 @@ module cl2_victim #(
 
   assign vic_any_free = !(&valid_q);
 
+  // LINE DATA
+  // The array copy and the L1 copy of a line have a RAM each, because a
+  // capture and an L1 update of two entries can land in the same cycle and
+  // each RAM has one write port. newer_q picks the copy. Both are stored
+  // with SECDED check bits per 64-bit word, laid out as in the data array.
+  wire                    capture = pipe_vic_rd_v && dat_rd_valid;
+  wire                    update = pipe_p4_vic_upd && pipe_p4_vic_upd_data;
+  wire [   CL2_ECC_W-1:0] capture_check;
+  wire [   CL2_ECC_W-1:0] update_check;
+  wire [    STORED_W-1:0] array_rdata;
+  wire [    STORED_W-1:0] l1_rdata;
+  reg                     rd_en;
+  reg  [CL2_VICTIM_W-1:0] rd_idx;
+
+  genvar g;
+  generate
+    for (g = 0; g < WORDS; g = g + 1) begin : g_enc
+      cl2_secded_enc u_capture_enc (
+          .data (dat_rd_line[g*WORD_W+:WORD_W]),
+          .check(capture_check[g*CHECK_W+:CHECK_W])
+      );
+      cl2_secded_enc u_update_enc (
+          .data (wb_p4_data[g*WORD_W+:WORD_W]),
+          .check(update_check[g*CHECK_W+:CHECK_W])
+      );
+    end
+  endgenerate
+
+  cl2_ram_1r1w #(
+      .DEPTH(CL2_VICTIMS),
+      .WIDTH(STORED_W)
+  ) u_array_copy (
+      .clk  (clk),
+      .re   (rd_en),
+      .raddr(rd_idx),
+      .rdata(array_rdata),
+      .we   (capture && !newer_q[pipe_vic_rd_idx]),
+      .waddr(pipe_vic_rd_idx),
+      .wdata({capture_check, dat_rd_line})
+  );
+
+  cl2_ram_1r1w #(
+      .DEPTH(CL2_VICTIMS),
+      .WIDTH(STORED_W)
+  ) u_l1_copy (
+      .clk  (clk),
+      .re   (rd_en),
+      .raddr(rd_idx),
+      .rdata(l1_rdata),
+      .we   (update),
+      .waddr(pipe_p4_vic_upd_idx),
+      .wdata({update_check, wb_p4_data})
+  );
+
+  // READ PORT
+  // The install of a taken line reads at P1 so that its data is corrected
+  // and registered for P4, and the writeback engine reads in any other
+  // cycle. The copy is chosen when the read is issued. A new request takes
+  // P0 from the arbiter pick, as in the pipeline.
+  wire                    install_p0 = arb_pick_valid && arb_pick_install && !xbar_req_valid;
+  reg                     take_p1_q;
+  reg  [CL2_VICTIM_W-1:0] take_idx_p1_q;
+  reg  [             1:0] take_rd_q;
+  reg  [             1:0] wb_rd_q;
+  reg  [             1:0] newer_rd_q;
+  reg                     wr_v_q;
+  reg  [CL2_VICTIM_W-1:0] wr_idx_q;
+  reg                     wr_read_q;  // the writeback engine has issued its read
+  wire                    wb_rd = wr_v_q && !wr_read_q && !take_p1_q;
+
+  always @(*) begin
+    rd_en  = take_p1_q || wb_rd;
+    rd_idx = take_p1_q ? take_idx_p1_q : wr_idx_q;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_p1_q <= 1'b0;
+      take_rd_q <= 2'b00;
+      wb_rd_q   <= 2'b00;
+    end else begin
+      take_p1_q <= install_p0 && mshr_rd_vsrc;
+      take_rd_q <= {take_rd_q[0], take_p1_q};
+      wb_rd_q   <= {wb_rd_q[0], wb_rd};
+    end
+  end
+
+  always @(posedge clk) begin
+    take_idx_p1_q <= mshr_rd_victim;
+    newer_rd_q    <= {newer_rd_q[0], newer_q[rd_idx]};
+  end
+
+  // CORRECTION
+  wire [  STORED_W-1:0] stored = newer_rd_q[1] ? l1_rdata : array_rdata;
+  wire [CL2_LINE_W-1:0] corrected;
+
+  generate
+    for (g = 0; g < WORDS; g = g + 1) begin : g_dec
+      /* verilator lint_off PINCONNECTEMPTY */
+      cl2_secded_dec u_dec (
+          .data      (stored[g*WORD_W+:WORD_W]),
+          .check     (stored[CL2_LINE_W+g*CHECK_W+:CHECK_W]),
+          .corrected (corrected[g*WORD_W+:WORD_W]),
+          .single_err(),
+          .double_err(),
+          .syndrome  ()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
+  // A claimed entry's data no longer changes, so the install reads it early
+  // and writes the array at P4 from a register.
+  always @(posedge clk) begin
+    if (take_rd_q[1]) begin
+      vic_take_data <= corrected;
+    end
+  end
+
   // WRITEBACK ENGINE
-  reg                    wr_v_q;
-  reg [CL2_VICTIM_W-1:0] wr_idx_q;
+  // AW goes as soon as an entry is chosen. W waits for the line in the
+  // writeback buffer.
   reg                    aw_done_q;
   reg                    beat_q;
+  reg                    wbuf_v_q;
+  reg [  CL2_LINE_W-1:0] wbuf_q;
   reg [ CL2_VICTIMS-1:0] ready_vec;
   reg [ CL2_VICTIMS-1:0] clean_vec;
   reg                    start_v;
@@ -173,7 +310,7 @@ module cl2_victim #(
   end
 
   wire aw_fire = wr_v_q && !aw_done_q && axm_aw_ready;
-  wire w_fire = wr_v_q && aw_done_q && axm_w_ready;
+  wire w_fire = wr_v_q && aw_done_q && wbuf_v_q && axm_w_ready;
   wire w_last_fire = w_fire && beat_q;
   wire start = start_v && !wr_v_q;
 
@@ -182,14 +319,24 @@ module cl2_victim #(
       wr_v_q    <= 1'b0;
       aw_done_q <= 1'b0;
       beat_q    <= 1'b0;
+      wr_read_q <= 1'b0;
+      wbuf_v_q  <= 1'b0;
     end else begin
       if (start) begin
         wr_v_q    <= 1'b1;
         aw_done_q <= 1'b0;
         beat_q    <= 1'b0;
+        wr_read_q <= 1'b0;
+        wbuf_v_q  <= 1'b0;
       end else begin
         if (aw_fire) begin
           aw_done_q <= 1'b1;
+        end
+        if (wb_rd) begin
+          wr_read_q <= 1'b1;
+        end
+        if (wb_rd_q[1]) begin
+          wbuf_v_q <= 1'b1;
         end
         if (w_fire) begin
           beat_q <= 1'b1;
@@ -205,14 +352,16 @@ module cl2_victim #(
     if (start) begin
       wr_idx_q <= start_idx;
     end
+    if (wb_rd_q[1]) begin
+      wbuf_q <= corrected;
+    end
   end
 
   assign bank_aw_valid = wr_v_q && !aw_done_q;
-  assign bank_aw_line = line_q[wr_idx_q];
-  assign bank_w_valid = wr_v_q && aw_done_q;
-  assign bank_w_data   = beat_q ? data_q[wr_idx_q][CL2_LINE_W-1:CL2_BEAT_W] :
-      data_q[wr_idx_q][CL2_BEAT_W-1:0];
-  assign bank_w_last = beat_q;
+  assign bank_aw_line  = line_q[wr_idx_q];
+  assign bank_w_valid  = wr_v_q && aw_done_q && wbuf_v_q;
+  assign bank_w_data   = beat_q ? wbuf_q[CL2_LINE_W-1:CL2_BEAT_W] : wbuf_q[CL2_BEAT_W-1:0];
+  assign bank_w_last   = beat_q;
 
   // RETIREMENT
   // A dirty entry frees at its last W beat, a clean one as soon as its
@@ -222,25 +371,18 @@ module cl2_victim #(
   wire [CL2_VICTIM_W-1:0] retire_idx = retire_dirty ? wr_idx_q : clean_idx;
   wire                    retire = retire_dirty || retire_clean;
 
-  assign vic_retire   = retire || pipe_p4_vic_drop;
+  assign vic_retire = retire || pipe_p4_vic_drop;
 
   // HAND-OVER
   // Only a dirty entry whose back-invalidation is over and whose write has
   // not started can be handed to a miss. It then leaves at the miss's install.
   assign vic_takeable = valid_q & bi_done_q & data_v_q & dirty_q & ~writing_q & ~claim_q & ~bad_q;
-  // A claimed entry's data no longer changes, so the install reads it at P3
-  // and writes the array at P4 from a register.
-  always @(posedge clk) begin
-    vic_take_data <= data_q[pipe_p3_take_idx];
-  end
 
-  // ARRAY CAPTURE
-  wire capture = pipe_vic_rd_v && dat_rd_valid;
-
-  assign vic_ecc_v        = capture && (dat_rd_uncorrectable || dat_rd_corrected);
-  assign vic_ecc_uncorr   = dat_rd_uncorrectable;
+  // ARRAY CAPTURE EVENTS
+  assign vic_ecc_v = capture && (dat_rd_uncorrectable || dat_rd_corrected);
+  assign vic_ecc_uncorr = dat_rd_uncorrectable;
   assign vic_ecc_syndrome = dat_rd_syndrome;
-  assign vic_ecc_line     = line_q[pipe_vic_rd_idx];
+  assign vic_ecc_line = line_q[pipe_vic_rd_idx];
 
   // ENTRY UPDATE
   wire vic_snp_done = snp_done_v && snp_done_idx[CL2_MSHR_W];
@@ -280,7 +422,7 @@ module cl2_victim #(
           bad_q[pipe_vic_rd_idx] <= dat_rd_uncorrectable;
         end
       end
-      if (pipe_p4_vic_upd && pipe_p4_vic_upd_data) begin
+      if (update) begin
         dirty_q[pipe_p4_vic_upd_idx] <= 1'b1;
         newer_q[pipe_p4_vic_upd_idx] <= 1'b1;
         bad_q[pipe_p4_vic_upd_idx]   <= 1'b0;
@@ -302,17 +444,9 @@ module cl2_victim #(
     if (pipe_p4_vic_alloc) begin
       line_q[pipe_p4_vic_idx] <= pipe_p4_vic_line;
     end
-    if (capture && !newer_q[pipe_vic_rd_idx] &&
-        !(pipe_p4_vic_upd && pipe_p4_vic_upd_data && (pipe_p4_vic_upd_idx == pipe_vic_rd_idx))) begin
-      data_q[pipe_vic_rd_idx] <= dat_rd_line;
-    end
-    if (pipe_p4_vic_upd && pipe_p4_vic_upd_data) begin
-      data_q[pipe_p4_vic_upd_idx] <= wb_p4_data;
-    end
   end
 
   // STATE OUT
-  genvar g;
   generate
     for (g = 0; g < CL2_VICTIMS; g = g + 1) begin : g_flat
       assign vic_line_flat[g*CL2_LA_W+:CL2_LA_W] = line_q[g];

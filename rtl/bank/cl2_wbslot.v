@@ -21,6 +21,9 @@ module cl2_wbslot #(
     arb_next_slot_v,
     arb_next_slot,
     arb_pick_slot,
+    xbar_req_valid,
+    arb_pick_valid,
+    arb_pick_srsp,
     wb_rd_opcode,
     wb_rd_line,
     wb_rd_stag,
@@ -64,17 +67,22 @@ module cl2_wbslot #(
 
   // P0 READ
   input wire [CL2_CORE_W-1:0] arb_pick_slot;
+  input wire xbar_req_valid;
+  input wire arb_pick_valid;
+  input wire arb_pick_srsp;
   output wire [CL2_SRSP_OP_W-1:0] wb_rd_opcode;
   output wire [CL2_LA_W-1:0] wb_rd_line;
   output wire [CL2_STAG_W-1:0] wb_rd_stag;
   output wire [CL2_TXN_W-1:0] wb_rd_txn;
 
   // P3 AND P4
-  input wire [CL2_CORE_W-1:0] pipe_p3_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CL2_CORE_W-1:0] pipe_p3_slot;  // for the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [CL2_CORE_W-1:0] pipe_p4_slot;
   input wire pipe_p4_srsp_done;
   input wire pipe_p4_srsp_retry;
-  output reg [CL2_LINE_W-1:0] wb_p4_data;  // the slot of P3, registered
+  output wire [CL2_LINE_W-1:0] wb_p4_data;  // the message at P4
 
   // SLOT STATE
   reg [CL2_NCORE-1:0] busy_q;
@@ -85,8 +93,6 @@ module cl2_wbslot #(
   reg [CL2_LA_W-1:0] line_q[0:CL2_NCORE-1];
   reg [CL2_STAG_W-1:0] stag_q[0:CL2_NCORE-1];
   reg [CL2_TXN_W-1:0] txn_q[0:CL2_NCORE-1];
-  reg [CL2_BEAT_W-1:0] half0_q[0:CL2_NCORE-1];
-  reg [CL2_BEAT_W-1:0] half1_q[0:CL2_NCORE-1];
 
   wire [CL2_NCORE-1:0] in_bit = xbar_srsp_valid ?
       ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << xbar_srsp_core) : {CL2_NCORE{1'b0}};
@@ -123,11 +129,6 @@ module cl2_wbslot #(
       line_q[xbar_srsp_core]   <= xbar_srsp_addr;
       stag_q[xbar_srsp_core]   <= xbar_srsp_stag;
       txn_q[xbar_srsp_core]    <= xbar_srsp_txn;
-      if (first_beat) begin
-        half0_q[xbar_srsp_core] <= xbar_srsp_data;
-      end else begin
-        half1_q[xbar_srsp_core] <= xbar_srsp_data;
-      end
     end
   end
 
@@ -151,10 +152,59 @@ module cl2_wbslot #(
   assign wb_rd_stag      = stag_q[arb_pick_slot];
   assign wb_rd_txn       = txn_q[arb_pick_slot];
 
-  // A picked message stays in its slot until P4, so its line is read at P3
-  // and the data array write at P4 starts from a register.
-  always @(posedge clk) begin
-    wb_p4_data <= {half1_q[pipe_p3_slot], half0_q[pipe_p3_slot]};
+  // LINE DATA
+  // Each half of the line has its own RAM, written by its beat. A picked
+  // message stays in its slot until P4, so its line is read from the slot
+  // of P2 and arrives at P4 in the RAM read registers. The slot of P2 is
+  // tracked here from the arbiter pick, because the pipeline carries it as
+  // its source only from P3 on. A new request takes P0 from the arbiter
+  // pick, as in the pipeline.
+  reg [1:0] pick_v_q;  // an SRSP message at P1 and P2
+  reg [CL2_CORE_W-1:0] slot_p1_q;
+  reg [CL2_CORE_W-1:0] slot_p2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_v_q <= 2'b00;
+    end else begin
+      pick_v_q <= {pick_v_q[0], arb_pick_valid && arb_pick_srsp && !xbar_req_valid};
+    end
   end
+
+  always @(posedge clk) begin
+    slot_p1_q <= arb_pick_slot;
+    slot_p2_q <= slot_p1_q;
+  end
+
+  wire [CL2_BEAT_W-1:0] half0_rdata;
+  wire [CL2_BEAT_W-1:0] half1_rdata;
+
+  cl2_ram_1r1w #(
+      .DEPTH(CL2_NCORE),
+      .WIDTH(CL2_BEAT_W)
+  ) u_half0 (
+      .clk  (clk),
+      .re   (pick_v_q[1]),
+      .raddr(slot_p2_q),
+      .rdata(half0_rdata),
+      .we   (xbar_srsp_valid && first_beat),
+      .waddr(xbar_srsp_core),
+      .wdata(xbar_srsp_data)
+  );
+
+  cl2_ram_1r1w #(
+      .DEPTH(CL2_NCORE),
+      .WIDTH(CL2_BEAT_W)
+  ) u_half1 (
+      .clk  (clk),
+      .re   (pick_v_q[1]),
+      .raddr(slot_p2_q),
+      .rdata(half1_rdata),
+      .we   (xbar_srsp_valid && !first_beat),
+      .waddr(xbar_srsp_core),
+      .wdata(xbar_srsp_data)
+  );
+
+  assign wb_p4_data = {half1_rdata, half0_rdata};
 
 endmodule
