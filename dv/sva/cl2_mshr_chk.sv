@@ -13,6 +13,8 @@ module cl2_mshr_chk (
     input logic [  31:0] ar_done_q,
     input logic [  31:0] got0_q,
     input logic [  31:0] got1_q,
+    input logic [  31:0] ferr_q,
+    input logic [  31:0] fdec_q,
     input logic [  31:0] vsrc_q,
     input logic [ 255:0] join_vec_q,
     input logic [ 255:0] join_vec_d,
@@ -80,6 +82,8 @@ module cl2_mshr_chk (
   a_r_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       axm_r_valid |-> valid_q[axm_r_mshr] && ar_done_q[axm_r_mshr]);
+  a_dec_is_err :
+  assert property (@(posedge clk) disable iff (!rst_n) (fdec_q & ~ferr_q) == 0);
   a_r_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       axm_r_valid |-> !(axm_r_half ? got1_q[axm_r_mshr] : got0_q[axm_r_mshr]));
@@ -128,6 +132,8 @@ bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
     .ar_done_q         (ar_done_q),
     .got0_q            (got0_q),
     .got1_q            (got1_q),
+    .ferr_q            (ferr_q),
+    .fdec_q            (fdec_q),
     .vsrc_q            (vsrc_q),
     .join_vec_q        (u_join.join_vec_q),
     .join_vec_d        (u_join.join_vec_d),

@@ -30,6 +30,7 @@ module cl2_mshr #(
     mshr_rd_way,
     mshr_rd_lbsel,
     mshr_rd_fill_err,
+    mshr_rd_fill_dec,
     mshr_rd_dir,
     mshr_rd_vsrc,
     mshr_rd_victim,
@@ -112,6 +113,7 @@ module cl2_mshr #(
     axm_r_half,
     axm_r_last,
     axm_r_err,
+    axm_r_dec,
     axm_r_data,
     mshr_lba_we,
     mshr_lba_waddr,
@@ -184,6 +186,7 @@ module cl2_mshr #(
   output wire [CL2_WAY_W-1:0] mshr_rd_way;
   output wire mshr_rd_lbsel;
   output wire mshr_rd_fill_err;
+  output wire mshr_rd_fill_dec;
   output wire [CL2_DIR_W-1:0] mshr_rd_dir;
   output wire mshr_rd_vsrc;
   output wire [CL2_VICTIM_W-1:0] mshr_rd_victim;
@@ -280,6 +283,7 @@ module cl2_mshr #(
   input wire axm_r_half;
   input wire axm_r_last;
   input wire axm_r_err;
+  input wire axm_r_dec;  // with axm_r_err, the beat had DECERR
   input wire [CL2_BEAT_W-1:0] axm_r_data;
   output wire mshr_lba_we;
   output wire [CL2_MSHR_W:0] mshr_lba_waddr;
@@ -335,6 +339,7 @@ module cl2_mshr #(
   reg  [              CL2_MSHRS-1:0] got0_q;
   reg  [              CL2_MSHRS-1:0] got1_q;
   reg  [              CL2_MSHRS-1:0] ferr_q;
+  reg  [              CL2_MSHRS-1:0] fdec_q;  // the fill error was a DECERR
   reg  [              CL2_MSHRS-1:0] lbsel_q;
   reg  [              CL2_MSHRS-1:0] installed_q;
   reg  [              CL2_MSHRS-1:0] sent_q;
@@ -651,7 +656,7 @@ module cl2_mshr #(
   reg [CL2_MSHRS-1:0] valid_d, inpipe_d, linked_d, tail_d, wait_m_d, wait_v_d, wait_w_d;
   reg [CL2_MSHRS-1:0] replay_d, miss_d, pin_d, ar_need_d, ar_done_d, got0_d, got1_d;
   reg [CL2_MSHRS-1:0] ferr_d, lbsel_d, installed_d, sent_d, first_d, wait_t_d, vsrc_d;
-  reg [CL2_MSHRS-1:0] lbhit_d;
+  reg [CL2_MSHRS-1:0] lbhit_d, fdec_d;
   reg [CL2_MSHRS-1:0] rmw_wait_d, rmw_ready_d, rmw_nowr_d;
 
   wire [CL2_MSHRS-1:0] retire_bit = retire ?
@@ -676,6 +681,7 @@ module cl2_mshr #(
     got0_d      = got0_q;
     got1_d      = got1_q;
     ferr_d      = ferr_q;
+    fdec_d      = fdec_q;
     lbsel_d     = lbsel_q;
     installed_d = installed_q | way_unneeded;
     sent_d      = sent_q;
@@ -701,6 +707,9 @@ module cl2_mshr #(
       end
       if (axm_r_err) begin
         ferr_d[axm_r_mshr] = 1'b1;
+      end
+      if (axm_r_err && axm_r_dec) begin
+        fdec_d[axm_r_mshr] = 1'b1;
       end
     end
     if (fwd_fill_sent) begin
@@ -827,6 +836,7 @@ module cl2_mshr #(
     got0_d      = got0_d & keep;
     got1_d      = got1_d & keep;
     ferr_d      = ferr_d & keep;
+    fdec_d      = fdec_d & keep;
     lbsel_d     = lbsel_d & keep;
     installed_d = installed_d & keep;
     sent_d      = sent_d & keep;
@@ -856,6 +866,7 @@ module cl2_mshr #(
       got0_q      <= {CL2_MSHRS{1'b0}};
       got1_q      <= {CL2_MSHRS{1'b0}};
       ferr_q      <= {CL2_MSHRS{1'b0}};
+      fdec_q      <= {CL2_MSHRS{1'b0}};
       lbsel_q     <= {CL2_MSHRS{1'b0}};
       installed_q <= {CL2_MSHRS{1'b0}};
       sent_q      <= {CL2_MSHRS{1'b0}};
@@ -882,6 +893,7 @@ module cl2_mshr #(
       got0_q      <= got0_d;
       got1_q      <= got1_d;
       ferr_q      <= ferr_d;
+      fdec_q      <= fdec_d;
       lbsel_q     <= lbsel_d;
       installed_q <= installed_d;
       sent_q      <= sent_d;
@@ -902,6 +914,7 @@ module cl2_mshr #(
   assign mshr_rd_way      = mshr_pin_way_flat[arb_pick_mshr*CL2_WAY_W+:CL2_WAY_W];
   assign mshr_rd_lbsel    = lbsel_q[arb_pick_mshr];
   assign mshr_rd_fill_err = ferr_q[arb_pick_mshr];
+  assign mshr_rd_fill_dec = fdec_q[arb_pick_mshr];
   assign mshr_rd_vsrc     = vsrc_q[arb_pick_mshr] && !rmw_ready_q[arb_pick_mshr];
   assign mshr_rd_nowrite  = rmw_ready_q[arb_pick_mshr] && rmw_nowr_q[arb_pick_mshr];
   assign mshr_rd_rmw      = rmw_ready_q[arb_pick_mshr];
