@@ -34,7 +34,6 @@ module cl2_xbar_chk #(
     input logic [          NCORE-1:0] adp_ack_valid,
     input logic [        NCORE*7-1:0] adp_ack_ctag,
     input logic [    BANKS*NCORE-1:0] bank_srsp_ready,
-    input logic [          BANKS-1:0] srsp_busy,
     input logic [          BANKS-1:0] xbar_srsp_valid,
     input logic [        BANKS*3-1:0] xbar_srsp_core,
     input logic [          BANKS-1:0] xbar_srsp_last,
@@ -107,9 +106,17 @@ module cl2_xbar_chk #(
     else $error("cl2_xbar: bank %0d response slot freed for the prefetcher", b);
 
     // SNOOP RESPONSE MESSAGES
+    // The ready level still shows the slot free when the first beat reaches
+    // the bank, because it drops only in the cycle after.
+    logic srsp_open_q;
+    always @(posedge clk or negedge rst_n)
+      if (!rst_n) srsp_open_q <= 1'b0;
+      else if (xbar_srsp_valid[b]) srsp_open_q <= !xbar_srsp_last[b];
+      else srsp_open_q <= 1'b0;
+
     a_srsp_start_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
-      xbar_srsp_valid[b] && !srsp_busy[b] |-> bank_srsp_ready[b*NCORE+srsp_core])
+      xbar_srsp_valid[b] && !srsp_open_q |-> bank_srsp_ready[b*NCORE+srsp_core])
     else
       $error("cl2_xbar: bank %0d SRSP started while the slot of core %0d was busy", b, srsp_core);
 
@@ -144,10 +151,65 @@ module cl2_xbar_chk #(
     // One bank at a time drains a core's SRSP FIFO, which keeps the order of
     // messages per core and bank.
     a_srsp_one_bank :
-    assert property (@(posedge clk) disable iff (!rst_n) xbar_srsp_take[c] |-> $countones(
+    assert property (@(posedge clk) disable iff (!rst_n) xbar_srsp_take[c] |=> $countones(
         xbar_srsp_valid & bank_sel(c)
     ) == 1)
     else $error("cl2_xbar: more than one bank took an SRSP beat of core %0d", c);
+  end
+
+  // RESPONSE SLOTS
+  // Response messages held in each destination's queue, per bank, counted
+  // from the routed responses and the free pulses. The crossbar does not see
+  // RSP last flags, so a run of data beats to one destination in consecutive
+  // cycles counts as half its length, rounded up. That never counts more
+  // messages than were sent. A source flagged as having a response slot at
+  // a bank must not have both of that bank's slots held, counting a slot
+  // freed in the same cycle as free.
+  localparam int NDEST = NCORE + 1;
+  int rsp_held[BANKS][NDEST];
+  logic [BANKS-1:0] run_open_q;  // the last data beat started a counted pair
+  logic [BANKS*4-1:0] run_dest_q;
+  logic [BANKS-1:0] beat_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < BANKS; b++) for (int d = 0; d < NDEST; d++) rsp_held[b][d] <= 0;
+      run_open_q <= '0;
+      beat_q <= '0;
+      run_dest_q <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        logic [3:0] dest;
+        logic counted;
+        dest = bank_rspd_dest[b*4+:4];
+        counted = bank_rspd_valid[b]
+            && !(beat_q[b] && run_open_q[b] && run_dest_q[b*4+:4] == dest);
+        beat_q[b] <= bank_rspd_valid[b];
+        run_dest_q[b*4+:4] <= dest;
+        run_open_q[b] <= counted;
+        for (int d = 0; d < NDEST; d++) begin
+          int held;
+          held = rsp_held[b][d];
+          if (counted && dest == d) held++;
+          if (bank_rspc_valid[b] && bank_rspc_dest[b*4+:4] == d) held++;
+          if (xbar_rsp_free[b*NSRC+d] && held > 0) held--;
+          rsp_held[b][d] <= held;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_slots
+    for (genvar d = 0; d < NDEST; d++) begin : g_dest
+      a_rsp_slots_held :
+      assert property (@(posedge clk) disable iff (!rst_n) rsp_held[b][d] <= 2)
+      else $error("cl2_xbar: bank %0d holds more than two response slots of %0d", b, d);
+
+      a_src_ok_slot :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        bank_src_ok[b*NSRC+d] |-> rsp_held[b][d] - int'(xbar_rsp_free[b*NSRC+d]) < 2)
+      else $error("cl2_xbar: bank %0d flags a response slot for %0d with both held", b, d);
+    end
   end
 
   // AGE ORDER
@@ -248,7 +310,6 @@ bind cl2_xbar cl2_xbar_chk #(
     .adp_ack_valid  (adp_ack_valid),
     .adp_ack_ctag   (adp_ack_ctag),
     .bank_srsp_ready(bank_srsp_ready),
-    .srsp_busy      (srsp_busy),
     .xbar_srsp_valid(xbar_srsp_valid),
     .xbar_srsp_core (xbar_srsp_core),
     .xbar_srsp_last (xbar_srsp_last),

@@ -206,7 +206,6 @@ module cl2_core_adapter #(
   reg [CL2_STAG_W-1:0] srsp_stag_c1;
   reg [CL2_TXN_W-1:0] srsp_txn_c1;
   reg srsp_last_c1;
-  reg [CL2_BEAT_W-1:0] srsp_data_c1;
   reg snp_credit_c1;
   reg rsp_credit_c1;
 
@@ -262,7 +261,6 @@ module cl2_core_adapter #(
       srsp_stag_c1   <= core_srsp_stag;
       srsp_txn_c1    <= core_srsp_txn;
       srsp_last_c1   <= core_srsp_last;
-      srsp_data_c1   <= core_srsp_data;
     end
     if (core_ack_valid) begin
       adp_ack_ctag <= core_ack_ctag;
@@ -360,7 +358,8 @@ module cl2_core_adapter #(
       .srsp_stag_c1   (srsp_stag_c1),
       .srsp_txn_c1    (srsp_txn_c1),
       .srsp_last_c1   (srsp_last_c1),
-      .srsp_data_c1   (srsp_data_c1),
+      .srsp_beat_valid(core_srsp_valid && link_up),
+      .srsp_beat_data (core_srsp_data),
       .adp_srsp_valid (adp_srsp_valid),
       .adp_srsp_bank  (adp_srsp_bank),
       .adp_srsp_opcode(adp_srsp_opcode),

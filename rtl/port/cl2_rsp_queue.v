@@ -36,6 +36,8 @@ module cl2_rsp_queue #(
 
   localparam integer SLOTS = CL2_RSP_SLOTS;
   localparam integer NSLOT = BANKS * SLOTS;
+  localparam integer ROWS = SLOTS * 2;  // two beats per slot
+  localparam integer ROW_W = 2;
   localparam integer COUNT_W = 2;
   localparam integer BANK_IDX_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam integer OP_W = CL2_RSP_OP_W;
@@ -43,6 +45,11 @@ module cl2_rsp_queue #(
   localparam integer TXN_W = CL2_TXN_W;
   localparam integer CTAG_W = CL2_CTAG_W;
   localparam integer BEAT_W = CL2_BEAT_W;
+
+  // Output sources
+  localparam [1:0] OUT_IN_DATA = 2'd0;  // data input register
+  localparam [1:0] OUT_IN_CTRL = 2'd1;  // control input register
+  localparam [1:0] OUT_HELD = 2'd2;  // slot header copy, line data from the bank's RAM
 
   input wire clk;
   input wire rst_n;
@@ -77,16 +84,31 @@ module cl2_rsp_queue #(
   output reg core_rsp_last;
   output reg [BEAT_W-1:0] core_rsp_data;
 
+  // INPUT REGISTERS
+  reg [BANKS*OP_W-1:0] in_data_opcode;
+  reg [BANKS*ST_W-1:0] in_data_status;
+  reg [BANKS*TXN_W-1:0] in_data_txn;
+  reg [BANKS*CTAG_W-1:0] in_data_ctag;
+  reg [BANKS-1:0] in_data_half;
+  reg [BANKS-1:0] in_data_last;
+  reg [BANKS*BEAT_W-1:0] in_data_beat;
+  reg [BANKS*OP_W-1:0] in_ctrl_opcode;
+  reg [BANKS*ST_W-1:0] in_ctrl_status;
+  reg [BANKS*TXN_W-1:0] in_ctrl_txn;
+  reg [BANKS*CTAG_W-1:0] in_ctrl_ctag;
+
   // QUEUE STATE
   reg [BANKS*COUNT_W-1:0] slot_count;
   reg [BANKS-1:0] read_ptr;
   reg [BANKS-1:0] write_ptr;
   reg [BANKS-1:0] open_msg;  // beat 1 of a data message is due
   reg [BANKS-1:0] open_slot;
+  reg [BANKS-1:0] prefetched;  // the RAM read register holds beat 0 of the head next cycle
 
-  // SLOTS
+  // SLOT HEADERS
+  reg [NSLOT-1:0] slot_data;  // data message, its beats are in the RAM
   reg [NSLOT-1:0] slot_two_beat;
-  reg [NSLOT-1:0] slot_beat1;
+  reg [NSLOT-1:0] slot_row0;  // beat 0 can be read from the RAM
   reg [NSLOT*OP_W-1:0] slot_opcode;
   reg [NSLOT*TXN_W-1:0] slot_txn;
   reg [NSLOT*CTAG_W-1:0] slot_ctag;
@@ -94,79 +116,70 @@ module cl2_rsp_queue #(
   reg [NSLOT*ST_W-1:0] slot_status1;
   reg [NSLOT-1:0] slot_half0;
   reg [NSLOT-1:0] slot_half1;
-  reg [NSLOT*BEAT_W-1:0] slot_data0;
-  reg [NSLOT*BEAT_W-1:0] slot_data1;
 
   // DRAIN STATE
   reg [CL2_CREDIT_W-1:0] rsp_credits;
   reg second_due;
+  reg second_held;
   reg [BANK_IDX_W-1:0] second_bank;
   reg [BANK_IDX_W-1:0] rr_bank;
+  reg [1:0] out_source;
+  reg [BANK_IDX_W-1:0] out_bank;
+  reg out_has_data;
+  reg [OP_W-1:0] held_opcode;
+  reg [ST_W-1:0] held_status;
+  reg [TXN_W-1:0] held_txn;
+  reg [CTAG_W-1:0] held_ctag;
+  reg held_half;
+  reg held_last;
 
   // PER-BANK VIEWS
   reg [BANKS-1:0] data_first;
   reg [BANKS-1:0] data_second;
+  reg [BANKS-1:0] control_ptr;
+  reg [BANKS-1:0] stored;
   reg [BANKS-1:0] candidate;
-  reg [BANKS*COUNT_W-1:0] alloc_count;
-  reg [BANKS-1:0] pop;
   reg [BANKS-1:0] head_two_beat;
-  reg [BANKS*OP_W-1:0] head_opcode;
-  reg [BANKS*ST_W-1:0] head_status;
-  reg [BANKS*TXN_W-1:0] head_txn;
-  reg [BANKS*CTAG_W-1:0] head_ctag;
-  reg [BANKS-1:0] head_half;
-  reg [BANKS*BEAT_W-1:0] head_data;
+  reg [BANKS*COUNT_W-1:0] alloc_count;
+  reg [BANKS*COUNT_W-1:0] count_next;
+  reg [BANKS-1:0] read_ptr_next;
+  reg [BANKS-1:0] pop;
+  reg [BANKS-1:0] read_beat1;
+  reg [BANKS-1:0] prefetch_next;
+  reg [BANKS*ROW_W-1:0] ram_raddr;
+  reg [BANKS*ROW_W-1:0] ram_waddr;
+  reg [BANKS-1:0] ram_re;
+  wire [BANKS*BEAT_W-1:0] ram_rdata;
 
   reg start;
   reg [BANK_IDX_W-1:0] pick;
-  reg [ST_W-1:0] second_status;
-  reg second_half;
-  reg [BEAT_W-1:0] second_data;
-
-  reg [BANKS-1:0] control_ptr;
   reg [BANK_IDX_W-1:0] idx;
 
-  integer head_k;
-  integer second_k;
+  reg [BANK_IDX_W:0] head_k;
+  reg [BANK_IDX_W:0] pick_k;
+  reg [BANK_IDX_W:0] second_k;
 
   // ARRIVALS AND HEADS
   always @(*) begin : arrivals
     integer b;
 
     for (b = 0; b < BANKS; b = b + 1) begin
-      head_k = b * SLOTS + read_ptr[b];
+      head_k = {b[BANK_IDX_W-1:0], read_ptr[b]};
       data_first[b] = xbar_rspd_valid[b] && !open_msg[b];
-      control_ptr[b] = write_ptr[b] ^ data_first[b];
       data_second[b] = xbar_rspd_valid[b] && open_msg[b];
+      control_ptr[b] = write_ptr[b] ^ data_first[b];
       alloc_count[b*COUNT_W+:COUNT_W] = {1'b0, data_first[b]} + {1'b0, xbar_rspc_valid[b]};
-      candidate[b] = slot_count[b*COUNT_W+:COUNT_W] != 0 || data_first[b] || xbar_rspc_valid[b];
+      stored[b] = slot_count[b*COUNT_W+:COUNT_W] != 0;
 
-      // An empty queue passes the arriving message straight to the output
+      // A stored data message can start once beat 0 is in the RAM read
+      // register. An arrival at an empty queue starts from the input
       // register, data message first when both ports deliver together.
-      if (slot_count[b*COUNT_W+:COUNT_W] != 0) begin
-        head_two_beat[b]            = slot_two_beat[head_k];
-        head_opcode[b*OP_W+:OP_W]   = slot_opcode[head_k*OP_W+:OP_W];
-        head_status[b*ST_W+:ST_W]   = slot_status0[head_k*ST_W+:ST_W];
-        head_txn[b*TXN_W+:TXN_W]    = slot_txn[head_k*TXN_W+:TXN_W];
-        head_ctag[b*CTAG_W+:CTAG_W] = slot_ctag[head_k*CTAG_W+:CTAG_W];
-        head_half[b]                = slot_half0[head_k];
-        head_data[b*BEAT_W+:BEAT_W] = slot_data0[head_k*BEAT_W+:BEAT_W];
-      end else if (data_first[b]) begin
-        head_two_beat[b]            = !bank_rspd_last[b];
-        head_opcode[b*OP_W+:OP_W]   = bank_rspd_opcode[b*OP_W+:OP_W];
-        head_status[b*ST_W+:ST_W]   = bank_rspd_status[b*ST_W+:ST_W];
-        head_txn[b*TXN_W+:TXN_W]    = bank_rspd_txn[b*TXN_W+:TXN_W];
-        head_ctag[b*CTAG_W+:CTAG_W] = bank_rspd_ctag[b*CTAG_W+:CTAG_W];
-        head_half[b]                = bank_rspd_half[b];
-        head_data[b*BEAT_W+:BEAT_W] = bank_rspd_data[b*BEAT_W+:BEAT_W];
+      if (stored[b]) begin
+        candidate[b]     = !slot_data[head_k] || prefetched[b];
+        head_two_beat[b] = slot_two_beat[head_k];
       end else begin
-        head_two_beat[b]            = 1'b0;
-        head_opcode[b*OP_W+:OP_W]   = bank_rspc_opcode[b*OP_W+:OP_W];
-        head_status[b*ST_W+:ST_W]   = bank_rspc_status[b*ST_W+:ST_W];
-        head_txn[b*TXN_W+:TXN_W]    = bank_rspc_txn[b*TXN_W+:TXN_W];
-        head_ctag[b*CTAG_W+:CTAG_W] = bank_rspc_ctag[b*CTAG_W+:CTAG_W];
-        head_half[b]                = 1'b0;
-        head_data[b*BEAT_W+:BEAT_W] = {BEAT_W{1'b0}};
+        candidate[b]     = data_first[b] || xbar_rspc_valid[b];
+        head_two_beat[b] = data_first[b] && !bank_rspd_last[b];
       end
     end
   end
@@ -184,6 +197,8 @@ module cl2_rsp_queue #(
         pick = idx;
       end
     end
+    pick_k = {pick, read_ptr[pick]};
+    second_k = {second_bank, read_ptr[second_bank]};
 
     pop = {BANKS{1'b0}};
     if (start && !head_two_beat[pick]) begin
@@ -194,21 +209,50 @@ module cl2_rsp_queue #(
     end
   end
 
-  // SECOND BEAT
-  // Beat 1 of a data message reaches the adapter the cycle after beat 0, so
-  // it is either already stored or arriving now.
-  always @(*) begin
-    second_k = second_bank * SLOTS + read_ptr[second_bank];
-    if (slot_beat1[second_k]) begin
-      second_status = slot_status1[second_k*ST_W+:ST_W];
-      second_half   = slot_half1[second_k];
-      second_data   = slot_data1[second_k*BEAT_W+:BEAT_W];
-    end else begin
-      second_status = bank_rspd_status[second_bank*ST_W+:ST_W];
-      second_half   = bank_rspd_half[second_bank];
-      second_data   = bank_rspd_data[second_bank*BEAT_W+:BEAT_W];
+  // RAM READS
+  // Every RAM reads the row needed two cycles on: beat 1 of a head that
+  // starts now, otherwise beat 0 of the head after this cycle's pops.
+  always @(*) begin : ram_reads
+    integer b;
+
+    for (b = 0; b < BANKS; b = b + 1) begin
+      count_next[b*COUNT_W+:COUNT_W] = slot_count[b*COUNT_W+:COUNT_W]
+          + alloc_count[b*COUNT_W+:COUNT_W] - {1'b0, pop[b]};
+      read_ptr_next[b] = read_ptr[b] ^ pop[b];
+      read_beat1[b] = start && pick == b[BANK_IDX_W-1:0] && stored[b] && head_two_beat[b];
+      if (read_beat1[b]) begin
+        ram_raddr[b*ROW_W+:ROW_W] = {read_ptr[b], 1'b1};
+      end else begin
+        ram_raddr[b*ROW_W+:ROW_W] = {read_ptr_next[b], 1'b0};
+      end
+      ram_re[b] = read_beat1[b] || count_next[b*COUNT_W+:COUNT_W] != 0;
+
+      // slot_row0 is set the cycle after the write is issued, which is the
+      // first cycle a read of the row returns the new beat.
+      prefetch_next[b] = !read_beat1[b] && count_next[b*COUNT_W+:COUNT_W] != 0
+          && slot_row0[b*SLOTS+read_ptr_next[b]];
+      ram_waddr[b*ROW_W+:ROW_W] = data_first[b] ? {write_ptr[b], 1'b0} : {open_slot[b], 1'b1};
     end
   end
+
+  // LINE DATA
+  genvar gb;
+  generate
+    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_ram
+      cl2_ram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(BEAT_W)
+      ) u_ram (
+          .clk  (clk),
+          .re   (ram_re[gb]),
+          .raddr(ram_raddr[gb*ROW_W+:ROW_W]),
+          .rdata(ram_rdata[gb*BEAT_W+:BEAT_W]),
+          .we   (xbar_rspd_valid[gb]),
+          .waddr(ram_waddr[gb*ROW_W+:ROW_W]),
+          .wdata(bank_rspd_data[gb*BEAT_W+:BEAT_W])
+      );
+    end
+  endgenerate
 
   // QUEUE CONTROL
   always @(posedge clk or negedge rst_n) begin : queue_control
@@ -220,34 +264,43 @@ module cl2_rsp_queue #(
       write_ptr     <= {BANKS{1'b0}};
       open_msg      <= {BANKS{1'b0}};
       open_slot     <= {BANKS{1'b0}};
+      prefetched    <= {BANKS{1'b0}};
+      slot_data     <= {NSLOT{1'b0}};
       slot_two_beat <= {NSLOT{1'b0}};
-      slot_beat1    <= {NSLOT{1'b0}};
+      slot_row0     <= {NSLOT{1'b0}};
       adp_rsp_free  <= {BANKS{1'b0}};
     end else begin
+      slot_count <= count_next;
+      read_ptr   <= read_ptr_next;
+      prefetched <= prefetch_next;
       for (b = 0; b < BANKS; b = b + 1) begin
-        slot_count[b*COUNT_W+:COUNT_W] <= slot_count[b*COUNT_W+:COUNT_W]
-            + alloc_count[b*COUNT_W+:COUNT_W] - {1'b0, pop[b]};
         write_ptr[b] <= write_ptr[b] ^ alloc_count[b*COUNT_W];
-        read_ptr[b] <= read_ptr[b] ^ pop[b];
         if (data_first[b]) begin
           open_msg[b] <= !bank_rspd_last[b];
           open_slot[b] <= write_ptr[b];
+          slot_data[b*SLOTS+write_ptr[b]] <= 1'b1;
           slot_two_beat[b*SLOTS+write_ptr[b]] <= !bank_rspd_last[b];
-          slot_beat1[b*SLOTS+write_ptr[b]] <= 1'b0;
+          slot_row0[b*SLOTS+write_ptr[b]] <= 1'b1;
         end else if (data_second[b]) begin
           open_msg[b] <= 1'b0;
-          slot_beat1[b*SLOTS+open_slot[b]] <= 1'b1;
         end
         if (xbar_rspc_valid[b]) begin
+          slot_data[b*SLOTS+control_ptr[b]] <= 1'b0;
           slot_two_beat[b*SLOTS+control_ptr[b]] <= 1'b0;
-          slot_beat1[b*SLOTS+control_ptr[b]] <= 1'b0;
+          slot_row0[b*SLOTS+control_ptr[b]] <= 1'b0;
+        end
+
+        // A message that passes straight through is popped in the cycle it
+        // is written, so the clear comes last.
+        if (pop[b]) begin
+          slot_row0[b*SLOTS+read_ptr[b]] <= 1'b0;
         end
       end
       adp_rsp_free <= pop;
     end
   end
 
-  // SLOT PAYLOAD
+  // SLOT HEADER PAYLOAD
   always @(posedge clk) begin : slot_write
     integer b;
 
@@ -258,12 +311,10 @@ module cl2_rsp_queue #(
         slot_ctag[(b*SLOTS+write_ptr[b])*CTAG_W+:CTAG_W] <= bank_rspd_ctag[b*CTAG_W+:CTAG_W];
         slot_status0[(b*SLOTS+write_ptr[b])*ST_W+:ST_W] <= bank_rspd_status[b*ST_W+:ST_W];
         slot_half0[b*SLOTS+write_ptr[b]] <= bank_rspd_half[b];
-        slot_data0[(b*SLOTS+write_ptr[b])*BEAT_W+:BEAT_W] <= bank_rspd_data[b*BEAT_W+:BEAT_W];
       end
       if (data_second[b]) begin
         slot_status1[(b*SLOTS+open_slot[b])*ST_W+:ST_W] <= bank_rspd_status[b*ST_W+:ST_W];
         slot_half1[b*SLOTS+open_slot[b]] <= bank_rspd_half[b];
-        slot_data1[(b*SLOTS+open_slot[b])*BEAT_W+:BEAT_W] <= bank_rspd_data[b*BEAT_W+:BEAT_W];
       end
       if (xbar_rspc_valid[b]) begin
         slot_opcode[(b*SLOTS+control_ptr[b])*OP_W+:OP_W] <= bank_rspc_opcode[b*OP_W+:OP_W];
@@ -275,14 +326,44 @@ module cl2_rsp_queue #(
     end
   end
 
+  // INPUT PAYLOAD
+  always @(posedge clk) begin : input_registers
+    integer b;
+
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (xbar_rspd_valid[b]) begin
+        in_data_opcode[b*OP_W+:OP_W]   <= bank_rspd_opcode[b*OP_W+:OP_W];
+        in_data_status[b*ST_W+:ST_W]   <= bank_rspd_status[b*ST_W+:ST_W];
+        in_data_txn[b*TXN_W+:TXN_W]    <= bank_rspd_txn[b*TXN_W+:TXN_W];
+        in_data_ctag[b*CTAG_W+:CTAG_W] <= bank_rspd_ctag[b*CTAG_W+:CTAG_W];
+        in_data_half[b]                <= bank_rspd_half[b];
+        in_data_last[b]                <= bank_rspd_last[b];
+        in_data_beat[b*BEAT_W+:BEAT_W] <= bank_rspd_data[b*BEAT_W+:BEAT_W];
+      end
+      if (xbar_rspc_valid[b]) begin
+        in_ctrl_opcode[b*OP_W+:OP_W]   <= bank_rspc_opcode[b*OP_W+:OP_W];
+        in_ctrl_status[b*ST_W+:ST_W]   <= bank_rspc_status[b*ST_W+:ST_W];
+        in_ctrl_txn[b*TXN_W+:TXN_W]    <= bank_rspc_txn[b*TXN_W+:TXN_W];
+        in_ctrl_ctag[b*CTAG_W+:CTAG_W] <= bank_rspc_ctag[b*CTAG_W+:CTAG_W];
+      end
+    end
+  end
+
   // DRAIN CONTROL
+  // The beat for the core is chosen a cycle ahead and only its source is
+  // registered. The core port is driven from the input registers or the RAM
+  // read register through one registered-select mux.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_credits    <= {CL2_CREDIT_W{1'b0}};
       second_due     <= 1'b0;
+      second_held    <= 1'b0;
       second_bank    <= {BANK_IDX_W{1'b0}};
       rr_bank        <= {BANK_IDX_W{1'b0}};
       core_rsp_valid <= 1'b0;
+      out_source     <= OUT_IN_DATA;
+      out_bank       <= {BANK_IDX_W{1'b0}};
+      out_has_data   <= 1'b0;
     end else begin
       if (!link_up) begin
         rsp_credits <= {CL2_CREDIT_W{1'b0}};
@@ -292,33 +373,78 @@ module cl2_rsp_queue #(
       end
       if (start) begin
         second_due  <= head_two_beat[pick];
+        second_held <= stored[pick];
         second_bank <= pick;
         rr_bank     <= (BANKS > 1) ? pick + 1'b1 : {BANK_IDX_W{1'b0}};
       end else begin
         second_due <= 1'b0;
       end
       core_rsp_valid <= start || second_due;
+      if (second_due) begin
+        out_source   <= second_held ? OUT_HELD : OUT_IN_DATA;
+        out_bank     <= second_bank;
+        out_has_data <= 1'b1;
+      end else if (start) begin
+        out_source <= stored[pick] ? OUT_HELD : data_first[pick] ? OUT_IN_DATA : OUT_IN_CTRL;
+        out_bank <= pick;
+        out_has_data <= stored[pick] ? slot_data[pick_k] : data_first[pick];
+      end
     end
   end
 
-  // OUTPUT REGISTER
+  // HELD HEADER
   always @(posedge clk) begin
     if (second_due) begin
-      core_rsp_opcode <= slot_opcode[second_k*OP_W+:OP_W];
-      core_rsp_status <= second_status;
-      core_rsp_txn    <= slot_txn[second_k*TXN_W+:TXN_W];
-      core_rsp_ctag   <= slot_ctag[second_k*CTAG_W+:CTAG_W];
-      core_rsp_half   <= second_half;
-      core_rsp_last   <= 1'b1;
-      core_rsp_data   <= second_data;
+      held_opcode <= slot_opcode[second_k*OP_W+:OP_W];
+      held_status <= slot_status1[second_k*ST_W+:ST_W];
+      held_txn    <= slot_txn[second_k*TXN_W+:TXN_W];
+      held_ctag   <= slot_ctag[second_k*CTAG_W+:CTAG_W];
+      held_half   <= slot_half1[second_k];
+      held_last   <= 1'b1;
     end else if (start) begin
-      core_rsp_opcode <= head_opcode[pick*OP_W+:OP_W];
-      core_rsp_status <= head_status[pick*ST_W+:ST_W];
-      core_rsp_txn    <= head_txn[pick*TXN_W+:TXN_W];
-      core_rsp_ctag   <= head_ctag[pick*CTAG_W+:CTAG_W];
-      core_rsp_half   <= head_half[pick];
-      core_rsp_last   <= !head_two_beat[pick];
-      core_rsp_data   <= head_data[pick*BEAT_W+:BEAT_W];
+      held_opcode <= slot_opcode[pick_k*OP_W+:OP_W];
+      held_status <= slot_status0[pick_k*ST_W+:ST_W];
+      held_txn    <= slot_txn[pick_k*TXN_W+:TXN_W];
+      held_ctag   <= slot_ctag[pick_k*CTAG_W+:CTAG_W];
+      held_half   <= slot_half0[pick_k];
+      held_last   <= !slot_two_beat[pick_k];
+    end
+  end
+
+  // CORE PORT MUX
+  always @(*) begin
+    case (out_source)
+      OUT_IN_DATA: begin
+        core_rsp_opcode = in_data_opcode[out_bank*OP_W+:OP_W];
+        core_rsp_status = in_data_status[out_bank*ST_W+:ST_W];
+        core_rsp_txn    = in_data_txn[out_bank*TXN_W+:TXN_W];
+        core_rsp_ctag   = in_data_ctag[out_bank*CTAG_W+:CTAG_W];
+        core_rsp_half   = in_data_half[out_bank];
+        core_rsp_last   = in_data_last[out_bank];
+      end
+      OUT_IN_CTRL: begin
+        core_rsp_opcode = in_ctrl_opcode[out_bank*OP_W+:OP_W];
+        core_rsp_status = in_ctrl_status[out_bank*ST_W+:ST_W];
+        core_rsp_txn    = in_ctrl_txn[out_bank*TXN_W+:TXN_W];
+        core_rsp_ctag   = in_ctrl_ctag[out_bank*CTAG_W+:CTAG_W];
+        core_rsp_half   = 1'b0;
+        core_rsp_last   = 1'b1;
+      end
+      default: begin
+        core_rsp_opcode = held_opcode;
+        core_rsp_status = held_status;
+        core_rsp_txn    = held_txn;
+        core_rsp_ctag   = held_ctag;
+        core_rsp_half   = held_half;
+        core_rsp_last   = held_last;
+      end
+    endcase
+    if (!out_has_data) begin
+      core_rsp_data = {BEAT_W{1'b0}};
+    end else if (out_source == OUT_HELD) begin
+      core_rsp_data = ram_rdata[out_bank*BEAT_W+:BEAT_W];
+    end else begin
+      core_rsp_data = in_data_beat[out_bank*BEAT_W+:BEAT_W];
     end
   end
 

@@ -11,7 +11,8 @@ module cl2_srsp_fifo #(
     srsp_stag_c1,
     srsp_txn_c1,
     srsp_last_c1,
-    srsp_data_c1,
+    srsp_beat_valid,
+    srsp_beat_data,
     adp_srsp_valid,
     adp_srsp_bank,
     adp_srsp_opcode,
@@ -49,7 +50,10 @@ module cl2_srsp_fifo #(
   input wire [STAG_W-1:0] srsp_stag_c1;
   input wire [TXN_W-1:0] srsp_txn_c1;
   input wire srsp_last_c1;
-  input wire [BEAT_W-1:0] srsp_data_c1;
+
+  // CORE BEAT DATA, A CYCLE AHEAD OF THE REGISTERED BEAT
+  input wire srsp_beat_valid;
+  input wire [BEAT_W-1:0] srsp_beat_data;
 
   // HEAD BEAT
   output wire adp_srsp_valid;
@@ -70,16 +74,20 @@ module cl2_srsp_fifo #(
   reg [DEPTH*LA_W-1:0] entry_addr;
   reg [DEPTH*STAG_W-1:0] entry_stag;
   reg [DEPTH*TXN_W-1:0] entry_txn;
-  reg [DEPTH*BEAT_W-1:0] entry_data0;
-  reg [DEPTH*BEAT_W-1:0] entry_data1;
   reg write_ptr;
   reg write_beat;
   reg read_ptr;
   reg read_beat;
+  reg read_on;
 
   wire [BANK_ID_W-1:0] dest_bank_c1;
   wire head_last;
   wire pop;
+  wire read_ptr_next;
+  wire data_ptr;
+  wire data_beat;
+  wire [BEAT_W-1:0] beat0_rdata;
+  wire [BEAT_W-1:0] beat1_rdata;
 
   // Writebacks and evicts go to the home bank of the line, snoop responses
   // to the bank named in the snoop tag.
@@ -98,9 +106,44 @@ module cl2_srsp_fifo #(
   assign adp_srsp_stag = entry_stag[read_ptr*STAG_W+:STAG_W];
   assign adp_srsp_txn = entry_txn[read_ptr*TXN_W+:TXN_W];
   assign adp_srsp_last = head_last;
-  assign adp_srsp_data = read_beat ? entry_data1[read_ptr*BEAT_W+:BEAT_W] :
-      entry_data0[read_ptr*BEAT_W+:BEAT_W];
+  assign adp_srsp_data = read_beat ? beat1_rdata : beat0_rdata;
   assign srsp_release = pop;
+
+  // LINE DATA
+  // One RAM per beat, one row per entry. Both RAMs read the entry that is
+  // head in the next cycle, so a head offered in cycle t has beat 0 in the
+  // read register when it is taken in t+1 and beat 1 in t+2. The data is
+  // written from the core port a cycle ahead of the registered beat, which
+  // is what makes a head readable in the first cycle it is offered.
+  assign read_ptr_next = read_ptr ^ pop;
+  assign data_ptr = (srsp_valid_c1 && srsp_last_c1) ? !write_ptr : write_ptr;
+  assign data_beat = srsp_valid_c1 ? !srsp_last_c1 : write_beat;
+
+  cl2_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(BEAT_W)
+  ) u_beat0 (
+      .clk  (clk),
+      .re   (read_on),
+      .raddr(read_ptr_next),
+      .rdata(beat0_rdata),
+      .we   (srsp_beat_valid && !data_beat),
+      .waddr(data_ptr),
+      .wdata(srsp_beat_data)
+  );
+
+  cl2_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(BEAT_W)
+  ) u_beat1 (
+      .clk  (clk),
+      .re   (read_on),
+      .raddr(read_ptr_next),
+      .rdata(beat1_rdata),
+      .we   (srsp_beat_valid && data_beat),
+      .waddr(data_ptr),
+      .wdata(srsp_beat_data)
+  );
 
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
@@ -111,7 +154,9 @@ module cl2_srsp_fifo #(
       write_beat     <= 1'b0;
       read_ptr       <= 1'b0;
       read_beat      <= 1'b0;
+      read_on        <= 1'b0;
     end else begin
+      read_on <= 1'b1;
       if (srsp_valid_c1) begin
         if (!write_beat) begin
           entry_two_beat[write_ptr] <= !srsp_last_c1;
@@ -142,10 +187,6 @@ module cl2_srsp_fifo #(
       entry_addr[write_ptr*LA_W+:LA_W]           <= srsp_addr_c1;
       entry_stag[write_ptr*STAG_W+:STAG_W]       <= srsp_stag_c1;
       entry_txn[write_ptr*TXN_W+:TXN_W]          <= srsp_txn_c1;
-      entry_data0[write_ptr*BEAT_W+:BEAT_W]      <= srsp_data_c1;
-    end
-    if (srsp_valid_c1 && write_beat) begin
-      entry_data1[write_ptr*BEAT_W+:BEAT_W] <= srsp_data_c1;
     end
   end
 

@@ -202,17 +202,27 @@ module cl2_xbar #(
   wire [BANKS-1:0] io_new;  // a new I/O head is on view
   reg [BANKS*NCORE*POOL-1:0] entry_before_io;  // [(b*NCORE+c)*POOL+e] entry e of core c arrived first
 
-  reg [BANKS-1:0] srsp_busy;  // beat 1 of a data message is due
-  reg [BANKS*CORE_W-1:0] srsp_busy_core;
+  reg [BANKS-1:0] srsp_go;  // a beat is taken for the bank in this cycle
+  reg [BANKS-1:0] srsp_more;  // that beat is beat 0 of a two-beat message
+  reg [BANKS*CORE_W-1:0] srsp_core_q;
   reg [BANKS*CORE_W-1:0] srsp_rr;
+  reg [BANKS*NCORE-1:0] srsp_pending;  // sent, the bank's ready level does not show it yet
+  reg [BANKS-1:0] srsp_go_next;
+  reg [BANKS-1:0] srsp_more_next;
+  reg [BANKS*CORE_W-1:0] srsp_core_next;
+  reg [NCORE-1:0] srsp_take_next;
+  reg [BANKS*NCORE-1:0] srsp_sent;
   reg [NCORE-1:0] srsp_candidate;
-  reg srsp_start;
+  reg [BANKS-1:0] srsp_start_bank;
   reg [CORE_W-1:0] srsp_pick;
   reg [CORE_W-1:0] srsp_idx;
-  reg [BANKS-1:0] srsp_start_bank;
-  reg [BANKS*CORE_W-1:0] srsp_sel;
   reg [CORE_W-1:0] sel_core;
-
+  reg [BANKS*SOP_W-1:0] srsp_mux_opcode;
+  reg [BANKS*LA_W-1:0] srsp_mux_addr;
+  reg [BANKS*STAG_W-1:0] srsp_mux_stag;
+  reg [BANKS*TXN_W-1:0] srsp_mux_txn;
+  reg [BANKS-1:0] srsp_mux_last;
+  reg [BANKS*BEAT_W-1:0] srsp_mux_data;
 
   genvar gb;
   genvar gs;
@@ -435,24 +445,34 @@ module cl2_xbar #(
   end
 
   // SNOOP RESPONSE ARBITRATION
-  // A bank takes one message at a time. The adapter offers its FIFO head
-  // only when complete, so both beats of a data message go on consecutive
-  // cycles.
+  // Three registered steps: the bank picks a core from registered offers and
+  // ready levels, the take then pops the adapter's FIFO while the beat is
+  // muxed into the output register, and the bank sees the beat a cycle
+  // later. A bank takes one message at a time, with both beats of a data
+  // message on consecutive cycles.
+  //
+  // The bank's ready level drops only the cycle after a beat reaches it, so
+  // a slot stays marked as sent until its ready level is seen low. A core
+  // whose FIFO is read in this cycle still shows the head being taken and
+  // is not offered again.
   always @(*) begin : srsp_arbiter
     integer b;
     integer c;
     integer o;
 
-    xbar_srsp_take  = {NCORE{1'b0}};
     srsp_start_bank = {BANKS{1'b0}};
-    srsp_sel        = {(BANKS * CORE_W) {1'b0}};
+    srsp_go_next    = {BANKS{1'b0}};
+    srsp_more_next  = {BANKS{1'b0}};
+    srsp_core_next  = srsp_core_q;
+    srsp_take_next  = {NCORE{1'b0}};
+    srsp_sent       = {(BANKS * NCORE) {1'b0}};
     srsp_candidate  = {NCORE{1'b0}};
-    srsp_start      = 1'b0;
     srsp_pick       = {CORE_W{1'b0}};
     srsp_idx        = {CORE_W{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       for (c = 0; c < NCORE; c = c + 1) begin
-        srsp_candidate[c] = adp_srsp_valid[c] && bank_srsp_ready[b*NCORE+c]
+        srsp_candidate[c] = adp_srsp_valid[c] && !xbar_srsp_take[c]
+            && bank_srsp_ready[b*NCORE+c] && !srsp_pending[b*NCORE+c]
             && adp_srsp_bank[c*BANK_ID_W+:BANK_ID_W] == b[BANK_ID_W-1:0];
       end
       srsp_pick = srsp_rr[b*CORE_W+:CORE_W];
@@ -462,33 +482,19 @@ module cl2_xbar #(
           srsp_pick = srsp_idx;
         end
       end
-      srsp_start = !srsp_busy[b] && srsp_candidate != {NCORE{1'b0}};
-      srsp_start_bank[b] = srsp_start;
-      if (srsp_busy[b]) begin
-        srsp_sel[b*CORE_W+:CORE_W] = srsp_busy_core[b*CORE_W+:CORE_W];
-      end else begin
-        srsp_sel[b*CORE_W+:CORE_W] = srsp_pick;
-      end
-      xbar_srsp_valid[b] = srsp_busy[b] || srsp_start;
-      if (xbar_srsp_valid[b]) begin
-        xbar_srsp_take[srsp_sel[b*CORE_W+:CORE_W]] = 1'b1;
-      end
-    end
-  end
 
-  // SNOOP RESPONSE PAYLOAD
-  always @(*) begin : srsp_mux
-    integer b;
-
-    for (b = 0; b < BANKS; b = b + 1) begin
-      sel_core                         = srsp_sel[b*CORE_W+:CORE_W];
-      xbar_srsp_core[b*CORE_W+:CORE_W] = sel_core;
-      xbar_srsp_opcode[b*SOP_W+:SOP_W] = adp_srsp_opcode[sel_core*SOP_W+:SOP_W];
-      xbar_srsp_addr[b*LA_W+:LA_W]     = adp_srsp_addr[sel_core*LA_W+:LA_W];
-      xbar_srsp_stag[b*STAG_W+:STAG_W] = adp_srsp_stag[sel_core*STAG_W+:STAG_W];
-      xbar_srsp_txn[b*TXN_W+:TXN_W]    = adp_srsp_txn[sel_core*TXN_W+:TXN_W];
-      xbar_srsp_last[b]                = adp_srsp_last[sel_core];
-      xbar_srsp_data[b*BEAT_W+:BEAT_W] = adp_srsp_data[sel_core*BEAT_W+:BEAT_W];
+      if (srsp_go[b] && srsp_more[b]) begin
+        srsp_go_next[b] = 1'b1;
+      end else if (srsp_candidate != {NCORE{1'b0}}) begin
+        srsp_start_bank[b] = 1'b1;
+        srsp_go_next[b] = 1'b1;
+        srsp_more_next[b] = !adp_srsp_last[srsp_pick];
+        srsp_core_next[b*CORE_W+:CORE_W] = srsp_pick;
+        srsp_sent[b*NCORE+:NCORE] = {{(NCORE - 1) {1'b0}}, 1'b1} << srsp_pick;
+      end
+      if (srsp_go_next[b]) begin
+        srsp_take_next[srsp_core_next[b*CORE_W+:CORE_W]] = 1'b1;
+      end
     end
   end
 
@@ -496,18 +502,55 @@ module cl2_xbar #(
     integer b;
 
     if (!rst_n) begin
-      srsp_busy      <= {BANKS{1'b0}};
-      srsp_busy_core <= {(BANKS * CORE_W) {1'b0}};
-      srsp_rr        <= {(BANKS * CORE_W) {1'b0}};
+      srsp_go         <= {BANKS{1'b0}};
+      srsp_more       <= {BANKS{1'b0}};
+      srsp_core_q     <= {(BANKS * CORE_W) {1'b0}};
+      srsp_rr         <= {(BANKS * CORE_W) {1'b0}};
+      srsp_pending    <= {(BANKS * NCORE) {1'b0}};
+      xbar_srsp_take  <= {NCORE{1'b0}};
+      xbar_srsp_valid <= {BANKS{1'b0}};
     end else begin
+      srsp_go         <= srsp_go_next;
+      srsp_more       <= srsp_more_next;
+      srsp_core_q     <= srsp_core_next;
+      srsp_pending    <= (srsp_pending & bank_srsp_ready) | srsp_sent;
+      xbar_srsp_take  <= srsp_take_next;
+      xbar_srsp_valid <= srsp_go;
       for (b = 0; b < BANKS; b = b + 1) begin
         if (srsp_start_bank[b]) begin
-          srsp_busy[b] <= !adp_srsp_last[srsp_sel[b*CORE_W+:CORE_W]];
-          srsp_busy_core[b*CORE_W+:CORE_W] <= srsp_sel[b*CORE_W+:CORE_W];
-          srsp_rr[b*CORE_W+:CORE_W] <= srsp_sel[b*CORE_W+:CORE_W] + 1'b1;
-        end else begin
-          srsp_busy[b] <= 1'b0;
+          srsp_rr[b*CORE_W+:CORE_W] <= srsp_core_next[b*CORE_W+:CORE_W] + 1'b1;
         end
+      end
+    end
+  end
+
+  // SNOOP RESPONSE OUTPUT REGISTERS
+  always @(*) begin : srsp_mux
+    integer b;
+
+    for (b = 0; b < BANKS; b = b + 1) begin
+      sel_core                        = srsp_core_q[b*CORE_W+:CORE_W];
+      srsp_mux_opcode[b*SOP_W+:SOP_W] = adp_srsp_opcode[sel_core*SOP_W+:SOP_W];
+      srsp_mux_addr[b*LA_W+:LA_W]     = adp_srsp_addr[sel_core*LA_W+:LA_W];
+      srsp_mux_stag[b*STAG_W+:STAG_W] = adp_srsp_stag[sel_core*STAG_W+:STAG_W];
+      srsp_mux_txn[b*TXN_W+:TXN_W]    = adp_srsp_txn[sel_core*TXN_W+:TXN_W];
+      srsp_mux_last[b]                = adp_srsp_last[sel_core];
+      srsp_mux_data[b*BEAT_W+:BEAT_W] = adp_srsp_data[sel_core*BEAT_W+:BEAT_W];
+    end
+  end
+
+  always @(posedge clk) begin : srsp_out
+    integer b;
+
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (srsp_go[b]) begin
+        xbar_srsp_core[b*CORE_W+:CORE_W] <= srsp_core_q[b*CORE_W+:CORE_W];
+        xbar_srsp_opcode[b*SOP_W+:SOP_W] <= srsp_mux_opcode[b*SOP_W+:SOP_W];
+        xbar_srsp_addr[b*LA_W+:LA_W]     <= srsp_mux_addr[b*LA_W+:LA_W];
+        xbar_srsp_stag[b*STAG_W+:STAG_W] <= srsp_mux_stag[b*STAG_W+:STAG_W];
+        xbar_srsp_txn[b*TXN_W+:TXN_W]    <= srsp_mux_txn[b*TXN_W+:TXN_W];
+        xbar_srsp_last[b]                <= srsp_mux_last[b];
+        xbar_srsp_data[b*BEAT_W+:BEAT_W] <= srsp_mux_data[b*BEAT_W+:BEAT_W];
       end
     end
   end

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/lib/cl2_ram_1r1w.v
 rtl/port/cl2_credit_return.v
 rtl/port/cl2_req_pool.v
 rtl/port/cl2_rsp_queue.v

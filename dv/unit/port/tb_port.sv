@@ -785,22 +785,36 @@ module tb_port;
   endtask
 
   // SRSP FAIRNESS
-  // A core counts as waiting while its FIFO head is offered to the bank and
-  // the bank's writeback slot for it is free. It must be taken before any
-  // other core is taken twice.
+  // A core counts as waiting while its FIFO head is offered to the bank, the
+  // bank's writeback slot for it is free and no message of the core is on
+  // its way to that slot. It must be taken before any other core is taken
+  // twice. The crossbar decides on the offers of one cycle and shows the
+  // take in the next, so each take is judged against the offers before it.
+  bit srsp_offer_q[N];
+  bit srsp_inflight[N];
+  bit srsp_take_open[N];
+
   task automatic srsp_fairness(input int b);
     int winner;
-    winner = (xbar_srsp_valid[b] && srsp_beat_seen[b] == 0) ? int'(xbar_srsp_core[b*3+:3]) : -1;
+    winner = -1;
     for (int c = 0; c < N; c++) begin
-      bit offered;
-      offered = adp_srsp_valid[c] && adp_srsp_bank[c*2+:2] == 2'(b) && bank_srsp_ready[b*N+c];
+      bit first;
+      first = xbar_srsp_take[c] && !srsp_take_open[c];
+      srsp_take_open[c] = xbar_srsp_take[c] && !adp_srsp_last[c];
+      if (first && adp_srsp_bank[c*2+:2] == 2'(b)) begin
+        winner = c;
+        srsp_inflight[c] = 1;
+      end
+      if (!bank_srsp_ready[b*N+c]) srsp_inflight[c] = 0;
+    end
+    for (int c = 0; c < N; c++) begin
       if (c == winner) begin
-        if (!offered) fail($sformatf("bank %0d took core %0d without an offer", b, c));
+        if (!srsp_offer_q[c]) fail($sformatf("bank %0d took core %0d without an offer", b, c));
         srsp_served[c]++;
         if (srsp_waiting[c] && srsp_wait_messages[c] > srsp_wait_max)
           srsp_wait_max = srsp_wait_messages[c];
         srsp_waiting[c] = 0;
-      end else if (!offered) begin
+      end else if (!srsp_offer_q[c]) begin
         srsp_waiting[c] = 0;
       end else begin
         if (!srsp_waiting[c]) begin
@@ -816,6 +830,9 @@ module tb_port;
         end
       end
     end
+    for (int c = 0; c < N; c++)
+      srsp_offer_q[c] = adp_srsp_valid[c] && adp_srsp_bank[c*2+:2] == 2'(b)
+          && bank_srsp_ready[b*N+c] && !srsp_inflight[c] && !xbar_srsp_take[c];
   endtask
 
   // SNOOP FAIRNESS

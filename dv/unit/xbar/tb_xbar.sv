@@ -421,15 +421,31 @@ module tb_xbar;
   endtask
 
   // RESPONSE ROUTING
+  // Every beat is a message of its own. A bank sends only into a free
+  // response slot and flags a source eligible only while it has one, as the
+  // crossbar checker's slot counts require.
+  int slot_held[BANKS][NREQ];
+
   task automatic drive_responses();
     for (int b = 0; b < BANKS; b++) begin
-      bank_rspd_valid[b] = $urandom_range(99) < rsp_pct;
-      bank_rspd_dest[b*4+:4] = 4'($urandom_range(NREQ - 1));
-      bank_rspc_valid[b] = $urandom_range(99) < rsp_pct;
-      bank_rspc_dest[b*4+:4] = 4'($urandom_range(NREQ - 1));
+      int d;
+      d = $urandom_range(NREQ - 1);
+      bank_rspd_valid[b] = $urandom_range(99) < rsp_pct && slot_held[b][d] < 2;
+      bank_rspd_dest[b*4+:4] = 4'(d);
+      if (bank_rspd_valid[b]) slot_held[b][d]++;
+      d = $urandom_range(NREQ - 1);
+      bank_rspc_valid[b] = $urandom_range(99) < rsp_pct && slot_held[b][d] < 2;
+      bank_rspc_dest[b*4+:4] = 4'(d);
+      if (bank_rspc_valid[b]) slot_held[b][d]++;
     end
-    for (int i = 0; i < N * BANKS; i++) adp_rsp_free[i] = $urandom_range(1);
-    iop_rsp_free = BANKS'($urandom());
+    for (int b = 0; b < BANKS; b++) begin
+      for (int c = 0; c < N; c++) begin
+        adp_rsp_free[c*BANKS+b] = $urandom_range(1) && slot_held[b][c] > 0;
+        if (adp_rsp_free[c*BANKS+b]) slot_held[b][c]--;
+      end
+      iop_rsp_free[b] = $urandom_range(1) && slot_held[b][SRC_IO] > 0;
+      if (iop_rsp_free[b]) slot_held[b][SRC_IO]--;
+    end
   endtask
 
   task automatic check_responses();
@@ -513,7 +529,10 @@ module tb_xbar;
       next_seq_at_cycle_start = next_seq;
       arrive();
       show_heads();
-      for (int i = 0; i < BANKS * NSRC; i++) bank_src_ok[i] = $urandom_range(99) < ok_pct;
+      for (int b = 0; b < BANKS; b++)
+        for (int src = 0; src < NSRC; src++)
+          bank_src_ok[b*NSRC+src] = $urandom_range(99) < ok_pct
+              && (src >= NREQ || slot_held[b][src] < 2);
       for (int b = 0; b < BANKS; b++) bank_req_open[b] = $urandom_range(99) < open_pct;
       track_wait();
       eligible_q = shown_valid & bank_src_ok;
