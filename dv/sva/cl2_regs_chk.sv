@@ -38,8 +38,25 @@ module cl2_regs_chk (
 
   // SLAVE RESPONSE
   a_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) pready)
-  else $error("cl2_regs: PREADY low");
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> pready)
+  else $error("cl2_regs: wait state after a setup phase out of reset");
+
+  a_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready)
+  else $error("cl2_regs: more than one wait state");
+
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  else $error("cl2_regs: PREADY outside an access phase");
+
+  // No transfer is accepted while the block is in reset.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_ready_in_reset :
+      assert (!pready)
+      else $error("cl2_regs: PREADY high in reset");
+    end
+  end
 
   a_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable)

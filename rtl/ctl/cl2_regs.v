@@ -258,9 +258,11 @@ module cl2_regs #(
   wire access_error = !mapped || (apb_pwrite && read_only) || elg_reg_err || mnt_reg_err;
 
   // APB RESPONSE
-  // An access phase whose setup phase fell inside reset has no registered
-  // read data yet, so it gets one wait state while the data is registered.
-  // A write takes effect only if its setup phase found no error.
+  // PREADY comes from reset state only, so it is low in reset and outside an
+  // access phase whose setup was seen. An access phase whose setup phase fell
+  // inside reset has no registered read data yet, so it gets one wait state
+  // while the data is registered. A write takes effect only if its setup
+  // phase found no error.
   wire setup = apb_psel && !apb_penable;
   wire access = apb_psel && apb_penable;
   reg setup_seen_q;
@@ -284,7 +286,7 @@ module cl2_regs #(
 
   assign apb_prdata  = prdata_q;
   assign apb_pslverr = pslverr_q && apb_pready;
-  assign apb_pready  = rst_n && !late_access;
+  assign apb_pready  = rst_n && setup_seen_q;
 
   // BYTE LANES
   reg [DATA_W-1:0] lane_mask;

@@ -651,7 +651,8 @@ module regs_tb;
       if (part_mask !== masks) mismatch("ctl_part_mask differs from the model");
       if (mask_write !== m_mask_write) mismatch("ctl_mask_write differs from the model");
       if (init_done !== m_init_done) mismatch("ctl_init_done differs from the model");
-      if (pready !== 1'b1) mismatch("PREADY low");
+      if (psel && penable && pready !== 1'b1) mismatch("PREADY low in an access phase");
+      if (!(psel && penable) && pready !== 1'b0) mismatch("PREADY high outside an access phase");
       if (scrub_interval !== (HAS_ECC != 0 ? m_scrub_interval : 24'd0))
         mismatch("ctl_scrub_interval differs from the model");
       if (pf_enable !== (HAS_PREFETCH != 0 ? m_pf_enable : 8'd0))
