@@ -185,7 +185,8 @@ Bank pipeline
      - corrected line, critical half on ``bank_rspd``
    * - 12
      - adapter
-     - RSP output register, first beat at the core port
+     - response input register, first beat at the core port through the
+       registered-select mux
 
 The second beat leaves the bank in cycle 12 and reaches the core in cycle 13.
 Every SRAM returns its data in a read register one cycle after the access, so
@@ -350,13 +351,16 @@ Memory side
 -----------
 
 Each AXI master serves two banks. Reads are WRAP bursts of two beats that
-start at the critical half. The ID of a read comes from a free list of the
-port, and its table entry keeps the bank, MSHR, core, transaction ID and
-critical half, so an R beat is routed without a second look-up. ARVALID,
-ARID and ARADDR come from a port register, which is loaded from the two
-banks' requests through a 2:1 mux. No AXI output depends on an AXI input
-within the cycle. RREADY and BREADY are held high, because every read owns a
-line buffer.
+start at the critical half. The ID of a read is its bank within the port
+(bit 5) and its MSHR (bits 4:0), so an R beat is routed from its ID alone.
+An MSHR has at most one fill outstanding, which keeps the IDs unique. A
+64-entry table keeps the critical half of each read. ARVALID, ARID and
+ARADDR come from a two-entry output queue, which is loaded from the two
+banks' requests through a 2:1 mux. R and B are registered at the port and
+used only from those registers, and AWREADY, WREADY and ARREADY only shift
+their channel's output queue. No AXI output depends on an AXI input within
+the cycle. RREADY and BREADY are held high, because every read owns a line
+buffer.
 
 Writes come from victim entries. The write table keeps one entry per write ID
 with the line address until the B, so a victim entry frees its data at the
@@ -397,7 +401,23 @@ RAMs
      - 2 x 32 x 256 bits, written a line at a time
      - one read, one write each (``cl2_ram_1r1w``)
 
-Victim data, queues and tables are flops. The initialization zeroes the
+The core port adapters keep their line data in RAMs too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - array
+     - per core port
+     - port type
+   * - response queue line data
+     - one per bank, 4 x 256 bits (two slots, two beats)
+     - one read, one write (``cl2_ram_1r1w``)
+   * - SRSP FIFO line data
+     - one per beat, 2 x 256 bits (one row per message)
+     - one read, one write (``cl2_ram_1r1w``)
+
+Victim data, the other queues and tables are flops. The initialization zeroes the
 pLRU row with its MRU way, which is only a hint. With ``HAS_ECC`` = 0 the data
 array is 512 bits wide. The layout flow maps the large arrays to ASAP7 fakeram
 and fakeregfile macros.
@@ -453,6 +473,22 @@ SRSP is one FIFO of two messages, and its head goes to its bank (by address
 for WriteBack and Evict, by the tag's bank field for snoop responses) when
 that bank's writeback slot for the core is free. CompAcks are routed by the
 tag's bank field and always taken.
+
+Every bank beat is registered as it enters the response queue. The queue
+chooses in cycle *N* which beat the core gets in cycle *N*\ +1 and registers
+only that choice, so the core port is driven from the input registers, or
+from a RAM read register for a message that had to wait, through one mux
+with registered selects. Each bank has its own RAM of four rows (two slots,
+two beats) for the line data, and the slot headers stay in flops. A waiting
+data message can start once beat 0 is in its RAM's read register, which is
+read two cycles ahead, so a message that misses its first cycle starts two
+cycles later at the earliest.
+
+The SRSP FIFO keeps the header of each message in flops and the line data in
+two RAMs, one per beat with a row per message. Beats are written from the
+core port a cycle ahead of the registered beat. Both RAMs read the message
+that is head in the next cycle, so a head is readable in the first cycle it
+is offered.
 
 Crossbar and bank
 ~~~~~~~~~~~~~~~~~
@@ -575,6 +611,22 @@ Every bank picks among the cores' SRSP heads round-robin. A core whose head
 is offered while the bank's writeback slot for it is free is taken before
 the bank takes two messages from any other core.
 
+The SRSP handshake is registered at every step:
+
+- In cycle *A* the bank's arbiter picks from the adapters' registered heads
+  and its own registered ``bank_srsp_ready`` levels, and registers the take.
+- In cycle *A*\ +1 ``xbar_srsp_take`` pops the adapter's FIFO (for the last
+  beat) and returns its SRSP credit, while the beat is muxed into the
+  crossbar's output register.
+- In cycle *A*\ +2 the bank sees ``xbar_srsp_valid``. Beat 1 of a data
+  message follows in *A*\ +3.
+
+``bank_srsp_ready`` drops only in the cycle after a beat arrives, so the
+crossbar marks a slot as sent from *A* until it sees the ready level low, and
+does not offer a core whose FIFO is being read in the same cycle. A bank
+still takes every offered message into its writeback slot without an MSHR,
+so a snoop response or voluntary writeback is never refused.
+
 Bank and AXI master
 ~~~~~~~~~~~~~~~~~~~
 
@@ -606,11 +658,11 @@ At the AXI master every signal is a vector over the banks it serves.
      - 1
      - registered R beat, driven only to the bank that owns the ID
    * - ``axm_r_mshr``, ``axm_r_half``, ``axm_r_last``, ``axm_r_err``,
-       ``axm_r_data``
+       ``axm_r_dec``, ``axm_r_data``
      - in
-     - 5, 1, 1, 1, 256
-     - MSHR from the ID table, half of this beat, last beat, SLVERR or DECERR,
-       data
+     - 5, 1, 1, 1, 1, 256
+     - MSHR from the ID, half of this beat, last beat, SLVERR or DECERR,
+       DECERR alone, data
    * - ``bank_aw_valid``, ``bank_aw_line``
      - out
      - 1, 38
@@ -631,18 +683,27 @@ At the AXI master every signal is a vector over the banks it serves.
 A miss found in P3 (cycle 6) sets ``bank_ar_valid`` from a register in
 cycle 7. The master keeps two AR entries per bank. Each entry records at
 capture the write IDs whose table entry matches its line and waits for their
-B responses. An entry whose wait set is empty is eligible, and a request that
-arrives at an empty queue with nothing to wait for is eligible in its arrival
-cycle. The port register takes one eligible request per cycle, round-robin
-between the banks, together with the registered head of the read ID free
-list, and writes the ID table entry at the same time. It reloads in the cycle
-its AR is accepted. A single miss therefore shows ARVALID in cycle 8. When
-both banks of a port miss in the same cycle the second AR follows in cycle 9,
-one cycle past the 8-cycle target. The register is kept because the AR
-channel would otherwise depend on BID and BVALID in the same cycle.
+B responses, seen a cycle after the B handshake. An entry whose wait set is
+empty is eligible, and a request that arrives at an empty queue with nothing
+to wait for is eligible in its arrival cycle. While the head waits, the tail
+is eligible once its own wait set is empty. A tail of the head's line waits
+on the same writes, so ARs of one line still leave in order. The output queue takes one
+eligible request per cycle, round-robin between the banks, while it holds at
+most one entry, and writes the critical half into the table at the same
+time. A single miss therefore shows ARVALID in cycle 8. When both banks of a
+port miss in the same cycle the second AR follows in cycle 9, one cycle past
+the 8-cycle target, because the port issues one AR per cycle.
 
-An R beat on the port in cycle 0 is ``axm_r_valid`` in cycle 1, a forwarded
-fill drives ``bank_rspd`` in cycle 2 and reaches the core port in cycle 3.
+An R beat on the port in cycle 0 is in the R input register in cycle 1 and
+drives ``axm_r_*`` from there, a forwarded fill drives ``bank_rspd`` in
+cycle 2 and the beat reaches the core port in cycle 3 from the response
+input register. ``axm_r_dec`` is valid with ``axm_r_err`` and is set when
+RRESP was DECERR.
+
+The W queue holds three beats and gives ``axm_w_ready`` only when a beat
+fits even if none leaves, which keeps one beat per cycle. The AW queue holds
+two entries under the same rule. A B with SLVERR or DECERR reaches
+``axm_err_valid`` two cycles after its handshake.
 
 ``cl2_axi_master`` has the parameters ``NBANK`` (1 or 2) and ``BANK_BASE``,
 the bank side above as vectors over ``NBANK``, the memory side as
@@ -1636,8 +1697,8 @@ Budgets
      - sum
    * - unloaded hit
      - 12
-     - adapter 1 + crossbar 1 + P0 to P4 5 + data read 4 + adapter output 1
-       = 12. The early predicted read gives 11.
+     - adapter input register 1 + crossbar 1 + P0 to P4 5 + data read 4 +
+       response input register 1 = 12. The early predicted read gives 11.
    * - loaded hit
      - 96
      - Older requests toward one bank: 7 other cores x 3 + 2 of its own + 2
@@ -1656,15 +1717,20 @@ Budgets
        sources' requests to the same bank.
    * - miss to AR
      - 8
-     - P3 in cycle 6 + AR register 1 + AXI master register 1 = 8
+     - P3 in cycle 6 + AR register 1 + AR output queue 1 = 8
    * - R to core data
      - 3
-     - ``axm_r`` register 1 + ``bank_rspd`` 1 + adapter output 1 = 3
+     - R input register 1 + ``bank_rspd`` 1 + response input register 1 = 3
    * - SRSP drain
      - bound
      - At most 8 messages wait (one slot per core). They get 3 of every 4
        non-read cycles, so the last is issued within 8 x 4/3 = 11 non-read
        cycles, which is 22 cycles, plus the maintenance slots.
+   * - SRSP transfer
+     - none
+     - A head offered in cycle *A* reaches the writeback slot in *A*\ +2.
+       A core's FIFO offers its next head one cycle after the last beat of
+       the previous one is taken.
    * - memory parallelism
      - 43 lines
      - 32 MSHRs per bank give 64 reads per port against the 43 needed for

@@ -379,7 +379,7 @@ APB4 slave port
    * - ``apb_pready``
      - out
      - 1
-     - Low in reset. High out of reset (no wait states), except one wait state for an access whose setup phase fell inside reset
+     - Low in reset and outside access phases. High in an access phase (no wait states), except one wait state for an access whose setup phase fell inside reset
    * - ``apb_pslverr``
      - out
      - 1
@@ -1003,6 +1003,10 @@ half 0 first. The L2 never issues narrow, partial or exclusive accesses.
   outstanding together on a port.
 - RREADY and BREADY are high whenever the block is out of reset.
 - RRESP and BRESP of EXOKAY are treated as OKAY.
+- ARID is the bank within the port (bit 5, 0 when the port serves one bank)
+  and the MSHR of the miss (bits 4:0).
+- A fill error reaches the bank with its kind, so the bank can tell DECERR
+  from SLVERR for the I/O read rules in AXI slave behaviour.
 
 .. list-table::
    :header-rows: 1
@@ -1504,8 +1508,8 @@ R + ``SETS`` + 3.
   ``STATUS.INIT_DONE``.
 - A core that wants to send a request in cycle R holds no credit, so the
   request waits for its credits.
-- ``apb_pready`` is high from cycle R and an access phase in cycle R or later
-  completes. An access phase whose setup phase fell before cycle R gets one
+- An access phase in cycle R or later completes, with ``apb_pready`` driven
+  from reset state and the registered setup phase. An access phase whose setup phase fell before cycle R gets one
   wait state (``apb_pready`` low for one cycle) while its read data is
   registered. The registers hold their reset values.
 - RREADY and BREADY are high from cycle R. The I/O port's ready signals stay

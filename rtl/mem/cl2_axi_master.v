@@ -15,6 +15,7 @@ module cl2_axi_master #(
     axm_r_half,
     axm_r_last,
     axm_r_err,
+    axm_r_dec,
     axm_r_data,
     bank_aw_valid,
     bank_aw_line,
@@ -100,6 +101,7 @@ module cl2_axi_master #(
   output wire [NBANK-1:0] axm_r_half;
   output wire [NBANK-1:0] axm_r_last;
   output wire [NBANK-1:0] axm_r_err;
+  output wire [NBANK-1:0] axm_r_dec;
   output wire [NBANK*CL2_BEAT_W-1:0] axm_r_data;
 
   input wire [NBANK-1:0] bank_aw_valid;
@@ -185,12 +187,49 @@ module cl2_axi_master #(
     end
   endfunction
 
+  // AXI INPUT REGISTERS
+  // R and B are registered at the port and used only from the registers.
+  // The readies reach only the output stage of their own channel.
+  reg r_valid_q;
+  reg [CL2_AXI_ID_W-1:0] r_id_q;
+  reg [AXI_RESP_W-1:0] r_resp_q;
+  reg r_last_q;
+  reg [CL2_BEAT_W-1:0] r_data_q;
+  reg b_valid_q;
+  reg [CL2_AXI_ID_W-1:0] b_id_q;
+  reg [AXI_RESP_W-1:0] b_resp_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+      b_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= m_axi_rvalid && m_axi_rready;
+      b_valid_q <= m_axi_bvalid && m_axi_bready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_axi_rvalid) begin
+      r_id_q   <= m_axi_rid;
+      r_resp_q <= m_axi_rresp;
+      r_last_q <= m_axi_rlast;
+      r_data_q <= m_axi_rdata;
+    end
+    if (m_axi_bvalid) begin
+      b_id_q   <= m_axi_bid;
+      b_resp_q <= m_axi_bresp;
+    end
+  end
+
+  // The readies follow the synchronized reset, so they are low in reset and
+  // high from the first cycle out of it.
+  assign m_axi_rready = rst_n;
+  assign m_axi_bready = rst_n;
+
   // B RESPONSES
-  wire b_beat = m_axi_bvalid && m_axi_bready;
-  wire r_beat = m_axi_rvalid && m_axi_rready;
-  wire [IDS-1:0] b_free = b_beat ? id_bit(m_axi_bid) : {IDS{1'b0}};
-  wire b_error = (m_axi_bresp == CL2_AXI_SLVERR) || (m_axi_bresp == CL2_AXI_DECERR);
-  wire r_error = (m_axi_rresp == CL2_AXI_SLVERR) || (m_axi_rresp == CL2_AXI_DECERR);
+  wire [IDS-1:0] b_free = b_valid_q ? id_bit(b_id_q) : {IDS{1'b0}};
+  wire b_error = (b_resp_q == CL2_AXI_SLVERR) || (b_resp_q == CL2_AXI_DECERR);
   reg err_valid_q;
   reg [CL2_LA_W-1:0] err_line_q;
   reg [CL2_BANK_ID_W-1:0] err_bank_q;
@@ -199,20 +238,17 @@ module cl2_axi_master #(
     if (!rst_n) begin
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= b_beat && b_error;
+      err_valid_q <= b_valid_q && b_error;
     end
   end
 
   always @(posedge clk) begin
-    if (b_beat) begin
-      err_line_q <= write_line_q[m_axi_bid];
-      err_bank_q <= BASE_BANK + {{(CL2_BANK_ID_W - 1) {1'b0}}, write_bank_q[m_axi_bid]};
+    if (b_valid_q) begin
+      err_line_q <= write_line_q[b_id_q];
+      err_bank_q <= BASE_BANK + {{(CL2_BANK_ID_W - 1) {1'b0}}, write_bank_q[b_id_q]};
     end
   end
 
-  // The readies follow the synchronized reset, so they are low in reset and
-  // high from the first cycle out of it.
-  assign m_axi_bready  = rst_n;
   assign axm_err_valid = err_valid_q;
   assign axm_err_line  = err_line_q;
   assign axm_err_bank  = err_bank_q;
@@ -314,6 +350,8 @@ module cl2_axi_master #(
 
   // AW QUEUE
   // Two entries, head first, so AWVALID and its payload come from flops.
+  // AWREADY shifts the queue and nothing else, so a grant is given only when
+  // the queue has room even if the head does not leave.
   reg [1:0] awq_valid_q;
   reg [CL2_AXI_ID_W-1:0] awq_id_q[0:1];
   reg [CL2_LA_W-1:0] awq_line_q[0:1];
@@ -408,36 +446,37 @@ module cl2_axi_master #(
   end
 
   // W QUEUE
-  reg [1:0] wq_valid_q;
-  reg [CL2_BEAT_W-1:0] wq_data_q[0:1];
-  reg [1:0] wq_last_q;
+  // A ring of three beats. WREADY moves only the read pointer, and room is
+  // judged as if no beat leaves, so three entries keep one beat per cycle.
+  localparam integer WQ_DEPTH = 3;
+  localparam [1:0] WQ_LAST = 2'd2;
+  reg [1:0] wq_count_q;
+  reg [1:0] wq_read_q;
+  reg [1:0] wq_write_q;
+  reg [CL2_BEAT_W-1:0] wq_data_q[0:WQ_DEPTH-1];
+  reg [WQ_DEPTH-1:0] wq_last_q;
   wire wq_pop = m_axi_wvalid && m_axi_wready;
-  wire wq_into_tail = wq_pop ? wq_valid_q[1] : wq_valid_q[0];
-  reg [1:0] wq_valid_next;
-
-  always @* begin
-    wq_valid_next = wq_pop ? {1'b0, wq_valid_q[1]} : wq_valid_q;
-    if (w_take) begin
-      wq_valid_next[wq_into_tail] = 1'b1;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wq_valid_q <= 2'b00;
+      wq_count_q <= 2'd0;
+      wq_read_q  <= 2'd0;
+      wq_write_q <= 2'd0;
     end else begin
-      wq_valid_q <= wq_valid_next;
+      wq_count_q <= wq_count_q + {1'b0, w_take} - {1'b0, wq_pop};
+      if (wq_pop) begin
+        wq_read_q <= (wq_read_q == WQ_LAST) ? 2'd0 : wq_read_q + 2'd1;
+      end
+      if (w_take) begin
+        wq_write_q <= (wq_write_q == WQ_LAST) ? 2'd0 : wq_write_q + 2'd1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (wq_pop) begin
-      wq_data_q[0] <= wq_data_q[1];
-      wq_last_q[0] <= wq_last_q[1];
-    end
     if (w_take) begin
-      wq_data_q[wq_into_tail] <= w_take_data;
-      wq_last_q[wq_into_tail] <= w_take_last;
+      wq_data_q[wq_write_q] <= w_take_data;
+      wq_last_q[wq_write_q] <= w_take_last;
     end
   end
 
@@ -457,15 +496,15 @@ module cl2_axi_master #(
     end
   end
 
-  assign m_axi_wvalid = wq_valid_q[0] && (aw_ahead_q != {AW_AHEAD_W{1'b0}});
-  assign m_axi_wdata  = wq_data_q[0];
-  assign m_axi_wlast  = wq_last_q[0];
+  assign m_axi_wvalid = (wq_count_q != 2'd0) && (aw_ahead_q != {AW_AHEAD_W{1'b0}});
+  assign m_axi_wdata  = wq_data_q[wq_read_q];
+  assign m_axi_wlast  = wq_last_q[wq_read_q];
   assign m_axi_wstrb  = AXI_STRB_ALL;
 
   // W READY
   // Registered, so it is only given when the W queue has a free entry
   // whatever WREADY does in the next cycle.
-  wire wq_room_next = !wq_valid_next[1];
+  wire wq_room_next = ({1'b0, wq_count_q} + {2'b00, w_take}) < WQ_DEPTH[2:0];
 
   generate
     for (bank = 0; bank < NBANK; bank = bank + 1) begin : g_w_ready
@@ -481,45 +520,26 @@ module cl2_axi_master #(
   endgenerate
 
   assign axm_w_ready = w_ready_q;
-  assign aw_room = !awq_valid_next[1] && (order_count_next != ORDER_FULL);
+  assign aw_room = !(awq_valid_q[1] || (awq_valid_q[0] && aw_take))
+      && (order_count_next != ORDER_FULL);
 
-  // READ ID FREE LIST
-  // The lowest free ID is staged one cycle ahead and is taken when an AR is
-  // loaded into the port register.
-  reg [IDS-1:0] read_free_q;
-  reg [CL2_AXI_ID_W-1:0] read_id_q;
-  reg read_id_valid_q;
+  // READ IDS
+  // A read's ID is its bank and MSHR, so an R beat is routed from its ID
+  // alone. An MSHR has at most one fill outstanding, which keeps the IDs
+  // unique.
   wire ar_load;
-  wire read_stage = !read_id_valid_q || ar_load;
-  wire [CL2_AXI_ID_W-1:0] read_first_free = first_set(read_free_q);
-  wire read_any_free = |read_free_q;
-  wire [IDS-1:0] read_stage_mask = (read_stage && read_any_free) ? id_bit(
-      read_first_free
-  ) : {IDS{1'b0}};
-  wire [IDS-1:0] r_done = (r_beat && m_axi_rlast) ? id_bit(m_axi_rid) : {IDS{1'b0}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_free_q     <= {IDS{1'b1}};
-      read_id_q       <= {CL2_AXI_ID_W{1'b0}};
-      read_id_valid_q <= 1'b0;
-    end else begin
-      read_free_q <= (read_free_q & ~read_stage_mask) | r_done;
-      if (read_stage) begin
-        read_id_q       <= read_first_free;
-        read_id_valid_q <= read_any_free;
-      end
-    end
-  end
 
   // AR QUEUES
   // Each bank has two entries, head first. An entry records at capture the
   // outstanding writes to its line and is not issued until all their Bs
-  // have arrived. Later writes never block it.
+  // have arrived. Later writes never block it. While the head waits, the
+  // tail may go first once its own wait set is empty. A tail of the head's
+  // line always waits on the head's writes too, so ARs to one line keep
+  // their order.
   //
-  // A request that finds its queue empty may go straight into the port
-  // register in the cycle it arrives. Otherwise it is captured like any
-  // other request and loaded later from the head.
+  // A request that finds its queue empty may go straight into the output
+  // queue in the cycle it arrives. Otherwise it is captured like any other
+  // request and loaded later.
   wire [NBANK-1:0] ar_push = bank_ar_valid & axm_ar_ready;
   wire [NBANK-1:0] ar_eligible;
   wire [NBANK*CL2_LA_W-1:0] arq_head_line;
@@ -537,7 +557,8 @@ module cl2_axi_master #(
       wire in_behind_take = aw_take && (aw_take_line == in_line);
       wire [IDS-1:0] in_wait = (in_match | (in_behind_take ? aw_alloc : {IDS{1'b0}})) & ~b_free;
       reg [1:0] valid_q;
-      reg blocked_q;
+      reg blocked_q;  // head waits for a B
+      reg tail_blocked_q;
       reg [IDS-1:0] wait_q[0:1];
       reg [CL2_LA_W-1:0] line_q[0:1];
       reg [1:0] half_q;
@@ -545,21 +566,27 @@ module cl2_axi_master #(
       reg [1:0] valid_next;
       reg [IDS-1:0] wait_next[0:1];
       wire bypass = !valid_q[0];
-      wire pop = ar_pop[bank] && !bypass;
+      wire tail_first = blocked_q && valid_q[1] && !tail_blocked_q;
+      wire pop = ar_pop[bank] && !bypass && !tail_first;
+      wire pop_tail = ar_pop[bank] && tail_first;
       wire push = ar_push[bank] && !(ar_pop[bank] && bypass);
       wire into_tail = pop ? valid_q[1] : valid_q[0];
 
-      // The head's wait set is reduced for every candidate before the pop is
-      // known, so BID reaches blocked_q through one reduction only.
+      // The wait sets are reduced for every candidate before the pop is
+      // known, so BID reaches the blocked flags through one reduction only.
       wire head_busy = |(wait_q[0] & ~b_free);
       wire tail_busy = |(wait_q[1] & ~b_free);
       wire in_busy = |in_wait;
       wire blocked_next = (push && !into_tail) ? in_busy : (pop ? tail_busy : head_busy);
+      wire tail_blocked_next = (push && into_tail) ? in_busy : tail_busy;
 
       always @* begin
         valid_next   = pop ? {1'b0, valid_q[1]} : valid_q;
         wait_next[0] = (pop ? wait_q[1] : wait_q[0]) & ~b_free;
         wait_next[1] = wait_q[1] & ~b_free;
+        if (pop_tail) begin
+          valid_next[1] = 1'b0;
+        end
         if (push) begin
           valid_next[into_tail] = 1'b1;
           wait_next[into_tail]  = in_wait;
@@ -570,6 +597,7 @@ module cl2_axi_master #(
         if (!rst_n) begin
           valid_q          <= 2'b00;
           blocked_q        <= 1'b0;
+          tail_blocked_q   <= 1'b0;
           wait_q[0]        <= {IDS{1'b0}};
           wait_q[1]        <= {IDS{1'b0}};
           ar_ready_q[bank] <= 1'b0;
@@ -578,6 +606,7 @@ module cl2_axi_master #(
           wait_q[0]        <= wait_next[0];
           wait_q[1]        <= wait_next[1];
           blocked_q        <= blocked_next;
+          tail_blocked_q   <= tail_blocked_next;
           ar_ready_q[bank] <= !valid_next[1];
         end
       end
@@ -595,10 +624,12 @@ module cl2_axi_master #(
         end
       end
 
-      assign ar_eligible[bank] = bypass ? (ar_push[bank] && !in_busy) : !blocked_q;
-      assign arq_head_line[bank*CL2_LA_W+:CL2_LA_W] = bypass ? in_line : line_q[0];
-      assign arq_head_half[bank] = bypass ? in_half : half_q[0];
-      assign arq_head_mshr[bank*CL2_MSHR_W+:CL2_MSHR_W] = bypass ? in_mshr : mshr_q[0];
+      assign ar_eligible[bank] = bypass ? (ar_push[bank] && !in_busy) : (!blocked_q || tail_first);
+      assign arq_head_line[bank*CL2_LA_W+:CL2_LA_W] = bypass ? in_line :
+          tail_first ? line_q[1] : line_q[0];
+      assign arq_head_half[bank] = bypass ? in_half : tail_first ? half_q[1] : half_q[0];
+      assign arq_head_mshr[bank*CL2_MSHR_W+:CL2_MSHR_W] = bypass ? in_mshr :
+          tail_first ? mshr_q[1] : mshr_q[0];
     end
   endgenerate
 
@@ -629,16 +660,28 @@ module cl2_axi_master #(
   wire ar_half = arq_head_half[ar_select];
   wire [CL2_MSHR_W-1:0] ar_mshr = arq_head_mshr[ar_select*CL2_MSHR_W+:CL2_MSHR_W];
 
-  // AR PORT REGISTER
-  // ARVALID, ARID and ARADDR come straight from flops. The register reloads
-  // in the cycle its AR is taken, so a port issues one AR per cycle.
-  reg ar_valid_q;
-  reg [CL2_AXI_ID_W-1:0] ar_id_q;
-  reg [CL2_LA_W-1:0] ar_line_q;
-  reg ar_half_q;
-  wire ar_fire = ar_valid_q && m_axi_arready;
+  // AR OUTPUT QUEUE
+  // Two entries, head first, so ARVALID, ARID and ARADDR come from flops.
+  // ARREADY shifts the queue and nothing else. A request is loaded while
+  // the queue holds at most one entry, which keeps one AR per cycle.
+  reg [1:0] arq_out_valid_q;
+  reg [CL2_AXI_ID_W-1:0] arq_out_id_q[0:1];
+  reg [CL2_LA_W-1:0] arq_out_line_q[0:1];
+  reg [1:0] arq_out_half_q;
+  wire ar_fire = arq_out_valid_q[0] && m_axi_arready;
+  wire arq_out_into_tail = ar_fire ? arq_out_valid_q[1] : arq_out_valid_q[0];
+  wire [CL2_AXI_ID_W-1:0] ar_id;
+  reg [1:0] arq_out_valid_next;
 
-  assign ar_load = (!ar_valid_q || m_axi_arready) && read_id_valid_q && (|ar_eligible);
+  generate
+    if (NBANK > 1) begin : g_id_two
+      assign ar_id = {ar_select, ar_mshr};
+    end else begin : g_id_one
+      assign ar_id = {1'b0, ar_mshr};
+    end
+  endgenerate
+
+  assign ar_load = !arq_out_valid_q[1] && (|ar_eligible);
 
   always @* begin : ar_pop_decode
     integer bank_index;
@@ -647,94 +690,71 @@ module cl2_axi_master #(
     end
   end
 
+  always @* begin
+    arq_out_valid_next = ar_fire ? {1'b0, arq_out_valid_q[1]} : arq_out_valid_q;
+    if (ar_load) begin
+      arq_out_valid_next[arq_out_into_tail] = 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-    end else if (ar_load) begin
-      ar_valid_q <= 1'b1;
-    end else if (ar_fire) begin
-      ar_valid_q <= 1'b0;
+      arq_out_valid_q <= 2'b00;
+    end else begin
+      arq_out_valid_q <= arq_out_valid_next;
     end
   end
 
   always @(posedge clk) begin
+    if (ar_fire) begin
+      arq_out_id_q[0]   <= arq_out_id_q[1];
+      arq_out_line_q[0] <= arq_out_line_q[1];
+      arq_out_half_q[0] <= arq_out_half_q[1];
+    end
     if (ar_load) begin
-      ar_id_q   <= read_id_q;
-      ar_line_q <= ar_line;
-      ar_half_q <= ar_half;
+      arq_out_id_q[arq_out_into_tail]   <= ar_id;
+      arq_out_line_q[arq_out_into_tail] <= ar_line;
+      arq_out_half_q[arq_out_into_tail] <= ar_half;
     end
   end
 
-  assign m_axi_arvalid = ar_valid_q;
-  assign m_axi_arid    = ar_id_q;
-  assign m_axi_araddr  = {ar_line_q, ar_half_q, {(CL2_OFFSET_W - 1) {1'b0}}};
+  assign m_axi_arvalid = arq_out_valid_q[0];
+  assign m_axi_arid    = arq_out_id_q[0];
+  assign m_axi_araddr  = {arq_out_line_q[0], arq_out_half_q[0], {(CL2_OFFSET_W - 1) {1'b0}}};
   assign m_axi_arlen   = AXI_LEN_LINE;
   assign m_axi_arsize  = AXI_SIZE_BEAT;
   assign m_axi_arburst = CL2_AXI_WRAP;
   assign m_axi_arcache = AXI_CACHE_MEM;
   assign m_axi_arprot  = AXI_PROT_MEM;
 
-  // READ ID TABLE
-  // Written when the AR is loaded into the port register. The beat bit gives
-  // the half of each R beat, since a WRAP burst starts at the critical half.
-  reg id_bank_q[0:IDS-1];
-  reg [CL2_MSHR_W-1:0] id_mshr_q[0:IDS-1];
-  reg id_half_q[0:IDS-1];
-  reg [IDS-1:0] id_beat_q;
+  // CRITICAL HALF PER READ
+  // A WRAP burst starts at the critical half, so beat 0 carries it and the
+  // last beat the other half.
+  reg [IDS-1:0] id_half_q;
 
   always @(posedge clk) begin
     if (ar_load) begin
-      id_bank_q[read_id_q] <= ar_select;
-      id_mshr_q[read_id_q] <= ar_mshr;
-      id_half_q[read_id_q] <= ar_half;
+      id_half_q[ar_id] <= ar_half;
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      id_beat_q <= {IDS{1'b0}};
-    end else if (r_beat) begin
-      id_beat_q[m_axi_rid] <= !m_axi_rlast;
-    end
-  end
-
-  // R REGISTER
-  reg r_valid_q;
-  reg r_bank_q;
-  reg [CL2_MSHR_W-1:0] r_mshr_q;
-  reg r_half_q;
-  reg r_last_q;
-  reg r_err_q;
-  reg [CL2_BEAT_W-1:0] r_data_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r_valid_q <= 1'b0;
-    end else begin
-      r_valid_q <= r_beat;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (r_beat) begin
-      r_bank_q <= id_bank_q[m_axi_rid];
-      r_mshr_q <= id_mshr_q[m_axi_rid];
-      r_half_q <= id_half_q[m_axi_rid] ^ id_beat_q[m_axi_rid];
-      r_last_q <= m_axi_rlast;
-      r_err_q  <= r_error;
-      r_data_q <= m_axi_rdata;
-    end
-  end
-
-  assign m_axi_rready = rst_n;
+  // R TO THE BANKS
+  wire r_error = (r_resp_q == CL2_AXI_SLVERR) || (r_resp_q == CL2_AXI_DECERR);
+  wire r_decode_error = r_resp_q == CL2_AXI_DECERR;
+  wire r_half = id_half_q[r_id_q] ^ r_last_q;
 
   generate
     for (bank = 0; bank < NBANK; bank = bank + 1) begin : g_r_out
-      assign axm_r_valid[bank] = r_valid_q && (r_bank_q == bank[0]);
-      assign axm_r_mshr[bank*CL2_MSHR_W+:CL2_MSHR_W] = r_mshr_q;
-      assign axm_r_half[bank] = r_half_q;
+      if (NBANK > 1) begin : g_route
+        assign axm_r_valid[bank] = r_valid_q && (r_id_q[CL2_MSHR_W] == bank[0]);
+      end else begin : g_single
+        assign axm_r_valid[bank] = r_valid_q;
+      end
+      assign axm_r_mshr[bank*CL2_MSHR_W+:CL2_MSHR_W] = r_id_q[CL2_MSHR_W-1:0];
+      assign axm_r_half[bank] = r_half;
       assign axm_r_last[bank] = r_last_q;
-      assign axm_r_err[bank] = r_err_q;
+      assign axm_r_err[bank] = r_error;
+      assign axm_r_dec[bank] = r_decode_error;
       assign axm_r_data[bank*CL2_BEAT_W+:CL2_BEAT_W] = r_data_q;
     end
   endgenerate

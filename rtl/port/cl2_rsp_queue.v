@@ -157,7 +157,7 @@ module cl2_rsp_queue #(
 
   reg [BANK_IDX_W:0] head_k;
   reg [BANK_IDX_W:0] pick_k;
-  reg [BANK_IDX_W:0] second_k;
+  integer second_k;
 
   // ARRIVALS AND HEADS
   always @(*) begin : arrivals
@@ -198,7 +198,7 @@ module cl2_rsp_queue #(
       end
     end
     pick_k = {pick, read_ptr[pick]};
-    second_k = {second_bank, read_ptr[second_bank]};
+    second_k = second_bank * SLOTS + read_ptr[second_bank];
 
     pop = {BANKS{1'b0}};
     if (start && !head_two_beat[pick]) begin
@@ -271,7 +271,6 @@ module cl2_rsp_queue #(
       adp_rsp_free  <= {BANKS{1'b0}};
     end else begin
       slot_count <= count_next;
-      read_ptr   <= read_ptr_next;
       prefetched <= prefetch_next;
       for (b = 0; b < BANKS; b = b + 1) begin
         write_ptr[b] <= write_ptr[b] ^ alloc_count[b*COUNT_W];
@@ -295,6 +294,7 @@ module cl2_rsp_queue #(
         if (pop[b]) begin
           slot_row0[b*SLOTS+read_ptr[b]] <= 1'b0;
         end
+        read_ptr[b] <= read_ptr[b] ^ pop[b];
       end
       adp_rsp_free <= pop;
     end

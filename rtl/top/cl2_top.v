@@ -405,6 +405,9 @@ module cl2_top #(
   wire [BANKS-1:0] axm_r_half;
   wire [BANKS-1:0] axm_r_last;
   wire [BANKS-1:0] axm_r_err;
+  /* verilator lint_off UNUSEDSIGNAL */  // the banks do not take the DECERR flag yet
+  wire [BANKS-1:0] axm_r_dec;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [BANKS*BEAT_W-1:0] axm_r_data;
   wire [BANKS-1:0] bank_aw_valid;
   wire [BANKS*CL2_LA_W-1:0] bank_aw_line;
@@ -750,6 +753,7 @@ module cl2_top #(
             .axm_r_half   (axm_r_half[BASE+:PORT_BANKS]),
             .axm_r_last   (axm_r_last[BASE+:PORT_BANKS]),
             .axm_r_err    (axm_r_err[BASE+:PORT_BANKS]),
+            .axm_r_dec    (axm_r_dec[BASE+:PORT_BANKS]),
             .axm_r_data   (axm_r_data[BASE*BEAT_W+:PORT_BANKS*BEAT_W]),
             .bank_aw_valid(bank_aw_valid[BASE+:PORT_BANKS]),
             .bank_aw_line (bank_aw_line[BASE*CL2_LA_W+:PORT_BANKS*CL2_LA_W]),

@@ -84,6 +84,7 @@ module axi_master_tb;
   logic [       NBANK-1:0] axm_r_half;
   logic [       NBANK-1:0] axm_r_last;
   logic [       NBANK-1:0] axm_r_err;
+  logic [       NBANK-1:0] axm_r_dec;
   logic [NBANK*BEAT_W-1:0] axm_r_data;
   logic [       NBANK-1:0] bank_aw_valid;
   logic [  NBANK*LA_W-1:0] bank_aw_line;
@@ -123,6 +124,7 @@ module axi_master_tb;
       .axm_r_half   (axm_r_half),
       .axm_r_last   (axm_r_last),
       .axm_r_err    (axm_r_err),
+      .axm_r_dec    (axm_r_dec),
       .axm_r_data   (axm_r_data),
       .bank_aw_valid(bank_aw_valid),
       .bank_aw_line (bank_aw_line),
@@ -222,6 +224,7 @@ module axi_master_tb;
   bit hold_b = 1'b0;
   logic [LA_W-1:0] hold_b_line;
   longint port_ar_cycle[logic [LA_W-1:0]];
+  logic [5:0] port_ar_ids[logic [LA_W-1:0]][$];  // ARIDs in issue order
   longint port_aw_cycle[logic [LA_W-1:0]];
   longint b_cycle[logic [LA_W-1:0]];
   int port_ar_count[NBANK];
@@ -302,6 +305,7 @@ module axi_master_tb;
         job.beat = 0;
         read_jobs.push_back(job);
         port_ar_cycle[line] = now;
+        port_ar_ids[line].push_back(arid);
         port_ar_count[bank_of(line)]++;
       end
       arready <= chance(ar_ready_pct);
@@ -416,7 +420,7 @@ module axi_master_tb;
             err_t expect_err;
             expect_err.line  = job.line;
             expect_err.bank  = 2'(BANK_BASE + bank_of(job.line));
-            expect_err.cycle = now + 2;
+            expect_err.cycle = now + 3;
             err_expect.push_back(expect_err);
             write_errors++;
           end
@@ -584,6 +588,10 @@ module axi_master_tb;
             if (axm_r_err[bank] !== error_expect)
               mismatch($sformatf(
                        "bank %0d MSHR %0d err %0d for RRESP %0d", bank, slot, axm_r_err[bank], resp
+                       ));
+            if (axm_r_dec[bank] !== (resp == DECERR))
+              mismatch($sformatf(
+                       "bank %0d MSHR %0d dec %0d for RRESP %0d", bank, slot, axm_r_dec[bank], resp
                        ));
             if (beat !== pattern(mshr[bank][slot].line, half_expect, mshr[bank][slot].tag, resp))
               mismatch($sformatf(
@@ -849,6 +857,62 @@ module axi_master_tb;
     wait_quiet(5000);
   endtask
 
+  task automatic run_hazard_pass();
+    // A read held behind a write to its line must not hold back the bank's
+    // next read of another line. A second read of the held line waits
+    // behind the first and goes after it.
+    latency_max  = 10;
+    ar_ready_pct = 100;
+    r_send_pct   = 100;
+    for (int round = 0; round < 6; round++) begin
+      logic [LA_W-1:0] line = line_pool[0][round%pool_size];
+      logic [LA_W-1:0] other = line_pool[0][(round+1)%pool_size];
+      logic [5:0] first_id;
+      logic [5:0] second_id;
+      hold_write(line);
+      port_ar_cycle.delete(other);
+      port_ar_ids.delete(line);
+      @(negedge clk);
+      force_ar[0] = 1'b1;
+      force_ar_line[0] = line;
+      repeat (2) @(negedge clk);
+      first_id = {1'b0, bank_ar_mshr[4:0]};
+      repeat (4) @(negedge clk);
+      force_ar[0] = 1'b1;
+      force_ar_line[0] = other;
+      repeat (12) @(posedge clk);
+      if (!port_ar_cycle.exists(other))
+        mismatch("hazard_pass: read of another line held behind a waiting read");
+      if (port_ar_cycle.exists(line)) mismatch("hazard_pass: AR issued while the write awaits B");
+      if (round % 2 == 0) begin
+        @(negedge clk);
+        force_ar[0] = 1'b1;
+        force_ar_line[0] = line;
+        repeat (2) @(negedge clk);
+        second_id = {1'b0, bank_ar_mshr[4:0]};
+        repeat (12) @(posedge clk);
+        if (port_ar_cycle.exists(line))
+          mismatch("hazard_pass: second read of the held line passed the first");
+      end
+      @(negedge clk);
+      b_cycle.delete(line);
+      hold_b = 1'b0;
+      repeat (40) @(posedge clk);
+      if (!port_ar_ids.exists(line) || port_ar_ids[line].size() != (round % 2 == 0 ? 2 : 1)) begin
+        mismatch("hazard_pass: held reads not issued after B");
+      end else begin
+        if (port_ar_ids[line][0] != first_id)
+          mismatch("hazard_pass: reads of one line left out of order");
+        if (round % 2 == 0 && port_ar_ids[line][1] != second_id)
+          mismatch("hazard_pass: reads of one line left out of order");
+        if (round < 2)
+          $display("hazard_pass round %0d: other line AR in cycle %0d, held AR in cycle %0d",
+                   round, port_ar_cycle[other], port_ar_cycle[line]);
+      end
+    end
+    wait_quiet(5000);
+  endtask
+
   int resets = 0;
 
   task automatic reset_in_traffic();
@@ -924,6 +988,9 @@ module axi_master_tb;
     end else if (test_name == "hazard") begin
       directed = 1'b1;
       run_hazard();
+    end else if (test_name == "hazard_pass") begin
+      directed = 1'b1;
+      run_hazard_pass();
     end else begin
       while (!(reads_done >= read_target * NBANK && writes_done >= write_target * NBANK)) begin
         @(posedge clk);
