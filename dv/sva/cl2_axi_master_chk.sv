@@ -18,6 +18,8 @@ module cl2_axi_master_chk #(
     input logic [   NBANK-1:0] bank_w_last,
     input logic [   NBANK-1:0] axm_w_ready,
     input logic [   NBANK-1:0] axm_r_valid,
+    input logic [   NBANK-1:0] axm_r_err,
+    input logic [   NBANK-1:0] axm_r_dec,
     // memory side
     input logic                awvalid,
     input logic                awready,
@@ -46,7 +48,10 @@ module cl2_axi_master_chk #(
     input logic                rlast,
     // write table
     input logic [     IDS-1:0] write_valid,
-    input logic [     IDS-1:0] aw_alloc
+    input logic [     IDS-1:0] aw_alloc,
+    // W ring
+    input logic [         1:0] wq_count,
+    input logic                w_take
 );
 
   // OUTSTANDING IDS
@@ -164,6 +169,14 @@ module cl2_axi_master_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(axm_aw_ready))
   else $error("cl2_axi_master: two AW grants in one cycle");
 
+  a_r_dec_is_error :
+  assert property (@(posedge clk) disable iff (!rst_n) (axm_r_valid & axm_r_dec & ~axm_r_err) == '0)
+  else $error("cl2_axi_master: DECERR flag on a beat without the error flag");
+
+  a_w_ring_room :
+  assert property (@(posedge clk) disable iff (!rst_n) w_take |-> wq_count < 2'd3)
+  else $error("cl2_axi_master: W beat taken into a full W ring");
+
   a_aw_grant_taken :
   assert property (@(posedge clk) disable iff (!rst_n) (axm_aw_ready & ~bank_aw_valid) == '0)
   else $error("cl2_axi_master: AW grant to a bank without a valid AW");
@@ -216,6 +229,8 @@ bind cl2_axi_master cl2_axi_master_chk #(
     .bank_w_last  (bank_w_last),
     .axm_w_ready  (axm_w_ready),
     .axm_r_valid  (axm_r_valid),
+    .axm_r_err    (axm_r_err),
+    .axm_r_dec    (axm_r_dec),
     .awvalid      (m_axi_awvalid),
     .awready      (m_axi_awready),
     .awid         (m_axi_awid),
@@ -242,5 +257,7 @@ bind cl2_axi_master cl2_axi_master_chk #(
     .rid          (m_axi_rid),
     .rlast        (m_axi_rlast),
     .write_valid  (write_valid_q),
-    .aw_alloc     (aw_alloc)
+    .aw_alloc     (aw_alloc),
+    .wq_count     (wq_count_q),
+    .w_take       (w_take)
 );
