@@ -405,9 +405,7 @@ module cl2_top #(
   wire [BANKS-1:0] axm_r_half;
   wire [BANKS-1:0] axm_r_last;
   wire [BANKS-1:0] axm_r_err;
-  /* verilator lint_off UNUSEDSIGNAL */  // the banks do not take the DECERR flag yet
   wire [BANKS-1:0] axm_r_dec;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [BANKS*BEAT_W-1:0] axm_r_data;
   wire [BANKS-1:0] bank_aw_valid;
   wire [BANKS*CL2_LA_W-1:0] bank_aw_line;
@@ -696,6 +694,7 @@ module cl2_top #(
           .axm_r_half        (axm_r_half[gb]),
           .axm_r_last        (axm_r_last[gb]),
           .axm_r_err         (axm_r_err[gb]),
+          .axm_r_dec         (axm_r_dec[gb]),
           .axm_r_data        (axm_r_data[gb*BEAT_W+:BEAT_W]),
           .bank_aw_valid     (bank_aw_valid[gb]),
           .bank_aw_line      (bank_aw_line[gb*CL2_LA_W+:CL2_LA_W]),
