@@ -523,6 +523,13 @@ that bank, with its own copy of the fields.
    * - ``adp_snp_ready``
      - BANKS
      - registered, the snoop slot for bank *b* is empty
+   * - ``adp_srsp_valid``, ``_bank``, ``_last``
+     - 1, 2, 1
+     - registered SRSP FIFO head, its bank and whether the next beat is the
+       last
+   * - ``xbar_srsp_take``
+     - 1
+     - registered, takes one beat of the head and pops it after the last
 
 The per-bank head updates in cycle 4, so one bank never grants a source in two
 consecutive cycles. At the crossbar ``xbar_req_grant``, ``xbar_rspd_valid``
