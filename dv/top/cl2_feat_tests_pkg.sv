@@ -1236,11 +1236,16 @@ package cl2_feat_tests_pkg;
         what = $sformatf("round %0d line %h AMO word %0d error word %0d positions %p", round, la, word, error_word, positions);
 
         uncached_line(la, dirty, core);
+
+        // The first reader holds the line E and may answer the second
+        // reader's snoop with its data, which leaves the line dirty
         if (shared) begin
+          int snoop_data = model.stat_snoop_data;
           load(first, la, word);
           env.wait_idle();
           load(second, la, word);
           env.wait_idle();
+          if (model.stat_snoop_data != snoop_data) dirty = 1;
         end
         way = find_way(la);
         foreach (positions[i]) ecc.flip(la, way, error_word, positions[i]);
