@@ -104,8 +104,9 @@ package cl2_feat_tests_pkg;
 
     function bit owns(string name);
       case (name)
-        "amo_ops", "amo_status", "amo_owner", "amo_race", "amo_serial", "amo_fill_error", "amo_random", "ecc_hit",
-            "ecc_double", "ecc_victim", "ecc_amo", "ecc_random", "io_bursts", "io_random", "io_cases", "io_reset", "mnt_ops", "mnt_corner", "mnt_busy",
+        "amo_ops", "amo_status", "amo_owner", "amo_race", "amo_serial", "amo_fill_error", "amo_random", "amo_mix", "ecc_hit",
+            "ecc_double", "ecc_victim", "ecc_amo", "ecc_random", "ecc_paths", "ecc_clean_victim", "ecc_scrub", "ecc_off",
+            "io_bursts", "io_random", "io_cases", "io_reset", "mnt_ops", "mnt_corner", "mnt_busy",
             "mnt_reset", "flush_random", "flush_idle":
         return 1;
         default: return 0;
@@ -122,11 +123,16 @@ package cl2_feat_tests_pkg;
         "amo_serial": test_amo_serial();
         "amo_fill_error": test_amo_fill_error();
         "amo_random": test_amo_random();
+        "amo_mix": test_amo_mix();
         "ecc_hit": test_ecc_hit();
         "ecc_double": test_ecc_double();
         "ecc_victim": test_ecc_victim();
         "ecc_amo": test_ecc_amo();
         "ecc_random": test_ecc_random();
+        "ecc_paths": test_ecc_paths();
+        "ecc_clean_victim": test_ecc_clean_victim();
+        "ecc_scrub": test_ecc_scrub();
+        "ecc_off": test_ecc_off();
         "io_bursts": test_io_bursts();
         "io_random": test_io_random();
         "io_cases": test_io_cases();
@@ -1388,6 +1394,8 @@ package cl2_feat_tests_pkg;
       model.amo_report();
       env.finish(0);
     endtask
+
+    `include "dv/top/cl2_amo_ecc_tests.svh"
 
     // I/O PORT
     // Random bursts of every type against the DECERR responder, which a
