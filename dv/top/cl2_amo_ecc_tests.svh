@@ -460,3 +460,107 @@
       end
       env.finish();
     endtask
+
+    // Random traffic with single-bit errors flipped into quiet lines, AMOs in
+    // the mix and, when asked for, the scrubber running. At the end every
+    // line is read back on its own and logs one corrected event exactly when
+    // its row still holds an error.
+    task test_ecc_random_mix();
+      line_t pool[$];
+      line_t flipped[$];
+      bit [7:0] flipped_syndrome[$];
+      int ops = arg("ops", 800);
+      int per_set = arg("per_set", 10);
+      int amo_pct = arg("amo_pct", 10);
+      int interval = arg("scrub", 0);
+      int sets_used = geom.sets < 4 ? geom.sets : 4;
+      int injected = 0;
+      int residual = 0;
+      int lines_read = 0;
+      bit done = 0;
+      cl2_err_regs regs;
+
+      set_latency(2, 60);
+      env.knobs.evict_permille = 4;
+      env.knobs.credit_delay = 2;
+      env.knobs.ack_delay = 3;
+      env.knobs.snoop_delay = 2;
+      env.knobs.drop_on_shared_pct = 20;
+      bring_up();
+      need_ecc();
+
+      // Every line of the pool fits its set, so the L2 evicts nothing
+      for (int b = 0; b < geom.banks; b++)
+        for (int s = 0; s < sets_used; s++) for (int k = 0; k < per_set; k++) pool.push_back(fresh_line(b, s));
+      clear_errors();
+      if (interval > 0) env.apb.write(REG_SCRUB_INTERVAL, 32'(interval));
+
+      fork
+        begin
+          env.random_traffic(pool, ops, 35, 8, amo_pct);
+          env.wait_idle();
+          if (interval > 0) scrub_stop();
+          done = 1;
+        end
+        while (!done) begin
+          line_t la = pool[$urandom_range(pool.size() - 1)];
+          int way, word, position;
+          env.wait_cycles(40 + $urandom_range(200));
+          if (done || !quiet(la)) continue;
+          way = ecc.way_of(la);
+          word = $urandom_range(WORDS - 1);
+          position = random_position($urandom_range(1));
+
+          // One error per word at most, so nothing becomes uncorrectable
+          if (way < 0 || ecc.stored_syndrome(la, way, word) != 0) continue;
+          ecc.flip(la, way, word, position);
+          flipped.push_back(la);
+          flipped_syndrome.push_back(cl2_ecc_injector::syndrome_of('{position}));
+          injected++;
+        end
+      join
+
+      // Events under traffic are corrected ones on injected lines
+      read_errors(regs);
+      $display("single-bit errors injected %0d, corrected events %0d, INT_STATUS %h ERR_INFO %h", injected,
+               regs.corrected, regs.status, regs.info);
+      if (injected < 5) fail($sformatf("only %0d errors injected", injected));
+      if (regs.uncorrectable != 0 || regs.status[1] || regs.bus != 0 || regs.protocol != 0)
+        fail($sformatf("INT_STATUS %h, uncorrectable %0d, bus %0d, protocol %0d", regs.status, regs.uncorrectable,
+                       regs.bus, regs.protocol));
+      if (regs.corrected > 0) begin
+        bit found = 0;
+        foreach (flipped[i]) if ({flipped[i], 6'b0} == regs.addr && flipped_syndrome[i] == regs.info[15:8]) found = 1;
+        if (!regs.info[0] || regs.info[3:1] != LOG_ECC_CORR || !found)
+          fail($sformatf("ERR_INFO %h ERR_ADDR %h is no injected error", regs.info, regs.addr));
+      end
+
+      // Line by line read-back. Spontaneous evictions are stopped, because a
+      // line evicted between two of its loads is read from the L2 twice.
+      env.knobs.evict_permille = 0;
+      foreach (env.agents[c]) foreach (env.agents[c].state[la]) evict(c, la);
+      env.wait_idle();
+      clear_errors();
+      foreach (model.lines[la]) begin
+        int way = ecc.way_of(la);
+        bit bad = (way >= 0) && !row_is_clean(la, way);
+        int core = lines_read % CL2_NCORE;
+        int corrected;
+        read_errors(regs);
+        corrected = regs.corrected;
+        for (int w = 0; w < WORDS; w++) load(core, la, w);
+        env.wait_idle();
+        evict(core, la);
+        env.wait_idle();
+        read_errors(regs);
+        if (regs.corrected != corrected + bad || regs.uncorrectable != 0)
+          fail($sformatf("read-back of line %h (way %0d, %s): corrected events %0d to %0d, uncorrectable %0d", la, way,
+                         bad ? "holding an error" : "clean", corrected, regs.corrected, regs.uncorrectable));
+        residual += bad;
+        lines_read++;
+      end
+      $display("lines read back %0d, holding an error %0d", lines_read, residual);
+      model.amo_report();
+      if (amo_pct > 0 && env.build.has_atomics && model.stat_amo_okay == 0) fail("no AMO succeeded");
+      env.finish(0);
+    endtask

@@ -104,10 +104,10 @@ package cl2_feat_tests_pkg;
 
     function bit owns(string name);
       case (name)
-        "amo_ops", "amo_status", "amo_owner", "amo_race", "amo_serial", "amo_fill_error", "amo_random", "amo_mix", "ecc_hit",
-            "ecc_double", "ecc_victim", "ecc_amo", "ecc_random", "ecc_paths", "ecc_clean_victim", "ecc_scrub", "ecc_off",
-            "io_bursts", "io_random", "io_cases", "io_reset", "mnt_ops", "mnt_corner", "mnt_busy",
-            "mnt_reset", "flush_random", "flush_idle":
+        "amo_ops", "amo_status", "amo_owner", "amo_race", "amo_serial", "amo_fill_error", "amo_random", "amo_mix",
+            "ecc_hit", "ecc_double", "ecc_victim", "ecc_amo", "ecc_random", "ecc_random_mix", "ecc_paths",
+            "ecc_clean_victim", "ecc_scrub", "ecc_off", "io_bursts", "io_random", "io_cases", "io_reset", "mnt_ops",
+            "mnt_corner", "mnt_busy", "mnt_reset", "flush_random", "flush_idle":
         return 1;
         default: return 0;
       endcase
@@ -129,6 +129,7 @@ package cl2_feat_tests_pkg;
         "ecc_victim": test_ecc_victim();
         "ecc_amo": test_ecc_amo();
         "ecc_random": test_ecc_random();
+        "ecc_random_mix": test_ecc_random_mix();
         "ecc_paths": test_ecc_paths();
         "ecc_clean_victim": test_ecc_clean_victim();
         "ecc_scrub": test_ecc_scrub();
@@ -1373,7 +1374,10 @@ package cl2_feat_tests_pkg;
       end
 
       // L1s give up their lines, which rewrites the dirty ones. The lines
-      // still holding an error are then read once each.
+      // still holding an error are then read once each. Spontaneous
+      // evictions are stopped first, because a line evicted between two of
+      // its loads is read from the L2 twice.
+      env.knobs.evict_permille = 0;
       foreach (env.agents[c]) foreach (env.agents[c].state[la]) evict(c, la);
       env.wait_idle();
       foreach (pool[i]) begin
