@@ -1,13 +1,25 @@
     // SCRUBBER AND COUNTER REGISTERS
-    localparam bit [11:0] REG_ERR_OVERFLOW = 12'h0A0;
     localparam bit [11:0] REG_SCRUB_INTERVAL = 12'h0C0;
     localparam bit [11:0] REG_SCRUB_PASSES = 12'h0C4;
-    localparam bit [11:0] REG_PERF_BANK = 12'h600;
     localparam int PERF_ECC_CORR = 11;
     localparam int PERF_ECC_UNCORR = 12;
 
+    // Low half of PERF_BANK<bank>_<event>
+    function bit [11:0] perf_offset(int bank, int event_index);
+      return 12'h600 + 12'(128 * bank + 8 * event_index);
+    endfunction
+
     task automatic perf_count(int bank, int event_index, output bit [31:0] value);
-      env.apb.read(REG_PERF_BANK + 12'(128 * bank + 8 * event_index), value);
+      env.apb.read(perf_offset(bank, event_index), value);
+    endtask
+
+    // ERR_OVERFLOW
+    task automatic read_overflow(output bit [31:0] value);
+      env.apb.read(12'h0A0, value);
+    endtask
+
+    task clear_overflow();
+      env.apb.write(12'h0A0, 0);
     endtask
 
     task automatic scrub_passes(output int passes);
@@ -300,7 +312,7 @@
         owned_rows.push_back(ecc.snapshot(owned_line, find_way(owned_line)));
       end
       clear_errors();
-      env.apb.write(REG_ERR_OVERFLOW, 0);
+      clear_overflow();
 
       // Two passes of every bank
       env.apb.write(REG_SCRUB_INTERVAL, 32'(interval));
@@ -344,7 +356,7 @@
           found = 1;
       if (!regs.info[0] || !(regs.info[3:1] inside {LOG_ECC_CORR, LOG_ECC_UNCORR}) || !found)
         fail($sformatf("ERR_INFO %h ERR_ADDR %h is none of the seeded errors", regs.info, regs.addr));
-      env.apb.read(REG_ERR_OVERFLOW, value);
+      read_overflow(value);
       if (value != events - 1) fail($sformatf("ERR_OVERFLOW %0d with %0d events", value, events));
       if (env.build.has_counters) begin
         int corrected = 0, uncorrectable = 0;
@@ -449,11 +461,11 @@
           regs.bus != 0 || regs.protocol != 0)
         fail($sformatf("INT_STATUS %h ERR_INFO %h ERR_ADDR %h counters %0d %0d %0d %0d", regs.status, regs.info, regs.addr,
                        regs.corrected, regs.uncorrectable, regs.bus, regs.protocol));
-      env.apb.read(REG_ERR_OVERFLOW, value);
+      read_overflow(value);
       if (value != 0) fail($sformatf("ERR_OVERFLOW %0d", value));
       for (int b = 0; b < 4; b++) begin
         for (int event_index = PERF_ECC_CORR; event_index <= PERF_ECC_UNCORR; event_index++) begin
-          env.apb.write(REG_PERF_BANK + 12'(128 * b + 8 * event_index), 32'h7);
+          env.apb.write(perf_offset(b, event_index), 32'h7);
           perf_count(b, event_index, value);
           if (value != 0) fail($sformatf("bank %0d ECC event counter %0d reads %0d", b, event_index, value));
         end
