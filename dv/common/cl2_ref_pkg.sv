@@ -1007,6 +1007,7 @@ package cl2_ref_pkg;
         piece.req.core = CL2_NCORE;
         piece.req.line = la;
         piece.req.cycle = cycle;
+        piece.req.fill_errors_at_issue = record.fill_errors;
         piece.io = 1;
         piece.io_word = w;
         piece.io_mask = strobes[w*8+:8];
@@ -1029,16 +1030,42 @@ package cl2_ref_pkg;
     endfunction
 
     // B of a write burst. With OKAY every word took effect and every L1
-    // copy was given up first. With an error the words may or may not have
-    // taken effect, and stay open.
+    // copy was given up first. With an error, a line whose fill failed or
+    // that holds an uncorrectable word may have been left unchanged, and
+    // every other line took its write.
     function void io_write_done(int burst, bit okay, string where);
+      cl2_amo uncertain[$];
+      cl2_amo written[$];
       if (!io_open.exists(burst)) return;
-      if (!okay) begin
-        io_open.delete(burst);
-        return;
-      end
+      foreach (io_open[burst][i])
+        if (!okay && amo_may_fail(io_open[burst][i])) uncertain.push_back(io_open[burst][i]);
+        else written.push_back(io_open[burst][i]);
+      io_open[burst] = written;
       io_force(burst, where);
+      foreach (uncertain[i]) io_either(uncertain[i]);
       io_open.delete(burst);
+    endfunction
+
+    // A write that took effect before its B or never will
+    function void io_either(cl2_amo piece);
+      line_t la = piece.req.line;
+      cl2_amo_line state = amo_lines[la];
+      int w = piece.io_word;
+      cl2_amo_guess found[$];
+      int nodes = 0;
+      amo_rebase(la, w);
+      foreach (state.guesses[w][g]) begin
+        cl2_amo_guess kept = state.guesses[w][g].copy();
+        int index = kept.find(piece);
+        if (index >= 0) begin
+          kept.applied.delete(index);
+          kept.old.delete(index);
+        end
+        found.push_back(kept);
+        if (index < 0 && !amo_frozen(la)) amo_extend(state, w, state.guesses[w][g], 0, piece, null, found, nodes, '1, 1);
+      end
+      amo_settle(la, w, found, nodes);
+      amo_close(piece);
     endfunction
 
     // A write burst known to have left its lines unchanged

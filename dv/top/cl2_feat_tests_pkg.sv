@@ -1461,13 +1461,15 @@ package cl2_feat_tests_pkg;
     endfunction
 
     // Random bursts of every kind, refused ones and exclusive ones among
-    // them, from several IDs, mixed with core traffic on the same lines
+    // them, from several IDs, mixed with core traffic on the same lines. With
+    // +errors=1 memory answers some fills and writes with SLVERR or DECERR.
     task test_io_random();
       line_t pool[$];
       int count = arg("bursts", 400);
       int ids = arg("ids", 4);
       int sent = 0;
       bit backpressure = arg("bp", 0);
+      bit errors = arg("errors", 0);
       set_latency(2, 60);
       env.knobs.evict_permille = 4;
       env.knobs.credit_delay = 2;
@@ -1491,6 +1493,11 @@ package cl2_feat_tests_pkg;
           env.mems[p].r_gap_pct = 30;
         end
       end
+      if (errors)
+        foreach (env.mems[p]) begin
+          env.mems[p].fill_error_pct = arg("fill_err", 8);
+          env.mems[p].write_error_pct = arg("write_err", 8);
+        end
       bring_up();
       env.make_pool(pool, arg("pool", 48), geom.sets < 4 ? geom.sets : 4, geom.banks);
       fork
@@ -1512,8 +1519,22 @@ package cl2_feat_tests_pkg;
       if (io.reads_done + io.writes_done != count) fail("I/O bursts missing");
       if (env.build.has_io && (model.stat_io_words_written == 0 || model.stat_io_read_words == 0))
         fail("no I/O data checked");
+      if (errors && io.error_answers == 0) fail("no I/O burst met a memory error");
       env.finish();
     endtask
+
+    // A case named in the comma-separated +cases list, every case without it
+    function bit io_case_on(string name);
+      string list;
+      int from = 0;
+      if (!$value$plusargs("cases=%s", list)) return 1;
+      for (int i = 0; i <= list.len(); i++)
+        if (i == list.len() || list[i] == ",") begin
+          if (list.substr(from, i - 1) == name) return 1;
+          from = i + 1;
+        end
+      return 0;
+    endfunction
 
     // Directed cases of the coherent port
     task test_io_cases();
@@ -1522,14 +1543,16 @@ package cl2_feat_tests_pkg;
       io_setup();
       bring_up();
       if (!env.build.has_io) fail("the build has no I/O-coherent port");
-      io_case_partial_dirty();
-      io_case_full_shared();
-      io_case_read_modified();
-      io_case_same_id();
-      io_case_read_race();
-      io_case_refused();
-      io_case_exclusive();
-      io_case_errors();
+      if (io_case_on("partial_dirty")) io_case_partial_dirty();
+      if (io_case_on("full_shared")) io_case_full_shared();
+      if (io_case_on("read_modified")) io_case_read_modified();
+      if (io_case_on("same_id")) io_case_same_id();
+      if (io_case_on("read_race")) io_case_read_race();
+      if (io_case_on("refused")) io_case_refused();
+      if (io_case_on("exclusive")) io_case_exclusive();
+      if (io_case_on("ecc_errors")) io_case_ecc_errors();
+      if (io_case_on("ecc_full_writes")) io_case_ecc_errors(1);
+      if (io_case_on("fill_errors")) io_case_fill_errors();
       model.io_report();
       env.finish();
     endtask
@@ -1728,62 +1751,105 @@ package cl2_feat_tests_pkg;
       end
     endtask
 
-    // Fill errors and uncorrectable words under reads and partial writes
-    task io_case_errors();
-      for (int round = 0; round < 8; round++) begin
-        bit write = round % 2;
-        bit ecc_case = (round >= 4) && env.build.has_ecc;
+    // Fill errors under reads and partial writes. The pending fill of the
+    // line is given SLVERR or DECERR on its first, second or both beats.
+    task io_case_fill_errors();
+      int round = 0;
+      for (int write = 0; write < 2; write++)
+        for (int code = AXI_SLVERR; code <= AXI_DECERR; code++)
+          for (int beats = 1; beats < 4; beats++) begin
+            line_t la = fresh_line(round % geom.banks, round % geom.sets);
+            int port = geom.port_of(la);
+            cl2_io_xfer xfer = io_burst(write, {la, 6'b0} + 44'(8 * (round % 8)), 1, 3, AXI_INCR, 6'(round % 16));
+            cl2_axi_read fill;
+            line_data_t original;
+            string what = $sformatf("fill error round %0d %s, fill beats %b answered %0d", round, xfer.describe(),
+                                    2'(beats), code);
+            xfer.check_resp = 0;
+            xfer.failure_known = 1;
+            clear_errors();
+            original = model.latest(la);
+            io.push(xfer);
+            do begin
+              env.wait_cycles(1);
+              fill = pending_fill(la);
+            end while (fill == null && xfer.finished < 0);
+            if (fill == null) fail({what, ": answered without a fill"});
+            if (beats[0]) fill.resp[0] = 2'(code);
+            if (beats[1]) fill.resp[1] = 2'(code);
+            while (xfer.finished < 0) env.wait_cycles(1);
+            env.wait_idle();
+            foreach (xfer.resp[i])
+              if (xfer.resp[i] != 2'(code)) fail($sformatf("%s: response %0d, %0d expected", what, xfer.resp[i], code));
+            expect_log(what, LOG_FILL_BUS, la);
+            expect_counts(what, 0, 0, 1);
+            io_case_unchanged(la, original, what);
+            round++;
+          end
+      clear_errors();
+    endtask
+
+    // The fill of a line still waiting for its R beats
+    function cl2_axi_read pending_fill(line_t la);
+      cl2_axi_memory mem = env.mems[geom.port_of(la)];
+      foreach (mem.reads[i]) if (mem.reads[i].line == la) return mem.reads[i];
+      return null;
+    endfunction
+
+    // Uncorrectable words under reads and partial writes, or with
+    // full_writes set under full-line writes
+    task io_case_ecc_errors(bit full_writes = 0);
+      if (!env.build.has_ecc) fail("the build has no ECC");
+      for (int round = 0; round < 4; round++) begin
+        int kind = full_writes ? 2 : round % 2;
         line_t la = fresh_line(round % geom.banks, round % geom.sets);
-        int port = geom.port_of(la);
-        cl2_io_xfer xfer = io_burst(write, {la, 6'b0} + 44'(8 * (round % 4)), 1, 3, AXI_INCR, 6'(round));
-        bit [1:0] expected;
+        int word = round % WORDS;
+        cl2_io_xfer xfer;
         line_data_t original;
         bit [ECC_ROW_W-1:0] row;
-        int way;
-        string what = $sformatf("error round %0d %s", round, xfer.describe());
+        int way, writes;
+        string what;
+        if (kind == 0) xfer = io_burst(0, {la, 6'b0} + 44'(8 * word), 1, 3, AXI_INCR, 6'(round));
+        else if (kind == 1) xfer = io_burst(1, {la, 6'b0} + 44'(8 * word), 1, 3, AXI_INCR, 6'(round));
+        else begin
+          xfer = io_burst(1, {la, 6'b0}, 2, 5, AXI_INCR, 6'(round));
+          foreach (xfer.strb[n]) xfer.strb[n] = '1;
+        end
+        what = $sformatf("ECC round %0d %s", round, xfer.describe());
         xfer.check_resp = 0;
         xfer.failure_known = 1;
-        clear_errors();
-        if (ecc_case) begin
-          uncached_line(la, 0, 2);
-          way = find_way(la);
-          ecc.flip(la, way, 3, 5);
-          ecc.flip(la, way, 3, 40);
-          row = ecc.snapshot(la, way);
-          model.ecc_bad[la] = 1;
-          expected = AXI_SLVERR;
-        end else env.mems[port].fill_error_pct = 100;
+        uncached_line(la, 0, round % CL2_NCORE);
+        way = find_way(la);
+        ecc.flip(la, way, word, 5);
+        ecc.flip(la, way, word, 40);
+        row = ecc.snapshot(la, way);
+        model.ecc_bad[la] = 1;
         original = model.latest(la);
-        io.push(xfer);
-        if (!ecc_case) begin
-          while (!fill_requested(la)) env.wait_cycles(1);
-          env.mems[port].fill_error_pct = 0;
-        end
-        while (xfer.finished < 0) env.wait_cycles(1);
+        clear_errors();
+        io_run(xfer);
         env.wait_idle();
-        if (!ecc_case) begin
-          cl2_axi_read fill = null;
-          foreach (env.mems[port].completed[i]) if (env.mems[port].completed[i].line == la) fill = env.mems[port].completed[i];
-          expected = (fill.resp[0] == AXI_DECERR || fill.resp[1] == AXI_DECERR) ? AXI_DECERR : AXI_SLVERR;
-        end
+
         // A write with an uncorrectable word gets at least SLVERR
         foreach (xfer.resp[i])
-          if (xfer.resp[i] != expected && !(ecc_case && write && xfer.resp[i] == AXI_DECERR))
-            fail($sformatf("%s: response %0d, %0d expected", what, xfer.resp[i], expected));
-        if (ecc_case && (ecc.way_of(la) != way || ecc.snapshot(la, way) != row)) fail({what, ": line written"});
-        if (model.latest(la) != original) fail({what, ": model line changed"});
-        if (ecc_case) begin
-          int writes;
-          evict_from_l2(la, writes);
-          model.ecc_bad.delete(la);
-        end
-        load(6, la);
-        env.wait_idle();
-        if (last(6, la).rsp_status != CL2_STATUS_OKAY || env.agents[6].contents[la] != original)
-          fail({what, ": line not as it was before the failed access"});
-        evict_all();
+          if (!(xfer.resp[i] == AXI_SLVERR || (kind > 0 && xfer.resp[i] == AXI_DECERR)))
+            fail($sformatf("%s: response %0d, SLVERR expected", what, xfer.resp[i]));
+        if (ecc.way_of(la) != way || ecc.snapshot(la, way) != row) fail({what, ": line written"});
+        expect_log(what, LOG_ECC_UNCORR, la);
+        evict_from_l2(la, writes);
+        model.ecc_bad.delete(la);
+        clear_errors();
+        io_case_unchanged(la, original, what);
       end
-      clear_errors();
+    endtask
+
+    // A core reads the line back as it was before the failed access
+    task io_case_unchanged(line_t la, line_data_t original, string what);
+      if (model.latest(la) != original) fail({what, ": model line changed"});
+      load(6, la);
+      env.wait_idle();
+      if (last(6, la).rsp_status != CL2_STATUS_OKAY || env.agents[6].contents[la] != original)
+        fail({what, ": line not as it was before the failed access"});
+      evict_all();
     endtask
 
     // Reset in the middle of bursts, then bursts offered from the first
@@ -1791,6 +1857,7 @@ package cl2_feat_tests_pkg;
     task test_io_reset();
       line_t pool[$];
       longint release_cycle;
+      cl2_io_xfer first[4];
       set_latency(2, 60);
       io_setup();
       bring_up();
@@ -1811,14 +1878,19 @@ package cl2_feat_tests_pkg;
           end
         join
         $display("[%0d] reset with %0d reads and %0d writes open", env.cycle, io.reads_open.size(), io.writes_open.size());
+        io.valid_gap_pct = 0;
         env.reset_block(3 + round);
         release_cycle = env.cycle;
         for (int i = 0; i < 4; i++) begin
-          cl2_io_xfer xfer = io_gen.make(i % 2, pool[i], 6'(i));
-          io.push(xfer);
+          first[i] = io_gen.make(i % 2, pool[i], 6'(i));
+          io.push(first[i]);
         end
         env.wait_credits();
         env.wait_idle();
+        io.valid_gap_pct = 20;
+        if (first[0].offered != release_cycle + 1 || first[1].offered != release_cycle + 1)
+          fail($sformatf("first read and write offered %0d and %0d cycles after release, 1 expected",
+                         first[0].offered - release_cycle, first[1].offered - release_cycle));
         if (io.first_ready < release_cycle + geom.sets)
           fail($sformatf("I/O port ready %0d cycles after release, before the tags can be initialized",
                          io.first_ready - release_cycle));

@@ -2,6 +2,7 @@ package cl2_io_agent_pkg;
 
   import cl2_ref_pkg::*;
   import cl2_env_pkg::*;
+  import cl2_top_tests_pkg::cl2_side_load;
 
   localparam bit [1:0] AXI_FIXED = 2'b00;
   localparam bit [1:0] AXI_INCR = 2'b01;
@@ -27,7 +28,9 @@ package cl2_io_agent_pkg;
     bit [1:0] resp[$];  // per R beat, or the B
     int beats;  // W beats sent or R beats taken
     longint queued = -1;
+    longint offered = -1;  // AxVALID first high
     longint addressed = -1;
+    longint first_beat = -1;  // first R beat taken
     longint finished = -1;
     int serial;
     int burst_no;  // write burst number in the model
@@ -37,6 +40,7 @@ package cl2_io_agent_pkg;
     bit [63:0] run_strobes;
     bit w_queued;  // its W beats may go out
     bit failure_known;  // an error B means that every line was left unchanged
+    int fill_errors_at[line_t];  // failed fills of each line before the burst could reach it
 
     function int bytes();
       return 1 << size;
@@ -189,11 +193,14 @@ package cl2_io_agent_pkg;
     int stat_burst[4];  // by AxBURST
     int stat_narrow;
     int stat_partial;  // writes with a beat whose strobes leave out lanes of its transfer
+    int error_answers;  // legal bursts answered with an error after a failed fill
     bit expect_decerr;  // the port is the DECERR responder
     bit coherent;  // the port is I/O coherent and its bursts are checked against the model
     int w_early_pct;  // chance that a burst's W beats may go ahead of its AW
     longint first_ready = -1;
     int reads_on_line[line_t];  // open reads by line, for the model's history
+    cl2_io_gen gen = new();  // bursts asked for by reads_to_issue and writes_to_issue
+    line_t issue_pool[$];  // their lines, any line when empty
 
     function new(virtual cl2_axi_if vif, cl2_ref_model model);
       super.new(vif, model);
@@ -215,7 +222,8 @@ package cl2_io_agent_pkg;
 
     virtual function bit idle();
       return aw_queue.size() == 0 && ar_queue.size() == 0 && aw_now == null && ar_now == null &&
-          w_order.size() == 0 && writes_open.size() == 0 && reads_open.size() == 0;
+          w_order.size() == 0 && writes_open.size() == 0 && reads_open.size() == 0 && reads_to_issue == 0 &&
+          writes_to_issue == 0;
     endfunction
 
     function void push(cl2_io_xfer xfer);
@@ -238,13 +246,23 @@ package cl2_io_agent_pkg;
       return count;
     endfunction
 
+    function line_t issue_line();
+      if (issue_pool.size() > 0) return issue_pool[$urandom_range(issue_pool.size() - 1)];
+      return line_t'({$urandom(), $urandom()});
+    endfunction
+
     // DRIVE
     virtual function void drive(longint now);
       cycle = now;
 
+      // Bursts asked for by count
+      for (; reads_to_issue > 0; reads_to_issue--) push(gen.make(0, issue_line(), 6'($urandom_range(7))));
+      for (; writes_to_issue > 0; writes_to_issue--) push(gen.make(1, issue_line(), 6'(32 + $urandom_range(7))));
+
       // AW and AR, held until taken
       if (aw_now == null && aw_queue.size() > 0 && writes_open.size() < max_writes && $urandom_range(99) >= valid_gap_pct) begin
         aw_now = aw_queue.pop_front();
+        aw_now.offered = cycle;
         if ($urandom_range(99) < w_early_pct) begin
           aw_now.w_queued = 1;
           w_order.push_back(aw_now);
@@ -261,8 +279,10 @@ package cl2_io_agent_pkg;
         vif.awcache = aw_now.cache;
         vif.awprot = aw_now.prot;
       end
-      if (ar_now == null && ar_queue.size() > 0 && reads_open.size() < max_reads && $urandom_range(99) >= valid_gap_pct)
+      if (ar_now == null && ar_queue.size() > 0 && reads_open.size() < max_reads && $urandom_range(99) >= valid_gap_pct) begin
         ar_now = ar_queue.pop_front();
+        ar_now.offered = cycle;
+      end
       vif.arvalid = (ar_now != null);
       if (ar_now != null) begin
         vif.arid = ar_now.id;
@@ -298,6 +318,7 @@ package cl2_io_agent_pkg;
         return;
       end
       if (first_ready < 0 && (vif.arready || vif.awready || vif.wready)) first_ready = cycle;
+      if (first_ready_cycle < 0) first_ready_cycle = first_ready;
 
       if (vif.awvalid && vif.awready) begin
         if (!aw_now.w_queued) w_order.push_back(aw_now);
@@ -338,6 +359,7 @@ package cl2_io_agent_pkg;
         check(0, $sformatf("R with RID %0d and no read open", vif.rid));
         return;
       end
+      if (xfer.beats == 0) xfer.first_beat = cycle;
       xfer.data.push_back(vif.rdata);
       xfer.resp.push_back(vif.rresp);
       if (coherent) io_read_beat(xfer, xfer.beats, vif.rdata, vif.rresp);
@@ -374,7 +396,9 @@ package cl2_io_agent_pkg;
         check(vif.bresp == AXI_DECERR, $sformatf("BRESP %0d, DECERR expected", vif.bresp));
         check(index == 0, "DECERR responder answers writes out of AW order");
       end
-      if (coherent && xfer.check_resp)
+      if (coherent && xfer.check_resp && vif.bresp inside {AXI_SLVERR, AXI_DECERR} && xfer.legal() && fill_failed(xfer))
+        error_answers++;
+      else if (coherent && xfer.check_resp)
         check(vif.bresp == xfer.expected_resp, $sformatf("BRESP %0d for %s, %0d expected", vif.bresp, xfer.describe(),
                                                          xfer.expected_resp));
       if (coherent && vif.bresp != AXI_OKAY && xfer.failure_known)
@@ -388,9 +412,9 @@ package cl2_io_agent_pkg;
     endfunction
 
     function void report();
-      $display("I/O bursts FIXED %0d INCR %0d WRAP %0d, narrow %0d, partial writes %0d, reads %0d, writes %0d",
+      $display("I/O bursts FIXED %0d INCR %0d WRAP %0d, narrow %0d, partial writes %0d, reads %0d, writes %0d, error answers %0d",
                stat_burst[AXI_FIXED], stat_burst[AXI_INCR], stat_burst[AXI_WRAP], stat_narrow, stat_partial, reads_done,
-               writes_done);
+               writes_done, error_answers);
     endfunction
 
     // MODEL EVENTS
@@ -401,7 +425,17 @@ package cl2_io_agent_pkg;
         if (n > 0 && la == line_t'(xfer.beat_addr(n - 1) >> 6)) continue;
         reads_on_line[la]++;
         model.io_record(la);
+        if (!xfer.fill_errors_at.exists(la)) xfer.fill_errors_at[la] = model.line(la).fill_errors;
       end
+    endfunction
+
+    // A fill of one of the burst's lines failed since the burst could reach
+    // it, or one of its lines holds an uncorrectable word
+    function bit fill_failed(cl2_io_xfer xfer, bit any_line = 1, line_t la = 0);
+      foreach (xfer.fill_errors_at[l])
+        if ((any_line || l == la) && (model.line(l).fill_errors > xfer.fill_errors_at[l] || model.ecc_bad.exists(l)))
+          return 1;
+      return 0;
     endfunction
 
     function void io_read_done(cl2_io_xfer xfer);
@@ -421,7 +455,11 @@ package cl2_io_agent_pkg;
       bit [43:0] at;
       line_t la;
       bit [31:0] lanes;
-      if (xfer.check_resp)
+      at = xfer.beat_addr(n);
+      la = line_t'(at >> 6);
+      if (xfer.check_resp && resp inside {AXI_SLVERR, AXI_DECERR} && xfer.legal() && fill_failed(xfer, 0, la))
+        error_answers++;
+      else if (xfer.check_resp)
         check(resp == xfer.expected_resp, $sformatf("RRESP %0d on beat %0d of %s, %0d expected", resp, n, xfer.describe(),
                                                    xfer.expected_resp));
       if (!xfer.legal()) begin
@@ -429,8 +467,6 @@ package cl2_io_agent_pkg;
         return;
       end
       if (resp != AXI_OKAY) return;
-      at = xfer.beat_addr(n);
-      la = line_t'(at >> 6);
       lanes = xfer.lanes(n);
       for (int half_word = 0; half_word < 4; half_word++) begin
         bit [7:0] bytes = lanes[half_word*8+:8];
@@ -461,8 +497,60 @@ package cl2_io_agent_pkg;
           xfer.run_strobes[int'(at[5]) * 32 + lane] = 1;
         end
       if (n == xfer.len || line_t'(xfer.beat_addr(n + 1) >> 6) != la) begin
-        if (xfer.run_strobes != 0) model.io_write_line(xfer.burst_no, xfer.id, la, xfer.run_data, xfer.run_strobes);
+        if (xfer.run_strobes != 0) begin
+          if (!xfer.fill_errors_at.exists(la)) xfer.fill_errors_at[la] = model.line(la).fill_errors;
+          model.io_write_line(xfer.burst_no, xfer.id, la, xfer.run_data, xfer.run_strobes);
+        end
         xfer.run_strobes = 0;
+      end
+    endfunction
+  endclass
+
+  // I/O READ HITS
+  // One-line reads of random pool lines, kept queued so that ARVALID is high
+  // whenever fewer than depth reads are open. The line is read from
+  // half 0 with INCR or from half 1 with WRAP, so every burst is one line
+  // operation. IDs rotate over 16 values, so a read seldom waits behind an
+  // older one of its ID.
+  class cl2_io_hit_load extends cl2_side_load;
+    cl2_io_agent agent;
+    cl2_io_xfer sent[$];
+    int queued = 4;  // bursts waiting behind the read burst entries
+
+    function new(cl2_io_agent agent);
+      this.agent = agent;
+    endfunction
+
+    virtual task run(line_t pool[$], longint stop, int depth);
+      agent.max_reads = depth;
+      agent.valid_gap_pct = 0;
+      agent.r_ready_pct = 100;
+      agent.b_ready_pct = 100;
+      while (agent.cycle < stop) begin
+        while (agent.ar_queue.size() < queued) begin
+          cl2_io_xfer xfer = new();
+          bit half = $urandom_range(1);
+          xfer.id = 6'(sent.size() % 16);
+          xfer.addr = {pool[$urandom_range(pool.size() - 1)], half, 5'b0};
+          xfer.len = 8'd1;
+          xfer.size = 3'd5;
+          xfer.burst = half ? AXI_WRAP : AXI_INCR;
+          agent.push(xfer);
+          sent.push_back(xfer);
+        end
+        @(negedge agent.vif.clk);
+      end
+    endtask
+
+    virtual function void latencies(longint from, longint to, ref int values[$], ref string names[$]);
+      values.delete();
+      names.delete();
+      foreach (sent[i]) begin
+        cl2_io_xfer xfer = sent[i];
+        if (xfer.first_beat < from || xfer.first_beat >= to) continue;
+        values.push_back(int'(xfer.first_beat - xfer.offered));
+        names.push_back($sformatf("%s ARVALID at %0d, first beat at %0d", xfer.describe(), xfer.offered,
+                                  xfer.first_beat));
       end
     endfunction
   endclass

@@ -5,11 +5,23 @@ package cl2_top_tests_pkg;
   import cl2_l1_pkg::*;
   import cl2_env_pkg::*;
 
+  // SECOND HIT SOURCE
+  // Another master's reads added to the loaded-hit stream. The I/O master's
+  // class comes from a package compiled after this one.
+  virtual class cl2_side_load;
+    pure virtual task run(line_t pool[$], longint stop, int depth);
+
+    // Request valid to first data beat of every read whose first beat fell
+    // in [from, to)
+    pure virtual function void latencies(longint from, longint to, ref int values[$], ref string names[$]);
+  endclass
+
   class cl2_top_tests;
     cl2_env env;
     cl2_geometry geom;
     int next_tag = 1000;
     bit traffic_on;
+    cl2_side_load io_load;
 
     // PORT EVENTS
     typedef struct {
@@ -720,7 +732,8 @@ package cl2_top_tests_pkg;
       env.make_pool(pool, 64, geom.sets < 8 ? geom.sets : 8, geom.banks);
       env.random_traffic(pool, 100);
       env.wait_idle();
-      $display("I/O reads %0d writes %0d answered with DECERR", env.io.reads_done, env.io.writes_done);
+      $display("I/O reads %0d writes %0d answered %s", env.io.reads_done, env.io.writes_done,
+               env.build.has_io ? "by the coherent port" : "with DECERR");
       if (env.io.reads_done != 80 || env.io.writes_done != 80) env.fail("I/O bursts missing");
       env.finish();
     endtask
@@ -1084,19 +1097,31 @@ package cl2_top_tests_pkg;
     endtask
 
     // LOADED HIT
-    // Eight cores saturate bank 0 with read hits, and the worst request valid
-    // to first beat is checked against the 96-cycle target.
+    // Eight cores saturate bank 0 with read hits, with +io=1 joined by the
+    // I/O master's reads of the same lines, and the worst request valid to
+    // first beat is checked against the 96-cycle target. The I/O master
+    // keeps +io_reads bursts open, by default as many as the port has read
+    // burst entries.
     task test_loaded_hit();
       line_t pool[$];
       cl2_l1_request grants[$];
       int grant_core[$];
+      int io_latencies[$];
+      string io_names[$];
+      bit with_io = arg("io", 0);
+      int io_reads = arg("io_reads", 8);
+      string sources = "eight cores";
       int lines = arg("lines", 128);
       longint ramp = arg("ramp", 400);
       longint window = arg("window", 4000);
       longint t0, t1, fills_before, fills_in_window;
       int worst = 0;
       int worst_index = -1;
+      int io_worst = 0;
+      int io_worst_index = -1;
       longint latency_sum = 0;
+      longint io_latency_sum = 0;
+      int hits;
 
       set_latency(2, 10);
       stream_knobs();
@@ -1105,11 +1130,9 @@ package cl2_top_tests_pkg;
       for (int i = 0; i < lines; i++) pool.push_back(fresh_line(0, (i * 5) % geom.sets));
       warm_up(pool);
 
-      // I/O MASTER
-      // The I/O port's hits on bank 0 join the load here once the I/O-coherent
-      // port is built. In this release the port answers DECERR and never
-      // reaches a bank.
-      $display("LOADED_HIT I/O master not joined: the I/O-coherent port is not built, the load is eight cores only");
+      if (with_io && (io_load == null || !env.build.has_io)) env.fail("the build has no I/O-coherent port to join the load");
+      if (with_io) sources = $sformatf("eight cores and the I/O master with %0d reads open", io_reads);
+      $display("LOADED_HIT sources: %s", sources);
 
       t0 = env.cycle + ramp;
       t1 = t0 + window;
@@ -1117,6 +1140,7 @@ package cl2_top_tests_pkg;
       starve_to = t1;
       fork
         hit_stream(pool, ramp + window + 200, 1);
+        if (with_io) io_load.run(pool, t1 + 200, io_reads);
         begin
           env.wait_cycles(int'(t0 - env.cycle));
           fills_before = fill_count();
@@ -1135,18 +1159,36 @@ package cl2_top_tests_pkg;
           worst_index = i;
         end
       end
+      if (with_io) io_load.latencies(t0, t1, io_latencies, io_names);
+      foreach (io_latencies[i]) begin
+        io_latency_sum += io_latencies[i];
+        if (io_latencies[i] > io_worst) begin
+          io_worst = io_latencies[i];
+          io_worst_index = i;
+        end
+      end
+
       $display("LOADED_HIT %0d cycles measured after a ramp of %0d, %0d lines in bank 0", window, ramp, lines);
-      $display("LOADED_HIT bank 0 delivered %0d lines, %0.1f%% of %0d", grants.size(),
-               percent(grants.size(), window / 2), window / 2);
+      $display("LOADED_HIT bank 0 delivered %0d lines, %0.1f%% of %0d (cores %0d, I/O %0d)",
+               grants.size() + io_latencies.size(), percent(grants.size() + io_latencies.size(), window / 2),
+               window / 2, grants.size(), io_latencies.size());
       print_credit_idle("LOADED_HIT", window);
       if (worst_index >= 0)
-        $display("LOADED_HIT worst: core %0d %h REQ at %0d, first beat at %0d", grant_core[worst_index],
-                 grants[worst_index].req.line, grants[worst_index].req_cycle, grants[worst_index].first_beat_cycle);
-      $display("TARGET loaded_hit max=%0d (limit 96) average=%0.1f hits=%0d fills=%0d", worst,
-               grants.size() == 0 ? 0.0 : real'(latency_sum) / grants.size(), grants.size(), fills_in_window);
+        $display("LOADED_HIT worst core hit: core %0d %h REQ at %0d, first beat at %0d (%0d cycles)",
+                 grant_core[worst_index], grants[worst_index].req.line, grants[worst_index].req_cycle,
+                 grants[worst_index].first_beat_cycle, worst);
+      if (io_worst_index >= 0)
+        $display("LOADED_HIT worst I/O hit: %s (%0d cycles), average %0.1f over %0d reads", io_names[io_worst_index],
+                 io_worst, real'(io_latency_sum) / io_latencies.size(), io_latencies.size());
+      hits = grants.size() + io_latencies.size();
+      $display("TARGET loaded_hit max=%0d (limit 96) average=%0.1f hits=%0d fills=%0d",
+               worst > io_worst ? worst : io_worst, hits == 0 ? 0.0 : real'(latency_sum + io_latency_sum) / hits, hits,
+               fills_in_window);
       if (grants.size() == 0) env.fail("no hits in the window");
+      if (with_io && io_latencies.size() == 0) env.fail("no I/O hits in the window");
       if (fills_in_window != 0) env.fail($sformatf("%0d misses in a stream of hits", fills_in_window));
       if (worst > 96) env.fail($sformatf("loaded hit took %0d cycles", worst));
+      if (io_worst > 96) env.fail($sformatf("loaded I/O hit took %0d cycles", io_worst));
       env.finish();
     endtask
 

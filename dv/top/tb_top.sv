@@ -14,6 +14,7 @@ module tb_top #(
   import cl2_env_pkg::*;
   import cl2_top_tests_pkg::*;
   import cl2_feat_tests_pkg::*;
+  import cl2_io_agent_pkg::*;
 
   localparam integer N = 8;
 
@@ -329,6 +330,7 @@ module tb_top #(
     cl2_top_tests tests;
     cl2_feat_tests feat_tests;
     cl2_ecc_backdoor ecc_door;
+    cl2_io_hit_load io_load;
     string name;
     int seed;
 
@@ -346,6 +348,13 @@ module tb_top #(
     tests = new(env);
     ecc_door = new();
     feat_tests = new(env, ecc_door);
+
+    // The I/O master of every test checks the port the build has
+    feat_tests.io.coherent = build.has_io;
+    feat_tests.io.expect_decerr = !build.has_io;
+    env.io = feat_tests.io;
+    io_load = new(feat_tests.io);
+    tests.io_load = io_load;
     $display("test %s BANKS=%0d SETS=%0d HAS=%0d%0d%0d%0d%0d", name, BANKS, SETS, HAS_PREFETCH, HAS_ATOMICS, HAS_IO,
              HAS_ECC, HAS_COUNTERS);
     fork
