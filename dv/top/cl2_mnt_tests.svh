@@ -351,6 +351,7 @@
       line_t pool[$];
       env.start();
       release_cycle = env.cycle;
+      writes = memory_writes();
       model.amo_checks = 1;
       model.amo_unit = env.build.has_atomics;
       fork
@@ -359,10 +360,10 @@
       refuse_until_init(release_cycle);
       env.wait_credits();
 
-      // Nothing is cached, so a flush writes nothing
-      writes = memory_writes();
+      // Nothing is cached, so neither the commands tried during tag
+      // initialization nor a flush write memory
       run_flush("flush after reset");
-      if (memory_writes() != writes) fail("flush of an empty cache wrote memory");
+      if (memory_writes() != writes) fail("memory written between reset and the end of the first flush");
 
       // Reset in the middle of a flush under traffic
       env.make_pool(pool, 64, geom.sets < 8 ? geom.sets : 8, geom.banks);
@@ -492,7 +493,7 @@
           foreach (flush_in_flight[i])
             if (model.memory_value(flush_in_flight[i]) != flush_dirty[flush_in_flight[i]])
               fail($sformatf("line %h dirty at the flush start never reached memory", flush_in_flight[i]));
-          $display("flush %0d: %0d lines dirty at the start, %0d checked against memory, %0d untouched lines checked gone",
+          $display("flush %0d: %0d lines dirty at the start, %0d checked against memory, %0d untouched checked gone",
                    round, flush_dirty.num(), flush_lines_checked, flush_untouched);
         end
       join
@@ -611,7 +612,8 @@
         if (touched.exists(la) && touched[la] >= flush_start_cycle - flush_margin) continue;
         flush_untouched++;
         if (ecc.way_of(la) != -1)
-          model.error($sformatf("flush done: line %h, untouched since before the flush, is in way %0d", la, ecc.way_of(la)));
+          model.error($sformatf("flush done: line %h, untouched since before the flush, is in way %0d", la,
+                                ecc.way_of(la)));
         foreach (env.agents[c])
           if (env.agents[c].state.exists(la))
             model.error($sformatf("flush done: core %0d holds %h, untouched since before the flush", c, la));
@@ -837,7 +839,8 @@
         if (irq_rise <= last_w[a])
           fail($sformatf("round %0d: clean of %h ended at %0d, last W beat of its write at %0d", round, a, irq_rise,
                          last_w[a]));
-        if (model.memory_value(a) != written) fail($sformatf("round %0d: memory does not hold the I/O data of %h", round, a));
+        if (model.memory_value(a) != written)
+          fail($sformatf("round %0d: memory does not hold the I/O data of %h", round, a));
         env.wait_idle();
         if (last(0, b).rsp_opcode != CL2_RSP_DATA_UNIQUE || last(0, b).rsp_status != CL2_STATUS_OKAY)
           fail($sformatf("round %0d: ReadShared of %h answered %0d status %0d", round, b, last(0, b).rsp_opcode,
@@ -847,6 +850,40 @@
         evict_all();
       end
       env.finish();
+    endtask
+
+    // MAINTENANCE REGISTERS
+    // Reset values, field masks and the SET and BANK bits the geometry
+    // leaves out
+    task test_mnt_regs();
+      bit [31:0] set_mask = 32'((geom.sets - 1) << 4);
+      bit [31:0] bank_mask = 32'((geom.banks - 1) << 24);
+      bit [31:0] value;
+      env.start();
+      env.apb.read(REG_MNT_STATUS, value);
+      if (value != 32'h1) fail($sformatf("MNT_STATUS %h before INIT_DONE", value));
+      env.wait_credits();
+      expect_reg(REG_MNT_STATUS, 0, "MNT_STATUS after INIT_DONE");
+      expect_reg(REG_MNT_ADDR_LO, 0, "MNT_ADDR_LO reset");
+      expect_reg(REG_MNT_ADDR_HI, 0, "MNT_ADDR_HI reset");
+      expect_reg(REG_MNT_ROW, 0, "MNT_ROW reset");
+      expect_reg(REG_FLUSH_PROGRESS, 0, "FLUSH_PROGRESS reset");
+      env.apb.write(REG_MNT_ADDR_LO, 32'hFFFF_FFFF);
+      expect_reg(REG_MNT_ADDR_LO, 32'hFFFF_FFC0, "MNT_ADDR_LO all ones");
+      env.apb.write(REG_MNT_ADDR_HI, 32'hFFFF_FFFF);
+      expect_reg(REG_MNT_ADDR_HI, 32'h0000_0FFF, "MNT_ADDR_HI all ones");
+      env.apb.write(REG_MNT_ADDR_LO, 32'h1234_5678, 0, 4'b0010);
+      expect_reg(REG_MNT_ADDR_LO, 32'hFFFF_56C0, "MNT_ADDR_LO written in byte lane 1");
+      env.apb.write(REG_MNT_ROW, 32'hFFFF_FFFF);
+      expect_reg(REG_MNT_ROW, 32'hF | set_mask | bank_mask, "MNT_ROW all ones");
+      env.apb.write(REG_MNT_ROW, 32'h0255_5555);
+      expect_reg(REG_MNT_ROW, 32'h0255_5555 & (32'hF | set_mask | bank_mask), "MNT_ROW pattern");
+      env.apb.write(REG_MNT_ROW, 0);
+      env.apb.write(REG_MNT_ADDR_LO, 0);
+      env.apb.write(REG_MNT_ADDR_HI, 0);
+      expect_reg(REG_MNT_CMD, 0, "MNT_CMD read");
+      expect_reg(REG_FLUSH_CTRL, 0, "FLUSH_CTRL read");
+      env.finish(0);
     endtask
 
     // PERFORMANCE COUNTER REGISTERS
@@ -1048,8 +1085,8 @@
             if (wrong == "") wrong = $sformatf("PERF_BANK%0d_%0d %0d, expected %0d", b, e, count, expected[e]);
           end
         end
-        $display("bank %0d: hits %0d misses %0d evictions %0d writes %0d snoops %0d forwards %0d, way prediction %0d/%0d",
-                 b, hits[b], misses[b], evictions[b], dirty[b], snoops[b], forwards[b], predicted[0], predicted[1]);
+        $display("bank %0d: hits %0d misses %0d evictions %0d writes %0d snoops %0d forwards %0d prediction %0d/%0d", b,
+                 hits[b], misses[b], evictions[b], dirty[b], snoops[b], forwards[b], predicted[0], predicted[1]);
       end
       if (env.build.has_ecc) begin
         env.apb.read(REG_CNT_ECC_CORR, value);
@@ -1081,14 +1118,16 @@
       env.wait_cycles(8);
       foreach (watched[i]) begin
         read_count(watched[i], count);
-        if (count != earlier[i]) fail($sformatf("counter %h went from %0d to %0d while frozen", watched[i], earlier[i], count));
+        if (count != earlier[i])
+          fail($sformatf("counter %h went from %0d to %0d while frozen", watched[i], earlier[i], count));
       end
       load(2, fresh_line(geom.bank_of(lines[2]), 2));
       env.wait_idle();
       foreach (watched[i]) begin
         read_count(watched[i], count);
         if (count != earlier[i] + 1)
-          fail($sformatf("counter %h went from %0d to %0d for one miss after FREEZE cleared", watched[i], earlier[i], count));
+          fail($sformatf("counter %h went from %0d to %0d for one miss after FREEZE cleared", watched[i], earlier[i],
+                         count));
       end
 
       // CLEAR
@@ -1204,7 +1243,8 @@
         env.wait_idle();
         if (!first_ar.exists(la) || first_ar[la] >= asked)
           fail($sformatf("%s: no fill of %h ahead of its demand", what, la));
-        if (seen_ar[0] + seen_ar[1] != reads) fail($sformatf("%s: the demand of the prefetched %h read memory", what, la));
+        if (seen_ar[0] + seen_ar[1] != reads)
+          fail($sformatf("%s: the demand of the prefetched %h read memory", what, la));
       end
     endtask
 
@@ -1283,7 +1323,8 @@
           if (sent[c] >= lines_per_core) continue;
           more = 1;
           if (env.agents[c].ops.size() < 2) begin
-            env.agents[c].push(l1_op(OP_LOAD, fresh_line($urandom_range(geom.banks - 1), $urandom_range(geom.sets - 1))));
+            line_t la = fresh_line($urandom_range(geom.banks - 1), $urandom_range(geom.sets - 1));
+            env.agents[c].push(l1_op(OP_LOAD, la));
             sent[c] += 1;
           end
         end
@@ -1328,8 +1369,8 @@
         end
       join
       under_load_open = pf_under_load;
-      $display("threshold 32 under load: %0d prefetches, %0d with two fills in flight in their bank", pf_lines.size() - mark,
-               under_load_open);
+      $display("threshold 32 under load: %0d prefetches, %0d with two fills in flight in their bank",
+               pf_lines.size() - mark, under_load_open);
       if (under_load_open == 0) fail("no prefetch under load with PF_THRESHOLD 32, so the threshold cannot be told");
 
       // The same load with threshold 2
@@ -1345,8 +1386,8 @@
       join
       env.wait_cycles(200);
       env.wait_idle();
-      $display("threshold 2 under load: %0d prefetches, %0d with two fills in flight in their bank", pf_lines.size() - mark,
-               pf_under_load);
+      $display("threshold 2 under load: %0d prefetches, %0d with two fills in flight in their bank",
+               pf_lines.size() - mark, pf_under_load);
       if (pf_under_load != 0)
         fail($sformatf("%0d prefetches taken by a bank with at least two fills in flight for %0d cycles", pf_under_load,
                        pf_window));
