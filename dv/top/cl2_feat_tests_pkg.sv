@@ -107,7 +107,9 @@ package cl2_feat_tests_pkg;
         "amo_ops", "amo_status", "amo_owner", "amo_race", "amo_serial", "amo_fill_error", "amo_random", "amo_mix",
             "ecc_hit", "ecc_double", "ecc_victim", "ecc_amo", "ecc_random", "ecc_random_mix", "ecc_paths",
             "ecc_clean_victim", "ecc_scrub", "ecc_off", "ecc_owner_data", "io_bursts", "io_random", "io_cases",
-            "io_reset", "mnt_ops", "mnt_corner", "mnt_busy", "mnt_reset", "flush_random", "flush_idle":
+            "io_reset", "mnt_ops", "mnt_corner", "mnt_busy", "mnt_reset", "flush_random", "flush_idle",
+            "mnt_cex_4", "mnt_regs", "perf_regs", "perf_counts", "errlog_two_banks", "pf_stride", "pf_backoff",
+            "pf_random":
         return 1;
         default: return 0;
       endcase
@@ -145,6 +147,14 @@ package cl2_feat_tests_pkg;
         "mnt_reset": test_mnt_reset();
         "flush_random": test_flush_random();
         "flush_idle": test_flush_idle();
+        "mnt_cex_4": test_mnt_cex_4();
+        "mnt_regs": test_mnt_regs();
+        "perf_regs": test_perf_regs();
+        "perf_counts": test_perf_counts();
+        "errlog_two_banks": test_errlog_two_banks();
+        "pf_stride": test_pf_stride();
+        "pf_backoff": test_pf_backoff();
+        "pf_random": test_pf_random();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -257,44 +267,6 @@ package cl2_feat_tests_pkg;
         watch_flush();
       end
     endtask
-
-    function void watch_flush();
-      virtual cl2_apb_if apb = env.apb.vif;
-      if (env.in_reset) begin
-        last_irq = 0;
-        return;
-      end
-      if (flush_watch && !flush_started && apb.psel && apb.penable && apb.pready && apb.pwrite &&
-          apb.paddr == REG_FLUSH_CTRL && apb.pwdata[0] && !apb.pslverr) begin
-        flush_started = 1;
-        flush_start_cycle = env.cycle;
-        flush_dirty.delete();
-        flush_amo_lines.delete();
-        foreach (model.lines[la]) if (model.lines[la].latest != model.memory_value(la)) flush_dirty[la] = model.lines[la].latest;
-        foreach (model.amo_lines[la]) flush_amo_lines[la] = 1;
-      end
-      if (env.sys.irq && !last_irq) begin
-        irq_rise = env.cycle;
-        if (flush_watch && flush_started && !flush_checked) check_flush_guarantee();
-      end
-      last_irq = env.sys.irq;
-    endfunction
-
-    // Every line dirty at the start and not written since holds its data in
-    // memory, or in a write whose W beats are still going out
-    function void check_flush_guarantee();
-      flush_checked = 1;
-      flush_in_flight.delete();
-      foreach (flush_dirty[la]) begin
-        bit pending = 0;
-        if (flush_amo_lines.exists(la) || model.latest(la) != flush_dirty[la]) continue;
-        flush_lines_checked++;
-        if (model.memory_value(la) == flush_dirty[la]) continue;
-        foreach (env.mems[p]) foreach (env.mems[p].writes[i]) if (env.mems[p].writes[i].line == la) pending = 1;
-        if (pending) flush_in_flight.push_back(la);
-        else model.error($sformatf("flush done: line %h dirty at the flush start is not in memory", la));
-      end
-    endfunction
 
     function void patch_request(int core);
       virtual cl2_core_if vif = env.agents[core].vif;
@@ -1479,13 +1451,15 @@ package cl2_feat_tests_pkg;
     endfunction
 
     // Random bursts of every kind, refused ones and exclusive ones among
-    // them, from several IDs, mixed with core traffic on the same lines
+    // them, from several IDs, mixed with core traffic on the same lines. With
+    // +errors=1 memory answers some fills and writes with SLVERR or DECERR.
     task test_io_random();
       line_t pool[$];
       int count = arg("bursts", 400);
       int ids = arg("ids", 4);
       int sent = 0;
       bit backpressure = arg("bp", 0);
+      bit errors = arg("errors", 0);
       set_latency(2, 60);
       env.knobs.evict_permille = 4;
       env.knobs.credit_delay = 2;
@@ -1509,6 +1483,11 @@ package cl2_feat_tests_pkg;
           env.mems[p].r_gap_pct = 30;
         end
       end
+      if (errors)
+        foreach (env.mems[p]) begin
+          env.mems[p].fill_error_pct = arg("fill_err", 8);
+          env.mems[p].write_error_pct = arg("write_err", 8);
+        end
       bring_up();
       env.make_pool(pool, arg("pool", 48), geom.sets < 4 ? geom.sets : 4, geom.banks);
       fork
@@ -1530,8 +1509,22 @@ package cl2_feat_tests_pkg;
       if (io.reads_done + io.writes_done != count) fail("I/O bursts missing");
       if (env.build.has_io && (model.stat_io_words_written == 0 || model.stat_io_read_words == 0))
         fail("no I/O data checked");
+      if (errors && io.error_answers == 0) fail("no I/O burst met a memory error");
       env.finish();
     endtask
+
+    // A case named in the comma-separated +cases list, every case without it
+    function bit io_case_on(string name);
+      string list;
+      int from = 0;
+      if (!$value$plusargs("cases=%s", list)) return 1;
+      for (int i = 0; i <= list.len(); i++)
+        if (i == list.len() || list[i] == ",") begin
+          if (list.substr(from, i - 1) == name) return 1;
+          from = i + 1;
+        end
+      return 0;
+    endfunction
 
     // Directed cases of the coherent port
     task test_io_cases();
@@ -1540,14 +1533,16 @@ package cl2_feat_tests_pkg;
       io_setup();
       bring_up();
       if (!env.build.has_io) fail("the build has no I/O-coherent port");
-      io_case_partial_dirty();
-      io_case_full_shared();
-      io_case_read_modified();
-      io_case_same_id();
-      io_case_read_race();
-      io_case_refused();
-      io_case_exclusive();
-      io_case_errors();
+      if (io_case_on("partial_dirty")) io_case_partial_dirty();
+      if (io_case_on("full_shared")) io_case_full_shared();
+      if (io_case_on("read_modified")) io_case_read_modified();
+      if (io_case_on("same_id")) io_case_same_id();
+      if (io_case_on("read_race")) io_case_read_race();
+      if (io_case_on("refused")) io_case_refused();
+      if (io_case_on("exclusive")) io_case_exclusive();
+      if (io_case_on("ecc_errors")) io_case_ecc_errors();
+      if (io_case_on("ecc_full_writes")) io_case_ecc_errors(1);
+      if (io_case_on("fill_errors")) io_case_fill_errors();
       model.io_report();
       env.finish();
     endtask
@@ -1746,62 +1741,105 @@ package cl2_feat_tests_pkg;
       end
     endtask
 
-    // Fill errors and uncorrectable words under reads and partial writes
-    task io_case_errors();
-      for (int round = 0; round < 8; round++) begin
-        bit write = round % 2;
-        bit ecc_case = (round >= 4) && env.build.has_ecc;
+    // Fill errors under reads and partial writes. The pending fill of the
+    // line is given SLVERR or DECERR on its first, second or both beats.
+    task io_case_fill_errors();
+      int round = 0;
+      for (int write = 0; write < 2; write++)
+        for (int code = AXI_SLVERR; code <= AXI_DECERR; code++)
+          for (int beats = 1; beats < 4; beats++) begin
+            line_t la = fresh_line(round % geom.banks, round % geom.sets);
+            int port = geom.port_of(la);
+            cl2_io_xfer xfer = io_burst(write, {la, 6'b0} + 44'(8 * (round % 8)), 1, 3, AXI_INCR, 6'(round % 16));
+            cl2_axi_read fill;
+            line_data_t original;
+            string what = $sformatf("fill error round %0d %s, fill beats %b answered %0d", round, xfer.describe(),
+                                    2'(beats), code);
+            xfer.check_resp = 0;
+            xfer.failure_known = 1;
+            clear_errors();
+            original = model.latest(la);
+            io.push(xfer);
+            do begin
+              env.wait_cycles(1);
+              fill = pending_fill(la);
+            end while (fill == null && xfer.finished < 0);
+            if (fill == null) fail({what, ": answered without a fill"});
+            if (beats[0]) fill.resp[0] = 2'(code);
+            if (beats[1]) fill.resp[1] = 2'(code);
+            while (xfer.finished < 0) env.wait_cycles(1);
+            env.wait_idle();
+            foreach (xfer.resp[i])
+              if (xfer.resp[i] != 2'(code)) fail($sformatf("%s: response %0d, %0d expected", what, xfer.resp[i], code));
+            expect_log(what, LOG_FILL_BUS, la);
+            expect_counts(what, 0, 0, 1);
+            io_case_unchanged(la, original, what);
+            round++;
+          end
+      clear_errors();
+    endtask
+
+    // The fill of a line still waiting for its R beats
+    function cl2_axi_read pending_fill(line_t la);
+      cl2_axi_memory mem = env.mems[geom.port_of(la)];
+      foreach (mem.reads[i]) if (mem.reads[i].line == la) return mem.reads[i];
+      return null;
+    endfunction
+
+    // Uncorrectable words under reads and partial writes, or with
+    // full_writes set under full-line writes
+    task io_case_ecc_errors(bit full_writes = 0);
+      if (!env.build.has_ecc) fail("the build has no ECC");
+      for (int round = 0; round < 4; round++) begin
+        int kind = full_writes ? 2 : round % 2;
         line_t la = fresh_line(round % geom.banks, round % geom.sets);
-        int port = geom.port_of(la);
-        cl2_io_xfer xfer = io_burst(write, {la, 6'b0} + 44'(8 * (round % 4)), 1, 3, AXI_INCR, 6'(round));
-        bit [1:0] expected;
+        int word = round % WORDS;
+        cl2_io_xfer xfer;
         line_data_t original;
         bit [ECC_ROW_W-1:0] row;
-        int way;
-        string what = $sformatf("error round %0d %s", round, xfer.describe());
+        int way, writes;
+        string what;
+        if (kind == 0) xfer = io_burst(0, {la, 6'b0} + 44'(8 * word), 1, 3, AXI_INCR, 6'(round));
+        else if (kind == 1) xfer = io_burst(1, {la, 6'b0} + 44'(8 * word), 1, 3, AXI_INCR, 6'(round));
+        else begin
+          xfer = io_burst(1, {la, 6'b0}, 2, 5, AXI_INCR, 6'(round));
+          foreach (xfer.strb[n]) xfer.strb[n] = '1;
+        end
+        what = $sformatf("ECC round %0d %s", round, xfer.describe());
         xfer.check_resp = 0;
         xfer.failure_known = 1;
-        clear_errors();
-        if (ecc_case) begin
-          uncached_line(la, 0, 2);
-          way = find_way(la);
-          ecc.flip(la, way, 3, 5);
-          ecc.flip(la, way, 3, 40);
-          row = ecc.snapshot(la, way);
-          model.ecc_bad[la] = 1;
-          expected = AXI_SLVERR;
-        end else env.mems[port].fill_error_pct = 100;
+        uncached_line(la, 0, round % CL2_NCORE);
+        way = find_way(la);
+        ecc.flip(la, way, word, 5);
+        ecc.flip(la, way, word, 40);
+        row = ecc.snapshot(la, way);
+        model.ecc_bad[la] = 1;
         original = model.latest(la);
-        io.push(xfer);
-        if (!ecc_case) begin
-          while (!fill_requested(la)) env.wait_cycles(1);
-          env.mems[port].fill_error_pct = 0;
-        end
-        while (xfer.finished < 0) env.wait_cycles(1);
+        clear_errors();
+        io_run(xfer);
         env.wait_idle();
-        if (!ecc_case) begin
-          cl2_axi_read fill = null;
-          foreach (env.mems[port].completed[i]) if (env.mems[port].completed[i].line == la) fill = env.mems[port].completed[i];
-          expected = (fill.resp[0] == AXI_DECERR || fill.resp[1] == AXI_DECERR) ? AXI_DECERR : AXI_SLVERR;
-        end
+
         // A write with an uncorrectable word gets at least SLVERR
         foreach (xfer.resp[i])
-          if (xfer.resp[i] != expected && !(ecc_case && write && xfer.resp[i] == AXI_DECERR))
-            fail($sformatf("%s: response %0d, %0d expected", what, xfer.resp[i], expected));
-        if (ecc_case && (ecc.way_of(la) != way || ecc.snapshot(la, way) != row)) fail({what, ": line written"});
-        if (model.latest(la) != original) fail({what, ": model line changed"});
-        if (ecc_case) begin
-          int writes;
-          evict_from_l2(la, writes);
-          model.ecc_bad.delete(la);
-        end
-        load(6, la);
-        env.wait_idle();
-        if (last(6, la).rsp_status != CL2_STATUS_OKAY || env.agents[6].contents[la] != original)
-          fail({what, ": line not as it was before the failed access"});
-        evict_all();
+          if (!(xfer.resp[i] == AXI_SLVERR || (kind > 0 && xfer.resp[i] == AXI_DECERR)))
+            fail($sformatf("%s: response %0d, SLVERR expected", what, xfer.resp[i]));
+        if (ecc.way_of(la) != way || ecc.snapshot(la, way) != row) fail({what, ": line written"});
+        expect_log(what, LOG_ECC_UNCORR, la);
+        evict_from_l2(la, writes);
+        model.ecc_bad.delete(la);
+        clear_errors();
+        io_case_unchanged(la, original, what);
       end
-      clear_errors();
+    endtask
+
+    // A core reads the line back as it was before the failed access
+    task io_case_unchanged(line_t la, line_data_t original, string what);
+      if (model.latest(la) != original) fail({what, ": model line changed"});
+      load(6, la);
+      env.wait_idle();
+      if (last(6, la).rsp_status != CL2_STATUS_OKAY || env.agents[6].contents[la] != original)
+        fail({what, ": line not as it was before the failed access"});
+      evict_all();
     endtask
 
     // Reset in the middle of bursts, then bursts offered from the first
@@ -1809,6 +1847,7 @@ package cl2_feat_tests_pkg;
     task test_io_reset();
       line_t pool[$];
       longint release_cycle;
+      cl2_io_xfer first[4];
       set_latency(2, 60);
       io_setup();
       bring_up();
@@ -1829,14 +1868,19 @@ package cl2_feat_tests_pkg;
           end
         join
         $display("[%0d] reset with %0d reads and %0d writes open", env.cycle, io.reads_open.size(), io.writes_open.size());
+        io.valid_gap_pct = 0;
         env.reset_block(3 + round);
         release_cycle = env.cycle;
         for (int i = 0; i < 4; i++) begin
-          cl2_io_xfer xfer = io_gen.make(i % 2, pool[i], 6'(i));
-          io.push(xfer);
+          first[i] = io_gen.make(i % 2, pool[i], 6'(i));
+          io.push(first[i]);
         end
         env.wait_credits();
         env.wait_idle();
+        io.valid_gap_pct = 20;
+        if (first[0].offered != release_cycle + 1 || first[1].offered != release_cycle + 1)
+          fail($sformatf("first read and write offered %0d and %0d cycles after release, 1 expected",
+                         first[0].offered - release_cycle, first[1].offered - release_cycle));
         if (io.first_ready < release_cycle + geom.sets)
           fail($sformatf("I/O port ready %0d cycles after release, before the tags can be initialized",
                          io.first_ready - release_cycle));
@@ -1847,498 +1891,7 @@ package cl2_feat_tests_pkg;
       env.finish();
     endtask
 
-    // MAINTENANCE
-    static function string mnt_name(bit [2:0] op);
-      case (op)
-        MNT_CLEAN_ADDR: return "clean by address";
-        MNT_CLEAN_INV_ADDR: return "clean and invalidate by address";
-        MNT_CLEAN_WAY: return "clean by way";
-        MNT_CLEAN_INV_WAY: return "clean and invalidate by way";
-        default: return $sformatf("operation %0d", op);
-      endcase
-    endfunction
-
-    task automatic mnt_command(bit [2:0] op, line_t la, int way = 0, bit refused = 0);
-      if (op[1]) begin
-        bit [31:0] row = 0;
-        row[3:0] = 4'(way);
-        row[19:4] = 16'(geom.set_of(la));
-        row[25:24] = 2'(geom.bank_of(la));
-        env.apb.write(REG_MNT_ROW, row);
-      end else begin
-        env.apb.write(REG_MNT_ADDR_LO, {la[25:0], 6'b0});
-        env.apb.write(REG_MNT_ADDR_HI, {20'h0, la[37:26]});
-      end
-      env.apb.write(REG_MNT_CMD, {29'h0, op}, refused);
-    endtask
-
-    // Waits for the end of the running operation and takes its status
-    task automatic mnt_wait(output bit [1:0] status, input string what, input int limit = 40000);
-      bit [31:0] value;
-      longint start = env.cycle;
-      do begin
-        env.apb.read(REG_MNT_STATUS, value);
-        if (env.cycle - start > limit) fail({what, ": maintenance operation never ended"});
-      end while (value[0]);
-      status = value[5:4];
-      env.apb.read(REG_INT_STATUS, value);
-      if (!value[5]) fail({what, ": INT_STATUS maintenance-done bit not set"});
-      env.apb.write(REG_INT_STATUS, INT_MNT_DONE);
-    endtask
-
-    // A clean leaves the line in the L2 and its sharers in place after a
-    // memory write, which the model otherwise takes for an eviction
-    function void keep_sharers(line_t la);
-      cl2_line_record record = model.line(la);
-      foreach (record.backinv_due[c]) record.backinv_due[c] = 0;
-    endfunction
-
-    // Each operation on a line absent, clean or dirty in the L2 only, shared
-    // by two cores, exclusive or modified in one
-    task test_mnt_ops();
-      int cases = 0;
-      set_latency(4, 30);
-      env.knobs.drop_on_shared_pct = 0;
-      bring_up();
-      for (int round = 0; round < 48; round++) begin
-        bit [2:0] op = 3'(round % 4);
-        int state = (round / 4) % 6;
-        bit invalidate = op[0];
-        int first = round % CL2_NCORE;
-        int second = (round + 3) % CL2_NCORE;
-        int bank = round % geom.banks;
-        int set = (round / 2) % geom.sets;
-        line_t la = fresh_line(bank, set);
-        int word = $urandom_range(WORDS - 1);
-        int way;
-        mesi_t prior[CL2_NCORE];
-        int writes_before, snoop_data_before, writes, expected_writes;
-        bit [1:0] status;
-        string what = $sformatf("round %0d %s line %h state %0d", round, mnt_name(op), la, state);
-
-        case (state)
-          1: uncached_line(la, 0, first);
-          2: uncached_line(la, 1, first);
-          3: begin
-            load(first, la, word);
-            env.wait_idle();
-            load(second, la, word);
-          end
-          4: load(first, la, word);
-          5: store(first, la, word);
-          default: ;
-        endcase
-        env.wait_idle();
-        foreach (prior[c]) prior[c] = env.agents[c].get_state(la);
-        way = ecc.way_of(la);
-        if (state != 0 && way < 0) fail({what, ": line not in the L2 after its setup"});
-        if (way < 0) way = ecc.free_way(bank, set);
-        if (way < 0) fail({what, ": no free way in the set"});
-
-        snoops.delete();
-        writes_before = memory_writes();
-        snoop_data_before = model.stat_snoop_data;
-        mnt_command(op, la, way);
-        mnt_wait(status, what);
-        env.wait_idle();
-        if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
-        if (!invalidate) keep_sharers(la);
-
-        // Snoops and L1 states
-        foreach (prior[c]) begin
-          int expected = invalidate ? (prior[c] != MESI_I) : (prior[c] inside {MESI_E, MESI_M});
-          mesi_t wanted = (invalidate || prior[c] == MESI_I) ? MESI_I : MESI_S;
-          if (snoops_to(la, c) != expected ||
-              snoops_to(la, c, invalidate ? CL2_SNP_INVALIDATE : CL2_SNP_SHARED) != expected)
-            fail($sformatf("%s: core %0d in %s got %0d snoops", what, c, prior[c].name(), snoops_to(la, c)));
-          if (env.agents[c].get_state(la) != wanted)
-            fail($sformatf("%s: core %0d in %s, %s expected", what, c, env.agents[c].get_state(la).name(), wanted.name()));
-        end
-
-        // Memory and tags
-        expected_writes = (state == 2 || state == 5 || model.stat_snoop_data > snoop_data_before);
-        writes = memory_writes() - writes_before;
-        if (writes != expected_writes) fail($sformatf("%s: %0d memory writes, %0d expected", what, writes, expected_writes));
-        if (model.memory_value(la) != model.latest(la)) fail({what, ": memory does not hold the latest data"});
-        if (invalidate && ecc.way_of(la) != -1) fail({what, ": line still in the L2"});
-        if (!invalidate && state != 0 && ecc.way_of(la) != way) fail({what, ": line left its way"});
-
-        // A cleaned line is clean: its eviction writes nothing
-        if (!invalidate && state != 0) begin
-          evict_all();
-          evict_from_l2(la, writes);
-          if (writes != 0) fail($sformatf("%s: %0d memory writes evicting the cleaned line", what, writes));
-        end
-        evict_all();
-        cases++;
-      end
-      $display("maintenance cases %0d", cases);
-      expect_no_log("after the maintenance operations");
-      env.finish();
-    endtask
-
-    // Operations on a line in the victim buffer, under a back-invalidation,
-    // with a miss in flight, and with an uncorrectable word
-    task test_mnt_corner();
-      set_latency(4, 30);
-      env.knobs.drop_on_shared_pct = 0;
-      bring_up();
-      for (int round = 0; round < 16; round++) begin
-        int kind = round % 4;
-        bit [2:0] op = (round / 4 % 2) ? MNT_CLEAN_INV_ADDR : MNT_CLEAN_ADDR;
-        int bank = round % geom.banks;
-        int set = round % geom.sets;
-        line_t la = fresh_line(bank, set);
-        line_t other = fresh_line(bank, set);
-        int port = geom.port_of(la);
-        int word = $urandom_range(WORDS - 1);
-        int way, guard;
-        bit [1:0] status;
-        string what = $sformatf("round %0d kind %0d %s line %h", round, kind, mnt_name(op), la);
-
-        case (kind)
-          0, 1: begin
-            // Victim entry waiting for its write, or for the back-invalidation of core 2
-            if (kind == 0) uncached_line(la, 1, 1);
-            else begin
-              store(2, la, word);
-              env.wait_idle();
-              env.knobs.snoop_delay = 60;
-            end
-            way = find_way(la);
-            env.mems[port].aw_ready_pct = 0;
-            env.apb.write(REG_PART_MASK_CORE + 12'(4 * 7), 32'(1) << way);
-            load(7, other);
-            guard = 0;
-            while (!(kind == 0 ? env.mems[port].vif.awvalid : env.agents[2].snoops.size() > 0) && guard++ < 400)
-              env.wait_cycles(1);
-            if (guard >= 400) fail({what, ": the eviction never started"});
-            mnt_command(op, la);
-            env.wait_cycles(30);
-            env.mems[port].aw_ready_pct = 100;
-            mnt_wait(status, what);
-            env.wait_idle();
-            env.knobs.snoop_delay = 0;
-            env.apb.write(REG_PART_MASK_CORE + 12'(4 * 7), 0);
-            if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
-            if (ecc.way_of(la) != -1) fail({what, ": evicted line back in the L2"});
-          end
-          2: begin
-            // Miss in flight
-            set_latency(150, 200);
-            load(3, la, word);
-            guard = 0;
-            while (!fill_requested(la) && guard++ < 400) env.wait_cycles(1);
-            mnt_command(op, la);
-            mnt_wait(status, what);
-            env.wait_idle();
-            set_latency(4, 30);
-            if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
-            if (last(3, la).rsp_status != CL2_STATUS_OKAY) fail({what, ": the miss was not answered OKAY"});
-            if (!op[0]) keep_sharers(la);
-          end
-          default: begin
-            // Dirty line with an uncorrectable word: written as read, ECC_ERR
-            line_data_t as_read;
-            bit [7:0] syndrome;
-            int positions[$];
-            if (!env.build.has_ecc) continue;
-            uncached_line(la, 1, 4);
-            way = find_way(la);
-            positions = '{$urandom_range(31), 32 + $urandom_range(31)};
-            foreach (positions[i]) ecc.flip(la, way, word, positions[i]);
-            syndrome = cl2_ecc_injector::syndrome_of(positions);
-            as_read = ecc.stored_data(la, way);
-            model.line(la).latest = as_read;
-            model.ecc_bad[la] = 1;
-            clear_errors();
-            mnt_command(op, la);
-            mnt_wait(status, what);
-            env.wait_idle();
-            if (status != CL2_STATUS_ECC_ERR) fail($sformatf("%s: OP_STATUS %0d, ECC_ERR expected", what, status));
-            if (model.memory_value(la) != as_read) fail({what, ": memory does not hold the line as read"});
-            expect_log(what, LOG_ECC_UNCORR, la, syndrome);
-            if (!op[0]) begin
-              // The clean line keeps its error, and leaves without a write
-              int writes;
-              evict_from_l2(la, writes);
-              if (writes != 0) fail($sformatf("%s: %0d writes evicting the cleaned line", what, writes));
-            end
-            model.ecc_bad.delete(la);
-            clear_errors();
-          end
-        endcase
-        if (model.memory_value(la) != model.latest(la) && kind != 2)
-          fail({what, ": memory does not hold the latest data"});
-        load(5, la, word);
-        env.wait_idle();
-        evict_all();
-      end
-      env.finish();
-    endtask
-
-    function bit fill_requested(line_t la);
-      cl2_axi_memory mem = env.mems[geom.port_of(la)];
-      foreach (mem.reads[i]) if (mem.reads[i].line == la) return 1;
-      if (mem.current != null && mem.current.line == la) return 1;
-      foreach (mem.completed[i]) if (mem.completed[i].line == la) return 1;
-      return 0;
-    endfunction
-
-    // Refused commands: unknown operations, a command while one runs or a
-    // flush runs. A refused command has no effect.
-    task test_mnt_busy();
-      bit [31:0] value;
-      bit [1:0] status;
-      line_t la, held;
-      int port;
-      set_latency(4, 30);
-      env.knobs.drop_on_shared_pct = 0;
-      bring_up();
-      for (int op = 4; op < 8; op++) env.apb.write(REG_MNT_CMD, 32'(op), 1);
-      env.apb.read(REG_MNT_CMD, value);
-      if (value != 0) fail($sformatf("MNT_CMD reads %h", value));
-      env.apb.read(REG_FLUSH_CTRL, value);
-      if (value != 0) fail($sformatf("FLUSH_CTRL reads %h", value));
-      env.apb.read(REG_MNT_STATUS, value);
-      if (value[1:0] != 0) fail($sformatf("MNT_STATUS %h when idle", value));
-
-      for (int round = 0; round < 4; round++) begin
-        la = fresh_line(round % geom.banks, round % geom.sets);
-        held = fresh_line((round + 1) % geom.banks, (round + 1) % geom.sets);
-        port = geom.port_of(la);
-        uncached_line(la, 1, 0);
-        load(4, held);
-        env.wait_idle();
-
-        // The write of the first operation is held back by memory
-        env.mems[port].aw_ready_pct = 0;
-        mnt_command(MNT_CLEAN_INV_ADDR, la);
-        env.apb.read(REG_MNT_STATUS, value);
-        if (value[1:0] != 2'b01) fail($sformatf("MNT_STATUS %h while an operation runs", value));
-        snoops.delete();
-        env.apb.write(REG_MNT_ROW, {6'h0, 2'(geom.bank_of(held)), 4'h0, 16'(geom.set_of(held)), 4'(ecc.way_of(held))});
-        env.apb.write(REG_MNT_CMD, {29'h0, round[0] ? MNT_CLEAN_INV_WAY : MNT_CLEAN_WAY}, 1);
-        env.apb.write(REG_FLUSH_CTRL, 32'h1, 1);
-        env.wait_cycles(40);
-        env.mems[port].aw_ready_pct = 100;
-        mnt_wait(status, "first operation");
-        env.wait_idle();
-        if (status != CL2_STATUS_OKAY) fail($sformatf("OP_STATUS %0d", status));
-        if (snoops_to(held) != 0 || env.agents[4].get_state(held) != MESI_E) fail("a refused command reached its line");
-        env.apb.read(REG_FLUSH_PROGRESS, value);
-        evict_all();
-      end
-
-      // Commands during a flush
-      for (int i = 0; i < 16; i++) uncached_line(fresh_line(i % geom.banks, i % geom.sets), i % 2, i % CL2_NCORE);
-      env.apb.write(REG_FLUSH_CTRL, 32'h1);
-      env.apb.read(REG_MNT_STATUS, value);
-      if (value[1:0] != 2'b11) fail($sformatf("MNT_STATUS %h during a flush", value));
-      env.apb.write(REG_MNT_CMD, {29'h0, MNT_CLEAN_ADDR}, 1);
-      env.apb.write(REG_FLUSH_CTRL, 32'h1, 1);
-      do env.apb.read(REG_MNT_STATUS, value); while (value[0]);
-      if (value[1] || value[6]) fail($sformatf("MNT_STATUS %h after the flush", value));
-      env.apb.read(REG_INT_STATUS, value);
-      if (!value[6] || value[5]) fail($sformatf("INT_STATUS %h after a flush and refused commands", value));
-      env.apb.read(REG_FLUSH_PROGRESS, value);
-      if (value != geom.banks * geom.sets) fail($sformatf("FLUSH_PROGRESS %0d at the end", value));
-      env.finish();
-    endtask
-
-    // Commands from the first cycle after reset are refused until the tags
-    // are initialized, a flush then writes nothing, and a reset in the middle
-    // of a flush leaves nothing behind that writes memory
-    task test_mnt_reset();
-      bit [31:0] value;
-      bit slverr;
-      int writes;
-      longint release_cycle;
-      line_t pool[$];
-      env.start();
-      release_cycle = env.cycle;
-      model.amo_checks = 1;
-      model.amo_unit = env.build.has_atomics;
-      fork
-        watch();
-      join_none
-      refuse_until_init(release_cycle);
-      env.wait_credits();
-
-      // Nothing is cached, so a flush writes nothing
-      writes = memory_writes();
-      run_flush("flush after reset");
-      if (memory_writes() != writes) fail("flush of an empty cache wrote memory");
-
-      // Reset in the middle of a flush under traffic
-      env.make_pool(pool, 64, geom.sets < 8 ? geom.sets : 8, geom.banks);
-      for (int round = 0; round < 2; round++) begin
-        fork
-          begin
-            fork
-              env.random_traffic(pool, 300);
-              begin
-                env.wait_cycles(400);
-                env.apb.write(REG_FLUSH_CTRL, 32'h1);
-                env.wait_cycles(20 + $urandom_range(200));
-              end
-            join_any
-            disable fork;
-          end
-        join
-        env.reset_block(3);
-        release_cycle = env.cycle;
-        writes = memory_writes();
-        refuse_until_init(release_cycle);
-        env.wait_credits();
-        env.wait_cycles(50);
-        if (memory_writes() != writes) fail("memory written after a reset that hit a flush");
-        env.random_traffic(pool, 100);
-        env.wait_idle();
-        run_flush("flush after a reset in a flush");
-      end
-      env.finish();
-    endtask
-
-    task automatic refuse_until_init(longint release_cycle);
-      bit [31:0] value;
-      bit slverr;
-      int refused = 0;
-      do begin
-        env.apb.read(REG_STATUS, value);
-        if (value[0]) break;
-        env.apb.read(REG_MNT_STATUS, value);
-        if (!value[0]) fail($sformatf("MNT_STATUS %h before INIT_DONE", value));
-        // The tags take SETS cycles from cycle R, so a write completed before then must be refused
-        env.apb.access(1, REG_MNT_CMD, {29'h0, MNT_CLEAN_INV_WAY}, value, slverr);
-        if (!slverr && env.cycle < release_cycle + geom.sets) fail("maintenance command taken before INIT_DONE");
-        refused += slverr;
-        env.apb.access(1, REG_FLUSH_CTRL, 32'h1, value, slverr);
-        if (!slverr && env.cycle < release_cycle + geom.sets) fail("flush taken before INIT_DONE");
-        refused += slverr;
-      end while (env.cycle < release_cycle + 4 * geom.sets + 100);
-      env.apb.read(REG_STATUS, value);
-      if (!value[0]) fail("INIT_DONE never rose");
-      $display("%0d commands refused after reset", refused);
-      if (refused == 0) fail("no command was tried before INIT_DONE");
-      // A command accepted by the loop may still run
-      do begin
-        env.apb.read(REG_MNT_STATUS, value);
-        if (env.cycle > release_cycle + 100000) fail("a command taken after INIT_DONE never ended");
-      end while (value[0]);
-      env.apb.write(REG_INT_STATUS, 32'h7F);
-    endtask
-
-    // Starts a flush and follows FLUSH_PROGRESS to the end
-    task automatic run_flush(string what, input int limit = 200000);
-      bit [31:0] value, progress;
-      bit [31:0] last = 0;
-      longint start = env.cycle;
-      int total = geom.banks * geom.sets;
-      int reads = 0;
-      env.apb.write(REG_FLUSH_CTRL, 32'h1);
-      do begin
-        env.apb.read(REG_FLUSH_PROGRESS, progress);
-        if (progress < last || progress > total)
-          fail($sformatf("%s: FLUSH_PROGRESS %0d after %0d (of %0d)", what, progress, last, total));
-        last = progress;
-        env.apb.read(REG_MNT_STATUS, value);
-        reads++;
-        if (env.cycle - start > limit) fail({what, ": flush never ended"});
-      end while (value[1]);
-      if (value[0] || value[6]) fail($sformatf("%s: MNT_STATUS %h at the end", what, value));
-      env.apb.read(REG_FLUSH_PROGRESS, progress);
-      if (progress != total) fail($sformatf("%s: FLUSH_PROGRESS %0d at the end, %0d expected", what, progress, total));
-      env.apb.read(REG_INT_STATUS, value);
-      if (!value[6]) fail($sformatf("%s: INT_STATUS %h, flush-done bit not set", what, value));
-      env.apb.write(REG_INT_STATUS, INT_FLUSH_DONE);
-      $display("%s: %0d cycles, progress read %0d times", what, env.cycle - start, reads);
-    endtask
-
-    // Flush under random traffic from every core
-    task test_flush_random();
-      line_t pool[$];
-      int ops = arg("ops", 600);
-      set_latency(2, 60);
-      env.knobs.evict_permille = 4;
-      env.knobs.credit_delay = 2;
-      env.knobs.ack_delay = 3;
-      env.knobs.snoop_delay = 2;
-      env.knobs.drop_on_shared_pct = 20;
-      bring_up();
-      env.apb.write(REG_INT_ENABLE, INT_FLUSH_DONE);
-      env.make_pool(pool, arg("pool", 64), geom.sets < 8 ? geom.sets : 8, geom.banks);
-      flush_watch = 1;
-      fork
-        env.random_traffic(pool, ops, 35, 8, env.build.has_atomics ? arg("amo_pct", 0) : 0);
-        for (int round = 0; round < arg("flushes", 2); round++) begin
-          env.wait_cycles(arg("flush_at", 600));
-          flush_started = 0;
-          flush_checked = 0;
-          run_flush($sformatf("flush %0d", round));
-          if (!flush_checked) fail("irq did not rise at the end of the flush");
-          env.wait_cycles(100);
-          foreach (flush_in_flight[i])
-            if (model.memory_value(flush_in_flight[i]) != flush_dirty[flush_in_flight[i]])
-              fail($sformatf("line %h dirty at the flush start never reached memory", flush_in_flight[i]));
-          $display("flush %0d: %0d lines dirty at the start, %0d checked against memory", round, flush_dirty.num(),
-                   flush_lines_checked);
-        end
-      join
-      flush_watch = 0;
-      if (flush_lines_checked == 0) fail("no dirty line to check after the flushes");
-      env.finish();
-    endtask
-
-    // Flush with no traffic: every dirty line written once, nothing cached after
-    task test_flush_idle();
-      int dirty = 0, exclusive = 0, writes;
-      line_t lines[$];
-      bit [31:0] value;
-      set_latency(4, 30);
-      env.knobs.drop_on_shared_pct = 0;
-      bring_up();
-      env.apb.write(REG_INT_ENABLE, INT_FLUSH_DONE);
-      for (int i = 0; i < 64; i++) begin
-        line_t la = fresh_line(i % geom.banks, (7 * i) % geom.sets);
-        int core = i % CL2_NCORE;
-        lines.push_back(la);
-        case (i % 5)
-          0: uncached_line(la, 0, core);
-          1: uncached_line(la, 1, core);
-          2: store(core, la, i % WORDS);
-          3: load(core, la);
-          default: begin
-            load(core, la);
-            env.wait_idle();
-            load((core + 1) % CL2_NCORE, la);
-          end
-        endcase
-        if (i % 5 == 3) exclusive++;
-      end
-      env.wait_idle();
-      foreach (model.lines[la]) if (model.lines[la].latest != model.memory_value(la)) dirty++;
-      writes = memory_writes();
-      flush_watch = 1;
-      flush_started = 0;
-      flush_checked = 0;
-      run_flush("idle flush");
-      env.wait_idle();
-      writes = memory_writes() - writes;
-      if (!flush_checked) fail("irq did not rise at the end of the flush");
-      if (writes < dirty || writes > dirty + exclusive)
-        fail($sformatf("%0d memory writes for %0d dirty lines and %0d exclusive ones", writes, dirty, exclusive));
-      foreach (env.agents[c]) if (env.agents[c].state.num() != 0) fail($sformatf("core %0d still holds lines", c));
-      for (int b = 0; b < geom.banks; b++)
-        for (int s = 0; s < geom.sets; s++)
-          if (ecc.valid_lines(b, s) != 0) fail($sformatf("bank %0d set %0d holds %0d lines after the flush", b, s,
-                                                         ecc.valid_lines(b, s)));
-      foreach (model.lines[la])
-        if (model.lines[la].latest != model.memory_value(la)) fail($sformatf("line %h not in memory after the flush", la));
-      $display("idle flush: %0d dirty lines, %0d memory writes", dirty, writes);
-      flush_watch = 0;
-      env.finish();
-    endtask
+    `include "dv/top/cl2_mnt_tests.svh"
   endclass
 
 endpackage
