@@ -510,7 +510,7 @@ package cl2_ref_pkg;
       memory[la] = data;
       foreach (record.holder[c]) begin
         if (record.holder[c] == MESI_M || record.release_pending[c]) dirty_above = 1;
-        if (record.holder[c] != MESI_I && !record.backinv_due[c]) begin
+        if (record.holder[c] != MESI_I && !record.backinv_due[c] && !cleaning.exists(la)) begin
           record.backinv_due[c] = 1;
           record.backinv_since[c] = cycle;
         end
@@ -524,6 +524,22 @@ package cl2_ref_pkg;
       cl2_line_record record = line(la);
       if (record.writes_outstanding == 0) error($sformatf("B for %h without a write", la));
       else record.writes_outstanding--;
+    endfunction
+
+    // MAINTENANCE
+    // A clean writes its line to memory and leaves every L1 copy in place,
+    // so a memory write of a line under a clean asks for no
+    // back-invalidation. The test names the lines a clean may reach.
+    int cleaning[line_t];
+
+    function void clean_begin(line_t la);
+      cleaning[la] = cleaning.exists(la) ? cleaning[la] + 1 : 1;
+    endfunction
+
+    function void clean_end(line_t la);
+      if (!cleaning.exists(la)) return;
+      cleaning[la] = cleaning[la] - 1;
+      if (cleaning[la] == 0) cleaning.delete(la);
     endfunction
 
     // PERIODIC AND FINAL CHECKS
@@ -566,6 +582,7 @@ package cl2_ref_pkg;
       ecc_bad.delete();
       io_open.delete();
       io_versions.delete();
+      cleaning.delete();
     endfunction
 
     function void report();

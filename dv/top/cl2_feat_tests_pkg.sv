@@ -106,8 +106,8 @@ package cl2_feat_tests_pkg;
       case (name)
         "amo_ops", "amo_status", "amo_owner", "amo_race", "amo_serial", "amo_fill_error", "amo_random", "ecc_hit",
             "ecc_double", "ecc_victim", "ecc_amo", "ecc_random", "io_bursts", "io_random", "io_cases", "io_reset", "mnt_ops", "mnt_corner", "mnt_busy",
-            "mnt_reset", "flush_random", "flush_idle", "mnt_cex_4", "mnt_regs", "perf_regs", "perf_counts",
-            "errlog_two_banks", "pf_stride", "pf_backoff", "pf_random":
+            "mnt_reset", "flush_random", "flush_idle", "mnt_cex_4", "mnt_regs", "mnt_random", "perf_regs",
+            "perf_counts", "errlog_two_banks", "pf_stride", "pf_backoff", "pf_random":
         return 1;
         default: return 0;
       endcase
@@ -140,6 +140,7 @@ package cl2_feat_tests_pkg;
         "flush_idle": test_flush_idle();
         "mnt_cex_4": test_mnt_cex_4();
         "mnt_regs": test_mnt_regs();
+        "mnt_random": test_mnt_random();
         "perf_regs": test_perf_regs();
         "perf_counts": test_perf_counts();
         "errlog_two_banks": test_errlog_two_banks();

@@ -852,6 +852,59 @@
       env.finish();
     endtask
 
+    // RANDOM OPERATIONS UNDER TRAFFIC
+    // Every kind of operation on pool lines and on random rows, one at a
+    // time, now and then a flush, while every core runs random traffic. A
+    // clean tells the model which lines it may write.
+    task test_mnt_random();
+      line_t pool[$];
+      int ops = arg("ops", 600);
+      int operations = 0;
+      bit traffic_done = 0;
+      set_latency(2, 60);
+      env.knobs.evict_permille = 4;
+      env.knobs.credit_delay = 2;
+      env.knobs.ack_delay = 3;
+      env.knobs.snoop_delay = 2;
+      env.knobs.drop_on_shared_pct = 20;
+      bring_up();
+      env.make_pool(pool, arg("pool", 48), geom.sets < 4 ? geom.sets : 4, geom.banks);
+      fork
+        begin
+          env.random_traffic(pool, ops, 35, 8, env.build.has_atomics ? arg("amo_pct", 0) : 0);
+          traffic_done = 1;
+        end
+        while (!traffic_done) begin
+          bit [2:0] op = 3'($urandom_range(3));
+          line_t la = pool[$urandom_range(pool.size() - 1)];
+          int way = $urandom_range(15);
+          line_t reached[$];
+          bit [1:0] status;
+          string what;
+          env.wait_cycles($urandom_range(40));
+          if ($urandom_range(99) < 3) begin
+            run_flush($sformatf("flush after %0d operations", operations));
+            continue;
+          end
+          if (op[1]) begin
+            foreach (pool[i])
+              if (geom.bank_of(pool[i]) == geom.bank_of(la) && geom.set_of(pool[i]) == geom.set_of(la))
+                reached.push_back(pool[i]);
+          end else reached.push_back(la);
+          what = $sformatf("operation %0d, %s of %h way %0d", operations, mnt_name(op), la, way);
+          if (!op[0]) foreach (reached[i]) model.clean_begin(reached[i]);
+          mnt_command(op, la, way);
+          mnt_wait(status, what);
+          if (!op[0]) foreach (reached[i]) model.clean_end(reached[i]);
+          if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
+          operations++;
+        end
+      join
+      $display("%0d maintenance operations under traffic", operations);
+      if (operations < 20) fail("too few maintenance operations in the run");
+      env.finish();
+    endtask
+
     // MAINTENANCE REGISTERS
     // Reset values, field masks and the SET and BANK bits the geometry
     // leaves out
