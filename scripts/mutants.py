@@ -184,7 +184,11 @@ def run_one(row, jobs):
         return row["id"], "BUILD ERROR", output
     if " 0 passed, 0 failed" in output or "passed," not in output:
         return row["id"], "NOT RUN", output
-    return row["id"], ("KILLED" if result.returncode else "SURVIVED"), output
+    if result.returncode:
+        # a killed mutant's copy is of no further use and takes disk space
+        shutil.rmtree(work, ignore_errors=True)
+        return row["id"], "KILLED", output
+    return row["id"], "SURVIVED", output
 
 
 def run(args):
