@@ -684,8 +684,9 @@ the bank takes two messages from any other core.
 
 The SRSP handshake is registered at every step:
 
-- In cycle *A* the bank's arbiter picks from the adapters' registered heads
-  and its own registered ``bank_srsp_ready`` levels, and registers the take.
+- In cycle *A* the crossbar's SRSP arbiter of a bank picks from the
+  adapters' registered heads and the bank's registered ``bank_srsp_ready``
+  levels, and registers the take.
 - In cycle *A*\ +1 ``xbar_srsp_take`` pops the adapter's FIFO (for the last
   beat) and returns its SRSP credit, while the beat is muxed into the
   crossbar's output register.
@@ -695,8 +696,8 @@ The SRSP handshake is registered at every step:
 ``bank_srsp_ready`` drops only in the cycle after a beat arrives, so the
 crossbar marks a slot as sent from *A* until it sees the ready level low, and
 does not offer a core whose FIFO is being read in the same cycle. A bank
-still takes every offered message into its writeback slot without an MSHR,
-so a snoop response or voluntary writeback is never refused.
+still takes every message it is sent into its writeback slot without an
+MSHR, so a snoop response or voluntary writeback is never refused.
 
 Bank and AXI master
 ~~~~~~~~~~~~~~~~~~~
