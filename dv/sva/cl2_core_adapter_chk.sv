@@ -35,8 +35,9 @@ module cl2_core_adapter_chk #(
     input logic [ BANKS*2-1:0] rsp_slot_count,
     input logic [   BANKS-1:0] xbar_rspd_valid,
     input logic [   BANKS-1:0] bank_rspd_last,
-    input logic                rsp_held_start,
-    input logic                rsp_held_ready,
+    input logic                rsp_pick_stored,
+    input logic                rsp_pick_data,
+    input logic                rsp_pick_read,
     input logic                req_valid_c1,
     input logic [         2:0] pool_valid,
     input logic                srsp_valid_c1,
@@ -185,7 +186,8 @@ module cl2_core_adapter_chk #(
 
   // A waiting data message starts only with beat 0 in its RAM read register.
   a_rsp_held_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_held_start |-> rsp_held_ready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_start && rsp_pick_stored && rsp_pick_data |-> rsp_pick_read)
   else $error("cl2_core_adapter: waiting response started before its beat was read");
 
   // QUEUE CAPACITY
@@ -265,9 +267,9 @@ bind cl2_core_adapter cl2_core_adapter_chk #(
     .rsp_slot_count    (u_rsp_queue.slot_count),
     .xbar_rspd_valid   (xbar_rspd_valid),
     .bank_rspd_last    (bank_rspd_last),
-    .rsp_held_start    (u_rsp_queue.start && u_rsp_queue.stored[u_rsp_queue.pick]
-        && u_rsp_queue.slot_data[u_rsp_queue.pick_k]),
-    .rsp_held_ready    (u_rsp_queue.prefetched[u_rsp_queue.pick]),
+    .rsp_pick_stored   (u_rsp_queue.stored[u_rsp_queue.pick]),
+    .rsp_pick_data     (u_rsp_queue.slot_data[u_rsp_queue.pick_k]),
+    .rsp_pick_read     (u_rsp_queue.prefetched[u_rsp_queue.pick]),
     .req_valid_c1      (req_valid_c1),
     .pool_valid        (u_req_pool.entry_valid),
     .srsp_valid_c1     (srsp_valid_c1),

@@ -182,8 +182,7 @@ module cl2_xbar_chk #(
         logic [3:0] dest;
         logic counted;
         dest = bank_rspd_dest[b*4+:4];
-        counted = bank_rspd_valid[b]
-            && !(beat_q[b] && run_open_q[b] && run_dest_q[b*4+:4] == dest);
+        counted = bank_rspd_valid[b] && !(beat_q[b] && run_open_q[b] && run_dest_q[b*4+:4] == dest);
         beat_q[b] <= bank_rspd_valid[b];
         run_dest_q[b*4+:4] <= dest;
         run_open_q[b] <= counted;

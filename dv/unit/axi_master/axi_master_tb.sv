@@ -906,8 +906,12 @@ module axi_master_tb;
         if (round % 2 == 0 && port_ar_ids[line][1] != second_id)
           mismatch("hazard_pass: reads of one line left out of order");
         if (round < 2)
-          $display("hazard_pass round %0d: other line AR in cycle %0d, held AR in cycle %0d",
-                   round, port_ar_cycle[other], port_ar_cycle[line]);
+          $display(
+              "hazard_pass round %0d: other line AR in cycle %0d, held AR in cycle %0d",
+              round,
+              port_ar_cycle[other],
+              port_ar_cycle[line]
+          );
       end
     end
     wait_quiet(5000);

@@ -530,9 +530,9 @@ module tb_xbar;
       arrive();
       show_heads();
       for (int b = 0; b < BANKS; b++)
-        for (int src = 0; src < NSRC; src++)
-          bank_src_ok[b*NSRC+src] = $urandom_range(99) < ok_pct
-              && (src >= NREQ || slot_held[b][src] < 2);
+      for (int src = 0; src < NSRC; src++)
+      bank_src_ok[b*NSRC+src] = $urandom_range(99) < ok_pct &&
+          (src >= NREQ || slot_held[b][src] < 2);
       for (int b = 0; b < BANKS; b++) bank_req_open[b] = $urandom_range(99) < open_pct;
       track_wait();
       eligible_q = shown_valid & bank_src_ok;
