@@ -1702,8 +1702,16 @@ replayed later.
        slots, ``bank_req_open`` and ``bank_src_ok``
    * - pipeline
      - ``cl2_bank_pipe``
-     - P0 to P4 stage registers, tag initialization, early read, data array
-       command, tag, directory and pLRU write rows, outcomes to the tables
+     - P0 to P4 stage registers, tag initialization, AR launch, tag,
+       directory and pLRU write rows, repair holds, outcomes to the tables
+   * - data array command
+     - ``cl2_bank_dcmd``
+     - early read of the predicted way at P2, data array command for the P4
+       slot at P3
+   * - line buffers
+     - ``cl2_bank_lbuf``
+     - install reads, line buffer B writes, snooping-hit captures and their
+       ECC flags, array write data, victim read alignment
    * - rows
      - ``cl2_bank_rows``
      - tag, directory and pLRU arrays with row forwarding (instances
@@ -1717,7 +1725,8 @@ replayed later.
      - P4 outcome of a request and its directory entry
    * - maintenance decision
      - ``cl2_bank_mnt``
-     - P4 outcome of scrubs, cleans and clean-and-invalidates
+     - P4 outcome of scrubs, cleans and clean-and-invalidates, with the P3
+       victim-entry set match and the give-way check of by-way operations
    * - directory repair
      - ``cl2_bank_fix``
      - queue of lines whose grant was answered ECC_ERR after the directory

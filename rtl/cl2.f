@@ -15,6 +15,8 @@ rtl/bank/cl2_bank_decide.v
 rtl/bank/cl2_bank_mnt.v
 rtl/bank/cl2_bank_fix.v
 rtl/bank/cl2_bank_srsp.v
+rtl/bank/cl2_bank_dcmd.v
+rtl/bank/cl2_bank_lbuf.v
 rtl/bank/cl2_bank_pipe.v
 rtl/bank/cl2_mshr.v
 rtl/bank/cl2_ctrack.v

@@ -199,12 +199,12 @@ module cl2_bank_chk #(
   // never shares a cycle with an SRSP write of line buffer B, and two
   // captures never fall due together.
   a_capture_data :
-  assert property (@(posedge clk) disable iff (!rst_n) u_pipe.cap_due |-> u_data.dat_rd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) u_pipe.u_lbuf.cap_due |-> u_data.dat_rd_valid);
   a_capture_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(u_pipe.cap_due && u_pipe.srp_lbb_we_p4));
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_pipe.u_lbuf.cap_due && u_pipe.srp_lbb_we_p4));
   a_capture_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (u_pipe.cap_p4 && u_pipe.cap_early_p4) |-> !u_pipe.cap_v_q[3]);
+      (u_pipe.cap_p4 && u_pipe.u_lbuf.cap_early_p4) |-> !u_pipe.u_lbuf.cap_v_q[3]);
 
   // LINE BUFFER READ PORTS
   // The pipeline's install reads win the read port, so a response read

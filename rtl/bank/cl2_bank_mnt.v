@@ -1,16 +1,25 @@
 // P4 decision for maintenance operations: scrub, clean and clean-and-invalidate.
-module cl2_bank_mnt (
+module cl2_bank_mnt #(
+    parameter integer BANKS = 4,
+    parameter integer SETS  = 512
+) (
+    clk,
+    v_p3,
+    set_p3,
+    first_way_p3,
+    way_op_p3,
+    vic_valid,
+    vic_line_flat,
     mnt_v_p4,
     mnt_new_p4,
     mnt_op_p4,
-    mnt_abort_p4,
+    set_p4,
     mnt_hold_p4,
     hit_p4,
     hdir_p4,
     pinned_p4,
     busy_p4,
     vic_hit_p4,
-    vic_set_p4,
     vic_any_free,
     wake_now_p4,
     mnt_done,
@@ -27,18 +36,33 @@ module cl2_bank_mnt (
     mnt_vic_dirty,
     mnt_inval,
     mnt_dir_we,
-    mnt_dir
+    mnt_dir,
+    mnt_first_way_p4,
+    mnt_abort_p4,
+    mnt_vset_idx_p4
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
+  /* verilator lint_off UNUSEDSIGNAL */  // the bank hash ignores bank bits above the bank count
   `include "cl2_defs.vh"
+  `include "cl2_geom.vh"
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
+
+  // OPERATION AT P3
+  input wire clk;
+  input wire v_p3;  // any operation
+  input wire [CL2_SET_W-1:0] set_p3;
+  input wire first_way_p3;  // first pass of a by-way operation
+  input wire way_op_p3;
+  input wire [CL2_VICTIMS-1:0] vic_valid;
+  input wire [CL2_VICTIMS*CL2_LA_W-1:0] vic_line_flat;
 
   // OPERATION AT P4
   input wire mnt_v_p4;
   input wire mnt_new_p4;
   input wire [CL2_MOP_W-1:0] mnt_op_p4;
-  input wire mnt_abort_p4;  // a by-way operation met a younger operation of its set
+  input wire [CL2_SET_W-1:0] set_p4;
   input wire mnt_hold_p4;  // a line of the set waits for a directory repair
 
   // LINE STATE
@@ -47,7 +71,6 @@ module cl2_bank_mnt (
   input wire pinned_p4;  // the hit way is pinned by another MSHR
   input wire busy_p4;  // another MSHR is at work on the line
   input wire vic_hit_p4;  // a victim entry holds the line
-  input wire vic_set_p4;  // a victim entry of the set is still writing
   input wire vic_any_free;
   input wire wake_now_p4;
 
@@ -67,6 +90,44 @@ module cl2_bank_mnt (
   output wire mnt_inval;  // tag and directory entry cleared
   output wire mnt_dir_we;
   output wire [CL2_DIR_W-1:0] mnt_dir;
+  output reg mnt_first_way_p4;
+  output wire mnt_abort_p4;  // a by-way operation met a younger operation of its set
+  output reg [CL2_VICTIM_W-1:0] mnt_vset_idx_p4;  // a victim entry of the set still writing
+
+  // P3 TO P4
+  // A by-way operation on its first pass gives way to any younger operation
+  // of its set at P3, because that one matched the MSHRs before this
+  // operation's line was known.
+  reg way_op_p4;
+  reg [CL2_VICTIMS-1:0] vset_p3;
+  reg [CL2_VICTIMS-1:0] vset_p4;
+  integer vs;
+
+  always @(*) begin
+    for (vs = 0; vs < CL2_VICTIMS; vs = vs + 1) begin
+      vset_p3[vs] = vic_valid[vs] && (cl2_set_of(vic_line_flat[vs*CL2_LA_W+:CL2_LA_W]) == set_p3);
+    end
+  end
+
+  always @(posedge clk) begin
+    mnt_first_way_p4 <= first_way_p3;
+    way_op_p4        <= way_op_p3;
+    vset_p4          <= vset_p3;
+  end
+
+  wire [CL2_VICTIMS-1:0] vset_live_p4 = vset_p4 & vic_valid;
+  wire vic_set_p4 = way_op_p4 && |vset_live_p4;
+
+  always @(*) begin
+    mnt_vset_idx_p4 = {CL2_VICTIM_W{1'b0}};
+    for (vs = CL2_VICTIMS - 1; vs >= 0; vs = vs - 1) begin
+      if (vset_live_p4[vs]) begin
+        mnt_vset_idx_p4 = vs[CL2_VICTIM_W-1:0];
+      end
+    end
+  end
+
+  assign mnt_abort_p4 = mnt_first_way_p4 && v_p3 && (set_p3 == set_p4);
 
   // KIND
   wire op_scrub = mnt_op_p4 == CL2_MOP_SCRUB_WAY;

@@ -1073,66 +1073,73 @@ module cl2_bank_pipe #(
   assign pipe_p3_ar_line = line_p3;
   assign pipe_p3_ar_half = crit_p3;
 
-  // P2 EARLY READ OF THE PREDICTED WAY
-  // The predicted way is read at P3 when its tag matches in the P2 row, the
-  // operation at P3 leaves the array idle and the response port is free
-  // five and six cycles on. The request at P4 may still reserve the port for
-  // those cycles, so it holds the early read back.
-  wire [TAGE_W-1:0] pred_ent_p2 = trow_p2[mru_p2*TAGE_W+:TAGE_W];
-  wire pred_match_p2 = pred_ent_p2[CL2_TAG_W] && (pred_ent_p2[CL2_TAG_W-1:0] == cl2_tag_of(
-      line_p2
-  ));
-  wire early_want_p2 = v_p2 && req_p2 && !lbhit_p2 && (opcode_p2 != CL2_REQ_AMO) && !io_write_p2 &&
-      (src_p2 != CL2_SRC_PF) && pred_match_p2 &&
-      !(v_p3 && (mayw_p3 || req_p3 || send_p3 || mnt_p3)) && !(v_p4 && (req_p4 || send_p4)) &&
-      rsp_early_ok;
-  reg early_p3;
-  reg [CL2_WAY_W-1:0] pred_p3;
-  reg early_p4;
-  reg [CL2_WAY_W-1:0] early_way_p4;
-
-  // P3 DATA ARRAY COMMAND FOR THE P4 SLOT
-  // Reads are issued for every request that may need the line: the hit way
-  // unless the early read already has it, or the victim way of a miss. P4
-  // uses the result or lets it go. Writes are exact.
+  // EARLY READ AND DATA ARRAY COMMAND
   wire srp_write_p3;
-  wire early_hit_p3 = early_p3 && hit_vec_p3[pred_p3];
-  wire cmd_read_p3 = (v_p3 && req_p3 && !amo_refused_p3 &&
-      (hit_p3 ? !early_hit_p3 && !lbhit_p3 : vvalid_p3)) || (mnt_p3 && hit_p3);
-  wire cmd_write_p3 = (v_p3 && inst_p3 && !ferr_p3 && !nwr_p3) || srp_write_p3;
-  wire cmd_p3 = cmd_read_p3 || cmd_write_p3;
-  wire early_go_p2 = early_want_p2 && !cmd_p3;
+  wire early_go_p2;
+  wire lb_early_p2;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cmd_read_p3;  // observed by the bound checkers
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire early_p4;
+  wire [CL2_WAY_W-1:0] early_way_p4;
 
-  // An early read is only wanted when the operation at P3 can use no slot,
-  // so the row is chosen from registered flags.
-  wire cmd_row_p3 = v_p3 && (req_p3 || mayw_p3 || mnt_p3);
-
-  // A line-buffer hit needs no array slot, so it takes the early response
-  // timing whenever the response port is free, and answers a cycle sooner.
-  wire lb_early_p2 = v_p2 && lbhit_p2 && !(v_p3 && (req_p3 || send_p3)) &&
-      !(v_p4 && (req_p4 || send_p4)) && rsp_early_ok;
+  cl2_bank_dcmd #(
+      .BANKS(BANKS),
+      .SETS (SETS)
+  ) u_dcmd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .v_p2(v_p2),
+      .req_p2(req_p2),
+      .lbhit_p2(lbhit_p2),
+      .opcode_p2(opcode_p2),
+      .io_write_p2(io_write_p2),
+      .src_p2(src_p2),
+      .line_p2(line_p2),
+      .set_p2(set_p2),
+      .trow_p2(trow_p2),
+      .mru_p2(mru_p2),
+      .v_p3(v_p3),
+      .req_p3(req_p3),
+      .send_p3(send_p3),
+      .mayw_p3(mayw_p3),
+      .mnt_p3(mnt_p3),
+      .inst_p3(inst_p3),
+      .lbhit_p3(lbhit_p3),
+      .ferr_p3(ferr_p3),
+      .nwr_p3(nwr_p3),
+      .amo_refused_p3(amo_refused_p3),
+      .set_p3(set_p3),
+      .way_p3(way_p3),
+      .hit_p3(hit_p3),
+      .hit_vec_p3(hit_vec_p3),
+      .hit_way_p3(hit_way_p3),
+      .vvalid_p3(vvalid_p3),
+      .vway_p3(vway_p3),
+      .srp_write_p3(srp_write_p3),
+      .v_p4(v_p4),
+      .req_p4(req_p4),
+      .send_p4(send_p4),
+      .rsp_early_ok(rsp_early_ok),
+      .early_go_p2(early_go_p2),
+      .lb_early_p2(lb_early_p2),
+      .cmd_read_p3(cmd_read_p3),
+      .early_p4(early_p4),
+      .early_way_p4(early_way_p4),
+      .pipe_dcmd_valid(pipe_dcmd_valid),
+      .pipe_dcmd_write(pipe_dcmd_write),
+      .pipe_dcmd_set(pipe_dcmd_set),
+      .pipe_dcmd_way(pipe_dcmd_way)
+  );
 
   assign pipe_p2_early_resv = early_go_p2 || lb_early_p2;
-  assign pipe_dcmd_valid = cmd_p3 || early_go_p2;
-  assign pipe_dcmd_write = cmd_write_p3;
-  assign pipe_dcmd_set = cmd_row_p3 ? set_p3 : set_p2;
-  assign pipe_dcmd_way = !cmd_row_p3 ? mru_p2 : inst_p3 ? way_p3 : hit_p3 ? hit_way_p3 : vway_p3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      early_p3 <= 1'b0;
-      early_p4 <= 1'b0;
-      ar_p4    <= 1'b0;
+      ar_p4 <= 1'b0;
     end else begin
-      early_p3 <= early_go_p2 || lb_early_p2;
-      early_p4 <= early_p3;
-      ar_p4    <= pipe_p3_ar;
+      ar_p4 <= pipe_p3_ar;
     end
-  end
-
-  always @(posedge clk) begin
-    pred_p3      <= mru_p2;
-    early_way_p4 <= pred_p3;
   end
 
   // P4 REQUEST DECISION
@@ -1242,129 +1249,115 @@ module cl2_bank_pipe #(
   wire io_write_p4 = io_p4 && (opcode_p4 != CL2_REQ_READ_SHARED);
   wire early_use_p4 = dec_early_use || (dec_data && lbhit_p4 && early_p4);
 
-  // LINE BUFFER CAPTURE OF SNOOPING HITS
-  // A snooping hit's array read goes into its line buffer B when the result
-  // comes, three cycles after P4 from the early read or four from the P4
-  // read. Position d of the queue is due d cycles from now.
-  localparam integer CAP_DEPTH = 4;
-  reg [CAP_DEPTH-1:0] cap_v_q;
-  reg [CL2_MSHR_W-1:0] cap_mshr_q[0:CAP_DEPTH-1];
-  reg [CL2_LA_W-1:0] cap_line_q[0:CAP_DEPTH-1];
-  reg [CL2_MSHRS-1:0] lb_uncorr_q;
+  // LINE BUFFERS, CAPTURES AND VICTIM READS
   // An AMO or I/O write reads its line again after the snoops, into the
   // merge path, so its snooping pass captures nothing.
   wire cap_p4 = dec_snoop && !lbhit_p4 && !amo_p4 && !io_write_p4;
-  wire cap_early_p4 = early_p4 && (early_way_p4 == hit_way_p4);
-  wire cap_due = cap_v_q[0];
-  integer d;
+  wire in_p4 = v_p4 && inst_p4;
+  wire lbb_busy_p3;
+  wire lb_uncorr_hit_p4;
+  wire srp_lbb_we_p4;
+  wire [CL2_MSHR_W-1:0] srp_lbb_idx_p4;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cap_v_q <= {CAP_DEPTH{1'b0}};
-    end else begin
-      cap_v_q <= {cap_p4 && !cap_early_p4, cap_v_q[CAP_DEPTH-1:1]} |
-          ((cap_p4 && cap_early_p4) ? 4'b0100 : 4'b0000);
-    end
-  end
-
-  always @(posedge clk) begin
-    for (d = 0; d < CAP_DEPTH - 1; d = d + 1) begin
-      cap_mshr_q[d] <= cap_mshr_q[d+1];
-      cap_line_q[d] <= cap_line_q[d+1];
-    end
-    cap_mshr_q[CAP_DEPTH-1] <= mshr_p4;
-    cap_line_q[CAP_DEPTH-1] <= line_p4;
-    if (cap_p4 && cap_early_p4) begin
-      cap_mshr_q[CAP_DEPTH-2] <= mshr_p4;
-      cap_line_q[CAP_DEPTH-2] <= line_p4;
-    end
-  end
-
-  // Line buffer B is busy for an SRSP message at P3 when a capture is due
-  // at its P4, when a capture for its line is still to come, or when the
-  // request at P4 on its line may start one.
-  reg cap_line_p3;
-
-  always @(*) begin
-    cap_line_p3 = v_p4 && req_p4 && (line_p4 == line_p3);
-    for (d = 1; d < CAP_DEPTH; d = d + 1) begin
-      if (cap_v_q[d] && (cap_line_q[d] == line_p3)) begin
-        cap_line_p3 = 1'b1;
-      end
-    end
-  end
-
-  wire lbb_busy_p3 = cap_v_q[1] || cap_line_p3;
+  cl2_bank_lbuf u_lbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .v_p1(v_p1),
+      .inst_p1(inst_p1),
+      .lbsel_p1(lbsel_p1),
+      .mshr_p1(mshr_p1),
+      .v_p2(v_p2),
+      .inst_p2(inst_p2),
+      .lbsel_p2(lbsel_p2),
+      .mshr_p2(mshr_p2),
+      .line_p3(line_p3),
+      .lbsel_p3(lbsel_p3),
+      .v_p4(v_p4),
+      .req_p4(req_p4),
+      .in_p4(in_p4),
+      .vsrc_p4(vsrc_p4),
+      .lbsel_p4(lbsel_p4),
+      .mshr_p4(mshr_p4),
+      .line_p4(line_p4),
+      .cap_p4(cap_p4),
+      .early_p4(early_p4),
+      .early_way_p4(early_way_p4),
+      .hit_way_p4(hit_way_p4),
+      .vic_read_p4(dec_evict || mnt_vic),
+      .vic_free_idx(vic_free_idx),
+      .lba_rdata(lba_rdata),
+      .lbb_rdata(lbb_rdata),
+      .wb_p4_data(wb_p4_data),
+      .vic_take_data(vic_take_data),
+      .dat_rd_line(dat_rd_line),
+      .dat_rd_corrected(dat_rd_corrected),
+      .dat_rd_uncorrectable(dat_rd_uncorrectable),
+      .dat_rd_syndrome(dat_rd_syndrome),
+      .srp_lbb_we_p4(srp_lbb_we_p4),
+      .srp_lbb_idx_p4(srp_lbb_idx_p4),
+      .lbb_busy_p3(lbb_busy_p3),
+      .lb_uncorr_p4(lb_uncorr_hit_p4),
+      .pipe_lb_re(pipe_lb_re),
+      .pipe_lb_rsel(pipe_lb_rsel),
+      .pipe_lb_raddr(pipe_lb_raddr),
+      .pipe_lbb_we(pipe_lbb_we),
+      .pipe_lbb_waddr(pipe_lbb_waddr),
+      .pipe_lbb_wdata(pipe_lbb_wdata),
+      .pipe_dat_wdata(pipe_dat_wdata),
+      .pipe_cap_ecc_v(pipe_cap_ecc_v),
+      .pipe_cap_ecc_uncorr(pipe_cap_ecc_uncorr),
+      .pipe_cap_ecc_syndrome(pipe_cap_ecc_syndrome),
+      .pipe_cap_ecc_line(pipe_cap_ecc_line),
+      .pipe_vic_rd_v(pipe_vic_rd_v),
+      .pipe_vic_rd_idx(pipe_vic_rd_idx)
+  );
 
   // P4 MAINTENANCE DECISION
-  // A by-way operation on its first pass gives way to any younger operation
-  // of its set at P3, because that one matched the MSHRs before this
-  // operation's line was known.
-  reg first_way_p4;
-  reg way_op_p4;
-  reg [CL2_VICTIMS-1:0] vset_p4;
+  wire first_way_p4;
+  wire mnt_abort_p4;
+  wire [CL2_VICTIM_W-1:0] vset_idx_p4;
 
-  always @(posedge clk) begin
-    first_way_p4 <= first_way_p3;
-    way_op_p4    <= way_op_p3;
-  end
-
-  integer vs;
-  reg [CL2_VICTIMS-1:0] vset_p3;
-
-  always @(*) begin
-    for (vs = 0; vs < CL2_VICTIMS; vs = vs + 1) begin
-      vset_p3[vs] = vic_valid[vs] && (cl2_set_of(vic_line_flat[vs*CL2_LA_W+:CL2_LA_W]) == set_p3);
-    end
-  end
-
-  always @(posedge clk) begin
-    vset_p4 <= vset_p3;
-  end
-
-  wire [ CL2_VICTIMS-1:0] vset_live_p4 = vset_p4 & vic_valid;
-  reg  [CL2_VICTIM_W-1:0] vset_idx_p4;
-
-  always @(*) begin
-    vset_idx_p4 = {CL2_VICTIM_W{1'b0}};
-    for (vs = CL2_VICTIMS - 1; vs >= 0; vs = vs - 1) begin
-      if (vset_live_p4[vs]) begin
-        vset_idx_p4 = vs[CL2_VICTIM_W-1:0];
-      end
-    end
-  end
-
-  wire mnt_abort_p4 = first_way_p4 && v_p3 && (set_p3 == set_p4);
-
-  cl2_bank_mnt u_mnt (
-      .mnt_v_p4       (mnt_p4),
-      .mnt_new_p4     (new_p4),
-      .mnt_op_p4      (mop_p4),
-      .mnt_abort_p4   (mnt_abort_p4),
-      .mnt_hold_p4    (hold_line_p4 || hold_set_p4),
-      .hit_p4         (hit_p4),
-      .hdir_p4        (hdir_p4),
-      .pinned_p4      (pins_p4[hit_way_p4]),
-      .busy_p4        (busy_p4),
-      .vic_hit_p4     (vic_hit_p4),
-      .vic_set_p4     (way_op_p4 && |vset_live_p4),
-      .vic_any_free   (vic_any_free),
-      .wake_now_p4    (vic_retire || ctl_mask_write || mask_write_p4),
-      .mnt_done       (mnt_done),
-      .mnt_chain      (mnt_chain),
-      .mnt_wait_victim(mnt_wait_victim),
-      .mnt_wait_set   (mnt_wait_set),
-      .mnt_wait_way   (mnt_wait_way),
-      .mnt_replay     (mnt_replay),
-      .mnt_snoop      (mnt_snoop),
-      .mnt_snp_targets(mnt_snp_targets),
-      .mnt_snp_opcode (mnt_snp_opcode),
-      .mnt_scrub      (mnt_scrub),
-      .mnt_vic        (mnt_vic),
-      .mnt_vic_dirty  (mnt_vic_dirty),
-      .mnt_inval      (mnt_inval),
-      .mnt_dir_we     (mnt_dir_we),
-      .mnt_dir        (mnt_dir)
+  cl2_bank_mnt #(
+      .BANKS(BANKS),
+      .SETS (SETS)
+  ) u_mnt (
+      .clk             (clk),
+      .v_p3            (v_p3),
+      .set_p3          (set_p3),
+      .first_way_p3    (first_way_p3),
+      .way_op_p3       (way_op_p3),
+      .vic_valid       (vic_valid),
+      .vic_line_flat   (vic_line_flat),
+      .mnt_v_p4        (mnt_p4),
+      .mnt_new_p4      (new_p4),
+      .mnt_op_p4       (mop_p4),
+      .set_p4          (set_p4),
+      .mnt_hold_p4     (hold_line_p4 || hold_set_p4),
+      .hit_p4          (hit_p4),
+      .hdir_p4         (hdir_p4),
+      .pinned_p4       (pins_p4[hit_way_p4]),
+      .busy_p4         (busy_p4),
+      .vic_hit_p4      (vic_hit_p4),
+      .vic_any_free    (vic_any_free),
+      .wake_now_p4     (vic_retire || ctl_mask_write || mask_write_p4),
+      .mnt_done        (mnt_done),
+      .mnt_chain       (mnt_chain),
+      .mnt_wait_victim (mnt_wait_victim),
+      .mnt_wait_set    (mnt_wait_set),
+      .mnt_wait_way    (mnt_wait_way),
+      .mnt_replay      (mnt_replay),
+      .mnt_snoop       (mnt_snoop),
+      .mnt_snp_targets (mnt_snp_targets),
+      .mnt_snp_opcode  (mnt_snp_opcode),
+      .mnt_scrub       (mnt_scrub),
+      .mnt_vic         (mnt_vic),
+      .mnt_vic_dirty   (mnt_vic_dirty),
+      .mnt_inval       (mnt_inval),
+      .mnt_dir_we      (mnt_dir_we),
+      .mnt_dir         (mnt_dir),
+      .mnt_first_way_p4(first_way_p4),
+      .mnt_abort_p4    (mnt_abort_p4),
+      .mnt_vset_idx_p4 (vset_idx_p4)
   );
 
   // P4 SNOOP RESPONSE, WRITEBACK AND EVICT
@@ -1379,8 +1372,6 @@ module cl2_bank_pipe #(
   wire srp_wb_vic_p4;
   wire srp_unsend_p4;
   wire srp_merge_p4;
-  wire srp_lbb_we_p4;
-  wire [CL2_MSHR_W-1:0] srp_lbb_idx_p4;
   wire srp_sfwd_p4;
   wire [CL2_RSP_OP_W-1:0] srp_sfwd_opcode_p4;
   wire srp_wback_p4;
@@ -1449,18 +1440,7 @@ module cl2_bank_pipe #(
       .srp_proto_err_p4    (srp_proto_err_p4)
   );
 
-  // LINE BUFFER B WRITE
-  // One full line per cycle, a capture or an SRSP message. The message is
-  // retried at P3 when a capture is due in its P4 slot.
-  assign pipe_lbb_we = cap_due || srp_lbb_we_p4;
-  assign pipe_lbb_waddr = cap_due ? cap_mshr_q[0] : srp_lbb_idx_p4;
-  assign pipe_lbb_wdata = cap_due ? dat_rd_line : wb_p4_data;
-
-  assign pipe_cap_ecc_v = cap_due && (dat_rd_corrected || dat_rd_uncorrectable);
-  assign pipe_cap_ecc_uncorr = dat_rd_uncorrectable;
-  assign pipe_cap_ecc_syndrome = dat_rd_syndrome;
-  assign pipe_cap_ecc_line = cap_line_q[0];
-
+  // SNOOPING HITS AND SNOOP DATA FORWARDING
   assign pipe_p4_lbhit = cap_p4;
   assign pipe_p4_sfwd = srp_sfwd_p4;
   assign pipe_p4_sfwd_idx = sidx_p4;
@@ -1469,8 +1449,7 @@ module cl2_bank_pipe #(
   assign pipe_p3_core = core_p3;
   assign pipe_p4_sfwd_opcode = srp_sfwd_opcode_p4;
 
-  // P4 INSTALL AND SEND
-  wire in_p4 = v_p4 && inst_p4;
+  // P4 SEND
   wire sd_p4 = v_p4 && send_p4;
 
   // TAG, DIRECTORY AND HINT WRITE DATA
@@ -1526,7 +1505,7 @@ module cl2_bank_pipe #(
   // A grant answered from line buffer B already knows its ECC result, so a
   // requester answered ECC_ERR is never recorded.
   wire fix_we_p4 = v_p4 && fix_p4 && hit_p4;
-  wire lb_uncorr_p4 = lbhit_p4 && lb_uncorr_q[mshr_p4] && core_src_p4;
+  wire lb_uncorr_p4 = lbhit_p4 && lb_uncorr_hit_p4 && core_src_p4;
   wire [CL2_DIR_W-1:0] grant_dir_p4 = lb_uncorr_p4 ? drop_holder(
       dec_grant_dir, core_p4
   ) : dec_grant_dir;
@@ -1547,47 +1526,6 @@ module cl2_bank_pipe #(
   assign hint_early_we_p4 = in_p4 && !ferr_p4 && !mntq_p4;
   assign hint_we_p4 = hint_early_we_p4 || dec_grant || srp_sfwd_p4;
   assign hint_wrow_p4 = {touch_way_p4, plru_touched_p4};
-
-  // INSTALL LINE BUFFER READS
-  // Half 0 is read in P1 and held, half 1 is read in P2, so both are at hand
-  // for the array write in P4.
-  reg [CL2_BEAT_W-1:0] lb_half0_p4;
-
-  assign pipe_lb_re    = (v_p1 && inst_p1) || (v_p2 && inst_p2);
-  assign pipe_lb_rsel  = (v_p1 && inst_p1) ? lbsel_p1 : lbsel_p2;
-  assign pipe_lb_raddr = (v_p1 && inst_p1) ? {mshr_p1, 1'b0} : {mshr_p2, 1'b1};
-
-  always @(posedge clk) begin
-    lb_half0_p4 <= lbsel_p3 ? lbb_rdata : lba_rdata;
-  end
-
-  wire [CL2_BEAT_W-1:0] lb_half1_p4 = lbsel_p4 ? lbb_rdata : lba_rdata;
-
-  // DATA ARRAY WRITE DATA IN THE P4 SLOT
-  assign pipe_dat_wdata = !in_p4 ? wb_p4_data : vsrc_p4 ? vic_take_data :
-      {lb_half1_p4, lb_half0_p4};
-
-  // VICTIM DATA CAPTURE, ALIGNED WITH THE ARRAY READ
-  reg [3:0] vrd_v_q;
-  reg [CL2_VICTIM_W-1:0] vrd_idx_q[0:3];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vrd_v_q <= 4'd0;
-    end else begin
-      vrd_v_q <= {vrd_v_q[2:0], dec_evict || mnt_vic};
-    end
-  end
-
-  always @(posedge clk) begin
-    vrd_idx_q[0] <= vic_free_idx;
-    vrd_idx_q[1] <= vrd_idx_q[0];
-    vrd_idx_q[2] <= vrd_idx_q[1];
-    vrd_idx_q[3] <= vrd_idx_q[2];
-  end
-
-  assign pipe_vic_rd_v   = vrd_v_q[3];
-  assign pipe_vic_rd_idx = vrd_idx_q[3];
 
   // OUTCOMES TO THE MSHR FILE
   // A line taken from a victim entry installs dirty with no L1 copy.
@@ -1687,7 +1625,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_rspd_lbsel = lbsel_p4;
   assign pipe_p4_rspd_err = sd_p4 && ferr_p4;
   assign pipe_p4_rspd_dec = io_p4 && fdec_p4;
-  assign pipe_p4_rspd_ecc = lbhit_p4 && lb_uncorr_q[mshr_p4];
+  assign pipe_p4_rspd_ecc = lbhit_p4 && lb_uncorr_hit_p4;
   assign pipe_p4_rsp_opcode = io_write_p4 ? CL2_RSP_IO_DONE : io_p4 ? CL2_RSP_IO_DATA :
       dec_upgrade ? CL2_RSP_UPGRADE_ACK :
       (rq_amo_p4 || amo_send_p4) ? CL2_RSP_AMO_RESULT : srsp_p4 ? CL2_RSP_WB_ACK :
@@ -1707,19 +1645,22 @@ module cl2_bank_pipe #(
   assign pipe_p4_release_slot = srp_retry_release_p4 || srp_wback_hold_p4 || dec_release;
   assign pipe_p4_release_dest = src_p4;
 
-  // DOUBLE-BIT ERRORS OF CAPTURED LINES
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lb_uncorr_q <= {CL2_MSHRS{1'b0}};
-    end else begin
-      if (srp_lbb_we_p4) begin
-        lb_uncorr_q[srp_lbb_idx_p4] <= 1'b0;
-      end
-      if (cap_due) begin
-        lb_uncorr_q[cap_mshr_q[0]] <= dat_rd_uncorrectable;
-      end
-    end
-  end
+  // PREFETCH FIRST DEMAND HIT
+  cl2_bank_pfuse #(
+      .SETS(SETS)
+  ) u_pfuse (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pfu_read_p2 (v_p2),
+      .pfu_set_p2  (set_p2),
+      .pfu_set_p4  (set_p4),
+      .pfu_install (in_p4 && !ferr_p4),
+      .pfu_inst_way(way_p4),
+      .pfu_inst_pf (src_p4 == CL2_SRC_PF),
+      .pfu_hit     (v_p4 && req_p4 && core_src_p4 && hit_p4),
+      .pfu_hit_way (hit_way_p4),
+      .pfu_useful  (pipe_pf_useful)
+  );
 
   // WAY PREDICTOR EVENTS
   assign pipe_waypred_hit    = dec_early_use;
@@ -1749,23 +1690,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_evict       = dec_evict;
   assign pipe_p4_amo_resv    = dec_rmw;
 
-  // PREFETCH ISSUE AND FIRST DEMAND HIT
+  // PREFETCH ISSUE
   assign pipe_pf_issue       = dec_alloc && pf_p4;
-
-  cl2_bank_pfuse #(
-      .SETS(SETS)
-  ) u_pfuse (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .pfu_read_p2 (v_p2),
-      .pfu_set_p2  (set_p2),
-      .pfu_set_p4  (set_p4),
-      .pfu_install (in_p4 && !ferr_p4),
-      .pfu_inst_way(way_p4),
-      .pfu_inst_pf (src_p4 == CL2_SRC_PF),
-      .pfu_hit     (v_p4 && req_p4 && core_src_p4 && hit_p4),
-      .pfu_hit_way (hit_way_p4),
-      .pfu_useful  (pipe_pf_useful)
-  );
 
 endmodule
