@@ -1940,10 +1940,12 @@ afterwards:
 - The arbiter takes a repair ahead of any other non-read work. The repair
   runs through P0 to P4 like other operations and at P4 removes the core
   from the owner and sharer fields of the line's entry. It reads no data.
-- From the grant's P4 until the repair's P4, a request on the line, a miss
-  in its set and a maintenance operation in its set replay at P4, and no
-  miss in the set starts its AXI read at P3. These are the only operations
-  that could snoop the core before the repair or evict the line.
+- From the grant's P4 until the repair's P4, a hit on the line that needs a
+  snoop, a miss in its set and a maintenance operation in its set replay at
+  P4, and no miss in the set starts its AXI read at P3. These are the only
+  operations that could snoop the core before the repair or evict the line.
+  A hit that needs no snoop goes on, and the repair later takes the core out
+  of the entry it wrote.
 - A snooping hit answered from line buffer B knows the ECC result of its
   line at P4, so a requester answered ECC_ERR is never recorded.
 
@@ -1965,7 +1967,8 @@ and no early read at P2. A merge that misses sends its AR from the MSHR.
   hit with an owner sends SnpShared to the owner and completes from line
   buffer B after the snoop, because the snoop data forward serves cores
   only. A miss installs with no holder and is answered from the line buffer,
-  and a failed fill answers BUS_ERR.
+  and a failed fill answers BUS_ERR, or DEC_ERR when the fill returned
+  DECERR.
 - A prefetch is dropped at P4 when its line hits in the tags, is held by a
   victim entry, or, on its first pass, has an active MSHR. Otherwise it
   allocates as a miss under the partition mask of the core in its
@@ -1981,7 +1984,9 @@ prefetch installed. We keep one bit per way and set (``cl2_bank_pfuse``, a
 ``SETS`` x 16 RAM). Every install writes its way's bit, set for a prefetch
 and clear otherwise, and the first core hit clears it. The row is read at P2
 and written at P4, and the rows written by the two operations ahead are
-forwarded.
+forwarded. The same first hit is also reported on the demand miss port
+(``bank_miss_valid``, with the core and line of the hit), so the prefetcher
+trains on it as on a miss and a stream it covers keeps advancing.
 
 I/O writes and merges end in the merge path, as an AMO does. The write data
 and strobes are stored with the operation when it allocates its MSHR, in a
@@ -1991,7 +1996,8 @@ and strobes are stored with the operation when it allocates its MSHR, in a
   after the snoops. With no holder left the line is read into the merge
   path as a byte merge, and the result is installed dirty with no holder.
 - An I/O merge that misses fills first and then replays like a hit. A
-  failed fill is answered BUS_ERR from the MSHR's send.
+  failed fill is answered BUS_ERR from the MSHR's send, or DEC_ERR when the
+  fill returned DECERR.
 - An I/O write of a whole line that misses reads no memory. It allocates
   its way, evicting the victim as any miss does, and merges at once over
   the victim's read, or over nothing when the way was empty. The flags of

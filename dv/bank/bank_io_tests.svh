@@ -97,9 +97,13 @@ task automatic test_pf_basic();
                             cl2_ref_model::rsp_name(op.rsp_opcode)));
     step(6);
     if (env.stat_pf_useful != useful + 1) finish_fail($sformatf("first demand hit on %h not counted useful", la));
+    // the first demand hit trains the prefetcher like a miss, once
+    if (!env.miss_reports.exists(la) || env.miss_reports[la] != 1 || env.miss_report_core[la] != k)
+      finish_fail($sformatf("first demand hit of core %0d on prefetched %h not reported for training", k, la));
     demand_hit((k + 1) % CL2_NCORE, la, "after its prefetch");
     step(6);
     if (env.stat_pf_useful != useful + 1) finish_fail($sformatf("second demand hit on %h counted useful", la));
+    if (env.miss_reports[la] != 1) finish_fail($sformatf("second demand hit on %h reported for training", la));
     pf_send(la, k);
     pf_settle();
     if (env.stat_pf_issue != issued + 1 || reads_of(la) != 1)

@@ -421,6 +421,8 @@ package bank_tb_pkg;
     int ecc_events[line_t][3];  // per line: corrected, uncorrectable, syndrome zero
     bit ecc_allow[line_t];
     int stat_miss_events;
+    int miss_reports[line_t];  // miss port reports per line
+    int miss_report_core[line_t];  // core of the last report
 
     // maintenance port
     int mnt_taken;
@@ -1337,6 +1339,9 @@ package bank_tb_pkg;
       if (pins.mshr_used > CL2_MSHRS) fail($sformatf("bank_mshr_used %0d above %0d", pins.mshr_used, CL2_MSHRS));
       if (!pins.miss_valid) return;
       stat_miss_events++;
+      if (!miss_reports.exists(pins.miss_line)) miss_reports[pins.miss_line] = 0;
+      miss_reports[pins.miss_line]++;
+      miss_report_core[pins.miss_line] = pins.miss_core;
       if (model.geom.bank_of(pins.miss_line) != cfg.bank_id)
         fail($sformatf("miss reported for %h of another bank", pins.miss_line));
     endfunction

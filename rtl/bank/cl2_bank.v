@@ -77,7 +77,7 @@ module cl2_bank #(
     input  wire         axm_r_half,
     input  wire         axm_r_last,
     input  wire         axm_r_err,
-    input  wire         axm_r_dec,          // with axm_r_err, RRESP was DECERR
+    input  wire         axm_r_dec,      // with axm_r_err, RRESP was DECERR
     input  wire [255:0] axm_r_data,
     output wire         bank_aw_valid,
     output wire [ 37:0] bank_aw_line,
@@ -265,6 +265,7 @@ module cl2_bank #(
   wire [CL2_SRC_W-1:0] pipe_p4_src;
   wire pipe_pf_issue;
   wire pipe_pf_useful;
+  wire pipe_pf_first_hit;
 
   // REQUEST OPCODE IN THE PIPELINE
   // I/O and prefetch operations are told apart by their source. An I/O read
@@ -774,6 +775,7 @@ module cl2_bank #(
       .pipe_p4_src          (pipe_p4_src),
       .pipe_pf_issue        (pipe_pf_issue),
       .pipe_pf_useful       (pipe_pf_useful),
+      .pipe_pf_first_hit    (pipe_pf_first_hit),
       .pipe_p4_rmw          (pipe_p4_rmw),
       .pipe_p4_rmw_kind     (pipe_p4_rmw_kind),
       .pipe_p4_amo_resv     (pipe_p4_amo_resv),
@@ -1357,6 +1359,7 @@ module cl2_bank #(
       .evt_wp_wrong      (pipe_waypred_miss),
       .evt_pf_issue      (pipe_pf_issue),
       .evt_pf_useful     (pipe_pf_useful),
+      .evt_pf_first_hit  (pipe_pf_first_hit),
       .mshr_valid        (mshr_valid),
       .bank_err_valid    (bank_err_valid),
       .bank_err_type     (bank_err_type),

@@ -185,7 +185,10 @@ module cl2_bank_decide #(
   wire special_p4 = amo_refused_p4 || pf_here_p4;
   wire clear_p4 = req_v_p4 && !special_p4 && !(req_new_p4 && busy_p4);
   wire behind_p4 = req_v_p4 && !special_p4 && req_new_p4 && busy_p4;
-  wire held_p4 = clear_p4 && (req_hold_p4 || (!hit_p4 && req_hold_miss_p4));
+  // Only a hit that snoops, or a miss that may evict, can reach the core
+  // that the repair takes out.
+  wire held_p4 = clear_p4 &&
+      ((hit_p4 && req_hold_p4 && need_snoop_p4) || (!hit_p4 && req_hold_miss_p4));
   wire vic_wait_p4 = clear_p4 && !held_p4 && vic_hit_p4 && !vic_take_p4;
   wire go_p4 = clear_p4 && !held_p4 && (!vic_hit_p4 || vic_take_p4);
   wire blocked_p4 = go_p4 && hit_p4 && pins_p4[hit_way_p4];

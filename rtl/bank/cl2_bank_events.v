@@ -29,6 +29,7 @@ module cl2_bank_events #(
     evt_wp_wrong,
     evt_pf_issue,
     evt_pf_useful,
+    evt_pf_first_hit,
     mshr_valid,
     bank_err_valid,
     bank_err_type,
@@ -88,6 +89,7 @@ module cl2_bank_events #(
   input wire evt_wp_wrong;
   input wire evt_pf_issue;
   input wire evt_pf_useful;
+  input wire evt_pf_first_hit;  // at the lookup's P4, the line was prefetched and not yet used
   input wire [CL2_MSHRS-1:0] mshr_valid;
 
   // REGISTER BLOCK
@@ -194,11 +196,14 @@ module cl2_bank_events #(
   end
 
   // DEMAND MISSES
+  // The first demand hit on a prefetched line is reported like a miss, so
+  // the prefetcher keeps training on a stream it already covers.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_miss_valid <= 1'b0;
     end else begin
-      bank_miss_valid <= evt_lookup && (evt_lookup_src < CL2_SRC_IO) && !evt_lookup_hit;
+      bank_miss_valid <= (evt_lookup && (evt_lookup_src < CL2_SRC_IO) && !evt_lookup_hit) ||
+          evt_pf_first_hit;
     end
   end
 

@@ -12,7 +12,8 @@ module cl2_bank_pfuse #(
     pfu_inst_pf,
     pfu_hit,
     pfu_hit_way,
-    pfu_useful
+    pfu_useful,
+    pfu_first_hit_p4
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
@@ -33,6 +34,7 @@ module cl2_bank_pfuse #(
   input wire pfu_hit;  // a core request hits at P4
   input wire [CL2_WAY_W-1:0] pfu_hit_way;
   output reg pfu_useful;
+  output wire pfu_first_hit_p4;  // the same hit at P4, for prefetch training
 
   // ROW READ AT P2, IN THE READ REGISTER AT P4
   // The row is read two cycles ahead and the RAM writes a row at the end of
@@ -58,6 +60,8 @@ module cl2_bank_pfuse #(
   // An install sets its way's bit for a prefetch and clears it otherwise. The
   // first demand hit on a set bit counts and clears it.
   wire hit_pf = pfu_hit && row_p4[pfu_hit_way];
+
+  assign pfu_first_hit_p4 = hit_pf;
   wire wr_v = pfu_install || hit_pf;
   reg [CL2_WAYS-1:0] wr_row;
 

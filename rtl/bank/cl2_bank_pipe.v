@@ -221,6 +221,7 @@ module cl2_bank_pipe #(
     pipe_p4_src,
     pipe_pf_issue,
     pipe_pf_useful,
+    pipe_pf_first_hit,
     pipe_p4_rmw,
     pipe_p4_rmw_kind,
     pipe_p4_amo_resv,
@@ -511,6 +512,7 @@ module cl2_bank_pipe #(
   // PREFETCH EVENTS
   output wire pipe_pf_issue;
   output wire pipe_pf_useful;
+  output wire pipe_pf_first_hit;  // at P4, the first demand hit on a prefetched line
 
   // MERGE PATH
   output wire pipe_p4_rmw;
@@ -1649,17 +1651,18 @@ module cl2_bank_pipe #(
   cl2_bank_pfuse #(
       .SETS(SETS)
   ) u_pfuse (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .pfu_read_p2 (v_p2),
-      .pfu_set_p2  (set_p2),
-      .pfu_set_p4  (set_p4),
-      .pfu_install (in_p4 && !ferr_p4),
-      .pfu_inst_way(way_p4),
-      .pfu_inst_pf (src_p4 == CL2_SRC_PF),
-      .pfu_hit     (v_p4 && req_p4 && core_src_p4 && hit_p4),
-      .pfu_hit_way (hit_way_p4),
-      .pfu_useful  (pipe_pf_useful)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pfu_read_p2     (v_p2),
+      .pfu_set_p2      (set_p2),
+      .pfu_set_p4      (set_p4),
+      .pfu_install     (in_p4 && !ferr_p4),
+      .pfu_inst_way    (way_p4),
+      .pfu_inst_pf     (src_p4 == CL2_SRC_PF),
+      .pfu_hit         (v_p4 && req_p4 && core_src_p4 && hit_p4),
+      .pfu_hit_way     (hit_way_p4),
+      .pfu_useful      (pipe_pf_useful),
+      .pfu_first_hit_p4(pipe_pf_first_hit)
   );
 
   // WAY PREDICTOR EVENTS
