@@ -8,6 +8,8 @@ module cl2_victim_chk (
     input logic         take_p1_q,
     input logic [  2:0] take_idx_p1_q,
     input logic [  2:0] pipe_p3_take_idx,
+    input logic         pipe_p4_vic_drop,
+    input logic [  2:0] pipe_p4_vic_drop_idx,
     input logic         update,
     input logic [  2:0] pipe_p4_vic_upd_idx,
     input logic         bank_aw_valid,
@@ -25,6 +27,10 @@ module cl2_victim_chk (
   a_take_tracked :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_p1_q |-> ##2 pipe_p3_take_idx == $past(take_idx_p1_q, 2));
+  a_take_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_p4_vic_drop |->
+      $past(take_p1_q, 3) && $past(take_idx_p1_q, 3) == pipe_p4_vic_drop_idx);
   a_take_claimed :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_p1_q |-> valid_q[take_idx_p1_q] && claim_q[take_idx_p1_q]);
@@ -55,6 +61,8 @@ bind cl2_victim cl2_victim_chk u_cl2_victim_chk (
     .take_p1_q          (take_p1_q),
     .take_idx_p1_q      (take_idx_p1_q),
     .pipe_p3_take_idx   (pipe_p3_take_idx),
+    .pipe_p4_vic_drop   (pipe_p4_vic_drop),
+    .pipe_p4_vic_drop_idx(pipe_p4_vic_drop_idx),
     .update             (update),
     .pipe_p4_vic_upd_idx(pipe_p4_vic_upd_idx),
     .bank_aw_valid      (bank_aw_valid),

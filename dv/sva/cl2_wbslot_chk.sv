@@ -5,6 +5,9 @@ module cl2_wbslot_chk (
     input logic [1:0] pick_v_q,
     input logic [2:0] slot_p2_q,
     input logic [2:0] pipe_p3_slot,
+    input logic [2:0] pipe_p4_slot,
+    input logic       pipe_p4_srsp_done,
+    input logic       pipe_p4_srsp_retry,
     input logic [7:0] inpipe_q,
     input logic       xbar_srsp_valid,
     input logic [2:0] xbar_srsp_core
@@ -16,6 +19,10 @@ module cl2_wbslot_chk (
   a_slot_tracked :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_v_q[1] |=> pipe_p3_slot == $past(slot_p2_q));
+  a_slot_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pipe_p4_srsp_done || pipe_p4_srsp_retry) |->
+      $past(pick_v_q[1], 2) && $past(slot_p2_q, 2) == pipe_p4_slot);
 
   // A slot in the pipeline takes no beats, so its line is stable while read.
   a_no_beat_in_pipe :
@@ -30,6 +37,9 @@ bind cl2_wbslot cl2_wbslot_chk u_cl2_wbslot_chk (
     .pick_v_q       (pick_v_q),
     .slot_p2_q      (slot_p2_q),
     .pipe_p3_slot   (pipe_p3_slot),
+    .pipe_p4_slot   (pipe_p4_slot),
+    .pipe_p4_srsp_done(pipe_p4_srsp_done),
+    .pipe_p4_srsp_retry(pipe_p4_srsp_retry),
     .inpipe_q       (inpipe_q),
     .xbar_srsp_valid(xbar_srsp_valid),
     .xbar_srsp_core (xbar_srsp_core)
