@@ -335,6 +335,11 @@ and records DECERR as well when such a beat also has ``axm_r_dec``. The
 pipeline reads both with the entry at P0 (``mshr_rd_fill_err`` and
 ``mshr_rd_fill_dec``), so an I/O read can answer DECERR rather than SLVERR.
 
+The ``MSHRS`` parameter of ``cl2_mshr`` (default 32, at most 32) sets the
+number of entries that exist, for smaller formal builds. The free-entry
+search and count cover only those entries. The ports keep their full width
+and read zero for the others, and MSHR numbers stay 5 bits.
+
 Storage
 ~~~~~~~
 

@@ -1,7 +1,8 @@
 // MSHR file with address chains, way pins, AXI read launch and fill forwarding.
 module cl2_mshr #(
     parameter integer BANKS = 4,
-    parameter integer SETS  = 512
+    parameter integer SETS  = 512,
+    parameter integer MSHRS = 32    // entries, at most CL2_MSHRS
 ) (
     clk,
     rst_n,
@@ -324,47 +325,50 @@ module cl2_mshr #(
   input wire [CL2_LINE_W-1:0] pipe_p4_sfwd_data;
 
   // ENTRY STATE
-  reg  [              CL2_MSHRS-1:0] valid_q;
-  reg  [              CL2_MSHRS-1:0] inpipe_q;
-  reg  [              CL2_MSHRS-1:0] linked_q;
-  reg  [              CL2_MSHRS-1:0] tail_q;
-  reg  [              CL2_MSHRS-1:0] wait_m_q;
-  reg  [              CL2_MSHRS-1:0] wait_v_q;
-  reg  [              CL2_MSHRS-1:0] wait_w_q;
-  reg  [              CL2_MSHRS-1:0] replay_q;
-  reg  [              CL2_MSHRS-1:0] miss_q;
-  reg  [              CL2_MSHRS-1:0] pin_q;
-  reg  [              CL2_MSHRS-1:0] ar_need_q;
-  reg  [              CL2_MSHRS-1:0] ar_done_q;
-  reg  [              CL2_MSHRS-1:0] got0_q;
-  reg  [              CL2_MSHRS-1:0] got1_q;
-  reg  [              CL2_MSHRS-1:0] ferr_q;
-  reg  [              CL2_MSHRS-1:0] fdec_q;  // the fill error was a DECERR
-  reg  [              CL2_MSHRS-1:0] lbsel_q;
-  reg  [              CL2_MSHRS-1:0] installed_q;
-  reg  [              CL2_MSHRS-1:0] sent_q;
-  reg  [              CL2_MSHRS-1:0] first_q;
-  reg  [              CL2_MSHRS-1:0] wait_t_q;
-  reg  [              CL2_MSHRS-1:0] vsrc_q;
-  reg  [              CL2_MSHRS-1:0] lbhit_q;
-  reg  [              CL2_MSHRS-1:0] rmw_wait_q;  // line in the merge path
-  reg  [              CL2_MSHRS-1:0] rmw_ready_q;  // merge result waits for its write slot
-  reg  [              CL2_MSHRS-1:0] rmw_nowr_q;
+  reg  [              MSHRS-1:0] valid_q;
+  reg  [              MSHRS-1:0] inpipe_q;
+  reg  [              MSHRS-1:0] linked_q;
+  reg  [              MSHRS-1:0] tail_q;
+  reg  [              MSHRS-1:0] wait_m_q;
+  reg  [              MSHRS-1:0] wait_v_q;
+  reg  [              MSHRS-1:0] wait_w_q;
+  reg  [              MSHRS-1:0] replay_q;
+  reg  [              MSHRS-1:0] miss_q;
+  reg  [              MSHRS-1:0] pin_q;
+  reg  [              MSHRS-1:0] ar_need_q;
+  reg  [              MSHRS-1:0] ar_done_q;
+  reg  [              MSHRS-1:0] got0_q;
+  reg  [              MSHRS-1:0] got1_q;
+  reg  [              MSHRS-1:0] ferr_q;
+  reg  [              MSHRS-1:0] fdec_q;  // the fill error was a DECERR
+  reg  [              MSHRS-1:0] lbsel_q;
+  reg  [              MSHRS-1:0] installed_q;
+  reg  [              MSHRS-1:0] sent_q;
+  reg  [              MSHRS-1:0] first_q;
+  reg  [              MSHRS-1:0] wait_t_q;
+  reg  [              MSHRS-1:0] vsrc_q;
+  reg  [              MSHRS-1:0] lbhit_q;
+  reg  [              MSHRS-1:0] rmw_wait_q;  // line in the merge path
+  reg  [              MSHRS-1:0] rmw_ready_q;  // merge result waits for its write slot
+  reg  [              MSHRS-1:0] rmw_nowr_q;
 
-  wire [              CL2_MSHRS-1:0] fill_done = got0_q & got1_q;
+  wire [              MSHRS-1:0] fill_done = got0_q & got1_q;
 
   // PAYLOAD TABLE
-  wire [ CL2_MSHRS*CL2_REQ_OP_W-1:0] opcode_flat;
-  wire [    CL2_MSHRS*CL2_SRC_W-1:0] src_flat;
-  wire [    CL2_MSHRS*CL2_TXN_W-1:0] txn_flat;
-  wire [CL2_MSHRS*CL2_TRACKER_W-1:0] trk_flat;
-  wire [   CL2_MSHRS*CL2_MSHR_W-1:0] wait_mi_flat;
-  wire [ CL2_MSHRS*CL2_VICTIM_W-1:0] wait_vi_flat;
-  wire [              CL2_MSHRS-1:0] crit_q;
+  wire [ MSHRS*CL2_REQ_OP_W-1:0] opcode_flat;
+  wire [    MSHRS*CL2_SRC_W-1:0] src_flat;
+  wire [    MSHRS*CL2_TXN_W-1:0] txn_flat;
+  wire [MSHRS*CL2_TRACKER_W-1:0] trk_flat;
+  wire [   MSHRS*CL2_MSHR_W-1:0] wait_mi_flat;
+  wire [ MSHRS*CL2_VICTIM_W-1:0] wait_vi_flat;
+  wire [              MSHRS-1:0] crit_q;
+  wire [     MSHRS*CL2_LA_W-1:0] line_flat;
+  wire [    MSHRS*CL2_WAY_W-1:0] way_flat;
 
   cl2_mshr_table #(
       .BANKS(BANKS),
-      .SETS (SETS)
+      .SETS (SETS),
+      .MSHRS(MSHRS)
   ) u_table (
       .clk                  (clk),
       .pipe_p0_alloc        (pipe_p0_alloc),
@@ -400,7 +404,7 @@ module cl2_mshr #(
       .mrg_done_v           (mrg_done_v),
       .mrg_done_mshr        (mrg_done_mshr),
       .mrg_done_write       (mrg_done_write),
-      .line_flat            (mshr_line_flat),
+      .line_flat            (line_flat),
       .crit_vec             (crit_q),
       .opcode_flat          (opcode_flat),
       .src_flat             (src_flat),
@@ -408,7 +412,7 @@ module cl2_mshr #(
       .trk_flat             (trk_flat),
       .wait_mshr_flat       (wait_mi_flat),
       .wait_victim_flat     (wait_vi_flat),
-      .way_flat             (mshr_pin_way_flat),
+      .way_flat             (way_flat),
       .arb_pick_mshr        (arb_pick_mshr),
       .rd_dir               (mshr_rd_dir),
       .rd_mop               (mshr_rd_mop),
@@ -422,7 +426,7 @@ module cl2_mshr #(
 
   always @(*) begin
     free_idx = {CL2_MSHR_W{1'b0}};
-    for (i = CL2_MSHRS - 1; i >= 0; i = i - 1) begin
+    for (i = MSHRS - 1; i >= 0; i = i - 1) begin
       if (!valid_q[i]) begin
         free_idx = i[CL2_MSHR_W-1:0];
       end
@@ -436,15 +440,15 @@ module cl2_mshr #(
   // joined readers or forwards its fill. Maintenance operations hold source
   // number CL2_NSRC, past every requester.
   localparam [CL2_SRC_W-1:0] SRC_MNT = CL2_NSRC[CL2_SRC_W-1:0];
-  reg [CL2_MSHRS-1:0] quiet;
-  reg [CL2_MSHRS-1:0] rmw_vec;  // AMOs and I/O writes, which end in the merge path
-  reg [CL2_MSHRS-1:0] from_core;
-  reg [CL2_MSHRS-1:0] mnt_vec;
+  reg [MSHRS-1:0] quiet;
+  reg [MSHRS-1:0] rmw_vec;  // AMOs and I/O writes, which end in the merge path
+  reg [MSHRS-1:0] from_core;
+  reg [MSHRS-1:0] mnt_vec;
   reg [CL2_SRC_W-1:0] src;
   reg [CL2_REQ_OP_W-1:0] opcode;
 
   always @(*) begin
-    for (i = 0; i < CL2_MSHRS; i = i + 1) begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
       src = src_flat[i*CL2_SRC_W+:CL2_SRC_W];
       opcode = opcode_flat[i*CL2_REQ_OP_W+:CL2_REQ_OP_W];
       quiet[i] = (src == CL2_SRC_PF);
@@ -456,14 +460,17 @@ module cl2_mshr #(
   end
 
   // JOINED REQUESTERS
-  wire [CL2_MSHRS-1:0] joiners_left;
+  wire [MSHRS-1:0] joiners_left;
+  wire [MSHRS-1:0] join_ok;
+  wire [MSHRS*CL2_SRC_W-1:0] cur_src_flat;
   wire join_last_send;
   wire fwd_armed;
   wire [CL2_MSHR_W-1:0] fwd_mshr;
 
   cl2_mshr_join #(
       .BANKS(BANKS),
-      .SETS (SETS)
+      .SETS (SETS),
+      .MSHRS(MSHRS)
   ) u_join (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -492,11 +499,11 @@ module cl2_mshr #(
       .arb_pick_mshr    (arb_pick_mshr),
       .joiners_left     (joiners_left),
       .join_last_send   (join_last_send),
-      .cur_src_flat     (mshr_src_flat),
+      .cur_src_flat     (cur_src_flat),
       .rd_crit          (mshr_rd_crit),
       .rd_txn           (mshr_rd_txn),
       .rd_tracker       (mshr_rd_tracker),
-      .mshr_join_ok     (mshr_join_ok)
+      .mshr_join_ok     (join_ok)
   );
 
   // RETIREMENT
@@ -514,7 +521,7 @@ module cl2_mshr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_cnt_q <= CL2_MSHRS[CL2_MSHR_W:0];
+      free_cnt_q <= MSHRS[CL2_MSHR_W:0];
     end else begin
       free_cnt_q <= free_cnt_next;
     end
@@ -534,7 +541,8 @@ module cl2_mshr #(
 
   cl2_mshr_fwd #(
       .BANKS(BANKS),
-      .SETS (SETS)
+      .SETS (SETS),
+      .MSHRS(MSHRS)
   ) u_fwd (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -542,7 +550,7 @@ module cl2_mshr #(
       .txn_flat           (txn_flat),
       .trk_flat           (trk_flat),
       .crit_vec           (crit_q),
-      .line_flat          (mshr_line_flat),
+      .line_flat          (line_flat),
       .opcode_flat        (opcode_flat),
       .fill_entry_ok      (fill_entry_ok),
       .axm_r_valid        (axm_r_valid),
@@ -585,11 +593,12 @@ module cl2_mshr #(
 
   cl2_mshr_ar #(
       .BANKS(BANKS),
-      .SETS (SETS)
+      .SETS (SETS),
+      .MSHRS(MSHRS)
   ) u_ar (
       .clk               (clk),
       .rst_n             (rst_n),
-      .line_flat         (mshr_line_flat),
+      .line_flat         (line_flat),
       .crit_vec          (crit_q),
       .ar_need           (ar_need_q),
       .fill_err          (ferr_q),
@@ -619,14 +628,15 @@ module cl2_mshr #(
   );
 
   // WAKE-UPS
-  wire [CL2_MSHRS-1:0] wake_victim;
-  wire [CL2_MSHRS-1:0] wake_way;
-  wire [CL2_MSHRS-1:0] way_unneeded;
-  wire [CL2_MSHRS-1:0] wake_pred;
+  wire [MSHRS-1:0] wake_victim;
+  wire [MSHRS-1:0] wake_way;
+  wire [MSHRS-1:0] way_unneeded;
+  wire [MSHRS-1:0] wake_pred;
 
   cl2_mshr_wake #(
       .BANKS(BANKS),
-      .SETS (SETS)
+      .SETS (SETS),
+      .MSHRS(MSHRS)
   ) u_wake (
       .wait_victim_vec (wait_v_q),
       .wait_take_vec   (wait_t_q),
@@ -634,7 +644,7 @@ module cl2_mshr #(
       .wait_mshr_vec   (wait_m_q),
       .wait_victim_flat(wait_vi_flat),
       .wait_mshr_flat  (wait_mi_flat),
-      .line_flat       (mshr_line_flat),
+      .line_flat       (line_flat),
       .pin_vec         (pin_q),
       .fill_done_vec   (fill_done),
       .fill_err_vec    (ferr_q),
@@ -653,17 +663,17 @@ module cl2_mshr #(
   // ENTRY UPDATE
   // Level rules come first and event updates after them, so an event in the
   // same cycle wins. Retirement and allocation clear the whole entry last.
-  reg [CL2_MSHRS-1:0] valid_d, inpipe_d, linked_d, tail_d, wait_m_d, wait_v_d, wait_w_d;
-  reg [CL2_MSHRS-1:0] replay_d, miss_d, pin_d, ar_need_d, ar_done_d, got0_d, got1_d;
-  reg [CL2_MSHRS-1:0] ferr_d, lbsel_d, installed_d, sent_d, first_d, wait_t_d, vsrc_d;
-  reg [CL2_MSHRS-1:0] lbhit_d, fdec_d;
-  reg [CL2_MSHRS-1:0] rmw_wait_d, rmw_ready_d, rmw_nowr_d;
+  reg [MSHRS-1:0] valid_d, inpipe_d, linked_d, tail_d, wait_m_d, wait_v_d, wait_w_d;
+  reg [MSHRS-1:0] replay_d, miss_d, pin_d, ar_need_d, ar_done_d, got0_d, got1_d;
+  reg [MSHRS-1:0] ferr_d, lbsel_d, installed_d, sent_d, first_d, wait_t_d, vsrc_d;
+  reg [MSHRS-1:0] lbhit_d, fdec_d;
+  reg [MSHRS-1:0] rmw_wait_d, rmw_ready_d, rmw_nowr_d;
 
-  wire [CL2_MSHRS-1:0] retire_bit = retire ?
-      ({{(CL2_MSHRS - 1) {1'b0}}, 1'b1} << retire_idx) : {CL2_MSHRS{1'b0}};
-  wire [CL2_MSHRS-1:0] alloc_bit = pipe_p0_alloc ?
-      ({{(CL2_MSHRS - 1) {1'b0}}, 1'b1} << pipe_p0_alloc_mshr) : {CL2_MSHRS{1'b0}};
-  wire [CL2_MSHRS-1:0] keep = ~(retire_bit | alloc_bit);
+  wire [MSHRS-1:0] retire_bit = retire ?
+      ({{(MSHRS - 1) {1'b0}}, 1'b1} << retire_idx) : {MSHRS{1'b0}};
+  wire [MSHRS-1:0] alloc_bit = pipe_p0_alloc ?
+      ({{(MSHRS - 1) {1'b0}}, 1'b1} << pipe_p0_alloc_mshr) : {MSHRS{1'b0}};
+  wire [MSHRS-1:0] keep = ~(retire_bit | alloc_bit);
 
   always @(*) begin
     valid_d     = valid_q;
@@ -851,32 +861,32 @@ module cl2_mshr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q     <= {CL2_MSHRS{1'b0}};
-      inpipe_q    <= {CL2_MSHRS{1'b0}};
-      linked_q    <= {CL2_MSHRS{1'b0}};
-      tail_q      <= {CL2_MSHRS{1'b0}};
-      wait_m_q    <= {CL2_MSHRS{1'b0}};
-      wait_v_q    <= {CL2_MSHRS{1'b0}};
-      wait_w_q    <= {CL2_MSHRS{1'b0}};
-      replay_q    <= {CL2_MSHRS{1'b0}};
-      miss_q      <= {CL2_MSHRS{1'b0}};
-      pin_q       <= {CL2_MSHRS{1'b0}};
-      ar_need_q   <= {CL2_MSHRS{1'b0}};
-      ar_done_q   <= {CL2_MSHRS{1'b0}};
-      got0_q      <= {CL2_MSHRS{1'b0}};
-      got1_q      <= {CL2_MSHRS{1'b0}};
-      ferr_q      <= {CL2_MSHRS{1'b0}};
-      fdec_q      <= {CL2_MSHRS{1'b0}};
-      lbsel_q     <= {CL2_MSHRS{1'b0}};
-      installed_q <= {CL2_MSHRS{1'b0}};
-      sent_q      <= {CL2_MSHRS{1'b0}};
-      first_q     <= {CL2_MSHRS{1'b0}};
-      wait_t_q    <= {CL2_MSHRS{1'b0}};
-      vsrc_q      <= {CL2_MSHRS{1'b0}};
-      lbhit_q     <= {CL2_MSHRS{1'b0}};
-      rmw_wait_q  <= {CL2_MSHRS{1'b0}};
-      rmw_ready_q <= {CL2_MSHRS{1'b0}};
-      rmw_nowr_q  <= {CL2_MSHRS{1'b0}};
+      valid_q     <= {MSHRS{1'b0}};
+      inpipe_q    <= {MSHRS{1'b0}};
+      linked_q    <= {MSHRS{1'b0}};
+      tail_q      <= {MSHRS{1'b0}};
+      wait_m_q    <= {MSHRS{1'b0}};
+      wait_v_q    <= {MSHRS{1'b0}};
+      wait_w_q    <= {MSHRS{1'b0}};
+      replay_q    <= {MSHRS{1'b0}};
+      miss_q      <= {MSHRS{1'b0}};
+      pin_q       <= {MSHRS{1'b0}};
+      ar_need_q   <= {MSHRS{1'b0}};
+      ar_done_q   <= {MSHRS{1'b0}};
+      got0_q      <= {MSHRS{1'b0}};
+      got1_q      <= {MSHRS{1'b0}};
+      ferr_q      <= {MSHRS{1'b0}};
+      fdec_q      <= {MSHRS{1'b0}};
+      lbsel_q     <= {MSHRS{1'b0}};
+      installed_q <= {MSHRS{1'b0}};
+      sent_q      <= {MSHRS{1'b0}};
+      first_q     <= {MSHRS{1'b0}};
+      wait_t_q    <= {MSHRS{1'b0}};
+      vsrc_q      <= {MSHRS{1'b0}};
+      lbhit_q     <= {MSHRS{1'b0}};
+      rmw_wait_q  <= {MSHRS{1'b0}};
+      rmw_ready_q <= {MSHRS{1'b0}};
+      rmw_nowr_q  <= {MSHRS{1'b0}};
     end else begin
       valid_q     <= valid_d;
       inpipe_q    <= inpipe_d;
@@ -908,10 +918,10 @@ module cl2_mshr #(
   end
 
   // P0 READ
-  assign mshr_rd_line     = mshr_line_flat[arb_pick_mshr*CL2_LA_W+:CL2_LA_W];
+  assign mshr_rd_line     = line_flat[arb_pick_mshr*CL2_LA_W+:CL2_LA_W];
   assign mshr_rd_opcode   = opcode_flat[arb_pick_mshr*CL2_REQ_OP_W+:CL2_REQ_OP_W];
-  assign mshr_rd_src      = mshr_src_flat[arb_pick_mshr*CL2_SRC_W+:CL2_SRC_W];
-  assign mshr_rd_way      = mshr_pin_way_flat[arb_pick_mshr*CL2_WAY_W+:CL2_WAY_W];
+  assign mshr_rd_src      = cur_src_flat[arb_pick_mshr*CL2_SRC_W+:CL2_SRC_W];
+  assign mshr_rd_way      = way_flat[arb_pick_mshr*CL2_WAY_W+:CL2_WAY_W];
   assign mshr_rd_lbsel    = lbsel_q[arb_pick_mshr];
   assign mshr_rd_fill_err = ferr_q[arb_pick_mshr];
   assign mshr_rd_fill_dec = fdec_q[arb_pick_mshr];
@@ -928,27 +938,57 @@ module cl2_mshr #(
   // the arbiter keeps installs off that line buffer's read port. A prefetch
   // retires at its install, or with a silent send after a failed fill that
   // had no way.
-  wire [CL2_MSHRS-1:0] idle = valid_q & ~inpipe_q;
-
-  assign mshr_mnt = mnt_vec;
-  assign mshr_mrg = (rmw_vec & valid_q) | mnt_vec;
-  assign mshr_want_replay = idle & replay_q & ~lbhit_q;
-  assign mshr_want_send = (idle & replay_q & lbhit_q) |
+  wire [MSHRS-1:0] idle = valid_q & ~inpipe_q;
+  wire [MSHRS-1:0] want_replay = idle & replay_q & ~lbhit_q;
+  wire [MSHRS-1:0] want_send = (idle & replay_q & lbhit_q) |
       (idle & ~replay_q & miss_q & fill_done & ~sent_q & ~vsrc_q & (pin_q | installed_q) &
       ~(quiet & pin_q) & ~(rmw_vec & ~ferr_q));
-  assign mshr_want_install = (idle & ~replay_q & miss_q & fill_done & pin_q & ~installed_q) |
+  wire [MSHRS-1:0] want_install = (idle & ~replay_q & miss_q & fill_done & pin_q & ~installed_q) |
       (idle & rmw_ready_q);
-  assign mshr_lbsel = lbsel_q;
 
   // STATE OUT
-  assign mshr_valid = valid_q;
-  assign mshr_linked = linked_q;
-  assign mshr_tail = tail_q;
-  assign mshr_pin_v = pin_q;
-  assign mshr_miss = miss_q;
-  assign mshr_sent = first_q;
-  assign mshr_installed = installed_q;
-  assign mshr_inpipe = inpipe_q;
-  assign mshr_ar_done = ar_done_q | ar_need_q;
+  // Entries from MSHRS up to CL2_MSHRS do not exist and read as zero.
+  localparam integer SPARE = CL2_MSHRS - MSHRS;
+  localparam integer VECTORS = 16;
+  wire [VECTORS*MSHRS-1:0] vectors = {
+    mnt_vec,
+    (rmw_vec & valid_q) | mnt_vec,
+    want_replay,
+    want_send,
+    want_install,
+    lbsel_q,
+    valid_q,
+    linked_q,
+    tail_q,
+    pin_q,
+    miss_q,
+    first_q,
+    installed_q,
+    inpipe_q,
+    ar_done_q | ar_need_q,
+    join_ok
+  };
+  wire [VECTORS*CL2_MSHRS-1:0] vectors_out;
+
+  generate
+    if (SPARE > 0) begin : g_spare
+      genvar f;
+      for (f = 0; f < VECTORS; f = f + 1) begin : g_vector
+        assign vectors_out[f*CL2_MSHRS+:CL2_MSHRS] = {{SPARE{1'b0}}, vectors[f*MSHRS+:MSHRS]};
+      end
+      assign mshr_line_flat    = {{(SPARE * CL2_LA_W) {1'b0}}, line_flat};
+      assign mshr_pin_way_flat = {{(SPARE * CL2_WAY_W) {1'b0}}, way_flat};
+      assign mshr_src_flat     = {{(SPARE * CL2_SRC_W) {1'b0}}, cur_src_flat};
+    end else begin : g_full
+      assign vectors_out       = vectors;
+      assign mshr_line_flat    = line_flat;
+      assign mshr_pin_way_flat = way_flat;
+      assign mshr_src_flat     = cur_src_flat;
+    end
+  endgenerate
+
+  assign {mshr_mnt, mshr_mrg, mshr_want_replay, mshr_want_send, mshr_want_install, mshr_lbsel,
+          mshr_valid, mshr_linked, mshr_tail, mshr_pin_v, mshr_miss, mshr_sent, mshr_installed,
+          mshr_inpipe, mshr_ar_done, mshr_join_ok} = vectors_out;
 
 endmodule

@@ -1,7 +1,8 @@
 // AXI read launch and fill beat routing for the MSHR file.
 module cl2_mshr_ar #(
     parameter integer BANKS = 4,
-    parameter integer SETS  = 512
+    parameter integer SETS  = 512,
+    parameter integer MSHRS = 32
 ) (
     clk,
     rst_n,
@@ -46,10 +47,10 @@ module cl2_mshr_ar #(
   input wire rst_n;
 
   // ENTRY STATE
-  input wire [CL2_MSHRS*CL2_LA_W-1:0] line_flat;
-  input wire [CL2_MSHRS-1:0] crit_vec;
-  input wire [CL2_MSHRS-1:0] ar_need;  // deferred reads waiting for the register
-  input wire [CL2_MSHRS-1:0] fill_err;
+  input wire [MSHRS*CL2_LA_W-1:0] line_flat;
+  input wire [MSHRS-1:0] crit_vec;
+  input wire [MSHRS-1:0] ar_need;  // deferred reads waiting for the register
+  input wire [MSHRS-1:0] fill_err;
 
   // LAUNCH
   input wire pipe_p3_ar;
@@ -85,7 +86,7 @@ module cl2_mshr_ar #(
   always @(*) begin
     ar_pick_v = 1'b0;
     ar_pick   = {CL2_MSHR_W{1'b0}};
-    for (i = CL2_MSHRS - 1; i >= 0; i = i - 1) begin
+    for (i = MSHRS - 1; i >= 0; i = i - 1) begin
       if (ar_need[i]) begin
         ar_pick_v = 1'b1;
         ar_pick   = i[CL2_MSHR_W-1:0];

@@ -1,7 +1,8 @@
 // Fill and snoop-response forwarding from the MSHR file to the response port.
 module cl2_mshr_fwd #(
     parameter integer BANKS = 4,
-    parameter integer SETS  = 512
+    parameter integer SETS  = 512,
+    parameter integer MSHRS = 32
 ) (
     clk,
     rst_n,
@@ -58,12 +59,12 @@ module cl2_mshr_fwd #(
   input wire rst_n;
 
   // ENTRY PAYLOAD
-  input wire [CL2_MSHRS*CL2_SRC_W-1:0] src_flat;
-  input wire [CL2_MSHRS*CL2_TXN_W-1:0] txn_flat;
-  input wire [CL2_MSHRS*CL2_TRACKER_W-1:0] trk_flat;
-  input wire [CL2_MSHRS-1:0] crit_vec;
-  input wire [CL2_MSHRS*CL2_LA_W-1:0] line_flat;
-  input wire [CL2_MSHRS*CL2_REQ_OP_W-1:0] opcode_flat;
+  input wire [MSHRS*CL2_SRC_W-1:0] src_flat;
+  input wire [MSHRS*CL2_TXN_W-1:0] txn_flat;
+  input wire [MSHRS*CL2_TRACKER_W-1:0] trk_flat;
+  input wire [MSHRS-1:0] crit_vec;
+  input wire [MSHRS*CL2_LA_W-1:0] line_flat;
+  input wire [MSHRS*CL2_REQ_OP_W-1:0] opcode_flat;
   input wire fill_entry_ok;  // the entry of the R beat may forward it
 
   // FILL BEATS

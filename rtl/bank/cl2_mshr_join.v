@@ -1,7 +1,8 @@
 // Joined ReadShared requesters of the MSHR file, at most one per core and entry.
 module cl2_mshr_join #(
     parameter integer BANKS = 4,
-    parameter integer SETS  = 512
+    parameter integer SETS  = 512,
+    parameter integer MSHRS = 32
 ) (
     clk,
     rst_n,
@@ -44,27 +45,27 @@ module cl2_mshr_join #(
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer JOINS = CL2_MSHRS * CL2_NCORE;
+  localparam integer JOINS = MSHRS * CL2_NCORE;
 
   // PORTS
   input wire clk;
   input wire rst_n;
 
   // ENTRY STATE
-  input wire [CL2_MSHRS-1:0] valid_vec;
-  input wire [CL2_MSHRS-1:0] miss_vec;
-  input wire [CL2_MSHRS-1:0] pin_vec;
-  input wire [CL2_MSHRS-1:0] first_vec;  // the first grant has gone
-  input wire [CL2_MSHRS-1:0] installed_vec;
-  input wire [CL2_MSHRS-1:0] inpipe_vec;
-  input wire [CL2_MSHRS-1:0] fill_err_vec;
-  input wire [CL2_MSHRS-1:0] vsrc_vec;
-  input wire [CL2_MSHRS-1:0] from_core_vec;
-  input wire [CL2_MSHRS*CL2_REQ_OP_W-1:0] opcode_flat;
-  input wire [CL2_MSHRS*CL2_SRC_W-1:0] src_flat;
-  input wire [CL2_MSHRS*CL2_TXN_W-1:0] txn_flat;
-  input wire [CL2_MSHRS*CL2_TRACKER_W-1:0] trk_flat;
-  input wire [CL2_MSHRS-1:0] crit_vec;
+  input wire [MSHRS-1:0] valid_vec;
+  input wire [MSHRS-1:0] miss_vec;
+  input wire [MSHRS-1:0] pin_vec;
+  input wire [MSHRS-1:0] first_vec;  // the first grant has gone
+  input wire [MSHRS-1:0] installed_vec;
+  input wire [MSHRS-1:0] inpipe_vec;
+  input wire [MSHRS-1:0] fill_err_vec;
+  input wire [MSHRS-1:0] vsrc_vec;
+  input wire [MSHRS-1:0] from_core_vec;
+  input wire [MSHRS*CL2_REQ_OP_W-1:0] opcode_flat;
+  input wire [MSHRS*CL2_SRC_W-1:0] src_flat;
+  input wire [MSHRS*CL2_TXN_W-1:0] txn_flat;
+  input wire [MSHRS*CL2_TRACKER_W-1:0] trk_flat;
+  input wire [MSHRS-1:0] crit_vec;
   input wire fwd_armed;
   input wire [CL2_MSHR_W-1:0] fwd_mshr;
 
@@ -78,31 +79,31 @@ module cl2_mshr_join #(
 
   // READS
   input wire [CL2_MSHR_W-1:0] arb_pick_mshr;
-  output reg [CL2_MSHRS-1:0] joiners_left;  // the entry has joiners left
+  output reg [MSHRS-1:0] joiners_left;  // the entry has joiners left
   output wire join_last_send;  // the send at P4 answers the last requester
-  output wire [CL2_MSHRS*CL2_SRC_W-1:0] cur_src_flat;
+  output wire [MSHRS*CL2_SRC_W-1:0] cur_src_flat;
   output wire rd_crit;
   output wire [CL2_TXN_W-1:0] rd_txn;
   output wire [CL2_TRACKER_W-1:0] rd_tracker;
-  output wire [CL2_MSHRS-1:0] mshr_join_ok;
+  output wire [MSHRS-1:0] mshr_join_ok;
 
   // JOIN TABLE
   reg     [        JOINS-1:0] join_vec_q;
   reg     [        JOINS-1:0] join_vec_d;
-  reg     [    CL2_TXN_W-1:0] join_txn_q [    0:JOINS-1];
-  reg     [CL2_TRACKER_W-1:0] join_trk_q [    0:JOINS-1];
-  reg                         join_crit_q[    0:JOINS-1];
+  reg     [    CL2_TXN_W-1:0] join_txn_q [0:JOINS-1];
+  reg     [CL2_TRACKER_W-1:0] join_trk_q [0:JOINS-1];
+  reg                         join_crit_q[0:JOINS-1];
 
   // CURRENT REQUESTER
   // Once the first grant has gone, the entry answers its joined requesters
   // one send at a time, lowest core first.
-  reg     [   CL2_CORE_W-1:0] next_core  [0:CL2_MSHRS-1];
-  reg     [    CL2_SRC_W-1:0] cur_src    [0:CL2_MSHRS-1];
+  reg     [   CL2_CORE_W-1:0] next_core  [0:MSHRS-1];
+  reg     [    CL2_SRC_W-1:0] cur_src    [0:MSHRS-1];
   integer                     i;
   integer                     c;
 
   always @(*) begin
-    for (i = 0; i < CL2_MSHRS; i = i + 1) begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
       joiners_left[i] = (join_vec_q[i*CL2_NCORE+:CL2_NCORE] != {CL2_NCORE{1'b0}});
       next_core[i] = {CL2_CORE_W{1'b0}};
       for (c = CL2_NCORE - 1; c >= 0; c = c - 1) begin
@@ -118,7 +119,7 @@ module cl2_mshr_join #(
 
   genvar g;
   generate
-    for (g = 0; g < CL2_MSHRS; g = g + 1) begin : g_flat
+    for (g = 0; g < MSHRS; g = g + 1) begin : g_flat
       assign cur_src_flat[g*CL2_SRC_W+:CL2_SRC_W] = cur_src[g];
     end
   endgenerate
@@ -163,10 +164,10 @@ module cl2_mshr_join #(
   // Open on a ReadShared miss holding its way until its first grant, its
   // install or a fill error, and never while an operation of the entry is in
   // the pipeline or its fill forward is armed.
-  reg [CL2_MSHRS-1:0] join_ok;
+  reg [MSHRS-1:0] join_ok;
 
   always @(*) begin
-    for (i = 0; i < CL2_MSHRS; i = i + 1) begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
       join_ok[i] = valid_vec[i] && miss_vec[i] && pin_vec[i] && !first_vec[i] &&
           !installed_vec[i] && !inpipe_vec[i] && !fill_err_vec[i] && !vsrc_vec[i] &&
           (opcode_flat[i*CL2_REQ_OP_W+:CL2_REQ_OP_W] == CL2_REQ_READ_SHARED) &&

@@ -1,7 +1,8 @@
 // Request payload and directory copy of every MSHR entry.
 module cl2_mshr_table #(
     parameter integer BANKS = 4,
-    parameter integer SETS  = 512
+    parameter integer SETS  = 512,
+    parameter integer MSHRS = 32
 ) (
     clk,
     pipe_p0_alloc,
@@ -100,15 +101,15 @@ module cl2_mshr_table #(
   input wire mrg_done_write;
 
   // FIELDS OF EVERY ENTRY
-  output wire [CL2_MSHRS*CL2_LA_W-1:0] line_flat;
-  output reg [CL2_MSHRS-1:0] crit_vec;
-  output wire [CL2_MSHRS*CL2_REQ_OP_W-1:0] opcode_flat;
-  output wire [CL2_MSHRS*CL2_SRC_W-1:0] src_flat;
-  output wire [CL2_MSHRS*CL2_TXN_W-1:0] txn_flat;
-  output wire [CL2_MSHRS*CL2_TRACKER_W-1:0] trk_flat;
-  output wire [CL2_MSHRS*CL2_MSHR_W-1:0] wait_mshr_flat;
-  output wire [CL2_MSHRS*CL2_VICTIM_W-1:0] wait_victim_flat;
-  output wire [CL2_MSHRS*CL2_WAY_W-1:0] way_flat;
+  output wire [MSHRS*CL2_LA_W-1:0] line_flat;
+  output reg [MSHRS-1:0] crit_vec;
+  output wire [MSHRS*CL2_REQ_OP_W-1:0] opcode_flat;
+  output wire [MSHRS*CL2_SRC_W-1:0] src_flat;
+  output wire [MSHRS*CL2_TXN_W-1:0] txn_flat;
+  output wire [MSHRS*CL2_TRACKER_W-1:0] trk_flat;
+  output wire [MSHRS*CL2_MSHR_W-1:0] wait_mshr_flat;
+  output wire [MSHRS*CL2_VICTIM_W-1:0] wait_victim_flat;
+  output wire [MSHRS*CL2_WAY_W-1:0] way_flat;
 
   // P0 READ
   input wire [CL2_MSHR_W-1:0] arb_pick_mshr;
@@ -117,21 +118,21 @@ module cl2_mshr_table #(
   output wire [CL2_WAY_W-1:0] rd_mway;
 
   // FIELDS
-  reg [     CL2_LA_W-1:0] line_q   [0:CL2_MSHRS-1];
-  reg [ CL2_REQ_OP_W-1:0] opcode_q [0:CL2_MSHRS-1];
-  reg [    CL2_SRC_W-1:0] src_q    [0:CL2_MSHRS-1];
-  reg [    CL2_TXN_W-1:0] txn_q    [0:CL2_MSHRS-1];
-  reg [CL2_TRACKER_W-1:0] trk_q    [0:CL2_MSHRS-1];
-  reg [   CL2_MSHR_W-1:0] wait_mi_q[0:CL2_MSHRS-1];
-  reg [ CL2_VICTIM_W-1:0] wait_vi_q[0:CL2_MSHRS-1];
-  reg [    CL2_WAY_W-1:0] way_q    [0:CL2_MSHRS-1];
-  reg [    CL2_DIR_W-1:0] dir_q    [0:CL2_MSHRS-1];
-  reg [    CL2_MOP_W-1:0] mop_q    [0:CL2_MSHRS-1];
-  reg [    CL2_WAY_W-1:0] mway_q   [0:CL2_MSHRS-1];
+  reg [     CL2_LA_W-1:0] line_q   [0:MSHRS-1];
+  reg [ CL2_REQ_OP_W-1:0] opcode_q [0:MSHRS-1];
+  reg [    CL2_SRC_W-1:0] src_q    [0:MSHRS-1];
+  reg [    CL2_TXN_W-1:0] txn_q    [0:MSHRS-1];
+  reg [CL2_TRACKER_W-1:0] trk_q    [0:MSHRS-1];
+  reg [   CL2_MSHR_W-1:0] wait_mi_q[0:MSHRS-1];
+  reg [ CL2_VICTIM_W-1:0] wait_vi_q[0:MSHRS-1];
+  reg [    CL2_WAY_W-1:0] way_q    [0:MSHRS-1];
+  reg [    CL2_DIR_W-1:0] dir_q    [0:MSHRS-1];
+  reg [    CL2_MOP_W-1:0] mop_q    [0:MSHRS-1];
+  reg [    CL2_WAY_W-1:0] mway_q   [0:MSHRS-1];
 
   genvar g;
   generate
-    for (g = 0; g < CL2_MSHRS; g = g + 1) begin : g_flat
+    for (g = 0; g < MSHRS; g = g + 1) begin : g_flat
       assign line_flat[g*CL2_LA_W+:CL2_LA_W]                = line_q[g];
       assign opcode_flat[g*CL2_REQ_OP_W+:CL2_REQ_OP_W]      = opcode_q[g];
       assign src_flat[g*CL2_SRC_W+:CL2_SRC_W]               = src_q[g];

@@ -1,7 +1,8 @@
 // Wake-up of MSHR entries that wait on a victim entry, a way or a predecessor.
 module cl2_mshr_wake #(
     parameter integer BANKS = 4,
-    parameter integer SETS  = 512
+    parameter integer SETS  = 512,
+    parameter integer MSHRS = 32
 ) (
     wait_victim_vec,
     wait_take_vec,
@@ -33,26 +34,26 @@ module cl2_mshr_wake #(
   /* verilator lint_on UNUSEDPARAM */
 
   // PORTS
-  input wire [CL2_MSHRS-1:0] wait_victim_vec;
-  input wire [CL2_MSHRS-1:0] wait_take_vec;  // waits to take the victim data
-  input wire [CL2_MSHRS-1:0] wait_way_vec;
-  input wire [CL2_MSHRS-1:0] wait_mshr_vec;
-  input wire [CL2_MSHRS*CL2_VICTIM_W-1:0] wait_victim_flat;
-  input wire [CL2_MSHRS*CL2_MSHR_W-1:0] wait_mshr_flat;
-  input wire [CL2_MSHRS*CL2_LA_W-1:0] line_flat;
-  input wire [CL2_MSHRS-1:0] pin_vec;
-  input wire [CL2_MSHRS-1:0] fill_done_vec;
-  input wire [CL2_MSHRS-1:0] fill_err_vec;
+  input wire [MSHRS-1:0] wait_victim_vec;
+  input wire [MSHRS-1:0] wait_take_vec;  // waits to take the victim data
+  input wire [MSHRS-1:0] wait_way_vec;
+  input wire [MSHRS-1:0] wait_mshr_vec;
+  input wire [MSHRS*CL2_VICTIM_W-1:0] wait_victim_flat;
+  input wire [MSHRS*CL2_MSHR_W-1:0] wait_mshr_flat;
+  input wire [MSHRS*CL2_LA_W-1:0] line_flat;
+  input wire [MSHRS-1:0] pin_vec;
+  input wire [MSHRS-1:0] fill_done_vec;
+  input wire [MSHRS-1:0] fill_err_vec;
   input wire retire;
   input wire [CL2_MSHR_W-1:0] retire_idx;
   input wire [CL2_VICTIMS-1:0] vic_valid;
   input wire [CL2_VICTIMS-1:0] vic_takeable;
   input wire vic_retire;
   input wire ctl_mask_write;
-  output reg [CL2_MSHRS-1:0] wake_victim;
-  output reg [CL2_MSHRS-1:0] wake_way;
-  output reg [CL2_MSHRS-1:0] way_unneeded;  // a failed fill installs nothing
-  output reg [CL2_MSHRS-1:0] wake_pred;
+  output reg [MSHRS-1:0] wake_victim;
+  output reg [MSHRS-1:0] wake_way;
+  output reg [MSHRS-1:0] way_unneeded;  // a failed fill installs nothing
+  output reg [MSHRS-1:0] wake_pred;
 
   // PIN RELEASE
   wire pin_release = retire && pin_vec[retire_idx];
@@ -64,7 +65,7 @@ module cl2_mshr_wake #(
   integer j;
 
   always @(*) begin
-    for (j = 0; j < CL2_MSHRS; j = j + 1) begin
+    for (j = 0; j < MSHRS; j = j + 1) begin
       victim = wait_victim_flat[j*CL2_VICTIM_W+:CL2_VICTIM_W];
       same_set = pin_release && (cl2_set_of(line_flat[j*CL2_LA_W+:CL2_LA_W]) == release_set);
 
