@@ -347,10 +347,10 @@ and read zero for the others, and MSHR numbers stay 5 bits.
 Storage
 ~~~~~~~
 
-The line data of the victim buffer and the writeback slots is held in
-``cl2_ram_1r1w`` arrays. Fields that are compared against every entry each
-cycle, or read at P0 in the cycle after the arbiter picks the entry, stay in
-flops.
+The line data of the victim buffer and the writeback slots and the snoop
+table are held in ``cl2_ram_1r1w`` arrays. Fields that are compared against
+every entry each cycle, or read at P0 in the cycle after the arbiter picks
+the entry, stay in flops.
 
 .. list-table::
    :header-rows: 1
@@ -366,6 +366,9 @@ flops.
      - 2 x 8 x (512 + 64) bits, array copy and L1 copy
      - install of a taken line at P1, registered for P4 after correction.
        The writeback engine reads in any other cycle.
+   * - snoop engine
+     - 40 x (1 + 38) bits, opcode and line
+     - issued when the entry is picked, data two cycles later
 
 The line of an SRSP message is read at P2 because the RAM read takes two
 cycles. The pipeline carries the slot number only from P3 on, so
@@ -389,10 +392,12 @@ the line when no install takes the read port and sends W from a line
 register. The first W beat therefore comes at least three cycles after the
 entry is chosen.
 
-The snoop table stays in flops. Its opcode and line are read by index, but
-from a RAM they would arrive two cycles after the pick instead of one, which
-adds a cycle to every snoop, and 40 x 39 bits is below the size that
-synthesis maps to a macro.
+The snoop engine checks the tracker hold and decides the send when the
+opcode and line arrive from the table RAM, two cycles after the pick, so a
+snoop leaves the bank three cycles after its entry becomes eligible. The
+pending and outstanding core masks stay in flops because every entry is
+searched each cycle. A candidate whose entry is set up again while its old
+line is being read is dropped.
 
 The MSHR tables stay in flops. Line, way, source, opcode, critical half and
 the numbers of the awaited victim entry and predecessor are compared against
@@ -488,8 +493,8 @@ The core port adapters keep their line data in RAMs too.
      - one per beat, 2 x 256 bits (one row per message)
      - one read, one write (``cl2_ram_1r1w``)
 
-The victim buffer and the writeback slots have arrays of their own, listed
-under Storage. Queues and the other tables are flops. The initialization
+The victim buffer, the writeback slots and the snoop engine have arrays of
+their own, listed under Storage. Queues and the other tables are flops. The initialization
 zeroes the pLRU row with its MRU way, which is only a hint. With ``HAS_ECC`` = 0 the data
 array is 512 bits wide. The layout flow maps the large arrays to ASAP7 fakeram
 and fakeregfile macros.

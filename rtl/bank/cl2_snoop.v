@@ -86,19 +86,20 @@ module cl2_snoop #(
 
   // TABLE
   reg     [       ENTRIES-1:0] valid_q;
-  reg     [  CL2_SNP_OP_W-1:0] opcode_q   [0:ENTRIES-1];
-  reg     [      CL2_LA_W-1:0] line_q     [0:ENTRIES-1];
   reg     [     CL2_NCORE-1:0] pending_q  [0:ENTRIES-1];
   reg     [     CL2_NCORE-1:0] outst_q    [0:ENTRIES-1];
   reg     [     CL2_NCORE-1:0] busy_q;
 
   // CANDIDATE ENTRY
-  // An entry with work for a core that is free and ready is registered first,
-  // and its tracker hold is checked in the next cycle.
+  // An entry with work for a core that is free and ready reads its line and
+  // opcode from the table RAM, and its tracker hold is checked when they
+  // arrive two cycles later.
   reg     [       ENTRIES-1:0] eligible;
   reg     [CL2_STAG_IDX_W-1:0] ptr_q;
   reg                          pick_v;
   reg     [CL2_STAG_IDX_W-1:0] pick;
+  reg                          read_q;
+  reg     [CL2_STAG_IDX_W-1:0] read_idx_q;
   reg                          cand_q;
   reg     [CL2_STAG_IDX_W-1:0] cand_idx_q;
   integer                      e;
@@ -122,12 +123,18 @@ module cl2_snoop #(
     end
   end
 
+  // An entry set up again while its old line is being read would send with
+  // the old line, so that candidate is dropped.
+  wire reread = pipe_p4_snp_new && (pipe_p4_snp_idx == read_idx_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_q <= 1'b0;
       cand_q <= 1'b0;
       ptr_q  <= {CL2_STAG_IDX_W{1'b0}};
     end else begin
-      cand_q <= pick_v;
+      read_q <= pick_v;
+      cand_q <= read_q && !reread;
       if (pick_v) begin
         ptr_q <= (pick == LAST_ENTRY) ? {CL2_STAG_IDX_W{1'b0}} : pick + 1'b1;
       end
@@ -135,10 +142,29 @@ module cl2_snoop #(
   end
 
   always @(posedge clk) begin
-    cand_idx_q <= pick;
+    read_idx_q <= pick;
+    cand_idx_q <= read_idx_q;
   end
 
-  assign snp_query_line = line_q[cand_idx_q];
+  // TABLE RAM
+  wire [CL2_SNP_OP_W+CL2_LA_W-1:0] cand_entry;
+  wire [CL2_SNP_OP_W-1:0] cand_opcode = cand_entry[CL2_SNP_OP_W+CL2_LA_W-1:CL2_LA_W];
+  wire [CL2_LA_W-1:0] cand_line = cand_entry[CL2_LA_W-1:0];
+
+  cl2_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(CL2_SNP_OP_W + CL2_LA_W)
+  ) u_table (
+      .clk  (clk),
+      .re   (pick_v),
+      .raddr(pick),
+      .rdata(cand_entry),
+      .we   (pipe_p4_snp_new),
+      .waddr(pipe_p4_snp_idx),
+      .wdata({pipe_p4_snp_opcode, pipe_p4_snp_line})
+  );
+
+  assign snp_query_line = cand_line;
 
   // CORE CHOICE AND OUTPUT REGISTER
   reg out_v_q;
@@ -176,8 +202,8 @@ module cl2_snoop #(
   always @(posedge clk) begin
     if (send) begin
       out_core_q   <= send_core;
-      out_opcode_q <= opcode_q[cand_idx_q];
-      out_line_q   <= line_q[cand_idx_q];
+      out_opcode_q <= cand_opcode;
+      out_line_q   <= cand_line;
       out_idx_q    <= cand_idx_q;
     end
   end
@@ -254,8 +280,6 @@ module cl2_snoop #(
       pending_q[pipe_p4_snp_close_idx] <= pending_q[pipe_p4_snp_close_idx] & ~core_bit;
     end
     if (pipe_p4_snp_new) begin
-      opcode_q[pipe_p4_snp_idx]  <= pipe_p4_snp_opcode;
-      line_q[pipe_p4_snp_idx]    <= pipe_p4_snp_line;
       pending_q[pipe_p4_snp_idx] <= pipe_p4_snp_targets;
       outst_q[pipe_p4_snp_idx]   <= {CL2_NCORE{1'b0}};
     end
@@ -268,7 +292,7 @@ module cl2_snoop #(
 
   always @(posedge clk) begin
     if (send) begin
-      busy_line_q[send_core] <= line_q[cand_idx_q];
+      busy_line_q[send_core] <= cand_line;
     end
   end
 
