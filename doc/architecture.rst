@@ -339,13 +339,18 @@ and records DECERR as well when such a beat also has ``axm_r_dec``. The
 pipeline reads both with the entry at P0 (``mshr_rd_fill_err`` and
 ``mshr_rd_fill_dec``), so an I/O read can answer DECERR rather than SLVERR.
 
+The ``MSHRS`` parameter of ``cl2_mshr`` (default 32, at most 32) sets the
+number of entries that exist, for smaller formal builds. The free-entry
+search and count cover only those entries. The ports keep their full width
+and read zero for the others, and MSHR numbers stay 5 bits.
+
 Storage
 ~~~~~~~
 
-The line data of the victim buffer and the writeback slots is held in
-``cl2_ram_1r1w`` arrays. Fields that are compared against every entry each
-cycle, or read at P0 in the cycle after the arbiter picks the entry, stay in
-flops.
+The line data of the victim buffer and the writeback slots and the snoop
+table are held in ``cl2_ram_1r1w`` arrays. Fields that are compared against
+every entry each cycle, or read at P0 in the cycle after the arbiter picks
+the entry, stay in flops.
 
 .. list-table::
    :header-rows: 1
@@ -361,6 +366,9 @@ flops.
      - 2 x 8 x (512 + 64) bits, array copy and L1 copy
      - install of a taken line at P1, registered for P4 after correction.
        The writeback engine reads in any other cycle.
+   * - snoop engine
+     - 40 x (1 + 38) bits, opcode and line
+     - issued when the entry is picked, data two cycles later
 
 The line of an SRSP message is read at P2 because the RAM read takes two
 cycles. The pipeline carries the slot number only from P3 on, so
@@ -384,10 +392,12 @@ the line when no install takes the read port and sends W from a line
 register. The first W beat therefore comes at least three cycles after the
 entry is chosen.
 
-The snoop table stays in flops. Its opcode and line are read by index, but
-from a RAM they would arrive two cycles after the pick instead of one, which
-adds a cycle to every snoop, and 40 x 39 bits is below the size that
-synthesis maps to a macro.
+The snoop engine checks the tracker hold and decides the send when the
+opcode and line arrive from the table RAM, two cycles after the pick, so a
+snoop leaves the bank three cycles after its entry becomes eligible. The
+pending and outstanding core masks stay in flops because every entry is
+searched each cycle. A candidate whose entry is set up again while its old
+line is being read is dropped.
 
 The MSHR tables stay in flops. Line, way, source, opcode, critical half and
 the numbers of the awaited victim entry and predecessor are compared against
@@ -483,8 +493,8 @@ The core port adapters keep their line data in RAMs too.
      - one per beat, 2 x 256 bits (one row per message)
      - one read, one write (``cl2_ram_1r1w``)
 
-The victim buffer and the writeback slots have arrays of their own, listed
-under Storage. Queues and the other tables are flops. The initialization
+The victim buffer, the writeback slots and the snoop engine have arrays of
+their own, listed under Storage. Queues and the other tables are flops. The initialization
 zeroes the pLRU row with its MRU way, which is only a hint. With ``HAS_ECC`` = 0 the data
 array is 512 bits wide. The layout flow maps the large arrays to ASAP7 fakeram
 and fakeregfile macros.
@@ -1840,8 +1850,16 @@ replayed later.
        slots, ``bank_req_open`` and ``bank_src_ok``
    * - pipeline
      - ``cl2_bank_pipe``
-     - P0 to P4 stage registers, tag initialization, early read, data array
-       command, tag, directory and pLRU write rows, outcomes to the tables
+     - P0 to P4 stage registers, tag initialization, AR launch, tag,
+       directory and pLRU write rows, repair holds, outcomes to the tables
+   * - data array command
+     - ``cl2_bank_dcmd``
+     - early read of the predicted way at P2, data array command for the P4
+       slot at P3
+   * - line buffers
+     - ``cl2_bank_lbuf``
+     - install reads, line buffer B writes, snooping-hit captures and their
+       ECC flags, array write data, victim read alignment
    * - rows
      - ``cl2_bank_rows``
      - tag, directory and pLRU arrays with row forwarding (instances
@@ -1855,7 +1873,8 @@ replayed later.
      - P4 outcome of a request and its directory entry
    * - maintenance decision
      - ``cl2_bank_mnt``
-     - P4 outcome of scrubs, cleans and clean-and-invalidates
+     - P4 outcome of scrubs, cleans and clean-and-invalidates, with the P3
+       victim-entry set match and the give-way check of by-way operations
    * - directory repair
      - ``cl2_bank_fix``
      - queue of lines whose grant was answered ECC_ERR after the directory
@@ -2073,10 +2092,12 @@ afterwards:
 - The arbiter takes a repair ahead of any other non-read work. The repair
   runs through P0 to P4 like other operations and at P4 removes the core
   from the owner and sharer fields of the line's entry. It reads no data.
-- From the grant's P4 until the repair's P4, a request on the line, a miss
-  in its set and a maintenance operation in its set replay at P4, and no
-  miss in the set starts its AXI read at P3. These are the only operations
-  that could snoop the core before the repair or evict the line.
+- From the grant's P4 until the repair's P4, a hit on the line that needs a
+  snoop, a miss in its set and a maintenance operation in its set replay at
+  P4, and no miss in the set starts its AXI read at P3. These are the only
+  operations that could snoop the core before the repair or evict the line.
+  A hit that needs no snoop goes on, and the repair later takes the core out
+  of the entry it wrote.
 - A snooping hit answered from line buffer B knows the ECC result of its
   line at P4, so a requester answered ECC_ERR is never recorded.
 
@@ -2098,7 +2119,8 @@ and no early read at P2. A merge that misses sends its AR from the MSHR.
   hit with an owner sends SnpShared to the owner and completes from line
   buffer B after the snoop, because the snoop data forward serves cores
   only. A miss installs with no holder and is answered from the line buffer,
-  and a failed fill answers BUS_ERR.
+  and a failed fill answers BUS_ERR, or DEC_ERR when the fill returned
+  DECERR.
 - A prefetch is dropped at P4 when its line hits in the tags, is held by a
   victim entry, or, on its first pass, has an active MSHR. Otherwise it
   allocates as a miss under the partition mask of the core in its
@@ -2114,7 +2136,9 @@ prefetch installed. We keep one bit per way and set (``cl2_bank_pfuse``, a
 ``SETS`` x 16 RAM). Every install writes its way's bit, set for a prefetch
 and clear otherwise, and the first core hit clears it. The row is read at P2
 and written at P4, and the rows written by the two operations ahead are
-forwarded.
+forwarded. The same first hit is also reported on the demand miss port
+(``bank_miss_valid``, with the core and line of the hit), so the prefetcher
+trains on it as on a miss and a stream it covers keeps advancing.
 
 I/O writes and merges end in the merge path, as an AMO does. The write data
 and strobes are stored with the operation when it allocates its MSHR, in a
@@ -2124,7 +2148,8 @@ and strobes are stored with the operation when it allocates its MSHR, in a
   after the snoops. With no holder left the line is read into the merge
   path as a byte merge, and the result is installed dirty with no holder.
 - An I/O merge that misses fills first and then replays like a hit. A
-  failed fill is answered BUS_ERR from the MSHR's send.
+  failed fill is answered BUS_ERR from the MSHR's send, or DEC_ERR when the
+  fill returned DECERR.
 - An I/O write of a whole line that misses reads no memory. It allocates
   its way, evicting the victim as any miss does, and merges at once over
   the victim's read, or over nothing when the way was empty. The flags of
