@@ -1021,7 +1021,7 @@
     // A directed run whose events are known from the script, compared with
     // the counters, then the 48-bit read, FREEZE and CLEAR
     task test_perf_counts();
-      int hits[4], misses[4], evictions[4], dirty[4], forwards[4], snoops[4], corrected[4];
+      int hits[4], misses[4], evictions[4], dirty[4], forwards[4], snoops[4], corrected[4], uncorrectable[4];
       line_t lines[8];
       longint count;
       longint earlier[$];
@@ -1103,6 +1103,20 @@
         hits[geom.bank_of(lines[5])] += 1;
         corrected[geom.bank_of(lines[5])] += 1;
       end
+
+      // Uncorrectable word on a hit, answered ECC_ERR
+      if (env.build.has_ecc) begin
+        int way = find_way(lines[6]);
+        ecc.flip(lines[6], way, 2, 5);
+        ecc.flip(lines[6], way, 2, 40);
+        model.ecc_bad[lines[6]] = 1;
+        load(1, lines[6], 2);
+        env.wait_idle();
+        if (last(1, lines[6]).rsp_status != CL2_STATUS_ECC_ERR)
+          fail($sformatf("load of %h with an uncorrectable word answered %0d", lines[6], last(1, lines[6]).rsp_status));
+        hits[geom.bank_of(lines[6])] += 1;
+        uncorrectable[geom.bank_of(lines[6])] += 1;
+      end
       env.wait_cycles(8);
 
       // Counts against the script and the ports
@@ -1126,6 +1140,7 @@
         expected[PEV_SNOOP] = snoops[b];
         expected[PEV_FORWARD] = forwards[b];
         expected[PEV_ECC_CORR] = corrected[b];
+        expected[PEV_ECC_UNCORR] = uncorrectable[b];
         if (seen_snoops[b] != snoops[b])
           fail($sformatf("bank %0d: %0d snoops at the core ports, %0d in the script", b, seen_snoops[b], snoops[b]));
         if (seen_aw_bank[b] != dirty[b])
@@ -1144,6 +1159,16 @@
       if (env.build.has_ecc) begin
         env.apb.read(REG_CNT_ECC_CORR, value);
         if (value != 1) fail($sformatf("CNT_ECC_CORR %0d after one corrected line", value));
+        env.apb.read(REG_CNT_ECC_UNCORR, value);
+        if (value != 1) fail($sformatf("CNT_ECC_UNCORR %0d after one uncorrectable line", value));
+
+        // The line with the error leaves the L2, written as read
+        model.line(lines[6]).latest = ecc.stored_data(lines[6], find_way(lines[6]));
+        mnt_command(MNT_CLEAN_INV_ADDR, lines[6]);
+        mnt_wait(status, "clean and invalidate of the line with an uncorrectable word");
+        if (status != CL2_STATUS_ECC_ERR)
+          fail($sformatf("OP_STATUS %0d for a line with an uncorrectable word", status));
+        model.ecc_bad.delete(lines[6]);
       end
 
       // 48-bit count across the carry, with the high half kept by the low-half read
