@@ -576,3 +576,61 @@
       if (amo_pct > 0 && env.build.has_atomics && model.stat_amo_okay == 0) fail("no AMO succeeded");
       env.finish(0);
     endtask
+
+    // A line held M by one core whose L2 copy holds an error. A ReadShared,
+    // ReadUnique or AMO of another core works on the owner's data, so it is
+    // answered OKAY with that data, and the owner's data replaces the copy.
+    task test_ecc_owner_data();
+      string names[3] = '{"ReadShared", "ReadUnique", "AMO"};
+      set_latency(4, 30);
+      bring_up();
+      need_ecc();
+      for (int round = 0; round < 18; round++) begin
+        int kind = round % 3;
+        bit double_error = (round / 3) % 2 == 0;
+        int owner = round % CL2_NCORE;
+        int requester = (owner + 3) % CL2_NCORE;
+        line_t la = fresh_line(round % geom.banks, (5 * round + 1) % geom.sets);
+        int word = $urandom_range(WORDS - 1);
+        int error_word = $urandom_range(WORDS - 1);
+        int positions[$];
+        int way, waited = 0;
+        cl2_amo_call call;
+        word_t operand = random_operand(round);
+        word_t old, new_word;
+        string what;
+
+        positions = '{$urandom_range(63)};
+        if (double_error) positions.push_back(64 + $urandom_range(7));
+        what = $sformatf("%s round %0d line %h error word %0d positions %p", names[kind], round, la, error_word,
+                         positions);
+
+        store(owner, la, word);
+        env.wait_idle();
+        if (env.agents[owner].get_state(la) != MESI_M) fail({what, ": owner not in M"});
+        way = find_way(la);
+        foreach (positions[i]) ecc.flip(la, way, error_word, positions[i]);
+        clear_errors();
+
+        case (kind)
+          0: load(requester, la, word);
+          1: store(requester, la, word);
+          default: begin
+            old = predict(la, CL2_AMO_ADD, 1, word * 8, operand, new_word);
+            amo(requester, la, CL2_AMO_ADD, 1, word * 8, operand, call);
+          end
+        endcase
+        env.wait_idle();
+        if (kind == 2) expect_call(call, okay_status(), what, old, 1);
+        else if (last(requester, la).rsp_status != CL2_STATUS_OKAY)
+          fail($sformatf("%s: status %0d", what, last(requester, la).rsp_status));
+        if (env.agents[owner].get_state(la) == MESI_M) fail({what, ": owner kept the line in M"});
+
+        // The copy in the array is the owner's line with fresh check bits
+        while (!row_is_clean(la, way) && waited++ < 200) env.wait_cycles(1);
+        if (ecc.way_of(la) != way || !row_is_clean(la, way)) fail({what, ": array copy not rewritten"});
+        evict_all();
+        if (ecc.stored_data(la, way) != model.latest(la)) fail({what, ": array copy is not the latest line"});
+      end
+      env.finish();
+    endtask

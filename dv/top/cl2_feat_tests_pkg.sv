@@ -106,8 +106,8 @@ package cl2_feat_tests_pkg;
       case (name)
         "amo_ops", "amo_status", "amo_owner", "amo_race", "amo_serial", "amo_fill_error", "amo_random", "amo_mix",
             "ecc_hit", "ecc_double", "ecc_victim", "ecc_amo", "ecc_random", "ecc_random_mix", "ecc_paths",
-            "ecc_clean_victim", "ecc_scrub", "ecc_off", "io_bursts", "io_random", "io_cases", "io_reset", "mnt_ops",
-            "mnt_corner", "mnt_busy", "mnt_reset", "flush_random", "flush_idle":
+            "ecc_clean_victim", "ecc_scrub", "ecc_off", "ecc_owner_data", "io_bursts", "io_random", "io_cases",
+            "io_reset", "mnt_ops", "mnt_corner", "mnt_busy", "mnt_reset", "flush_random", "flush_idle":
         return 1;
         default: return 0;
       endcase
@@ -134,6 +134,7 @@ package cl2_feat_tests_pkg;
         "ecc_clean_victim": test_ecc_clean_victim();
         "ecc_scrub": test_ecc_scrub();
         "ecc_off": test_ecc_off();
+        "ecc_owner_data": test_ecc_owner_data();
         "io_bursts": test_io_bursts();
         "io_random": test_io_random();
         "io_cases": test_io_cases();
