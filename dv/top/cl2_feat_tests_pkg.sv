@@ -1478,6 +1478,7 @@ package cl2_feat_tests_pkg;
           cl2_io_xfer xfer = io_gen.make(write, pool[$urandom_range(pool.size() - 1)],
                                          6'($urandom_range(ids - 1) + (write ? 32 : 0)));
           xfer.lock = ($urandom_range(99) < 5);
+          xfer.wlast_random = write && env.build.has_io && $urandom_range(99) < 5;
           if (xfer.lock) xfer.expected_resp = xfer.legal() ? AXI_OKAY : AXI_SLVERR;
           io.push(xfer);
           sent++;

@@ -39,6 +39,7 @@ package cl2_io_agent_pkg;
     line_data_t run_data;
     bit [63:0] run_strobes;
     bit w_queued;  // its W beats may go out
+    bit wlast_random;  // WLAST on random beats, for a port that counts beats by AWLEN
     bit failure_known;  // an error B means that every line was left unchanged
     int fill_errors_at[line_t];  // failed fills of each line before the burst could reach it
 
@@ -183,6 +184,7 @@ package cl2_io_agent_pkg;
     cl2_io_xfer reads_open[$];
     cl2_io_xfer finished[$];
     bit w_valid_now;
+    bit w_last_now;
 
     int valid_gap_pct = 20;
     int r_ready_pct = 80;
@@ -296,13 +298,16 @@ package cl2_io_agent_pkg;
       end
 
       // W in AW order, a beat once offered stays until taken
-      if (!w_valid_now && w_order.size() > 0 && $urandom_range(99) >= valid_gap_pct) w_valid_now = 1;
+      if (!w_valid_now && w_order.size() > 0 && $urandom_range(99) >= valid_gap_pct) begin
+        w_valid_now = 1;
+        w_last_now = w_order[0].wlast_random ? 1'($urandom_range(1)) : (w_order[0].beats == w_order[0].len);
+      end
       vif.wvalid = w_valid_now;
       if (w_valid_now) begin
         cl2_io_xfer xfer = w_order[0];
         vif.wdata = xfer.data[xfer.beats];
         vif.wstrb = xfer.strb[xfer.beats];
-        vif.wlast = (xfer.beats == xfer.len);
+        vif.wlast = w_last_now;
       end
 
       foreach (reads_on_line[la]) model.io_record(la);

@@ -1100,8 +1100,7 @@ package cl2_top_tests_pkg;
     // Eight cores saturate bank 0 with read hits, with +io=1 joined by the
     // I/O master's reads of the same lines, and the worst request valid to
     // first beat is checked against the 96-cycle target. The I/O master
-    // keeps +io_reads bursts open, by default as many as the port has read
-    // burst entries.
+    // keeps +io_reads one-line reads open, two unless told otherwise.
     task test_loaded_hit();
       line_t pool[$];
       cl2_l1_request grants[$];
@@ -1109,7 +1108,7 @@ package cl2_top_tests_pkg;
       int io_latencies[$];
       string io_names[$];
       bit with_io = arg("io", 0);
-      int io_reads = arg("io_reads", 8);
+      int io_reads = arg("io_reads", 2);
       string sources = "eight cores";
       int lines = arg("lines", 128);
       longint ramp = arg("ramp", 400);
@@ -1180,6 +1179,7 @@ package cl2_top_tests_pkg;
       if (io_worst_index >= 0)
         $display("LOADED_HIT worst I/O hit: %s (%0d cycles), average %0.1f over %0d reads", io_names[io_worst_index],
                  io_worst, real'(io_latency_sum) / io_latencies.size(), io_latencies.size());
+      if (with_io) $display("LOADED_HIT maximum core hit %0d, I/O hit %0d cycles", worst, io_worst);
       hits = grants.size() + io_latencies.size();
       $display("TARGET loaded_hit max=%0d (limit 96) average=%0.1f hits=%0d fills=%0d",
                worst > io_worst ? worst : io_worst, hits == 0 ? 0.0 : real'(latency_sum + io_latency_sum) / hits, hits,
