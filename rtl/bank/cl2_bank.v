@@ -77,6 +77,7 @@ module cl2_bank #(
     input  wire         axm_r_half,
     input  wire         axm_r_last,
     input  wire         axm_r_err,
+    input  wire         axm_r_dec,          // with axm_r_err, RRESP was DECERR
     input  wire [255:0] axm_r_data,
     output wire         bank_aw_valid,
     output wire [ 37:0] bank_aw_line,
@@ -208,6 +209,7 @@ module cl2_bank #(
   wire pipe_p4_rspd_lb;
   wire pipe_p4_rspd_lbsel;
   wire pipe_p4_rspd_err;
+  wire pipe_p4_rspd_dec;
   wire [CL2_RSP_OP_W-1:0] pipe_p4_rsp_opcode;
   wire [CL2_TXN_W-1:0] pipe_p4_rsp_txn;
   wire [CL2_CTAG_W-1:0] pipe_p4_rsp_ctag;
@@ -312,6 +314,7 @@ module cl2_bank #(
   wire [CL2_WAY_W-1:0] mshr_rd_way;
   wire mshr_rd_lbsel;
   wire mshr_rd_fill_err;
+  wire mshr_rd_fill_dec;
   wire [CL2_DIR_W-1:0] mshr_rd_dir;
   wire [CL2_MSHRS-1:0] mshr_want_replay;
   wire [CL2_MSHRS-1:0] mshr_want_send;
@@ -389,6 +392,42 @@ module cl2_bank #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [7:0] rsp_busy;  // observed by the testbench and the bound checkers
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // DIRECTORY REPAIR
+  wire pipe_p4_rspd_watch;
+  wire rsp_fix_v;
+  wire [CL2_LA_W-1:0] rsp_fix_line;
+  wire [CL2_CORE_W-1:0] rsp_fix_core;
+  wire [3:0] rsp_watch_v;
+  wire [4*CL2_LA_W-1:0] rsp_watch_line_flat;
+  wire fix_valid;
+  wire arb_fix_take;
+  wire arb_pick_fix;
+  wire [CL2_LA_W-1:0] fix_pick_line;
+  wire [CL2_CORE_W-1:0] fix_pick_core;
+  wire [3:0] fix_pend_v;
+  wire [4*CL2_LA_W-1:0] fix_line_flat;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire fix_full;  // observed by the bound checkers
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cl2_bank_fix #(
+      .BANKS(BANKS),
+      .SETS (SETS)
+  ) u_fix (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rsp_fix_v    (rsp_fix_v),
+      .rsp_fix_line (rsp_fix_line),
+      .rsp_fix_core (rsp_fix_core),
+      .arb_fix_take (arb_fix_take),
+      .fix_valid    (fix_valid),
+      .fix_pick_line(fix_pick_line),
+      .fix_pick_core(fix_pick_core),
+      .fix_line_flat(fix_line_flat),
+      .fix_pend_v   (fix_pend_v),
+      .fix_full     (fix_full)
+  );
 
   // MAINTENANCE
   wire mnt_valid;
@@ -478,9 +517,13 @@ module cl2_bank #(
       .mshr_want_send      (mshr_want_send),
       .mshr_want_install   (mshr_want_install),
       .mshr_lbsel          (mshr_lbsel),
+      .pipe_p4_merge_lbb   (pipe_p4_merge && pipe_p4_merge_data),
+      .pipe_p4_merge_mshr  (pipe_p4_merge_mshr),
       .mshr_mrg            (mshr_mrg),
       .mshr_mnt            (mshr_mnt),
       .mnt_req_valid       (mnt_valid),
+      .fix_valid           (fix_valid),
+      .arb_fix_take        (arb_fix_take),
       .wb_want             (wb_want),
       .wb_need_ack         (wb_need_ack),
       .pipe_p4_release_slot(pipe_p4_release_slot),
@@ -504,6 +547,7 @@ module cl2_bank #(
       .arb_pick_mshr       (arb_pick_mshr),
       .arb_pick_slot       (arb_pick_slot),
       .arb_pick_mnt        (arb_pick_mnt),
+      .arb_pick_fix        (arb_pick_fix),
       .arb_rsp_avail_flat  (arb_rsp_avail_flat)
   );
 
@@ -532,6 +576,14 @@ module cl2_bank #(
       .arb_pick_mshr        (arb_pick_mshr),
       .arb_pick_slot        (arb_pick_slot),
       .arb_pick_mnt         (arb_pick_mnt),
+      .arb_pick_fix         (arb_pick_fix),
+      .fix_pick_line        (fix_pick_line),
+      .fix_pick_core        (fix_pick_core),
+      .fix_pend_v           (fix_pend_v),
+      .fix_line_flat        (fix_line_flat),
+      .rsp_watch_v          (rsp_watch_v),
+      .rsp_watch_line_flat  (rsp_watch_line_flat),
+      .pipe_p4_rspd_watch   (pipe_p4_rspd_watch),
       .mnt_op               (mnt_op),
       .mnt_line             (mnt_line),
       .mnt_set              (mnt_set),
@@ -557,6 +609,7 @@ module cl2_bank #(
       .mshr_rd_way          (mshr_rd_way),
       .mshr_rd_lbsel        (mshr_rd_lbsel),
       .mshr_rd_fill_err     (mshr_rd_fill_err),
+      .mshr_rd_fill_dec     (mshr_rd_fill_dec),
       .mshr_rd_dir          (mshr_rd_dir),
       .mshr_rd_nowrite      (mshr_rd_nowrite),
       .mshr_rd_rmw          (mshr_rd_rmw),
@@ -675,6 +728,7 @@ module cl2_bank #(
       .pipe_p4_rspd_lb      (pipe_p4_rspd_lb),
       .pipe_p4_rspd_lbsel   (pipe_p4_rspd_lbsel),
       .pipe_p4_rspd_err     (pipe_p4_rspd_err),
+      .pipe_p4_rspd_dec     (pipe_p4_rspd_dec),
       .pipe_p4_rspd_ecc     (pipe_p4_rspd_ecc),
       .pipe_p4_rsp_opcode   (pipe_p4_rsp_opcode),
       .pipe_p4_rsp_txn      (pipe_p4_rsp_txn),
@@ -765,6 +819,7 @@ module cl2_bank #(
       .mshr_rd_way          (mshr_rd_way),
       .mshr_rd_lbsel        (mshr_rd_lbsel),
       .mshr_rd_fill_err     (mshr_rd_fill_err),
+      .mshr_rd_fill_dec     (mshr_rd_fill_dec),
       .mshr_rd_dir          (mshr_rd_dir),
       .mshr_rd_vsrc         (mshr_rd_vsrc),
       .mshr_rd_victim       (mshr_rd_victim),
@@ -847,6 +902,7 @@ module cl2_bank #(
       .axm_r_half           (axm_r_half),
       .axm_r_last           (axm_r_last),
       .axm_r_err            (axm_r_err),
+      .axm_r_dec            (axm_r_dec),
       .axm_r_data           (axm_r_data),
       .mshr_lba_we          (mshr_lba_we),
       .mshr_lba_waddr       (mshr_lba_waddr),
@@ -965,6 +1021,11 @@ module cl2_bank #(
       .pipe_p4_vic_claim_idx(pipe_p4_vic_claim_idx),
       .pipe_p4_vic_drop     (pipe_p4_vic_drop),
       .pipe_p4_vic_drop_idx (pipe_p4_vic_drop_idx),
+      .xbar_req_valid       (xbar_req_valid),
+      .arb_pick_valid       (arb_pick_valid),
+      .arb_pick_install     (arb_pick_install),
+      .mshr_rd_vsrc         (mshr_rd_vsrc),
+      .mshr_rd_victim       (mshr_rd_victim),
       .pipe_p3_take_idx     (pipe_p3_take_idx),
       .vic_takeable         (vic_takeable),
       .vic_take_data        (vic_take_data),
@@ -1016,6 +1077,9 @@ module cl2_bank #(
       .arb_next_slot_v   (arb_next_slot_v),
       .arb_next_slot     (arb_next_slot),
       .arb_pick_slot     (arb_pick_slot),
+      .xbar_req_valid    (xbar_req_valid),
+      .arb_pick_valid    (arb_pick_valid),
+      .arb_pick_srsp     (arb_pick_srsp),
       .wb_rd_opcode      (wb_rd_opcode),
       .wb_rd_line        (wb_rd_line),
       .wb_rd_stag        (wb_rd_stag),
@@ -1048,7 +1112,9 @@ module cl2_bank #(
       .pipe_p4_rspd_lb     (pipe_p4_rspd_lb),
       .pipe_p4_rspd_lbsel  (pipe_p4_rspd_lbsel),
       .pipe_p4_rspd_err    (pipe_p4_rspd_err),
+      .pipe_p4_rspd_dec    (pipe_p4_rspd_dec),
       .pipe_p4_rspd_ecc    (pipe_p4_rspd_ecc),
+      .pipe_p4_rspd_watch  (pipe_p4_rspd_watch),
       .pipe_p4_rsp_opcode  (pipe_p4_rsp_opcode),
       .pipe_p4_rsp_txn     (pipe_p4_rsp_txn),
       .pipe_p4_rsp_ctag    (pipe_p4_rsp_ctag),
@@ -1101,6 +1167,11 @@ module cl2_bank #(
       .rsp_ecc_uncorr      (rsp_ecc_uncorr),
       .rsp_ecc_syndrome    (rsp_ecc_syndrome),
       .rsp_ecc_line        (rsp_ecc_line),
+      .rsp_fix_v           (rsp_fix_v),
+      .rsp_fix_line        (rsp_fix_line),
+      .rsp_fix_core        (rsp_fix_core),
+      .rsp_watch_v         (rsp_watch_v),
+      .rsp_watch_line_flat (rsp_watch_line_flat),
       .rsp_busy            (rsp_busy)
   );
 

@@ -405,6 +405,7 @@ module cl2_top #(
   wire [BANKS-1:0] axm_r_half;
   wire [BANKS-1:0] axm_r_last;
   wire [BANKS-1:0] axm_r_err;
+  wire [BANKS-1:0] axm_r_dec;
   wire [BANKS*BEAT_W-1:0] axm_r_data;
   wire [BANKS-1:0] bank_aw_valid;
   wire [BANKS*CL2_LA_W-1:0] bank_aw_line;
@@ -693,6 +694,7 @@ module cl2_top #(
           .axm_r_half        (axm_r_half[gb]),
           .axm_r_last        (axm_r_last[gb]),
           .axm_r_err         (axm_r_err[gb]),
+          .axm_r_dec         (axm_r_dec[gb]),
           .axm_r_data        (axm_r_data[gb*BEAT_W+:BEAT_W]),
           .bank_aw_valid     (bank_aw_valid[gb]),
           .bank_aw_line      (bank_aw_line[gb*CL2_LA_W+:CL2_LA_W]),
@@ -750,6 +752,7 @@ module cl2_top #(
             .axm_r_half   (axm_r_half[BASE+:PORT_BANKS]),
             .axm_r_last   (axm_r_last[BASE+:PORT_BANKS]),
             .axm_r_err    (axm_r_err[BASE+:PORT_BANKS]),
+            .axm_r_dec    (axm_r_dec[BASE+:PORT_BANKS]),
             .axm_r_data   (axm_r_data[BASE*BEAT_W+:PORT_BANKS*BEAT_W]),
             .bank_aw_valid(bank_aw_valid[BASE+:PORT_BANKS]),
             .bank_aw_line (bank_aw_line[BASE*CL2_LA_W+:PORT_BANKS*CL2_LA_W]),
