@@ -199,11 +199,14 @@ its hit way, or the victim way when it misses, before P4 has decided whether
 it needs the line, and an unused read is dropped. Writes are exact at P3:
 installs, snoop responses with data for an MSHR snoop, and a WriteBack from
 the owner, whose directory entry is read at P3 with the P4 write of that cycle
-applied.
+applied. The command row, set and way are chosen from the registered kind of
+the operation at P3 (a request, a maintenance operation or a possible write),
+and the sub-bank row and write-flag registers load every cycle, so only the
+enable of a sub-bank waits for the P3 decision.
 
 The way predictor keeps the most recently used way of each set beside the
 pLRU bits in the same RAM row, read at P0. At P2 the predicted way's tag is
-compared in the row, and when the operation at P3 leaves the array free and
+compared in the row, and when the operation at P3 can use no array slot and
 the response port is free the early read is registered for P3. A confirmed
 prediction puts the first beat at the core in cycle 11. The fixed read at P4
 is still reserved, so a wrong prediction costs nothing.
@@ -335,6 +338,11 @@ An MSHR records a fill error when any R beat of its fill has ``axm_r_err``,
 and records DECERR as well when such a beat also has ``axm_r_dec``. The
 pipeline reads both with the entry at P0 (``mshr_rd_fill_err`` and
 ``mshr_rd_fill_dec``), so an I/O read can answer DECERR rather than SLVERR.
+
+The ``MSHRS`` parameter of ``cl2_mshr`` (default 32, at most 32) sets the
+number of entries that exist, for smaller formal builds. The free-entry
+search and count cover only those entries. The ports keep their full width
+and read zero for the others, and MSHR numbers stay 5 bits.
 
 Storage
 ~~~~~~~
@@ -684,8 +692,9 @@ the bank takes two messages from any other core.
 
 The SRSP handshake is registered at every step:
 
-- In cycle *A* the bank's arbiter picks from the adapters' registered heads
-  and its own registered ``bank_srsp_ready`` levels, and registers the take.
+- In cycle *A* the crossbar's SRSP arbiter of a bank picks from the
+  adapters' registered heads and the bank's registered ``bank_srsp_ready``
+  levels, and registers the take.
 - In cycle *A*\ +1 ``xbar_srsp_take`` pops the adapter's FIFO (for the last
   beat) and returns its SRSP credit, while the beat is muxed into the
   crossbar's output register.
@@ -695,8 +704,8 @@ The SRSP handshake is registered at every step:
 ``bank_srsp_ready`` drops only in the cycle after a beat arrives, so the
 crossbar marks a slot as sent from *A* until it sees the ready level low, and
 does not offer a core whose FIFO is being read in the same cycle. A bank
-still takes every offered message into its writeback slot without an MSHR,
-so a snoop response or voluntary writeback is never refused.
+still takes every message it is sent into its writeback slot without an
+MSHR, so a snoop response or voluntary writeback is never refused.
 
 Bank and AXI master
 ~~~~~~~~~~~~~~~~~~~
@@ -1836,8 +1845,16 @@ replayed later.
        slots, ``bank_req_open`` and ``bank_src_ok``
    * - pipeline
      - ``cl2_bank_pipe``
-     - P0 to P4 stage registers, tag initialization, early read, data array
-       command, tag, directory and pLRU write rows, outcomes to the tables
+     - P0 to P4 stage registers, tag initialization, AR launch, tag,
+       directory and pLRU write rows, repair holds, outcomes to the tables
+   * - data array command
+     - ``cl2_bank_dcmd``
+     - early read of the predicted way at P2, data array command for the P4
+       slot at P3
+   * - line buffers
+     - ``cl2_bank_lbuf``
+     - install reads, line buffer B writes, snooping-hit captures and their
+       ECC flags, array write data, victim read alignment
    * - rows
      - ``cl2_bank_rows``
      - tag, directory and pLRU arrays with row forwarding (instances
@@ -1851,7 +1868,8 @@ replayed later.
      - P4 outcome of a request and its directory entry
    * - maintenance decision
      - ``cl2_bank_mnt``
-     - P4 outcome of scrubs, cleans and clean-and-invalidates
+     - P4 outcome of scrubs, cleans and clean-and-invalidates, with the P3
+       victim-entry set match and the give-way check of by-way operations
    * - directory repair
      - ``cl2_bank_fix``
      - queue of lines whose grant was answered ECC_ERR after the directory
@@ -1968,9 +1986,9 @@ answered with AmoResult BUS_ERR on the control port from the MSHR's send.
 
 The victim choice at P3 counts a pin released at P4 in the same cycle as
 still held, and the way that a request at P4 in the same set may pin as
-taken. A miss that found no way at P3 while P4 sees a free one replays at
-once instead of waiting, and a mask write while the request is at P3 or P4
-wakes it.
+taken, and the partition mask is the one sampled at P2. A miss that found
+no way at P3 while P4 sees a free one replays at once instead of waiting, and
+a mask write while the request is at P2, P3 or P4 wakes it.
 
 A ReadShared merges onto the chain tail while that MSHR is a ReadShared
 miss with its way pinned that has not sent a grant, installed, had a fill
@@ -2069,10 +2087,12 @@ afterwards:
 - The arbiter takes a repair ahead of any other non-read work. The repair
   runs through P0 to P4 like other operations and at P4 removes the core
   from the owner and sharer fields of the line's entry. It reads no data.
-- From the grant's P4 until the repair's P4, a request on the line, a miss
-  in its set and a maintenance operation in its set replay at P4, and no
-  miss in the set starts its AXI read at P3. These are the only operations
-  that could snoop the core before the repair or evict the line.
+- From the grant's P4 until the repair's P4, a hit on the line that needs a
+  snoop, a miss in its set and a maintenance operation in its set replay at
+  P4, and no miss in the set starts its AXI read at P3. These are the only
+  operations that could snoop the core before the repair or evict the line.
+  A hit that needs no snoop goes on, and the repair later takes the core out
+  of the entry it wrote.
 - A snooping hit answered from line buffer B knows the ECC result of its
   line at P4, so a requester answered ECC_ERR is never recorded.
 
@@ -2094,7 +2114,8 @@ and no early read at P2. A merge that misses sends its AR from the MSHR.
   hit with an owner sends SnpShared to the owner and completes from line
   buffer B after the snoop, because the snoop data forward serves cores
   only. A miss installs with no holder and is answered from the line buffer,
-  and a failed fill answers BUS_ERR.
+  and a failed fill answers BUS_ERR, or DEC_ERR when the fill returned
+  DECERR.
 - A prefetch is dropped at P4 when its line hits in the tags, is held by a
   victim entry, or, on its first pass, has an active MSHR. Otherwise it
   allocates as a miss under the partition mask of the core in its
@@ -2110,7 +2131,9 @@ prefetch installed. We keep one bit per way and set (``cl2_bank_pfuse``, a
 ``SETS`` x 16 RAM). Every install writes its way's bit, set for a prefetch
 and clear otherwise, and the first core hit clears it. The row is read at P2
 and written at P4, and the rows written by the two operations ahead are
-forwarded.
+forwarded. The same first hit is also reported on the demand miss port
+(``bank_miss_valid``, with the core and line of the hit), so the prefetcher
+trains on it as on a miss and a stream it covers keeps advancing.
 
 I/O writes and merges end in the merge path, as an AMO does. The write data
 and strobes are stored with the operation when it allocates its MSHR, in a
@@ -2120,7 +2143,8 @@ and strobes are stored with the operation when it allocates its MSHR, in a
   after the snoops. With no holder left the line is read into the merge
   path as a byte merge, and the result is installed dirty with no holder.
 - An I/O merge that misses fills first and then replays like a hit. A
-  failed fill is answered BUS_ERR from the MSHR's send.
+  failed fill is answered BUS_ERR from the MSHR's send, or DEC_ERR when the
+  fill returned DECERR.
 - An I/O write of a whole line that misses reads no memory. It allocates
   its way, evicting the victim as any miss does, and merges at once over
   the victim's read, or over nothing when the way was empty. The flags of
