@@ -633,6 +633,7 @@
     bit requested[line_t];  // lines some core has requested
     longint touched[line_t];  // last core request or I/O burst on a line
     longint first_ar[line_t];
+    int ar_count[line_t];
     longint last_w[line_t];  // last W beat of the latest write of a line
     longint error_beat[2];  // last R beat with an error, by port
     line_t ar_line[2][int];  // open fills by port and ARID
@@ -695,6 +696,7 @@
         bank = geom.bank_of(la);
         seen_ar[port] += 1;
         if (!first_ar.exists(la)) first_ar[la] = env.cycle;
+        ar_count[la] = ar_count.exists(la) ? ar_count[la] + 1 : 1;
         if (!requested.exists(la)) begin
           pf_lines.push_back(la);
           pf_cycles.push_back(env.cycle);
@@ -1311,18 +1313,20 @@
       env.wait_idle();
     endtask
 
-    // Demand loads of prefetched lines hit: no AR of their own, the fill came first
+    // Demand loads of prefetched lines hit: no AR of their own, the fill
+    // came first. A bank may report such a hit for training, so later
+    // windows may go out meanwhile.
     task automatic demand_prefetched(int core, longint page, int offsets[$], string what);
       foreach (offsets[i]) begin
         line_t la = page_line(page, offsets[i]);
-        int reads = seen_ar[0] + seen_ar[1];
         longint asked = env.cycle;
-        load(core, la);
-        env.wait_idle();
         if (!first_ar.exists(la) || first_ar[la] >= asked)
           fail($sformatf("%s: no fill of %h ahead of its demand", what, la));
-        if (seen_ar[0] + seen_ar[1] != reads)
-          fail($sformatf("%s: the demand of the prefetched %h read memory", what, la));
+        load(core, la);
+        env.wait_idle();
+        env.wait_cycles(40);
+        env.wait_idle();
+        if (ar_count[la] != 1) fail($sformatf("%s: the demand of the prefetched %h read memory", what, la));
       end
     endtask
 
