@@ -775,11 +775,6 @@
         end
     endfunction
 
-    // MAINTENANCE CORNERS BY WAY
-    // The by-way operations on the row of a line that has just moved to a
-    // victim entry, and on the row a miss has taken, are in test_mnt_corner
-    // (+by_way=1).
-
     // COUNTEREXAMPLE 4
     // A full-line I/O write leaves A dirty with no holder, a ReadShared of B
     // takes the way of A, and a clean by address of A arrives while A waits
