@@ -633,6 +633,7 @@
     bit requested[line_t];  // lines some core has requested
     longint touched[line_t];  // last core request or I/O burst on a line
     longint first_ar[line_t];
+    int ar_count[line_t];
     longint last_w[line_t];  // last W beat of the latest write of a line
     longint error_beat[2];  // last R beat with an error, by port
     line_t ar_line[2][int];  // open fills by port and ARID
@@ -695,6 +696,7 @@
         bank = geom.bank_of(la);
         seen_ar[port] += 1;
         if (!first_ar.exists(la)) first_ar[la] = env.cycle;
+        ar_count[la] = ar_count.exists(la) ? ar_count[la] + 1 : 1;
         if (!requested.exists(la)) begin
           pf_lines.push_back(la);
           pf_cycles.push_back(env.cycle);
@@ -772,11 +774,6 @@
           banks.push_back(b);
         end
     endfunction
-
-    // MAINTENANCE CORNERS BY WAY
-    // The by-way operations on the row of a line that has just moved to a
-    // victim entry, and on the row a miss has taken, are in test_mnt_corner
-    // (+by_way=1).
 
     // COUNTEREXAMPLE 4
     // A full-line I/O write leaves A dirty with no holder, a ReadShared of B
@@ -1021,7 +1018,7 @@
     // A directed run whose events are known from the script, compared with
     // the counters, then the 48-bit read, FREEZE and CLEAR
     task test_perf_counts();
-      int hits[4], misses[4], evictions[4], dirty[4], forwards[4], snoops[4], corrected[4];
+      int hits[4], misses[4], evictions[4], dirty[4], forwards[4], snoops[4], corrected[4], uncorrectable[4];
       line_t lines[8];
       longint count;
       longint earlier[$];
@@ -1103,6 +1100,20 @@
         hits[geom.bank_of(lines[5])] += 1;
         corrected[geom.bank_of(lines[5])] += 1;
       end
+
+      // Uncorrectable word on a hit, answered ECC_ERR
+      if (env.build.has_ecc) begin
+        int way = find_way(lines[6]);
+        ecc.flip(lines[6], way, 2, 5);
+        ecc.flip(lines[6], way, 2, 40);
+        model.ecc_bad[lines[6]] = 1;
+        load(1, lines[6], 2);
+        env.wait_idle();
+        if (last(1, lines[6]).rsp_status != CL2_STATUS_ECC_ERR)
+          fail($sformatf("load of %h with an uncorrectable word answered %0d", lines[6], last(1, lines[6]).rsp_status));
+        hits[geom.bank_of(lines[6])] += 1;
+        uncorrectable[geom.bank_of(lines[6])] += 1;
+      end
       env.wait_cycles(8);
 
       // Counts against the script and the ports
@@ -1126,6 +1137,7 @@
         expected[PEV_SNOOP] = snoops[b];
         expected[PEV_FORWARD] = forwards[b];
         expected[PEV_ECC_CORR] = corrected[b];
+        expected[PEV_ECC_UNCORR] = uncorrectable[b];
         if (seen_snoops[b] != snoops[b])
           fail($sformatf("bank %0d: %0d snoops at the core ports, %0d in the script", b, seen_snoops[b], snoops[b]));
         if (seen_aw_bank[b] != dirty[b])
@@ -1144,6 +1156,16 @@
       if (env.build.has_ecc) begin
         env.apb.read(REG_CNT_ECC_CORR, value);
         if (value != 1) fail($sformatf("CNT_ECC_CORR %0d after one corrected line", value));
+        env.apb.read(REG_CNT_ECC_UNCORR, value);
+        if (value != 1) fail($sformatf("CNT_ECC_UNCORR %0d after one uncorrectable line", value));
+
+        // The line with the error leaves the L2, written as read
+        model.line(lines[6]).latest = ecc.stored_data(lines[6], find_way(lines[6]));
+        mnt_command(MNT_CLEAN_INV_ADDR, lines[6]);
+        mnt_wait(status, "clean and invalidate of the line with an uncorrectable word");
+        if (status != CL2_STATUS_ECC_ERR)
+          fail($sformatf("OP_STATUS %0d for a line with an uncorrectable word", status));
+        model.ecc_bad.delete(lines[6]);
       end
 
       // 48-bit count across the carry, with the high half kept by the low-half read
@@ -1286,18 +1308,20 @@
       env.wait_idle();
     endtask
 
-    // Demand loads of prefetched lines hit: no AR of their own, the fill came first
+    // Demand loads of prefetched lines hit: no AR of their own, the fill
+    // came first. A bank may report such a hit for training, so later
+    // windows may go out meanwhile.
     task automatic demand_prefetched(int core, longint page, int offsets[$], string what);
       foreach (offsets[i]) begin
         line_t la = page_line(page, offsets[i]);
-        int reads = seen_ar[0] + seen_ar[1];
         longint asked = env.cycle;
-        load(core, la);
-        env.wait_idle();
         if (!first_ar.exists(la) || first_ar[la] >= asked)
           fail($sformatf("%s: no fill of %h ahead of its demand", what, la));
-        if (seen_ar[0] + seen_ar[1] != reads)
-          fail($sformatf("%s: the demand of the prefetched %h read memory", what, la));
+        load(core, la);
+        env.wait_idle();
+        env.wait_cycles(40);
+        env.wait_idle();
+        if (ar_count[la] != 1) fail($sformatf("%s: the demand of the prefetched %h read memory", what, la));
       end
     endtask
 
