@@ -202,7 +202,6 @@ package cl2_io_agent_pkg;
     longint first_ready = -1;
     int reads_on_line[line_t];  // open reads by line, for the model's history
     cl2_io_gen gen = new();  // bursts asked for by reads_to_issue and writes_to_issue
-    line_t issue_pool[$];  // their lines, any line when empty
 
     function new(virtual cl2_axi_if vif, cl2_ref_model model);
       super.new(vif, model);
@@ -248,8 +247,7 @@ package cl2_io_agent_pkg;
       return count;
     endfunction
 
-    function line_t issue_line();
-      if (issue_pool.size() > 0) return issue_pool[$urandom_range(issue_pool.size() - 1)];
+    function line_t any_line();
       return line_t'({$urandom(), $urandom()});
     endfunction
 
@@ -258,8 +256,8 @@ package cl2_io_agent_pkg;
       cycle = now;
 
       // Bursts asked for by count
-      for (; reads_to_issue > 0; reads_to_issue--) push(gen.make(0, issue_line(), 6'($urandom_range(7))));
-      for (; writes_to_issue > 0; writes_to_issue--) push(gen.make(1, issue_line(), 6'(32 + $urandom_range(7))));
+      for (; reads_to_issue > 0; reads_to_issue--) push(gen.make(0, any_line(), 6'($urandom_range(7))));
+      for (; writes_to_issue > 0; writes_to_issue--) push(gen.make(1, any_line(), 6'(32 + $urandom_range(7))));
 
       // AW and AR, held until taken
       if (aw_now == null && aw_queue.size() > 0 && writes_open.size() < max_writes && $urandom_range(99) >= valid_gap_pct) begin
