@@ -501,7 +501,7 @@
       bring_up();
       need_ecc();
 
-      // Every line of the pool fits its set, so the L2 evicts nothing
+      // Pool of per_set lines in each set used, so above 16 the L2 evicts
       for (int b = 0; b < geom.banks; b++)
         for (int s = 0; s < sets_used; s++) for (int k = 0; k < per_set; k++) pool.push_back(fresh_line(b, s));
       clear_errors();
@@ -548,7 +548,9 @@
       end
 
       // Line by line read-back. Spontaneous evictions are stopped, because a
-      // line evicted between two of its loads is read from the L2 twice.
+      // line evicted between two of its loads is read from the L2 twice. A
+      // read that misses in a full set evicts a victim, whose read logs its
+      // error as well.
       env.knobs.evict_permille = 0;
       foreach (env.agents[c]) foreach (env.agents[c].state[la]) evict(c, la);
       env.wait_idle();
@@ -557,17 +559,27 @@
         int way = ecc.way_of(la);
         bit bad = (way >= 0) && !row_is_clean(la, way);
         int core = lines_read % CL2_NCORE;
+        int expected = bad;
         int corrected;
+        line_t neighbours[$];
+        foreach (model.lines[other]) begin
+          int other_way = ecc.way_of(other);
+          if (other != la && geom.bank_of(other) == geom.bank_of(la) && geom.set_of(other) == geom.set_of(la) &&
+              other_way >= 0 && !row_is_clean(other, other_way))
+            neighbours.push_back(other);
+        end
         read_errors(regs);
         corrected = regs.corrected;
         for (int w = 0; w < WORDS; w++) load(core, la, w);
         env.wait_idle();
         evict(core, la);
         env.wait_idle();
+        foreach (neighbours[i]) if (ecc.way_of(neighbours[i]) < 0) expected++;
         read_errors(regs);
-        if (regs.corrected != corrected + bad || regs.uncorrectable != 0)
-          fail($sformatf("read-back of line %h (way %0d, %s): corrected events %0d to %0d, uncorrectable %0d", la, way,
-                         bad ? "holding an error" : "clean", corrected, regs.corrected, regs.uncorrectable));
+        if (regs.corrected != corrected + expected || regs.uncorrectable != 0)
+          fail($sformatf("read-back of line %h (way %0d, %s, %0d erroneous victims): corrected events %0d to %0d, uncorrectable %0d",
+                         la, way, bad ? "holding an error" : "clean", expected - bad, corrected, regs.corrected,
+                         regs.uncorrectable));
         residual += bad;
         lines_read++;
       end
