@@ -104,10 +104,11 @@ package cl2_feat_tests_pkg;
 
     function bit owns(string name);
       case (name)
-        "amo_ops", "amo_status", "amo_owner", "amo_race", "amo_serial", "amo_fill_error", "amo_random", "ecc_hit",
-            "ecc_double", "ecc_victim", "ecc_amo", "ecc_random", "io_bursts", "io_random", "io_cases", "io_reset", "mnt_ops", "mnt_corner", "mnt_busy",
-            "mnt_reset", "flush_random", "flush_idle", "mnt_cex_4", "mnt_regs", "perf_regs", "perf_counts",
-            "errlog_two_banks", "pf_stride", "pf_backoff", "pf_random":
+        "amo_ops", "amo_status", "amo_owner", "amo_race", "amo_serial", "amo_fill_error", "amo_random", "amo_mix",
+            "ecc_hit", "ecc_double", "ecc_victim", "ecc_amo", "ecc_random", "ecc_random_mix", "ecc_paths",
+            "ecc_clean_victim", "ecc_scrub", "ecc_off", "ecc_owner_data", "io_bursts", "io_random", "io_cases",
+            "io_reset", "mnt_ops", "mnt_corner", "mnt_busy", "mnt_reset", "flush_random", "flush_idle", "mnt_cex_4",
+            "mnt_regs", "perf_regs", "perf_counts", "errlog_two_banks", "pf_stride", "pf_backoff", "pf_random":
         return 1;
         default: return 0;
       endcase
@@ -123,11 +124,18 @@ package cl2_feat_tests_pkg;
         "amo_serial": test_amo_serial();
         "amo_fill_error": test_amo_fill_error();
         "amo_random": test_amo_random();
+        "amo_mix": test_amo_mix();
         "ecc_hit": test_ecc_hit();
         "ecc_double": test_ecc_double();
         "ecc_victim": test_ecc_victim();
         "ecc_amo": test_ecc_amo();
         "ecc_random": test_ecc_random();
+        "ecc_random_mix": test_ecc_random_mix();
+        "ecc_paths": test_ecc_paths();
+        "ecc_clean_victim": test_ecc_clean_victim();
+        "ecc_scrub": test_ecc_scrub();
+        "ecc_off": test_ecc_off();
+        "ecc_owner_data": test_ecc_owner_data();
         "io_bursts": test_io_bursts();
         "io_random": test_io_random();
         "io_cases": test_io_cases();
@@ -1207,11 +1215,16 @@ package cl2_feat_tests_pkg;
         what = $sformatf("round %0d line %h AMO word %0d error word %0d positions %p", round, la, word, error_word, positions);
 
         uncached_line(la, dirty, core);
+
+        // The first reader holds the line E and may answer the second
+        // reader's snoop with its data, which leaves the line dirty
         if (shared) begin
+          int snoop_data = model.stat_snoop_data;
           load(first, la, word);
           env.wait_idle();
           load(second, la, word);
           env.wait_idle();
+          if (model.stat_snoop_data != snoop_data) dirty = 1;
         end
         way = find_way(la);
         foreach (positions[i]) ecc.flip(la, way, error_word, positions[i]);
@@ -1333,7 +1346,10 @@ package cl2_feat_tests_pkg;
       end
 
       // L1s give up their lines, which rewrites the dirty ones. The lines
-      // still holding an error are then read once each.
+      // still holding an error are then read once each. Spontaneous
+      // evictions are stopped first, because a line evicted between two of
+      // its loads is read from the L2 twice.
+      env.knobs.evict_permille = 0;
       foreach (env.agents[c]) foreach (env.agents[c].state[la]) evict(c, la);
       env.wait_idle();
       foreach (pool[i]) begin
@@ -1354,6 +1370,8 @@ package cl2_feat_tests_pkg;
       model.amo_report();
       env.finish(0);
     endtask
+
+    `include "dv/top/cl2_amo_ecc_tests.svh"
 
     // I/O PORT
     // Random bursts of every type against the DECERR responder, which a
