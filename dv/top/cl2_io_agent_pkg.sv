@@ -39,6 +39,7 @@ package cl2_io_agent_pkg;
     line_data_t run_data;
     bit [63:0] run_strobes;
     bit w_queued;  // its W beats may go out
+    bit wlast_random;  // WLAST on random beats, for a port that counts beats by AWLEN
     bit failure_known;  // an error B means that every line was left unchanged
     int fill_errors_at[line_t];  // failed fills of each line before the burst could reach it
 
@@ -183,6 +184,7 @@ package cl2_io_agent_pkg;
     cl2_io_xfer reads_open[$];
     cl2_io_xfer finished[$];
     bit w_valid_now;
+    bit w_last_now;
 
     int valid_gap_pct = 20;
     int r_ready_pct = 80;
@@ -200,7 +202,6 @@ package cl2_io_agent_pkg;
     longint first_ready = -1;
     int reads_on_line[line_t];  // open reads by line, for the model's history
     cl2_io_gen gen = new();  // bursts asked for by reads_to_issue and writes_to_issue
-    line_t issue_pool[$];  // their lines, any line when empty
 
     function new(virtual cl2_axi_if vif, cl2_ref_model model);
       super.new(vif, model);
@@ -246,8 +247,7 @@ package cl2_io_agent_pkg;
       return count;
     endfunction
 
-    function line_t issue_line();
-      if (issue_pool.size() > 0) return issue_pool[$urandom_range(issue_pool.size() - 1)];
+    function line_t any_line();
       return line_t'({$urandom(), $urandom()});
     endfunction
 
@@ -256,8 +256,8 @@ package cl2_io_agent_pkg;
       cycle = now;
 
       // Bursts asked for by count
-      for (; reads_to_issue > 0; reads_to_issue--) push(gen.make(0, issue_line(), 6'($urandom_range(7))));
-      for (; writes_to_issue > 0; writes_to_issue--) push(gen.make(1, issue_line(), 6'(32 + $urandom_range(7))));
+      for (; reads_to_issue > 0; reads_to_issue--) push(gen.make(0, any_line(), 6'($urandom_range(7))));
+      for (; writes_to_issue > 0; writes_to_issue--) push(gen.make(1, any_line(), 6'(32 + $urandom_range(7))));
 
       // AW and AR, held until taken
       if (aw_now == null && aw_queue.size() > 0 && writes_open.size() < max_writes && $urandom_range(99) >= valid_gap_pct) begin
@@ -296,13 +296,16 @@ package cl2_io_agent_pkg;
       end
 
       // W in AW order, a beat once offered stays until taken
-      if (!w_valid_now && w_order.size() > 0 && $urandom_range(99) >= valid_gap_pct) w_valid_now = 1;
+      if (!w_valid_now && w_order.size() > 0 && $urandom_range(99) >= valid_gap_pct) begin
+        w_valid_now = 1;
+        w_last_now = w_order[0].wlast_random ? 1'($urandom_range(1)) : (w_order[0].beats == w_order[0].len);
+      end
       vif.wvalid = w_valid_now;
       if (w_valid_now) begin
         cl2_io_xfer xfer = w_order[0];
         vif.wdata = xfer.data[xfer.beats];
         vif.wstrb = xfer.strb[xfer.beats];
-        vif.wlast = (xfer.beats == xfer.len);
+        vif.wlast = w_last_now;
       end
 
       foreach (reads_on_line[la]) model.io_record(la);
