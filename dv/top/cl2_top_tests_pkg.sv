@@ -65,6 +65,7 @@ package cl2_top_tests_pkg;
         "loaded_hit": test_loaded_hit();
         "model_cex_1": test_model_cex_1();
         "model_cex_2": test_model_cex_2();
+        "dr11": test_dr11();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -1362,6 +1363,8 @@ package cl2_top_tests_pkg;
       $display("CEX2 %0d trials, core 0 REQ from %0d to %0d cycles after core 2's first beat", 2 * delays, low, high);
       env.finish();
     endtask
+
+    `include "dv/top/cl2_stream_tests.svh"
   endclass
 
 endpackage
