@@ -12,6 +12,9 @@
     int window_r_lines[2];
     int window_aw[2];
     int window_w_lines[2];
+    int writes_open[2];  // AW accepted, B not yet seen
+    int writes_open_max[2];
+    longint writes_open_sum[2];
 
     // Write whose B is held, and what its line did meanwhile
     line_t held_line;
@@ -20,6 +23,9 @@
     cl2_axi_write held_write;
     longint held_b_cycle = -1;
     longint held_ar_cycle = -1;  // first ARVALID for the held line
+
+    localparam bit [11:0] REG_PERF_CTRL = 12'h400;
+    localparam bit [11:0] REG_PERF_BANK = 12'h600;
 
     task automatic monitor_axi();
       forever begin
@@ -39,11 +45,17 @@
             reads_open[p]--;
             if (in_window) window_r_lines[p]++;
           end
-          if (in_window && vif.awvalid && vif.awready) window_aw[p]++;
+          if (vif.awvalid && vif.awready) begin
+            writes_open[p]++;
+            if (in_window) window_aw[p]++;
+          end
+          if (vif.bvalid && vif.bready) writes_open[p]--;
           if (in_window && vif.wvalid && vif.wready && vif.wlast) window_w_lines[p]++;
           if (in_window) begin
             reads_open_sum[p] += reads_open[p];
             if (reads_open[p] > reads_open_max[p]) reads_open_max[p] = reads_open[p];
+            writes_open_sum[p] += writes_open[p];
+            if (writes_open[p] > writes_open_max[p]) writes_open_max[p] = writes_open[p];
           end
 
           // Held write
@@ -100,6 +112,9 @@
       longint fills_start;
       bit feeding = 1;
       bit failed = 0;
+      longint core_open_sum = 0;
+      longint credit_waits = 0;
+      longint core_release_sum = 0;
 
       set_latency(latency, latency);
       stream_knobs();
@@ -121,6 +136,11 @@
       fork
         while (feeding) begin
           foreach (env.agents[c]) begin
+            if (env.cycle >= axi_from && env.cycle < axi_to) begin
+              core_open_sum += env.agents[c].busy.num();
+              core_release_sum += env.agents[c].releasing.num();
+              if (env.agents[c].req_queue.size() > 0 && env.agents[c].req_credits == 0) credit_waits++;
+            end
             while (env.agents[c].ops.size() < 2) begin
               store(c, region[next[c]], $urandom_range(WORDS - 1));
               next[c] = (next[c] + CL2_NCORE) % region.size();
@@ -132,9 +152,11 @@
           while (fill_count() - fills_start < sets_full) env.wait_cycles(64);
           $display("[%0d] STREAM sets full after %0d fills", env.cycle, fill_count() - fills_start);
           env.wait_cycles(int'(ramp));
+          env.apb.write(REG_PERF_CTRL, 32'h2);
           axi_from = env.cycle;
           axi_to = axi_from + window;
-          env.wait_cycles(int'(window) + 1);
+          env.wait_cycles(int'(window));
+          env.apb.write(REG_PERF_CTRL, 32'h1);
           feeding = 0;
         end
       join
@@ -142,6 +164,18 @@
 
       // Report per port
       $display("STREAM window of %0d cycles after a ramp of %0d", window, ramp);
+      $display("STREAM cores: %0.1f requests open per core (limit %0d), %0.1f WriteBacks awaiting WbAck per core (limit 32), %0.1f%% of core cycles with a request queued and no REQ credit",
+               real'(core_open_sum) / real'(window * CL2_NCORE), env.knobs.max_outstanding,
+               real'(core_release_sum) / real'(window * CL2_NCORE), percent(credit_waits, window * CL2_NCORE));
+      for (int b = 0; b < geom.banks; b++) begin
+        bit [31:0] misses, writebacks, full;
+        read_reg(REG_PERF_BANK + 12'(b * 'h80 + 8 * 1), misses);
+        read_reg(REG_PERF_BANK + 12'(b * 'h80 + 8 * 3), writebacks);
+        read_reg(REG_PERF_BANK + 12'(b * 'h80 + 8 * 8), full);
+        $display("STREAM bank %0d counters: misses %0d, dirty writebacks %0d, every MSHR busy in %0d cycles (%0.1f%%)", b,
+                 misses, writebacks, full, percent(full, window));
+      end
+      env.apb.write(REG_PERF_CTRL, 32'h0);
       foreach (env.mems[p]) begin
         real mean_open = real'(reads_open_sum[p]) / real'(window);
         real read_rate = real'(window_r_lines[p]) / real'(window);
@@ -149,9 +183,11 @@
         real dirty = window_ar[p] == 0 ? 0.0 : real'(window_aw[p]) / real'(window_ar[p]);
         $display("STREAM port %0d: reads in flight mean %0.1f max %0d, read lines/cycle %0.3f (ceiling 0.5), write lines/cycle %0.3f, dirty victims per fill %0.2f",
                  p, mean_open, reads_open_max[p], read_rate, write_rate, dirty);
+        $display("STREAM port %0d: writes in flight mean %0.1f max %0d", p, real'(writes_open_sum[p]) / real'(window),
+                 writes_open_max[p]);
         $display("TARGET port %0d reads_in_flight=%0.1f (limit %0.1f, 90%% of 43)", p, mean_open, floor_lines);
         if (dirty < 0.9) begin
-          $display("STREAM port %0d: only %0.2f dirty victims per fill, the stream is not what it should be", p, dirty);
+          $display("STREAM port %0d: only %0.2f dirty victims per fill, the stream does not evict dirty lines", p, dirty);
           failed = 1;
         end
         if (mean_open < floor_lines) begin
@@ -159,8 +195,11 @@
           failed = 1;
         end
       end
-      if (failed) env.fail("dirty streaming misses below the memory parallelism target");
+
+      // Data and directory are checked on a short run as well
       check_no_errors();
+      env.check_inclusion("after the stream");
+      if (failed) env.fail("dirty streaming misses below the memory parallelism target");
       env.finish(0);
     endtask
 
@@ -170,7 +209,6 @@
     // B, and the data must be the written data.
     task refetch_case(int bank, int set, int writer, int filler, int reader, int hold);
       line_t la = fresh_line(bank, set);
-      cl2_axi_memory mem = env.mems[geom.port_of(la)];
       line_data_t written;
       int misses = 0;
 
