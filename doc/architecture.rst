@@ -2148,7 +2148,10 @@ and strobes are stored with the operation when it allocates its MSHR, in a
 - An I/O write of a whole line that misses reads no memory. It allocates
   its way, evicting the victim as any miss does, and merges at once over
   the victim's read, or over nothing when the way was empty. The flags of
-  the old words are dropped, because every byte is replaced.
+  the old words are dropped, because they belong to the victim.
+- An I/O write of a whole line that hits merges like a partial write, so an
+  uncorrectable word in the line refuses it with ECC_ERR and leaves the
+  line unchanged, as the AXI slave behaviour of the interface requires.
 - The ``CL2_RSP_IO_DONE`` goes out on the control port at the install of
   the result, when the line is in the array. A merge that found an
   uncorrectable word writes nothing and answers ECC_ERR.

@@ -336,12 +336,14 @@ task automatic test_io_write_cases();
     if (way_of(ld) >= 0) finish_fail($sformatf("%h installed after a failed fill", ld));
     io_read(ld, 1'b0, CL2_STATUS_OKAY, "read after a failed merge");
 
-    // an uncorrectable word refuses a merge and is replaced by a whole write
+    // an uncorrectable word refuses a merge and a whole write of the line
     inject_double(la, $urandom_range(7, 0), 1);
     io_write_op(1'b0, la, CL2_STATUS_ECC_ERR, "I/O merge of an uncorrectable line");
-    io_write_op(1'b1, la, CL2_STATUS_OKAY, "I/O write over an uncorrectable line");
+    io_write_op(1'b1, la, CL2_STATUS_ECC_ERR, "I/O write over an uncorrectable line");
+    io_read(la, 1'b0, CL2_STATUS_ECC_ERR, "read after a refused whole write");
+    evict_line(la);
     env.model.poisoned.delete(la);
-    io_read(la, 1'b0, CL2_STATUS_OKAY, "read after an overwrite");
+    io_read(la, 1'b0, CL2_STATUS_OKAY, "read after the eviction");
     drop_all();
   end
 endtask

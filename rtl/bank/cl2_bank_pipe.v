@@ -518,7 +518,7 @@ module cl2_bank_pipe #(
   output wire pipe_p4_rmw;
   output wire [CL2_RMW_KIND_W-1:0] pipe_p4_rmw_kind;
   output wire pipe_p4_amo_resv;  // the AmoResult takes the data port six cycles on
-  output wire pipe_p4_rmw_full;  // every byte is written, old word errors do not matter
+  output wire pipe_p4_rmw_full;  // a whole-line write over the victim, whose word errors do not matter
   output wire pipe_p4_rmw_nodata;  // no array read, the way held no line
   input wire mrg_lbb_busy;
 
@@ -1681,7 +1681,7 @@ module cl2_bank_pipe #(
   // MERGE PATH
   assign pipe_p4_rmw         = dec_rmw || dec_rmw_miss || mnt_scrub;
   assign pipe_p4_rmw_kind    = mnt_p4 ? CL2_RMW_SCRUB : io_p4 ? CL2_RMW_MERGE : CL2_RMW_AMO;
-  assign pipe_p4_rmw_full    = io_p4 && (opcode_p4 == CL2_REQ_READ_UNIQUE);
+  assign pipe_p4_rmw_full    = dec_rmw_miss;
   assign pipe_p4_rmw_nodata  = dec_rmw_miss && !vvalid_p4;
 
   // MAINTENANCE
