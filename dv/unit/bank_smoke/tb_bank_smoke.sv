@@ -66,6 +66,7 @@ module tb_bank_smoke;
   logic         axm_r_half = 0;
   logic         axm_r_last = 0;
   logic         axm_r_err = 0;
+  logic         axm_r_dec = 0;
   logic [255:0] axm_r_data = 0;
   logic         bank_aw_valid;
   logic [ 37:0] bank_aw_line;
@@ -151,6 +152,7 @@ module tb_bank_smoke;
       .axm_r_half       (axm_r_half),
       .axm_r_last       (axm_r_last),
       .axm_r_err        (axm_r_err),
+      .axm_r_dec        (axm_r_dec),
       .axm_r_data       (axm_r_data),
       .bank_aw_valid    (bank_aw_valid),
       .bank_aw_line     (bank_aw_line),
