@@ -97,9 +97,13 @@ task automatic test_pf_basic();
                             cl2_ref_model::rsp_name(op.rsp_opcode)));
     step(6);
     if (env.stat_pf_useful != useful + 1) finish_fail($sformatf("first demand hit on %h not counted useful", la));
+    // the first demand hit trains the prefetcher like a miss, once
+    if (!env.miss_reports.exists(la) || env.miss_reports[la] != 1 || env.miss_report_core[la] != k)
+      finish_fail($sformatf("first demand hit of core %0d on prefetched %h not reported for training", k, la));
     demand_hit((k + 1) % CL2_NCORE, la, "after its prefetch");
     step(6);
     if (env.stat_pf_useful != useful + 1) finish_fail($sformatf("second demand hit on %h counted useful", la));
+    if (env.miss_reports[la] != 1) finish_fail($sformatf("second demand hit on %h reported for training", la));
     pf_send(la, k);
     pf_settle();
     if (env.stat_pf_issue != issued + 1 || reads_of(la) != 1)
@@ -332,12 +336,14 @@ task automatic test_io_write_cases();
     if (way_of(ld) >= 0) finish_fail($sformatf("%h installed after a failed fill", ld));
     io_read(ld, 1'b0, CL2_STATUS_OKAY, "read after a failed merge");
 
-    // an uncorrectable word refuses a merge and is replaced by a whole write
+    // an uncorrectable word refuses a merge and a whole write of the line
     inject_double(la, $urandom_range(7, 0), 1);
     io_write_op(1'b0, la, CL2_STATUS_ECC_ERR, "I/O merge of an uncorrectable line");
-    io_write_op(1'b1, la, CL2_STATUS_OKAY, "I/O write over an uncorrectable line");
+    io_write_op(1'b1, la, CL2_STATUS_ECC_ERR, "I/O write over an uncorrectable line");
+    io_read(la, 1'b0, CL2_STATUS_ECC_ERR, "read after a refused whole write");
+    evict_line(la);
     env.model.poisoned.delete(la);
-    io_read(la, 1'b0, CL2_STATUS_OKAY, "read after an overwrite");
+    io_read(la, 1'b0, CL2_STATUS_OKAY, "read after the eviction");
     drop_all();
   end
 endtask
