@@ -99,15 +99,18 @@ module cl2_bank_mnt #(
   // of its set at P3, because that one matched the MSHRs before this
   // operation's line was known.
   reg way_op_p4;
-  reg [CL2_VICTIMS-1:0] vset_p3;
+  wire [CL2_VICTIMS-1:0] vset_p3;
   reg [CL2_VICTIMS-1:0] vset_p4;
   integer vs;
 
-  always @(*) begin
-    for (vs = 0; vs < CL2_VICTIMS; vs = vs + 1) begin
-      vset_p3[vs] = vic_valid[vs] && (cl2_set_of(vic_line_flat[vs*CL2_LA_W+:CL2_LA_W]) == set_p3);
+  genvar gv;
+  generate
+    for (gv = 0; gv < CL2_VICTIMS; gv = gv + 1) begin : g_vset
+      assign vset_p3[gv] = vic_valid[gv] && (cl2_set_of(
+          vic_line_flat[gv*CL2_LA_W+:CL2_LA_W]
+      ) == set_p3);
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     mnt_first_way_p4 <= first_way_p3;

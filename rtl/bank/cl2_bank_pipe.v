@@ -1022,7 +1022,23 @@ module cl2_bank_pipe #(
   reg hold_set_p4;
   reg hold_line_p3;
   reg hold_set_p3;
+  wire [4*CL2_SET_W-1:0] watch_set_flat;
+  wire [4*CL2_SET_W-1:0] fix_set_flat;
   integer h;
+
+  // The sets are taken outside the process, so the set function is never
+  // called under a condition.
+  genvar gh;
+  generate
+    for (gh = 0; gh < 4; gh = gh + 1) begin : g_hold_set
+      assign watch_set_flat[gh*CL2_SET_W+:CL2_SET_W] = cl2_set_of(
+          rsp_watch_line_flat[gh*CL2_LA_W+:CL2_LA_W]
+      );
+      assign fix_set_flat[gh*CL2_SET_W+:CL2_SET_W] = cl2_set_of(
+          fix_line_flat[gh*CL2_LA_W+:CL2_LA_W]
+      );
+    end
+  endgenerate
 
   // The grant at P4 itself is left out of the set hold that stops the AXI
   // read at P3, because any request at P4 in the set already stops it.
@@ -1032,12 +1048,11 @@ module cl2_bank_pipe #(
     for (h = 0; h < 4; h = h + 1) begin
       if (rsp_watch_v[h]) begin
         hold_line_p3 = hold_line_p3 || (rsp_watch_line_flat[h*CL2_LA_W+:CL2_LA_W] == cmp_line_p3);
-        hold_set_p3 = hold_set_p3 ||
-            (cl2_set_of(rsp_watch_line_flat[h*CL2_LA_W+:CL2_LA_W]) == set_p3);
+        hold_set_p3  = hold_set_p3 || (watch_set_flat[h*CL2_SET_W+:CL2_SET_W] == set_p3);
       end
       if (fix_pend_v[h]) begin
         hold_line_p3 = hold_line_p3 || (fix_line_flat[h*CL2_LA_W+:CL2_LA_W] == cmp_line_p3);
-        hold_set_p3  = hold_set_p3 || (cl2_set_of(fix_line_flat[h*CL2_LA_W+:CL2_LA_W]) == set_p3);
+        hold_set_p3  = hold_set_p3 || (fix_set_flat[h*CL2_SET_W+:CL2_SET_W] == set_p3);
       end
     end
     if (v_p0 && fix_p0) begin
