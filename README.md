@@ -122,8 +122,8 @@ two lines with two requesters active (2,292,167 states, 199 s), and at two
 cores with the I/O port and maintenance (3,037,497 states, 245 s), and the
 pipeline model. What the cuts leave out is in `doc/protocol_model.rst`.
 
-The mutant table holds 41 rows that CI runs. Rows M08 and M19 left it
-because their lines are gone. M38 (the reset value of the prefetcher's table
+The mutant table holds 38 rows that CI runs. Rows M06, M08, M12, M19 and
+M23 left it because their lines are gone. M38 (the reset value of the prefetcher's table
 valid bits) is waived: the prefetcher clears those bits in every cycle its
 core is disabled, and `PF_CTRL.ENABLE` resets to 0, so the reset value is
 overwritten before any training.
