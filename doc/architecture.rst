@@ -2161,5 +2161,7 @@ and strobes are stored with the operation when it allocates its MSHR, in a
   the result, when the line is in the array. A merge that found an
   uncorrectable word writes nothing and answers ECC_ERR.
 
-The AXI master reports one error bit per R beat, so a fill that got DECERR
-is answered with BUS_ERR as well, not DEC_ERR.
+The AXI master marks an R beat that carried DECERR on ``axm_r_dec`` beside
+``axm_r_err``, and the MSHR keeps the mark with the fill error, so an I/O
+operation whose fill got DECERR is answered DEC_ERR. A core is answered
+BUS_ERR for either error.

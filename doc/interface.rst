@@ -1566,11 +1566,11 @@ no backpressure for the miss figures.
 
 For the loaded hit, a read of the I/O port is measured from ``io_axi_arvalid``
 of a one-line read to its first R beat, with the I/O master keeping at most
-two reads open to the loaded bank. That is as many requests as a core's two
-REQ credits allow. The port has no credits on its AXI side, so every further
-open read waits for the port's earlier reads to the same bank, one turn of the
-bank's service order each (about 19 cycles with nine sources), and falls
-outside the figure.
+two reads open to the loaded bank, the number of requests the port keeps
+waiting in one bank's queue. The port has no credits on its AXI side, so
+every further open read waits for the port's earlier reads to the same bank,
+one turn of the bank's service order each (about 19 cycles with nine
+sources), and falls outside the figure.
 
 An unloaded hit whose predicted way is read early takes 11 cycles. A port
 issues one AR per cycle, so when both banks of a port miss in the same cycle
