@@ -668,6 +668,12 @@ as the cycle it comes on view, and a core entry allocated in that same cycle
 counts as older. One flop per bank, core and pool entry records whether the
 entry arrived before the bank's current I/O head.
 
+The arbiter keeps one served flag per source. A rotation ends in any cycle in
+which no eligible head of sources 0 to 8 is unserved, whether or not a grant
+is made in that cycle. The flags are therefore clear after an idle spell, and
+a core that was served just before it competes by age alone when the next
+burst arrives.
+
 Source 9 is the arbiter's fill source. A prefetch is granted only when the
 bank opens a slot and none of sources 0 to 8 has an eligible head, and it
 leaves the rotation as it was. We do this so that prefetches can never push

@@ -82,8 +82,14 @@ module cl2_req_arb #(
       served <= {NROT{1'b0}};
     end else begin
       grant <= grant_next;
-      if (rotating_grant != {NROT{1'b0}}) begin
-        served <= new_rotation ? rotating_grant : (served | rotating_grant);
+
+      // A cycle with no unserved source waiting ends the rotation, even
+      // with no grant. Otherwise a source served before an idle spell
+      // would still count as served when the next burst arrives.
+      if (new_rotation) begin
+        served <= rotating_grant;
+      end else begin
+        served <= served | rotating_grant;
       end
     end
   end

@@ -86,6 +86,8 @@ module tb_req_arb #(
     fresh = rotating & ~model_served;
     pool = (fresh != '0) ? fresh : rotating;
     result = '0;
+    // Nothing unserved waiting ends the rotation, with or without a grant.
+    if (fresh == '0) model_served = '0;
     // The fill source takes a slot only when no rotating source can, and it
     // leaves the rotation alone.
     if (FILL != 0 && open && pool == '0 && candidate[NSRC-1]) result[NSRC-1] = 1'b1;
@@ -99,8 +101,7 @@ module tb_req_arb #(
         end
       end
       result[winner] = 1'b1;
-      if (fresh != '0) model_served = model_served | result;
-      else model_served = result;
+      model_served = model_served | result;
     end
     return result;
   endfunction

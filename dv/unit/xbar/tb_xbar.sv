@@ -190,12 +190,17 @@ module tb_xbar;
   int ok_pct;
   int open_pct;
   int rsp_pct;
+  int quiet;  // cycles of each spell without core or I/O arrivals
+  int period;  // cycles from one quiet spell to the next
 
   // CHECK STATE
   longint unsigned watched[BANKS][NREQ];
   int waited[BANKS][NREQ];
   int max_waited;
   int grants_per_src[NSRC];
+  int fill_slots;  // open slots that only the prefetcher could use
+  int quiet_spells;
+  int spell_fill_start;
   int rsp_checked;
   int errors;
   bit passed;
@@ -304,10 +309,10 @@ module tb_xbar;
 
   // ARRIVALS
   // A core entry is allocated with a pulse and comes on view a cycle later.
-  task automatic arrive();
+  task automatic arrive(input bit hold);
     adp_req_alloc = '0;
     for (int c = 0; c < N; c++) begin
-      if ($urandom_range(99) < core_pct && pool[c].size() < POOL) begin
+      if (!hold && $urandom_range(99) < core_pct && pool[c].size() < POOL) begin
         request_t r = random_request($urandom_range(BANKS - 1), 0);
         for (int e = 0; e < POOL; e++) begin
           if (!slot_busy[c][e]) begin
@@ -321,7 +326,7 @@ module tb_xbar;
       end
     end
     for (int b = 0; b < BANKS; b++) begin
-      if ($urandom_range(99) < io_pct && io_queue[b].size() < 2)
+      if (!hold && $urandom_range(99) < io_pct && io_queue[b].size() < 2)
         io_queue[b].push_back(random_request(b, 1));
       if ($urandom_range(99) < pf_pct && pf_queue[b].size() < 2)
         pf_queue[b].push_back(random_request(b, 2));
@@ -389,6 +394,15 @@ module tb_xbar;
           fail($sformatf("bank %0d prefetch core %0d in ID %0d", b, r.core, xbar_req_txn[b*6+:6]));
         grants_per_src[s]++;
         count_wait(b, s);
+      end
+
+      // A slot that no source 0 to 8 can use must go to an eligible
+      // prefetch head. A head granted in the cycle before is still on view
+      // and is not eligible.
+      if (open_q[b] && eligible_q[b*NSRC+SRC_PF] && !prev_grant[b*NSRC+SRC_PF]
+          && (eligible_q[b*NSRC+:NREQ] & ~prev_grant[b*NSRC+:NREQ]) == '0) begin
+        fill_slots++;
+        if (!grants[SRC_PF]) fail($sformatf("bank %0d slot for the prefetch left unused", b));
       end
     end
   endtask
@@ -477,6 +491,8 @@ module tb_xbar;
     if (!$value$plusargs("ok=%d", ok_pct)) ok_pct = 70;
     if (!$value$plusargs("open=%d", open_pct)) open_pct = 60;
     if (!$value$plusargs("rsp=%d", rsp_pct)) rsp_pct = 50;
+    if (!$value$plusargs("quiet=%d", quiet)) quiet = 0;
+    if (!$value$plusargs("period=%d", period)) period = 1000;
 
     next_seq = 0;
     next_seq_at_cycle_start = 0;
@@ -484,6 +500,9 @@ module tb_xbar;
     passed = 1'b0;
     max_waited = 0;
     rsp_checked = 0;
+    fill_slots = 0;
+    quiet_spells = 0;
+    spell_fill_start = 0;
     grant_seen = '0;
     pf_grant_seen = '0;
     prev_grant = '0;
@@ -526,8 +545,17 @@ module tb_xbar;
         prev_grant[b*NSRC+SRC_PF] = xbar_pf_grant[b];
       end
 
+      // Cores and the I/O port stop sending for a while, so the prefetcher
+      // must get the slots that the others leave unused.
+      if (quiet != 0 && cycle % period == period - quiet) spell_fill_start = grants_per_src[SRC_PF];
+      if (quiet != 0 && cycle % period == period - 1) begin
+        quiet_spells++;
+        if (grants_per_src[SRC_PF] == spell_fill_start)
+          fail($sformatf("no prefetch granted in a quiet spell of %0d cycles", quiet));
+      end
+
       next_seq_at_cycle_start = next_seq;
-      arrive();
+      arrive(quiet != 0 && cycle % period >= period - quiet);
       show_heads();
       for (int b = 0; b < BANKS; b++)
         for (int src = 0; src < NSRC; src++)
@@ -540,15 +568,16 @@ module tb_xbar;
       drive_responses();
     end
 
-    for (int s = 0; s < NSRC; s++) begin
+    for (int s = 0; s < NREQ; s++) begin
       if (grants_per_src[s] == 0) fail($sformatf("source %0d never granted", s));
     end
+    if (fill_slots == 0) fail("no slot was left for the prefetcher");
     if (rsp_checked == 0) fail("no responses routed");
     begin
       string counts = "";
       for (int s = 0; s < NSRC; s++) counts = {counts, $sformatf(" %0d", grants_per_src[s])};
-      $display("xbar: %0d cycles, grants per source%s, longest head wait %0d grants (bound %0d)",
-               cycles, counts, max_waited, BOUND);
+      $display("xbar: %0d cycles, grants per source%s, %0d prefetch slots, %0d quiet spells, longest head wait %0d grants (bound %0d)",
+               cycles, counts, fill_slots, quiet_spells, max_waited, BOUND);
     end
     passed = errors == 0;
     $finish;
