@@ -38,15 +38,13 @@ Parameters and build options
    * - ``HAS_ATOMICS``
      - 0, 1
      - 1
-     - With 0 every AMO is answered with AmoResult and status UNSUPP. The AMO
-       unit is not built in this release, so the same answer is given with 1.
+     - With 1 the banks execute AMOs as described in Far atomics. With 0
+       every AMO is answered with AmoResult and status UNSUPP.
    * - ``HAS_IO``
      - 0, 1
      - 1
      - With 1 the AXI slave port is I/O coherent. With 0 it answers every
-       burst with DECERR. Both are described in AXI slave behaviour. In this
-       release the banks serve I/O reads, and answer I/O writes with SLVERR
-       and leave the line unchanged.
+       burst with DECERR. Both are described in AXI slave behaviour.
    * - ``HAS_ECC``
      - 0, 1
      - 1
@@ -379,7 +377,7 @@ APB4 slave port
    * - ``apb_pready``
      - out
      - 1
-     - Low in reset. High out of reset (no wait states), except one wait state for an access whose setup phase fell inside reset
+     - Low in reset and outside access phases. High in an access phase (no wait states), except one wait state for an access whose setup phase fell inside reset
    * - ``apb_pslverr``
      - out
      - 1
@@ -1003,6 +1001,10 @@ half 0 first. The L2 never issues narrow, partial or exclusive accesses.
   outstanding together on a port.
 - RREADY and BREADY are high whenever the block is out of reset.
 - RRESP and BRESP of EXOKAY are treated as OKAY.
+- ARID is the bank within the port (bit 5, 0 when the port serves one bank)
+  and the MSHR of the miss (bits 4:0).
+- A fill error reaches the bank with its kind, so the bank can tell DECERR
+  from SLVERR for the I/O read rules in AXI slave behaviour.
 
 .. list-table::
    :header-rows: 1
@@ -1093,6 +1095,13 @@ lines of one burst are served in parallel.
        and its burst gets at least SLVERR.
 
 The data of an R beat that carries the error of its line is undefined.
+
+The bank keeps the kind of a failed fill with the line's MSHR, from
+``axm_r_dec`` of the AXI master, which is valid with ``axm_r_err``. An I/O read
+or write whose fill returned DECERR is answered to the slave port with status
+code 3 (DEC_ERR), and one whose fill returned SLVERR with BUS_ERR, so that
+RRESP and BRESP follow the table above. A core request with either fill error
+is answered BUS_ERR.
 
 With ``HAS_IO`` = 0 the port is a DECERR responder. Every write burst is
 accepted and answered with one B of DECERR (BID equal to AWID) after its last
@@ -1504,8 +1513,8 @@ R + ``SETS`` + 3.
   ``STATUS.INIT_DONE``.
 - A core that wants to send a request in cycle R holds no credit, so the
   request waits for its credits.
-- ``apb_pready`` is high from cycle R and an access phase in cycle R or later
-  completes. An access phase whose setup phase fell before cycle R gets one
+- An access phase in cycle R or later completes, with ``apb_pready`` driven
+  from reset state and the registered setup phase. An access phase whose setup phase fell before cycle R gets one
   wait state (``apb_pready`` low for one cycle) while its read data is
   registered. The registers hold their reset values.
 - RREADY and BREADY are high from cycle R. The I/O port's ready signals stay
@@ -1554,6 +1563,14 @@ no backpressure for the miss figures.
      - first R beat accepted to the first RSP beat, when the fill is
        forwarded
      - ``make test``
+
+For the loaded hit, a read of the I/O port is measured from ``io_axi_arvalid``
+of a one-line read to its first R beat, with the I/O master keeping at most
+two reads open to the loaded bank. That is as many requests as a core's two
+REQ credits allow. The port has no credits on its AXI side, so every further
+open read waits for the port's earlier reads to the same bank, one turn of the
+bank's service order each (about 19 cycles with nine sources), and falls
+outside the figure.
 
 An unloaded hit whose predicted way is read early takes 11 cycles. A port
 issues one AR per cycle, so when both banks of a port miss in the same cycle

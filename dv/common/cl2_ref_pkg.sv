@@ -510,7 +510,7 @@ package cl2_ref_pkg;
       memory[la] = data;
       foreach (record.holder[c]) begin
         if (record.holder[c] == MESI_M || record.release_pending[c]) dirty_above = 1;
-        if (record.holder[c] != MESI_I && !record.backinv_due[c]) begin
+        if (record.holder[c] != MESI_I && !record.backinv_due[c] && !cleaning.exists(la)) begin
           record.backinv_due[c] = 1;
           record.backinv_since[c] = cycle;
         end
@@ -524,6 +524,22 @@ package cl2_ref_pkg;
       cl2_line_record record = line(la);
       if (record.writes_outstanding == 0) error($sformatf("B for %h without a write", la));
       else record.writes_outstanding--;
+    endfunction
+
+    // MAINTENANCE
+    // A clean writes its line to memory and leaves every L1 copy in place,
+    // so a memory write of a line under a clean asks for no
+    // back-invalidation. The test names the lines a clean may reach.
+    int cleaning[line_t];
+
+    function void clean_begin(line_t la);
+      cleaning[la] = cleaning.exists(la) ? cleaning[la] + 1 : 1;
+    endfunction
+
+    function void clean_end(line_t la);
+      if (!cleaning.exists(la)) return;
+      cleaning[la] = cleaning[la] - 1;
+      if (cleaning[la] == 0) cleaning.delete(la);
     endfunction
 
     // PERIODIC AND FINAL CHECKS
@@ -566,6 +582,7 @@ package cl2_ref_pkg;
       ecc_bad.delete();
       io_open.delete();
       io_versions.delete();
+      cleaning.delete();
     endfunction
 
     function void report();
@@ -1007,6 +1024,7 @@ package cl2_ref_pkg;
         piece.req.core = CL2_NCORE;
         piece.req.line = la;
         piece.req.cycle = cycle;
+        piece.req.fill_errors_at_issue = record.fill_errors;
         piece.io = 1;
         piece.io_word = w;
         piece.io_mask = strobes[w*8+:8];
@@ -1029,16 +1047,42 @@ package cl2_ref_pkg;
     endfunction
 
     // B of a write burst. With OKAY every word took effect and every L1
-    // copy was given up first. With an error the words may or may not have
-    // taken effect, and stay open.
+    // copy was given up first. With an error, a line whose fill failed or
+    // that holds an uncorrectable word may have been left unchanged, and
+    // every other line took its write.
     function void io_write_done(int burst, bit okay, string where);
+      cl2_amo uncertain[$];
+      cl2_amo written[$];
       if (!io_open.exists(burst)) return;
-      if (!okay) begin
-        io_open.delete(burst);
-        return;
-      end
+      foreach (io_open[burst][i])
+        if (!okay && amo_may_fail(io_open[burst][i])) uncertain.push_back(io_open[burst][i]);
+        else written.push_back(io_open[burst][i]);
+      io_open[burst] = written;
       io_force(burst, where);
+      foreach (uncertain[i]) io_either(uncertain[i]);
       io_open.delete(burst);
+    endfunction
+
+    // A write that took effect before its B or never will
+    function void io_either(cl2_amo piece);
+      line_t la = piece.req.line;
+      cl2_amo_line state = amo_lines[la];
+      int w = piece.io_word;
+      cl2_amo_guess found[$];
+      int nodes = 0;
+      amo_rebase(la, w);
+      foreach (state.guesses[w][g]) begin
+        cl2_amo_guess kept = state.guesses[w][g].copy();
+        int index = kept.find(piece);
+        if (index >= 0) begin
+          kept.applied.delete(index);
+          kept.old.delete(index);
+        end
+        found.push_back(kept);
+        if (index < 0 && !amo_frozen(la)) amo_extend(state, w, state.guesses[w][g], 0, piece, null, found, nodes, '1, 1);
+      end
+      amo_settle(la, w, found, nodes);
+      amo_close(piece);
     endfunction
 
     // A write burst known to have left its lines unchanged

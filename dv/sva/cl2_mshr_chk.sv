@@ -13,6 +13,8 @@ module cl2_mshr_chk (
     input logic [  31:0] ar_done_q,
     input logic [  31:0] got0_q,
     input logic [  31:0] got1_q,
+    input logic [  31:0] ferr_q,
+    input logic [  31:0] fdec_q,
     input logic [  31:0] vsrc_q,
     input logic [ 255:0] join_vec_q,
     input logic [ 255:0] join_vec_d,
@@ -80,6 +82,8 @@ module cl2_mshr_chk (
   a_r_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       axm_r_valid |-> valid_q[axm_r_mshr] && ar_done_q[axm_r_mshr]);
+  a_dec_is_err :
+  assert property (@(posedge clk) disable iff (!rst_n) (fdec_q & ~ferr_q) == 0);
   a_r_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       axm_r_valid |-> !(axm_r_half ? got1_q[axm_r_mshr] : got0_q[axm_r_mshr]));
@@ -128,9 +132,11 @@ bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
     .ar_done_q         (ar_done_q),
     .got0_q            (got0_q),
     .got1_q            (got1_q),
+    .ferr_q            (ferr_q),
+    .fdec_q            (fdec_q),
     .vsrc_q            (vsrc_q),
-    .join_vec_q        (join_vec_q),
-    .join_vec_d        (join_vec_d),
+    .join_vec_q        (u_join.join_vec_q),
+    .join_vec_d        (u_join.join_vec_d),
     .mshr_line_flat    (mshr_line_flat),
     .retire            (retire),
     .retire_idx        (retire_idx),
@@ -142,6 +148,11 @@ bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
     .axm_r_mshr        (axm_r_mshr),
     .axm_r_half        (axm_r_half),
     .mshr_fwd_go       (mshr_fwd_go),
-    .fwd_snoop_q       (fwd_snoop_q),
-    .fwd_mshr_q        (fwd_mshr_q)
+    .fwd_snoop_q       (u_fwd.fwd_snoop_q),
+    .fwd_mshr_q        (u_fwd.fwd_mshr_q)
 );
+
+// The checkers of the victim buffer and the writeback slots come in with
+// this file, which every bank and top testbench already lists.
+`include "dv/sva/cl2_victim_chk.sv"
+`include "dv/sva/cl2_wbslot_chk.sv"

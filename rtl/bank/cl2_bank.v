@@ -77,6 +77,7 @@ module cl2_bank #(
     input  wire         axm_r_half,
     input  wire         axm_r_last,
     input  wire         axm_r_err,
+    input  wire         axm_r_dec,          // with axm_r_err, RRESP was DECERR
     input  wire [255:0] axm_r_data,
     output wire         bank_aw_valid,
     output wire [ 37:0] bank_aw_line,
@@ -208,6 +209,7 @@ module cl2_bank #(
   wire pipe_p4_rspd_lb;
   wire pipe_p4_rspd_lbsel;
   wire pipe_p4_rspd_err;
+  wire pipe_p4_rspd_dec;
   wire [CL2_RSP_OP_W-1:0] pipe_p4_rsp_opcode;
   wire [CL2_TXN_W-1:0] pipe_p4_rsp_txn;
   wire [CL2_CTAG_W-1:0] pipe_p4_rsp_ctag;
@@ -312,6 +314,7 @@ module cl2_bank #(
   wire [CL2_WAY_W-1:0] mshr_rd_way;
   wire mshr_rd_lbsel;
   wire mshr_rd_fill_err;
+  wire mshr_rd_fill_dec;
   wire [CL2_DIR_W-1:0] mshr_rd_dir;
   wire [CL2_MSHRS-1:0] mshr_want_replay;
   wire [CL2_MSHRS-1:0] mshr_want_send;
@@ -606,6 +609,7 @@ module cl2_bank #(
       .mshr_rd_way          (mshr_rd_way),
       .mshr_rd_lbsel        (mshr_rd_lbsel),
       .mshr_rd_fill_err     (mshr_rd_fill_err),
+      .mshr_rd_fill_dec     (mshr_rd_fill_dec),
       .mshr_rd_dir          (mshr_rd_dir),
       .mshr_rd_nowrite      (mshr_rd_nowrite),
       .mshr_rd_rmw          (mshr_rd_rmw),
@@ -724,6 +728,7 @@ module cl2_bank #(
       .pipe_p4_rspd_lb      (pipe_p4_rspd_lb),
       .pipe_p4_rspd_lbsel   (pipe_p4_rspd_lbsel),
       .pipe_p4_rspd_err     (pipe_p4_rspd_err),
+      .pipe_p4_rspd_dec     (pipe_p4_rspd_dec),
       .pipe_p4_rspd_ecc     (pipe_p4_rspd_ecc),
       .pipe_p4_rsp_opcode   (pipe_p4_rsp_opcode),
       .pipe_p4_rsp_txn      (pipe_p4_rsp_txn),
@@ -814,6 +819,7 @@ module cl2_bank #(
       .mshr_rd_way          (mshr_rd_way),
       .mshr_rd_lbsel        (mshr_rd_lbsel),
       .mshr_rd_fill_err     (mshr_rd_fill_err),
+      .mshr_rd_fill_dec     (mshr_rd_fill_dec),
       .mshr_rd_dir          (mshr_rd_dir),
       .mshr_rd_vsrc         (mshr_rd_vsrc),
       .mshr_rd_victim       (mshr_rd_victim),
@@ -896,6 +902,7 @@ module cl2_bank #(
       .axm_r_half           (axm_r_half),
       .axm_r_last           (axm_r_last),
       .axm_r_err            (axm_r_err),
+      .axm_r_dec            (axm_r_dec),
       .axm_r_data           (axm_r_data),
       .mshr_lba_we          (mshr_lba_we),
       .mshr_lba_waddr       (mshr_lba_waddr),
@@ -1014,6 +1021,11 @@ module cl2_bank #(
       .pipe_p4_vic_claim_idx(pipe_p4_vic_claim_idx),
       .pipe_p4_vic_drop     (pipe_p4_vic_drop),
       .pipe_p4_vic_drop_idx (pipe_p4_vic_drop_idx),
+      .xbar_req_valid       (xbar_req_valid),
+      .arb_pick_valid       (arb_pick_valid),
+      .arb_pick_install     (arb_pick_install),
+      .mshr_rd_vsrc         (mshr_rd_vsrc),
+      .mshr_rd_victim       (mshr_rd_victim),
       .pipe_p3_take_idx     (pipe_p3_take_idx),
       .vic_takeable         (vic_takeable),
       .vic_take_data        (vic_take_data),
@@ -1065,6 +1077,9 @@ module cl2_bank #(
       .arb_next_slot_v   (arb_next_slot_v),
       .arb_next_slot     (arb_next_slot),
       .arb_pick_slot     (arb_pick_slot),
+      .xbar_req_valid    (xbar_req_valid),
+      .arb_pick_valid    (arb_pick_valid),
+      .arb_pick_srsp     (arb_pick_srsp),
       .wb_rd_opcode      (wb_rd_opcode),
       .wb_rd_line        (wb_rd_line),
       .wb_rd_stag        (wb_rd_stag),
@@ -1097,6 +1112,7 @@ module cl2_bank #(
       .pipe_p4_rspd_lb     (pipe_p4_rspd_lb),
       .pipe_p4_rspd_lbsel  (pipe_p4_rspd_lbsel),
       .pipe_p4_rspd_err    (pipe_p4_rspd_err),
+      .pipe_p4_rspd_dec    (pipe_p4_rspd_dec),
       .pipe_p4_rspd_ecc    (pipe_p4_rspd_ecc),
       .pipe_p4_rspd_watch  (pipe_p4_rspd_watch),
       .pipe_p4_rsp_opcode  (pipe_p4_rsp_opcode),

@@ -56,6 +56,7 @@ module cl2_bank_pipe #(
     mshr_rd_way,
     mshr_rd_lbsel,
     mshr_rd_fill_err,
+    mshr_rd_fill_dec,
     mshr_rd_dir,
     mshr_rd_nowrite,
     mshr_rd_rmw,
@@ -174,6 +175,7 @@ module cl2_bank_pipe #(
     pipe_p4_rspd_lb,
     pipe_p4_rspd_lbsel,
     pipe_p4_rspd_err,
+    pipe_p4_rspd_dec,
     pipe_p4_rspd_ecc,
     pipe_p4_rsp_opcode,
     pipe_p4_rsp_txn,
@@ -306,6 +308,7 @@ module cl2_bank_pipe #(
   input wire [CL2_WAY_W-1:0] mshr_rd_way;
   input wire mshr_rd_lbsel;
   input wire mshr_rd_fill_err;
+  input wire mshr_rd_fill_dec;  // the fill error was a DECERR
   input wire [CL2_DIR_W-1:0] mshr_rd_dir;
   input wire mshr_rd_nowrite;
   input wire mshr_rd_rmw;
@@ -448,6 +451,7 @@ module cl2_bank_pipe #(
   output wire pipe_p4_rspd_lb;
   output wire pipe_p4_rspd_lbsel;
   output wire pipe_p4_rspd_err;
+  output wire pipe_p4_rspd_dec;  // an I/O read whose fill returned DECERR
   output wire pipe_p4_rspd_ecc;
   output wire [CL2_RSP_OP_W-1:0] pipe_p4_rsp_opcode;
   output wire [CL2_TXN_W-1:0] pipe_p4_rsp_txn;
@@ -630,6 +634,7 @@ module cl2_bank_pipe #(
   reg [CL2_WAY_W-1:0] way_p1, way_p2, way_p3, way_p4;
   reg lbsel_p1, lbsel_p2, lbsel_p3, lbsel_p4;
   reg ferr_p1, ferr_p2, ferr_p3, ferr_p4;
+  reg fdec_p1, fdec_p2, fdec_p3, fdec_p4;
   reg [CL2_DIR_W-1:0] dfin_p1, dfin_p2, dfin_p3, dfin_p4;
   reg vsrc_p1, vsrc_p2, vsrc_p3, vsrc_p4;
   reg [CL2_VICTIM_W-1:0] vidx_p1, vidx_p2, vidx_p3, vidx_p4;
@@ -671,7 +676,7 @@ module cl2_bank_pipe #(
   wire core_src_p4 = (src_p4 < CL2_SRC_IO);
   wire io_write_p2 = io_p2 && (opcode_p2 != CL2_REQ_READ_SHARED);
   wire io_write_p3 = io_p3 && (opcode_p3 != CL2_REQ_READ_SHARED);
-  wire [CL2_SRC_W-1:0] part_p3 = (src_p3 == CL2_SRC_PF) ? {1'b0, txn_p3[CL2_CORE_W-1:0]} : src_p3;
+  wire [CL2_SRC_W-1:0] part_p2 = (src_p2 == CL2_SRC_PF) ? {1'b0, txn_p2[CL2_CORE_W-1:0]} : src_p2;
   wire [CL2_SRC_W-1:0] part_p4 = pf_p4 ? {1'b0, txn_p4[CL2_CORE_W-1:0]} : src_p4;
 
   always @(posedge clk or negedge rst_n) begin
@@ -715,6 +720,7 @@ module cl2_bank_pipe #(
     way_p1    <= mshr_rd_way;
     lbsel_p1  <= mshr_rd_lbsel;
     ferr_p1   <= mshr_rd_fill_err;
+    fdec_p1   <= mshr_rd_fill_dec;
     dfin_p1   <= mshr_rd_dir;
     vsrc_p1   <= mshr_rd_vsrc;
     vidx_p1   <= mshr_rd_victim;
@@ -746,6 +752,7 @@ module cl2_bank_pipe #(
     way_p2    <= way_p1;
     lbsel_p2  <= lbsel_p1;
     ferr_p2   <= ferr_p1;
+    fdec_p2   <= fdec_p1;
     dfin_p2   <= dfin_p1;
     vsrc_p2   <= vsrc_p1;
     vidx_p2   <= vidx_p1;
@@ -777,6 +784,7 @@ module cl2_bank_pipe #(
     way_p3    <= way_p2;
     lbsel_p3  <= lbsel_p2;
     ferr_p3   <= ferr_p2;
+    fdec_p3   <= fdec_p2;
     dfin_p3   <= dfin_p2;
     vsrc_p3   <= vsrc_p2;
     vidx_p3   <= vidx_p2;
@@ -807,6 +815,7 @@ module cl2_bank_pipe #(
     way_p4    <= way_p3;
     lbsel_p4  <= lbsel_p3;
     ferr_p4   <= ferr_p3;
+    fdec_p4   <= fdec_p3;
     dfin_p4   <= dfin_p3;
     vsrc_p4   <= vsrc_p3;
     vidx_p4   <= vidx_p3;
@@ -946,7 +955,7 @@ module cl2_bank_pipe #(
       .srsp_p3          (srsp_p3),
       .mshr_p3          (mshr_p3),
       .line_p3          (cmp_line_p3),
-      .part_p3          (part_p3),
+      .part_p2          (part_p2),
       .trow_cmp_p3      (trow_cmp_p3),
       .prow_cmp_p3      (prow_cmp_p3),
       .v_p4             (v_p4),
@@ -1075,7 +1084,7 @@ module cl2_bank_pipe #(
   ));
   wire early_want_p2 = v_p2 && req_p2 && !lbhit_p2 && (opcode_p2 != CL2_REQ_AMO) && !io_write_p2 &&
       (src_p2 != CL2_SRC_PF) && pred_match_p2 &&
-      !(v_p3 && (mayw_p3 || req_p3 || send_p3)) && !(v_p4 && (req_p4 || send_p4)) &&
+      !(v_p3 && (mayw_p3 || req_p3 || send_p3 || mnt_p3)) && !(v_p4 && (req_p4 || send_p4)) &&
       rsp_early_ok;
   reg early_p3;
   reg [CL2_WAY_W-1:0] pred_p3;
@@ -1094,6 +1103,10 @@ module cl2_bank_pipe #(
   wire cmd_p3 = cmd_read_p3 || cmd_write_p3;
   wire early_go_p2 = early_want_p2 && !cmd_p3;
 
+  // An early read is only wanted when the operation at P3 can use no slot,
+  // so the row is chosen from registered flags.
+  wire cmd_row_p3 = v_p3 && (req_p3 || mayw_p3 || mnt_p3);
+
   // A line-buffer hit needs no array slot, so it takes the early response
   // timing whenever the response port is free, and answers a cycle sooner.
   wire lb_early_p2 = v_p2 && lbhit_p2 && !(v_p3 && (req_p3 || send_p3)) &&
@@ -1102,8 +1115,8 @@ module cl2_bank_pipe #(
   assign pipe_p2_early_resv = early_go_p2 || lb_early_p2;
   assign pipe_dcmd_valid = cmd_p3 || early_go_p2;
   assign pipe_dcmd_write = cmd_write_p3;
-  assign pipe_dcmd_set = cmd_p3 ? set_p3 : set_p2;
-  assign pipe_dcmd_way = !cmd_p3 ? mru_p2 : inst_p3 ? way_p3 : hit_p3 ? hit_way_p3 : vway_p3;
+  assign pipe_dcmd_set = cmd_row_p3 ? set_p3 : set_p2;
+  assign pipe_dcmd_way = !cmd_row_p3 ? mru_p2 : inst_p3 ? way_p3 : hit_p3 ? hit_way_p3 : vway_p3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1150,13 +1163,17 @@ module cl2_bank_pipe #(
   wire [CL2_NCORE-1:0] dec_snp_targets;
   wire [CL2_SNP_OP_W-1:0] dec_snp_opcode;
 
-  // A mask write seen while the request was at P3 wakes it as well, because
-  // its victim choice used the old masks.
+  // A mask write seen while the request was at P2 or P3 wakes it as well,
+  // because its victim choice used the mask sampled at P2.
+  reg mask_write_p3;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      mask_write_p3 <= 1'b0;
       mask_write_p4 <= 1'b0;
     end else begin
-      mask_write_p4 <= ctl_mask_write;
+      mask_write_p3 <= ctl_mask_write;
+      mask_write_p4 <= ctl_mask_write || mask_write_p3;
     end
   end
 
@@ -1669,6 +1686,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_rspd_lb = sd_p4 || lbhit_p4;
   assign pipe_p4_rspd_lbsel = lbsel_p4;
   assign pipe_p4_rspd_err = sd_p4 && ferr_p4;
+  assign pipe_p4_rspd_dec = io_p4 && fdec_p4;
   assign pipe_p4_rspd_ecc = lbhit_p4 && lb_uncorr_q[mshr_p4];
   assign pipe_p4_rsp_opcode = io_write_p4 ? CL2_RSP_IO_DONE : io_p4 ? CL2_RSP_IO_DATA :
       dec_upgrade ? CL2_RSP_UPGRADE_ACK :
@@ -1683,6 +1701,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_rspc = dec_upgrade || rq_amo_p4 || amo_send_p4 || io_send_p4 || io_done_p4 ||
       srp_wback_p4;
   assign pipe_p4_rspc_status = rq_amo_p4 ? dec_amo_status :
+      (io_send_p4 && fdec_p4) ? CL2_STATUS_DEC_ERR :
       (amo_send_p4 || io_send_p4) ? CL2_STATUS_BUS_ERR : (io_done_p4 && nwr_p4) ?
       CL2_STATUS_ECC_ERR : CL2_STATUS_OKAY;
   assign pipe_p4_release_slot = srp_retry_release_p4 || srp_wback_hold_p4 || dec_release;
