@@ -46,6 +46,15 @@ model:
 mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
+# COVERAGE AND FORMAL
+.PHONY: coverage formal
+
+coverage:
+	python3 scripts/coverage.py --jobs $(NPROC)
+
+formal:
+	python3 scripts/formal.py --jobs $(NPROC)
+
 # SYNTHESIS AND LAYOUT (outside CI)
 # Flow jobs take several GiB each, so run one at a time.
 synth:

@@ -1,0 +1,20 @@
+[tasks]
+bmc
+prove
+
+[options]
+bmc: mode bmc
+bmc: depth 10
+prove: mode prove
+
+[engines]
+bmc: smtbmc bitwuzla
+prove: abc pdr
+
+[script]
+read_slang -f rtl/cl2.f cl2_axi_master_fv.sv --top cl2_axi_master_fv
+prep -top cl2_axi_master_fv
+
+[files]
+rtl ../../rtl
+cl2_axi_master_fv.sv

@@ -1,0 +1,119 @@
+// Simulation twins of the bank properties proved formally.
+module cl2_bank_formal_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         xbar_req_valid,
+    input logic [  3:0] xbar_req_src,
+    input logic [  5:0] xbar_req_txn,
+    input logic [ 43:0] xbar_req_addr,
+    input logic         bank_rspd_valid,
+    input logic [  3:0] bank_rspd_dest,
+    input logic [  2:0] bank_rspd_opcode,
+    input logic [  5:0] bank_rspd_txn,
+    input logic         bank_rspd_half,
+    input logic         bank_rspd_last,
+    input logic         mshr_fwd_go,
+    input logic         mrg_amo_v
+);
+
+  `include "cl2_defs.vh"
+
+  localparam integer DIR_ROW_W = CL2_WAYS * CL2_DIR_W;
+
+  function automatic logic row_exclusive(input logic [DIR_ROW_W-1:0] row);
+    row_exclusive = 1'b1;
+    for (int w = 0; w < CL2_WAYS; w++) begin
+      if (row[w*CL2_DIR_W+CL2_DIR_OWNER_V] &&
+          (row[w*CL2_DIR_W+CL2_DIR_SHARER_LSB+:CL2_NCORE] != '0)) begin
+        row_exclusive = 1'b0;
+      end
+    end
+  endfunction
+
+  logic hit_p4;
+  logic early_p4;
+  logic data_opcode;
+
+  assign hit_p4 = u_pipe.dec_data && u_pipe.new_p4;
+  assign early_p4 = u_pipe.early_use_p4;
+  assign data_opcode = (bank_rspd_opcode == CL2_RSP_DATA_SHARED) ||
+      (bank_rspd_opcode == CL2_RSP_DATA_UNIQUE) || (bank_rspd_opcode == CL2_RSP_IO_DATA);
+
+  // HIT LATENCY
+  // A new request granted from the data array at P4 sends its critical half
+  // 8 cycles after P0, or 7 after an early read of the predicted way, and
+  // the other half in the next cycle.
+  a_p0_reaches_p4 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xbar_req_valid |-> ##4 (u_pipe.v_p4 && u_pipe.new_p4));
+
+  a_hit_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (hit_p4 && !early_p4) |-> ##4 (bank_rspd_valid && !bank_rspd_last && data_opcode &&
+      (bank_rspd_dest == $past(xbar_req_src, 8)) && (bank_rspd_txn == $past(xbar_req_txn, 8)) &&
+      (bank_rspd_half == $past(xbar_req_addr[5], 8))));
+
+  a_hit_second_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (hit_p4 && !early_p4) |-> ##5 (bank_rspd_valid && bank_rspd_last && data_opcode &&
+      (bank_rspd_dest == $past(xbar_req_src, 9)) && (bank_rspd_txn == $past(xbar_req_txn, 9)) &&
+      (bank_rspd_half != $past(xbar_req_addr[5], 9))));
+
+  a_early_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (hit_p4 && early_p4) |-> ##3 (bank_rspd_valid && !bank_rspd_last && data_opcode &&
+      (bank_rspd_dest == $past(xbar_req_src, 7)) && (bank_rspd_txn == $past(xbar_req_txn, 7)) &&
+      (bank_rspd_half == $past(xbar_req_addr[5], 7))));
+
+  a_early_second_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (hit_p4 && early_p4) |-> ##4 (bank_rspd_valid && bank_rspd_last && data_opcode &&
+      (bank_rspd_dest == $past(xbar_req_src, 8)) && (bank_rspd_txn == $past(xbar_req_txn, 8)) &&
+      (bank_rspd_half != $past(xbar_req_addr[5], 8))));
+
+  c_hit_array :
+  cover property (@(posedge clk) disable iff (!rst_n) hit_p4 && !early_p4);
+  c_hit_early :
+  cover property (@(posedge clk) disable iff (!rst_n) hit_p4 && early_p4);
+
+  // DATA PORT
+  a_port_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({u_rsp.beat0, u_rsp.b1_v_q, mshr_fwd_go, mrg_amo_v}));
+
+  // DIRECTORY OWNERSHIP
+  a_dir_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_pipe.u_rows.dir_we_p4 |-> row_exclusive(u_pipe.u_rows.dir_wrow_p4));
+
+  // A grant that makes a core the owner finds no other holder.
+  a_owner_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (u_pipe.u_decide.dec_grant && !u_pipe.u_decide.req_io_p4 &&
+      u_pipe.u_decide.dec_grant_dir[CL2_DIR_OWNER_V]) |->
+      (u_pipe.u_decide.others_p4 == '0));
+
+  // The directory proof assumes that a response forwarding data to a
+  // ReadShared comes from the owner.
+  a_forward_from_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (u_pipe.u_srsp.srp_sfwd_p4 && u_pipe.u_srsp.req_rs_q) |-> u_pipe.u_srsp.self_owner_p4);
+
+endmodule
+
+bind cl2_bank cl2_bank_formal_chk u_cl2_bank_formal_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .xbar_req_valid  (xbar_req_valid),
+    .xbar_req_src    (xbar_req_src),
+    .xbar_req_txn    (xbar_req_txn),
+    .xbar_req_addr   (xbar_req_addr),
+    .bank_rspd_valid (bank_rspd_valid),
+    .bank_rspd_dest  (bank_rspd_dest),
+    .bank_rspd_opcode(bank_rspd_opcode),
+    .bank_rspd_txn   (bank_rspd_txn),
+    .bank_rspd_half  (bank_rspd_half),
+    .bank_rspd_last  (bank_rspd_last),
+    .mshr_fwd_go     (mshr_fwd_go),
+    .mrg_amo_v       (mrg_amo_v)
+);

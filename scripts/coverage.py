@@ -1,0 +1,358 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point coverage of the RTL over a chosen test set."""
+
+import argparse
+import collections
+import concurrent.futures
+import fnmatch
+import os
+import pathlib
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+
+import run_tests
+
+ROOT = run_tests.ROOT
+CASES = ROOT / "dv" / "tests" / "cases"
+SELECTION = CASES / "coverage_tests.txt"
+EXCLUSIONS = CASES / "coverage_exclusions.tsv"
+COVER_POINTS = CASES / "cover_points.tsv"
+THRESHOLD = 90.0
+
+# Checkers bound only in coverage builds, per bench
+EXTRA_CHECKERS = {
+    "bank": ["dv/sva/cl2_corner_cov.sv", "dv/sva/cl2_bank_formal_chk.sv"],
+    "top": ["dv/sva/cl2_corner_cov.sv", "dv/sva/cl2_bank_formal_chk.sv",
+            "dv/sva/cl2_axi_master_formal_chk.sv"],
+}
+
+
+# TEST SELECTION
+def select_jobs(patterns):
+    jobs = []
+    for bench in run_tests.find_benches(["dv"]):
+        name = run_tests.bench_name(bench)
+        variants = {}
+        for line in run_tests.read_lines(bench / "builds.txt"):
+            variant, _, extra = line.partition(" ")
+            variants[variant] = extra
+        for line in run_tests.read_lines(bench / "tests.txt"):
+            words = shlex.split(line)
+            if words[0] == "xfail":
+                continue
+            label = f"{name}.{words[0]}"
+            chosen = False
+            for sign, pattern in patterns:
+                if fnmatch.fnmatchcase(label, pattern):
+                    chosen = sign
+            if not chosen:
+                continue
+            extra = variants[words[1]]
+            checkers = [str(ROOT / path) for path in EXTRA_CHECKERS.get(name, [])]
+            extra = " ".join([extra, *checkers])
+            jobs.append((bench, words[1], extra, label, words[2:]))
+    return jobs
+
+
+def read_selection(path):
+    patterns = []
+    for line in run_tests.read_lines(path):
+        if line.startswith("-"):
+            patterns.append((False, line[1:].strip()))
+        else:
+            patterns.append((True, line))
+    return patterns
+
+
+# BUILDS AND RUNS
+def run_all(jobs, workers):
+    builds = {}
+    wanted = {}
+    for bench, variant, extra, label, plusargs in jobs:
+        wanted.setdefault((bench, variant, extra), []).append((label, plusargs))
+    order = sorted(wanted, key=lambda key: (-run_tests.build_cost(key[0]), str(key)))
+    failures = []
+    data = []
+    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
+        pending = {pool.submit(run_tests.build, *key, True, 1): ("build", key)
+                   for key in order}
+        while pending:
+            done, _ = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, what = pending.pop(future)
+                if kind == "build":
+                    ok, binary, log = future.result()
+                    builds[what] = binary
+                    if not ok:
+                        for label, _ in wanted[what]:
+                            failures.append(f"{label}: build failed, see {log}")
+                        continue
+                    for label, plusargs in wanted[what]:
+                        dat = binary.parent / f"{label}.dat"
+                        if dat.exists():
+                            dat.unlink()
+                        args = [*plusargs, f"+verilator+coverage+file+{dat}"]
+                        log = binary.parent / f"{label}.log"
+                        pending[pool.submit(run_tests.run, binary, label, args, log)] = (
+                            "run", (label, dat, log))
+                    continue
+                label, dat, log = what
+                passed, detail = future.result()
+                if not passed:
+                    failures.append(f"{label}: {detail} ({log})")
+                elif not dat.exists():
+                    failures.append(f"{label}: no coverage data written")
+                else:
+                    data.append(dat)
+    return data, failures
+
+
+def merge(data, out):
+    tool = shutil.which("verilator_coverage")
+    if not tool:
+        raise SystemExit("coverage: verilator_coverage not found")
+    cmd = [tool, "--write", str(out), *map(str, sorted(data))]
+    result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0 or not out.exists():
+        sys.stdout.write(result.stdout + result.stderr)
+        raise SystemExit("coverage: verilator_coverage --write failed")
+
+
+# COVERAGE DATA
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def parse_points(path):
+    points = []
+    for raw in path.read_text(errors="replace").splitlines():
+        match = POINT.match(raw)
+        if not match:
+            if raw.startswith("#") or not raw.strip():
+                continue
+            raise SystemExit(f"coverage: unparsed line in {path}: {raw[:80]}")
+        fields = {}
+        for item in match.group(1).split("\x01")[1:]:
+            key, _, value = item.partition("\x02")
+            fields[key] = value
+        fields["count"] = int(match.group(2))
+        points.append(fields)
+    return points
+
+
+def line_set(text):
+    lines = set()
+    for part in filter(None, text.split(",")):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_exclusions(path):
+    excluded = {}
+    problems = []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        fields = raw.split("\t")
+        if len(fields) != 4 or not fields[3].strip():
+            problems.append(f"{path.name}:{number}: needs file, line, text and reason")
+            continue
+        name, where, text, _ = fields
+        source = ROOT / name
+        if not source.exists():
+            problems.append(f"{path.name}:{number}: {name} does not exist")
+            continue
+        first, _, last = where.partition("-")
+        span = range(int(first), int(last or first) + 1)
+        source_lines = source.read_text().splitlines()
+        if span.stop - 1 > len(source_lines) or text.strip() not in source_lines[span.start - 1]:
+            problems.append(f"{path.name}:{number}: {name}:{span.start} no longer reads "
+                            f"'{text.strip()}'")
+            continue
+        excluded.setdefault(name, set()).update(span)
+    return excluded, problems
+
+
+def summarize(points, excluded):
+    # Points of one module are numbered in source order, so the ordinal of a
+    # point among those of its file, line and kind matches it across
+    # parameterizations and instances.
+    lines = collections.defaultdict(lambda: collections.defaultdict(int))
+    branches = collections.defaultdict(lambda: collections.defaultdict(int))
+    ordinal = collections.Counter()
+    users = collections.defaultdict(int)
+    for point in points:
+        name = point.get("f", "")
+        if point.get("t") == "user":
+            users[point.get("o", "")] += point["count"]
+            continue
+        if not name.startswith("rtl/"):
+            continue
+        skip = excluded.get(name, set())
+        if point.get("t") == "branch":
+            key = (point["page"], point["h"], name, point["l"], point["o"])
+            ordinal[key] += 1
+            if int(point["l"]) not in skip:
+                branch = (int(point["l"]), point["o"], ordinal[key])
+                branches[name][branch] += point["count"]
+        for number in line_set(point.get("S", "")) - skip:
+            lines[name][number] += point["count"]
+    return lines, branches, users
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def report(lines, branches, users, cover_names, excluded_count, out):
+    rows = []
+    total = [0, 0, 0, 0]
+    uncovered = []
+    for name in sorted(set(lines) | set(branches)):
+        line_hit = sum(1 for count in lines[name].values() if count)
+        branch_hit = sum(1 for count in branches[name].values() if count)
+        counts = [line_hit, len(lines[name]), branch_hit, len(branches[name])]
+        total = [a + b for a, b in zip(total, counts)]
+        rows.append((name, counts))
+        missed = sorted(number for number, count in lines[name].items() if not count)
+        missed_branch = sorted((number, kind) for (number, kind, _), count
+                               in branches[name].items() if not count)
+        if missed or missed_branch:
+            uncovered.append((name, missed, missed_branch))
+
+    text = []
+    text.append(f"{'file':44} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}")
+    for name, (lh, lt, bh, bt) in rows:
+        text.append(f"{name:44} {lh:>6}/{lt:<6} {percent(lh, lt):6.1f} "
+                    f"{bh:>6}/{bt:<6} {percent(bh, bt):6.1f}")
+    lh, lt, bh, bt = total
+    text.append(f"{'total':44} {lh:>6}/{lt:<6} {percent(lh, lt):6.1f} "
+                f"{bh:>6}/{bt:<6} {percent(bh, bt):6.1f}")
+    text.append(f"excluded lines: {excluded_count}")
+    text.append("")
+    text.append("cover points:")
+    missed_covers = []
+    for name, what in cover_names:
+        count = users.get(name, 0)
+        text.append(f"  {name:28} {count:>8}  {what}")
+        if not count:
+            missed_covers.append(name)
+    text.append("")
+    text.append("uncovered lines and branches:")
+    for name, missed, missed_branch in uncovered:
+        if missed:
+            text.append(f"  {name} lines {compress(missed)}")
+        if missed_branch:
+            shown = ", ".join(f"{number} {kind}" for number, kind in missed_branch)
+            text.append(f"  {name} branches {shown}")
+    out.write_text("\n".join(text) + "\n")
+    return text, percent(lh, lt), percent(bh, bt), missed_covers
+
+
+def compress(numbers):
+    spans = []
+    for number in numbers:
+        if spans and number == spans[-1][1] + 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    return ",".join(f"{a}" if a == b else f"{a}-{b}" for a, b in spans)
+
+
+def read_cover_points(path):
+    names = []
+    for raw in path.read_text().splitlines():
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        name, _, what = raw.partition("\t")
+        names.append((name.strip(), what.strip()))
+    return names
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--filter", default="",
+                        help="run only selected tests whose label contains one of these, comma separated")
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge and summarize the data the selected tests left in the last run")
+    args = parser.parse_args()
+
+    build_root = os.environ.get("CL2_BUILD", "build/sim")
+    os.environ["CL2_BUILD"] = str(pathlib.Path(build_root) / "coverage")
+    out_dir = ROOT / os.environ["CL2_BUILD"]
+    out_dir.mkdir(parents=True, exist_ok=True)
+    merged = out_dir / "merged.dat"
+    start = time.time()
+
+    jobs = select_jobs(read_selection(SELECTION))
+    if args.filter:
+        wanted = args.filter.split(",")
+        jobs = [job for job in jobs if any(part in job[3] for part in wanted)]
+    if not jobs:
+        raise SystemExit("coverage: no tests selected")
+    print(f"coverage: {len(jobs)} tests in "
+          f"{len({(job[0], job[1]) for job in jobs})} builds")
+    if args.report_only:
+        data = [out_dir / run_tests.bench_name(job[0]) / job[1] / f"{job[3]}.dat"
+                for job in jobs]
+        absent = [str(path) for path in data if not path.exists()]
+        if absent:
+            print(f"coverage: no data from the last run for {len(absent)} tests")
+            return 1
+    else:
+        data, failures = run_all(jobs, args.jobs)
+        for failure in sorted(failures):
+            print(f"FAIL   {failure}")
+        if failures:
+            print(f"coverage: {len(failures)} of {len(jobs)} runs failed")
+            return 1
+    if merged.exists():
+        merged.unlink()
+    merge(data, merged)
+
+    if not merged.exists():
+        raise SystemExit(f"coverage: {merged} missing")
+    excluded, problems = read_exclusions(EXCLUSIONS)
+    for problem in problems:
+        print(f"coverage: {problem}")
+    if problems:
+        return 1
+    lines, branches, users = summarize(parse_points(merged), excluded)
+    # Verilator puts no point on a continuous assignment without a
+    # conditional operator, so only a file with procedural code or a
+    # conditional must have points.
+    missing = []
+    for path in sorted((ROOT / "rtl").rglob("*.v")):
+        name = str(path.relative_to(ROOT))
+        code = re.sub(r"//.*", "", path.read_text())
+        if name not in lines and ("always" in code or "?" in code):
+            missing.append(name)
+    if missing:
+        print(f"coverage: no points from {', '.join(missing)}")
+        return 1
+    cover_names = read_cover_points(COVER_POINTS)
+    text, line_pct, branch_pct, missed = report(
+        lines, branches, users, cover_names,
+        sum(len(span) for span in excluded.values()), out_dir / "coverage.txt")
+    print("\n".join(text))
+    print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, "
+          f"{len(cover_names) - len(missed)} of {len(cover_names)} cover points hit, "
+          f"{time.time() - start:.0f} s (report {out_dir / 'coverage.txt'})")
+    status = 0
+    if line_pct < THRESHOLD or branch_pct < THRESHOLD:
+        print(f"coverage: below {THRESHOLD:.0f}%")
+        status = 1
+    if missed:
+        print(f"coverage: cover points never hit: {', '.join(missed)}")
+        status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
