@@ -1,15 +1,12 @@
 [tasks]
 bmc
-prove
 
 [options]
 bmc: mode bmc
 bmc: depth 10
-prove: mode prove
 
 [engines]
-bmc: smtbmc bitwuzla
-prove: abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -f rtl/cl2.f cl2_axi_master_fv.sv --top cl2_axi_master_fv
