@@ -77,6 +77,7 @@ def run_all(jobs, workers):
     order = sorted(wanted, key=lambda key: (-run_tests.build_cost(key[0]), str(key)))
     failures = []
     data = []
+    times = {}
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         pending = {pool.submit(run_tests.build, *key, True, 1): ("build", key)
                    for key in order}
@@ -98,18 +99,25 @@ def run_all(jobs, workers):
                             dat.unlink()
                         args = [*plusargs, f"+verilator+coverage+file+{dat}"]
                         log = binary.parent / f"{label}.log"
-                        pending[pool.submit(run_tests.run, binary, label, args, log)] = (
+                        pending[pool.submit(timed_run, binary, label, args, log)] = (
                             "run", (label, dat, log))
                     continue
                 label, dat, log = what
-                passed, detail = future.result()
+                passed, detail, seconds = future.result()
+                times[label] = seconds
                 if not passed:
                     failures.append(f"{label}: {detail} ({log})")
                 elif not dat.exists():
                     failures.append(f"{label}: no coverage data written")
                 else:
                     data.append(dat)
-    return data, failures
+    return data, failures, times
+
+
+def timed_run(binary, label, args, log):
+    start = time.time()
+    passed, detail = run_tests.run(binary, label, args, log)
+    return passed, detail, time.time() - start
 
 
 def merge(data, out):
@@ -306,7 +314,10 @@ def main():
             print(f"coverage: no data from the last run for {len(absent)} tests")
             return 1
     else:
-        data, failures = run_all(jobs, args.jobs)
+        data, failures, times = run_all(jobs, args.jobs)
+        slowest = sorted(times.items(), key=lambda item: -item[1])
+        (out_dir / "test_times.txt").write_text(
+            "".join(f"{seconds:8.1f} {label}\n" for label, seconds in slowest))
         for failure in sorted(failures):
             print(f"FAIL   {failure}")
         if failures:
