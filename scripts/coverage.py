@@ -70,7 +70,6 @@ def read_selection(path):
 
 # BUILDS AND RUNS
 def run_all(jobs, workers):
-    builds = {}
     wanted = {}
     for bench, variant, extra, label, plusargs in jobs:
         wanted.setdefault((bench, variant, extra), []).append((label, plusargs))
@@ -88,7 +87,6 @@ def run_all(jobs, workers):
                 kind, what = pending.pop(future)
                 if kind == "build":
                     ok, binary, log = future.result()
-                    builds[what] = binary
                     if not ok:
                         for label, _ in wanted[what]:
                             failures.append(f"{label}: build failed, see {log}")

@@ -31,7 +31,7 @@ module cl2_axi_master_fv (
   localparam integer IDS = 64;
 
   // RESET
-  reg started = 1'b0;
+  reg  started = 1'b0;
   wire rst_n = started;
 
   always @(posedge clk) begin
@@ -326,8 +326,7 @@ module cl2_axi_master_fv (
   wire port_aw_line_hit = port_aw && (port_aw_line == track_line);
   wire bank_line_write = |(aw_take & {bank_aw_line[75:38] == track_line,
                                       bank_aw_line[37:0] == track_line});
-  wire [3:0] bank_writes_next = bank_writes_q + {3'd0, bank_line_write} -
-      {3'd0, port_aw_line_hit};
+  wire [3:0] bank_writes_next = bank_writes_q + {3'd0, bank_line_write} - {3'd0, port_aw_line_hit};
   wire deliver = axm_r_valid[track_bank] && (axm_r_mshr[track_bank*5+:5] == track_mshr);
   wire track_port_ar = track_v_q && port_ar && (port_ar_line == track_line);
 

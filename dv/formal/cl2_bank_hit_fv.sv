@@ -6,14 +6,14 @@ module cl2_bank_hit_fv #(
     input wire clk,
 
     // CORE REQUESTS, CORES 0 AND 1
-    input wire         req_valid,
-    input wire         req_core,
-    input wire [  1:0] req_opcode,
-    input wire [ 43:0] req_addr,
-    input wire [  5:0] req_txn,
-    input wire [  3:0] req_amo_op,
-    input wire         req_amo_size,
-    input wire [ 63:0] req_amo_data,
+    input wire        req_valid,
+    input wire        req_core,
+    input wire [ 1:0] req_opcode,
+    input wire [43:0] req_addr,
+    input wire [ 5:0] req_txn,
+    input wire [ 3:0] req_amo_op,
+    input wire        req_amo_size,
+    input wire [63:0] req_amo_data,
 
     // L1 SIDE
     input wire [  1:0] rsp_free,
@@ -45,7 +45,7 @@ module cl2_bank_hit_fv #(
 
   // RESET
   // Reset is asserted in the first cycle only.
-  reg started = 1'b0;
+  reg  started = 1'b0;
   wire rst_n = started;
 
   always @(posedge clk) begin
@@ -252,10 +252,18 @@ module cl2_bank_hit_fv #(
       owed0_q <= 2'd0;
       owed1_q <= 2'd0;
     end else begin
-      owed0_q <= owed_next(owed0_q, data_end && (bank_rspd_dest == 4'd0),
-                           bank_rspc_valid && (bank_rspc_dest == 4'd0), rsp_free[0] && rsp_owed[0]);
-      owed1_q <= owed_next(owed1_q, data_end && (bank_rspd_dest == 4'd1),
-                           bank_rspc_valid && (bank_rspc_dest == 4'd1), rsp_free[1] && rsp_owed[1]);
+      owed0_q <= owed_next(
+          owed0_q,
+          data_end && (bank_rspd_dest == 4'd0),
+          bank_rspc_valid && (bank_rspc_dest == 4'd0),
+          rsp_free[0] && rsp_owed[0]
+      );
+      owed1_q <= owed_next(
+          owed1_q,
+          data_end && (bank_rspd_dest == 4'd1),
+          bank_rspc_valid && (bank_rspc_dest == 4'd1),
+          rsp_free[1] && rsp_owed[1]
+      );
     end
   end
 
@@ -433,7 +441,7 @@ module cl2_bank_hit_fv #(
       due_v_q    <= 4'd0;
       second_v_q <= 1'b0;
     end else begin
-      p_v_q <= {p_v_q[2:0], xbar_req_valid};
+      p_v_q   <= {p_v_q[2:0], xbar_req_valid};
       due_v_q <= {1'b0, due_v_q[3:1]};
       for (k = 0; k < 3; k = k + 1) begin
         due_src_q[k]  <= due_src_q[k+1];
@@ -485,8 +493,9 @@ module cl2_bank_hit_fv #(
 
   // DATA PORT
   // At most one source drives the data port in a cycle.
-  wire [3:0] port_users = {u_bank.u_rsp.beat0, u_bank.u_rsp.b1_v_q, u_bank.mshr_fwd_go,
-                           u_bank.mrg_amo_v};
+  wire [3:0] port_users = {
+    u_bank.u_rsp.beat0, u_bank.u_rsp.b1_v_q, u_bank.mshr_fwd_go, u_bank.mrg_amo_v
+  };
 
   always @(posedge clk) begin
     if (rst_n) begin

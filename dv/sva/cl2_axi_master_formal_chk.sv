@@ -3,35 +3,35 @@ module cl2_axi_master_formal_chk #(
     parameter int NBANK = 2,
     parameter int IDS   = 64
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic [    NBANK-1:0] bank_ar_valid,
-    input logic [ NBANK*38-1:0] bank_ar_line,
-    input logic [    NBANK-1:0] bank_ar_half,
-    input logic [  NBANK*5-1:0] bank_ar_mshr,
-    input logic [    NBANK-1:0] axm_ar_ready,
-    input logic [    NBANK-1:0] axm_r_valid,
-    input logic [  NBANK*5-1:0] axm_r_mshr,
-    input logic [    NBANK-1:0] axm_r_half,
-    input logic [    NBANK-1:0] axm_r_last,
-    input logic [    NBANK-1:0] bank_aw_valid,
-    input logic [ NBANK*38-1:0] bank_aw_line,
-    input logic [    NBANK-1:0] axm_aw_ready,
-    input logic                 awvalid,
-    input logic                 awready,
-    input logic [          5:0] awid,
-    input logic [         43:0] awaddr,
-    input logic                 bvalid,
-    input logic                 bready,
-    input logic [          5:0] bid,
-    input logic                 arvalid,
-    input logic                 arready,
-    input logic [          5:0] arid,
-    input logic [         43:0] araddr,
-    input logic                 rvalid,
-    input logic                 rready,
-    input logic [          5:0] rid,
-    input logic                 rlast
+    input logic                clk,
+    input logic                rst_n,
+    input logic [   NBANK-1:0] bank_ar_valid,
+    input logic [NBANK*38-1:0] bank_ar_line,
+    input logic [   NBANK-1:0] bank_ar_half,
+    input logic [ NBANK*5-1:0] bank_ar_mshr,
+    input logic [   NBANK-1:0] axm_ar_ready,
+    input logic [   NBANK-1:0] axm_r_valid,
+    input logic [ NBANK*5-1:0] axm_r_mshr,
+    input logic [   NBANK-1:0] axm_r_half,
+    input logic [   NBANK-1:0] axm_r_last,
+    input logic [   NBANK-1:0] bank_aw_valid,
+    input logic [NBANK*38-1:0] bank_aw_line,
+    input logic [   NBANK-1:0] axm_aw_ready,
+    input logic                awvalid,
+    input logic                awready,
+    input logic [         5:0] awid,
+    input logic [        43:0] awaddr,
+    input logic                bvalid,
+    input logic                bready,
+    input logic [         5:0] bid,
+    input logic                arvalid,
+    input logic                arready,
+    input logic [         5:0] arid,
+    input logic [        43:0] araddr,
+    input logic                rvalid,
+    input logic                rready,
+    input logic [         5:0] rid,
+    input logic                rlast
 );
 
   localparam int READS = NBANK * 32;
@@ -129,7 +129,7 @@ module cl2_axi_master_formal_chk #(
       if (arvalid && arready) begin
         foreach (read_open[r]) begin
           if (read_open[r] && !read_sent[r] && (read_line[r] == araddr[43:6])) begin
-            read_sent[r] <= 1'b1;
+            read_sent[r]  <= 1'b1;
             id_read[arid] <= r;
           end
         end
@@ -165,15 +165,13 @@ module cl2_axi_master_formal_chk #(
   a_ar_half :
   assert property (@(posedge clk) disable iff (!rst_n) (arvalid && arready) |-> half_ok);
   a_ar_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (arvalid && arready) |-> sent_after_writes);
+  assert property (@(posedge clk) disable iff (!rst_n) (arvalid && arready) |-> sent_after_writes);
 
   // R ROUTING
   // Every port beat reaches the bank and MSHR of its read in the next cycle
   // with its half and last flag, and nothing else reaches a bank.
   a_r_delivered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (axm_r_valid != '0) == expect_v);
+  assert property (@(posedge clk) disable iff (!rst_n) (axm_r_valid != '0) == expect_v);
 
   generate
     for (genvar b = 0; b < NBANK; b++) begin : g_bank

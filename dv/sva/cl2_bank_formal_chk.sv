@@ -1,19 +1,19 @@
 // Simulation twins of the bank properties proved formally.
 module cl2_bank_formal_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         xbar_req_valid,
-    input logic [  3:0] xbar_req_src,
-    input logic [  5:0] xbar_req_txn,
-    input logic [ 43:0] xbar_req_addr,
-    input logic         bank_rspd_valid,
-    input logic [  3:0] bank_rspd_dest,
-    input logic [  2:0] bank_rspd_opcode,
-    input logic [  5:0] bank_rspd_txn,
-    input logic         bank_rspd_half,
-    input logic         bank_rspd_last,
-    input logic         mshr_fwd_go,
-    input logic         mrg_amo_v
+    input logic        clk,
+    input logic        rst_n,
+    input logic        xbar_req_valid,
+    input logic [ 3:0] xbar_req_src,
+    input logic [ 5:0] xbar_req_txn,
+    input logic [43:0] xbar_req_addr,
+    input logic        bank_rspd_valid,
+    input logic [ 3:0] bank_rspd_dest,
+    input logic [ 2:0] bank_rspd_opcode,
+    input logic [ 5:0] bank_rspd_txn,
+    input logic        bank_rspd_half,
+    input logic        bank_rspd_last,
+    input logic        mshr_fwd_go,
+    input logic        mrg_amo_v
 );
 
   `include "cl2_defs.vh"
@@ -50,26 +50,46 @@ module cl2_bank_formal_chk (
   a_hit_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       (hit_p4 && !early_p4) |-> ##4 (bank_rspd_valid && !bank_rspd_last && data_opcode &&
-      (bank_rspd_dest == $past(xbar_req_src, 8)) && (bank_rspd_txn == $past(xbar_req_txn, 8)) &&
-      (bank_rspd_half == $past(xbar_req_addr[5], 8))));
+      (bank_rspd_dest == $past(
+      xbar_req_src, 8
+  )) && (bank_rspd_txn == $past(
+      xbar_req_txn, 8
+  )) && (bank_rspd_half == $past(
+      xbar_req_addr[5], 8
+  ))));
 
   a_hit_second_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       (hit_p4 && !early_p4) |-> ##5 (bank_rspd_valid && bank_rspd_last && data_opcode &&
-      (bank_rspd_dest == $past(xbar_req_src, 9)) && (bank_rspd_txn == $past(xbar_req_txn, 9)) &&
-      (bank_rspd_half != $past(xbar_req_addr[5], 9))));
+      (bank_rspd_dest == $past(
+      xbar_req_src, 9
+  )) && (bank_rspd_txn == $past(
+      xbar_req_txn, 9
+  )) && (bank_rspd_half != $past(
+      xbar_req_addr[5], 9
+  ))));
 
   a_early_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       (hit_p4 && early_p4) |-> ##3 (bank_rspd_valid && !bank_rspd_last && data_opcode &&
-      (bank_rspd_dest == $past(xbar_req_src, 7)) && (bank_rspd_txn == $past(xbar_req_txn, 7)) &&
-      (bank_rspd_half == $past(xbar_req_addr[5], 7))));
+      (bank_rspd_dest == $past(
+      xbar_req_src, 7
+  )) && (bank_rspd_txn == $past(
+      xbar_req_txn, 7
+  )) && (bank_rspd_half == $past(
+      xbar_req_addr[5], 7
+  ))));
 
   a_early_second_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       (hit_p4 && early_p4) |-> ##4 (bank_rspd_valid && bank_rspd_last && data_opcode &&
-      (bank_rspd_dest == $past(xbar_req_src, 8)) && (bank_rspd_txn == $past(xbar_req_txn, 8)) &&
-      (bank_rspd_half != $past(xbar_req_addr[5], 8))));
+      (bank_rspd_dest == $past(
+      xbar_req_src, 8
+  )) && (bank_rspd_txn == $past(
+      xbar_req_txn, 8
+  )) && (bank_rspd_half != $past(
+      xbar_req_addr[5], 8
+  ))));
 
   c_hit_array :
   cover property (@(posedge clk) disable iff (!rst_n) hit_p4 && !early_p4);
@@ -78,13 +98,15 @@ module cl2_bank_formal_chk (
 
   // DATA PORT
   a_port_one_user :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({u_rsp.beat0, u_rsp.b1_v_q, mshr_fwd_go, mrg_amo_v}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {u_rsp.beat0, u_rsp.b1_v_q, mshr_fwd_go, mrg_amo_v}
+  ));
 
   // DIRECTORY OWNERSHIP
   a_dir_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      u_pipe.u_rows.dir_we_p4 |-> row_exclusive(u_pipe.u_rows.dir_wrow_p4));
+  assert property (@(posedge clk) disable iff (!rst_n) u_pipe.u_rows.dir_we_p4 |-> row_exclusive(
+      u_pipe.u_rows.dir_wrow_p4
+  ));
 
   // A grant that makes a core the owner finds no other holder.
   a_owner_alone :
