@@ -20,8 +20,9 @@ and parameter sets.
 Verilator 5.052 places the points as follows, and the script counts them
 exactly so:
 
-- A line point on every procedural block, ``case`` item and ``else if``. It
-  lists the source lines of the statements it runs.
+- A line point on every procedural block, ``case`` item and ``else if``
+  arm, and on the arms of some ``if`` statements. It lists the source lines
+  of the statements it runs.
 - A branch point on each arm of every ``if`` (with the implied ``else``) and
   on each arm of every conditional operator, also in continuous
   assignments.
@@ -88,7 +89,10 @@ last run measured:
      - 3908 of 3908 (100%)
      - 1502 of 1502 (100%)
 
-Every cover point was hit. Note that Verilator measures blocks and branch
+Every cover point was hit. ``make coverage`` took 15 min 23 s with two jobs
+on a shared 8-core machine, with the compiler cache already warm. The test
+runs alone add up to 30 min, and the slowest are the top-level random tests
+of ``b4s4`` (up to 148 s each). Note that Verilator measures blocks and branch
 arms only, with no expression or toggle coverage, so a full score does not
 mean that every condition of a decision was seen both ways.
 
@@ -100,8 +104,9 @@ file, task, kind and time limit. Yosys reads the RTL with ``read_slang``,
 and the harnesses in ``dv/formal/`` use immediate assertions, because
 ``read_slang`` does not take concurrent properties with implication. Every
 asserted property is also written as concurrent SVA in a bound checker
-(``cl2_bank_formal_chk`` and ``cl2_axi_master_formal_chk``), which the
-coverage builds bind and run in every bank and top test. A bounded check
+(``cl2_bank_formal_chk`` and ``cl2_axi_master_formal_chk``, and the ID and W
+order checks of ``cl2_axi_master_chk``), which the coverage builds bind and
+run in every bank and top test. A bounded check
 states its depth, and it counts only as that.
 
 Directory ownership
@@ -173,20 +178,21 @@ Results
      - build
    * - ``dir_exclusive``
      - yes
-     - proved, k-induction depth 3, 4 s
+     - proved, k-induction depth 3, 2 s
      - ``cl2_bank_decide`` with AMOs, ``cl2_bank_mnt``, ``cl2_bank_srsp``
    * - ``bank_hit_short``
      - yes
-     - bounded, depth 14, 185 s. No hit is reachable this early, so only
+     - bounded, depth 14, 61 s. No hit is reachable this early, so only
        the data-port and directory properties are exercised.
      - ``HAS_ECC`` = 0, ``HAS_ATOMICS`` = 0
    * - ``axi_master_short``
      - yes
-     - bounded, depth 10, 299 s
+     - bounded, depth 10, 84 s
      - two banks, 64 read IDs
    * - ``bank_hit``
      - no
-     - BANK_HIT_RESULT
+     - bounded, depth 24, 61 min. The first hit's first beat falls in
+       step 23 and is checked.
      - ``HAS_ECC`` = 0, ``HAS_ATOMICS`` = 0
    * - ``bank_hit_reach``
      - no
@@ -194,16 +200,19 @@ Results
      - ``HAS_ECC`` = 0, ``HAS_ATOMICS`` = 0
 
 The times are wall-clock on a shared 8-core machine with two checks at a
-time. ``python3 scripts/formal.py --all`` also runs the rows left out of CI.
+time, and ``make formal`` took 87 s. Under heavier load the same run took
+5 min. ``python3 scripts/formal.py --all`` also runs the rows left out of CI.
 
 Open points:
 
-- k-induction of the bank harness at depth 12 did not finish within 55
-  minutes with yices or bitwuzla, and PDR on the AXI master harness did not
-  finish within 40 minutes. Both checks are therefore bounded.
+- k-induction of the bank harness at depth 12 did not finish within 30
+  minutes with yices or 39 minutes with bitwuzla, and PDR on the AXI master
+  harness did not finish within 40 minutes. Both checks are therefore
+  bounded.
 - The bank is proved with 32 MSHRs and without ECC or AMOs. Built with
   ``HAS_ECC`` = 1 the data array and line buffers stay in the model, because
   the double-bit flag feeds control, and the first steps already take
   minutes.
-- The bank harness proves the bank's fixed latency from P0. The wait for a
-  read window under load (the loaded-hit budget) is not proved formally.
+- The bank harness checks the bank's fixed latency from P0. The wait for a
+  read window under load (the loaded-hit budget) is not checked formally.
+- The crossbar has no formal check yet.
