@@ -23,6 +23,14 @@ module cl2_bank_pipe #(
     arb_pick_mshr,
     arb_pick_slot,
     arb_pick_mnt,
+    arb_pick_fix,
+    fix_pick_line,
+    fix_pick_core,
+    fix_pend_v,
+    fix_line_flat,
+    rsp_watch_v,
+    rsp_watch_line_flat,
+    pipe_p4_rspd_watch,
     mnt_op,
     mnt_line,
     mnt_set,
@@ -48,6 +56,7 @@ module cl2_bank_pipe #(
     mshr_rd_way,
     mshr_rd_lbsel,
     mshr_rd_fill_err,
+    mshr_rd_fill_dec,
     mshr_rd_dir,
     mshr_rd_nowrite,
     mshr_rd_rmw,
@@ -166,6 +175,7 @@ module cl2_bank_pipe #(
     pipe_p4_rspd_lb,
     pipe_p4_rspd_lbsel,
     pipe_p4_rspd_err,
+    pipe_p4_rspd_dec,
     pipe_p4_rspd_ecc,
     pipe_p4_rsp_opcode,
     pipe_p4_rsp_txn,
@@ -258,6 +268,16 @@ module cl2_bank_pipe #(
   input wire [CL2_CORE_W-1:0] arb_pick_slot;
   output wire pipe_p0_drop;
 
+  // DIRECTORY REPAIR AFTER AN ECC_ERR GRANT
+  input wire arb_pick_fix;
+  input wire [CL2_LA_W-1:0] fix_pick_line;
+  input wire [CL2_CORE_W-1:0] fix_pick_core;
+  input wire [3:0] fix_pend_v;
+  input wire [4*CL2_LA_W-1:0] fix_line_flat;
+  input wire [3:0] rsp_watch_v;
+  input wire [4*CL2_LA_W-1:0] rsp_watch_line_flat;
+  output wire pipe_p4_rspd_watch;
+
   // MAINTENANCE OPERATION TAKEN AT P0
   input wire arb_pick_mnt;
   input wire [CL2_MOP_W-1:0] mnt_op;
@@ -288,6 +308,7 @@ module cl2_bank_pipe #(
   input wire [CL2_WAY_W-1:0] mshr_rd_way;
   input wire mshr_rd_lbsel;
   input wire mshr_rd_fill_err;
+  input wire mshr_rd_fill_dec;  // the fill error was a DECERR
   input wire [CL2_DIR_W-1:0] mshr_rd_dir;
   input wire mshr_rd_nowrite;
   input wire mshr_rd_rmw;
@@ -430,6 +451,7 @@ module cl2_bank_pipe #(
   output wire pipe_p4_rspd_lb;
   output wire pipe_p4_rspd_lbsel;
   output wire pipe_p4_rspd_err;
+  output wire pipe_p4_rspd_dec;  // an I/O read whose fill returned DECERR
   output wire pipe_p4_rspd_ecc;
   output wire [CL2_RSP_OP_W-1:0] pipe_p4_rsp_opcode;
   output wire [CL2_TXN_W-1:0] pipe_p4_rsp_txn;
@@ -539,13 +561,14 @@ module cl2_bank_pipe #(
   wire is_new_p0 = xbar_req_valid;
   wire is_pick_p0 = arb_pick_valid && !xbar_req_valid;
   wire take_p0 = is_pick_p0 && arb_pick_mnt;
+  wire fix_p0 = is_pick_p0 && arb_pick_fix;
   assign pipe_p0_drop = arb_pick_valid && xbar_req_valid;
 
   wire v_p0 = is_new_p0 || is_pick_p0;
   // A snooping hit whose line waits in its line buffer is picked as a send
   // and runs as a replay that answers from the line buffer.
   wire lbhit_p0 = is_pick_p0 && arb_pick_send && mshr_rd_lbhit;
-  wire mntq_p0 = take_p0 || (is_pick_p0 && mshr_rd_mnt);
+  wire mntq_p0 = take_p0 || (is_pick_p0 && !arb_pick_fix && mshr_rd_mnt);
   wire mnt_p0 = take_p0 || (is_pick_p0 && arb_pick_replay && mshr_rd_mnt);
   wire req_p0 = is_new_p0 || (is_pick_p0 && arb_pick_replay && !mshr_rd_mnt) || lbhit_p0;
   wire send_p0 = is_pick_p0 && arb_pick_send && !mshr_rd_lbhit;
@@ -565,10 +588,10 @@ module cl2_bank_pipe #(
   wire [CL2_TRACKER_W-1:0] trk_p0;
 
   assign line_p0 = is_new_p0 ? xbar_req_addr[CL2_PA_W-1:CL2_OFFSET_W] : take_p0 ? mnt_line_p0 :
-      srsp_p0 ? wb_rd_line : mshr_rd_line;
+      fix_p0 ? fix_pick_line : srsp_p0 ? wb_rd_line : mshr_rd_line;
   assign crit_p0 = is_new_p0 ? xbar_req_addr[CL2_OFFSET_W-1] : mshr_rd_crit;
   assign opcode_p0 = is_new_p0 ? xbar_req_opcode : take_p0 ? CL2_REQ_READ_SHARED : mshr_rd_opcode;
-  assign src_p0 = is_new_p0 ? xbar_req_src : take_p0 ? SRC_MNT :
+  assign src_p0 = is_new_p0 ? xbar_req_src : take_p0 ? SRC_MNT : fix_p0 ? {1'b0, fix_pick_core} :
       srsp_p0 ? {1'b0, arb_pick_slot} : mshr_rd_src;
 
   wire [CL2_MOP_W-1:0] mop_p0 = take_p0 ? mnt_op : mshr_rd_mop;
@@ -611,6 +634,7 @@ module cl2_bank_pipe #(
   reg [CL2_WAY_W-1:0] way_p1, way_p2, way_p3, way_p4;
   reg lbsel_p1, lbsel_p2, lbsel_p3, lbsel_p4;
   reg ferr_p1, ferr_p2, ferr_p3, ferr_p4;
+  reg fdec_p1, fdec_p2, fdec_p3, fdec_p4;
   reg [CL2_DIR_W-1:0] dfin_p1, dfin_p2, dfin_p3, dfin_p4;
   reg vsrc_p1, vsrc_p2, vsrc_p3, vsrc_p4;
   reg [CL2_VICTIM_W-1:0] vidx_p1, vidx_p2, vidx_p3, vidx_p4;
@@ -621,6 +645,7 @@ module cl2_bank_pipe #(
   reg nwr_p1, nwr_p2, nwr_p3, nwr_p4;  // merge result without a data write
   reg rmwi_p1, rmwi_p2, rmwi_p3, rmwi_p4;  // install of a merge result
   reg mnt_p1, mnt_p2, mnt_p3, mnt_p4;  // maintenance operation to decide
+  reg fix_p1, fix_p2, fix_p3, fix_p4;  // directory repair
   reg mntq_p1, mntq_p2, mntq_p3, mntq_p4;  // any operation of a maintenance MSHR
   reg [CL2_MOP_W-1:0] mop_p1, mop_p2, mop_p3, mop_p4;
   reg [CL2_WAY_W-1:0] mway_p1, mway_p2, mway_p3;
@@ -651,7 +676,7 @@ module cl2_bank_pipe #(
   wire core_src_p4 = (src_p4 < CL2_SRC_IO);
   wire io_write_p2 = io_p2 && (opcode_p2 != CL2_REQ_READ_SHARED);
   wire io_write_p3 = io_p3 && (opcode_p3 != CL2_REQ_READ_SHARED);
-  wire [CL2_SRC_W-1:0] part_p3 = (src_p3 == CL2_SRC_PF) ? {1'b0, txn_p3[CL2_CORE_W-1:0]} : src_p3;
+  wire [CL2_SRC_W-1:0] part_p2 = (src_p2 == CL2_SRC_PF) ? {1'b0, txn_p2[CL2_CORE_W-1:0]} : src_p2;
   wire [CL2_SRC_W-1:0] part_p4 = pf_p4 ? {1'b0, txn_p4[CL2_CORE_W-1:0]} : src_p4;
 
   always @(posedge clk or negedge rst_n) begin
@@ -678,6 +703,7 @@ module cl2_bank_pipe #(
 
   always @(posedge clk) begin
     req_p1    <= req_p0;
+    fix_p1    <= fix_p0;
     new_p1    <= is_new_p0 || take_p0 || (mnt_p0 && !mshr_rd_linked);
     send_p1   <= send_p0;
     inst_p1   <= inst_p0;
@@ -694,6 +720,7 @@ module cl2_bank_pipe #(
     way_p1    <= mshr_rd_way;
     lbsel_p1  <= mshr_rd_lbsel;
     ferr_p1   <= mshr_rd_fill_err;
+    fdec_p1   <= mshr_rd_fill_dec;
     dfin_p1   <= mshr_rd_dir;
     vsrc_p1   <= mshr_rd_vsrc;
     vidx_p1   <= mshr_rd_victim;
@@ -708,6 +735,7 @@ module cl2_bank_pipe #(
     mway_p1   <= take_p0 ? mnt_way : mshr_rd_mway;
 
     req_p2    <= req_p1;
+    fix_p2    <= fix_p1;
     new_p2    <= new_p1;
     send_p2   <= send_p1;
     inst_p2   <= inst_p1;
@@ -724,6 +752,7 @@ module cl2_bank_pipe #(
     way_p2    <= way_p1;
     lbsel_p2  <= lbsel_p1;
     ferr_p2   <= ferr_p1;
+    fdec_p2   <= fdec_p1;
     dfin_p2   <= dfin_p1;
     vsrc_p2   <= vsrc_p1;
     vidx_p2   <= vidx_p1;
@@ -738,6 +767,7 @@ module cl2_bank_pipe #(
     mway_p2   <= mway_p1;
 
     req_p3    <= req_p2;
+    fix_p3    <= fix_p2;
     new_p3    <= new_p2;
     send_p3   <= send_p2;
     inst_p3   <= inst_p2;
@@ -754,6 +784,7 @@ module cl2_bank_pipe #(
     way_p3    <= way_p2;
     lbsel_p3  <= lbsel_p2;
     ferr_p3   <= ferr_p2;
+    fdec_p3   <= fdec_p2;
     dfin_p3   <= dfin_p2;
     vsrc_p3   <= vsrc_p2;
     vidx_p3   <= vidx_p2;
@@ -768,6 +799,7 @@ module cl2_bank_pipe #(
     mway_p3   <= mway_p2;
 
     req_p4    <= req_p3;
+    fix_p4    <= fix_p3;
     new_p4    <= new_p3;
     send_p4   <= send_p3;
     inst_p4   <= inst_p3;
@@ -783,6 +815,7 @@ module cl2_bank_pipe #(
     way_p4    <= way_p3;
     lbsel_p4  <= lbsel_p3;
     ferr_p4   <= ferr_p3;
+    fdec_p4   <= fdec_p3;
     dfin_p4   <= dfin_p3;
     vsrc_p4   <= vsrc_p3;
     vidx_p4   <= vidx_p3;
@@ -922,7 +955,7 @@ module cl2_bank_pipe #(
       .srsp_p3          (srsp_p3),
       .mshr_p3          (mshr_p3),
       .line_p3          (cmp_line_p3),
-      .part_p3          (part_p3),
+      .part_p2          (part_p2),
       .trow_cmp_p3      (trow_cmp_p3),
       .prow_cmp_p3      (prow_cmp_p3),
       .v_p4             (v_p4),
@@ -977,6 +1010,53 @@ module cl2_bank_pipe #(
       .vholders_p4      (vholders_p4)
   );
 
+  // LINES WAITING FOR A DIRECTORY REPAIR
+  // A grant read from the array records its requester at P4, and an
+  // uncorrectable word found at the first beat takes the requester out
+  // again in a repair pass. Until that pass is over, a request on the line,
+  // or a miss in its set that may evict it, replays. Otherwise it could
+  // snoop a core that installed nothing.
+  reg hold_line_p4;
+  reg hold_set_p4;
+  reg hold_line_p3;
+  reg hold_set_p3;
+  integer h;
+
+  // The grant at P4 itself is left out of the set hold that stops the AXI
+  // read at P3, because any request at P4 in the set already stops it.
+  always @(*) begin
+    hold_line_p3 = 1'b0;
+    hold_set_p3  = 1'b0;
+    for (h = 0; h < 4; h = h + 1) begin
+      if (rsp_watch_v[h]) begin
+        hold_line_p3 = hold_line_p3 || (rsp_watch_line_flat[h*CL2_LA_W+:CL2_LA_W] == cmp_line_p3);
+        hold_set_p3 = hold_set_p3 ||
+            (cl2_set_of(rsp_watch_line_flat[h*CL2_LA_W+:CL2_LA_W]) == set_p3);
+      end
+      if (fix_pend_v[h]) begin
+        hold_line_p3 = hold_line_p3 || (fix_line_flat[h*CL2_LA_W+:CL2_LA_W] == cmp_line_p3);
+        hold_set_p3  = hold_set_p3 || (cl2_set_of(fix_line_flat[h*CL2_LA_W+:CL2_LA_W]) == set_p3);
+      end
+    end
+    if (v_p0 && fix_p0) begin
+      hold_line_p3 = hold_line_p3 || (line_p0 == cmp_line_p3);
+      hold_set_p3  = hold_set_p3 || (set_p0 == set_p3);
+    end
+    if (v_p1 && fix_p1) begin
+      hold_line_p3 = hold_line_p3 || (line_p1 == cmp_line_p3);
+      hold_set_p3  = hold_set_p3 || (set_p1 == set_p3);
+    end
+    if (v_p2 && fix_p2) begin
+      hold_line_p3 = hold_line_p3 || (line_p2 == cmp_line_p3);
+      hold_set_p3  = hold_set_p3 || (set_p2 == set_p3);
+    end
+  end
+
+  always @(posedge clk) begin
+    hold_line_p4 <= hold_line_p3 || (pipe_p4_rspd_watch && (line_p4 == cmp_line_p3));
+    hold_set_p4  <= hold_set_p3 || (pipe_p4_rspd_watch && set_eq_p3);
+  end
+
   // P3 AXI READ LAUNCH
   // Launched only when nothing else can own the line. Otherwise P4 defers
   // the read to the MSHR file, which sends it when the register frees.
@@ -985,7 +1065,7 @@ module cl2_bank_pipe #(
   wire amo_refused_p3 = amo_p3 && ((HAS_ATOMICS == 0) || aun_p3 || amis_p3);
   wire ar_ok_p3 = v_p3 && req_p3 && !amo_refused_p3 && !io_write_p3 && !hit_p3 &&
       !mshr_ar_done[mshr_p3] && !(new_p3 && line_match_any_p3) && !vic_match_any_p3 &&
-      !p4_may_alloc && init_done_q;
+      !p4_may_alloc && !hold_set_p3 && init_done_q;
   reg ar_p4;
 
   assign pipe_p3_ar      = ar_ok_p3 && mshr_ar_free;
@@ -1004,7 +1084,7 @@ module cl2_bank_pipe #(
   ));
   wire early_want_p2 = v_p2 && req_p2 && !lbhit_p2 && (opcode_p2 != CL2_REQ_AMO) && !io_write_p2 &&
       (src_p2 != CL2_SRC_PF) && pred_match_p2 &&
-      !(v_p3 && (mayw_p3 || req_p3 || send_p3)) && !(v_p4 && (req_p4 || send_p4)) &&
+      !(v_p3 && (mayw_p3 || req_p3 || send_p3 || mnt_p3)) && !(v_p4 && (req_p4 || send_p4)) &&
       rsp_early_ok;
   reg early_p3;
   reg [CL2_WAY_W-1:0] pred_p3;
@@ -1023,6 +1103,10 @@ module cl2_bank_pipe #(
   wire cmd_p3 = cmd_read_p3 || cmd_write_p3;
   wire early_go_p2 = early_want_p2 && !cmd_p3;
 
+  // An early read is only wanted when the operation at P3 can use no slot,
+  // so the row is chosen from registered flags.
+  wire cmd_row_p3 = v_p3 && (req_p3 || mayw_p3 || mnt_p3);
+
   // A line-buffer hit needs no array slot, so it takes the early response
   // timing whenever the response port is free, and answers a cycle sooner.
   wire lb_early_p2 = v_p2 && lbhit_p2 && !(v_p3 && (req_p3 || send_p3)) &&
@@ -1031,8 +1115,8 @@ module cl2_bank_pipe #(
   assign pipe_p2_early_resv = early_go_p2 || lb_early_p2;
   assign pipe_dcmd_valid = cmd_p3 || early_go_p2;
   assign pipe_dcmd_write = cmd_write_p3;
-  assign pipe_dcmd_set = cmd_p3 ? set_p3 : set_p2;
-  assign pipe_dcmd_way = !cmd_p3 ? mru_p2 : inst_p3 ? way_p3 : hit_p3 ? hit_way_p3 : vway_p3;
+  assign pipe_dcmd_set = cmd_row_p3 ? set_p3 : set_p2;
+  assign pipe_dcmd_way = !cmd_row_p3 ? mru_p2 : inst_p3 ? way_p3 : hit_p3 ? hit_way_p3 : vway_p3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1079,13 +1163,17 @@ module cl2_bank_pipe #(
   wire [CL2_NCORE-1:0] dec_snp_targets;
   wire [CL2_SNP_OP_W-1:0] dec_snp_opcode;
 
-  // A mask write seen while the request was at P3 wakes it as well, because
-  // its victim choice used the old masks.
+  // A mask write seen while the request was at P2 or P3 wakes it as well,
+  // because its victim choice used the mask sampled at P2.
+  reg mask_write_p3;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      mask_write_p3 <= 1'b0;
       mask_write_p4 <= 1'b0;
     end else begin
-      mask_write_p4 <= ctl_mask_write;
+      mask_write_p3 <= ctl_mask_write;
+      mask_write_p4 <= ctl_mask_write || mask_write_p3;
     end
   end
 
@@ -1104,6 +1192,8 @@ module cl2_bank_pipe #(
       .req_pf_p4       (pf_p4),
       .req_unsupp_p4   (aun_p4),
       .req_misalign_p4 (amis_p4),
+      .req_hold_p4     (hold_line_p4),
+      .req_hold_miss_p4(hold_set_p4),
       .hit_p4          (hit_p4),
       .hit_way_p4      (hit_way_p4),
       .hdir_p4         (hdir_p4),
@@ -1251,6 +1341,7 @@ module cl2_bank_pipe #(
       .mnt_new_p4     (new_p4),
       .mnt_op_p4      (mop_p4),
       .mnt_abort_p4   (mnt_abort_p4),
+      .mnt_hold_p4    (hold_line_p4 || hold_set_p4),
       .hit_p4         (hit_p4),
       .hdir_p4        (hdir_p4),
       .pinned_p4      (pins_p4[hit_way_p4]),
@@ -1395,6 +1486,21 @@ module cl2_bank_pipe #(
     end
   endfunction
 
+  function [CL2_DIR_W-1:0] drop_holder;
+    input [CL2_DIR_W-1:0] entry;
+    input [CL2_CORE_W-1:0] core;
+    reg [CL2_DIR_W-1:0] result;
+    begin
+      result = entry;
+      result[CL2_DIR_SHARER_LSB+:CL2_NCORE] = entry[CL2_DIR_SHARER_LSB+:CL2_NCORE] &
+          ~({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << core);
+      if (entry[CL2_DIR_OWNER_LSB+:CL2_CORE_W] == core) begin
+        result[CL2_DIR_OWNER_V] = 1'b0;
+      end
+      drop_holder = result;
+    end
+  endfunction
+
   wire [CL2_WAY_W-1:0] touch_way_p4 = in_p4 ? way_p4 : hit_way_p4;
   wire [CL2_PLRU_W-1:0] plru_touched_p4;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -1417,11 +1523,22 @@ module cl2_bank_pipe #(
   assign tag_we_p4 = in_p4 || mnt_inval;
   assign tag_wway_p4 = mnt_inval ? hit_way_p4 : way_p4;
   assign tag_wentry_p4 = mnt_inval ? {TAGE_W{1'b0}} : tag_went_p4;
-  assign dir_we_p4 = (in_p4 && !mntq_p4) || dec_grant || mnt_dir_we || (srp_go_p4 && srp_dir_we_p4);
+  // A grant answered from line buffer B already knows its ECC result, so a
+  // requester answered ECC_ERR is never recorded.
+  wire fix_we_p4 = v_p4 && fix_p4 && hit_p4;
+  wire lb_uncorr_p4 = lbhit_p4 && lb_uncorr_q[mshr_p4] && core_src_p4;
+  wire [CL2_DIR_W-1:0] grant_dir_p4 = lb_uncorr_p4 ? drop_holder(
+      dec_grant_dir, core_p4
+  ) : dec_grant_dir;
+
+  assign dir_we_p4 = (in_p4 && !mntq_p4) || dec_grant || mnt_dir_we || fix_we_p4 ||
+      (srp_go_p4 && srp_dir_we_p4);
   assign dir_wrow_p4 = in_p4 ? put_dir(
       drow_p4, way_p4, ferr_p4 ? {CL2_DIR_W{1'b0}} : dfin_p4
   ) : dec_grant ? put_dir(
-      drow_p4, hit_way_p4, dec_grant_dir
+      drow_p4, hit_way_p4, grant_dir_p4
+  ) : fix_we_p4 ? put_dir(
+      drow_p4, hit_way_p4, drop_holder(hdir_p4, core_p4)
   ) : mnt_dir_we ? put_dir(
       drow_p4, hit_way_p4, mnt_dir
   ) : put_dir(
@@ -1565,9 +1682,11 @@ module cl2_bank_pipe #(
 
   assign pipe_p4_rspd = dec_data || (sd_p4 && !pf_p4 && !amo_p4 && !io_write_p4);
   assign pipe_p4_rspd_early = early_use_p4;
+  assign pipe_p4_rspd_watch = dec_data && !lbhit_p4 && core_src_p4;
   assign pipe_p4_rspd_lb = sd_p4 || lbhit_p4;
   assign pipe_p4_rspd_lbsel = lbsel_p4;
   assign pipe_p4_rspd_err = sd_p4 && ferr_p4;
+  assign pipe_p4_rspd_dec = io_p4 && fdec_p4;
   assign pipe_p4_rspd_ecc = lbhit_p4 && lb_uncorr_q[mshr_p4];
   assign pipe_p4_rsp_opcode = io_write_p4 ? CL2_RSP_IO_DONE : io_p4 ? CL2_RSP_IO_DATA :
       dec_upgrade ? CL2_RSP_UPGRADE_ACK :
@@ -1582,6 +1701,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_rspc = dec_upgrade || rq_amo_p4 || amo_send_p4 || io_send_p4 || io_done_p4 ||
       srp_wback_p4;
   assign pipe_p4_rspc_status = rq_amo_p4 ? dec_amo_status :
+      (io_send_p4 && fdec_p4) ? CL2_STATUS_DEC_ERR :
       (amo_send_p4 || io_send_p4) ? CL2_STATUS_BUS_ERR : (io_done_p4 && nwr_p4) ?
       CL2_STATUS_ECC_ERR : CL2_STATUS_OKAY;
   assign pipe_p4_release_slot = srp_retry_release_p4 || srp_wback_hold_p4 || dec_release;
