@@ -68,7 +68,8 @@ points in ``dv/tests/cases/cover_points.tsv`` is never hit.
        early read (these keep the hit-latency twins from passing vacuously)
 
 The CI selection is every unit and bank test and the top-level tests of the
-two small geometries (``b1s4`` and ``b4s4``), 254 tests in 52 builds. The
+small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 312 tests in
+53 builds. Patterns in the selection file match ``bench.test@build``. The
 512-set top-level builds add no RTL coverage over the other benches. The
 last run measured:
 
@@ -79,22 +80,21 @@ last run measured:
    * - figure
      - lines
      - branches
-   * - all 273 tests, no exclusions
-     - 3909 of 3931 (99.4%)
-     - 1503 of 1504 (99.9%)
    * - CI selection, no exclusions
-     - 3909 of 3931 (99.4%)
-     - 1503 of 1504 (99.9%)
+     - 4056 of 4078 (99.5%)
+     - 1583 of 1584 (99.9%)
    * - CI selection, 26 lines excluded
-     - 3908 of 3908 (100%)
-     - 1502 of 1502 (100%)
+     - 4055 of 4055 (100%)
+     - 1582 of 1582 (100%)
 
-Every cover point was hit. ``make coverage`` took 15 min 23 s with two jobs
-on a shared 8-core machine, with the compiler cache already warm. The test
-runs alone add up to 30 min, and the slowest are the top-level random tests
-of ``b4s4`` (up to 148 s each). Note that Verilator measures blocks and branch
-arms only, with no expression or toggle coverage, so a full score does not
-mean that every condition of a decision was seen both ways.
+Every cover point was hit. The run with all builds compiled afresh took
+31 min with two jobs on a shared 8-core machine and 46 min of CPU time.
+The tests of the CI selection take 17 min of run time together, and the
+slowest are top-level random tests of about 25 s each.
+
+Note that Verilator measures blocks and branch arms only, with no expression
+or toggle coverage, so a full score does not mean that every condition of a
+decision was seen both ways.
 
 Formal checks
 -------------

@@ -47,7 +47,7 @@ def select_jobs(patterns):
             label = f"{name}.{words[0]}"
             chosen = False
             for sign, pattern in patterns:
-                if fnmatch.fnmatchcase(label, pattern):
+                if fnmatch.fnmatchcase(f"{label}@{words[1]}", pattern):
                     chosen = sign
             if not chosen:
                 continue
