@@ -87,7 +87,7 @@ last run measured:
      - 4055 of 4055 (100%)
      - 1582 of 1582 (100%)
 
-Every cover point was hit. The run with all builds compiled afresh took
+Every cover point was hit. The last run, after an RTL change, took
 31 min with two jobs on a shared 8-core machine and 46 min of CPU time.
 The tests of the CI selection take 17 min of run time together, and the
 slowest are top-level random tests of about 25 s each.
