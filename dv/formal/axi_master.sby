@@ -1,0 +1,17 @@
+[tasks]
+bmc
+
+[options]
+bmc: mode bmc
+bmc: depth 10
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -f rtl/cl2.f cl2_axi_master_fv.sv --top cl2_axi_master_fv
+prep -top cl2_axi_master_fv
+
+[files]
+rtl ../../rtl
+cl2_axi_master_fv.sv
