@@ -77,12 +77,14 @@ registers, reset), `architecture.rst` (units, pipeline, budgets),
 The test command is:
 
 ```
-make lint elab mutants test
+make lint elab mutants test coverage formal
 ```
 
-It needs Verilator 5.052 or later, slang, Yosys with `read_slang`, Python 3
-and a C++ compiler. `.ci/run` installs what is missing from Debian's packages
-and then runs this command.
+It needs Verilator 5.052 or later, slang, Yosys with `read_slang`,
+SymbiYosys with the bitwuzla and yices solvers, Python 3 and a C++ compiler.
+`.ci/run` installs what is missing from Debian's packages, stops when a tool
+is still missing (Debian has no SymbiYosys, bitwuzla or yices package), and
+then runs this command.
 
 | target | what it does |
 | --- | --- |
@@ -90,6 +92,8 @@ and then runs this command.
 | `make test` | every unit, bank and top-level testbench in `dv/`, each test on a fixed seed, with assertions on |
 | `make elab` | Yosys reads the whole design (both builds) and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | applies each row of `dv/tests/cases/mutants.tsv` (deliberate test bugs) to a copy and runs its test |
+| `make coverage` | every unit and bank test and the top-level tests on the small geometries, built with line and branch coverage; fails below 90% or on a missed cover point (`doc/verification.rst`) |
+| `make formal` | SymbiYosys checks of `dv/formal/checks.tsv` marked for CI (`doc/verification.rst`) |
 | `make model` | rumur on `model/` (outside CI, installs rumur) |
 | `make synth` | OpenROAD flow synthesis of the full design with one module per bank, slow-corner timing and a per-module cell table (outside CI) |
 | `make place` | one bank with all port logic, placed and buffered, timed with placement parasitics (outside CI) |
