@@ -35,8 +35,13 @@ module cl2_dir_fv (
     input wire       mnt_v_p4,
     input wire       mnt_new_p4,
     input wire [2:0] mnt_op_p4,
-    input wire       mnt_abort_p4,
-    input wire       vic_set_p4,
+    input wire [8:0] mnt_set_p3,
+    input wire       mnt_first_way_p3,
+    input wire       mnt_way_op_p3,
+    input wire [7:0] mnt_vic_valid,
+    input wire [303:0] mnt_vic_line_flat,
+    input wire [8:0] mnt_set_p4,
+    input wire       mnt_hold_p4,
 
     // SNOOP RESPONSES, WRITEBACKS AND EVICTS
     input wire         v_p3,
@@ -166,17 +171,30 @@ module cl2_dir_fv (
   wire mnt_snp_opcode;
   wire [CL2_DIR_W-1:0] mnt_dir;
 
+  wire mnt_first_way_p4, mnt_abort_p4;
+  wire [2:0] mnt_vset_idx_p4;
+
   cl2_bank_mnt u_mnt (
+      .clk            (clk),
+      .v_p3           (v_p3),
+      .set_p3         (mnt_set_p3),
+      .first_way_p3   (mnt_first_way_p3),
+      .way_op_p3      (mnt_way_op_p3),
+      .vic_valid      (mnt_vic_valid),
+      .vic_line_flat  (mnt_vic_line_flat),
       .mnt_v_p4       (mnt_v_p4),
       .mnt_new_p4     (mnt_new_p4),
       .mnt_op_p4      (mnt_op_p4),
+      .set_p4         (mnt_set_p4),
+      .mnt_hold_p4    (mnt_hold_p4),
+      .mnt_first_way_p4(mnt_first_way_p4),
       .mnt_abort_p4   (mnt_abort_p4),
+      .mnt_vset_idx_p4(mnt_vset_idx_p4),
       .hit_p4         (hit_p4),
       .hdir_p4        (hdir_p4),
       .pinned_p4      (pins_p4[hit_way_p4]),
       .busy_p4        (busy_p4),
       .vic_hit_p4     (vic_hit_p4),
-      .vic_set_p4     (vic_set_p4),
       .vic_any_free   (vic_any_free),
       .wake_now_p4    (wake_now_p4),
       .mnt_done       (mnt_done),
