@@ -7,7 +7,9 @@ budgets. Every fault they showed is listed below with the fix that went into
 the plan. DR rows come from the first review and PR rows from the second. SR
 rows are faults that changed the architecture later, one found while the
 specification was written and one found by a top-level test. MC rows are
-counterexamples of the protocol models, each replayed by a directed test.
+counterexamples of the protocol models, each replayed by a directed test. TR
+rows are faults found by the tests of the feature units after they joined
+the banks.
 Tests are named as ``bench.test`` (``dv/bank``, ``dv/top`` and ``dv/unit``)
 and run under ``make test``. The results are those of the last ``make test``
 run.
@@ -69,8 +71,11 @@ run.
      - ``bank.loaded_hit`` (one bank, read hits with Evicts and store hits
        with WriteBacks): worst 62 cycles (reads) and 63 (stores), pass.
        ``top.loaded_hit`` (eight cores, read hits with Evicts on bank 0):
-       worst 54 cycles, pass. The I/O port is not part of the load, because
-       it is not built.
+       worst 55 cycles, pass. ``top.loaded_hit_io`` (eight cores and the
+       I/O master with two reads open, as ``doc/interface.rst`` counts it):
+       worst 64 cycles for cores and 36 for I/O reads, pass.
+       ``top.loaded_hit_io_eight`` (eight I/O reads open): 157 cycles for an
+       I/O read, known failure.
    * - DR-06
      - A word with a double-bit error is merged by an AMO, a partial I/O
        write or the scrubber and written back with fresh check bits, so later
@@ -80,8 +85,10 @@ run.
        unchanged, the operation returns an error and the event is logged.
      - ``bank.amo_err`` (AMO on an uncorrectable line answers ECC_ERR and
        writes nothing), ``bank.scrub`` (an uncorrectable line is logged at
-       every pass and never rewritten), ``unit_rmw``, ``unit_data_array``:
-       pass. The I/O port is not built.
+       every pass and never rewritten), ``unit_rmw``, ``unit_data_array``,
+       ``top.ecc_amo``, ``top.ecc_scrub``, ``top.ecc_scrub_b1``,
+       ``top.io_cases_ecc`` (partial writes over an uncorrectable word get
+       SLVERR and leave the line): pass.
    * - DR-07
      - A set-and-way clean or a flush started just after reset reads tags
        that are not yet initialized and writes random data to memory.
@@ -91,6 +98,10 @@ run.
      - ``top.reset_mid_traffic``, ``top.apb_first_cycle``: pass for the
        request and register parts. ``bank.mnt_init``: an operation offered
        from reset release is taken after ``bank_init_done``, pass.
+       ``top.mnt_reset`` (commands refused until ``STATUS.INIT_DONE`` and no
+       memory write from reset through the first flush) and ``top.mnt_busy``
+       (a second command or a flush during an operation gets PSLVERR and has
+       no effect): pass.
    * - DR-08
      - A partition mask passes through zero while a miss waits for a way.
        Nothing in the set installs or retires, so the miss and its chain
@@ -116,31 +127,40 @@ run.
        row per beat.
      - ``bank.loaded_hit`` bandwidth figure (one bank): pass.
        ``top.throughput`` (four banks, the L1s keep the lines): 91.7%, pass.
-       ``top.throughput_evict`` (an Evict after every grant): 73.9%, known
-       failure. ``make synth`` has not run.
+       ``top.throughput_evict`` (an Evict after every grant): 66%, known
+       failure. ``make synth`` gave the RAM wrappers mapped to macros for
+       bank 0 (README).
    * - DR-11
      - Victim entries held until the write response carry 0.09 lines per
        cycle per bank against the 0.25 that a dirty streaming miss needs.
      - target miss (memory parallelism)
      - The victim entry frees at its last W beat. The AXI master's write
        table holds the line until B and stalls any AR or AW for it.
-     - ``unit_axi_master.hazard``: pass (held AR and AW). The streaming
-       dirty-miss test is not written.
+     - ``unit_axi_master.hazard``: pass (held AR and AW).
+       ``top.dr11_refetch_before_b`` (B held 400 cycles, the AR of the
+       re-fetch comes 3 cycles after B in every bank, written data returned):
+       pass. ``top.dr11_dirty_stream`` (86-cycle memory, one dirty victim per
+       fill): 24.5 reads in flight per port against 38.7 (90% of 43), 0.28
+       lines per cycle per port, known failure. The banks take 0.14 misses
+       per cycle while the cores wait for REQ credits.
    * - DR-12
      - The cycle-2 arbiter and the fill route each need about 2 ns against
        the 1739 ps clock.
      - timing failure
      - Eligibility from registered state, registered one-hot grant, payload
        mux in P0, requester copied into the AXI ID table.
-     - ``make synth`` has not completed a timing report.
+     - ``make synth`` timing of bank 0 alone before placement (README): the
+       arbiter's worst path starts at an MSHR input, listed.
    * - DR-13
      - Two banks of one AXI port miss in the same cycle, and with one AR
        register the second AR issues late.
      - target miss (minor)
      - The AR is driven from both banks' registered requests through a 2:1
        mux.
-     - ``unit_axi_master.dr13``, ``top.dr13_two_bank_misses`` (ARs at cycles
-       7 and 8): pass.
+     - ``unit_axi_master.dr13``: pass. ``top.dr13_two_bank_misses``: the
+       first AR 8 cycles after the requests and the second one cycle later,
+       9 cycles after its request, since the AR leaves a port register. The
+       second AR is listed as a known issue.
    * - DR-14
      - A hit that needs a snoop wastes its read window and needs a second
        one, which pushes throughput toward the 90% floor.
@@ -246,5 +266,67 @@ run.
      - data corruption in memory
      - Rule 15 of the protocol model. A clean waits until the victim entry
        of its line has written memory.
-     - No test yet. The banks do not take maintenance operations in this
-       release, and the case is listed as a known issue.
+     - ``top.mnt_cex_4`` (the clean stays busy while the victim's write is
+       held and ends after its last W beat, memory holds the latest data):
+       pass.
+   * - TR-01
+     - Found by ``top.ecc_random_b4``: an install is picked while a
+       WriteBack merges into its MSHR at P4. The arbiter judged the install's
+       line buffer from the MSHR state before the merge, so a send from line
+       buffer B lost its second-half read and carried another line's half
+       with OKAY. No ECC error is needed.
+     - data corruption
+     - The merge counts as a line buffer B reader in the arbiter. The bank
+       checker asserts that the pipeline and the response unit never read one
+       line buffer in the same cycle.
+     - ``bank.merge_install_1``, ``bank.merge_install_2``,
+       ``top.ecc_random_b4``, ``top.pf_random_b4_s303``: pass.
+   * - TR-02
+     - Found by ``top.ecc_double``: a core answered ECC_ERR stays recorded as
+       a holder, because the directory is written at P4 before the ECC result
+       is known, and is snooped later.
+     - coherence violation (stale holder)
+     - The line goes into a repair queue and a repair pass removes the core
+       from the directory entry. Until then requests that would snoop the
+       core or evict the line replay.
+     - ``bank.ecc_uncorr_hit``, ``bank.ecc_uncorr_race``, ``top.ecc_double``:
+       pass.
+   * - TR-03
+     - Found by ``top.amo_serial``: AMOs and a ReadShared to one line arrive
+       one cycle apart, and one core is granted after three younger requests
+       because the arbiter kept its served bits across idle cycles.
+     - ordering violation
+     - A rotation ends in any cycle with no unserved source waiting, granted
+       or not.
+     - ``top.amo_serial``, ``unit_req_arb``, ``unit_xbar``: pass.
+   * - TR-04
+     - Found by ``top.io_cases_fill_errors`` and
+       ``top.io_cases_ecc_full_write``: an I/O read whose fill got DECERR was
+       answered SLVERR, and a full-line I/O write over a line with an
+       uncorrectable word was answered OKAY.
+     - wrong response
+     - The AXI master marks DECERR beats and the MSHR keeps the mark. A
+       full-line write over an uncorrectable word is refused like a merge.
+     - ``top.io_cases_fill_errors``, ``top.io_cases_ecc_full_write``,
+       ``bank.io_decerr``: pass.
+   * - TR-05
+     - Found by ``top.mnt_corner_by_way``: a clean by set and way ends while
+       a victim of its set, allocated before the operation was taken, still
+       waits to write memory.
+     - memory not current when an operation ends
+     - The bank must hold the operation's end until every such victim has
+       sent its last W beat.
+     - ``top.mnt_corner_by_way``: fails, known failure.
+   * - TR-06
+     - Found by ``top.perf_counts``: the cache-to-cache forward event (bank
+       event 5) is never counted.
+     - wrong performance count
+     - The bank must pulse the event when a grant carries another core's
+       snoop data.
+     - ``top.perf_counts``: fails, known failure.
+   * - TR-07
+     - Two fill errors in two banks in one cycle.
+     - lost error event
+     - None needed. The error log takes the lower bank and counts the other
+       in ``ERR_OVERFLOW``.
+     - ``top.errlog_two_banks``: pass.
