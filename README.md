@@ -134,52 +134,60 @@ overwritten before any training.
 
 ## Known issues
 
-- These top-level tests fail on the merged bank (cases in the test logs):
-  `top.amo_serial` (an AMO taken after three younger requests to its line),
-  `top.ecc_amo` (a memory write after an AMO on an uncorrectable word),
-  `top.io_cases` (a DECERR fill under an I/O read answered SLVERR, because
-  the AXI master reports one error bit), `top.mnt_ops` and `top.mnt_ops_b1`
-  (the test expects no memory write after a snoop returned data).
-  `top.amo_unsupported`, `top.io_decerr` and `top.reset_mid_traffic` expect
-  the answers of a build without the AMO unit or the I/O port and run on the
-  default build.
-- `top.ecc_random_b4` (seed 86) fails at cycle 132: a DataUnique for a
-  ReadShared of line 0x4e4af carries the words of line 0x4e3a3 in its low
-  half, with status OKAY. The cause is not found yet, so this is an open data
-  corruption case on four banks with injected single-bit errors.
-- A core whose ReadShared was answered ECC_ERR stays recorded as a holder
-  and is snooped later (`top.ecc_double`, seed 82, line 0x4e200), against
-  "Status codes" in `doc/interface.rst`.
-- `top.throughput_evict` gives 73.4% of the data-array bandwidth when every
+- `top.mnt_corner_by_way` (b4s4, seed 109) fails: a clean by set and way
+  ends at cycle 119 (line 0x4e200, bank 0, set 0) while a victim of the same
+  set, allocated before the operation was taken, sends its last W beat at
+  cycle 125. Memory is not current when the operation ends.
+- `top.perf_counts` (b4s4, seed 124) fails: the cache-to-cache forward event
+  (bank event 5) is never counted. Every other event matches.
+- `top.pf_stride_b1` (b1s4, seed 130) fails: with one bank a trained stride
+  gets none of its prefetch windows. With four banks the same test passes.
+- `top.dr11_dirty_stream` (full, seed 131) fails: with every miss evicting a
+  dirty line and an 86-cycle memory, each AXI port holds 24.5 reads in
+  flight against the 38.7 checked (90% of the 43 that the requirements
+  derive), 0.28 lines per cycle. The banks take 0.14 misses per cycle each
+  while the cores wait for REQ credits, so the request side, not the MSHRs
+  or the AXI ports, sets the rate.
+- `top.throughput_evict` gives 66% of the data-array bandwidth when every
   line is evicted after its grant. The Evicts back up behind the two SRSP
-  credits, and the throughput budget counts only the REQ credit loop.
-- The performance counters and the three error ports per bank are checked
-  only by the unit tests of the register block (`unit_perf`, `unit_regs`),
-  not against the banks' events in a top-level run.
-- The prefetcher trains on demand misses only. The first demand hit on a
-  prefetched line is not reported, so a stream retrains after its last
-  prefetched line. Misses of one core arriving in one cycle are trained in
-  bank order, and with two entries per bank queue a window whose lines all
-  map to one bank loses lines after the second.
+  credits, which now take two more cycles to reach the writeback slot
+  through the registered crossbar.
+- `top.loaded_hit_io_eight` fails: with the I/O master keeping eight reads
+  open to the loaded bank an I/O read takes 157 cycles, because the port's
+  reads are served one per turn of the bank's service order. The loaded-hit
+  figure of `doc/interface.rst` counts two open I/O reads.
+- When both banks of a port miss in one cycle the second ARVALID comes 9
+  cycles after its request, one over the target, since ARVALID, ARID and
+  ARADDR leave a port register (`top.dr13_two_bank_misses` checks the
+  first at 8 and the second one cycle later).
+- A grant answered ECC_ERR takes the core out of the directory in a repair
+  pass. Until it is done, misses and maintenance operations in the line's
+  set replay, so a stream of hits in one set could delay a miss. The repair
+  queue holds four entries, and only an assertion checks that it never
+  overflows. For about 10 cycles a hit that needs no snoop can still see the
+  core in the directory and be answered DataShared.
+- An uncorrectable word read from a victim RAM is not reported (the
+  decoder's double-error flag is unused there).
+- The MSHR tables stay in flops. They are read at P0 with an index known one
+  cycle before, and a RAM needs it two cycles before.
 - The I/O port keeps 16 read slots, so a read stream falls below the channel
   rate beyond about 24 cycles of bank latency, and one-line writes that all
   use one AWID reach only 0.083 lines per cycle because each waits for the
   one before.
-- Request to ARVALID is 8 cycles now that ARVALID, ARID and ARADDR come from
-  a port register. When both banks of a port miss in one cycle the second
-  ARVALID comes 9 cycles after its request, one over the target
-  (`top.dr13_two_bank_misses` checks only the first).
 - Only a new ReadShared merges, and only onto the chain tail. A ReadShared
   behind a chained waiter, or a replayed one, waits in the chain.
 - A dirty victim entry whose memory write has started does not hand its data
   over. The miss reads memory after the write completes.
-- In the AXI master an AR held for an outstanding write to its line also
-  holds back the younger ARs of the same bank.
 - A core cannot be reset alone while the L2 runs.
-- Counterexample 4 of the protocol model (a clean by address finishing
-  while its line sits in a dirty victim entry, rule 15) has no directed test,
-  because the banks do not take maintenance operations yet.
-- Coverage and formal targets are not set up yet.
+- A random test's stimulus can change when local variables are added to
+  its task, so a listed seed may stop reproducing its case after an
+  unrelated testbench edit.
+- `make formal` proves directory ownership by k-induction. The bank
+  hit-latency and AXI master checks in CI are bounded (depth 14 and 10);
+  the depth-14 bank check reaches no hit, so the hit-latency bound itself is
+  checked only by the depth-24 run outside CI (`python3 scripts/formal.py
+  --all`, about an hour). The bank runs with 32 MSHRs, not four, and
+  without ECC and atomics. `doc/verification.rst` lists what is assumed.
 - Timing is not met. The placed one-bank build (`make place`, slow corner,
   placement parasitics), run on the RTL before the data array was driven
   from per-sub-bank command registers, gave a worst setup slack of -3526 ps
@@ -210,4 +218,3 @@ overwritten before any training.
   714 s to 586 s and `make mutants` from 3234 s to 534 s, and a whole
   `.ci/run` from a fresh clone took 13 min 9 s, before the new benches and
   the 13 new mutant rows were added.
-- `cl2_fifo` is a library FIFO with its own test that no unit uses yet.
