@@ -113,11 +113,14 @@ test that measured it; every test runs under `make test`.
 | request to ARVALID on a miss | at most 8 | 8 | `top.targets` |
 | two banks of one port missing in one cycle, first and second ARVALID | at most 8 | 8 and 9, listed below | `top.dr13_two_bank_misses` |
 | first R beat to first core data beat (forwarded fill) | at most 3 | 3 | `top.targets` |
-| loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 58, without the I/O port | `top.loaded_hit` |
-| data-array bandwidth on uniform random hits across four banks | at least 90% | 91.5%, none snooped | `top.throughput` |
-| the same with every line evicted after its grant | at least 90% | 73.4%, listed below | `top.throughput_evict` |
-| snooped hit, request valid to first data beat, owner answering at once | none | 32 (owner without data), 25 (with data) | `top.snooped_hit` |
-| loaded hit at one bank, worst | at most 96 | 62 (reads with Evicts), 63 (stores with WriteBacks) | `bank.loaded_hit` |
+| loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 55 | `top.loaded_hit` |
+| loaded hit, eight cores and the I/O port (two reads open) on one bank, worst | at most 96 | 64 (cores), 36 (I/O reads) | `top.loaded_hit_io` |
+| the same with eight I/O reads open | at most 96 | 157 (I/O reads), listed below | `top.loaded_hit_io_eight` |
+| data-array bandwidth on uniform random hits across four banks | at least 90% | 90.9%, none snooped | `top.throughput` |
+| the same with every line evicted after its grant | at least 90% | 66.1%, listed below | `top.throughput_evict` |
+| reads in flight per AXI port, dirty streaming misses, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 24.5, listed below | `top.dr11_dirty_stream` |
+| snooped hit, request valid to first data beat, owner answering at once | none | 35 (owner without data), 28 (with data) | `top.snooped_hit` |
+| loaded hit at one bank, worst | at most 96 | 67 (reads with Evicts), 63 (stores with WriteBacks) | `bank.loaded_hit` |
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
 
 `make model` (outside CI) explores the whole state space of every run: the
