@@ -123,6 +123,18 @@ test that measured it; every test runs under `make test`.
 | loaded hit at one bank, worst | at most 96 | 67 (reads with Evicts), 63 (stores with WriteBacks) | `bank.loaded_hit` |
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
 
+`make coverage` counts Verilator's line and branch points over `rtl/` for
+every unit and bank test and the top-level tests on the small geometries:
+4056 of 4078 lines (99.5%) and 1583 of 1584 branches (99.9%), 100% of both
+after the 26 excluded lines of `dv/tests/cases/coverage_exclusions.tsv`,
+each with its reason. Every cover point of the test plan is hit. Verilator
+places no point on a continuous assignment without a conditional operator
+and counts no toggles, so these figures say which blocks and arms ran, not
+which conditions were seen both ways. `make formal` proves exclusive
+directory ownership by k-induction (depth 3) and runs the bank and AXI
+master checks as bounded checks (depth 14 and 10). `doc/verification.rst`
+has the details.
+
 `make model` (outside CI) explores the whole state space of every run: the
 message model at two cores and two lines (206,833 states), at three cores and
 two lines with two requesters active (2,292,167 states, 199 s), and at two
