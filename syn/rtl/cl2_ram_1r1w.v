@@ -14,9 +14,12 @@ module cl2_ram_1r1w #(
 );
 
   // MACRO CHOICE
-  // The macro with the least total area wins. Arrays of 4,096 bits or less
-  // stay in flops.
-  localparam integer FLOP_BITS = 4096;
+  // The macro with the least total area wins, and the array stays in flops
+  // when flops take less area still. A stored bit in flops is counted at
+  // 0.4 um2 (the flop, its write enable and its share of the read
+  // multiplexer), so a 32x46 tile pays off from about 1,024 bits on and a
+  // 2- or 4-entry line buffer stays in flops.
+  localparam integer FLOP_BIT_AREA = 40;  // hundredths of a square micrometre
   localparam integer MACRO_128X64 = 0;
   localparam integer MACRO_64X64 = 1;
   localparam integer MACRO_32X46 = 2;
@@ -61,9 +64,10 @@ module cl2_ram_1r1w #(
   localparam integer ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam integer COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam integer USE_FLOPS = DEPTH * WIDTH * FLOP_BIT_AREA <= tile_area(KIND) * 100;
 
   generate
-    if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
+    if (USE_FLOPS) begin : g_flops
 
       // INPUT REGISTERS
       reg              re_q;
