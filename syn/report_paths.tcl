@@ -46,7 +46,8 @@ proc report_worst_paths {count} {
 }
 
 # FAILING PATH GROUPS
-# Failing endpoints grouped by the units of their worst path's start and end.
+# Failing endpoints grouped by the units of their worst path's start and end,
+# each with the start, end and logic depth of the group's worst path.
 proc report_failing_groups {count} {
   set groups {}
   foreach path_end [find_timing_paths -path_delay max -group_path_count 200000 \
@@ -59,17 +60,29 @@ proc report_failing_groups {count} {
     set key "[unit_of $start] -> [unit_of [$path_end pin]]"
     set slack [expr {[$path_end slack] * 1e12}]
     if {[dict exists $groups $key]} {
-      lassign [dict get $groups $key] worst endpoints
-      dict set groups $key [list [expr {min($worst, $slack)}] [incr endpoints]]
+      lassign [dict get $groups $key] worst endpoints path
+      if {$slack < $worst} {
+        set worst $slack
+        set path $path_end
+      }
+      dict set groups $key [list $worst [incr endpoints] $path]
     } else {
-      dict set groups $key [list $slack 1]
+      dict set groups $key [list $slack 1 $path_end]
     }
   }
-  set rows [lsort -real -index 1 [lmap {key value} $groups {list $key [lindex $value 0] [lindex $value 1]}]]
+  set rows [lsort -real -index 1 [lmap {key value} $groups {list $key {*}$value}]]
   puts [format "%10s %9s  %s" "worst/ps" "endpoints" "start unit -> end unit"]
   foreach row [lrange $rows 0 [expr {$count - 1}]] {
-    lassign $row key worst endpoints
+    lassign $row key worst endpoints path_end
+    set pins [lreverse [[$path_end path] pins]]
+    set pins [lrange $pins [expr {[get_full_name [lindex $pins 0]] eq "clk" ? 1 : 0}] end]
+    set depth 0
+    foreach pin [lrange $pins 2 end-1] {
+      if {[get_property $pin direction] eq "output"} { incr depth }
+    }
     puts [format "%10.0f %9d  %s" $worst $endpoints $key]
+    puts [format "%22s worst %s -> %s, depth %d" "" [get_full_name [lindex $pins 0]] \
+      [get_full_name [lindex $pins end]] $depth]
   }
 }
 

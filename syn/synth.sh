@@ -8,7 +8,8 @@ cd "$(dirname "$0")/.."
 # and is synthesized as one flat module. More banks are synthesized as one
 # bank on its own plus the rest with the banks as black boxes, and the two
 # netlists are timed together. "units" as the second argument keeps every
-# unit as a module instead, for the cell table.
+# unit as a module instead, for the cell table, and "bank" synthesizes and
+# times the bank alone against the unit SDC.
 banks="${1:-4}"
 mode="${2:-$([ "$banks" = 1 ] && echo flat || echo top)}"
 name="cl2_b${banks}_${mode}"
@@ -22,14 +23,21 @@ mkdir -p "$work"
 # Four parallel jobs keep ABC inside the memory of a shared machine.
 netlists="$work/results/asap7/$name/base/1_2_yosys.v"
 stats="$work/reports/asap7/$name/base/synth_stat.txt"
-if [ "$mode" = top ]; then
+top=cl2_top
+sdc=syn/cl2.sdc
+if [ "$mode" = top ] || [ "$mode" = bank ]; then
   bank_work="build/syn/cl2_b${banks}_bank"
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG=syn/config_bank.mk WORK_HOME="$bank_work" \
-    DESIGN_NICKNAME=cl2_bank VERILOG_TOP_PARAMS="$params BANK_ID 0" SYNTH_MODE=flat \
+    DESIGN_NICKNAME=cl2_bank VERILOG_TOP_PARAMS="$params" SYNTH_MODE=flat \
     NUM_CORES="${NUM_CORES:-4}" synth
   stats="$stats $bank_work/reports/asap7/cl2_bank/base/synth_stat.txt:$banks"
 fi
-if [ "$mode" = top ]; then
+if [ "$mode" = bank ]; then
+  stats="$bank_work/reports/asap7/cl2_bank/base/synth_stat.txt"
+  netlists="$bank_work/results/asap7/cl2_bank/base/1_2_yosys.v"
+  top=cl2_bank
+  sdc=syn/cl2_unit.sdc
+elif [ "$mode" = top ]; then
   # The black-box instances keep their parameter lists, which STA cannot
   # read, so the flow stops at the netlist and the lists are dropped.
   "${flow[@]}" NUM_CORES="${NUM_CORES:-4}" "$netlists"
@@ -45,7 +53,8 @@ python3 syn/cell_table.py $stats | tee "$work/cells.md"
 
 # TIMING AT THE SLOW CORNER
 export NETLIST="$netlists"
-export SDC_FILE=syn/cl2.sdc
+export TOP="$top"
+export SDC_FILE="$sdc"
 export REPORT="$work/worst_paths.rpt"
 export LIB_FILES="$("${flow[@]}" --no-print-directory print-LIB_FILES | sed 's/^LIB_FILES: //')"
 rm -f "$REPORT"
