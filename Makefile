@@ -15,7 +15,7 @@ SLANG_DEFAULT := -G BANKS=4 -G SETS=512
 SLANG_MIN     := -G BANKS=4 -G SETS=512 -G HAS_PREFETCH=0 -G HAS_ATOMICS=0 \
                  -G HAS_IO=0 -G HAS_ECC=0 -G HAS_COUNTERS=0
 
-.PHONY: all lint test elab model mutants synth place pnr clean
+.PHONY: all lint test elab model mutants synth place pnr gatesim clean
 
 all: lint test elab
 
@@ -52,10 +52,14 @@ synth:
 	bash syn/synth.sh
 
 place:
-	bash syn/place.sh 1
+	bash syn/place.sh bank
 
+# UNITS names a subset of the layout units, for example UNITS=cl2_xbar.
 pnr:
-	bash syn/pnr.sh
+	bash syn/pnr.sh $(UNITS)
+
+gatesim:
+	bash syn/gatesim.sh
 
 clean:
 	rm -rf $(BUILD)

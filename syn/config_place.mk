@@ -1,4 +1,9 @@
+# A single unit (UNIT, UNIT_PARAMS) or a whole build
+ifdef UNIT
+include $(dir $(lastword $(MAKEFILE_LIST)))config_unit.mk
+else
 include $(dir $(lastword $(MAKEFILE_LIST)))config_full.mk
+endif
 
 # FLOORPLAN AND PLACEMENT
 # The banks are mostly macro area, so the core is sized from the macros and

@@ -6,7 +6,8 @@ read_db $env(ODB_FILE)
 read_sdc $env(SDC_FILE)
 source $env(SET_RC_TCL)
 source [file join [file dirname [info script]] report_paths.tcl]
-if {[check_port_groups $input_groups $output_groups] > 0} {
+# The unit SDC covers every port by construction and has no port groups.
+if {[info exists input_groups] && [check_port_groups $input_groups $output_groups] > 0} {
   exit 1
 }
 

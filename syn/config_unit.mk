@@ -1,0 +1,14 @@
+# One unit of the layout build, named by UNIT with its parameters in
+# UNIT_PARAMS. pnr.sh holds the list of units and sizes.
+include $(dir $(lastword $(MAKEFILE_LIST)))config_full.mk
+
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
+export SDC_FILE = $(SYN_DIR)/cl2_unit.sdc
+
+# FLOORPLAN AND PLACEMENT
+# The units are wide at their edges (256-bit data buses), so the core is
+# kept loose enough for the pins and the buffers behind them.
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60

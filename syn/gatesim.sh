@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+# A one-bank build at 4 sets is synthesized to Yosys generic gates and
+# gate_tb.v runs on it in Icarus. The same testbench runs on the RTL first,
+# so a failure on the netlist alone points at synthesis or at X handling.
+banks="${BANKS:-1}"
+sets="${SETS:-4}"
+work="build/syn/gatesim_b${banks}s${sets}"
+netlist="$work/cl2_top_gates.v"
+rtl_files=$(grep -v '^+incdir' rtl/cl2.f)
+mkdir -p "$work"
+
+# RTL
+# shellcheck disable=SC2086
+iverilog -g2005 -o "$work/rtl.vvp" -I rtl/include -s gate_tb -DGATE_TB_RTL \
+  -P gate_tb.BANKS="$banks" -P gate_tb.SETS="$sets" syn/gate_tb.v $rtl_files
+vvp -n "$work/rtl.vvp" | tee "$work/rtl.log"
+grep -qx "1 passed, 0 failed" "$work/rtl.log"
+
+# SYNTHESIS
+# The RAM wrappers stay black boxes, as the macros do in the layout flow,
+# and simulate from their behavioural models with unknown contents. With
+# the wrappers mapped to flops, the flat build ran out of memory at 13.6 GB
+# on a shared 24 GiB machine. ABC is left out to keep the run short.
+# Initial values are dropped, as in the layout flow, so every flop starts
+# unknown.
+rams="--blackboxed-module cl2_ram_sp --blackboxed-module cl2_ram_1r1w"
+yosys -q -l "$work/yosys.log" -p "
+  read_slang -Irtl/include -f rtl/cl2.f --top cl2_top -G BANKS=$banks -G SETS=$sets $rams;
+  hierarchy -check -top cl2_top;
+  setattr -unset init;
+  synth -flatten -noabc -top cl2_top;
+  opt_clean -purge;
+  tee -o $work/stat.txt stat;
+  write_verilog -noattr $netlist
+"
+grep -E '^ +[0-9]+ +cells$' "$work/stat.txt" | tail -1
+
+# NETLIST
+iverilog -g2005 -o "$work/gates.vvp" -s gate_tb -P gate_tb.BANKS="$banks" \
+  -P gate_tb.SETS="$sets" syn/gate_tb.v "$netlist" rtl/lib/cl2_ram_sp.v rtl/lib/cl2_ram_1r1w.v
+vvp -n "$work/gates.vvp" | tee "$work/gates.log"
+grep -qx "1 passed, 0 failed" "$work/gates.log"
