@@ -12,3 +12,9 @@ export SDC_FILE = $(SYN_DIR)/cl2_unit.sdc
 # kept loose enough for the pins and the buffers behind them.
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# TIMING REPAIR
+# Hold is repaired to 10 ps rather than 0, because output paths repaired
+# to exactly zero after global routing come out a fraction of a
+# picosecond negative after extraction.
+export HOLD_SLACK_MARGIN = 10

@@ -36,8 +36,8 @@ def failures(result, rtl):
         return reasons
     for corner in CORNERS:
         for check in ("setup", "hold"):
-            slack = number(result.get(f"{check}_{corner}"))
-            if not slack >= 0:
+            text = result.get(f"{check}_{corner}", "")
+            if text.startswith("-") or not number(text) >= 0:
                 reasons.append(f"{check} {corner} {result.get(f'{check}_{corner}', 'missing')}")
     if number(result.get("drc")) != 0:
         reasons.append(f"DRC {result.get('drc', 'missing')}")

@@ -49,8 +49,8 @@ result constraints_ok [check_setup -verbose -no_input_delay -no_output_delay -no
 
 # SLACK PER CORNER
 foreach corner $::env(CORNERS) {
-  result setup_$corner [format "%.1f" [sta::worst_slack -max -corner $corner]]
-  result hold_$corner [format "%.1f" [sta::worst_slack -min -corner $corner]]
+  result setup_$corner [format "%.3f" [sta::worst_slack -max -corner $corner]]
+  result hold_$corner [format "%.3f" [sta::worst_slack -min -corner $corner]]
 }
 
 report_checks -path_delay max -group_path_count 5 -format end -digits 1
