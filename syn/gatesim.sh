@@ -20,18 +20,22 @@ vvp -n "$work/rtl.vvp" | tee "$work/rtl.log"
 grep -qx "1 passed, 0 failed" "$work/rtl.log"
 
 # SYNTHESIS
-# The RAM wrappers stay black boxes, as the macros do in the layout flow,
-# and simulate from their behavioural models with unknown contents. With
-# the wrappers mapped to flops, the flat build ran out of memory at 13.6 GB
-# on a shared 24 GiB machine. ABC is left out to keep the run short.
-# Initial values are dropped, as in the layout flow, so every flop starts
-# unknown.
-rams="--blackboxed-module cl2_ram_sp --blackboxed-module cl2_ram_1r1w"
+# Arrays stay Yosys memory cells, written out as behavioural arrays with
+# unknown contents, as the macros are in the layout flow. Mapped to flops,
+# the flat build ran out of memory at 13.6 GB on a shared 24 GiB machine.
+# Black-box RAM wrappers are no way out, because Yosys gives every
+# instance the ports of one parameter set and cuts wider addresses. ABC is
+# left out to keep the run short. Initial values are dropped, as in the
+# layout flow, so every flop starts unknown.
 yosys -q -l "$work/yosys.log" -p "
-  read_slang -Irtl/include -f rtl/cl2.f --top cl2_top -G BANKS=$banks -G SETS=$sets $rams;
+  read_slang -Irtl/include -f rtl/cl2.f --top cl2_top -G BANKS=$banks -G SETS=$sets;
   hierarchy -check -top cl2_top;
   setattr -unset init;
-  synth -flatten -noabc -top cl2_top;
+  synth -flatten -noabc -top cl2_top -run begin:fine;
+  opt -fast -full;
+  opt -full;
+  techmap;
+  opt -fast;
   opt_clean -purge;
   tee -o $work/stat.txt stat;
   write_verilog -noattr $netlist
@@ -40,6 +44,6 @@ grep -E '^ +[0-9]+ +cells$' "$work/stat.txt" | tail -1
 
 # NETLIST
 iverilog -g2005 -o "$work/gates.vvp" -s gate_tb -P gate_tb.BANKS="$banks" \
-  -P gate_tb.SETS="$sets" syn/gate_tb.v "$netlist" rtl/lib/cl2_ram_sp.v rtl/lib/cl2_ram_1r1w.v
+  -P gate_tb.SETS="$sets" syn/gate_tb.v "$netlist"
 vvp -n "$work/gates.vvp" | tee "$work/gates.log"
 grep -qx "1 passed, 0 failed" "$work/gates.log"
