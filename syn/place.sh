@@ -11,7 +11,7 @@ cd "$(dirname "$0")/.."
 # "bank" (the default) places the full-size bank netlist of make synth,
 # which is synthesized here first if it is missing or out of date. A bank
 # count places that build whole, with all port logic, from its own
-# synthesis (one bank takes about two hours on a shared machine).
+# synthesis.
 what="${1:-bank}"
 if [ "$what" = bank ]; then
   name=cl2_bank_place
