@@ -27,6 +27,10 @@ grep -qx "1 passed, 0 failed" "$work/rtl.log"
 # instance the ports of one parameter set and cuts wider addresses. ABC is
 # left out to keep the run short. Initial values are dropped, as in the
 # layout flow, so every flop starts unknown.
+#
+# This run still needs more than 19 GB in the optimization after techmap
+# (stopped there on a shared 24 GiB machine), so it needs a machine to
+# itself or a leaner build.
 yosys -q -l "$work/yosys.log" -p "
   read_slang -Irtl/include -f rtl/cl2.f --top cl2_top -G BANKS=$banks -G SETS=$sets;
   hierarchy -check -top cl2_top;
