@@ -96,8 +96,9 @@ then runs this command.
 | `make formal` | SymbiYosys checks of `dv/formal/checks.tsv` marked for CI (`doc/verification.rst`) |
 | `make model` | rumur on `model/` (outside CI, installs rumur) |
 | `make synth` | OpenROAD flow synthesis of the full design with one module per bank, slow-corner timing and a per-module cell table (outside CI) |
-| `make place` | one bank with all port logic, placed and buffered, timed with placement parasitics (outside CI) |
-| `make pnr` | the two-bank, 128 KiB-per-bank layout build (outside CI) |
+| `make place` | the full-size bank netlist of `make synth`, placed and buffered, timed with placement parasitics (outside CI) |
+| `make pnr` | the stock layout flow unit by unit at reduced sizes (the two-bank build is past what one 24 GiB machine routes), with setup and hold at both corners and router DRC checked per unit (outside CI) |
+| `make gatesim` | one-bank netlist from reset with X in Icarus, control outputs checked, and a short directed run (outside CI) |
 
 A single bench or test runs with `python3 scripts/run_tests.py dv/bank` or
 `python3 scripts/run_tests.py --filter top.targets dv/top`.
@@ -203,30 +204,61 @@ overwritten before any training.
   checked only by the depth-24 run outside CI (`python3 scripts/formal.py
   --all`, about an hour). The bank runs with 32 MSHRs, not four, and
   without ECC and atomics. `doc/verification.rst` lists what is assumed.
-- Timing is not met. The placed one-bank build (`make place`, slow corner,
-  placement parasitics), run on the RTL before the data array was driven
-  from per-sub-bank command registers, gave a worst setup slack of -3526 ps
-  on the SRSP data path from a core adapter's FIFO to the bank's writeback
-  slot, and -3158 ps from P4 to the data array macros. The restructured bank
-  has not been timed after placement. Synthesized alone at 512 sets (flow
-  synthesis, slow corner, before placement, 40% of the cycle on every port),
-  `cl2_bank` has +1100 ps at the data array macros' address pins, -640 ps from
-  the input `xbar_req_src` to the arbiter's `bank_src_ok`, and -46 ps worst
-  between registers, in the arbiter.
-- `make synth` (bank 0 synthesized alone, the rest with the banks as black
-  boxes, the two netlists timed together at the slow corner before placement)
-  gives -2336 ps on the full 2 MiB design, 1,255,341 cells with 186,393 flops
-  and 368 macros. It was run before the data array was driven from
-  per-sub-bank command registers, and every failing endpoint was on the path
-  from P4 to the data array. `make pnr` has not run. The two-bank layout
-  build is about 628,000 cells, most of them flop storage (victim and
-  writeback-slot data, MSHR tables, response queues) that is not yet behind
-  RAM wrappers.
-- After placement the port logic fails too: the SRSP data path from the
-  adapters through the crossbar into the writeback slots (-3526 ps), the SRSP
-  take handshake (-2328 ps), the response path to the adapters (-1821 ps) and
-  inputs into the AXI master (-1374 ps). These need registers in the
-  crossbar.
+- Timing is not met. Bank 0 synthesized alone at 512 sets
+  (`bash syn/synth.sh 4 bank`, slow corner, before placement, 40% of the
+  cycle on every port) has a worst setup slack of -487 ps (TNS -166 ns):
+
+  | slack | levels | start to end |
+  | ---: | ---: | --- |
+  | -487 ps | 36 | input `ctl_part_mask` to the data array's sub-bank row registers |
+  | -370 ps | 32 | input `axm_r_mshr` to the MSHR forwarding line |
+  | -352 ps | 32 | input `axm_r_mshr` to the arbiter's `bank_src_ok` |
+  | -280 ps | 39 | `pipe_p4_line` to the data array's sub-bank write enables |
+  | -251 ps | 39 | `pipe_p4_line` to the MSHR's `ar_need_q` |
+  | -192 ps | 12 | input `axm_r_mshr` to output `bank_rspd_valid` (straight through) |
+  | -135 ps | 30 | input `ctl_scrub_interval` to the scrubber |
+
+  The partition masks and the scrub interval are static configuration and
+  can be registered at the bank inputs without latency. That run used the
+  RTL before the port registers, the bank split and the RAM moves of this
+  release. The port logic was last timed after placement on older RTL
+  (SRSP data path -3526 ps); the SRSP, response and AXI input paths named
+  there now start or end at registers, and have not been re-timed.
+- `make synth` did not finish on the full design. Bank 0 synthesized in
+  30 min (248,531 cells, 35,347 flops, 117 macros), but the rest of the
+  design with the banks as black boxes was killed at 12.2 GB while the
+  machine also ran test builds, so there is no full-design timing and no
+  full cell table from this release. Yosys alone, on each unit flattened and
+  mapped with the `syn/rtl` RAM wrappers, counts the units whose storage
+  moved into RAMs as follows (cells / flops):
+
+  | unit | before | after |
+  | --- | ---: | ---: |
+  | `cl2_victim` | 33,311 / 4,985 | 17,488 / 2,566, plus 26 register-file macros |
+  | `cl2_wbslot` | 22,532 / 5,080 | 4,374 / 993, plus 12 macros |
+  | `cl2_snoop` | 14,857 / 2,998 | 9,194 / 1,486, plus 2 macros |
+  | `cl2_mshr` | 46,984 / 7,539 | 46,851 / 7,571 (tables still in flops) |
+- `make pnr` now runs the stock flow unit by unit from `syn/config_unit.mk`
+  and `syn/cl2_unit.sdc` (`cl2_core_adapter`, `cl2_xbar`, `cl2_regs` and
+  `cl2_io_port` at 2 banks and 128 sets, `cl2_axi_master` for one bank,
+  `cl2_prefetch` at 2 banks, `cl2_bank` at 2 banks and 32 sets) and fails
+  for any unit not run. Only `cl2_core_adapter` was started (23,082 cells,
+  setup +296 ps and hold -0.025 ps after global route) and stopped in
+  detailed routing with 5,213 violations after the first iteration, so no
+  unit has passed. `make place` (the full-size bank netlist placed) has not
+  run since it was changed.
+- `make gatesim` runs its own Verilog testbench (`syn/gate_tb.v`) in Icarus:
+  reset from X, every control output known and low in reset, a register
+  read, a miss, a snooped hit and a second miss. The RTL run passes (579
+  checks). The netlist run did not finish, because the flat generic
+  synthesis of the one-bank build went past 19 GB. The Verilator testbench
+  reaches into internal signals and cannot run on a netlist.
+- The response queues (4 x 256 bits) and SRSP FIFOs (2 x 256 bits) of the
+  core adapters stay in flops under `cl2_ram_1r1w`, because the smallest
+  two-port macro takes more area for them. Merging each adapter's four
+  response queues into one 16 x 256 array would map to macros.
+- The Reset section of `doc/interface.rst` says every AXI ready output is low
+  in reset, while an unused memory port ties its ready outputs high.
 - CI time is not measured on an unloaded machine. Test and mutant builds
   now compile the generated models at -O0 through ccache and share their job
   slots. On a shared 8-core machine (load 6 to 50) `make test` went from
