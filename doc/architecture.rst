@@ -680,8 +680,9 @@ leaves the rotation as it was. We do this so that prefetches can never push
 a hit past the loaded-hit target (96 cycles, see Performance targets in the
 interface document). A waiting request of sources 0 to 8 is never held back
 by a prefetch, so it waits for at most two rotations of the other eight
-sources, 16 grants. The prefetcher loses nothing by waiting, because its
-queues drop new lines rather than holding them back.
+sources, 16 grants. The prefetcher loses little by waiting, because a full
+prefetch queue holds back new lines for at most ``CL2_PF_STALL`` cycles
+before it drops them.
 
 The grant is taken from flops. ``bank_src_ok`` and the heads are registered
 at their sources, so the only path from a bank's state to the grant flops is
@@ -1605,12 +1606,16 @@ windows of a steady stride do, is added to it. Otherwise the job takes the
 second of two slots, or is dropped when both are busy. The generator offers
 one line per cycle, from its oldest job, to the bank of that line.
 
-Each bank picks one offered line per cycle, round-robin over the cores. The
-picked line is dropped when it is among the last eight lines queued for the
-bank (the recent-issue filter) or when the bank's queue of two is full.
-Otherwise it is queued and enters the filter. A line that leaves the
-generator is never offered again, so nothing is retried and a full queue
-never holds up another bank.
+Each bank picks one offered line per cycle, round-robin over the cores,
+while its queue of two has room for that line and for the one picked in the
+cycle before. A line that is not picked stays at the head of its generator,
+so a window whose lines all map to one bank is issued whole. After 15 cycles
+(``CL2_PF_STALL``) of offered lines without room, the bank picks every cycle
+again and drops what finds the queue full, so a bank whose prefetches are
+not granted holds up the cores' lines for other banks for at most that long.
+A picked line is also dropped when it is among the last eight lines queued
+for the bank (the recent-issue filter). Otherwise it is queued and enters the
+filter.
 
 The head of a bank's queue is offered while ``ctl_init_done`` is high and
 ``bank_mshr_used`` was below ``ctl_pf_threshold`` in the cycle before. The
@@ -1653,8 +1658,8 @@ Crossbar and bank
 We want the crossbar to grant source 9 only when no other source has an
 eligible head for the bank. A prefetch granted in a rotation takes a request
 slot from a waiting demand request, and the loaded-hit budget counts no
-prefetches. Prefetches lose nothing by waiting, because their queue drops
-new lines rather than holding them back.
+prefetches. Prefetches lose little by waiting, because a full queue holds
+back new lines for at most ``CL2_PF_STALL`` cycles before it drops them.
 
 The banks must raise ``bank_miss_valid`` once for each core request that
 misses the tags, at its first P4 and not on replays, with the requesting

@@ -123,15 +123,36 @@ module cl2_prefetch_chk #(
       assert property (@(posedge clk) disable iff (!rst_n) (take & ~offered) == '0)
       else $error("cl2_prefetch: bank %0d took a line not offered to it", gb);
 
+      // A bank takes an offered line while its queue has room for it and
+      // for the line taken the cycle before.
+      logic took_q;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) took_q <= 1'b0;
+        else took_q <= take != '0;
+      end
+      wire room = ({1'b0, iss_count[gb*2+:2]} + {2'b00, took_q}) < 3'(QUEUE);
+
       a_take_when_offered :
-      assert property (@(posedge clk) disable iff (!rst_n) offered != '0 |-> take != '0)
-      else $error("cl2_prefetch: bank %0d left its offered lines", gb);
+      assert property (@(posedge clk) disable iff (!rst_n) offered != '0 && room |-> take != '0)
+      else $error("cl2_prefetch: bank %0d left its offered lines with room in its queue", gb);
+
+      logic [4:0] stalled;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) stalled <= '0;
+        else if (offered != '0 && !room && take == '0) stalled <= stalled + 1'b1;
+        else stalled <= '0;
+      end
+
+      a_stall_bounded :
+      assert property (@(posedge clk) disable iff (!rst_n) stalled <= 5'(CL2_PF_STALL))
+      else $error("cl2_prefetch: bank %0d held its offered lines past the stall limit", gb);
     end
 
     for (gc = 0; gc < NCORE; gc = gc + 1) begin : g_core
       // ROUND-ROBIN WAIT
-      // A core's line waits at most for the seven other cores at its bank.
-      logic [3:0] waited;
+      // A core's line waits at most for the seven other cores at its bank,
+      // each pick after at most one stall of a full bank queue.
+      logic [7:0] waited;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) waited <= '0;
@@ -140,7 +161,7 @@ module cl2_prefetch_chk #(
       end
 
       a_pick_fair :
-      assert property (@(posedge clk) disable iff (!rst_n) waited < NCORE)
+      assert property (@(posedge clk) disable iff (!rst_n) waited < 8'(NCORE * (CL2_PF_STALL + 1)))
       else $error("cl2_prefetch: core %0d line waited %0d cycles for its bank", gc, waited);
 
       // GENERATOR AND TRAINING QUEUE

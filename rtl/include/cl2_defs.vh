@@ -182,3 +182,8 @@ localparam integer CL2_APB_DATA_W = 32;
 
 // MAINTENANCE SLOT
 localparam integer CL2_MAINT_PERIOD = 16;
+
+// PREFETCH ISSUE
+// Cycles a bank's full prefetch queue holds its offered lines before it drops them.
+localparam integer CL2_PF_STALL   = 15;
+localparam integer CL2_PF_STALL_W = 4;

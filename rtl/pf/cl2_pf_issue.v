@@ -28,6 +28,8 @@ module cl2_pf_issue #(
   localparam integer USED_W = CL2_MSHR_W + 1;
   localparam integer QUEUE = 2;
   localparam integer QUEUE_CNT_W = 2;
+  localparam [QUEUE_CNT_W:0] QUEUE_ROOM = QUEUE[QUEUE_CNT_W:0];
+  localparam [CL2_PF_STALL_W-1:0] STALL_MAX = CL2_PF_STALL[CL2_PF_STALL_W-1:0];
   localparam integer FILTER = 8;
   localparam integer FILTER_W = 3;
   localparam integer ENTRY_W = CORE_W + LA_W;
@@ -58,6 +60,9 @@ module cl2_pf_issue #(
   reg [CORE_W-1:0] pick;
   reg [CORE_W-1:0] idx;
   wire pick_any;
+  wire pick_room;
+  wire stall_full;
+  reg [CL2_PF_STALL_W-1:0] stall_q;  // cycles offered without room
 
   reg pick_valid_i1;
   reg [LA_W-1:0] pick_line_i1;
@@ -75,9 +80,25 @@ module cl2_pf_issue #(
 
 
   // CORE PICK
-  // Round-robin from the core after the last one picked. A picked line
-  // leaves its core's generator whether or not it is queued.
-  assign pick_any = gen_valid != {NCORE{1'b0}};
+  // Round-robin from the core after the last one picked. A line is picked
+  // while the queue has room for it and for the line picked the cycle
+  // before, so a short burst to one bank waits in the generators. After
+  // CL2_PF_STALL cycles without room the bank picks anyway and drops the
+  // lines, so a bank whose prefetches are never granted does not hold up the
+  // cores' lines for the other banks.
+  assign pick_room  = ({1'b0, iss_count} + {{QUEUE_CNT_W{1'b0}}, pick_valid_i1}) < QUEUE_ROOM;
+  assign pick_any   = (pick_room || stall_full) && gen_valid != {NCORE{1'b0}};
+  assign stall_full = stall_q == STALL_MAX;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_q <= {CL2_PF_STALL_W{1'b0}};
+    end else if (gen_valid == {NCORE{1'b0}} || pick_room) begin
+      stall_q <= {CL2_PF_STALL_W{1'b0}};
+    end else if (!stall_full) begin
+      stall_q <= stall_q + 1'b1;
+    end
+  end
 
   always @(*) begin : core_pick
     integer o;
@@ -115,8 +136,8 @@ module cl2_pf_issue #(
 
   // I1 RECENT-ISSUE FILTER
   // The filter holds the last eight lines queued for this bank, oldest
-  // overwritten first. A line found there, or one that finds the queue
-  // full, is dropped.
+  // overwritten first. A line found there, or one picked after a stall that
+  // finds the queue full, is dropped.
   always @(*) begin : filter_compare
     integer f;
 

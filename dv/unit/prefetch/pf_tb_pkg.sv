@@ -293,30 +293,38 @@ package pf_tb_pkg;
       end
     endfunction
 
-    function void drop_job(int core, line_t page, int start, int step, int count);
+    // The dropped window follows the lines still held in the core's jobs
+    // for the same page (skip), because the rule may ask for the same line
+    // in an older window that is still being sent.
+    function void drop_job(int core, line_t page, int start, int step, int count, int skip);
       for (int i = 0; i < count; i++) begin
         int offset = start + i * step;
         line_t line = page * PAGE_LINES + line_t'(offset);
         string k = key(core, line);
-        int at = -1;
         if (offset < 0 || offset >= PAGE_LINES) break;
-        if (pending.exists(k)) begin
-          foreach (pending[k][j]) begin
-            if (pending[k][j] == line) begin
-              at = j;
-              break;
-            end
-          end
-        end
-        if (at < 0) begin
-          error($sformatf("core %0d dropped a job with line %h the rule never asked for", core, line
+        if (!pending.exists(k) || pending[k].size() <= skip || pending[k][skip] != line) begin
+          error($sformatf(
+                "core %0d dropped a job with line %h that is not the rule's next line after %0d held",
+                core,
+                line,
+                skip
                 ));
           return;
         end
         if (trace) $display("SCOREBOARD: core %0d job slots full, line %h dropped", core, line);
-        pending[k].delete(at);
+        pending[k].delete(skip);
         job_dropped++;
       end
+    endfunction
+
+    // Lines of a job that are still in its page.
+    static function int in_page(int offset, int step, int count);
+      int n = 0;
+      for (int i = 0; i < count; i++) begin
+        if (offset + i * step < 0 || offset + i * step >= PAGE_LINES) break;
+        n++;
+      end
+      return n;
     endfunction
 
     function void core_off(int core);

@@ -407,8 +407,9 @@ task automatic t_grant_delay();
 endtask
 
 // FULL QUEUE
-// One bank grants nothing for a while. Its lines are dropped, and only its
-// lines: the other banks and the cores' generators keep going.
+// One bank grants nothing for a while. After the stall limit its lines are
+// dropped, and only its lines: the other banks and the cores' generators
+// keep going.
 task automatic t_queue_full();
   int hold = knob("hold", 0);
   int gap = knob("gap", 8);

@@ -238,6 +238,25 @@ module tb_prefetch;
   // Lines leaving each core's generator, jobs it drops, and what each bank
   // does with the lines it picks, against the scoreboard.
   for (genvar gc = 0; gc < NCORE; gc++) begin : g_watch_core
+    // Lines of the candidate's page still to be sent by the two jobs, after
+    // this cycle's take.
+    function automatic int held_lines();
+      int n = 0;
+      for (int j = 0; j < 2; j++) begin
+        int step = int'($signed(dut.g_core[gc].u_gen.job_step[j*7+:7]));
+        int offset = int'(dut.g_core[gc].u_gen.job_off[j*6+:6]);
+        int count = int'(dut.g_core[gc].u_gen.job_count[j*5+:5]);
+        if (j == 0 && dut.gen_take[gc]) begin
+          offset += step;
+          count--;
+        end
+        if (dut.g_core[gc].u_gen.job_valid[j]
+            && dut.g_core[gc].u_gen.job_page[j*32+:32] == dut.g_core[gc].u_gen.cand_page_t6)
+          n += pf_scoreboard::in_page(offset, step, count);
+      end
+      return n;
+    endfunction
+
     always @(posedge clk) begin
       if (rst_n) begin
         if (dut.gen_take[gc]) sb.take(gc, line_t'(dut.gen_line[gc*LA_W+:LA_W]));
@@ -246,7 +265,7 @@ module tb_prefetch;
           sb.drop_job(gc, line_t'(dut.g_core[gc].u_gen.cand_page_t6),
                       int'(dut.g_core[gc].u_gen.cand_start_t6), int'($signed(
                       dut.g_core[gc].u_gen.cand_step_t6)),
-                      int'(dut.g_core[gc].u_gen.cand_count_t6));
+                      int'(dut.g_core[gc].u_gen.cand_count_t6), held_lines());
         end
         if (!(ctl_init_done && ctl_pf_enable[gc])) sb.core_off(gc);
         if (sb.errors != 0) fail(sb.first_error);
