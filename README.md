@@ -156,8 +156,10 @@ overwritten before any training.
   cycle 125. Memory is not current when the operation ends.
 - `top.perf_counts` (b4s4, seed 124) fails: the cache-to-cache forward event
   (bank event 5) is never counted. Every other event matches.
-- `top.pf_stride_b1` (b1s4, seed 130) fails: with one bank a trained stride
-  gets none of its prefetch windows. With four banks the same test passes.
+- A bank's full prefetch queue holds the cores' lines in their generators
+  for up to 15 cycles before it drops them, so a core's prefetch line can
+  now wait up to 128 cycles for its bank, and more windows may be dropped
+  for busy job slots under heavy load.
 - `top.dr11_dirty_stream` (full, seed 131) fails: with every miss evicting a
   dirty line and an 86-cycle memory, each AXI port holds 24.5 reads in
   flight against the 38.7 checked (90% of the 43 that the requirements
