@@ -1334,7 +1334,7 @@ module cl2_bank #(
       pipe_cap_ecc_v ? pipe_cap_ecc_line : mrg_ecc_line;
   wire aw_evt = bank_aw_valid && axm_aw_ready;
   wire snp_evt = bank_snp_valid && xbar_snp_ready[bank_snp_core];
-  wire grant_evt = pipe_p4_rspd && !pipe_p4_rspd_lb;
+  wire grant_evt = pipe_p4_rspd;
   wire [CL2_MSHR_W-1:0] snp_data_mshr = pipe_p4_snp_close_idx[CL2_MSHR_W-1:0];
   wire snp_data_evt = pipe_p4_snp_close && pipe_p4_vic_upd_data &&
       !pipe_p4_snp_close_idx[CL2_MSHR_W];
@@ -1362,6 +1362,7 @@ module cl2_bank #(
       .evt_snp_data      (snp_data_evt),
       .evt_snp_mshr      (snp_data_mshr),
       .evt_grant_data    (grant_evt),
+      .evt_sfwd          (pipe_p4_sfwd),
       .evt_grant_mshr    (pipe_p4_mshr),
       .evt_alloc         (pipe_p0_alloc),
       .evt_alloc_mshr    (pipe_p0_alloc_mshr),

@@ -22,6 +22,7 @@ module cl2_bank_events #(
     evt_snp_data,
     evt_snp_mshr,
     evt_grant_data,
+    evt_sfwd,
     evt_grant_mshr,
     evt_alloc,
     evt_alloc_mshr,
@@ -82,6 +83,7 @@ module cl2_bank_events #(
   input wire evt_snp_data;  // snoop response with data for an MSHR snoop
   input wire [CL2_MSHR_W-1:0] evt_snp_mshr;
   input wire evt_grant_data;  // data grant of a request at P4
+  input wire evt_sfwd;  // snoop data sent straight to the requester
   input wire [CL2_MSHR_W-1:0] evt_grant_mshr;
   input wire evt_alloc;
   input wire [CL2_MSHR_W-1:0] evt_alloc_mshr;
@@ -146,10 +148,11 @@ module cl2_bank_events #(
   end
 
   // CACHE-TO-CACHE FORWARDS
-  // A request whose snoop brought data back is marked in its MSHR, and its
-  // data grant counts as a forward.
+  // Snoop data sent straight to the requester counts as a forward. A request
+  // whose snoop data went into a line buffer is marked in its MSHR, and its
+  // data grant counts.
   reg [CL2_MSHRS-1:0] snooped_data_q;
-  wire c2c = evt_grant_data && snooped_data_q[evt_grant_mshr];
+  wire c2c = evt_sfwd || (evt_grant_data && snooped_data_q[evt_grant_mshr]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
