@@ -314,16 +314,17 @@ run.
        a victim of its set, allocated before the operation was taken, still
        waits to write memory.
      - memory not current when an operation ends
-     - The bank must hold the operation's end until every such victim has
-       sent its last W beat.
+     - Not fixed. Matching the set's victims at P4 instead of P3 did not
+       change the outcome, so the operation's wait for the victim entry ends
+       before that entry's last W beat.
      - ``top.mnt_corner_by_way``: fails, known failure.
    * - TR-06
      - Found by ``top.perf_counts``: the cache-to-cache forward event (bank
        event 5) is never counted.
      - wrong performance count
-     - The bank must pulse the event when a grant carries another core's
-       snoop data.
-     - ``top.perf_counts``: fails, known failure.
+     - Snoop data sent straight to the requester counts, and so does the
+       line-buffer grant of a request whose snoop brought data.
+     - ``top.perf_counts``: pass.
    * - TR-07
      - Two fill errors in two banks in one cycle.
      - lost error event

@@ -154,8 +154,6 @@ overwritten before any training.
   ends at cycle 119 (line 0x4e200, bank 0, set 0) while a victim of the same
   set, allocated before the operation was taken, sends its last W beat at
   cycle 125. Memory is not current when the operation ends.
-- `top.perf_counts` (b4s4, seed 124) fails: the cache-to-cache forward event
-  (bank event 5) is never counted. Every other event matches.
 - A bank's full prefetch queue holds the cores' lines in their generators
   for up to 15 cycles before it drops them, so a core's prefetch line can
   now wait up to 128 cycles for its bank, and more windows may be dropped
