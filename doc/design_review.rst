@@ -74,7 +74,7 @@ run.
        worst 55 cycles, pass. ``top.loaded_hit_io`` (eight cores and the
        I/O master with two reads open, as ``doc/interface.rst`` counts it):
        worst 64 cycles for cores and 36 for I/O reads, pass.
-       ``top.loaded_hit_io_eight`` (eight I/O reads open): 157 cycles for an
+       ``top.loaded_hit_io_eight`` (eight I/O reads open): 150 cycles for an
        I/O read, known failure.
    * - DR-06
      - A word with a double-bit error is merged by an AMO, a partial I/O
@@ -127,9 +127,10 @@ run.
        row per beat.
      - ``bank.loaded_hit`` bandwidth figure (one bank): pass.
        ``top.throughput`` (four banks, the L1s keep the lines): 91.7%, pass.
-       ``top.throughput_evict`` (an Evict after every grant): 66%, known
-       failure. ``make synth`` gave the RAM wrappers mapped to macros for
-       bank 0 (README).
+       ``top.throughput_evict`` (an Evict after every grant): 65.7%, known
+       failure. ``make synth`` built bank 0 with the RAM wrappers mapped
+       to macros (248,531 cells, 117 macros). The rest of the design did not
+       finish synthesis in the last run (README).
    * - DR-11
      - Victim entries held until the write response carry 0.09 lines per
        cycle per bank against the 0.25 that a dirty streaming miss needs.
@@ -149,8 +150,9 @@ run.
      - timing failure
      - Eligibility from registered state, registered one-hot grant, payload
        mux in P0, requester copied into the AXI ID table.
-     - ``make synth`` timing of bank 0 alone before placement (README): the
-       arbiter's worst path starts at an MSHR input, listed.
+     - Bank 0 alone timed after ``make synth``, before placement: -352 ps
+       from the ``axm_r_mshr`` input to the arbiter's ``bank_src_ok``, and
+       -487 ps worst overall, listed in the README.
    * - DR-13
      - Two banks of one AXI port miss in the same cycle, and with one AR
        register the second AR issues late.

@@ -116,10 +116,10 @@ test that measured it; every test runs under `make test`.
 | first R beat to first core data beat (forwarded fill) | at most 3 | 3 | `top.targets` |
 | loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 55 | `top.loaded_hit` |
 | loaded hit, eight cores and the I/O port (two reads open) on one bank, worst | at most 96 | 64 (cores), 36 (I/O reads) | `top.loaded_hit_io` |
-| the same with eight I/O reads open | at most 96 | 157 (I/O reads), listed below | `top.loaded_hit_io_eight` |
-| data-array bandwidth on uniform random hits across four banks | at least 90% | 90.9%, none snooped | `top.throughput` |
-| the same with every line evicted after its grant | at least 90% | 66.1%, listed below | `top.throughput_evict` |
-| reads in flight per AXI port, dirty streaming misses, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 24.5, listed below | `top.dr11_dirty_stream` |
+| the same with eight I/O reads open | at most 96 | 150 (I/O reads), listed below | `top.loaded_hit_io_eight` |
+| data-array bandwidth on uniform random hits across four banks | at least 90% | 91.6%, none snooped | `top.throughput` |
+| the same with every line evicted after its grant | at least 90% | 65.7%, listed below | `top.throughput_evict` |
+| reads in flight per AXI port, dirty streaming misses, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 24.5 and 24.3, listed below | `top.dr11_dirty_stream` |
 | snooped hit, request valid to first data beat, owner answering at once | none | 35 (owner without data), 28 (with data) | `top.snooped_hit` |
 | loaded hit at one bank, worst | at most 96 | 67 (reads with Evicts), 63 (stores with WriteBacks) | `bank.loaded_hit` |
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
@@ -164,12 +164,12 @@ overwritten before any training.
   derive), 0.28 lines per cycle. The banks take 0.14 misses per cycle each
   while the cores wait for REQ credits, so the request side, not the MSHRs
   or the AXI ports, sets the rate.
-- `top.throughput_evict` gives 66% of the data-array bandwidth when every
+- `top.throughput_evict` gives 65.7% of the data-array bandwidth when every
   line is evicted after its grant. The Evicts back up behind the two SRSP
   credits, which now take two more cycles to reach the writeback slot
   through the registered crossbar.
 - `top.loaded_hit_io_eight` fails: with the I/O master keeping eight reads
-  open to the loaded bank an I/O read takes 157 cycles, because the port's
+  open to the loaded bank an I/O read takes 150 cycles, because the port's
   reads are served one per turn of the bank's service order. The loaded-hit
   figure of `doc/interface.rst` counts two open I/O reads.
 - When both banks of a port miss in one cycle the second ARVALID comes 9
