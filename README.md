@@ -125,16 +125,17 @@ test that measured it; every test runs under `make test`.
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
 
 `make coverage` counts Verilator's line and branch points over `rtl/` for
-every unit and bank test and the top-level tests on the small geometries:
-4056 of 4078 lines (99.5%) and 1583 of 1584 branches (99.9%), 100% of both
+every unit and bank test and the top-level tests on the small geometries
+(326 tests in 53 builds): 4064 of 4064 lines and 1584 of 1584 branches
 after the 26 excluded lines of `dv/tests/cases/coverage_exclusions.tsv`,
-each with its reason. Every cover point of the test plan is hit. Verilator
-places no point on a continuous assignment without a conditional operator
-and counts no toggles, so these figures say which blocks and arms ran, not
-which conditions were seen both ways. `make formal` proves exclusive
-directory ownership by k-induction (depth 3) and runs the bank and AXI
-master checks as bounded checks (depth 14 and 10). `doc/verification.rst`
-has the details.
+each with its reason (99.5% of lines and 99.9% of branches without the
+exclusions, on the tree before the last merges). Every cover point of the
+test plan is hit. Verilator places no point on a continuous assignment
+without a conditional operator and counts no toggles, so these figures say
+which blocks and arms ran, not which conditions were seen both ways.
+`make formal` proves exclusive directory ownership by k-induction (depth 3)
+and runs the bank and AXI master checks as bounded checks (depth 14 and
+10). `doc/verification.rst` has the details.
 
 `make model` (outside CI) explores the whole state space of every run: the
 message model at two cores and two lines (206,833 states), at three cores and
@@ -259,9 +260,6 @@ overwritten before any training.
   response queues into one 16 x 256 array would map to macros.
 - The Reset section of `doc/interface.rst` says every AXI ready output is low
   in reset, while an unused memory port ties its ready outputs high.
-- CI time is not measured on an unloaded machine. Test and mutant builds
-  now compile the generated models at -O0 through ccache and share their job
-  slots. On a shared 8-core machine (load 6 to 50) `make test` went from
-  714 s to 586 s and `make mutants` from 3234 s to 534 s, and a whole
-  `.ci/run` from a fresh clone took 13 min 9 s, before the new benches and
-  the 13 new mutant rows were added.
+- A whole `.ci/run` from a fresh clone (lint, elab, 38 mutants, 355
+  tests, coverage over 326 tests, formal) took 21 min 12 s on an otherwise
+  idle 8-core machine, within the half-hour aim.
