@@ -137,6 +137,10 @@ which blocks and arms ran, not which conditions were seen both ways.
 and runs the bank and AXI master checks as bounded checks (depth 14 and
 10). `doc/verification.rst` has the details.
 
+A whole `.ci/run` from a fresh clone (lint, elab, 38 mutants, 355 tests,
+coverage over 326 tests, formal) took 21 min 12 s on an otherwise idle
+8-core machine.
+
 `make model` (outside CI) explores the whole state space of every run: the
 message model at two cores and two lines (206,833 states), at three cores and
 two lines with two requesters active (2,292,167 states, 199 s), and at two
@@ -260,6 +264,3 @@ overwritten before any training.
   response queues into one 16 x 256 array would map to macros.
 - The Reset section of `doc/interface.rst` says every AXI ready output is low
   in reset, while an unused memory port ties its ready outputs high.
-- A whole `.ci/run` from a fresh clone (lint, elab, 38 mutants, 355
-  tests, coverage over 326 tests, formal) took 21 min 12 s on an otherwise
-  idle 8-core machine, within the half-hour aim.
