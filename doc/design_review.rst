@@ -316,9 +316,10 @@ run.
        a victim of its set, allocated before the operation was taken, still
        waits to write memory.
      - memory not current when an operation ends
-     - Not fixed. Matching the set's victims at P4 instead of P3 did not
-       change the outcome, so the operation's wait for the victim entry ends
-       before that entry's last W beat.
+     - Not fixed. The victim entry retires when its last W beat enters the
+       AXI master's W queue (protocol model rule 16), a few cycles before
+       the beat is accepted on the port. The end point needs one definition
+       in the interface and the model, preferably the write's B.
      - ``top.mnt_corner_by_way``: fails, known failure.
    * - TR-06
      - Found by ``top.perf_counts``: the cache-to-cache forward event (bank

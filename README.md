@@ -158,7 +158,11 @@ overwritten before any training.
 - `top.mnt_corner_by_way` (b4s4, seed 109) fails: a clean by set and way
   ends at cycle 119 (line 0x4e200, bank 0, set 0) while a victim of the same
   set, allocated before the operation was taken, sends its last W beat at
-  cycle 125. Memory is not current when the operation ends.
+  cycle 125. The victim entry retires when its last W beat enters the AXI
+  master's W queue, which is the point rule 16 of the protocol model uses,
+  while the Maintenance section of `doc/interface.rst` ends the operation at
+  the last W beat accepted on the AXI port. Neither point is the write's B,
+  after which memory is current for an agent outside the L2.
 - A bank's full prefetch queue holds the cores' lines in their generators
   for up to 15 cycles before it drops them, so a core's prefetch line can
   now wait up to 128 cycles for its bank, and more windows may be dropped
