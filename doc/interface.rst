@@ -1500,7 +1500,10 @@ cycle R.
 While in reset, every output is at its reset value:
 ``core_link_l2_ready``, all valid and credit outputs, all AXI valid and ready
 outputs, ``apb_pready``, ``apb_pslverr`` and ``irq`` are low. No port accepts
-a transfer while the logic behind it is in reset.
+a transfer while the logic behind it is in reset. The one exception is a memory
+port with no bank behind it (port 1 of a one-bank build), which ties RREADY and
+BREADY high and every other output low, in reset and after it. It never issues
+a transaction, so an R or B seen there is a protocol violation by the memory.
 
 Reset clears all control state, drops every transaction in flight and leaves
 the cache empty. RAM contents are not reset. From cycle R each bank writes its
