@@ -3,55 +3,60 @@ module cl2_axi_master_chk #(
     parameter int NBANK = 2,
     parameter int IDS   = 64
 ) (
-    input logic                clk,
-    input logic                rst_n,
+    input logic                 clk,
+    input logic                 rst_n,
     // bank side
-    input logic [   NBANK-1:0] bank_ar_valid,
-    input logic [NBANK*38-1:0] bank_ar_line,
-    input logic [   NBANK-1:0] bank_ar_half,
-    input logic [ NBANK*5-1:0] bank_ar_mshr,
-    input logic [   NBANK-1:0] axm_ar_ready,
-    input logic [   NBANK-1:0] bank_aw_valid,
-    input logic [NBANK*38-1:0] bank_aw_line,
-    input logic [   NBANK-1:0] axm_aw_ready,
-    input logic [   NBANK-1:0] bank_w_valid,
-    input logic [   NBANK-1:0] bank_w_last,
-    input logic [   NBANK-1:0] axm_w_ready,
-    input logic [   NBANK-1:0] axm_r_valid,
-    input logic [   NBANK-1:0] axm_r_err,
-    input logic [   NBANK-1:0] axm_r_dec,
+    input logic [    NBANK-1:0] bank_ar_valid,
+    input logic [ NBANK*38-1:0] bank_ar_line,
+    input logic [    NBANK-1:0] bank_ar_half,
+    input logic [  NBANK*5-1:0] bank_ar_mshr,
+    input logic [    NBANK-1:0] axm_ar_ready,
+    input logic [    NBANK-1:0] bank_aw_valid,
+    input logic [ NBANK*38-1:0] bank_aw_line,
+    input logic [    NBANK-1:0] axm_aw_ready,
+    input logic [    NBANK-1:0] bank_w_valid,
+    input logic [    NBANK-1:0] bank_w_last,
+    input logic [    NBANK-1:0] axm_w_ready,
+    input logic [    NBANK-1:0] axm_r_valid,
+    input logic [    NBANK-1:0] axm_r_err,
+    input logic [    NBANK-1:0] axm_r_dec,
     // memory side
-    input logic                awvalid,
-    input logic                awready,
-    input logic [         5:0] awid,
-    input logic [        43:0] awaddr,
-    input logic [         7:0] awlen,
-    input logic [         2:0] awsize,
-    input logic [         1:0] awburst,
-    input logic                wvalid,
-    input logic                wready,
-    input logic [       255:0] wdata,
-    input logic                wlast,
-    input logic                bvalid,
-    input logic                bready,
-    input logic [         5:0] bid,
-    input logic                arvalid,
-    input logic                arready,
-    input logic [         5:0] arid,
-    input logic [        43:0] araddr,
-    input logic [         7:0] arlen,
-    input logic [         2:0] arsize,
-    input logic [         1:0] arburst,
-    input logic                rvalid,
-    input logic                rready,
-    input logic [         5:0] rid,
-    input logic                rlast,
+    input logic                 awvalid,
+    input logic                 awready,
+    input logic [          5:0] awid,
+    input logic [         43:0] awaddr,
+    input logic [          7:0] awlen,
+    input logic [          2:0] awsize,
+    input logic [          1:0] awburst,
+    input logic                 wvalid,
+    input logic                 wready,
+    input logic [        255:0] wdata,
+    input logic                 wlast,
+    input logic                 bvalid,
+    input logic                 bready,
+    input logic [          5:0] bid,
+    input logic                 arvalid,
+    input logic                 arready,
+    input logic [          5:0] arid,
+    input logic [         43:0] araddr,
+    input logic [          7:0] arlen,
+    input logic [          2:0] arsize,
+    input logic [          1:0] arburst,
+    input logic                 rvalid,
+    input logic                 rready,
+    input logic [          5:0] rid,
+    input logic                 rlast,
     // write table
-    input logic [     IDS-1:0] write_valid,
-    input logic [     IDS-1:0] aw_alloc,
+    input logic [      IDS-1:0] write_valid,
+    input logic [      IDS-1:0] aw_alloc,
     // W ring
-    input logic [         1:0] wq_count,
-    input logic                w_take
+    input logic [          1:0] wq_count,
+    input logic                 w_take,
+    // write fences
+    input logic [    NBANK-1:0] fence_open,
+    input logic [    NBANK-1:0] fence_close,
+    input logic [    NBANK-1:0] fence_done,
+    input logic [NBANK*IDS-1:0] fence_pending
 );
 
   // OUTSTANDING IDS
@@ -207,6 +212,57 @@ module cl2_axi_master_chk #(
         bank_aw_line[bank*38+:38]
     ))
     else $error("cl2_axi_master: bank %0d dropped or changed its AW", bank);
+
+    // WRITE FENCE
+    // A fence is opened, closed once and answered once. What it waits for
+    // is always a subset of the outstanding writes, and it answers only
+    // when nothing is left.
+    logic fence_armed;
+    logic fence_asked;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fence_armed <= 1'b0;
+        fence_asked <= 1'b0;
+      end else begin
+        if (fence_open[bank]) fence_armed <= 1'b1;
+        else if (fence_done[bank]) fence_armed <= 1'b0;
+        if (fence_close[bank]) fence_asked <= 1'b1;
+        else if (fence_done[bank]) fence_asked <= 1'b0;
+      end
+    end
+
+    a_fence_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fence_done[bank]))
+    else $error("cl2_axi_master: bank %0d fence done unknown", bank);
+
+    a_fence_close_armed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fence_close[bank] |-> fence_armed && !fence_asked)
+    else $error("cl2_axi_master: bank %0d fence closed without an open fence", bank);
+
+    a_fence_open_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) fence_open[bank] |-> !fence_asked)
+    else $error("cl2_axi_master: bank %0d fence opened while it is waiting", bank);
+
+    a_fence_done_asked :
+    assert property (@(posedge clk) disable iff (!rst_n) fence_done[bank] |-> fence_asked)
+    else $error("cl2_axi_master: bank %0d fence done without a close", bank);
+
+    a_fence_done_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) fence_done[bank] |=> !fence_done[bank])
+    else $error("cl2_axi_master: bank %0d fence done held", bank);
+
+    a_fence_waits_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (fence_pending[bank*IDS+:IDS] & ~write_valid) == '0)
+    else $error("cl2_axi_master: bank %0d fence waits for a write that had its B", bank);
+
+    a_fence_done_drained :
+    assert property (@(posedge clk) disable iff (!rst_n) fence_done[bank] |-> $past(
+        fence_pending[bank*IDS+:IDS] == '0
+    ))
+    else $error("cl2_axi_master: bank %0d fence done with a write awaiting B", bank);
   end
 
 endmodule
@@ -259,5 +315,9 @@ bind cl2_axi_master cl2_axi_master_chk #(
     .write_valid  (write_valid_q),
     .aw_alloc     (aw_alloc),
     .wq_count     (wq_count_q),
-    .w_take       (w_take)
+    .w_take       (w_take),
+    .fence_open   (mnt_fence_open),
+    .fence_close  (mnt_fence_close),
+    .fence_done   (axm_fence_done),
+    .fence_pending(fence_pending)
 );

@@ -14,7 +14,12 @@ module cl2_maint_chk #(
     input logic                  flush_end,
     input logic                  op_busy,
     input logic [     BANKS-1:0] req_valid,
-    input logic [PROGRESS_W-1:0] progress
+    input logic [PROGRESS_W-1:0] progress,
+    input logic                  op_done,
+    input logic [     BANKS-1:0] op_bank_bit,
+    input logic [     BANKS-1:0] fence_open,
+    input logic [     BANKS-1:0] fence_close,
+    input logic [     BANKS-1:0] fence_done
 );
 
   localparam logic [PROGRESS_W-1:0] ALL_SETS = PROGRESS_W'(BANKS * SETS);
@@ -50,6 +55,44 @@ module cl2_maint_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) flush_end |=> progress == ALL_SETS)
   else $error("cl2_maint: flush ended before every set was finished");
 
+  // WRITE FENCES
+  // Every fence is opened at a start and closed once, and an operation or a
+  // flush ends only on fence answers.
+  logic [BANKS-1:0] fence_opened;
+  logic [BANKS-1:0] fence_closed;
+  logic [BANKS-1:0] fence_answered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_opened   <= '0;
+      fence_closed   <= '0;
+      fence_answered <= '0;
+    end else begin
+      fence_opened   <= (fence_opened & ~fence_done) | fence_open;
+      fence_closed   <= (fence_closed & ~fence_done) | fence_close;
+      fence_answered <= flush_start ? '0 : fence_answered | fence_done;
+    end
+  end
+
+  a_fence_close_opened :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fence_close & ~(fence_opened & ~fence_closed)) == '0)
+  else $error("cl2_maint: fence closed without an open fence");
+
+  a_fence_open_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (fence_open & fence_opened) == '0)
+  else $error("cl2_maint: fence opened twice");
+
+  a_op_ends_on_fence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_done |-> (fence_done & fence_closed & op_bank_bit) != '0)
+  else $error("cl2_maint: operation ended without the answer of its fence");
+
+  a_flush_ends_on_fences :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_end |-> (fence_answered | fence_done) == '1)
+  else $error("cl2_maint: flush ended before every bank's fence answered");
+
 endmodule
 
 bind cl2_maint cl2_maint_chk #(
@@ -67,5 +110,10 @@ bind cl2_maint cl2_maint_chk #(
     .flush_end  (flush_end),
     .op_busy    (op_busy_q),
     .req_valid  (mnt_req_valid),
-    .progress   (progress_q)
+    .progress   (progress_q),
+    .op_done    (op_done),
+    .op_bank_bit(op_bank_bit),
+    .fence_open (mnt_fence_open),
+    .fence_close(mnt_fence_close),
+    .fence_done (axm_fence_done)
 );

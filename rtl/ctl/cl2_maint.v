@@ -22,7 +22,13 @@ module cl2_maint #(
     mnt_req_way,
     bank_mnt_take,
     bank_mnt_done,
-    bank_mnt_status
+    bank_mnt_status,
+    mnt_fence_open,
+    mnt_fence_close,
+    mnt_fence_line,
+    mnt_fence_mask,
+    axm_fence_done,
+    axm_fence_err
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
@@ -44,6 +50,10 @@ module cl2_maint #(
   localparam integer INT_MNT_W = 2;
   localparam integer INT_OP = 0;
   localparam integer INT_FLUSH = 1;
+  localparam [CL2_LA_W-1:0] LINE_MASK = {CL2_LA_W{1'b1}};
+  localparam [CL2_LA_W-1:0] SET_MASK = {{(CL2_LA_W - CL2_SET_W) {1'b0}}, {CL2_SET_W{1'b1}}}
+      << CL2_BANK_W;
+  localparam [BANKS-1:0] ALL_BANKS = {BANKS{1'b1}};
 
   // PORTS
   input wire clk;
@@ -71,14 +81,26 @@ module cl2_maint #(
   input wire [BANKS-1:0] bank_mnt_done;
   input wire [BANKS*CL2_STATUS_W-1:0] bank_mnt_status;
 
+  output reg [BANKS-1:0] mnt_fence_open;
+  output reg [BANKS-1:0] mnt_fence_close;
+  output reg [CL2_LA_W-1:0] mnt_fence_line;
+  output reg [CL2_LA_W-1:0] mnt_fence_mask;
+  input wire [BANKS-1:0] axm_fence_done;
+  input wire [BANKS-1:0] axm_fence_err;
+
   reg [CL2_LA_W-1:0] addr_line_q;
   reg [CL2_WAY_W-1:0] row_way_q;
   reg [CL2_SET_W-1:0] row_set_q;
   reg [CL2_SEL_W-1:0] row_bank_q;
   reg op_busy_q;
+  reg op_fence_q;  // the bank has finished, the fence is closed
   reg [CL2_SEL_W-1:0] op_bank_q;
+  reg [STATUS_OP_W-1:0] op_bank_status_q;
   reg [STATUS_OP_W-1:0] op_status_q;
   reg flush_busy_q;
+  reg [BANKS-1:0] flush_closed_q;
+  reg [BANKS-1:0] flush_fenced_q;
+  reg flush_bus_error_q;
   reg [PROGRESS_W-1:0] progress_q;
   wire [BANKS-1:0] walk_idle;
   wire [BANKS-1:0] walk_error;
@@ -116,7 +138,7 @@ module cl2_maint #(
         mnt_reg_rdata[CL2_MNT_STATUS_BUSY] = busy;
         mnt_reg_rdata[CL2_MNT_STATUS_FLUSH] = flush_busy_q;
         mnt_reg_rdata[CL2_MNT_STATUS_OP_LSB+:STATUS_OP_W] = op_status_q;
-        mnt_reg_rdata[CL2_MNT_STATUS_FLUSH_ERR] = |walk_error;
+        mnt_reg_rdata[CL2_MNT_STATUS_FLUSH_ERR] = (|walk_error) || flush_bus_error_q;
         read_only = 1'b1;
       end
       CL2_REG_MNT_ADDR_LO: begin
@@ -194,26 +216,37 @@ module cl2_maint #(
   wire [CL2_LA_W-1:0] load_line = by_address ? addr_line_q : {CL2_LA_W{1'b0}};
   wire [CL2_SET_W-1:0] load_set = by_address ? cl2_set_of(addr_line_q) : row_set_q;
   wire [CL2_WAY_W-1:0] load_way = by_address ? {CL2_WAY_W{1'b0}} : row_way_q;
-  wire op_done = op_busy_q && bank_mnt_done[op_bank_q];
+  wire op_finished = op_busy_q && !op_fence_q && bank_mnt_done[op_bank_q];
+  wire op_done = op_busy_q && op_fence_q && axm_fence_done[op_bank_q];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_busy_q   <= 1'b0;
-      op_bank_q   <= {CL2_SEL_W{1'b0}};
-      op_status_q <= CL2_STATUS_OKAY;
+      op_busy_q        <= 1'b0;
+      op_fence_q       <= 1'b0;
+      op_bank_q        <= {CL2_SEL_W{1'b0}};
+      op_bank_status_q <= CL2_STATUS_OKAY;
+      op_status_q      <= CL2_STATUS_OKAY;
     end else if (cmd_start) begin
-      op_busy_q <= 1'b1;
-      op_bank_q <= cmd_bank;
+      op_busy_q  <= 1'b1;
+      op_fence_q <= 1'b0;
+      op_bank_q  <= cmd_bank;
+    end else if (op_finished) begin
+      op_fence_q       <= 1'b1;
+      op_bank_status_q <= bank_mnt_status[op_bank_q*CL2_STATUS_W+:CL2_STATUS_W];
     end else if (op_done) begin
       op_busy_q   <= 1'b0;
-      op_status_q <= bank_mnt_status[op_bank_q*CL2_STATUS_W+:CL2_STATUS_W];
+      op_fence_q  <= 1'b0;
+      op_status_q <= axm_fence_err[op_bank_q] ? CL2_STATUS_BUS_ERR : op_bank_status_q;
     end
   end
 
   // FLUSH
-  // Every bank walks its own rows. The flush ends when every walk has had
-  // all of its operations taken and finished.
-  wire flush_end = flush_busy_q && (&walk_idle);
+  // Every bank walks its own rows. A bank's fence is closed once its walk
+  // has had all of its operations taken and finished, and the flush ends
+  // when every fence has answered.
+  wire [BANKS-1:0] flush_fenced = flush_fenced_q | axm_fence_done;
+  wire flush_end = flush_busy_q && (&flush_fenced);
+  wire [BANKS-1:0] flush_close = {BANKS{flush_busy_q}} & walk_idle & ~flush_closed_q;
   reg [PROGRESS_W-1:0] progress_sum;
 
   always @* begin : progress_add
@@ -235,6 +268,58 @@ module cl2_maint #(
         flush_busy_q <= 1'b0;
       end
       progress_q <= flush_start ? {PROGRESS_W{1'b0}} : progress_sum;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_closed_q    <= {BANKS{1'b0}};
+      flush_fenced_q    <= {BANKS{1'b0}};
+      flush_bus_error_q <= 1'b0;
+    end else if (flush_start) begin
+      flush_closed_q    <= {BANKS{1'b0}};
+      flush_fenced_q    <= {BANKS{1'b0}};
+      flush_bus_error_q <= 1'b0;
+    end else if (flush_busy_q) begin
+      flush_closed_q <= flush_closed_q | flush_close;
+      flush_fenced_q <= flush_fenced;
+      if (|(axm_fence_done & axm_fence_err)) begin
+        flush_bus_error_q <= 1'b1;
+      end
+    end
+  end
+
+  // WRITE FENCE REQUESTS
+  // A flush opens every fence with an empty mask, which waits for every
+  // write of the bank.
+  wire [CL2_LA_W-1:0] set_line = {{(CL2_LA_W - CL2_SET_W) {1'b0}}, row_set_q} << CL2_BANK_W;
+  reg [BANKS-1:0] cmd_bank_bit;
+  reg [BANKS-1:0] op_bank_bit;
+
+  always @* begin : bank_decode
+    integer bank;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      cmd_bank_bit[bank] = cmd_bank == bank[CL2_SEL_W-1:0];
+      op_bank_bit[bank]  = op_bank_q == bank[CL2_SEL_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mnt_fence_open  <= {BANKS{1'b0}};
+      mnt_fence_close <= {BANKS{1'b0}};
+      mnt_fence_line  <= {CL2_LA_W{1'b0}};
+      mnt_fence_mask  <= {CL2_LA_W{1'b0}};
+    end else begin
+      mnt_fence_open  <= flush_start ? ALL_BANKS : (cmd_start ? cmd_bank_bit : {BANKS{1'b0}});
+      mnt_fence_close <= flush_close | (op_finished ? op_bank_bit : {BANKS{1'b0}});
+      if (flush_start) begin
+        mnt_fence_line <= {CL2_LA_W{1'b0}};
+        mnt_fence_mask <= {CL2_LA_W{1'b0}};
+      end else if (cmd_start) begin
+        mnt_fence_line <= by_address ? addr_line_q : set_line;
+        mnt_fence_mask <= by_address ? LINE_MASK : SET_MASK;
+      end
     end
   end
 

@@ -49,7 +49,13 @@ module cl2_regs #(
     mnt_req_way,
     bank_mnt_take,
     bank_mnt_done,
-    bank_mnt_status
+    bank_mnt_status,
+    mnt_fence_open,
+    mnt_fence_close,
+    mnt_fence_line,
+    mnt_fence_mask,
+    axm_fence_done,
+    axm_fence_err
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
@@ -134,6 +140,12 @@ module cl2_regs #(
   input wire [BANKS-1:0] bank_mnt_take;
   input wire [BANKS-1:0] bank_mnt_done;
   input wire [BANKS*CL2_STATUS_W-1:0] bank_mnt_status;
+  output wire [BANKS-1:0] mnt_fence_open;
+  output wire [BANKS-1:0] mnt_fence_close;
+  output wire [CL2_LA_W-1:0] mnt_fence_line;
+  output wire [CL2_LA_W-1:0] mnt_fence_mask;
+  input wire [BANKS-1:0] axm_fence_done;
+  input wire [BANKS-1:0] axm_fence_err;
 
   reg [CL2_INT_W-1:0] int_status_q;
   reg [CL2_INT_W-1:0] int_enable_q;
@@ -565,7 +577,13 @@ module cl2_regs #(
       .mnt_req_way    (mnt_req_way),
       .bank_mnt_take  (bank_mnt_take),
       .bank_mnt_done  (bank_mnt_done),
-      .bank_mnt_status(bank_mnt_status)
+      .bank_mnt_status(bank_mnt_status),
+      .mnt_fence_open (mnt_fence_open),
+      .mnt_fence_close(mnt_fence_close),
+      .mnt_fence_line (mnt_fence_line),
+      .mnt_fence_mask (mnt_fence_mask),
+      .axm_fence_done (axm_fence_done),
+      .axm_fence_err  (axm_fence_err)
   );
 
 endmodule

@@ -27,6 +27,12 @@ module cl2_axi_master #(
     axm_err_valid,
     axm_err_line,
     axm_err_bank,
+    mnt_fence_open,
+    mnt_fence_close,
+    mnt_fence_line,
+    mnt_fence_mask,
+    axm_fence_done,
+    axm_fence_err,
     m_axi_awvalid,
     m_axi_awready,
     m_axi_awid,
@@ -115,6 +121,13 @@ module cl2_axi_master #(
   output wire axm_err_valid;
   output wire [CL2_LA_W-1:0] axm_err_line;
   output wire [CL2_BANK_ID_W-1:0] axm_err_bank;
+
+  input wire [NBANK-1:0] mnt_fence_open;
+  input wire [NBANK-1:0] mnt_fence_close;
+  input wire [CL2_LA_W-1:0] mnt_fence_line;
+  input wire [CL2_LA_W-1:0] mnt_fence_mask;  // line bits that must match, zero for every write
+  output wire [NBANK-1:0] axm_fence_done;
+  output wire [NBANK-1:0] axm_fence_err;
 
   output wire m_axi_awvalid;
   input wire m_axi_awready;
@@ -347,6 +360,89 @@ module cl2_axi_master #(
       end
     end
   end
+
+  // WRITE FENCES
+  // The writes recorded at a close include one allocated in that cycle and
+  // leave out one freed by a B in that cycle.
+  //
+  // The error comes from the registered error report rather than the
+  // recorded set, so a failed write of the scope answered before the close
+  // still counts. Done therefore waits one cycle after the last B for the
+  // report of that B.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NBANK*IDS-1:0] fence_pending;  // observed by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (bank = 0; bank < NBANK; bank = bank + 1) begin : g_fence
+      reg armed_q;
+      reg close_q;
+      reg waiting_q;
+      reg error_q;
+      reg done_q;
+      reg done_error_q;
+      reg [CL2_LA_W-1:0] line_q;
+      reg [CL2_LA_W-1:0] mask_q;
+      reg [IDS-1:0] pending_q;
+      reg [IDS-1:0] entry_hit;
+
+      always @* begin : entry_compare
+        integer entry;
+        for (entry = 0; entry < IDS; entry = entry + 1) begin
+          entry_hit[entry] = write_valid_q[entry] && (write_bank_q[entry] == bank[0])
+              && (((write_line_q[entry] ^ line_q) & mask_q) == {CL2_LA_W{1'b0}});
+        end
+      end
+
+      wire take_hit = aw_take && (aw_take_bank == bank[0])
+          && (((aw_take_line ^ line_q) & mask_q) == {CL2_LA_W{1'b0}});
+      wire [IDS-1:0] snapshot = (entry_hit & ~b_free) | (take_hit ? aw_alloc : {IDS{1'b0}});
+      wire [CL2_BANK_ID_W-1:0] own_bank = BASE_BANK + bank[CL2_BANK_ID_W-1:0];
+      wire error_hit = armed_q && err_valid_q && (err_bank_q == own_bank)
+          && (((err_line_q ^ line_q) & mask_q) == {CL2_LA_W{1'b0}});
+      wire drained = waiting_q && (pending_q == {IDS{1'b0}});
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          armed_q      <= 1'b0;
+          close_q      <= 1'b0;
+          waiting_q    <= 1'b0;
+          error_q      <= 1'b0;
+          done_q       <= 1'b0;
+          done_error_q <= 1'b0;
+          line_q       <= {CL2_LA_W{1'b0}};
+          mask_q       <= {CL2_LA_W{1'b0}};
+          pending_q    <= {IDS{1'b0}};
+        end else begin
+          close_q      <= mnt_fence_close[bank];
+          done_q       <= drained;
+          done_error_q <= error_q || error_hit;
+          pending_q    <= close_q ? snapshot : (pending_q & ~b_free);
+
+          if (mnt_fence_open[bank]) begin
+            armed_q <= 1'b1;
+            error_q <= 1'b0;
+            line_q  <= mnt_fence_line;
+            mask_q  <= mnt_fence_mask;
+          end else if (drained) begin
+            armed_q <= 1'b0;
+          end else begin
+            error_q <= error_q || error_hit;
+          end
+
+          if (close_q) begin
+            waiting_q <= 1'b1;
+          end else if (drained) begin
+            waiting_q <= 1'b0;
+          end
+        end
+      end
+
+      assign fence_pending[bank*IDS+:IDS] = pending_q;
+      assign axm_fence_done[bank] = done_q;
+      assign axm_fence_err[bank] = done_error_q;
+    end
+  endgenerate
 
   // AW QUEUE
   // Two entries, head first, so AWVALID and its payload come from flops.

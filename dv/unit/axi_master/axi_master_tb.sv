@@ -31,6 +31,7 @@ module axi_master_tb;
   int    interleave_pct;
   int    w_valid_pct;
   int    min_w_rate;
+  int    fence_target;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -51,6 +52,7 @@ module axi_master_tb;
     if (!$value$plusargs("interleave=%d", interleave_pct)) interleave_pct = 30;
     if (!$value$plusargs("w_valid=%d", w_valid_pct)) w_valid_pct = 70;
     if (!$value$plusargs("min_w_rate=%d", min_w_rate)) min_w_rate = 0;
+    if (!$value$plusargs("fences=%d", fence_target)) fence_target = 0;
   end
 
   // CLOCK, RESET AND WATCHDOG
@@ -96,6 +98,12 @@ module axi_master_tb;
   logic                    axm_err_valid;
   logic [        LA_W-1:0] axm_err_line;
   logic [             1:0] axm_err_bank;
+  logic [       NBANK-1:0] fence_open;
+  logic [       NBANK-1:0] fence_close;
+  logic [        LA_W-1:0] fence_line;
+  logic [        LA_W-1:0] fence_mask;
+  logic [       NBANK-1:0] fence_done;
+  logic [       NBANK-1:0] fence_err;
 
   logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
   logic arvalid, arready, rvalid, rready, rlast;
@@ -112,63 +120,69 @@ module axi_master_tb;
       .NBANK    (NBANK),
       .BANK_BASE(BANK_BASE)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .bank_ar_valid(bank_ar_valid),
-      .bank_ar_line (bank_ar_line),
-      .bank_ar_half (bank_ar_half),
-      .bank_ar_mshr (bank_ar_mshr),
-      .axm_ar_ready (axm_ar_ready),
-      .axm_r_valid  (axm_r_valid),
-      .axm_r_mshr   (axm_r_mshr),
-      .axm_r_half   (axm_r_half),
-      .axm_r_last   (axm_r_last),
-      .axm_r_err    (axm_r_err),
-      .axm_r_dec    (axm_r_dec),
-      .axm_r_data   (axm_r_data),
-      .bank_aw_valid(bank_aw_valid),
-      .bank_aw_line (bank_aw_line),
-      .axm_aw_ready (axm_aw_ready),
-      .bank_w_valid (bank_w_valid),
-      .bank_w_data  (bank_w_data),
-      .bank_w_last  (bank_w_last),
-      .axm_w_ready  (axm_w_ready),
-      .axm_err_valid(axm_err_valid),
-      .axm_err_line (axm_err_line),
-      .axm_err_bank (axm_err_bank),
-      .m_axi_awvalid(awvalid),
-      .m_axi_awready(awready),
-      .m_axi_awid   (awid),
-      .m_axi_awaddr (awaddr),
-      .m_axi_awlen  (awlen),
-      .m_axi_awsize (awsize),
-      .m_axi_awburst(awburst),
-      .m_axi_awcache(awcache),
-      .m_axi_awprot (awprot),
-      .m_axi_wvalid (wvalid),
-      .m_axi_wready (wready),
-      .m_axi_wdata  (wdata),
-      .m_axi_wstrb  (wstrb),
-      .m_axi_wlast  (wlast),
-      .m_axi_bvalid (bvalid),
-      .m_axi_bready (bready),
-      .m_axi_bid    (bid),
-      .m_axi_bresp  (bresp),
-      .m_axi_arvalid(arvalid),
-      .m_axi_arready(arready),
-      .m_axi_arid   (arid),
-      .m_axi_araddr (araddr),
-      .m_axi_arlen  (arlen),
-      .m_axi_arsize (arsize),
-      .m_axi_arburst(arburst),
-      .m_axi_arcache(arcache),
-      .m_axi_arprot (arprot),
-      .m_axi_rvalid (rvalid),
-      .m_axi_rready (rready),
-      .m_axi_rid    (rid),
-      .m_axi_rdata  (rdata),
-      .m_axi_rresp  (rresp),
-      .m_axi_rlast  (rlast)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .bank_ar_valid  (bank_ar_valid),
+      .bank_ar_line   (bank_ar_line),
+      .bank_ar_half   (bank_ar_half),
+      .bank_ar_mshr   (bank_ar_mshr),
+      .axm_ar_ready   (axm_ar_ready),
+      .axm_r_valid    (axm_r_valid),
+      .axm_r_mshr     (axm_r_mshr),
+      .axm_r_half     (axm_r_half),
+      .axm_r_last     (axm_r_last),
+      .axm_r_err      (axm_r_err),
+      .axm_r_dec      (axm_r_dec),
+      .axm_r_data     (axm_r_data),
+      .bank_aw_valid  (bank_aw_valid),
+      .bank_aw_line   (bank_aw_line),
+      .axm_aw_ready   (axm_aw_ready),
+      .bank_w_valid   (bank_w_valid),
+      .bank_w_data    (bank_w_data),
+      .bank_w_last    (bank_w_last),
+      .axm_w_ready    (axm_w_ready),
+      .axm_err_valid  (axm_err_valid),
+      .axm_err_line   (axm_err_line),
+      .axm_err_bank   (axm_err_bank),
+      .mnt_fence_open (fence_open),
+      .mnt_fence_close(fence_close),
+      .mnt_fence_line (fence_line),
+      .mnt_fence_mask (fence_mask),
+      .axm_fence_done (fence_done),
+      .axm_fence_err  (fence_err),
+      .m_axi_awvalid  (awvalid),
+      .m_axi_awready  (awready),
+      .m_axi_awid     (awid),
+      .m_axi_awaddr   (awaddr),
+      .m_axi_awlen    (awlen),
+      .m_axi_awsize   (awsize),
+      .m_axi_awburst  (awburst),
+      .m_axi_awcache  (awcache),
+      .m_axi_awprot   (awprot),
+      .m_axi_wvalid   (wvalid),
+      .m_axi_wready   (wready),
+      .m_axi_wdata    (wdata),
+      .m_axi_wstrb    (wstrb),
+      .m_axi_wlast    (wlast),
+      .m_axi_bvalid   (bvalid),
+      .m_axi_bready   (bready),
+      .m_axi_bid      (bid),
+      .m_axi_bresp    (bresp),
+      .m_axi_arvalid  (arvalid),
+      .m_axi_arready  (arready),
+      .m_axi_arid     (arid),
+      .m_axi_araddr   (araddr),
+      .m_axi_arlen    (arlen),
+      .m_axi_arsize   (arsize),
+      .m_axi_arburst  (arburst),
+      .m_axi_arcache  (arcache),
+      .m_axi_arprot   (arprot),
+      .m_axi_rvalid   (rvalid),
+      .m_axi_rready   (rready),
+      .m_axi_rid      (rid),
+      .m_axi_rdata    (rdata),
+      .m_axi_rresp    (rresp),
+      .m_axi_rlast    (rlast)
   );
 
   // BEAT PATTERN
@@ -213,6 +227,16 @@ module axi_master_tb;
   int hazard_writes = 0;
   int read_errors = 0;
   int write_errors = 0;
+
+  // Every write taken from a bank, by write tag, for the fence checks
+  typedef struct {
+    logic [LA_W-1:0] line;
+    int              bank;
+    longint          aw_cycle;  // bank AW handshake
+    longint          b_cycle;   // B on the port, -1 before it
+    logic [1:0]      resp;
+  } write_log_t;
+  write_log_t write_log[int unsigned];
 
   // DIRECTED CONTROLS
   bit stop_issue = 1'b0;
@@ -410,7 +434,11 @@ module axi_master_tb;
           bresp <= resp;
           // The model writes the line whatever the response.
           memory_tag[job.line] = job.tag;
-          write_open[job.id]   = 1'b0;
+          if (write_log.exists(job.tag)) begin
+            write_log[job.tag].b_cycle = now + 1;
+            write_log[job.tag].resp = resp;
+          end
+          write_open[job.id] = 1'b0;
           port_writes[job.line]--;
           in_flight_writes[job.line]--;
           if (!b_cycle.exists(job.line)) b_cycle[job.line] = now + 1;
@@ -622,6 +650,13 @@ module axi_master_tb;
           write.line = line;
           write.tag = write_tag_next++;
           line_tag[line] = write.tag;
+          write_log[write.tag] = '{
+              line: line,
+              bank: bank,
+              aw_cycle: now,
+              b_cycle: -1,
+              resp: OKAY
+          };
           in_flight_writes[line] = in_flight_writes.exists(line) ? in_flight_writes[line] + 1 : 1;
           bank_writes[bank].push_back(write);
           aw_free = 1'b1;
@@ -717,6 +752,175 @@ module axi_master_tb;
     end
   endtask
 
+  // WRITE FENCES
+  // Each bank opens a fence with a scope (one pool line, lines equal in the
+  // mask bits, or every write), closes it a few cycles later and waits for
+  // done. Banks that open in one cycle share the scope, as the payload is
+  // common to the port. The expected done cycle and error are worked out
+  // from the write log once done is seen, when every B they depend on is
+  // known.
+  localparam logic [LA_W-1:0] GROUP_MASK = 38'h0E;
+  localparam int FENCE_LIMIT = 20000;
+
+  typedef enum {
+    FENCE_IDLE,
+    FENCE_OPEN,
+    FENCE_WAIT
+  } fence_state_t;
+
+  fence_state_t            fence_state                  [NBANK];
+  longint                  fence_open_at                [NBANK];
+  longint                  fence_close_at               [NBANK];
+  longint                  fence_due                    [NBANK];  // cycle the close is driven
+  logic         [LA_W-1:0] fence_scope_line             [NBANK];
+  logic         [LA_W-1:0] fence_scope_mask             [NBANK];
+  int                      fences_done                  [NBANK];
+  int                      fence_kinds                  [    3];
+  int                      fences_with_error = 0;
+  int                      fences_empty = 0;
+  int                      fences_b_at_snapshot = 0;
+  int                      fences_alloc_at_snapshot = 0;
+  int                      fences_written_after = 0;
+  int                      fences_same_close = 0;
+
+  function automatic bit in_scope(int bank, write_log_t write);
+    return write.bank == bank
+        && ((write.line ^ fence_scope_line[bank]) & fence_scope_mask[bank]) == '0;
+  endfunction
+
+  function automatic bit fences_finished();
+    for (int bank = 0; bank < NBANK; bank++) if (fences_done[bank] < fence_target) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit fences_idle();
+    for (int bank = 0; bank < NBANK; bank++) if (fence_state[bank] != FENCE_IDLE) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic fence_check(int bank);
+    longint close = fence_close_at[bank];
+    longint expect_done = close + 3;
+    bit expect_error = 1'b0;
+    int recorded = 0;
+    bit b_at_snapshot = 1'b0;
+    bit alloc_at_snapshot = 1'b0;
+    bit written_after = 1'b0;
+    foreach (write_log[tag]) begin
+      write_log_t write = write_log[tag];
+      if (!in_scope(bank, write)) continue;
+      // Recorded: taken by the cycle after the close and not freed by then.
+      if (write.aw_cycle <= close + 1 && !(write.b_cycle >= 0 && write.b_cycle <= close)) begin
+        recorded++;
+        if (write.b_cycle < 0) begin
+          mismatch($sformatf("bank %0d fence done before the B of line %h", bank, write.line));
+        end else if (write.b_cycle + 3 > expect_done) begin
+          expect_done = write.b_cycle + 3;
+        end
+        if (write.aw_cycle == close + 1) alloc_at_snapshot = 1'b1;
+      end else if (write.aw_cycle > close + 1 && write.b_cycle >= 0 && write.b_cycle <= now - 3) begin
+        written_after = 1'b1;
+      end
+      if (write.b_cycle == close) b_at_snapshot = 1'b1;
+      if (write.resp != OKAY && write.b_cycle >= fence_open_at[bank] - 1 && write.b_cycle >= 0
+          && write.b_cycle <= now - 3)
+        expect_error = 1'b1;
+    end
+    if (now != expect_done)
+      mismatch($sformatf(
+               "bank %0d fence closed in cycle %0d with %0d writes done in cycle %0d, expected %0d",
+               bank,
+               close,
+               recorded,
+               now,
+               expect_done
+               ));
+    if (fence_err[bank] !== expect_error)
+      mismatch($sformatf(
+               "bank %0d fence error %0d, expected %0d", bank, fence_err[bank], expect_error));
+    fences_with_error += int'(expect_error);
+    fences_empty += int'(recorded == 0);
+    fences_b_at_snapshot += int'(b_at_snapshot);
+    fences_alloc_at_snapshot += int'(alloc_at_snapshot);
+    fences_written_after += int'(written_after && fence_scope_mask[bank] == '0);
+    fences_done[bank]++;
+  endtask
+
+  always @(posedge clk) fence_step();
+
+  task automatic fence_step();
+    bit payload_chosen = 1'b0;
+    int kind = 0;
+    logic [LA_W-1:0] line = '0;
+    logic [LA_W-1:0] mask = '0;
+    bit closing_all = 1'b1;
+    if (!rst_n) begin
+      fence_open  <= '0;
+      fence_close <= '0;
+      fence_line  <= '0;
+      fence_mask  <= '0;
+      for (int bank = 0; bank < NBANK; bank++) fence_state[bank] = FENCE_IDLE;
+      return;
+    end
+    fence_open  <= '0;
+    fence_close <= '0;
+
+    // Done pulses
+    for (int bank = 0; bank < NBANK; bank++) begin
+      if (fence_done[bank]) begin
+        if (fence_state[bank] != FENCE_WAIT)
+          mismatch($sformatf("bank %0d fence done unasked", bank));
+        else fence_check(bank);
+        fence_state[bank] = FENCE_IDLE;
+      end else if (fence_state[bank] == FENCE_WAIT && now > fence_close_at[bank] + FENCE_LIMIT) begin
+        fail($sformatf("bank %0d fence closed in cycle %0d never done", bank, fence_close_at[bank]
+             ));
+      end
+    end
+
+    // Closes, both banks in one cycle now and then
+    for (int bank = 0; bank < NBANK; bank++)
+      if (fence_state[bank] != FENCE_OPEN || fence_due[bank] != now) closing_all = 1'b0;
+    for (int bank = 0; bank < NBANK; bank++) begin
+      if (fence_state[bank] == FENCE_OPEN && fence_due[bank] <= now) begin
+        fence_close[bank] <= 1'b1;
+        fence_close_at[bank] = now + 1;
+        fence_state[bank] = FENCE_WAIT;
+      end
+    end
+    if (NBANK > 1 && closing_all) fences_same_close++;
+
+    // Opens
+    for (int bank = 0; bank < NBANK; bank++) begin
+      if (fence_state[bank] != FENCE_IDLE || stop_issue || fences_done[bank] >= fence_target
+          || !chance(
+              20
+          ))
+        continue;
+      if (!payload_chosen) begin
+        kind = $urandom_range(2, 0);
+        line = line_pool[bank][$urandom_range(pool_size-1, 0)];
+        mask = kind == 0 ? '1 : kind == 1 ? GROUP_MASK : '0;
+        payload_chosen = 1'b1;
+        fence_line <= line;
+        fence_mask <= mask;
+      end else if (kind == 0) begin
+        continue;
+      end
+      fence_open[bank] <= 1'b1;
+      fence_open_at[bank] = now + 1;
+      fence_scope_line[bank] = line;
+      fence_scope_mask[bank] = mask;
+      fence_due[bank] = now + 1 + $urandom_range(12, 1);
+      fence_state[bank] = FENCE_OPEN;
+      fence_kinds[kind]++;
+    end
+    // Both banks close together for a share of the all-writes fences
+    if (NBANK > 1 && fence_state[0] == FENCE_OPEN && fence_state[1] == FENCE_OPEN
+        && fence_scope_mask[0] == '0 && fence_scope_mask[1] == '0)
+      fence_due[1] = fence_due[0];
+  endtask
+
   // CYCLE COUNT
   always @(posedge clk) begin
     if (rst_n) now <= now + 1;
@@ -729,7 +933,8 @@ module axi_master_tb;
       for (int slot = 0; slot < MSHRS; slot++) busy |= mshr[bank][slot].busy;
       busy |= bank_writes[bank].size() > 0 || ar_valid_q[bank] || aw_valid_q[bank];
     end
-    return !busy && read_jobs.size() == 0 && write_jobs.size() == 0 && err_expect.size() == 0;
+    return !busy && read_jobs.size() == 0 && write_jobs.size() == 0 && err_expect.size() == 0
+        && fences_idle();
   endfunction
 
   task automatic wait_quiet(int limit);
@@ -917,6 +1122,26 @@ module axi_master_tb;
     wait_quiet(5000);
   endtask
 
+  task automatic fence_summary();
+    $display("fences done %p, by scope (line, group, all) %p", fences_done, fence_kinds);
+    $display("fences with an error %0d, with nothing to wait for %0d", fences_with_error,
+             fences_empty);
+    $display("fences with a B in the close cycle %0d, with a write taken in the cycle after %0d",
+             fences_b_at_snapshot, fences_alloc_at_snapshot);
+    $display("all-writes fences with later writes answered before done %0d, closed together %0d",
+             fences_written_after, fences_same_close);
+    for (int bank = 0; bank < NBANK; bank++)
+      if (fences_done[bank] < fence_target)
+        mismatch($sformatf(
+                 "bank %0d finished %0d of %0d fences", bank, fences_done[bank], fence_target));
+    foreach (fence_kinds[kind])
+      if (fence_kinds[kind] == 0) mismatch("a fence scope was never used");
+    if (fences_with_error == 0 || fences_empty == 0 || fences_b_at_snapshot == 0
+        || fences_alloc_at_snapshot == 0 || fences_written_after == 0
+        || (NBANK > 1 && fences_same_close == 0))
+      mismatch("a fence case was not reached");
+  endtask
+
   int resets = 0;
 
   task automatic reset_in_traffic();
@@ -996,7 +1221,8 @@ module axi_master_tb;
       directed = 1'b1;
       run_hazard_pass();
     end else begin
-      while (!(reads_done >= read_target * NBANK && writes_done >= write_target * NBANK)) begin
+      while (!(reads_done >= read_target * NBANK && writes_done >= write_target * NBANK
+               && fences_finished())) begin
         @(posedge clk);
         if (now > max_cycles) break;
         if (test_name == "reset" && resets < 4 && now >= 3000 * (resets + 1)) reset_in_traffic();
@@ -1016,6 +1242,7 @@ module axi_master_tb;
         if (rate < min_w_rate) mismatch($sformatf("W channel below %0d%%", min_w_rate));
       end
       if (b_error_pct > 0 && write_errors == 0) mismatch("no write error was injected");
+      if (fence_target > 0) fence_summary();
     end
 
     $display("cycles %0d, reads %0d (%0d error beats), writes %0d (%0d error B)", now, reads_done,

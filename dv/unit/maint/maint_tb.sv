@@ -117,6 +117,12 @@ module maint_tb;
   logic [      BANKS-1:0] bank_mnt_take = '0;
   logic [      BANKS-1:0] bank_mnt_done = '0;
   logic [    BANKS*2-1:0] bank_mnt_status = '0;
+  logic [      BANKS-1:0] fence_open;
+  logic [      BANKS-1:0] fence_close;
+  logic [       LA_W-1:0] fence_line;
+  logic [       LA_W-1:0] fence_mask;
+  logic [      BANKS-1:0] fence_done = '0;
+  logic [      BANKS-1:0] fence_err = '0;
 
   cl2_regs #(
       .BANKS       (BANKS),
@@ -168,7 +174,13 @@ module maint_tb;
       .mnt_req_way       (mnt_req_way),
       .bank_mnt_take     (bank_mnt_take),
       .bank_mnt_done     (bank_mnt_done),
-      .bank_mnt_status   (bank_mnt_status)
+      .bank_mnt_status   (bank_mnt_status),
+      .mnt_fence_open    (fence_open),
+      .mnt_fence_close   (fence_close),
+      .mnt_fence_line    (fence_line),
+      .mnt_fence_mask    (fence_mask),
+      .axm_fence_done    (fence_done),
+      .axm_fence_err     (fence_err)
   );
 
   // BANK HASH
@@ -246,6 +258,44 @@ module maint_tb;
     end
   end
 
+  // FENCE STUBS
+  // A closed fence answers after a random latency, with an error now and
+  // then. The stub checks that a fence is opened before it is closed and
+  // closed only once.
+  bit     fence_opened      [BANKS];
+  bit     fence_closed      [BANKS];
+  longint fence_ready       [BANKS];
+  int     fence_latency = 8;
+  int     fence_errors = 0;
+
+  always @(negedge clk) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      fence_done[bank] <= 1'b0;
+      if (!rst_n) begin
+        fence_opened[bank] = 1'b0;
+        fence_closed[bank] = 1'b0;
+        continue;
+      end
+      if (fence_open[bank]) begin
+        if (fence_opened[bank]) mismatch($sformatf("bank %0d fence opened twice", bank));
+        fence_opened[bank] = 1'b1;
+      end
+      if (fence_close[bank]) begin
+        if (!fence_opened[bank] || fence_closed[bank])
+          mismatch($sformatf("bank %0d fence closed without an open fence", bank));
+        fence_closed[bank] = 1'b1;
+        fence_ready[bank]  = cycle + $urandom_range(fence_latency, 0);
+      end else if (fence_closed[bank] && fence_ready[bank] <= cycle) begin
+        automatic bit error = chance(error_pct);
+        fence_done[bank] <= 1'b1;
+        fence_err[bank]  <= error;
+        fence_errors += int'(error);
+        fence_opened[bank] = 1'b0;
+        fence_closed[bank] = 1'b0;
+      end
+    end
+  end
+
   // SEQUENCER MODEL
   // Offers, completions, progress and interrupts, cycle by cycle.
   typedef struct {
@@ -263,9 +313,18 @@ module maint_tb;
   bit m_walk_error[BANKS];
   bit m_init_done;
   bit m_op_busy;
+  bit m_op_fence;
   int m_op_bank;
   logic [1:0] m_op_status;
+  logic [1:0] m_bank_status;
   bit m_flush_busy;
+  bit m_flush_closed[BANKS];
+  bit m_flush_fenced[BANKS];
+  bit m_flush_bus_error;
+  logic [BANKS-1:0] m_fence_open;
+  logic [BANKS-1:0] m_fence_close;
+  logic [LA_W-1:0] m_fence_line;
+  logic [LA_W-1:0] m_fence_mask;
   int m_progress;
   logic [INT_W-1:0] m_int_status;
   logic [INT_W-1:0] m_int_enable;
@@ -300,9 +359,20 @@ module maint_tb;
     end
     m_init_done = 1'b0;
     m_op_busy = 1'b0;
+    m_op_fence = 1'b0;
     m_op_bank = 0;
     m_op_status = '0;
+    m_bank_status = '0;
     m_flush_busy = 1'b0;
+    foreach (m_flush_closed[bank]) begin
+      m_flush_closed[bank] = 1'b0;
+      m_flush_fenced[bank] = 1'b0;
+    end
+    m_flush_bus_error = 1'b0;
+    m_fence_open = '0;
+    m_fence_close = '0;
+    m_fence_line = '0;
+    m_fence_mask = '0;
     m_progress = 0;
     m_int_status = '0;
     m_int_enable = '0;
@@ -332,16 +402,37 @@ module maint_tb;
       sum += m_finished[bank] / WAYS;
       if (m_offer[bank].valid || m_outstanding[bank] != 0) all_idle = 1'b0;
     end
-    if (m_op_busy && bank_mnt_done[m_op_bank]) begin
+    m_fence_open  = '0;
+    m_fence_close = '0;
+    if (m_op_busy && m_op_fence && fence_done[m_op_bank]) begin
       m_op_busy = 1'b0;
-      m_op_status = bank_mnt_status[m_op_bank*2+:2];
+      m_op_fence = 1'b0;
+      m_op_status = fence_err[m_op_bank] ? 2'd1 : m_bank_status;
       set[INT_MNT_DONE] = 1'b1;
       op_ends++;
+    end else if (m_op_busy && !m_op_fence && bank_mnt_done[m_op_bank]) begin
+      m_op_fence = 1'b1;
+      m_bank_status = bank_mnt_status[m_op_bank*2+:2];
+      m_fence_close[m_op_bank] = 1'b1;
     end
-    if (m_flush_busy && all_idle) begin
-      m_flush_busy = 1'b0;
-      set[INT_FLUSH_DONE] = 1'b1;
-      flush_ends++;
+    if (m_flush_busy) begin
+      bit all_fenced = 1'b1;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (fence_done[bank]) begin
+          m_flush_fenced[bank] = 1'b1;
+          if (fence_err[bank]) m_flush_bus_error = 1'b1;
+        end
+        if (!m_flush_fenced[bank]) all_fenced = 1'b0;
+        if (!m_flush_closed[bank] && !m_offer[bank].valid && m_outstanding[bank] == 0) begin
+          m_flush_closed[bank] = 1'b1;
+          m_fence_close[bank]  = 1'b1;
+        end
+      end
+      if (all_fenced) begin
+        m_flush_busy = 1'b0;
+        set[INT_FLUSH_DONE] = 1'b1;
+        flush_ends++;
+      end
     end
     m_progress = sum;
     for (int bank = 0; bank < BANKS; bank++) begin
@@ -372,7 +463,11 @@ module maint_tb;
       bit by_address = pwdata[2:0] <= CLEAN_INV_ADDR;
       int bank = by_address ? bank_of(m_line) : m_bank;
       m_op_busy = 1'b1;
+      m_op_fence = 1'b0;
       m_op_bank = bank;
+      m_fence_open[bank] = 1'b1;
+      m_fence_line = by_address ? m_line : LA_W'(m_set) << (SEL_W * int'(BANKS > 1));
+      m_fence_mask = by_address ? '1 : LA_W'(SETS - 1) << (SEL_W * int'(BANKS > 1));
       m_offer[bank] = '{
           valid: 1'b1,
           walking: 1'b0,
@@ -384,12 +479,18 @@ module maint_tb;
     end
     if (write && paddr == FLUSH_CTRL && pwdata[0]) begin
       m_flush_busy = 1'b1;
-      m_progress   = 0;
+      m_progress = 0;
+      m_flush_bus_error = 1'b0;
+      m_fence_open = '1;
+      m_fence_line = '0;
+      m_fence_mask = '0;
       for (int bank = 0; bank < BANKS; bank++) begin
         m_offer[bank] = '{valid: 1'b1, walking: 1'b1, op: CLEAN_INV_WAY, line: '0, row: 0};
         m_finished[bank] = 0;
         m_walk_mode[bank] = 1'b1;
         m_walk_error[bank] = 1'b0;
+        m_flush_closed[bank] = 1'b0;
+        m_flush_fenced[bank] = 1'b0;
       end
     end
 
@@ -415,6 +516,7 @@ module maint_tb;
       MNT_STATUS: begin
         bit flush_error = 1'b0;
         foreach (m_walk_error[bank]) flush_error |= m_walk_error[bank];
+        flush_error |= m_flush_bus_error;
         value[0]   = mnt_busy();
         value[1]   = m_flush_busy;
         value[5:4] = m_op_status;
@@ -442,6 +544,22 @@ module maint_tb;
   always @(negedge clk) begin
     if (rst_n) begin
       if (irq !== m_irq) mismatch($sformatf("irq %0d, model %0d", irq, m_irq));
+      if (fence_open !== m_fence_open || fence_close !== m_fence_close)
+        mismatch($sformatf(
+                 "fence open %b close %b, model %b %b",
+                 fence_open,
+                 fence_close,
+                 m_fence_open,
+                 m_fence_close
+                 ));
+      if (fence_open != '0 && (fence_line !== m_fence_line || fence_mask !== m_fence_mask))
+        mismatch($sformatf(
+                 "fence scope line %h mask %h, model %h %h",
+                 fence_line,
+                 fence_mask,
+                 m_fence_line,
+                 m_fence_mask
+                 ));
       for (int bank = 0; bank < BANKS; bank++) begin
         automatic offer_t offer = m_offer[bank];
         if (mnt_req_valid[bank] !== offer.valid) begin
@@ -693,6 +811,7 @@ module maint_tb;
     // operations in flight.
     take_pct = 100;
     fixed_latency = 40;
+    fence_latency = 2;
     foreach (max_in_flight[bank]) max_in_flight[bank] = 0;
     flush(-1, 1'b0);
     foreach (max_in_flight[bank])
@@ -705,6 +824,8 @@ module maint_tb;
              reads, writes, slave_errors, op_ends, flush_ends, progress_reads);
     $display("refused commands tried %0d, operations with an error status %0d", refused_commands,
              status_errors);
+    $display("fence errors %0d", fence_errors);
+    if (error_pct > 0 && fence_errors == 0) mismatch("no fence answered with an error");
     if (op_ends < operations || flush_ends < flushes + 3) mismatch("too few operations ended");
     if (errors > 0) fail($sformatf("%0d mismatches", errors));
     passed = 1'b1;

@@ -163,7 +163,13 @@ module perf_tb;
       .mnt_req_way       (mnt_req_way),
       .bank_mnt_take     ('0),
       .bank_mnt_done     ('0),
-      .bank_mnt_status   ('0)
+      .bank_mnt_status   ('0),
+      .mnt_fence_open    (),
+      .mnt_fence_close   (),
+      .mnt_fence_line    (),
+      .mnt_fence_mask    (),
+      .axm_fence_done    ('0),
+      .axm_fence_err     ('0)
   );
 
   // COUNTER MODEL

@@ -189,7 +189,13 @@ module regs_tb;
       .mnt_req_way       (mnt_req_way),
       .bank_mnt_take     (bank_mnt_take),
       .bank_mnt_done     (bank_mnt_done),
-      .bank_mnt_status   (bank_mnt_status)
+      .bank_mnt_status   (bank_mnt_status),
+      .mnt_fence_open    (),
+      .mnt_fence_close   (),
+      .mnt_fence_line    (),
+      .mnt_fence_mask    (),
+      .axm_fence_done    ('0),
+      .axm_fence_err     ('0)
   );
 
   // REGISTER MODEL
