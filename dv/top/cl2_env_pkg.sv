@@ -170,6 +170,160 @@ package cl2_env_pkg;
     endfunction
   endclass
 
+  // MEMORY AS OF B
+  // Memory as an agent outside the L2 sees it. A write counts from the cycle
+  // of its B, and a write answered SLVERR or DECERR is lost. The memory
+  // model itself takes the data at the last W beat.
+  class cl2_seen_write;
+    int port;
+    bit [5:0] id;
+    line_t line;
+    line_data_t data;
+    int beats;
+    longint offered = -1;  // first cycle of its AWVALID
+    longint last_w = -1;
+    longint b_cycle = -1;
+    bit [1:0] resp;
+  endclass
+
+  class cl2_b_memory;
+    cl2_axi_memory mems[2];
+    longint cycle;
+    int b_delay[2];  // cycles from the last W beat before its B may go out
+    bit [1:0] forced_resp[line_t];  // answer for the next write of a line
+    longint aw_since[2] = '{-1, -1};
+    cl2_seen_write w_order[2][$];
+    cl2_seen_write open[2][int];
+    cl2_seen_write done[line_t][$];  // writes that memory took, in B order
+    cl2_seen_write answered[$];  // recent writes with their B, errors included
+    bit lost[line_t];  // the last write of the line was answered with an error
+    int history_limit = 512;
+    int writes_answered;
+    int errors_forced;
+
+    function new(cl2_axi_memory mems[2]);
+      this.mems = mems;
+    endfunction
+
+    // A write with all its W beats in keeps its data, as in the memory model
+    function void reset();
+      foreach (open[p]) foreach (open[p][id]) if (open[p][id].beats == 2) begin
+        open[p][id].b_cycle = cycle;
+        done[open[p][id].line].push_back(open[p][id]);
+      end
+      foreach (open[p]) begin
+        open[p].delete();
+        w_order[p].delete();
+        aw_since[p] = -1;
+      end
+      forced_resp.delete();
+    endfunction
+
+    function line_data_t value(line_t la, longint earlier_than = -1);
+      if (done.exists(la))
+        for (int i = done[la].size() - 1; i >= 0; i--)
+          if (earlier_than < 0 || done[la][i].b_cycle < earlier_than) return done[la][i].data;
+      return cl2_ref_model::initial_data(la);
+    endfunction
+
+    function longint last_b(line_t la);
+      longint found = -1;
+      foreach (answered[i]) if (answered[i].line == la) found = answered[i].b_cycle;
+      return found;
+    endfunction
+
+    // Writes offered before cycle end_cycle that had no B before it
+    function void late(longint end_cycle, ref cl2_seen_write found[$]);
+      found.delete();
+      foreach (mems[p]) begin
+        if (aw_since[p] >= 0 && aw_since[p] < end_cycle) begin
+          cl2_seen_write offer = new();
+          offer.port = p;
+          offer.id = mems[p].vif.awid;
+          offer.line = line_t'(mems[p].vif.awaddr >> 6);
+          offer.offered = aw_since[p];
+          found.push_back(offer);
+        end
+        foreach (open[p][id]) if (open[p][id].offered < end_cycle) found.push_back(open[p][id]);
+      end
+      foreach (answered[i])
+        if (answered[i].offered < end_cycle && answered[i].b_cycle >= end_cycle) found.push_back(answered[i]);
+    endfunction
+
+    function int outstanding();
+      int count = 0;
+      foreach (open[p]) count += open[p].num();
+      return count;
+    endfunction
+
+    // Runs after the memory model has driven its outputs
+    function void gate(int port);
+      cl2_axi_memory mem = mems[port];
+      cl2_seen_write write;
+      if (!mem.vif.bvalid || !open[port].exists(int'(mem.vif.bid))) return;
+      write = open[port][int'(mem.vif.bid)];
+      if (b_delay[port] > 0 && (write.last_w < 0 || cycle < write.last_w + b_delay[port])) begin
+        mem.vif.bvalid = 0;
+        return;
+      end
+      if (forced_resp.exists(write.line)) mem.vif.bresp = forced_resp[write.line];
+    endfunction
+
+    function void sample(longint now);
+      cycle = now;
+      foreach (mems[p]) begin
+        virtual cl2_axi_if vif = mems[p].vif;
+        cl2_seen_write write;
+        if (!mems[p].serves_banks) continue;
+
+        // B
+        if (vif.bvalid && vif.bready && open[p].exists(int'(vif.bid))) begin
+          write = open[p][int'(vif.bid)];
+          open[p].delete(int'(vif.bid));
+          write.b_cycle = cycle;
+          write.resp = vif.bresp;
+          if (forced_resp.exists(write.line)) begin
+            forced_resp.delete(write.line);
+            errors_forced++;
+          end
+          if (write.resp[1]) lost[write.line] = 1;
+          else begin
+            lost.delete(write.line);
+            done[write.line].push_back(write);
+            if (done[write.line].size() > 8) void'(done[write.line].pop_front());
+          end
+          answered.push_back(write);
+          if (answered.size() > history_limit) void'(answered.pop_front());
+          writes_answered++;
+        end
+
+        // AW
+        if (vif.awvalid && aw_since[p] < 0) aw_since[p] = cycle;
+        if (vif.awvalid && vif.awready) begin
+          write = new();
+          write.port = p;
+          write.id = vif.awid;
+          write.line = line_t'(vif.awaddr >> 6);
+          write.offered = aw_since[p];
+          aw_since[p] = -1;
+          w_order[p].push_back(write);
+          open[p][int'(vif.awid)] = write;
+        end
+
+        // W
+        if (vif.wvalid && vif.wready && w_order[p].size() > 0) begin
+          write = w_order[p][0];
+          write.data[write.beats*256+:256] = vif.wdata;
+          write.beats++;
+          if (write.beats == 2) begin
+            write.last_w = cycle;
+            void'(w_order[p].pop_front());
+          end
+        end
+      end
+    endfunction
+  endclass
+
   // APB DRIVER
   class cl2_apb_driver;
     virtual cl2_apb_if vif;
@@ -270,6 +424,7 @@ package cl2_env_pkg;
     cl2_l1_knobs knobs;
     cl2_l1_agent agents[CL2_NCORE];
     cl2_axi_memory mems[2];
+    cl2_b_memory memory_at_b;
     cl2_io_master io;
     cl2_apb_driver apb;
 
@@ -310,6 +465,7 @@ package cl2_env_pkg;
         if ($value$plusargs("trace_core=%d", traced)) agents[traced].trace = 1;
       end
       foreach (mems[p]) mems[p] = new(mem_ports[p], p, build.banks > p, model);
+      memory_at_b = new(mems);
       io = new(io_port, model);
       apb = new(apb_port, model);
       foreach (core_ready[c]) core_ready[c] = 1;
@@ -340,11 +496,16 @@ package cl2_env_pkg;
           agents[c].vif.link_core_ready = core_ready[c];
           agents[c].drive(cycle);
         end
-        foreach (mems[p]) if (!in_reset) mems[p].drive(cycle);
+        foreach (mems[p])
+          if (!in_reset) begin
+            mems[p].drive(cycle);
+            memory_at_b.gate(p);
+          end
         if (!in_reset) io.drive(cycle);
 
         #4;
         foreach (agents[c]) agents[c].sample(cycle);
+        if (!in_reset) memory_at_b.sample(cycle);
         foreach (mems[p]) mems[p].sample(in_reset);
         io.sample(in_reset);
         check_cycle();
@@ -522,6 +683,7 @@ package cl2_env_pkg;
       in_reset = 1;
       sys.rst_n = 0;
       foreach (mems[p]) mems[p].reset();
+      memory_at_b.reset();
       io.reset();
       wait_cycles(reset_cycles);
       sys.rst_n = 1;
@@ -537,6 +699,7 @@ package cl2_env_pkg;
       in_reset = 1;
       sys.rst_n = 0;
       foreach (mems[p]) mems[p].reset();
+      memory_at_b.reset();
       io.reset();
       model.reset();
       foreach (agents[c]) agents[c].drop_all();

@@ -34,6 +34,8 @@
     endfunction
 
     task automatic mnt_command(bit [2:0] op, line_t la, int way = 0, bit refused = 0);
+      cmd_line = la;
+      cmd_way = way;
       if (op[1]) begin
         bit [31:0] row = 0;
         row[3:0] = 4'(way);
@@ -194,7 +196,6 @@
             while (!(kind == 0 ? env.mems[port].vif.awvalid : env.agents[2].snoops.size() > 0) && guard++ < 400)
               env.wait_cycles(1);
             if (guard >= 400) fail({what, ": the eviction never started"});
-            last_w.delete(la);
             irq_rise = -1;
             mnt_command(op, la, way);
             env.wait_cycles(30);
@@ -206,10 +207,14 @@
             if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
             if (ecc.way_of(la) != -1) fail({what, ": evicted line back in the L2"});
             if (by_way && !op[0]) keep_sharers(other);
-            if (by_way && !last_w.exists(la)) fail({what, ": the victim was never written"});
-            if (by_way && irq_rise <= last_w[la])
-              fail($sformatf("%s: ended at %0d, the last W beat of the victim of its set at %0d", what, irq_rise,
-                             last_w[la]));
+            if (by_way) begin
+              longint answered = env.memory_at_b.last_b(la);
+              if (answered < 0) fail({what, ": the victim was never written"});
+              if (irq_rise - 1 <= answered)
+                fail($sformatf("%s: ended at %0d, the B of the victim of its set at %0d", what, irq_rise - 1, answered));
+              if (env.memory_at_b.value(la, irq_rise - 1) != model.latest(la))
+                fail($sformatf("%s: memory as of B does not hold the victim at the end", what));
+            end
           end
           2: begin
             // Miss in flight
@@ -489,16 +494,13 @@
           flush_checked = 0;
           run_flush($sformatf("flush %0d", round));
           if (!flush_checked) fail("irq did not rise at the end of the flush");
-          env.wait_cycles(100);
-          foreach (flush_in_flight[i])
-            if (model.memory_value(flush_in_flight[i]) != flush_dirty[flush_in_flight[i]])
-              fail($sformatf("line %h dirty at the flush start never reached memory", flush_in_flight[i]));
-          $display("flush %0d: %0d lines dirty at the start, %0d checked against memory, %0d untouched checked gone",
-                   round, flush_dirty.num(), flush_lines_checked, flush_untouched);
+          $display("flush %0d: %0d lines checked against memory, %0d untouched checked gone", round, flush_lines_checked,
+                   flush_untouched);
         end
       join
       flush_watch = 0;
       env.wait_idle();
+      end_report("flushes");
       if (flush_lines_checked == 0) fail("no dirty line to check after the flushes");
       if (flush_strict && flush_untouched == 0) fail("no untouched line to check after the flushes");
       if (bursts > 0) begin
@@ -566,47 +568,36 @@
 
     function void watch_flush();
       virtual cl2_apb_if apb = env.apb.vif;
+      bit written;
       if (env.in_reset) begin
         last_irq = 0;
+        end_armed = 0;
+        end_snapshot_due = 0;
         return;
       end
       watch_ports();
-      if (flush_watch && !flush_started && apb.psel && apb.penable && apb.pready && apb.pwrite &&
-          apb.paddr == REG_FLUSH_CTRL && apb.pwdata[0] && !apb.pslverr) begin
+      written = apb.psel && apb.penable && apb.pready && apb.pwrite && !apb.pslverr;
+      if (end_armed) follow_end();
+      if (flush_watch && !flush_started && written && apb.paddr == REG_FLUSH_CTRL && apb.pwdata[0]) begin
         flush_started = 1;
         flush_start_cycle = env.cycle;
-        flush_dirty.delete();
-        flush_amo_lines.delete();
-        foreach (model.lines[la]) if (model.lines[la].latest != model.memory_value(la)) flush_dirty[la] = model.lines[la].latest;
-        foreach (model.amo_lines[la]) flush_amo_lines[la] = 1;
         touch_open();
+        arm_end(1, MNT_CLEAN_INV_WAY);
       end
-      // I/O writes are kept with the AMOs in the model, and like them leave
-      // their lines out of the check
-      if (flush_started && !flush_checked) foreach (model.amo_lines[la]) flush_amo_lines[la] = 1;
+      if (end_watch && !end_armed && written && apb.paddr == REG_MNT_CMD && apb.pwdata[2:0] <= MNT_CLEAN_INV_WAY)
+        arm_end(0, apb.pwdata[2:0]);
       if (env.sys.irq && !last_irq) begin
         irq_rise = env.cycle;
+        if (end_armed) check_end(env.cycle - 1);
         if (flush_watch && flush_started && !flush_checked) check_flush_guarantee();
       end
       last_irq = env.sys.irq;
     endfunction
 
-    // Every line dirty at the start and not written since holds its data in
-    // memory, or in a write whose W beats are still going out
+    // Only a line fetched again since the flush started may still be cached
     function void check_flush_guarantee();
       flush_checked = 1;
-      flush_in_flight.delete();
-      foreach (flush_dirty[la]) begin
-        bit pending = 0;
-        if (flush_amo_lines.exists(la) || model.latest(la) != flush_dirty[la]) continue;
-        flush_lines_checked++;
-        if (model.memory_value(la) == flush_dirty[la]) continue;
-        foreach (env.mems[p]) foreach (env.mems[p].writes[i]) if (env.mems[p].writes[i].line == la) pending = 1;
-        if (pending) flush_in_flight.push_back(la);
-        else model.error($sformatf("flush done: line %h dirty at the flush start is not in memory", la));
-      end
-
-      // Only a line fetched again since the flush started may still be cached
+      flush_lines_checked = end_lines_taken + end_lines_later + end_lines_bytes;
       if (!flush_strict) return;
       foreach (model.lines[la]) begin
         if (touched.exists(la) && touched[la] >= flush_start_cycle - flush_margin) continue;
@@ -618,6 +609,201 @@
           if (env.agents[c].state.exists(la))
             model.error($sformatf("flush done: core %0d holds %h, untouched since before the flush", c, la));
       end
+    endfunction
+
+    // END POINT WATCH
+    // An operation is followed from the cycle its command write completes to
+    // the rising irq, so only the done bits may be enabled while it runs.
+    // The end is the cycle before that rise. Every write of a covered line
+    // offered before the end must have had its B before it, and memory as of
+    // those B responses must hold each covered line as it was one cycle
+    // after the take, or as it was at some later cycle. The snapshot waits
+    // that cycle because a store in the take cycle counts as earlier.
+    bit end_watch;
+    bit end_armed;
+    bit end_snapshot_due;
+    bit end_is_flush;
+    bit [2:0] end_op;
+    longint end_taken;
+    longint end_cycle = -1;
+    line_t cmd_line;  // line or row of the last command sent
+    int cmd_way;
+    bit end_row_valid;
+    line_t end_row_line;  // line in the named row at the snapshot
+    int end_row_state;  // 0 kept, 1 emptied first, 2 taken by another line first
+    line_data_t end_versions[line_t][$];
+    bit end_io_written[line_t];
+    bit end_amo_open[line_t];
+    int end_ops;
+    int end_lines_taken;  // lines holding their data at the take
+    int end_lines_later;  // lines holding later data
+    int end_lines_bytes;  // lines matched byte by byte against I/O writes
+    int end_lines_skipped;
+    int end_rows_checked;  // by-way rows whose line was checked
+    int end_writes_lost;  // covered writes answered SLVERR or DECERR
+    int end_late_found;
+
+    function string end_name();
+      if (end_is_flush) return $sformatf("flush taken at %0d", end_taken);
+      return $sformatf("%s of %h taken at %0d", mnt_name(end_op), cmd_line, end_taken);
+    endfunction
+
+    function bit end_covers(line_t la);
+      if (end_is_flush) return 1;
+      if (end_op[1]) return geom.bank_of(la) == geom.bank_of(cmd_line) && geom.set_of(la) == geom.set_of(cmd_line);
+      return la == cmd_line;
+    endfunction
+
+    function void row_line(line_t in_set, int way, output bit valid, output line_t la);
+      bit [ECC_TAG_ROW_W-1:0] row = ecc.door.tag_row(geom.bank_of(in_set), geom.set_of(in_set));
+      bit [63:0] entry = 64'(row >> (way * (ecc.tag_w + 1)));
+      valid = entry[ecc.tag_w];
+      la = geom.line_of(geom.bank_of(in_set), geom.set_of(in_set), longint'(entry) & ((longint'(1) << ecc.tag_w) - 1));
+    endfunction
+
+    function void arm_end(bit flush, bit [2:0] op);
+      end_armed = 1;
+      end_snapshot_due = 1;
+      end_is_flush = flush;
+      end_op = op;
+      end_taken = env.cycle;
+      end_versions.delete();
+      end_io_written.delete();
+      end_amo_open.delete();
+      end_row_valid = 0;
+      end_row_state = 0;
+    endfunction
+
+    function void end_cover(line_t la);
+      if (model.amo_lines.exists(la) || model.ecc_bad.exists(la)) begin
+        end_lines_skipped++;
+        return;
+      end
+      end_versions[la].push_back(model.latest(la));
+    endfunction
+
+    // Lines written since the take, each cycle
+    function void follow_end();
+      if (end_snapshot_due) begin
+        end_snapshot_due = 0;
+        if (end_is_flush) begin
+          foreach (model.lines[la]) if (model.lines[la].latest != env.memory_at_b.value(la)) end_cover(la);
+        end else if (!end_op[1]) end_cover(cmd_line);
+        else begin
+          row_line(cmd_line, cmd_way, end_row_valid, end_row_line);
+          if (end_row_valid) end_cover(end_row_line);
+
+          // Victims of the set chosen before the take
+          foreach (model.lines[la])
+            if (end_covers(la) && !end_versions.exists(la) && ecc.way_of(la) == -1 &&
+                model.lines[la].latest != env.memory_at_b.value(la))
+              end_cover(la);
+        end
+      end
+      foreach (end_versions[la]) begin
+        if (model.amo_lines.exists(la))
+          foreach (model.amo_lines[la].open[i])
+            if (model.amo_lines[la].open[i].io) end_io_written[la] = 1;
+            else end_amo_open[la] = 1;
+        if (model.latest(la) != end_versions[la][$]) end_versions[la].push_back(model.latest(la));
+      end
+      if (!end_is_flush && end_op[1] && end_row_valid && end_row_state == 0) begin
+        bit valid;
+        line_t now;
+        row_line(cmd_line, cmd_way, valid, now);
+        if (!valid) end_row_state = 1;
+        else if (now != end_row_line) end_row_state = 2;
+      end
+    endfunction
+
+    // Every byte is a byte of some version of the line or one an I/O write
+    // since the take strobed into it
+    function bit io_bytes_match(line_t la, line_data_t held);
+      bit [63:0] matched = 0;
+      cl2_io_xfer writes[$];
+      foreach (end_versions[la][v])
+        for (int b = 0; b < 64; b++) if (held[8*b+:8] == end_versions[la][v][8*b+:8]) matched[b] = 1;
+      foreach (io.finished[i]) if (io.finished[i].write && io.finished[i].finished >= end_taken) writes.push_back(io.finished[i]);
+      foreach (io.writes_open[i]) writes.push_back(io.writes_open[i]);
+      foreach (io.w_order[i]) writes.push_back(io.w_order[i]);
+      foreach (writes[i])
+        for (int n = 0; n < writes[i].count() && n < writes[i].strb.size(); n++) begin
+          bit [43:0] at = writes[i].beat_addr(n);
+          bit [31:0] lanes = writes[i].lanes(n) & writes[i].strb[n];
+          if (line_t'(at >> 6) != la) continue;
+          for (int lane = 0; lane < 32; lane++)
+            if (lanes[lane] && held[(int'(at[5]) * 32 + lane)*8+:8] == writes[i].data[n][lane*8+:8])
+              matched[int'(at[5]) * 32 + lane] = 1;
+        end
+      return matched == '1;
+    endfunction
+
+    function bit write_lost(line_t la);
+      if (env.memory_at_b.lost.exists(la)) return 1;
+      foreach (env.memory_at_b.answered[i])
+        if (env.memory_at_b.answered[i].line == la && env.memory_at_b.answered[i].resp[1] &&
+            env.memory_at_b.answered[i].b_cycle >= end_taken)
+          return 1;
+      return 0;
+    endfunction
+
+    function void check_end(longint end_at);
+      cl2_seen_write late[$];
+      string what = end_name();
+      end_armed = 0;
+      end_cycle = end_at;
+      end_ops++;
+
+      // Writes offered before the end
+      env.memory_at_b.late(end_at, late);
+      foreach (late[i])
+        if (end_covers(late[i].line)) begin
+          end_late_found++;
+          model.error($sformatf("%s ended at %0d, the write of %h offered at %0d %s", what, end_at, late[i].line,
+                                late[i].offered, late[i].b_cycle < 0 ? "has no B yet" :
+                                $sformatf("got its B at %0d", late[i].b_cycle)));
+        end
+
+      // The named row
+      if (!end_is_flush && end_op[1] && end_row_valid) begin
+        bit reached = end_op[0] ? end_row_state == 1 : end_row_state == 0;
+        bit valid;
+        line_t now;
+        row_line(cmd_line, cmd_way, valid, now);
+        if (end_op[0] && end_row_state == 0)
+          model.error($sformatf("%s ended at %0d with %h still in way %0d", what, end_at, end_row_line, cmd_way));
+        if (!reached) begin
+          end_versions.delete(end_row_line);
+          end_lines_skipped++;
+        end else end_rows_checked++;
+      end
+
+      // Memory as of B
+      foreach (end_versions[la]) begin
+        line_data_t held = env.memory_at_b.value(la, end_at);
+        bit later = 0;
+        if (end_amo_open.exists(la)) begin
+          end_lines_skipped++;
+          continue;
+        end
+        if (write_lost(la)) begin
+          end_writes_lost++;
+          continue;
+        end
+        foreach (end_versions[la][v]) if (v > 0 && held == end_versions[la][v]) later = 1;
+        if (held == end_versions[la][0]) end_lines_taken++;
+        else if (later) end_lines_later++;
+        else if (end_io_written.exists(la) && io_bytes_match(la, held)) end_lines_bytes++;
+        else
+          model.error($sformatf("%s ended at %0d: memory as of B holds %h for line %h, neither its data at the take (%h) nor later data",
+                                what, end_at, held, la, end_versions[la][0]));
+      end
+    endfunction
+
+    function void end_report(string what);
+      $display("%s: %0d ends checked, lines holding their data at the take %0d, later data %0d, I/O bytes %0d, skipped %0d, by-way rows %0d, lost writes %0d",
+               what, end_ops, end_lines_taken, end_lines_later, end_lines_bytes, end_lines_skipped, end_rows_checked,
+               end_writes_lost);
     endfunction
 
     // PORT WATCH
@@ -634,10 +820,8 @@
     longint touched[line_t];  // last core request or I/O burst on a line
     longint first_ar[line_t];
     int ar_count[line_t];
-    longint last_w[line_t];  // last W beat of the latest write of a line
     longint error_beat[2];  // last R beat with an error, by port
     line_t ar_line[2][int];  // open fills by port and ARID
-    line_t aw_lines[2][$];
     int fills_open[4];
     longint fills_busy_since[4];  // fills_open at or above pf_watch_threshold since this cycle
     int pf_watch_threshold = -1;
@@ -685,11 +869,6 @@
         la = line_t'(vif.awaddr >> 6);
         seen_aw[port] += 1;
         seen_aw_bank[geom.bank_of(la)] += 1;
-        aw_lines[port].push_back(la);
-      end
-      if (vif.wvalid && vif.wready && vif.wlast && aw_lines[port].size() > 0) begin
-        la = aw_lines[port].pop_front();
-        last_w[la] = env.cycle;
       end
       if (vif.arvalid && vif.arready) begin
         la = line_t'(vif.araddr >> 6);
@@ -819,7 +998,6 @@
         if (guard >= 400) fail($sformatf("round %0d: the write of the victim %h never started", round, a));
 
         // Clean by address of A while A is in the victim entry
-        last_w.delete(a);
         irq_rise = -1;
         mnt_command(MNT_CLEAN_ADDR, a);
         env.apb.read(REG_MNT_STATUS, value);
@@ -832,13 +1010,15 @@
         env.mems[port].aw_ready_pct = 100;
         mnt_wait(status, $sformatf("round %0d clean of %h", round, a));
         if (status != CL2_STATUS_OKAY) fail($sformatf("round %0d: OP_STATUS %0d", round, status));
-        if (!last_w.exists(a)) fail($sformatf("round %0d: no memory write of %h", round, a));
-        if (irq_rise <= last_w[a])
-          fail($sformatf("round %0d: clean of %h ended at %0d, last W beat of its write at %0d", round, a, irq_rise,
-                         last_w[a]));
+        env.wait_idle();
+        if (env.memory_at_b.last_b(a) < 0) fail($sformatf("round %0d: no memory write of %h", round, a));
+        if (irq_rise - 1 <= env.memory_at_b.last_b(a))
+          fail($sformatf("round %0d: clean of %h ended at %0d, B of its write at %0d", round, a, irq_rise - 1,
+                         env.memory_at_b.last_b(a)));
+        if (env.memory_at_b.value(a, irq_rise - 1) != written)
+          fail($sformatf("round %0d: memory as of B does not hold the I/O data of %h at the end", round, a));
         if (model.memory_value(a) != written)
           fail($sformatf("round %0d: memory does not hold the I/O data of %h", round, a));
-        env.wait_idle();
         if (last(0, b).rsp_opcode != CL2_RSP_DATA_UNIQUE || last(0, b).rsp_status != CL2_STATUS_OKAY)
           fail($sformatf("round %0d: ReadShared of %h answered %0d status %0d", round, b, last(0, b).rsp_opcode,
                          last(0, b).rsp_status));
@@ -1537,5 +1717,392 @@
       env.wait_idle();
       $display("%0d prefetch fills", pf_lines.size());
       if (pf_lines.size() == 0) fail("no prefetch fill in the run");
+      env.finish();
+    endtask
+
+    // END POINT TESTS
+    function void memory_stress();
+      set_latency(arg("min_latency", 2), arg("max_latency", 120));
+      foreach (env.mems[p]) begin
+        env.mems[p].ar_ready_pct = 70;
+        env.mems[p].aw_ready_pct = 60;
+        env.mems[p].w_ready_pct = 70;
+        env.mems[p].r_gap_pct = 20;
+      end
+    endfunction
+
+    function void memory_calm();
+      set_latency(4, 30);
+      foreach (env.mems[p]) begin
+        env.mems[p].ar_ready_pct = 100;
+        env.mems[p].aw_ready_pct = 100;
+        env.mems[p].w_ready_pct = 100;
+        env.mems[p].r_gap_pct = 0;
+        env.memory_at_b.b_delay[p] = 0;
+      end
+    endfunction
+
+    // Sends a command, waits for its end and checks that the end was seen
+    task automatic mnt_checked(bit [2:0] op, line_t la, int way, output bit [1:0] status, input string what);
+      int ops = end_ops;
+      mnt_command(op, la, way);
+      mnt_wait(status, what);
+      if (end_ops != ops + 1) fail({what, ": no rising irq at the end"});
+    endtask
+
+    // The line of a pool entry's set that a by-way command should name:
+    // its own way when it is cached, any way otherwise
+    function int way_for(line_t la);
+      int way = ecc.way_of(la);
+      return way >= 0 ? way : $urandom_range(15);
+    endfunction
+
+    // By-address and by-way operations, one at a time, under random core and
+    // I/O traffic with a slow memory that holds back its ready signals
+    task test_mnt_end_random();
+      line_t pool[$];
+      int ops = arg("ops", 800);
+      int bursts = arg("io_bursts", 300);
+      int counts[4];
+      int sent = 0;
+      bit traffic_done = 0;
+      memory_stress();
+      env.knobs.evict_permille = 4;
+      env.knobs.credit_delay = 2;
+      env.knobs.ack_delay = 3;
+      env.knobs.snoop_delay = 2;
+      env.knobs.drop_on_shared_pct = 20;
+      io_setup();
+      io.w_early_pct = 20;
+      bring_up();
+      env.apb.write(REG_INT_ENABLE, INT_MNT_DONE);
+      env.make_pool(pool, arg("pool", 64), geom.sets < 4 ? geom.sets : 4, geom.banks);
+      end_watch = 1;
+      fork
+        begin
+          env.random_traffic(pool, ops, 40, 8, 0);
+          traffic_done = 1;
+        end
+        while (sent < bursts && !traffic_done) begin
+          bit write = $urandom_range(99) < 60;
+          io.push(io_gen.make(write, pool[$urandom_range(pool.size() - 1)], 6'($urandom_range(3) + (write ? 32 : 0))));
+          sent++;
+          env.wait_cycles($urandom_range(2 * ops / (bursts > 0 ? bursts : 1)));
+        end
+        while (!traffic_done) begin
+          bit [2:0] op = 3'($urandom_range(3));
+          line_t la = pool[$urandom_range(pool.size() - 1)];
+          int way = way_for(la);
+          line_t reached[$];
+          bit [1:0] status;
+          string what = $sformatf("operation %0d, %s of %h way %0d", end_ops, mnt_name(op), la, way);
+          env.wait_cycles($urandom_range(40));
+          if (op[1]) begin
+            foreach (pool[i])
+              if (geom.bank_of(pool[i]) == geom.bank_of(la) && geom.set_of(pool[i]) == geom.set_of(la))
+                reached.push_back(pool[i]);
+          end else reached.push_back(la);
+          if (!op[0]) foreach (reached[i]) model.clean_begin(reached[i]);
+          mnt_checked(op, la, way, status, what);
+          if (!op[0]) foreach (reached[i]) model.clean_end(reached[i]);
+          if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
+          counts[op]++;
+        end
+      join
+      end_watch = 0;
+      env.wait_idle();
+      end_report("operations under traffic");
+      io.report();
+      $display("operations by kind %p", counts);
+      foreach (counts[op]) if (counts[op] < 5) fail($sformatf("only %0d of the %s operations", counts[op], mnt_name(3'(op))));
+      if (end_lines_taken + end_lines_later < 40) fail("too few lines checked against memory at the ends");
+      if (end_rows_checked < 10) fail("too few by-way rows checked against memory at the ends");
+      if (io.writes_done == 0) fail("no I/O write during the run");
+      memory_calm();
+      env.finish();
+    endtask
+
+    // Maintenance writes answered SLVERR and DECERR, each held back by
+    // memory for a while: BUS_ERR, a logged writeback bus error, and an end
+    // after the B
+    task test_mnt_write_error();
+      bit [1:0] codes[2] = '{AXI_SLVERR, AXI_DECERR};
+      set_latency(4, 30);
+      env.knobs.drop_on_shared_pct = 0;
+      bring_up();
+      env.apb.write(REG_INT_ENABLE, INT_MNT_DONE);
+      end_watch = 1;
+      for (int round = 0; round < 8; round++) begin
+        bit [1:0] code = codes[round % 2];
+        bit [2:0] op = 3'(round / 2);
+        int core = round % CL2_NCORE;
+        line_t la = fresh_line(round % geom.banks, round % geom.sets);
+        int port = geom.port_of(la);
+        int way, guard = 0;
+        bit [31:0] value;
+        bit [1:0] status;
+        cl2_err_regs regs;
+        longint answered;
+        string what = $sformatf("round %0d, %s of %h answered %0d", round, mnt_name(op), la, code);
+
+        // Dirty in the L2 only, or modified in a core
+        if (round % 4 < 2) uncached_line(la, 1, core);
+        else store(core, la, $urandom_range(WORDS - 1));
+        env.wait_idle();
+        way = find_way(la);
+        clear_errors();
+        env.memory_at_b.forced_resp[la] = code;
+        env.memory_at_b.b_delay[port] = 60;
+        if (!op[0]) model.clean_begin(la);
+        mnt_command(op, la, way);
+
+        // BUSY stays up while the B is held
+        while (!written_not_answered(port, la) && guard++ < 2000)
+          env.wait_cycles(1);
+        if (guard >= 2000) fail({what, ": the maintenance write never sent its W beats"});
+        env.apb.read(REG_MNT_STATUS, value);
+        if (!value[0] && written_not_answered(port, la))
+          fail($sformatf("%s: MNT_STATUS %h with the write's B held", what, value));
+        mnt_wait(status, what);
+        if (!op[0]) model.clean_end(la);
+        env.memory_at_b.b_delay[port] = 0;
+
+        answered = env.memory_at_b.last_b(la);
+        if (answered < 0) fail({what, ": no B for the maintenance write"});
+        if (env.memory_at_b.forced_resp.exists(la)) fail({what, ": the error was never answered"});
+        if (end_cycle <= answered) fail($sformatf("%s: ended at %0d, B at %0d", what, end_cycle, answered));
+        if (status != CL2_STATUS_BUS_ERR) fail($sformatf("%s: OP_STATUS %0d, BUS_ERR expected", what, status));
+        expect_log(what, LOG_WB_BUS, la);
+        read_errors(regs);
+        if (regs.bus != 1) fail($sformatf("%s: CNT_BUS_ERR %0d", what, regs.bus));
+        if (!regs.status[3]) fail($sformatf("%s: INT_STATUS %h, writeback bus error bit not set", what, regs.status));
+        clear_errors();
+        evict_all();
+
+        // The next operation on a clean line ends OKAY again
+        mnt_checked(MNT_CLEAN_INV_ADDR, la, 0, status, {what, ", then a clean and invalidate"});
+        if (status != CL2_STATUS_OKAY) fail($sformatf("%s: a later operation ended %0d", what, status));
+        clear_errors();
+      end
+      end_watch = 0;
+      end_report("write errors");
+      if (end_writes_lost != 8) fail($sformatf("%0d lost writes seen, 8 expected", end_writes_lost));
+      env.finish();
+    endtask
+
+    function bit written_not_answered(int port, line_t la);
+      foreach (env.memory_at_b.open[port][id])
+        if (env.memory_at_b.open[port][id].line == la && env.memory_at_b.open[port][id].last_w >= 0) return 1;
+      return 0;
+    endfunction
+
+    // A flush while the I/O port writes whole and partial lines. Lines made
+    // dirty by I/O writes and core stores before the flush must be current in
+    // memory at its end, each byte either as it was at the start or as a
+    // later write left it.
+    task test_flush_io_writes();
+      line_t pool[$];
+      int rounds = arg("flushes", 3);
+      bit flushing;
+      int full = 0, partial = 0;
+      if (!env.build.has_io) fail("the test needs the I/O-coherent port");
+      memory_stress();
+      env.knobs.credit_delay = 2;
+      env.knobs.ack_delay = 3;
+      env.knobs.snoop_delay = 2;
+      io_setup();
+      io.w_early_pct = 20;
+      io_gen.partial_pct = 50;
+      io_gen.stray_strobe_pct = 0;
+      bring_up();
+      env.apb.write(REG_INT_ENABLE, INT_FLUSH_DONE);
+      env.make_pool(pool, arg("pool", 96), geom.sets < 8 ? geom.sets : 8, geom.banks);
+      flush_watch = 1;
+      for (int round = 0; round < rounds; round++) begin
+        // Dirty lines from the I/O port and the cores
+        foreach (pool[i]) begin
+          int roll = $urandom_range(99);
+          if (roll < 30) begin
+            io.push(full_line_write(pool[i], 6'(32 + i % 8)));
+            full++;
+          end else if (roll < 50) begin
+            io.push(io_gen.make(1, pool[i], 6'(32 + i % 8)));
+            partial++;
+          end else if (roll < 70) store(i % CL2_NCORE, pool[i], $urandom_range(WORDS - 1));
+        end
+        env.wait_idle();
+
+        flush_started = 0;
+        flush_checked = 0;
+        flushing = 1;
+        fork
+          begin
+            run_flush($sformatf("flush %0d with I/O writes", round));
+            flushing = 0;
+          end
+          while (flushing) begin
+            line_t la = pool[$urandom_range(pool.size() - 1)];
+            if ($urandom_range(1)) begin
+              io.push(full_line_write(la, 6'(32 + $urandom_range(7))));
+              full++;
+            end else begin
+              io.push(io_gen.make(1, la, 6'(32 + $urandom_range(7))));
+              partial++;
+            end
+            if ($urandom_range(3) == 0) store($urandom_range(CL2_NCORE - 1), pool[$urandom_range(pool.size() - 1)],
+                                              $urandom_range(WORDS - 1));
+            env.wait_cycles($urandom_range(30, 4));
+          end
+        join
+        if (!flush_checked) fail("irq did not rise at the end of the flush");
+        env.wait_idle();
+        evict_all();
+      end
+      flush_watch = 0;
+      end_report("flushes with I/O writes");
+      io.report();
+      $display("I/O writes: %0d whole lines, %0d random (partial among them)", full, partial);
+      if (end_lines_taken == 0) fail("no line dirty at a flush start was checked");
+      if (end_lines_bytes + end_lines_later == 0) fail("no line written during a flush was checked");
+      if (io.stat_partial == 0) fail("no partial I/O write");
+      memory_calm();
+      env.finish();
+    endtask
+
+    function cl2_io_xfer full_line_write(line_t la, bit [5:0] id);
+      cl2_io_xfer xfer = io_burst(1, {la, 6'b0}, 2, 5, AXI_INCR, id);
+      foreach (xfer.strb[n]) xfer.strb[n] = '1;
+      return xfer;
+    endfunction
+
+    function cl2_axi_read completed_fill(line_t la);
+      cl2_axi_memory mem = env.mems[geom.port_of(la)];
+      for (int i = mem.completed.size() - 1; i >= 0; i--) if (mem.completed[i].line == la) return mem.completed[i];
+      return null;
+    endfunction
+
+    // By-way operations on a row whose way a miss in flight holds: the
+    // operation waits for the fill and then works on the new line
+    task test_mnt_way_miss();
+      set_latency(150, 200);
+      env.knobs.drop_on_shared_pct = 0;
+      bring_up();
+      env.apb.write(REG_INT_ENABLE, INT_MNT_DONE);
+      end_watch = 1;
+      for (int round = 0; round < 8; round++) begin
+        bit [2:0] op = round % 2 ? MNT_CLEAN_INV_WAY : MNT_CLEAN_WAY;
+        bit writes_line = (round / 2) % 2;
+        int bank = round % geom.banks;
+        int set = (round / 2) % geom.sets;
+        line_t la = fresh_line(bank, set);
+        int core = 3;
+        int way = ecc.free_way(bank, set);
+        int guard = 0;
+        bit [1:0] status;
+        cl2_axi_read fill;
+        string kind = writes_line ? "store" : "load";
+        string what = $sformatf("round %0d, %s of the way a %s of %h holds", round, mnt_name(op), kind, la);
+        if (way < 0) fail({what, ": no free way in the set"});
+        env.apb.write(REG_PART_MASK_CORE + 12'(4 * core), 32'(1) << way);
+        if (writes_line) store(core, la, $urandom_range(WORDS - 1));
+        else load(core, la, $urandom_range(WORDS - 1));
+        while (!fill_requested(la) && guard++ < 400) env.wait_cycles(1);
+        if (guard >= 400) fail({what, ": no fill"});
+        if (ecc.way_of(la) != way)
+          $display("%s: the row shows way %0d for the line while its fill is out", what, ecc.way_of(la));
+        snoops.delete();
+        if (!op[0]) model.clean_begin(la);
+        mnt_checked(op, la, way, status, what);
+        if (!op[0]) model.clean_end(la);
+        env.wait_idle();
+        env.apb.write(REG_PART_MASK_CORE + 12'(4 * core), 0);
+        fill = completed_fill(la);
+        if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
+        if (last(core, la).rsp_status != CL2_STATUS_OKAY) fail({what, ": the miss was not answered OKAY"});
+        if (fill == null || fill.last_r_cycle < 0) fail({what, ": the fill is not complete"});
+        if (end_cycle <= fill.last_r_cycle)
+          fail($sformatf("%s: ended at %0d, before the last R beat of the fill at %0d", what, end_cycle,
+                         fill.last_r_cycle));
+        if (op[0]) begin
+          if (ecc.way_of(la) != -1) fail({what, ": the line is still in the L2"});
+          if (env.agents[core].get_state(la) != MESI_I) fail({what, ": the core still holds the line"});
+          if (snoops_to(la, core, CL2_SNP_INVALIDATE) != 1) fail({what, ": the core got no SnpInvalidate"});
+        end else begin
+          if (ecc.way_of(la) != way) fail({what, ": the line left its way"});
+          if (env.agents[core].get_state(la) != MESI_S) fail($sformatf("%s: the core holds the line in %s", what,
+                                                                     env.agents[core].get_state(la).name()));
+          keep_sharers(la);
+        end
+        if (env.memory_at_b.value(la) != model.latest(la)) fail({what, ": memory does not hold the line"});
+        evict_all();
+      end
+      end_watch = 0;
+      end_report("by-way operations on a way held by a miss");
+      set_latency(4, 30);
+      env.finish();
+    endtask
+
+    // Every B held back 200 cycles after its last W beat: BUSY and FLUSH
+    // stay up and no interrupt comes before the B
+    task test_mnt_long_b();
+      int hold = arg("b_hold", 200);
+      int answered_before;
+      bit [31:0] value;
+      set_latency(4, 30);
+      env.knobs.drop_on_shared_pct = 0;
+      bring_up();
+      env.apb.write(REG_INT_ENABLE, INT_MNT_DONE | INT_FLUSH_DONE);
+      foreach (env.mems[p]) env.memory_at_b.b_delay[p] = hold;
+      end_watch = 1;
+      for (int round = 0; round < 8; round++) begin
+        bit [2:0] op = 3'(round % 4);
+        int core = round % CL2_NCORE;
+        line_t la = fresh_line(round % geom.banks, round % geom.sets);
+        int port = geom.port_of(la);
+        int way, guard = 0, reads = 0;
+        bit [1:0] status;
+        longint answered;
+        string what = $sformatf("round %0d, %s of %h", round, mnt_name(op), la);
+        if (round < 4) uncached_line(la, 1, core);
+        else store(core, la, $urandom_range(WORDS - 1));
+        env.wait_idle();
+        way = find_way(la);
+        if (!op[0]) model.clean_begin(la);
+        mnt_command(op, la, way);
+        while (!written_not_answered(port, la) && guard++ < 2000) env.wait_cycles(1);
+        if (guard >= 2000) fail({what, ": the maintenance write never sent its W beats"});
+        while (written_not_answered(port, la)) begin
+          env.apb.read(REG_MNT_STATUS, value);
+          if (!value[0] && written_not_answered(port, la))
+            fail($sformatf("%s: MNT_STATUS %h while the B is held", what, value));
+          if (irq_rise > end_taken) fail($sformatf("%s: irq at %0d while the B is held", what, irq_rise));
+          reads++;
+        end
+        mnt_wait(status, what);
+        if (!op[0]) model.clean_end(la);
+        answered = env.memory_at_b.last_b(la);
+        if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
+        if (end_cycle <= answered) fail($sformatf("%s: ended at %0d, B at %0d", what, end_cycle, answered));
+        $display("%s: BUSY read high %0d times while the B was held, end %0d cycles after the B", what, reads,
+                 end_cycle - answered);
+        if (reads < 10) fail({what, ": too few status reads while the B was held"});
+        if (!op[0]) keep_sharers(la);
+        evict_all();
+      end
+
+      // A flush with dirty lines in every bank
+      for (int i = 0; i < 16; i++) uncached_line(fresh_line(i % geom.banks, i % geom.sets), 1, i % CL2_NCORE);
+      answered_before = env.memory_at_b.writes_answered;
+      flush_watch = 1;
+      flush_started = 0;
+      flush_checked = 0;
+      run_flush("flush with held B responses");
+      if (!flush_checked) fail("irq did not rise at the end of the flush");
+      if (env.memory_at_b.writes_answered == answered_before)
+        fail("the flush wrote nothing");
+      flush_watch = 0;
+      end_watch = 0;
+      end_report("held B responses");
+      foreach (env.mems[p]) env.memory_at_b.b_delay[p] = 0;
       env.finish();
     endtask
