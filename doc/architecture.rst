@@ -443,6 +443,16 @@ with the line address until the B, so a victim entry frees its data at the
 last W beat. An AR or AW whose line matches the table waits for that B. A B
 with SLVERR or DECERR is reported to the registers (``axm_err_*``).
 
+The write table also tells the maintenance sequencer when memory is current.
+Each bank has a write fence in the master. The sequencer opens it when an
+operation or flush starts, with a scope given as a line address and a mask
+of the address bits that must match (all bits for a line, the set field for
+a set, none for every write of the bank). It closes the fence once the bank
+has finished. The master records the bank's table entries that match the
+scope, clears each one at its B, and answers done once none is left,
+together with an error flag. Victim entries still retire at the last W beat,
+because holding them until the B would slow the turnover of a dirty stream.
+
 A fill is forwarded to the core straight from the R beats when the MSHR holds
 its way, a response slot is free, the second beat arrives in the cycle after
 the first and both are OKAY. Otherwise the core is answered from the line
@@ -803,6 +813,48 @@ the bank side above as vectors over ``NBANK``, the memory side as
 ``axm_err_valid`` (1), ``axm_err_line`` (38) and ``axm_err_bank`` (2) for a B
 with SLVERR or DECERR.
 
+The fence ports connect the master to the maintenance sequencer through
+``cl2_regs`` and ``cl2_top``. Bank *b* of the block uses bit *b* - ``BANK_BASE``
+of its port's master. The scope is shared by the banks of a port and is
+taken with each open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 10 56
+
+   * - signal
+     - at master
+     - width
+     - meaning
+   * - ``mnt_fence_open``
+     - in
+     - ``NBANK``
+     - pulse, opens the bank's fence and takes the scope
+   * - ``mnt_fence_line``, ``mnt_fence_mask``
+     - in
+     - 38, 38
+     - scope, a write matches when its line equals ``mnt_fence_line`` in
+       every bit set in ``mnt_fence_mask``
+   * - ``mnt_fence_close``
+     - in
+     - ``NBANK``
+     - pulse, the bank has finished, record its matching writes
+   * - ``axm_fence_done``, ``axm_fence_err``
+     - out
+     - ``NBANK``, ``NBANK``
+     - pulse, every recorded write has its B, and the error flag with it
+
+The requests are registered on entry. In the cycle after the close, the
+fence records the bank's valid table entries that match the scope, an entry
+allocated in that cycle included and one freed by a B in that cycle left
+out. The 64 compares start from flops, so they stay off the port's paths.
+Done follows three cycles after the last recorded B is on the port, or
+three cycles after the close when nothing was recorded. The error flag is
+set when the registered error report (``axm_err_*``) names a line of the
+scope in the bank while the fence is open, so a failed write of the scope
+answered before the close is counted too. A B counts from one cycle
+before the open reaches the master to three cycles before done.
+
 Bank and registers
 ~~~~~~~~~~~~~~~~~~
 
@@ -937,6 +989,18 @@ performance counters (``cl2_perf``) and the maintenance sequencer
      - in
      - BANKS x (1, 1, 2)
      - banks
+   * - ``mnt_fence_open``, ``mnt_fence_close``
+     - out
+     - BANKS, BANKS
+     - AXI masters, bank *b* at bit *b*
+   * - ``mnt_fence_line``, ``mnt_fence_mask``
+     - out
+     - 38, 38
+     - AXI masters, shared scope
+   * - ``axm_fence_done``, ``axm_fence_err``
+     - in
+     - BANKS, BANKS
+     - AXI masters
 
 Read data and PSLVERR are registered in the setup phase of a transfer, and a
 write takes effect in its access phase. The units share an internal register
@@ -1730,10 +1794,26 @@ Each walk unit counts the operations taken and not yet done, and the
 operations done during the flush. ``bank_mnt_done`` carries no tag, so only
 numbers are kept and a bank may finish operations in any order.
 ``FLUSH_PROGRESS`` is the sum over banks of the done count without its four
-low bits, registered. The flush ends in the cycle in which no bank has an
-offer or an outstanding operation. That cycle clears ``MNT_STATUS.FLUSH``,
-sets the interrupt bit and loads the last progress value. A single operation
-ends with the first ``bank_mnt_done`` of its bank.
+low bits, registered.
+
+The end of an operation or a flush waits for the write fences in the AXI
+masters (see Memory side):
+
+- ``MNT_CMD`` opens the fence of the operation's bank in the next cycle. A
+  by-address operation gives its line with a full mask, a by-way operation
+  the set of ``MNT_ROW`` in the set field with a mask of that field.
+- The first ``bank_mnt_done`` of that bank closes the fence one cycle later,
+  and its status is kept.
+- The fence's done ends the operation. ``OP_STATUS`` becomes BUS_ERR when
+  the fence error is set and the kept status otherwise, and ``BUSY`` and
+  the interrupt bit change in the same cycle.
+- ``FLUSH_CTRL`` opens every bank's fence with an empty mask. A bank's fence
+  is closed once its walk has no offer and no outstanding operation, and
+  the flush ends in the cycle in which the last fence answers. That cycle
+  clears ``MNT_STATUS.FLUSH`` and sets the interrupt bit, and the progress
+  register already reads ``BANKS`` x ``SETS``.
+- A fence error during a flush sets a flag that ``FLUSH_ERR`` reads beside
+  the walks' ECC_ERR flags. Both are cleared when the next flush starts.
 
 Commands are refused in the setup phase of the write. Nothing else can start
 an operation, so a command not refused finds the sequencer idle in its access
@@ -1748,10 +1828,13 @@ Maintenance section in the interface document:
   in the cycle after ``bank_mnt_take``. ``bank_mnt_status`` is valid with it.
   Operations of the bank's scrubber give no ``bank_mnt_done``.
 - ``bank_mnt_done`` follows the last snoop response of the operation and the
-  last W beat of its memory write, if it has one.
+  last W beat of its memory write, if it has one. The write has then passed
+  its AW handshake and is in the write table when the fence is closed.
 - A by-way operation also waits for every victim entry of its set that was
-  allocated before it was taken to send its last W beat. A line evicted just
-  ahead of the walk therefore reaches its AXI port before the flush ends.
+  allocated before it was taken to send its last W beat. Such a write is
+  then in the write table too, so the fence of the operation waits for its
+  B, and a line evicted just ahead of the walk reaches memory before the
+  flush ends.
 - An operation on a line that has an active MSHR waits in that line's chain
   like a request.
 - A line brought back into a way after the walk has passed it is not
@@ -2055,7 +2138,8 @@ the chains and takes its first pass again.
 ``bank_mnt_status`` is ECC_ERR when the victim entry of the operation read an
 uncorrectable word, and OKAY otherwise. The bank sees no write response, so
 a memory write that got SLVERR or DECERR is reported by the AXI master on
-its own error port and not in the status.
+its own error port and to the sequencer through the write fence, not in the
+status.
 
 Line buffer A takes the R beats of fills. Line buffer B takes WriteBack data
 merged into an MSHR that has not installed, the line of a snooping hit and

@@ -1252,8 +1252,8 @@ prefetch event counters without the prefetcher.
      - 0x00000001
      - [0] BUSY, a command would be refused now, [1] FLUSH, a flush is
        running, [5:4] OP_STATUS, status of the last operation, [6]
-       FLUSH_ERR, an operation of the last flush ended with a status other
-       than OKAY
+       FLUSH_ERR, the last flush met an uncorrectable word or a failed
+       memory write (see Flush)
    * - 0x108
      - ``MNT_ADDR_LO``
      - RW
@@ -1456,12 +1456,32 @@ always gets PSLVERR. ``MNT_STATUS.BUSY`` reads 1 whenever a command would be
 refused. Commands ignore PSTRB.
 
 An operation has ended when every snoop it sent has been answered and every
-memory write it needs has been issued on its AXI master port (last W beat
-accepted). Then ``MNT_STATUS.BUSY`` falls, ``OP_STATUS`` takes the status of
-the operation and ``INT_STATUS`` bit 5 is set, all in the same cycle. The
-status is OKAY, BUS_ERR when the memory write was answered SLVERR or DECERR,
-or ECC_ERR when the line held an uncorrectable word. It was then written as
-read, and the error is also logged as usual.
+memory write that makes its lines current has received its B. For a
+by-address operation these are the writes of its line that the bank handed
+to its AXI master before it finished the operation. For a by-way operation
+they are the writes of every line of its set that the bank handed over by
+then, which includes the write of every victim of that set chosen before the
+operation was taken. Then ``MNT_STATUS.BUSY`` falls, ``OP_STATUS`` takes the
+status of the operation and ``INT_STATUS`` bit 5 is set, all in the same
+cycle. A testbench can check at that point that memory, as updated by the
+writes that have received their B, holds for the line the operation works on
+the data the line had when ``MNT_CMD`` was written, or data written to it
+later.
+
+The status is BUS_ERR when a write of the operation's line (by way, of its
+set) in the same bank gets SLVERR or DECERR in a B that arrives on the AXI
+port between the access phase of the ``MNT_CMD`` write and the fourth cycle
+before ``BUSY`` falls. This covers every write the operation waits for whose
+B comes after the command. Otherwise the status is ECC_ERR when the line
+held an uncorrectable word, which was then written as read, and OKAY in
+every other case. Every error is also logged as usual.
+
+A by-way operation on a way that a miss in flight has taken works on the
+line the tags still hold for that way, which is the miss's victim. It waits
+for that victim entry to retire and then for the miss to install, finds the
+line gone and ends with OKAY once the victim's write has its B. The line the
+miss brings in is not cleaned. A way that was empty when the miss took it
+ends the operation at once with OKAY.
 
 Flush
 ~~~~~
@@ -1474,19 +1494,37 @@ the I/O port are served as usual during the flush.
 ``FLUSH_PROGRESS`` is set to 0 at the start. It then counts the finished
 operations of each bank in units of 16, added over the banks, so it never
 decreases during a flush and reads exactly ``BANKS`` x ``SETS`` at the end.
-When the last operation has ended, ``MNT_STATUS.FLUSH`` and ``BUSY`` fall and
-``INT_STATUS`` bit 6 is set in the same cycle. ``FLUSH_ERR`` tells whether
-any operation of the flush ended with a status other than OKAY.
 
-A flush guarantees the following. Take every line that was dirty anywhere in
-the block, in the L2 or in a core, when the flush started, and that no core
-has stored to or run an AMO on since. When ``INT_STATUS`` bit 6 is set, the
-latest data of each such line is in memory or in a memory write already
-issued, and once memory has answered every write issued before that cycle,
-memory holds it. A line fetched into a way after the flush has passed that
-way may still be cached at the end. A line written during the flush may or
-may not have reached memory. With no traffic during the flush the L2 and the
-cores hold no line at the end.
+A flush has ended when every bank has walked all of its rows and every
+memory write that a bank handed to its AXI master before its own walk was
+done has received its B. Then ``MNT_STATUS.FLUSH`` and ``BUSY`` fall and
+``INT_STATUS`` bit 6 is set in the same cycle. ``FLUSH_ERR`` reads 1 when an
+operation of the flush ended with ECC_ERR, or when a write that the flush
+waited for got SLVERR or DECERR in a B after the access phase of the
+``FLUSH_CTRL`` write. It reads 0 when neither happened and no memory write
+got SLVERR or DECERR between that access phase and the end. Any other
+failed write in that time, such as one a bank handed over after its walk
+was done, may set it or not.
+
+A flush guarantees the following. When ``INT_STATUS`` bit 6 is set, memory
+as updated by the writes that have received their B holds, for every line,
+the data the line had when the flush started or data written to the line
+later. A line that was dirty anywhere in the block, in the L2 or in a core,
+when the flush started, and that no store, AMO or I/O write has changed
+since, is therefore in memory with its latest data. A line fetched into a
+way after the flush has passed that way may still be cached at the end. A
+line written during the flush may or may not have reached memory. With no
+traffic during the flush the L2 and the cores hold no line at the end.
+
+I/O-port writes are not held or ordered by a flush. An I/O write whose B was
+sent before ``FLUSH_CTRL`` was written is in the L2 or in memory at the
+start and is covered like a core store. One that arrives while the flush
+runs counts as a later write, full-line or partial alike, so each byte of
+its line in memory is the byte at the start or a byte written since. The
+write reaches memory by the end only when the walk of its bank passes the
+line's way after the write, or the line is evicted and its write handed over
+before that bank's walk is done. Otherwise the line stays dirty in the L2,
+and it may be cached again at the end.
 
 Reset
 -----

@@ -156,7 +156,8 @@ limits how much runs at once. Each cut and what it leaves out:
 - An L1 sends an AMO only from I or S. An owner runs its atomics itself.
 - The I/O port and maintenance have one operation each outstanding. An
   operation reaches the bank as it is issued and completes when the bank has
-  done it, without the AXI R and B channels.
+  done it, without the AXI R and B channels. The wait for the B of its
+  writes (rule 21) is left to the RTL tests.
 
 It also leaves out:
 
@@ -235,6 +236,11 @@ must follow them.
    data.
 #. An AMO from a sharer snoops the requester with SnpInvalidate like every
    other holder before it executes.
+#. A maintenance operation or a flush ends only when the write fence of its
+   bank has answered, once every write of its line, set or bank that was in
+   the write table when the bank finished has had its B. Rules 15 to 17 fix
+   when the bank finishes, and the models stop there because they leave out
+   the B channel.
 
 Results
 -------
