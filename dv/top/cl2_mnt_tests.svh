@@ -638,10 +638,13 @@
     int end_lines_taken;  // lines holding their data at the take
     int end_lines_later;  // lines holding later data
     int end_lines_bytes;  // lines matched byte by byte against I/O writes
+    int end_lines_io;  // checked lines that an I/O write reached during the operation
     int end_lines_skipped;
     int end_rows_checked;  // by-way rows whose line was checked
     int end_writes_lost;  // covered writes answered SLVERR or DECERR
     int end_late_found;
+    bit end_bus_error;  // a covered write got an error B well inside the window, BUS_ERR required
+    bit end_bus_edge;  // one got it within a cycle of the window's edges, BUS_ERR allowed
 
     function string end_name();
       if (end_is_flush) return $sformatf("flush taken at %0d", end_taken);
@@ -764,6 +767,17 @@
                                 $sformatf("got its B at %0d", late[i].b_cycle)));
         end
 
+      // An error B between the command and the fourth cycle before the end
+      // sets BUS_ERR. A cycle of slack is left at either edge.
+      end_bus_error = 0;
+      end_bus_edge = 0;
+      foreach (env.memory_at_b.answered[i]) begin
+        cl2_seen_write write = env.memory_at_b.answered[i];
+        if (!write.resp[1] || !end_covers(write.line)) continue;
+        if (write.b_cycle > end_taken && write.b_cycle < end_at - 4) end_bus_error = 1;
+        else if (write.b_cycle >= end_taken - 1 && write.b_cycle <= end_at - 3) end_bus_edge = 1;
+      end
+
       // The named row
       if (!end_is_flush && end_op[1] && end_row_valid) begin
         bit reached = end_op[0] ? end_row_state == 1 : end_row_state == 0;
@@ -791,6 +805,7 @@
           continue;
         end
         foreach (end_versions[la][v]) if (v > 0 && held == end_versions[la][v]) later = 1;
+        if (end_io_written.exists(la)) end_lines_io++;
         if (held == end_versions[la][0]) end_lines_taken++;
         else if (later) end_lines_later++;
         else if (end_io_written.exists(la) && io_bytes_match(la, held)) end_lines_bytes++;
@@ -801,9 +816,9 @@
     endfunction
 
     function void end_report(string what);
-      $display("%s: %0d ends checked, lines holding their data at the take %0d, later data %0d, I/O bytes %0d, skipped %0d, by-way rows %0d, lost writes %0d",
-               what, end_ops, end_lines_taken, end_lines_later, end_lines_bytes, end_lines_skipped, end_rows_checked,
-               end_writes_lost);
+      $display("%s: %0d ends checked, lines holding their data at the take %0d, later data %0d, I/O bytes %0d, written by I/O %0d, skipped %0d, by-way rows %0d, lost writes %0d",
+               what, end_ops, end_lines_taken, end_lines_later, end_lines_bytes, end_lines_io, end_lines_skipped,
+               end_rows_checked, end_writes_lost);
     endfunction
 
     // PORT WATCH
@@ -1748,6 +1763,10 @@
       mnt_command(op, la, way);
       mnt_wait(status, what);
       if (end_ops != ops + 1) fail({what, ": no rising irq at the end"});
+      if (end_bus_error && status != CL2_STATUS_BUS_ERR)
+        fail($sformatf("%s: OP_STATUS %0d after an error B of a covered write", what, status));
+      if (!end_bus_error && !end_bus_edge && status == CL2_STATUS_BUS_ERR)
+        fail({what, ": OP_STATUS BUS_ERR with no error B of a covered write"});
     endtask
 
     // The line of a pool entry's set that a by-way command should name:
@@ -1872,6 +1891,8 @@
         if (env.memory_at_b.forced_resp.exists(la)) fail({what, ": the error was never answered"});
         if (end_cycle <= answered) fail($sformatf("%s: ended at %0d, B at %0d", what, end_cycle, answered));
         if (status != CL2_STATUS_BUS_ERR) fail($sformatf("%s: OP_STATUS %0d, BUS_ERR expected", what, status));
+        if (end_cycle - answered < 3)
+          fail($sformatf("%s: the error B at %0d came too close to the end at %0d", what, answered, end_cycle));
         expect_log(what, LOG_WB_BUS, la);
         read_errors(regs);
         if (regs.bus != 1) fail($sformatf("%s: CNT_BUS_ERR %0d", what, regs.bus));
@@ -1886,7 +1907,8 @@
       end
       end_watch = 0;
       end_report("write errors");
-      if (end_writes_lost != 8) fail($sformatf("%0d lost writes seen, 8 expected", end_writes_lost));
+      if (env.memory_at_b.errors_forced != 8)
+        fail($sformatf("%0d writes answered with an error, 8 expected", env.memory_at_b.errors_forced));
       env.finish();
     endtask
 
@@ -1963,7 +1985,7 @@
       io.report();
       $display("I/O writes: %0d whole lines, %0d random (partial among them)", full, partial);
       if (end_lines_taken == 0) fail("no line dirty at a flush start was checked");
-      if (end_lines_bytes + end_lines_later == 0) fail("no line written during a flush was checked");
+      if (end_lines_io == 0) fail("no line written by the I/O port during a flush was checked");
       if (io.stat_partial == 0) fail("no partial I/O write");
       memory_calm();
       env.finish();
@@ -1981,63 +2003,82 @@
       return null;
     endfunction
 
-    // By-way operations on a row whose way a miss in flight holds: the
-    // operation waits for the fill and then works on the new line
+    // By-way operations on a way that a miss in flight has taken. With the
+    // way empty the operation ends at once. With a dirty line there, the
+    // operation works on that victim, waits for its B and for the install,
+    // and leaves the new line alone.
     task test_mnt_way_miss();
       set_latency(150, 200);
       env.knobs.drop_on_shared_pct = 0;
       bring_up();
       env.apb.write(REG_INT_ENABLE, INT_MNT_DONE);
       end_watch = 1;
-      for (int round = 0; round < 8; round++) begin
+      for (int round = 0; round < 16; round++) begin
         bit [2:0] op = round % 2 ? MNT_CLEAN_INV_WAY : MNT_CLEAN_WAY;
         bit writes_line = (round / 2) % 2;
+        bit victim = (round / 4) % 2;
         int bank = round % geom.banks;
-        int set = (round / 2) % geom.sets;
+        int set = (round / 4) % geom.sets;
         line_t la = fresh_line(bank, set);
+        line_t old = fresh_line(bank, set);
         int core = 3;
-        int way = ecc.free_way(bank, set);
-        int guard = 0;
+        int port = geom.port_of(la);
+        int way, guard = 0;
         bit [1:0] status;
+        mesi_t granted;
+        longint answered;
         cl2_axi_read fill;
         string kind = writes_line ? "store" : "load";
-        string what = $sformatf("round %0d, %s of the way a %s of %h holds", round, mnt_name(op), kind, la);
+        string what = $sformatf("round %0d, %s of the way a %s of %h took, %s", round, mnt_name(op), kind, la,
+                                victim ? "from a dirty line" : "empty");
+
+        // The way, empty or holding a dirty line with no L1 copy
+        if (victim) begin
+          uncached_line(old, 1, 0);
+          way = find_way(old);
+          env.memory_at_b.b_delay[port] = 100;
+        end else way = ecc.free_way(bank, set);
         if (way < 0) fail({what, ": no free way in the set"});
+
         env.apb.write(REG_PART_MASK_CORE + 12'(4 * core), 32'(1) << way);
         if (writes_line) store(core, la, $urandom_range(WORDS - 1));
         else load(core, la, $urandom_range(WORDS - 1));
         while (!fill_requested(la) && guard++ < 400) env.wait_cycles(1);
         if (guard >= 400) fail({what, ": no fill"});
-        if (ecc.way_of(la) != way)
-          $display("%s: the row shows way %0d for the line while its fill is out", what, ecc.way_of(la));
+        if (victim && ecc.way_of(old) != way) fail({what, ": the tags no longer hold the victim while the fill is out"});
+        if (!victim && ecc.way_valid(bank, set, way)) fail({what, ": the way shows a line while the fill is out"});
         snoops.delete();
-        if (!op[0]) model.clean_begin(la);
         mnt_checked(op, la, way, status, what);
-        if (!op[0]) model.clean_end(la);
         env.wait_idle();
+        env.memory_at_b.b_delay[port] = 0;
         env.apb.write(REG_PART_MASK_CORE + 12'(4 * core), 0);
         fill = completed_fill(la);
+        granted = writes_line ? MESI_M : MESI_E;
+
         if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
         if (last(core, la).rsp_status != CL2_STATUS_OKAY) fail({what, ": the miss was not answered OKAY"});
-        if (fill == null || fill.last_r_cycle < 0) fail({what, ": the fill is not complete"});
-        if (end_cycle <= fill.last_r_cycle)
-          fail($sformatf("%s: ended at %0d, before the last R beat of the fill at %0d", what, end_cycle,
-                         fill.last_r_cycle));
-        if (op[0]) begin
-          if (ecc.way_of(la) != -1) fail({what, ": the line is still in the L2"});
-          if (env.agents[core].get_state(la) != MESI_I) fail({what, ": the core still holds the line"});
-          if (snoops_to(la, core, CL2_SNP_INVALIDATE) != 1) fail({what, ": the core got no SnpInvalidate"});
-        end else begin
-          if (ecc.way_of(la) != way) fail({what, ": the line left its way"});
-          if (env.agents[core].get_state(la) != MESI_S) fail($sformatf("%s: the core holds the line in %s", what,
-                                                                     env.agents[core].get_state(la).name()));
-          keep_sharers(la);
-        end
-        if (env.memory_at_b.value(la) != model.latest(la)) fail({what, ": memory does not hold the line"});
+        if (fill == null) fail({what, ": the fill is not complete"});
+        if (victim) begin
+          answered = env.memory_at_b.last_b(old);
+          if (answered < 0) fail({what, ": the victim was never written"});
+          if (end_cycle <= answered) fail($sformatf("%s: ended at %0d, B of the victim at %0d", what, end_cycle, answered));
+          if (end_cycle <= fill.first_r_cycle)
+            fail($sformatf("%s: ended at %0d, before the fill's first R beat at %0d", what, end_cycle, fill.first_r_cycle));
+          if (env.memory_at_b.value(old, end_cycle) != model.latest(old))
+            fail({what, ": memory as of B does not hold the victim at the end"});
+        end else if (end_cycle >= fill.first_r_cycle)
+          fail($sformatf("%s: ended at %0d, after the fill's first R beat at %0d", what, end_cycle, fill.first_r_cycle));
+
+        // The new line is not cleaned
+        if (ecc.way_of(la) != way) fail({what, ": the new line is not in its way"});
+        if (snoops_to(la, core) != 0) fail({what, ": the core was snooped for the new line"});
+        if (env.agents[core].get_state(la) != granted)
+          fail($sformatf("%s: the core holds the new line in %s", what, env.agents[core].get_state(la).name()));
         evict_all();
+        if (env.memory_at_b.value(la) != cl2_ref_model::initial_data(la)) fail({what, ": the new line was written to memory"});
       end
       end_watch = 0;
-      end_report("by-way operations on a way held by a miss");
+      end_report("by-way operations on a way taken by a miss");
       set_latency(4, 30);
       env.finish();
     endtask
@@ -2104,5 +2145,50 @@
       end_watch = 0;
       end_report("held B responses");
       foreach (env.mems[p]) env.memory_at_b.b_delay[p] = 0;
+      env.finish();
+    endtask
+
+    // ERRORS IN AN ARRAY COPY THE OWNER REPLACES
+    // A line held M by one core with a corrected or uncorrectable word in the
+    // L2 copy. A load of another core is answered OKAY with the owner's data,
+    // and the error found in the array read is logged with its syndrome.
+    task test_ecc_owner_log();
+      set_latency(4, 30);
+      env.knobs.drop_on_shared_pct = 0;
+      bring_up();
+      need_ecc();
+      for (int round = 0; round < 12; round++) begin
+        bit double_error = round % 2;
+        int owner = round % CL2_NCORE;
+        int requester = (owner + 5) % CL2_NCORE;
+        line_t la = fresh_line(round % geom.banks, (3 * round + 2) % geom.sets);
+        int word = $urandom_range(WORDS - 1);
+        int error_word = $urandom_range(WORDS - 1);
+        int positions[$];
+        int way;
+        bit [7:0] syndrome;
+        string what;
+
+        positions = '{$urandom_range(63)};
+        if (double_error) positions.push_back(64 + $urandom_range(7));
+        syndrome = cl2_ecc_injector::syndrome_of(positions);
+        what = $sformatf("round %0d line %h word %0d positions %p", round, la, error_word, positions);
+
+        store(owner, la, word);
+        env.wait_idle();
+        if (env.agents[owner].get_state(la) != MESI_M) fail({what, ": owner not in M"});
+        way = find_way(la);
+        foreach (positions[i]) ecc.flip(la, way, error_word, positions[i]);
+        clear_errors();
+
+        load(requester, la, word);
+        env.wait_idle();
+        if (last(requester, la).rsp_status != CL2_STATUS_OKAY)
+          fail($sformatf("%s: status %0d", what, last(requester, la).rsp_status));
+        expect_log(what, double_error ? LOG_ECC_UNCORR : LOG_ECC_CORR, la, syndrome);
+        expect_counts(what, !double_error, double_error);
+        clear_errors();
+        evict_all();
+      end
       env.finish();
     endtask
