@@ -324,6 +324,40 @@ package cl2_env_pkg;
     endfunction
   endclass
 
+  // FILL ERRORS BY BEAT
+  // Answers the R beats of chosen lines with the given codes, first beat in
+  // bits 1:0. The memory model sees the code on the port as usual.
+  class cl2_fill_errors;
+    cl2_axi_memory mems[2];
+    bit [3:0] codes[line_t];
+    int fills_answered;
+
+    function new(cl2_axi_memory mems[2]);
+      this.mems = mems;
+    endfunction
+
+    function void reset();
+      codes.delete();
+    endfunction
+
+    function void gate(int port);
+      cl2_axi_memory mem = mems[port];
+      if (!mem.vif.rvalid || mem.current == null || !codes.exists(mem.current.line)) return;
+      mem.vif.rresp = codes[mem.current.line][2*mem.current.beat+:2];
+    endfunction
+
+    function void sample();
+      foreach (mems[p]) begin
+        cl2_axi_memory mem = mems[p];
+        if (!mem.serves_banks || !mem.vif.rvalid || !mem.vif.rready || mem.current == null) continue;
+        if (mem.current.beat == 1 && codes.exists(mem.current.line)) begin
+          codes.delete(mem.current.line);
+          fills_answered++;
+        end
+      end
+    endfunction
+  endclass
+
   // APB DRIVER
   class cl2_apb_driver;
     virtual cl2_apb_if vif;
@@ -425,6 +459,7 @@ package cl2_env_pkg;
     cl2_l1_agent agents[CL2_NCORE];
     cl2_axi_memory mems[2];
     cl2_b_memory memory_at_b;
+    cl2_fill_errors fill_errors;
     cl2_io_master io;
     cl2_apb_driver apb;
 
@@ -466,6 +501,7 @@ package cl2_env_pkg;
       end
       foreach (mems[p]) mems[p] = new(mem_ports[p], p, build.banks > p, model);
       memory_at_b = new(mems);
+      fill_errors = new(mems);
       io = new(io_port, model);
       apb = new(apb_port, model);
       foreach (core_ready[c]) core_ready[c] = 1;
@@ -500,12 +536,16 @@ package cl2_env_pkg;
           if (!in_reset) begin
             mems[p].drive(cycle);
             memory_at_b.gate(p);
+            fill_errors.gate(p);
           end
         if (!in_reset) io.drive(cycle);
 
         #4;
         foreach (agents[c]) agents[c].sample(cycle);
-        if (!in_reset) memory_at_b.sample(cycle);
+        if (!in_reset) begin
+          memory_at_b.sample(cycle);
+          fill_errors.sample();
+        end
         foreach (mems[p]) mems[p].sample(in_reset);
         io.sample(in_reset);
         check_cycle();
@@ -684,6 +724,7 @@ package cl2_env_pkg;
       sys.rst_n = 0;
       foreach (mems[p]) mems[p].reset();
       memory_at_b.reset();
+      fill_errors.reset();
       io.reset();
       wait_cycles(reset_cycles);
       sys.rst_n = 1;
@@ -700,6 +741,7 @@ package cl2_env_pkg;
       sys.rst_n = 0;
       foreach (mems[p]) mems[p].reset();
       memory_at_b.reset();
+      fill_errors.reset();
       io.reset();
       model.reset();
       foreach (agents[c]) agents[c].drop_all();

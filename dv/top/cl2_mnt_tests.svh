@@ -2192,3 +2192,69 @@
       end
       env.finish();
     endtask
+
+    // MIXED FILL ERRORS
+    // A fill that gets SLVERR on one beat and DECERR on the other counts as
+    // DECERR: an I/O read of the line gets DECERR on its beats, a core load
+    // BUS_ERR, and one fill bus error is logged.
+    task test_io_mixed_fill_error();
+      bit [1:0] first_codes[2] = '{AXI_SLVERR, AXI_DECERR};
+      if (!env.build.has_io) fail("the test needs the I/O-coherent port");
+      set_latency(10, 40);
+      io_setup();
+      bring_up();
+      for (int round = 0; round < 8; round++) begin
+        bit [1:0] first = first_codes[round % 2];
+        bit [1:0] second = (first == AXI_SLVERR) ? AXI_DECERR : AXI_SLVERR;
+        bit from_io = (round / 2) % 2;
+        line_t la = fresh_line(round % geom.banks, round % geom.sets);
+        int answered = env.fill_errors.fills_answered;
+        string what = $sformatf("round %0d, %s of %h with beats answered %0d then %0d", round,
+                                from_io ? "I/O read" : "core load", la, first, second);
+        clear_errors();
+        env.fill_errors.codes[la] = {second, first};
+        if (from_io) begin
+          cl2_io_xfer read = io_burst(0, {la, 6'b0}, 2, 5, AXI_INCR, 6'(round % 8));
+          read.check_resp = 0;
+          io_run(read);
+          foreach (read.resp[n])
+            if (read.resp[n] != AXI_DECERR) fail($sformatf("%s: RRESP %0d on beat %0d, DECERR expected", what, read.resp[n], n));
+        end else begin
+          load(round % CL2_NCORE, la, $urandom_range(WORDS - 1));
+          env.wait_idle();
+          if (last(round % CL2_NCORE, la).rsp_status != CL2_STATUS_BUS_ERR)
+            fail($sformatf("%s: status %0d, BUS_ERR expected", what, last(round % CL2_NCORE, la).rsp_status));
+        end
+        env.wait_idle();
+        if (env.fill_errors.fills_answered != answered + 1) fail({what, ": the fill never got the error codes"});
+        expect_log(what, LOG_FILL_BUS, la);
+        expect_counts(what, 0, 0, 1);
+        clear_errors();
+        evict_all();
+      end
+      env.finish();
+    endtask
+
+    // COUNTER HOLES
+    // The offsets from 0x400 to 0x7FF that hold no register answer PSLVERR
+    // in every build, and every counter offset reads zero without an error
+    // in a build without counters
+    task test_counter_holes();
+      bit [11:0] holes[$] = '{12'h404, 12'h408, 12'h47C, 12'h4E0, 12'h5FC, 12'h668, 12'h6FC, 12'h7FC};
+      bit [11:0] offsets[$];
+      int banks[$];
+      bit [31:0] value;
+      env.start();
+      env.wait_credits();
+      foreach (holes[i]) begin
+        env.apb.read(holes[i], value, 1);
+        env.apb.write(holes[i], 32'hFFFF_FFFF, 1);
+      end
+      perf_offsets(offsets, banks);
+      foreach (offsets[i]) begin
+        env.apb.read(offsets[i], value);
+        env.apb.read(offsets[i] + 4, value);
+        if (!env.build.has_counters && value != 0) fail($sformatf("counter %h reads %h without counters", offsets[i], value));
+      end
+      env.finish(0);
+    endtask
