@@ -3,7 +3,8 @@ module cl2_bank #(
     parameter integer BANKS = 4,
     parameter integer SETS = 512,
     parameter integer HAS_ECC = 1,
-    parameter integer HAS_ATOMICS = 1
+    parameter integer HAS_ATOMICS = 1,
+    parameter integer MSHRS = 32  // entries, at most CL2_MSHRS
 ) (
     input wire clk,
     input wire rst_n,
@@ -792,7 +793,8 @@ module cl2_bank #(
   // MSHR FILE
   cl2_mshr #(
       .BANKS(BANKS),
-      .SETS (SETS)
+      .SETS (SETS),
+      .MSHRS(MSHRS)
   ) u_mshr (
       .clk                  (clk),
       .rst_n                (rst_n),
