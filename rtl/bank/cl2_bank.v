@@ -126,6 +126,29 @@ module cl2_bank #(
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
+  // CONFIGURATION INPUTS
+  // Static settings are registered here before they reach deep logic. The
+  // mask write strobe is delayed with the masks, so a woken miss replays
+  // with the new mask.
+  reg [CL2_BANK_ID_W-1:0] bank_id_q;
+  reg [9*16-1:0] part_mask_q;
+  reg mask_write_q;
+  reg [23:0] scrub_interval_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_id_q        <= {CL2_BANK_ID_W{1'b0}};
+      part_mask_q      <= {(9 * 16) {1'b0}};
+      mask_write_q     <= 1'b0;
+      scrub_interval_q <= 24'd0;
+    end else begin
+      bank_id_q        <= cfg_bank_id;
+      part_mask_q      <= ctl_part_mask;
+      mask_write_q     <= ctl_mask_write;
+      scrub_interval_q <= ctl_scrub_interval;
+    end
+  end
+
   // PIPELINE TO TABLES
   wire init_done;
   wire pipe_p0_drop;
@@ -561,7 +584,7 @@ module cl2_bank #(
   ) u_pipe (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .cfg_bank_id          (cfg_bank_id),
+      .cfg_bank_id          (bank_id_q),
       .pipe_init_done       (init_done),
       .xbar_req_valid       (xbar_req_valid),
       .xbar_req_src         (xbar_req_src),
@@ -647,8 +670,8 @@ module cl2_bank #(
       .vic_any_free         (vic_any_free),
       .vic_free_idx         (vic_free_idx),
       .vic_retire           (vic_retire),
-      .ctl_part_mask        (ctl_part_mask),
-      .ctl_mask_write       (ctl_mask_write),
+      .ctl_part_mask        (part_mask_q),
+      .ctl_mask_write       (mask_write_q),
       .rsp_early_ok         (rsp_early_ok),
       .pipe_p2_early_resv   (pipe_p2_early_resv),
       .pipe_p3_ar           (pipe_p3_ar),
@@ -890,7 +913,7 @@ module cl2_bank #(
       .vic_valid            (vic_valid),
       .vic_takeable         (vic_takeable),
       .vic_retire           (vic_retire),
-      .ctl_mask_write       (ctl_mask_write),
+      .ctl_mask_write       (mask_write_q),
       .pipe_p3_ar           (pipe_p3_ar),
       .pipe_p3_ar_mshr      (pipe_p3_ar_mshr),
       .pipe_p3_ar_line      (pipe_p3_ar_line),
@@ -975,7 +998,7 @@ module cl2_bank #(
   ) u_snoop (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .cfg_bank_id          (cfg_bank_id),
+      .cfg_bank_id          (bank_id_q),
       .pipe_p4_snp_new      (pipe_p4_snp_new),
       .pipe_p4_snp_idx      (pipe_p4_snp_idx),
       .pipe_p4_snp_targets  (pipe_p4_snp_targets),
@@ -1102,7 +1125,7 @@ module cl2_bank #(
   ) u_rsp (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .cfg_bank_id         (cfg_bank_id),
+      .cfg_bank_id         (bank_id_q),
       .pipe_p2_early_resv  (pipe_p2_early_resv),
       .pipe_waypred_miss   (pipe_waypred_miss),
       .rsp_early_ok        (rsp_early_ok),
@@ -1405,7 +1428,7 @@ module cl2_bank #(
           .clk               (clk),
           .rst_n             (rst_n),
           .bank_init_done    (init_done),
-          .ctl_scrub_interval(ctl_scrub_interval),
+          .ctl_scrub_interval(scrub_interval_q),
           .seq_req_valid     (mnt_req_valid),
           .seq_req_op        (mnt_req_op),
           .seq_req_line      (mnt_req_line),
@@ -1432,7 +1455,7 @@ module cl2_bank #(
       end
     end else begin : g_no_scrub
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [23:0] interval_unused = ctl_scrub_interval;
+      wire [23:0] interval_unused = scrub_interval_q;
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign mnt_valid  = mnt_req_valid;
