@@ -30,7 +30,9 @@ module cl2_mshr_chk (
     input logic          axm_r_half,
     input logic          mshr_fwd_go,
     input logic          fwd_snoop_q,
-    input logic [   4:0] fwd_mshr_q
+    input logic [   4:0] fwd_mshr_q,
+    input logic          fwd_q,
+    input logic          pipe_p4_sfwd
 );
 
   // ALLOCATION AND RETIREMENT
@@ -94,6 +96,11 @@ module cl2_mshr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (mshr_fwd_go && !fwd_snoop_q) |-> pin_q[fwd_mshr_q] && miss_q[fwd_mshr_q]);
 
+  // The forward registers load only while nothing is armed, so a snoop
+  // response must never reach P4 with a forward armed.
+  a_sfwd_unarmed :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_p4_sfwd |-> !fwd_q);
+
   // JOINED REQUESTERS AND VICTIM HAND-OVER
   // Joiners sit only on a pinned miss that reads memory, a fill with joiners
   // is never forwarded, and no entry retires with a joiner unanswered. The
@@ -149,7 +156,9 @@ bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
     .axm_r_half        (axm_r_half),
     .mshr_fwd_go       (mshr_fwd_go),
     .fwd_snoop_q       (u_fwd.fwd_snoop_q),
-    .fwd_mshr_q        (u_fwd.fwd_mshr_q)
+    .fwd_mshr_q        (u_fwd.fwd_mshr_q),
+    .fwd_q             (u_fwd.fwd_q),
+    .pipe_p4_sfwd      (pipe_p4_sfwd)
 );
 
 // The checkers of the victim buffer and the writeback slots come in with

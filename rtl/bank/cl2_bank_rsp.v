@@ -368,6 +368,8 @@ module cl2_bank_rsp #(
     end
   end
 
+  // The forward's second beat is loaded whenever no first beat leaves, so
+  // the R beat reaches only the valid flop and the port valid.
   always @(posedge clk) begin
     if (beat0) begin
       b1_lb_q     <= pend_lb_q[0];
@@ -379,7 +381,7 @@ module cl2_bank_rsp #(
       b1_ctag_q   <= pend_ctag_q[0];
       b1_half_q   <= !pend_crit_q[0];
       b1_data_q   <= arr_other;
-    end else if (mshr_fwd_go) begin
+    end else begin
       b1_lb_q     <= 1'b0;
       b1_lbsel_q  <= 1'b0;
       b1_dest_q   <= mshr_fwd_dest;

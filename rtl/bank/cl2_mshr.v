@@ -444,6 +444,7 @@ module cl2_mshr #(
   reg [MSHRS-1:0] rmw_vec;  // AMOs and I/O writes, which end in the merge path
   reg [MSHRS-1:0] from_core;
   reg [MSHRS-1:0] mnt_vec;
+  reg [MSHRS-1:0] amo_vec;
   reg [CL2_SRC_W-1:0] src;
   reg [CL2_REQ_OP_W-1:0] opcode;
 
@@ -456,6 +457,7 @@ module cl2_mshr #(
           ((src == CL2_SRC_IO) && (opcode != CL2_REQ_READ_SHARED));
       from_core[i] = (src < CL2_SRC_IO);
       mnt_vec[i] = valid_q[i] && (src == SRC_MNT);
+      amo_vec[i] = (opcode == CL2_REQ_AMO);
     end
   end
 
@@ -531,13 +533,13 @@ module cl2_mshr #(
 
   // FORWARDING
   // A fill with joined requesters is answered from the line buffer, and a
-  // join in this cycle wins over the forward.
+  // join in this cycle wins over the forward. Each entry is qualified from
+  // its own state, so the R beat's index only selects.
   wire fwd_fill_sent;
-  wire fill_entry_ok = valid_q[axm_r_mshr] && miss_q[axm_r_mshr] && pin_q[axm_r_mshr] &&
-      !sent_q[axm_r_mshr] && !got0_q[axm_r_mshr] && !got1_q[axm_r_mshr] &&
-      !inpipe_q[axm_r_mshr] && (axm_r_half == crit_q[axm_r_mshr]) && from_core[axm_r_mshr] &&
-      (opcode_flat[axm_r_mshr*CL2_REQ_OP_W+:CL2_REQ_OP_W] != CL2_REQ_AMO) && !joiners_left[axm_r_mshr] &&
-      !(pipe_p4_join && (pipe_p4_join_mshr == axm_r_mshr));
+  wire [MSHRS-1:0] p4_join_bit = pipe_p4_join ?
+      ({{(MSHRS - 1) {1'b0}}, 1'b1} << pipe_p4_join_mshr) : {MSHRS{1'b0}};
+  wire [MSHRS-1:0] fill_ready = valid_q & miss_q & pin_q & ~sent_q & ~got0_q & ~got1_q &
+      ~inpipe_q & from_core & ~amo_vec & ~joiners_left & ~p4_join_bit;
 
   cl2_mshr_fwd #(
       .BANKS(BANKS),
@@ -552,9 +554,10 @@ module cl2_mshr #(
       .crit_vec           (crit_q),
       .line_flat          (line_flat),
       .opcode_flat        (opcode_flat),
-      .fill_entry_ok      (fill_entry_ok),
+      .fill_ready         (fill_ready),
       .axm_r_valid        (axm_r_valid),
       .axm_r_mshr         (axm_r_mshr),
+      .axm_r_half         (axm_r_half),
       .axm_r_last         (axm_r_last),
       .axm_r_err          (axm_r_err),
       .axm_r_data         (axm_r_data),

@@ -12,9 +12,10 @@ module cl2_mshr_fwd #(
     crit_vec,
     line_flat,
     opcode_flat,
-    fill_entry_ok,
+    fill_ready,
     axm_r_valid,
     axm_r_mshr,
+    axm_r_half,
     axm_r_last,
     axm_r_err,
     axm_r_data,
@@ -65,11 +66,12 @@ module cl2_mshr_fwd #(
   input wire [MSHRS-1:0] crit_vec;
   input wire [MSHRS*CL2_LA_W-1:0] line_flat;
   input wire [MSHRS*CL2_REQ_OP_W-1:0] opcode_flat;
-  input wire fill_entry_ok;  // the entry of the R beat may forward it
+  input wire [MSHRS-1:0] fill_ready;  // the entry may forward its critical beat
 
   // FILL BEATS
   input wire axm_r_valid;
   input wire [CL2_MSHR_W-1:0] axm_r_mshr;
+  input wire axm_r_half;
   input wire axm_r_last;
   input wire axm_r_err;
   input wire [CL2_BEAT_W-1:0] axm_r_data;
@@ -126,7 +128,46 @@ module cl2_mshr_fwd #(
   reg [CL2_LA_W-1:0] fwd_line_q;
   reg [CL2_RSP_OP_W-1:0] fwd_opcode_q;
 
-  wire fill_cand = axm_r_valid && !axm_r_err && !axm_r_last && fill_entry_ok && !fwd_q;
+  // ENTRY SELECTS
+  // The beat's index is decoded once and every table read is an AND-OR over
+  // the entries, which keeps the R beat a few gates from the slot query and
+  // the forward registers.
+  wire [MSHRS-1:0] r_bit = {{(MSHRS - 1) {1'b0}}, 1'b1} << axm_r_mshr;
+  wire [MSHRS-1:0] p3_bit = {{(MSHRS - 1) {1'b0}}, 1'b1} << pipe_p3_sfwd_idx;
+  wire [MSHRS-1:0] p4_bit = {{(MSHRS - 1) {1'b0}}, 1'b1} << pipe_p4_sfwd_idx;
+  wire [MSHRS-1:0] half_ok = axm_r_half ? crit_vec : ~crit_vec;
+  wire [MSHRS-1:0] fill_sel = r_bit & fill_ready & half_ok;
+  wire [MSHRS-1:0] arm_bit = pipe_p4_sfwd ? p4_bit : r_bit;
+  reg [CL2_SRC_W-1:0] fill_src;
+  reg [CL2_SRC_W-1:0] sfwd_src;
+  reg [CL2_SRC_W-1:0] arm_src;
+  reg [CL2_TXN_W-1:0] arm_txn;
+  reg [CL2_TRACKER_W-1:0] arm_trk;
+  reg arm_crit;
+  reg [CL2_LA_W-1:0] arm_line;
+  integer m;
+
+  always @(*) begin
+    fill_src = {CL2_SRC_W{1'b0}};
+    sfwd_src = {CL2_SRC_W{1'b0}};
+    arm_src  = {CL2_SRC_W{1'b0}};
+    arm_txn  = {CL2_TXN_W{1'b0}};
+    arm_trk  = {CL2_TRACKER_W{1'b0}};
+    arm_crit = 1'b0;
+    arm_line = {CL2_LA_W{1'b0}};
+    for (m = 0; m < MSHRS; m = m + 1) begin
+      fill_src = fill_src | ({CL2_SRC_W{fill_sel[m]}} & src_flat[m*CL2_SRC_W+:CL2_SRC_W]);
+      sfwd_src = sfwd_src | ({CL2_SRC_W{p3_bit[m]}} & src_flat[m*CL2_SRC_W+:CL2_SRC_W]);
+      arm_src  = arm_src | ({CL2_SRC_W{arm_bit[m]}} & src_flat[m*CL2_SRC_W+:CL2_SRC_W]);
+      arm_txn  = arm_txn | ({CL2_TXN_W{arm_bit[m]}} & txn_flat[m*CL2_TXN_W+:CL2_TXN_W]);
+      arm_trk  = arm_trk | ({CL2_TRACKER_W{arm_bit[m]}} & trk_flat[m*CL2_TRACKER_W+:CL2_TRACKER_W]);
+      arm_crit = arm_crit | (arm_bit[m] & crit_vec[m]);
+      arm_line = arm_line | ({CL2_LA_W{arm_bit[m]}} & line_flat[m*CL2_LA_W+:CL2_LA_W]);
+    end
+  end
+
+  wire fill_cand = axm_r_valid && !axm_r_err && !axm_r_last && !fwd_q &&
+      (fill_sel != {MSHRS{1'b0}});
   wire fwd_arm = fill_cand && rsp_fwd_ok && arb_fwd_slot_ok;
   wire sfwd_ok = !fill_cand && !fwd_q && rsp_sfwd_ok && arb_fwd_slot_ok;
   wire fwd_go = fwd_q && (fwd_snoop_q || (axm_r_valid && (axm_r_mshr == fwd_mshr_q) && !axm_r_err));
@@ -144,24 +185,27 @@ module cl2_mshr_fwd #(
   end
 
   // FORWARD REGISTERS
+  // Loaded in every cycle without an armed forward and only read while one
+  // is armed, so the late arm decision drives one flop instead of the
+  // payload enables.
   always @(posedge clk) begin
-    if (fwd_arm || pipe_p4_sfwd) begin
+    if (!fwd_q) begin
       fwd_mshr_q <= arm_mshr;
-      fwd_dest_q <= src_flat[arm_mshr*CL2_SRC_W+:CL2_SRC_W];
-      fwd_txn_q  <= txn_flat[arm_mshr*CL2_TXN_W+:CL2_TXN_W];
-      fwd_trk_q  <= trk_flat[arm_mshr*CL2_TRACKER_W+:CL2_TRACKER_W];
-      fwd_crit_q <= crit_vec[arm_mshr];
-      fwd_line_q <= line_flat[arm_mshr*CL2_LA_W+:CL2_LA_W];
-    end
-    if (pipe_p4_sfwd) begin
-      fwd_data0_q  <= sfwd_crit ? pipe_p4_sfwd_data[CL2_LINE_W-1:CL2_BEAT_W] :
-          pipe_p4_sfwd_data[CL2_BEAT_W-1:0];
-      fwd_data1_q  <= sfwd_crit ? pipe_p4_sfwd_data[CL2_BEAT_W-1:0] :
-          pipe_p4_sfwd_data[CL2_LINE_W-1:CL2_BEAT_W];
-      fwd_opcode_q <= pipe_p4_sfwd_opcode;
-    end else if (fwd_arm) begin
-      fwd_data0_q  <= axm_r_data;
-      fwd_opcode_q <= CL2_RSP_DATA_UNIQUE;
+      fwd_dest_q <= arm_src;
+      fwd_txn_q  <= arm_txn;
+      fwd_trk_q  <= arm_trk;
+      fwd_crit_q <= arm_crit;
+      fwd_line_q <= arm_line;
+      if (pipe_p4_sfwd) begin
+        fwd_data0_q  <= sfwd_crit ? pipe_p4_sfwd_data[CL2_LINE_W-1:CL2_BEAT_W] :
+            pipe_p4_sfwd_data[CL2_BEAT_W-1:0];
+        fwd_data1_q  <= sfwd_crit ? pipe_p4_sfwd_data[CL2_BEAT_W-1:0] :
+            pipe_p4_sfwd_data[CL2_LINE_W-1:CL2_BEAT_W];
+        fwd_opcode_q <= pipe_p4_sfwd_opcode;
+      end else begin
+        fwd_data0_q  <= axm_r_data;
+        fwd_opcode_q <= CL2_RSP_DATA_UNIQUE;
+      end
     end
   end
 
@@ -172,8 +216,7 @@ module cl2_mshr_fwd #(
 
   assign mshr_fwd_resv = fwd_arm;
   assign mshr_sfwd_resv = pipe_p3_sfwd;
-  assign mshr_fwd_query_dest = fill_cand ? src_flat[axm_r_mshr*CL2_SRC_W+:CL2_SRC_W] :
-      src_flat[pipe_p3_sfwd_idx*CL2_SRC_W+:CL2_SRC_W];
+  assign mshr_fwd_query_dest = fill_cand ? fill_src : sfwd_src;
   assign mshr_fwd_cancel = fwd_q && !fwd_go;
   assign mshr_fwd_go = fwd_go;
   assign mshr_fwd_data0 = fwd_data0_q;
