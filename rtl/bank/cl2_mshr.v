@@ -536,6 +536,14 @@ module cl2_mshr #(
   // join in this cycle wins over the forward. Each entry is qualified from
   // its own state, so the R beat's index only selects.
   wire fwd_fill_sent;
+  reg [MSHRS-1:0] r_bit;  // entry of the R beat
+
+  always @(*) begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      r_bit[i] = (axm_r_mshr == i[CL2_MSHR_W-1:0]);
+    end
+  end
+
   wire [MSHRS-1:0] p4_join_bit = pipe_p4_join ?
       ({{(MSHRS - 1) {1'b0}}, 1'b1} << pipe_p4_join_mshr) : {MSHRS{1'b0}};
   wire [MSHRS-1:0] fill_ready = valid_q & miss_q & pin_q & ~sent_q & ~got0_q & ~got1_q &
@@ -557,6 +565,7 @@ module cl2_mshr #(
       .fill_ready         (fill_ready),
       .axm_r_valid        (axm_r_valid),
       .axm_r_mshr         (axm_r_mshr),
+      .axm_r_bit          (r_bit),
       .axm_r_half         (axm_r_half),
       .axm_r_last         (axm_r_last),
       .axm_r_err          (axm_r_err),
@@ -591,8 +600,30 @@ module cl2_mshr #(
   );
 
   // AXI READ AND FILL BEATS
+  // A read deferred at P4 is registered as it stands and joins the deferred
+  // set in the next cycle, which keeps the P4 outcome off the entry flops.
+  // The pick and the state out see it in that cycle, as before the retime.
   wire ar_load_need;
   wire [CL2_MSHR_W-1:0] ar_pick;
+  reg defer_p5;
+  reg [CL2_MSHR_W-1:0] defer_mshr_p5;
+  wire defer_ok_p4 = pipe_p4_mshr_v && !ar_done_q[pipe_p4_mshr] &&
+      !(ar_load_need && (ar_pick == pipe_p4_mshr));
+  wire [MSHRS-1:0] defer_bit = defer_p5 ?
+      ({{(MSHRS - 1) {1'b0}}, 1'b1} << defer_mshr_p5) : {MSHRS{1'b0}};
+  wire [MSHRS-1:0] ar_need = ar_need_q | (defer_bit & valid_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      defer_p5 <= 1'b0;
+    end else begin
+      defer_p5 <= pipe_p4_ar_defer && defer_ok_p4;
+    end
+  end
+
+  always @(posedge clk) begin
+    defer_mshr_p5 <= pipe_p4_mshr;
+  end
 
   cl2_mshr_ar #(
       .BANKS(BANKS),
@@ -603,7 +634,7 @@ module cl2_mshr #(
       .rst_n             (rst_n),
       .line_flat         (line_flat),
       .crit_vec          (crit_q),
-      .ar_need           (ar_need_q),
+      .ar_need           (ar_need),
       .fill_err          (ferr_q),
       .pipe_p3_ar        (pipe_p3_ar),
       .pipe_p3_ar_mshr   (pipe_p3_ar_mshr),
@@ -619,6 +650,7 @@ module cl2_mshr #(
       .axm_ar_ready      (axm_ar_ready),
       .axm_r_valid       (axm_r_valid),
       .axm_r_mshr        (axm_r_mshr),
+      .axm_r_bit         (r_bit),
       .axm_r_half        (axm_r_half),
       .axm_r_last        (axm_r_last),
       .axm_r_err         (axm_r_err),
@@ -689,7 +721,7 @@ module cl2_mshr #(
     replay_d    = ((replay_q | wake_victim | wake_way) & ~way_unneeded) | wake_pred;
     miss_d      = miss_q;
     pin_d       = pin_q;
-    ar_need_d   = ar_need_q;
+    ar_need_d   = ar_need;
     ar_done_d   = ar_done_q;
     got0_d      = got0_q;
     got1_d      = got1_q;
@@ -714,15 +746,15 @@ module cl2_mshr #(
     // fill beats
     if (axm_r_valid) begin
       if (axm_r_half) begin
-        got1_d[axm_r_mshr] = 1'b1;
+        got1_d = got1_d | r_bit;
       end else begin
-        got0_d[axm_r_mshr] = 1'b1;
+        got0_d = got0_d | r_bit;
       end
       if (axm_r_err) begin
-        ferr_d[axm_r_mshr] = 1'b1;
+        ferr_d = ferr_d | r_bit;
       end
       if (axm_r_err && axm_r_dec) begin
-        fdec_d[axm_r_mshr] = 1'b1;
+        fdec_d = fdec_d | r_bit;
       end
     end
     if (fwd_fill_sent) begin
@@ -799,10 +831,6 @@ module cl2_mshr #(
         if (pipe_p4_miss) begin
           installed_d[pipe_p4_mshr] = 1'b0;
         end
-      end
-      if (pipe_p4_ar_defer && !ar_done_q[pipe_p4_mshr] &&
-          !(ar_load_need && (ar_pick == pipe_p4_mshr))) begin
-        ar_need_d[pipe_p4_mshr] = 1'b1;
       end
       if (pipe_p4_installed) begin
         installed_d[pipe_p4_mshr] = 1'b1;
@@ -968,7 +996,7 @@ module cl2_mshr #(
     first_q,
     installed_q,
     inpipe_q,
-    ar_done_q | ar_need_q,
+    ar_done_q | ar_need,
     join_ok
   };
   wire [VECTORS*CL2_MSHRS-1:0] vectors_out;

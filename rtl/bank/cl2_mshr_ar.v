@@ -24,6 +24,7 @@ module cl2_mshr_ar #(
     axm_ar_ready,
     axm_r_valid,
     axm_r_mshr,
+    axm_r_bit,
     axm_r_half,
     axm_r_last,
     axm_r_err,
@@ -69,6 +70,7 @@ module cl2_mshr_ar #(
   // FILL BEATS
   input wire axm_r_valid;
   input wire [CL2_MSHR_W-1:0] axm_r_mshr;
+  input wire [MSHRS-1:0] axm_r_bit;  // the same index, one-hot
   input wire axm_r_half;
   input wire axm_r_last;
   input wire axm_r_err;
@@ -135,10 +137,20 @@ module cl2_mshr_ar #(
   // FILL BEATS INTO LINE BUFFER A
   wire r_done = axm_r_valid && axm_r_last;
 
-  assign mshr_lba_we        = axm_r_valid;
-  assign mshr_lba_waddr     = {axm_r_mshr, axm_r_half};
-  assign mshr_lba_wdata     = axm_r_data;
-  assign mshr_fill_err      = r_done && (axm_r_err || fill_err[axm_r_mshr]);
-  assign mshr_fill_err_line = line_flat[axm_r_mshr*CL2_LA_W+:CL2_LA_W];
+  assign mshr_lba_we    = axm_r_valid;
+  assign mshr_lba_waddr = {axm_r_mshr, axm_r_half};
+  assign mshr_lba_wdata = axm_r_data;
+  reg [CL2_LA_W-1:0] r_line;
+  integer m;
+
+  always @(*) begin
+    r_line = {CL2_LA_W{1'b0}};
+    for (m = 0; m < MSHRS; m = m + 1) begin
+      r_line = r_line | ({CL2_LA_W{axm_r_bit[m]}} & line_flat[m*CL2_LA_W+:CL2_LA_W]);
+    end
+  end
+
+  assign mshr_fill_err      = r_done && (axm_r_err || ((fill_err & axm_r_bit) != {MSHRS{1'b0}}));
+  assign mshr_fill_err_line = r_line;
 
 endmodule

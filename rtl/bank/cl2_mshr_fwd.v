@@ -15,6 +15,7 @@ module cl2_mshr_fwd #(
     fill_ready,
     axm_r_valid,
     axm_r_mshr,
+    axm_r_bit,
     axm_r_half,
     axm_r_last,
     axm_r_err,
@@ -71,6 +72,7 @@ module cl2_mshr_fwd #(
   // FILL BEATS
   input wire axm_r_valid;
   input wire [CL2_MSHR_W-1:0] axm_r_mshr;
+  input wire [MSHRS-1:0] axm_r_bit;  // the same index, one-hot
   input wire axm_r_half;
   input wire axm_r_last;
   input wire axm_r_err;
@@ -129,15 +131,14 @@ module cl2_mshr_fwd #(
   reg [CL2_RSP_OP_W-1:0] fwd_opcode_q;
 
   // ENTRY SELECTS
-  // The beat's index is decoded once and every table read is an AND-OR over
-  // the entries, which keeps the R beat a few gates from the slot query and
-  // the forward registers.
-  wire [MSHRS-1:0] r_bit = {{(MSHRS - 1) {1'b0}}, 1'b1} << axm_r_mshr;
-  wire [MSHRS-1:0] p3_bit = {{(MSHRS - 1) {1'b0}}, 1'b1} << pipe_p3_sfwd_idx;
-  wire [MSHRS-1:0] p4_bit = {{(MSHRS - 1) {1'b0}}, 1'b1} << pipe_p4_sfwd_idx;
+  // Every table read is an AND-OR over the entries with a one-hot select,
+  // which keeps the R beat a few gates from the slot query and the forward
+  // registers.
+  reg [MSHRS-1:0] p3_bit;
+  reg [MSHRS-1:0] p4_bit;
   wire [MSHRS-1:0] half_ok = axm_r_half ? crit_vec : ~crit_vec;
-  wire [MSHRS-1:0] fill_sel = r_bit & fill_ready & half_ok;
-  wire [MSHRS-1:0] arm_bit = pipe_p4_sfwd ? p4_bit : r_bit;
+  wire [MSHRS-1:0] fill_sel = axm_r_bit & fill_ready & half_ok;
+  wire [MSHRS-1:0] arm_bit = pipe_p4_sfwd ? p4_bit : axm_r_bit;
   reg [CL2_SRC_W-1:0] fill_src;
   reg [CL2_SRC_W-1:0] sfwd_src;
   reg [CL2_SRC_W-1:0] arm_src;
@@ -148,6 +149,10 @@ module cl2_mshr_fwd #(
   integer m;
 
   always @(*) begin
+    for (m = 0; m < MSHRS; m = m + 1) begin
+      p3_bit[m] = (pipe_p3_sfwd_idx == m[CL2_MSHR_W-1:0]);
+      p4_bit[m] = (pipe_p4_sfwd_idx == m[CL2_MSHR_W-1:0]);
+    end
     fill_src = {CL2_SRC_W{1'b0}};
     sfwd_src = {CL2_SRC_W{1'b0}};
     arm_src  = {CL2_SRC_W{1'b0}};
