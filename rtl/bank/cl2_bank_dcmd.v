@@ -153,7 +153,9 @@ module cl2_bank_dcmd #(
   assign lb_early_p2 = v_p2 && lbhit_p2 && !(v_p3 && (req_p3 || send_p3)) &&
       !(v_p4 && (req_p4 || send_p4)) && rsp_early_ok;
 
-  assign pipe_dcmd_valid = cmd_p3 || early_go_p2;
+  // Equal to cmd_p3 || early_go_p2, with the victim check one gate from the
+  // output.
+  assign pipe_dcmd_valid = cmd_p3 || early_want_p2;
   assign pipe_dcmd_write = cmd_write_p3;
   assign pipe_dcmd_set = cmd_row_p3 ? set_p3 : set_p2;
   assign pipe_dcmd_way = !cmd_row_p3 ? mru_p2 : inst_p3 ? way_p3 : hit_p3 ? hit_way_p3 : vway_p3;

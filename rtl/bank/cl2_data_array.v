@@ -74,29 +74,38 @@ module cl2_data_array #(
     end
   endgenerate
 
-  // COMMAND REGISTERS, ONE SET PER SUB-BANK
+  // COMMAND REGISTERS
   // Ways 4k to 4k+3 live in sub-bank k, one row per set and way. The command
-  // arrives a cycle ahead and is registered per sub-bank, so the macros of a
-  // sub-bank are driven straight from their own flops in cycle t.
+  // arrives a cycle ahead. Row and write flag are registered per sub-bank and
+  // drive its macros straight from flops in cycle t. The enables are decoded
+  // after one valid flop and the sub-bank number, because the victim way
+  // that selects the sub-bank is settled late in the cycle before.
   wire [SUBBANK_W-1:0] cmd_subbank = pipe_dcmd_way[CL2_WAY_W-1-:SUBBANK_W];
   wire [ROW_W-1:0] cmd_row = {pipe_dcmd_set, pipe_dcmd_way[WAY_LOW_W-1:0]};
-  reg [SUBBANKS-1:0] subbank_en;
+  wire [SUBBANKS-1:0] subbank_en;
   reg [SUBBANKS-1:0] subbank_we;
   reg [ROW_W-1:0] subbank_row[0:SUBBANKS-1];
+  reg valid_c0;
   reg read_c0;
   reg [SUBBANK_W-1:0] subbank_c0;
   wire [STORED_W-1:0] subbank_rdata[0:SUBBANKS-1];
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_c0   <= 1'b0;
+      read_c0    <= 1'b0;
+      subbank_c0 <= {SUBBANK_W{1'b0}};
+    end else begin
+      valid_c0   <= pipe_dcmd_valid;
+      read_c0    <= pipe_dcmd_valid && !pipe_dcmd_write;
+      subbank_c0 <= cmd_subbank;
+    end
+  end
+
   genvar k;
   generate
     for (k = 0; k < SUBBANKS; k = k + 1) begin : g_subbank
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          subbank_en[k] <= 1'b0;
-        end else begin
-          subbank_en[k] <= pipe_dcmd_valid && (cmd_subbank == k);
-        end
-      end
+      assign subbank_en[k] = valid_c0 && (subbank_c0 == k);
 
       // The row and write flag are loaded every cycle and only matter with
       // the enable.
@@ -118,16 +127,6 @@ module cl2_data_array #(
       );
     end
   endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_c0    <= 1'b0;
-      subbank_c0 <= {SUBBANK_W{1'b0}};
-    end else begin
-      read_c0    <= pipe_dcmd_valid && !pipe_dcmd_write;
-      subbank_c0 <= cmd_subbank;
-    end
-  end
 
   // READ TRACKING, CYCLES T+1 AND T+2
   reg                 read_c1;
