@@ -10,7 +10,7 @@ module cl2_mshr_chk (
     input logic [  31:0] tail_q,
     input logic [  31:0] pin_q,
     input logic [  31:0] miss_q,
-    input logic [  31:0] ar_done_q,
+    input logic [  31:0] ar_done,             // with a read loaded in the last cycle
     input logic [  31:0] got0_q,
     input logic [  31:0] got1_q,
     input logic [  31:0] ferr_q,
@@ -32,7 +32,8 @@ module cl2_mshr_chk (
     input logic          fwd_snoop_q,
     input logic [   4:0] fwd_mshr_q,
     input logic          fwd_q,
-    input logic          pipe_p4_sfwd
+    input logic          pipe_p4_sfwd,
+    input logic          mshr_fwd_port_go
 );
 
   // ALLOCATION AND RETIREMENT
@@ -78,12 +79,12 @@ module cl2_mshr_chk (
   ));
   a_ar_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bank_ar_valid |-> valid_q[bank_ar_mshr] && ar_done_q[bank_ar_mshr]);
+      bank_ar_valid |-> valid_q[bank_ar_mshr] && ar_done[bank_ar_mshr]);
 
   // FILL BEATS
   a_r_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      axm_r_valid |-> valid_q[axm_r_mshr] && ar_done_q[axm_r_mshr]);
+      axm_r_valid |-> valid_q[axm_r_mshr] && ar_done[axm_r_mshr]);
   a_dec_is_err :
   assert property (@(posedge clk) disable iff (!rst_n) (fdec_q & ~ferr_q) == 0);
   a_r_once :
@@ -100,6 +101,10 @@ module cl2_mshr_chk (
   // response must never reach P4 with a forward armed.
   a_sfwd_unarmed :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_p4_sfwd |-> !fwd_q);
+
+  // The port valid uses its own copy of the forward go.
+  a_port_go_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_fwd_port_go == mshr_fwd_go);
 
   // JOINED REQUESTERS AND VICTIM HAND-OVER
   // Joiners sit only on a pinned miss that reads memory, a fill with joiners
@@ -121,7 +126,7 @@ module cl2_mshr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (mshr_fwd_go && !fwd_snoop_q) |-> join_vec_q[fwd_mshr_q*8+:8] == 0);
   a_take_no_read :
-  assert property (@(posedge clk) disable iff (!rst_n) (vsrc_q & ar_done_q) == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) (vsrc_q & ar_done) == 0);
 
 endmodule
 
@@ -136,7 +141,7 @@ bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
     .tail_q            (tail_q),
     .pin_q             (pin_q),
     .miss_q            (miss_q),
-    .ar_done_q         (ar_done_q),
+    .ar_done           (ar_done),
     .got0_q            (got0_q),
     .got1_q            (got1_q),
     .ferr_q            (ferr_q),
@@ -158,7 +163,8 @@ bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
     .fwd_snoop_q       (u_fwd.fwd_snoop_q),
     .fwd_mshr_q        (u_fwd.fwd_mshr_q),
     .fwd_q             (u_fwd.fwd_q),
-    .pipe_p4_sfwd      (pipe_p4_sfwd)
+    .pipe_p4_sfwd      (pipe_p4_sfwd),
+    .mshr_fwd_port_go  (mshr_fwd_port_go)
 );
 
 // The checkers of the victim buffer and the writeback slots come in with

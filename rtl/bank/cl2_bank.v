@@ -365,6 +365,7 @@ module cl2_bank #(
   wire mshr_fwd_resv;
   wire mshr_fwd_cancel;
   wire mshr_fwd_go;
+  wire mshr_fwd_port_go;
   wire [CL2_BEAT_W-1:0] mshr_fwd_data0;
   wire [CL2_BEAT_W-1:0] mshr_fwd_data1;
   wire [CL2_SRC_W-1:0] mshr_fwd_dest;
@@ -944,6 +945,7 @@ module cl2_bank #(
       .mshr_fwd_resv        (mshr_fwd_resv),
       .mshr_fwd_cancel      (mshr_fwd_cancel),
       .mshr_fwd_go          (mshr_fwd_go),
+      .mshr_fwd_port_go     (mshr_fwd_port_go),
       .mshr_fwd_data0       (mshr_fwd_data0),
       .mshr_fwd_data1       (mshr_fwd_data1),
       .mshr_fwd_dest        (mshr_fwd_dest),
@@ -1158,6 +1160,7 @@ module cl2_bank #(
       .mrg_amo_status      (mrg_amo_status),
       .mrg_amo_old         (mrg_amo_old),
       .mshr_fwd_go         (mshr_fwd_go),
+      .mshr_fwd_port_go    (mshr_fwd_port_go),
       .mshr_fwd_data0      (mshr_fwd_data0),
       .mshr_fwd_data1      (mshr_fwd_data1),
       .mshr_fwd_dest       (mshr_fwd_dest),

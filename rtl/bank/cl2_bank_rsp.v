@@ -38,6 +38,7 @@ module cl2_bank_rsp #(
     mrg_amo_status,
     mrg_amo_old,
     mshr_fwd_go,
+    mshr_fwd_port_go,
     mshr_fwd_data0,
     mshr_fwd_data1,
     mshr_fwd_dest,
@@ -135,6 +136,7 @@ module cl2_bank_rsp #(
 
   // FORWARDED FILL
   input wire mshr_fwd_go;
+  input wire mshr_fwd_port_go;
   input wire [CL2_BEAT_W-1:0] mshr_fwd_data0;
   input wire [CL2_BEAT_W-1:0] mshr_fwd_data1;
   input wire [CL2_SRC_W-1:0] mshr_fwd_dest;
@@ -401,7 +403,7 @@ module cl2_bank_rsp #(
   // with the old value in the low bits.
   wire [CL2_BEAT_W-1:0] amo_data = {{(CL2_BEAT_W - CL2_AMO_W) {1'b0}}, mrg_amo_old};
 
-  assign bank_rspd_valid = beat0 || b1_v_q || mshr_fwd_go || mrg_amo_v;
+  assign bank_rspd_valid = beat0 || b1_v_q || mrg_amo_v || mshr_fwd_port_go;
   assign bank_rspd_dest = beat0 ? pend_dest_q[0] : b1_v_q ? b1_dest_q : mrg_amo_v ? mrg_amo_dest :
       mshr_fwd_dest;
   assign bank_rspd_opcode = beat0 ? pend_opcode_q[0] : b1_v_q ? b1_opcode_q :

@@ -129,6 +129,7 @@ module cl2_mshr #(
     mshr_fwd_resv,
     mshr_fwd_cancel,
     mshr_fwd_go,
+    mshr_fwd_port_go,
     mshr_fwd_data0,
     mshr_fwd_data1,
     mshr_fwd_dest,
@@ -301,6 +302,7 @@ module cl2_mshr #(
   output wire mshr_fwd_resv;
   output wire mshr_fwd_cancel;
   output wire mshr_fwd_go;
+  output wire mshr_fwd_port_go;
   output wire [CL2_BEAT_W-1:0] mshr_fwd_data0;
   output wire [CL2_BEAT_W-1:0] mshr_fwd_data1;
   output wire [CL2_SRC_W-1:0] mshr_fwd_dest;
@@ -586,6 +588,7 @@ module cl2_mshr #(
       .mshr_fwd_resv      (mshr_fwd_resv),
       .mshr_fwd_cancel    (mshr_fwd_cancel),
       .mshr_fwd_go        (mshr_fwd_go),
+      .mshr_fwd_port_go   (mshr_fwd_port_go),
       .mshr_fwd_data0     (mshr_fwd_data0),
       .mshr_fwd_data1     (mshr_fwd_data1),
       .mshr_fwd_dest      (mshr_fwd_dest),
@@ -600,24 +603,32 @@ module cl2_mshr #(
   );
 
   // AXI READ AND FILL BEATS
-  // A read deferred at P4 is registered as it stands and joins the deferred
-  // set in the next cycle, which keeps the P4 outcome off the entry flops.
-  // The pick and the state out see it in that cycle, as before the retime.
+  // A read deferred at P4, and a read loaded into the AR register from P3 or
+  // from the deferred set, reach the entry flops a cycle late, which keeps
+  // the P4 outcome and pipe_p3_ar off them. The flops are read through
+  // ar_need and ar_done, which already include those late updates, so the
+  // pick and the state out see the same values as an update in place.
   wire ar_load_need;
   wire [CL2_MSHR_W-1:0] ar_pick;
   reg defer_p5;
   reg [CL2_MSHR_W-1:0] defer_mshr_p5;
-  wire defer_ok_p4 = pipe_p4_mshr_v && !ar_done_q[pipe_p4_mshr] &&
-      !(ar_load_need && (ar_pick == pipe_p4_mshr));
+  reg ar_loaded_q;  // the AR register took a read in the last cycle
   wire [MSHRS-1:0] defer_bit = defer_p5 ?
       ({{(MSHRS - 1) {1'b0}}, 1'b1} << defer_mshr_p5) : {MSHRS{1'b0}};
-  wire [MSHRS-1:0] ar_need = ar_need_q | (defer_bit & valid_q);
+  wire [MSHRS-1:0] loaded_bit = ar_loaded_q ?
+      ({{(MSHRS - 1) {1'b0}}, 1'b1} << bank_ar_mshr) : {MSHRS{1'b0}};
+  wire [MSHRS-1:0] ar_need = (ar_need_q | (defer_bit & valid_q)) & ~loaded_bit;
+  wire [MSHRS-1:0] ar_done = ar_done_q | loaded_bit;
+  wire defer_ok_p4 = pipe_p4_mshr_v && !ar_done[pipe_p4_mshr] &&
+      !(ar_load_need && (ar_pick == pipe_p4_mshr));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      defer_p5 <= 1'b0;
+      defer_p5    <= 1'b0;
+      ar_loaded_q <= 1'b0;
     end else begin
-      defer_p5 <= pipe_p4_ar_defer && defer_ok_p4;
+      defer_p5    <= pipe_p4_ar_defer && defer_ok_p4;
+      ar_loaded_q <= pipe_p3_ar || ar_load_need;
     end
   end
 
@@ -722,7 +733,7 @@ module cl2_mshr #(
     miss_d      = miss_q;
     pin_d       = pin_q;
     ar_need_d   = ar_need;
-    ar_done_d   = ar_done_q;
+    ar_done_d   = ar_done;
     got0_d      = got0_q;
     got1_d      = got1_q;
     ferr_d      = ferr_q;
@@ -760,15 +771,6 @@ module cl2_mshr #(
     if (fwd_fill_sent) begin
       sent_d[fwd_mshr]  = 1'b1;
       first_d[fwd_mshr] = 1'b1;
-    end
-
-    // AXI read launched
-    if (pipe_p3_ar) begin
-      ar_done_d[pipe_p3_ar_mshr] = 1'b1;
-    end
-    if (ar_load_need) begin
-      ar_need_d[ar_pick] = 1'b0;
-      ar_done_d[ar_pick] = 1'b1;
     end
 
     // arbiter pick and dropped pick
@@ -996,7 +998,7 @@ module cl2_mshr #(
     first_q,
     installed_q,
     inpipe_q,
-    ar_done_q | ar_need,
+    ar_done | ar_need,
     join_ok
   };
   wire [VECTORS*CL2_MSHRS-1:0] vectors_out;

@@ -36,6 +36,7 @@ module cl2_mshr_fwd #(
     mshr_fwd_resv,
     mshr_fwd_cancel,
     mshr_fwd_go,
+    mshr_fwd_port_go,
     mshr_fwd_data0,
     mshr_fwd_data1,
     mshr_fwd_dest,
@@ -101,6 +102,7 @@ module cl2_mshr_fwd #(
   output wire mshr_fwd_resv;
   output wire mshr_fwd_cancel;
   output wire mshr_fwd_go;
+  output wire mshr_fwd_port_go;  // mshr_fwd_go for the port valid only
   output wire [CL2_BEAT_W-1:0] mshr_fwd_data0;
   output wire [CL2_BEAT_W-1:0] mshr_fwd_data1;
   output wire [CL2_SRC_W-1:0] mshr_fwd_dest;
@@ -120,6 +122,7 @@ module cl2_mshr_fwd #(
   // so a snoop response in that cycle completes through its MSHR instead.
   reg fwd_q;
   reg fwd_snoop_q;
+  reg fwd_fill_q;  // fwd_q && !fwd_snoop_q
   reg [CL2_MSHR_W-1:0] fwd_mshr_q;
   reg [CL2_BEAT_W-1:0] fwd_data0_q;
   reg [CL2_BEAT_W-1:0] fwd_data1_q;
@@ -183,9 +186,11 @@ module cl2_mshr_fwd #(
     if (!rst_n) begin
       fwd_q       <= 1'b0;
       fwd_snoop_q <= 1'b0;
+      fwd_fill_q  <= 1'b0;
     end else begin
       fwd_q       <= fwd_arm || pipe_p4_sfwd;
       fwd_snoop_q <= pipe_p4_sfwd;
+      fwd_fill_q  <= fwd_arm && !pipe_p4_sfwd;
     end
   end
 
@@ -224,6 +229,12 @@ module cl2_mshr_fwd #(
   assign mshr_fwd_query_dest = fill_cand ? fill_src : sfwd_src;
   assign mshr_fwd_cancel = fwd_q && !fwd_go;
   assign mshr_fwd_go = fwd_go;
+
+  // The port valid has its own copy of fwd_go, built from a separate armed
+  // flop, so the R beat does not wait behind the fanout of fwd_go on its
+  // way to the output.
+  assign mshr_fwd_port_go = (fwd_q && fwd_snoop_q) ||
+      (fwd_fill_q && axm_r_valid && !axm_r_err && (axm_r_mshr == fwd_mshr_q));
   assign mshr_fwd_data0 = fwd_data0_q;
   assign mshr_fwd_data1 = fwd_snoop_q ? fwd_data1_q : axm_r_data;
   assign mshr_fwd_dest = fwd_dest_q;
