@@ -60,7 +60,8 @@
       op.rsp_status = status;
       op.t_rsp = now;
       io_slots_used++;
-      if (io_slots_used > CL2_RSP_SLOTS) fail($sformatf("I/O port has %0d responses in its 2 slots", io_slots_used));
+      if (io_slots_used > IO_RSP_SLOTS)
+        fail($sformatf("I/O port has %0d responses in its %0d slots", io_slots_used, IO_RSP_SLOTS));
     endfunction
 
     function void io_finish(io_op op);

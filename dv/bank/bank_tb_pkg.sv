@@ -4,6 +4,8 @@ package bank_tb_pkg;
 
   typedef bit [CL2_BEAT_W-1:0] beat_t;
 
+  localparam int IO_RSP_SLOTS = 2;  // the I/O port keeps two response slots
+
   // KNOBS
   class bank_cfg;
     int banks = 1;
@@ -563,7 +565,8 @@ package bank_tb_pkg;
     function void take_slot(int dest);
       slots_used[dest]++;
       if (slots_used[dest] > CL2_RSP_SLOTS)
-        fail($sformatf("core %0d has %0d response messages in its 2 slots", dest, slots_used[dest]));
+        fail($sformatf("core %0d has %0d response messages in its %0d slots", dest,
+                       slots_used[dest], CL2_RSP_SLOTS));
     endfunction
 
     function void open_grant(rsp_msg msg);

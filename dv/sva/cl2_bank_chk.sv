@@ -82,6 +82,10 @@ module cl2_bank_chk #(
     input logic        fix_hit_p4
 );
 
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cl2_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   bit trace;
   longint cycle;
 
@@ -114,11 +118,16 @@ module cl2_bank_chk #(
   a_rspd_slot_free :
   assert property (p_rspd_slot_free);
 
-  // Response slot counters never go above two.
+  // Response slot counters never go above the slots of their destination.
+  // The I/O port (destination 8) keeps two slots, and a core CL2_RSP_SLOTS.
+  localparam int CORE_SLOTS = CL2_RSP_SLOTS;
+  localparam int IO_SLOTS = 2;
+
   generate
     for (genvar d = 0; d < 10; d++) begin : g_slot
+      localparam int LIMIT = (d == 8) ? IO_SLOTS : CORE_SLOTS;
       a_slot_range :
-      assert property (@(posedge clk) disable iff (!rst_n) arb_rsp_avail_flat[d*3+:3] <= 3'd2);
+      assert property (@(posedge clk) disable iff (!rst_n) arb_rsp_avail_flat[d*3+:3] <= 3'(LIMIT));
     end
   endgenerate
 
