@@ -611,9 +611,10 @@ module cl2_mshr #(
   wire ar_load_need;
   wire [CL2_MSHR_W-1:0] ar_pick;
   reg defer_p5;
+  reg defer_ok_p5;
   reg [CL2_MSHR_W-1:0] defer_mshr_p5;
   reg ar_loaded_q;  // the AR register took a read in the last cycle
-  wire [MSHRS-1:0] defer_bit = defer_p5 ?
+  wire [MSHRS-1:0] defer_bit = (defer_p5 && defer_ok_p5) ?
       ({{(MSHRS - 1) {1'b0}}, 1'b1} << defer_mshr_p5) : {MSHRS{1'b0}};
   wire [MSHRS-1:0] loaded_bit = ar_loaded_q ?
       ({{(MSHRS - 1) {1'b0}}, 1'b1} << bank_ar_mshr) : {MSHRS{1'b0}};
@@ -625,9 +626,11 @@ module cl2_mshr #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       defer_p5    <= 1'b0;
+      defer_ok_p5 <= 1'b0;
       ar_loaded_q <= 1'b0;
     end else begin
-      defer_p5    <= pipe_p4_ar_defer && defer_ok_p4;
+      defer_p5    <= pipe_p4_ar_defer;
+      defer_ok_p5 <= defer_ok_p4;
       ar_loaded_q <= pipe_p3_ar || ar_load_need;
     end
   end
