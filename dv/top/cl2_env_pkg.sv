@@ -250,19 +250,13 @@ package cl2_env_pkg;
         if (answered[i].offered < end_cycle && answered[i].b_cycle >= end_cycle) found.push_back(answered[i]);
     endfunction
 
-    function int outstanding();
-      int count = 0;
-      foreach (open[p]) count += open[p].num();
-      return count;
-    endfunction
-
     // Runs after the memory model has driven its outputs
-    function void gate(int port);
+    function void gate(int port, longint now);
       cl2_axi_memory mem = mems[port];
       cl2_seen_write write;
       if (!mem.vif.bvalid || !open[port].exists(int'(mem.vif.bid))) return;
       write = open[port][int'(mem.vif.bid)];
-      if (b_delay[port] > 0 && (write.last_w < 0 || cycle < write.last_w + b_delay[port])) begin
+      if (b_delay[port] > 0 && (write.last_w < 0 || now < write.last_w + b_delay[port])) begin
         mem.vif.bvalid = 0;
         return;
       end
@@ -535,7 +529,7 @@ package cl2_env_pkg;
         foreach (mems[p])
           if (!in_reset) begin
             mems[p].drive(cycle);
-            memory_at_b.gate(p);
+            memory_at_b.gate(p, cycle);
             fill_errors.gate(p);
           end
         if (!in_reset) io.drive(cycle);

@@ -111,6 +111,7 @@ package cl2_feat_tests_pkg;
         "flush_random", "flush_idle",
         "mnt_end_random", "mnt_write_error", "flush_io_writes", "mnt_way_miss", "mnt_long_b",
         "ecc_owner_log", "io_mixed_fill_error", "counter_holes",
+        "flush_write_error",
         "perf_regs", "perf_counts",
         "errlog_two_banks",
         "pf_stride", "pf_backoff", "pf_random":
@@ -162,6 +163,7 @@ package cl2_feat_tests_pkg;
         "ecc_owner_log": test_ecc_owner_log();
         "io_mixed_fill_error": test_io_mixed_fill_error();
         "counter_holes": test_counter_holes();
+        "flush_write_error": test_flush_write_error();
         "perf_regs": test_perf_regs();
         "perf_counts": test_perf_counts();
         "errlog_two_banks": test_errlog_two_banks();

@@ -1769,8 +1769,8 @@
         fail({what, ": OP_STATUS BUS_ERR with no error B of a covered write"});
     endtask
 
-    // The line of a pool entry's set that a by-way command should name:
-    // its own way when it is cached, any way otherwise
+    // Way a by-way command names for a pool line: the line's own way when
+    // it is cached, any way otherwise
     function int way_for(line_t la);
       int way = ecc.way_of(la);
       return way >= 0 ? way : $urandom_range(15);
@@ -2083,8 +2083,8 @@
       env.finish();
     endtask
 
-    // Every B held back 200 cycles after its last W beat: BUSY and FLUSH
-    // stay up and no interrupt comes before the B
+    // Every B held back 200 cycles after its last W beat: BUSY stays up and
+    // no interrupt comes before the B, for each operation and for a flush
     task test_mnt_long_b();
       int hold = arg("b_hold", 200);
       int answered_before;
@@ -2257,4 +2257,54 @@
         if (!env.build.has_counters && value != 0) fail($sformatf("counter %h reads %h without counters", offsets[i], value));
       end
       env.finish(0);
+    endtask
+
+    // A flush whose writes of two lines are answered SLVERR and DECERR, held
+    // back by memory: FLUSH_ERR, both errors counted, the end after both B
+    task test_flush_write_error();
+      bit [1:0] codes[2] = '{AXI_SLVERR, AXI_DECERR};
+      line_t failing[$];
+      bit [31:0] value;
+      cl2_err_regs regs;
+      set_latency(4, 30);
+      env.knobs.drop_on_shared_pct = 0;
+      bring_up();
+      env.apb.write(REG_INT_ENABLE, INT_FLUSH_DONE);
+      for (int i = 0; i < 16; i++) begin
+        line_t la = fresh_line(i % geom.banks, i % geom.sets);
+        uncached_line(la, 1, i % CL2_NCORE);
+        if (i < 2) begin
+          failing.push_back(la);
+          env.memory_at_b.forced_resp[la] = codes[i];
+        end
+      end
+      foreach (env.mems[p]) env.memory_at_b.b_delay[p] = 80;
+      clear_errors();
+      flush_watch = 1;
+      flush_started = 0;
+      flush_checked = 0;
+      env.apb.write(REG_FLUSH_CTRL, 32'h1);
+      do env.apb.read(REG_MNT_STATUS, value); while (value[1]);
+      if (!flush_checked) fail("irq did not rise at the end of the flush");
+      if (!value[6]) fail($sformatf("MNT_STATUS %h, FLUSH_ERR not set after two failed writes", value));
+      foreach (failing[i]) begin
+        longint answered = env.memory_at_b.last_b(failing[i]);
+        if (answered < 0 || env.memory_at_b.forced_resp.exists(failing[i]))
+          fail($sformatf("no error B for the write of %h", failing[i]));
+        if (end_cycle <= answered) fail($sformatf("flush ended at %0d, error B of %h at %0d", end_cycle, failing[i], answered));
+      end
+      read_errors(regs);
+      if (regs.bus != 2) fail($sformatf("CNT_BUS_ERR %0d after two failed writes", regs.bus));
+      if (!regs.status[3] || !regs.status[6]) fail($sformatf("INT_STATUS %h", regs.status));
+      if (regs.info[3:1] != LOG_WB_BUS) fail($sformatf("ERR_INFO %h, writeback bus error expected", regs.info));
+      flush_watch = 0;
+      foreach (env.mems[p]) env.memory_at_b.b_delay[p] = 0;
+      env.apb.write(REG_INT_STATUS, INT_FLUSH_DONE);
+      clear_errors();
+
+      // A flush with nothing failing clears FLUSH_ERR
+      uncached_line(fresh_line(0, 0), 1, 0);
+      run_flush("flush after the failed one");
+      end_report("flush write errors");
+      env.finish();
     endtask
