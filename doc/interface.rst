@@ -1476,6 +1476,13 @@ B comes after the command. Otherwise the status is ECC_ERR when the line
 held an uncorrectable word, which was then written as read, and OKAY in
 every other case. Every error is also logged as usual.
 
+A failed write is not repeated. After a clean whose write failed, the line
+stays in the L2 and in the cores as the clean left it, with the dirty bit
+cleared, and memory may not hold its data. A later eviction does not write
+it again, so software that needs the data must read the line while it is
+still cached. After a clean and invalidate whose write failed, the data is
+lost.
+
 A by-way operation on a way that a miss in flight has taken works on the
 line the tags still hold for that way, which is the miss's victim. It waits
 for that victim entry to retire and then for the miss to install, finds the
