@@ -113,6 +113,9 @@ package cl2_feat_tests_pkg;
         "errlog_two_banks",
         "pf_stride", "pf_backoff", "pf_random":
         return 1;
+        "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
+            "stress_ecc_victim":
+        return 1;
         default: return 0;
       endcase
     endfunction
@@ -158,6 +161,9 @@ package cl2_feat_tests_pkg;
         "pf_stride": test_pf_stride();
         "pf_backoff": test_pf_backoff();
         "pf_random": test_pf_random();
+        "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
+            "stress_ecc_victim":
+        run_stress(name);
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -1896,6 +1902,7 @@ package cl2_feat_tests_pkg;
     endtask
 
     `include "dv/top/cl2_mnt_tests.svh"
+    `include "dv/top/cl2_stress_tests.svh"
   endclass
 
 endpackage
