@@ -30,6 +30,7 @@
     line_t stress_shared[$];
     line_t stress_private[$];
     line_data_t stress_bad[line_t];  // double-bit lines with their data as read
+    longint stress_gone_since[line_t];
     int stress_singles;
     int stress_doubles;
     int stress_bad_written;  // double-bit lines that reached memory
@@ -215,22 +216,25 @@
       return 1;
     endfunction
 
-    // Two bits of one word of a dirty line that only the L2 holds. From
-    // here on the line is what the array reads, which is what memory must
-    // receive when the line is evicted.
-    function bit flip_double(line_t la);
+    // A dirty line that only the L2 holds, with a clean row
+    function bit double_ready(line_t la);
+      int way = ecc.way_of(la);
+      if (way < 0 || stress_bad.exists(la) || !row_is_clean(la, way)) return 0;
+      return model.memory_value(la) != model.latest(la) && set_quiet(la);
+    endfunction
+
+    // Two bits of one word. From here on the line is what the array reads,
+    // which is what memory must receive when the line is evicted.
+    function void flip_double(line_t la);
       int way = ecc.way_of(la);
       int word = $urandom_range(WORDS - 1);
       int first = $urandom_range(70);
-      if (way < 0 || stress_bad.exists(la) || !row_is_clean(la, way)) return 0;
-      if (model.memory_value(la) == model.latest(la) || !set_quiet(la)) return 0;
       ecc.flip(la, way, word, first);
       ecc.flip(la, way, word, $urandom_range(71, first + 1));
       stress_bad[la] = ecc.stored_data(la, way);
       model.line(la).latest = stress_bad[la];
       model.ecc_bad[la] = 1;
       stress_doubles++;
-      return 1;
     endfunction
 
     function bit write_pending(line_t la);
@@ -243,39 +247,60 @@
       return 0;
     endfunction
 
-    // A double-bit line whose row is gone or rewritten must have reached
-    // memory as read. Its ECC_ERR allowance ends there, so a later fill is
-    // checked in full.
-    function void stress_retire_bad();
+    // A double-bit line whose row is gone or rewritten must reach memory as
+    // read. A victim can wait for its AW with its tag already invalid, so the
+    // write is given time while traffic runs, and none once all is idle. The
+    // ECC_ERR allowance ends with the write, so a later fill is checked in
+    // full.
+    function void stress_retire_bad(bit settled);
       line_t gone[$];
       foreach (stress_bad[la]) begin
         int way = ecc.way_of(la);
-        if ((way < 0 || row_is_clean(la, way)) && !write_pending(la)) gone.push_back(la);
+        if ((way >= 0 && !row_is_clean(la, way)) || write_pending(la)) begin
+          stress_gone_since.delete(la);
+          continue;
+        end
+        if (model.memory_value(la) == stress_bad[la]) gone.push_back(la);
+        else if (!stress_gone_since.exists(la)) stress_gone_since[la] = env.cycle;
+        if (model.memory_value(la) != stress_bad[la] && (settled || env.cycle - stress_gone_since[la] > 4000))
+          fail($sformatf("double-bit line %h left the L2 at cycle %0d, memory holds %h, %h as read expected", la,
+                         stress_gone_since[la], model.memory_value(la), stress_bad[la]));
       end
       foreach (gone[i]) begin
-        if (model.memory_value(gone[i]) != stress_bad[gone[i]])
-          fail($sformatf("double-bit line %h left the L2, memory holds %h, %h as read expected", gone[i],
-                         model.memory_value(gone[i]), stress_bad[gone[i]]));
         model.ecc_bad.delete(gone[i]);
         stress_bad.delete(gone[i]);
+        stress_gone_since.delete(gone[i]);
         stress_bad_written++;
         stress_bad_logged++;
       end
     endfunction
 
+    // An AMO writes its word a few cycles after its AmoResult, so a line
+    // must stay quiet with an unchanged row for a while before its flips.
     task stress_flips();
       longint next_single = env.cycle + $urandom_range(stress.single_gap);
       longint next_double = env.cycle + $urandom_range(stress.double_gap);
+      line_t candidate;
+      bit [ECC_ROW_W-1:0] row_seen;
+      int calm = 0;
       forever begin
         env.wait_cycles(1);
-        stress_retire_bad();
+        stress_retire_bad(0);
         if (env.cycle >= next_single) begin
           line_t la = stress_private[$urandom_range(stress_private.size() - 1)];
           if (quiet(la) && flip_single(la)) next_single = env.cycle + $urandom_range(stress.single_gap);
         end
         if (stress.double_gap > 0 && env.cycle >= next_double) begin
-          line_t la = stress_private[$urandom_range(stress_private.size() - 1)];
-          if (flip_double(la)) next_double = env.cycle + $urandom_range(stress.double_gap);
+          if (calm == 0) candidate = stress_private[$urandom_range(stress_private.size() - 1)];
+          if (double_ready(candidate) && (calm == 0 || ecc.snapshot(candidate, ecc.way_of(candidate)) == row_seen)) begin
+            row_seen = ecc.snapshot(candidate, ecc.way_of(candidate));
+            calm++;
+          end else calm = 0;
+          if (calm > 64) begin
+            flip_double(candidate);
+            calm = 0;
+            next_double = env.cycle + $urandom_range(stress.double_gap);
+          end
         end
       end
     endtask
@@ -301,6 +326,7 @@
       $display("[%0d] reset in mid-traffic with %0d I/O reads and %0d I/O writes open, %0d double-bit lines", env.cycle,
                io.reads_open.size(), io.writes_open.size(), stress_bad.num());
       stress_bad.delete();
+      stress_gone_since.delete();
       stress_bad_logged = 0;
       env.reset_block(3 + $urandom_range(4));
       env.wait_credits();
@@ -313,6 +339,9 @@
       line_t left[$];
       int writes;
       do env.wait_cycles(1); while (!env.all_idle());
+      env.wait_cycles(200);
+      do env.wait_cycles(1); while (!env.all_idle());
+      stress_retire_bad(1);
       foreach (stress_bad[la]) left.push_back(la);
       foreach (env.mems[p]) begin
         env.mems[p].fill_error_pct = 0;
@@ -324,8 +353,9 @@
         evict_from_l2(left[i], writes);
         env.apb.write(REG_PART_MASK_CORE + 12'(4 * 7), {16'h0, stress.core_mask});
         if (writes != 1) fail($sformatf("double-bit line %h: %0d memory writes on its eviction", left[i], writes));
-        stress_retire_bad();
       end
+      stress_retire_bad(1);
+      if (stress_bad.num() != 0) fail($sformatf("%0d double-bit lines still in the L2", stress_bad.num()));
       foreach (env.mems[p]) begin
         env.mems[p].fill_error_pct = 4;
         env.mems[p].write_error_pct = 4;
