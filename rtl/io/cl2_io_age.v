@@ -42,8 +42,9 @@ module cl2_io_age #(
         free_slot = i[SLOT_W-1:0];
       end
     end
-    alloc_onehot = {SLOTS{1'b0}};
-    alloc_onehot[free_slot] = alloc_valid;
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      alloc_onehot[i] = alloc_valid && free_slot == i[SLOT_W-1:0];
+    end
   end
 
   // OLDEST ELIGIBLE SLOT

@@ -95,27 +95,24 @@ module cl2_io_rd #(
   output wire io_axi_rlast;
 
   // SLOT NUMBER FROM BANK AND SLOT IN BANK
-  /* verilator lint_off UNUSEDSIGNAL */  // only the low bits of the sums
+  /* verilator lint_off UNUSEDSIGNAL */  // each helper drops some input bits
   function automatic [GID_W-1:0] gid_of;
     input [BANK_IDX_W-1:0] bank;
     input [SLOT_W-1:0] slot;
-    integer number;
+    reg [BANK_IDX_W+SLOT_W-1:0] number;
     begin
-      number = 0;
-      number[SLOT_W-1:0] = slot;
-      number = number + bank * SLOTS_PER_BANK;
+      number = {bank, slot};
       gid_of = number[GID_W-1:0];
     end
   endfunction
 
   function automatic [BANK_IDX_W-1:0] bank_of_gid;
     input [GID_W-1:0] gid;
-    integer number;
+    reg [BANK_IDX_W+SLOT_W-1:0] number;
     begin
-      number = 0;
+      number = {(BANK_IDX_W + SLOT_W) {1'b0}};
       number[GID_W-1:0] = gid;
-      number = number >> SLOT_W;
-      bank_of_gid = number[BANK_IDX_W-1:0];
+      bank_of_gid = number[BANK_IDX_W+SLOT_W-1:SLOT_W];
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -157,8 +154,10 @@ module cl2_io_rd #(
   reg [SLOTS-1:0] rs_next_valid;  // the next line of the burst has a slot
   reg [SLOTS*GID_W-1:0] rs_next;
 
+  /* verilator lint_off UNUSEDSIGNAL */  // checked by the bound assertions
   reg [BANKS*GID_W-1:0] head_gid;
   reg [BANKS*GID_W-1:0] rsp_gid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // SPLITTER
   reg sp_active;
@@ -180,6 +179,10 @@ module cl2_io_rd #(
   wire sp_done;
   wire [GID_W-1:0] sp_gid;
   wire [LINE_IDX_W-1:0] sp_line_next;
+  reg [SLOT_W-1:0] sp_free_slot;
+  reg [SLOTS-1:0] sp_onehot;
+  reg [SLOTS-1:0] prev_onehot;
+  reg [BURSTS-1:0] sp_burst_onehot;
 
   // POOLS
   wire [BANKS-1:0] pool_free_any;
@@ -216,7 +219,12 @@ module cl2_io_rd #(
   reg credit_ok;
   wire go;
   reg [BURSTS-1:0] retire;
-  wire [GID_W-1:0] sel_head;
+  reg [BURSTS-1:0] new_onehot;
+  reg [BURSTS-1:0] sel_onehot;
+  reg [BURSTS-1:0] rb_half;
+  reg [GID_W-1:0] sel_head;
+  reg [CL2_IO_ID_W-1:0] sel_id;
+  reg [AXI_RESP_W-1:0] sel_resp;
   wire sel_half;
   wire sel_err;
   wire [BANK_IDX_W-1:0] sel_bank;
@@ -236,7 +244,7 @@ module cl2_io_rd #(
   reg [BANK_IDX_W-1:0] beat_bank_s2;
   reg [CL2_IO_ID_W-1:0] beat_id_s2;
   reg [AXI_RESP_W-1:0] beat_resp_s2;
-  wire [CL2_BEAT_W-1:0] beat_data_s2;
+  reg [CL2_BEAT_W-1:0] beat_data_s2;
   wire [R_COUNT_W-1:0] r_count;
   /* verilator lint_off UNUSEDSIGNAL */  // checked by the bound assertions
   wire r_fifo_ready;
@@ -305,8 +313,27 @@ module cl2_io_rd #(
   assign sp_bank = sp_bank_id[BANK_IDX_W-1:0];
   assign sp_alloc = sp_active && pool_free_any[sp_bank];
   assign sp_done = sp_alloc && sp_left == {LINES_W{1'b0}};
-  assign sp_gid = gid_of(sp_bank, pool_free_slot[sp_bank*SLOT_W+:SLOT_W]);
+  assign sp_gid = gid_of(sp_bank, sp_free_slot);
   assign sp_line_next = (sp_line & ~sp_line_mask) | ((sp_line + 1'b1) & sp_line_mask);
+
+  always @(*) begin : split_decode
+    integer b;
+    integer g;
+    integer k;
+
+    sp_free_slot = {SLOT_W{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      sp_free_slot = sp_free_slot
+          | (pool_free_slot[b*SLOT_W+:SLOT_W] & {SLOT_W{sp_bank == b[BANK_IDX_W-1:0]}});
+    end
+    for (g = 0; g < SLOTS; g = g + 1) begin
+      sp_onehot[g]   = sp_gid == g[GID_W-1:0];
+      prev_onehot[g] = sp_prev == g[GID_W-1:0];
+    end
+    for (k = 0; k < BURSTS; k = k + 1) begin
+      sp_burst_onehot[k] = sp_burst == k[BURST_W-1:0];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,15 +401,21 @@ module cl2_io_rd #(
   // The head address is the line address with the critical half in bit 5.
   always @(*) begin : slot_numbers
     integer b;
+    integer s;
+    integer g;
+    reg hit;
 
+    rd_head_addr = {(BANKS * CL2_PA_W) {1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       head_gid[b*GID_W+:GID_W] = gid_of(b[BANK_IDX_W-1:0], head_slot[b*SLOT_W+:SLOT_W]);
-      rsp_gid[b*GID_W+:GID_W] = gid_of(b[BANK_IDX_W-1:0], bank_rspd_txn[b*CL2_TXN_W+:SLOT_W]);
-      rd_head_addr[b*CL2_PA_W+:CL2_PA_W] = {
-        rs_line[head_gid[b*GID_W+:GID_W]*CL2_LA_W+:CL2_LA_W],
-        rs_crit[head_gid[b*GID_W+:GID_W]],
-        {(CL2_OFFSET_W - 1) {1'b0}}
-      };
+      rsp_gid[b*GID_W+:GID_W]  = gid_of(b[BANK_IDX_W-1:0], bank_rspd_txn[b*CL2_TXN_W+:SLOT_W]);
+      for (s = 0; s < SLOTS_PER_BANK; s = s + 1) begin
+        g = b * SLOTS_PER_BANK + s;
+        hit = head_slot[b*SLOT_W+:SLOT_W] == s[SLOT_W-1:0];
+        rd_head_addr[b*CL2_PA_W+:CL2_PA_W] = rd_head_addr[b*CL2_PA_W+:CL2_PA_W] | ({
+          rs_line[g*CL2_LA_W+:CL2_LA_W], rs_crit[g], {(CL2_OFFSET_W - 1) {1'b0}}
+        } & {CL2_PA_W{hit}});
+      end
     end
   end
 
@@ -392,26 +425,37 @@ module cl2_io_rd #(
   // can come back from a bank.
   always @(posedge clk or negedge rst_n) begin : slot_control
     integer b;
+    integer s;
+    integer g;
 
     if (!rst_n) begin
       rs_issued     <= {SLOTS{1'b0}};
       rs_arrived    <= {(2 * SLOTS) {1'b0}};
       rs_next_valid <= {SLOTS{1'b0}};
     end else begin
-      if (sp_alloc) begin
-        rs_issued[sp_gid]       <= 1'b0;
-        rs_arrived[sp_gid*2+:2] <= 2'b00;
-        rs_next_valid[sp_gid]   <= 1'b0;
-        if (!sp_first) begin
-          rs_next_valid[sp_prev] <= 1'b1;
+      for (g = 0; g < SLOTS; g = g + 1) begin
+        if (sp_alloc && sp_onehot[g]) begin
+          rs_issued[g]       <= 1'b0;
+          rs_arrived[g*2+:2] <= 2'b00;
+          rs_next_valid[g]   <= 1'b0;
+        end
+        if (sp_alloc && !sp_first && prev_onehot[g]) begin
+          rs_next_valid[g] <= 1'b1;
         end
       end
       for (b = 0; b < BANKS; b = b + 1) begin
-        if (rd_issue[b]) begin
-          rs_issued[head_gid[b*GID_W+:GID_W]] <= 1'b1;
-        end
-        if (xbar_rspd_valid[b]) begin
-          rs_arrived[{rsp_gid[b*GID_W+:GID_W], bank_rspd_half[b]}] <= 1'b1;
+        for (s = 0; s < SLOTS_PER_BANK; s = s + 1) begin
+          g = b * SLOTS_PER_BANK + s;
+          if (rd_issue[b] && head_slot[b*SLOT_W+:SLOT_W] == s[SLOT_W-1:0]) begin
+            rs_issued[g] <= 1'b1;
+          end
+          if (xbar_rspd_valid[b] && bank_rspd_txn[b*CL2_TXN_W+:SLOT_W] == s[SLOT_W-1:0]) begin
+            if (bank_rspd_half[b]) begin
+              rs_arrived[g*2+1] <= 1'b1;
+            end else begin
+              rs_arrived[g*2] <= 1'b1;
+            end
+          end
         end
       end
     end
@@ -419,18 +463,30 @@ module cl2_io_rd #(
 
   always @(posedge clk) begin : slot_payload
     integer b;
+    integer s;
+    integer g;
 
-    if (sp_alloc) begin
-      rs_line[sp_gid*CL2_LA_W+:CL2_LA_W] <= sp_la;
-      rs_crit[sp_gid] <= sp_first && sp_crit;
-      if (!sp_first) begin
-        rs_next[sp_prev*GID_W+:GID_W] <= sp_gid;
+    for (g = 0; g < SLOTS; g = g + 1) begin
+      if (sp_alloc && sp_onehot[g]) begin
+        rs_line[g*CL2_LA_W+:CL2_LA_W] <= sp_la;
+        rs_crit[g] <= sp_first && sp_crit;
+      end
+      if (sp_alloc && !sp_first && prev_onehot[g]) begin
+        rs_next[g*GID_W+:GID_W] <= sp_gid;
       end
     end
     for (b = 0; b < BANKS; b = b + 1) begin
-      if (xbar_rspd_valid[b]) begin
-        rs_status[{rsp_gid[b*GID_W+:GID_W], bank_rspd_half[b]}*CL2_STATUS_W+:CL2_STATUS_W]
-            <= bank_rspd_status[b*CL2_STATUS_W+:CL2_STATUS_W];
+      for (s = 0; s < SLOTS_PER_BANK; s = s + 1) begin
+        g = b * SLOTS_PER_BANK + s;
+        if (xbar_rspd_valid[b] && bank_rspd_txn[b*CL2_TXN_W+:SLOT_W] == s[SLOT_W-1:0]) begin
+          if (bank_rspd_half[b]) begin
+            rs_status[(g*2+1)*CL2_STATUS_W+:CL2_STATUS_W] <=
+                bank_rspd_status[b*CL2_STATUS_W+:CL2_STATUS_W];
+          end else begin
+            rs_status[g*2*CL2_STATUS_W+:CL2_STATUS_W] <=
+                bank_rspd_status[b*CL2_STATUS_W+:CL2_STATUS_W];
+          end
+        end
       end
     end
   end
@@ -473,6 +529,8 @@ module cl2_io_rd #(
   // move on in the same cycle.
   always @(*) begin : readiness
     integer k;
+    integer g;
+    reg [CL2_STATUS_W-1:0] status;
 
     for (k = 0; k < BURSTS; k = k + 1) begin
       beat_head = rb_head[k*GID_W+:GID_W];
@@ -484,9 +542,18 @@ module cl2_io_rd #(
           && rs_arrived[{beat_head, beat_half}]
           && (!beat_line_end[k] || beat_last[k] || rs_next_valid[beat_head])));
       beat_frees[k] = !rb_err[k] && (beat_line_end[k] || beat_last[k]);
-      beat_next_head[k*GID_W+:GID_W] = rs_next[beat_head*GID_W+:GID_W];
-      beat_resp[k*AXI_RESP_W+:AXI_RESP_W] = rb_err[k] ? CL2_AXI_SLVERR :
-          resp_of(rs_status[{beat_head, beat_half}*CL2_STATUS_W+:CL2_STATUS_W]);
+
+      beat_next_head[k*GID_W+:GID_W] = {GID_W{1'b0}};
+      status = {CL2_STATUS_W{1'b0}};
+      for (g = 0; g < SLOTS; g = g + 1) begin
+        beat_next_head[k*GID_W+:GID_W] = beat_next_head[k*GID_W+:GID_W]
+            | (rs_next[g*GID_W+:GID_W] & {GID_W{beat_head == g[GID_W-1:0]}});
+        status = status | (rs_status[(g*2+1)*CL2_STATUS_W+:CL2_STATUS_W]
+            & {CL2_STATUS_W{beat_head == g[GID_W-1:0] && beat_half}});
+        status = status | (rs_status[g*2*CL2_STATUS_W+:CL2_STATUS_W]
+            & {CL2_STATUS_W{beat_head == g[GID_W-1:0] && !beat_half}});
+      end
+      beat_resp[k*AXI_RESP_W+:AXI_RESP_W] = rb_err[k] ? CL2_AXI_SLVERR : resp_of(status);
     end
   end
 
@@ -507,29 +574,48 @@ module cl2_io_rd #(
         end
       end
     end
-    sent = {BURSTS{1'b0}};
-    sent[sel] = beat_ready != {BURSTS{1'b0}} && credit_ok;
+    for (k = 0; k < BURSTS; k = k + 1) begin
+      sel_onehot[k] = sel == k[BURST_W-1:0];
+      sent[k] = sel_onehot[k] && beat_ready != {BURSTS{1'b0}} && credit_ok;
+    end
     retire = sent & beat_last;
   end
 
+  always @(*) begin : selected_burst
+    integer k;
+
+    sel_head = {GID_W{1'b0}};
+    sel_id   = {CL2_IO_ID_W{1'b0}};
+    sel_resp = {AXI_RESP_W{1'b0}};
+    for (k = 0; k < BURSTS; k = k + 1) begin
+      rb_half[k] = rb_cur[k*OFFSET_W+HALF_LSB];
+      new_onehot[k] = rb_new == k[BURST_W-1:0];
+      sel_head = sel_head | (rb_head[k*GID_W+:GID_W] & {GID_W{sel_onehot[k]}});
+      sel_id = sel_id | (rb_id[k*CL2_IO_ID_W+:CL2_IO_ID_W] & {CL2_IO_ID_W{sel_onehot[k]}});
+      sel_resp = sel_resp | (beat_resp[k*AXI_RESP_W+:AXI_RESP_W] & {AXI_RESP_W{sel_onehot[k]}});
+    end
+  end
+
   assign go = sent != {BURSTS{1'b0}};
-  assign sel_head = rb_head[sel*GID_W+:GID_W];
-  assign sel_half = rb_cur[sel*OFFSET_W+HALF_LSB];
+  assign sel_half = rb_half[sel];
   assign sel_err = rb_err[sel];
   assign sel_bank = bank_of_gid(sel_head);
   assign ram_raddr = {sel_head[SLOT_W-1:0], sel_half};
 
   always @(*) begin : read_enables
     integer b;
+    integer g;
     integer k;
 
     for (b = 0; b < BANKS; b = b + 1) begin
       ram_re[b] = go && !sel_err && sel_bank == b[BANK_IDX_W-1:0];
     end
     pool_free = {SLOTS{1'b0}};
-    for (k = 0; k < BURSTS; k = k + 1) begin
-      if (sent[k] && beat_frees[k]) begin
-        pool_free[rb_head[k*GID_W+:GID_W]] = 1'b1;
+    for (g = 0; g < SLOTS; g = g + 1) begin
+      for (k = 0; k < BURSTS; k = k + 1) begin
+        if (sent[k] && beat_frees[k] && rb_head[k*GID_W+:GID_W] == g[GID_W-1:0]) begin
+          pool_free[g] = 1'b1;
+        end
       end
     end
   end
@@ -564,16 +650,18 @@ module cl2_io_rd #(
       if (go) begin
         sel_q <= sel;
       end
-      if (sp_alloc && sp_first) begin
-        rb_head_valid[sp_burst] <= 1'b1;
-      end
-      if (ar_take) begin
-        rb_valid[rb_new]                     <= 1'b1;
-        rb_err[rb_new]                       <= ar_err;
-        rb_tail[rb_new]                      <= 1'b1;
-        rb_pred_valid[rb_new]                <= pred_found;
-        rb_head_valid[rb_new]                <= 1'b0;
-        rb_left[rb_new*AXI_LEN_W+:AXI_LEN_W] <= ar_len;
+      for (k = 0; k < BURSTS; k = k + 1) begin
+        if (sp_alloc && sp_first && sp_burst_onehot[k]) begin
+          rb_head_valid[k] <= 1'b1;
+        end
+        if (ar_take && new_onehot[k]) begin
+          rb_valid[k]                     <= 1'b1;
+          rb_err[k]                       <= ar_err;
+          rb_tail[k]                      <= 1'b1;
+          rb_pred_valid[k]                <= pred_found;
+          rb_head_valid[k]                <= 1'b0;
+          rb_left[k*AXI_LEN_W+:AXI_LEN_W] <= ar_len;
+        end
       end
     end
   end
@@ -589,17 +677,17 @@ module cl2_io_rd #(
           rb_head[k*GID_W+:GID_W] <= beat_next_head[k*GID_W+:GID_W];
         end
       end
-    end
-    if (sp_alloc && sp_first) begin
-      rb_head[sp_burst*GID_W+:GID_W] <= sp_gid;
-    end
-    if (ar_take) begin
-      rb_id[rb_new*CL2_IO_ID_W+:CL2_IO_ID_W] <= ar_id;
-      rb_pred[rb_new*BURST_W+:BURST_W]       <= pred_idx;
-      rb_cur[rb_new*OFFSET_W+:OFFSET_W]      <= ar_addr[OFFSET_W-1:0];
-      rb_next[rb_new*OFFSET_W+:OFFSET_W]     <= ar_next;
-      rb_mask[rb_new*OFFSET_W+:OFFSET_W]     <= ar_mask;
-      rb_size[rb_new*AXI_SIZE_W+:AXI_SIZE_W] <= ar_size_clamped;
+      if (sp_alloc && sp_first && sp_burst_onehot[k]) begin
+        rb_head[k*GID_W+:GID_W] <= sp_gid;
+      end
+      if (ar_take && new_onehot[k]) begin
+        rb_id[k*CL2_IO_ID_W+:CL2_IO_ID_W] <= ar_id;
+        rb_pred[k*BURST_W+:BURST_W]       <= pred_idx;
+        rb_cur[k*OFFSET_W+:OFFSET_W]      <= ar_addr[OFFSET_W-1:0];
+        rb_next[k*OFFSET_W+:OFFSET_W]     <= ar_next;
+        rb_mask[k*OFFSET_W+:OFFSET_W]     <= ar_mask;
+        rb_size[k*AXI_SIZE_W+:AXI_SIZE_W] <= ar_size_clamped;
+      end
     end
   end
 
@@ -621,8 +709,8 @@ module cl2_io_rd #(
       beat_err_s1  <= sel_err;
       beat_last_s1 <= beat_last[sel];
       beat_bank_s1 <= sel_bank;
-      beat_id_s1   <= rb_id[sel*CL2_IO_ID_W+:CL2_IO_ID_W];
-      beat_resp_s1 <= beat_resp[sel*AXI_RESP_W+:AXI_RESP_W];
+      beat_id_s1   <= sel_id;
+      beat_resp_s1 <= sel_resp;
     end
     if (beat_valid_s1) begin
       beat_err_s2  <= beat_err_s1;
@@ -635,8 +723,15 @@ module cl2_io_rd #(
 
   // Error bursts read no line, so their beats carry zeros rather than stale
   // buffer contents.
-  assign beat_data_s2 = beat_err_s2 ? {CL2_BEAT_W{1'b0}}
-      : ram_rdata[beat_bank_s2*CL2_BEAT_W+:CL2_BEAT_W];
+  always @(*) begin : beat_data
+    integer b;
+
+    beat_data_s2 = {CL2_BEAT_W{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      beat_data_s2 = beat_data_s2 | (ram_rdata[b*CL2_BEAT_W+:CL2_BEAT_W]
+          & {CL2_BEAT_W{!beat_err_s2 && beat_bank_s2 == b[BANK_IDX_W-1:0]}});
+    end
+  end
 
   cl2_fifo #(
       .DEPTH(R_DEPTH),

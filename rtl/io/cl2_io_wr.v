@@ -98,18 +98,17 @@ module cl2_io_wr #(
   // B CHANNEL
   output wire io_axi_bvalid;
   input wire io_axi_bready;
-  output wire [CL2_IO_ID_W-1:0] io_axi_bid;
-  output wire [AXI_RESP_W-1:0] io_axi_bresp;
+  output reg [CL2_IO_ID_W-1:0] io_axi_bid;
+  output reg [AXI_RESP_W-1:0] io_axi_bresp;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // only the low bits of the sums
+  // SLOT NUMBER FROM BANK AND SLOT IN BANK
+  /* verilator lint_off UNUSEDSIGNAL */  // with one bank the bank bit is dropped
   function automatic [GID_W-1:0] gid_of;
     input [BANK_IDX_W-1:0] bank;
     input [SLOT_W-1:0] slot;
-    integer number;
+    reg [BANK_IDX_W+SLOT_W-1:0] number;
     begin
-      number = 0;
-      number[SLOT_W-1:0] = slot;
-      number = number + bank * SLOTS_PER_BANK;
+      number = {bank, slot};
       gid_of = number[GID_W-1:0];
     end
   endfunction
@@ -180,6 +179,9 @@ module cl2_io_wr #(
   wire close;
   wire [GID_W-1:0] beat_slot;
   wire [CL2_STRB_W-1:0] line_strb;
+  reg [SLOT_W-1:0] as_free_slot;
+  reg [SLOTS-1:0] beat_onehot;
+  reg [SLOTS*CL2_STRB_W-1:0] byte_write;  // [slot*64+byte]
 
   /* verilator lint_off UNUSEDSIGNAL */  // checked by the bound assertions
   reg [BANKS*GID_W-1:0] head_gid;
@@ -213,6 +215,9 @@ module cl2_io_wr #(
   reg [BURSTS*COUNT_W-1:0] count_down;
   reg [BURSTS*AXI_RESP_W-1:0] resp_in;
   wire [BURST_W-1:0] b_burst;
+  reg [BURSTS-1:0] b_onehot;
+  reg [BURSTS-1:0] new_onehot;
+  reg [BURSTS-1:0] as_burst_onehot;
   /* verilator lint_off UNUSEDSIGNAL */  // checked by the bound assertions
   wire b_fifo_ready;
   wire [B_COUNT_W-1:0] b_count;
@@ -307,9 +312,19 @@ module cl2_io_wr #(
   assign w_pop = w_take;
   assign write_beat = w_take && !as_err && (as_open || need_slot);
   assign close = write_beat && as_line_end;
-  assign beat_slot = as_open ? as_slot : gid_of(as_bank, pool_free_slot[as_bank*SLOT_W+:SLOT_W]);
+  assign beat_slot = as_open ? as_slot : gid_of(as_bank, as_free_slot);
   assign line_strb = (as_open ? as_strb : {CL2_STRB_W{1'b0}})
       | (as_half ? {beat_strb, {LANES{1'b0}}} : {{LANES{1'b0}}, beat_strb});
+
+  always @(*) begin : free_slot_select
+    integer b;
+
+    as_free_slot = {SLOT_W{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      as_free_slot = as_free_slot
+          | (pool_free_slot[b*SLOT_W+:SLOT_W] & {SLOT_W{as_bank == b[BANK_IDX_W-1:0]}});
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -387,6 +402,23 @@ module cl2_io_wr #(
     end
   endgenerate
 
+  // SLOT AND BYTE ENABLES
+  always @(*) begin : slot_decode
+    integer g;
+    integer h;
+    integer i;
+
+    for (g = 0; g < SLOTS; g = g + 1) begin
+      beat_onehot[g] = beat_slot == g[GID_W-1:0];
+      for (h = 0; h < 2; h = h + 1) begin
+        for (i = 0; i < LANES; i = i + 1) begin
+          byte_write[g*CL2_STRB_W+h*LANES+i] = write_beat && beat_onehot[g]
+              && as_half == h[0] && beat_strb[i];
+        end
+      end
+    end
+  end
+
   // SLOT STATE
   // A granted slot is free from the next cycle. The crossbar has taken its
   // data in the grant cycle.
@@ -400,46 +432,72 @@ module cl2_io_wr #(
         if (pool_free[g]) begin
           ws_ready[g] <= 1'b0;
         end
-      end
-      if (close) begin
-        ws_ready[beat_slot] <= 1'b1;
+        if (close && beat_onehot[g]) begin
+          ws_ready[g] <= 1'b1;
+        end
       end
     end
   end
 
   always @(posedge clk) begin : slot_payload
-    integer i;
+    integer g;
 
-    if (w_take && need_slot) begin
-      ws_burst[beat_slot*BURST_W+:BURST_W]  <= as_burst;
-      ws_line[beat_slot*CL2_LA_W+:CL2_LA_W] <= as_la;
-    end
-    if (write_beat) begin
-      for (i = 0; i < LANES; i = i + 1) begin
-        if (beat_strb[i]) begin
-          ws_data[{beat_slot, as_half, i[LANE_W-1:0]}*8+:8] <= w_data[i*8+:8];
-        end
+    for (g = 0; g < SLOTS; g = g + 1) begin
+      if (w_take && need_slot && beat_onehot[g]) begin
+        ws_burst[g*BURST_W+:BURST_W]  <= as_burst;
+        ws_line[g*CL2_LA_W+:CL2_LA_W] <= as_la;
+      end
+      if (close && beat_onehot[g]) begin
+        ws_strb[g*CL2_STRB_W+:CL2_STRB_W] <= line_strb;
+        ws_full[g] <= line_strb == {CL2_STRB_W{1'b1}};
       end
     end
-    if (close) begin
-      ws_strb[beat_slot*CL2_STRB_W+:CL2_STRB_W] <= line_strb;
-      ws_full[beat_slot] <= line_strb == {CL2_STRB_W{1'b1}};
+  end
+
+  // SLOT DATA
+  // Kept in flops with a write enable per byte. The head reads its line in
+  // the cycle it is presented, which a registered RAM read cannot meet.
+  always @(posedge clk) begin : slot_data
+    integer n;
+    integer i;
+
+    for (n = 0; n < 2 * SLOTS; n = n + 1) begin
+      for (i = 0; i < LANES; i = i + 1) begin
+        if (byte_write[n*LANES+i]) begin
+          ws_data[(n*LANES+i)*8+:8] <= w_data[i*8+:8];
+        end
+      end
     end
   end
 
   // HEAD PAYLOAD
+  // The head of a bank is one of the slots of that bank.
   always @(*) begin : head_payload
     integer b;
-    reg [GID_W-1:0] g;
+    integer s;
+    integer g;
+    reg hit;
 
+    wr_head_full  = {BANKS{1'b0}};
+    wr_head_addr  = {(BANKS * CL2_PA_W) {1'b0}};
+    wr_head_burst = {(BANKS * BURST_W) {1'b0}};
+    wr_head_data  = {(BANKS * CL2_LINE_W) {1'b0}};
+    wr_head_strb  = {(BANKS * CL2_STRB_W) {1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
-      g = gid_of(b[BANK_IDX_W-1:0], head_slot[b*SLOT_W+:SLOT_W]);
-      head_gid[b*GID_W+:GID_W] = g;
-      wr_head_full[b] = ws_full[g];
-      wr_head_addr[b*CL2_PA_W+:CL2_PA_W] = {ws_line[g*CL2_LA_W+:CL2_LA_W], {CL2_OFFSET_W{1'b0}}};
-      wr_head_burst[b*BURST_W+:BURST_W] = ws_burst[g*BURST_W+:BURST_W];
-      wr_head_data[b*CL2_LINE_W+:CL2_LINE_W] = ws_data[g*CL2_LINE_W+:CL2_LINE_W];
-      wr_head_strb[b*CL2_STRB_W+:CL2_STRB_W] = ws_strb[g*CL2_STRB_W+:CL2_STRB_W];
+      head_gid[b*GID_W+:GID_W] = gid_of(b[BANK_IDX_W-1:0], head_slot[b*SLOT_W+:SLOT_W]);
+      for (s = 0; s < SLOTS_PER_BANK; s = s + 1) begin
+        g = b * SLOTS_PER_BANK + s;
+        hit = head_slot[b*SLOT_W+:SLOT_W] == s[SLOT_W-1:0];
+        wr_head_full[b] = wr_head_full[b] | (ws_full[g] & hit);
+        wr_head_addr[b*CL2_PA_W+:CL2_PA_W] = wr_head_addr[b*CL2_PA_W+:CL2_PA_W]
+            | ({ws_line[g*CL2_LA_W+:CL2_LA_W], {CL2_OFFSET_W{1'b0}}} & {CL2_PA_W{hit}});
+        wr_head_burst[b*BURST_W+:BURST_W] = wr_head_burst[b*BURST_W+:BURST_W]
+            | (ws_burst[g*BURST_W+:BURST_W] & {BURST_W{hit}});
+        wr_head_data[b*CL2_LINE_W+:CL2_LINE_W] = wr_head_data[b*CL2_LINE_W+:CL2_LINE_W]
+            | (ws_data[g*CL2_LINE_W+:CL2_LINE_W] & {CL2_LINE_W{hit}});
+        wr_head_strb[b*CL2_STRB_W+:CL2_STRB_W] = wr_head_strb[b*CL2_STRB_W+:CL2_STRB_W]
+            | (ws_strb[g*CL2_STRB_W+:CL2_STRB_W] & {CL2_STRB_W{hit}});
+      end
     end
   end
 
@@ -480,7 +538,19 @@ module cl2_io_wr #(
         complete_idx = k[BURST_W-1:0];
       end
     end
-    complete[complete_idx] = complete_ready != {BURSTS{1'b0}};
+    for (k = 0; k < BURSTS; k = k + 1) begin
+      complete[k] = complete_ready != {BURSTS{1'b0}} && complete_idx == k[BURST_W-1:0];
+    end
+  end
+
+  always @(*) begin : burst_decode
+    integer k;
+
+    for (k = 0; k < BURSTS; k = k + 1) begin
+      new_onehot[k] = wb_new == k[BURST_W-1:0];
+      as_burst_onehot[k] = as_burst == k[BURST_W-1:0];
+      b_onehot[k] = b_burst == k[BURST_W-1:0];
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin : burst_control
@@ -497,7 +567,7 @@ module cl2_io_wr #(
     end else begin
       for (k = 0; k < BURSTS; k = k + 1) begin
         wb_count[k*COUNT_W+:COUNT_W] <= wb_count[k*COUNT_W+:COUNT_W]
-            + {{(COUNT_W - 1) {1'b0}}, close && as_burst == k[BURST_W-1:0]}
+            + {{(COUNT_W - 1) {1'b0}}, close && as_burst_onehot[k]}
             - count_down[k*COUNT_W+:COUNT_W];
         wb_resp[k*AXI_RESP_W+:AXI_RESP_W] <= wb_resp[k*AXI_RESP_W+:AXI_RESP_W]
             | resp_in[k*AXI_RESP_W+:AXI_RESP_W];
@@ -510,29 +580,33 @@ module cl2_io_wr #(
         if (complete[k]) begin
           wb_done[k] <= 1'b1;
         end
-      end
-      if (w_take && as_last) begin
-        wb_data_done[as_burst] <= 1'b1;
-      end
-      if (b_fire) begin
-        wb_valid[b_burst] <= 1'b0;
-      end
-      if (aw_take) begin
-        wb_valid[wb_new]                       <= 1'b1;
-        wb_tail[wb_new]                        <= 1'b1;
-        wb_pred_valid[wb_new]                  <= pred_found;
-        wb_data_done[wb_new]                   <= 1'b0;
-        wb_done[wb_new]                        <= 1'b0;
-        wb_count[wb_new*COUNT_W+:COUNT_W]      <= {COUNT_W{1'b0}};
-        wb_resp[wb_new*AXI_RESP_W+:AXI_RESP_W] <= aw_err ? CL2_AXI_SLVERR : CL2_AXI_OKAY;
+        if (w_take && as_last && as_burst_onehot[k]) begin
+          wb_data_done[k] <= 1'b1;
+        end
+        if (b_fire && b_onehot[k]) begin
+          wb_valid[k] <= 1'b0;
+        end
+        if (aw_take && new_onehot[k]) begin
+          wb_valid[k]                       <= 1'b1;
+          wb_tail[k]                        <= 1'b1;
+          wb_pred_valid[k]                  <= pred_found;
+          wb_data_done[k]                   <= 1'b0;
+          wb_done[k]                        <= 1'b0;
+          wb_count[k*COUNT_W+:COUNT_W]      <= {COUNT_W{1'b0}};
+          wb_resp[k*AXI_RESP_W+:AXI_RESP_W] <= aw_err ? CL2_AXI_SLVERR : CL2_AXI_OKAY;
+        end
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (aw_take) begin
-      wb_id[wb_new*CL2_IO_ID_W+:CL2_IO_ID_W] <= aw_id;
-      wb_pred[wb_new*BURST_W+:BURST_W]       <= pred_idx;
+  always @(posedge clk) begin : burst_payload
+    integer k;
+
+    for (k = 0; k < BURSTS; k = k + 1) begin
+      if (aw_take && new_onehot[k]) begin
+        wb_id[k*CL2_IO_ID_W+:CL2_IO_ID_W] <= aw_id;
+        wb_pred[k*BURST_W+:BURST_W]       <= pred_idx;
+      end
     end
   end
 
@@ -554,7 +628,16 @@ module cl2_io_wr #(
   );
 
   assign b_fire = io_axi_bvalid && io_axi_bready;
-  assign io_axi_bid = wb_id[b_burst*CL2_IO_ID_W+:CL2_IO_ID_W];
-  assign io_axi_bresp = wb_resp[b_burst*AXI_RESP_W+:AXI_RESP_W];
+
+  always @(*) begin : b_payload
+    integer k;
+
+    io_axi_bid   = {CL2_IO_ID_W{1'b0}};
+    io_axi_bresp = {AXI_RESP_W{1'b0}};
+    for (k = 0; k < BURSTS; k = k + 1) begin
+      io_axi_bid = io_axi_bid | (wb_id[k*CL2_IO_ID_W+:CL2_IO_ID_W] & {CL2_IO_ID_W{b_onehot[k]}});
+      io_axi_bresp = io_axi_bresp | (wb_resp[k*AXI_RESP_W+:AXI_RESP_W] & {AXI_RESP_W{b_onehot[k]}});
+    end
+  end
 
 endmodule
