@@ -1017,10 +1017,19 @@ half 0 first. The L2 never issues narrow, partial or exclusive accesses.
        gets BUS_ERR, one fill bus error logged for the line.
    * - SLVERR or DECERR on a write
      - Write table entry freed, writeback bus error logged with the line
-       address. The data of that write is lost.
+       address. The data of that write is lost. A maintenance operation or
+       flush that waits for the write ends with BUS_ERR or ``FLUSH_ERR`` (see
+       Maintenance).
    * - Uncorrectable error on a dirty victim
      - Data written to memory as read, uncorrectable error logged with the
        address.
+   * - Uncorrectable error on a clean victim
+     - No memory write, because memory holds the line. The line leaves the
+       L2 and the uncorrectable error is logged with the address.
+   * - Corrected or uncorrectable error in the array copy of a line whose
+       owner returns data on a snoop
+     - The owner's data is used and replaces the copy, the answer is OKAY,
+       and the error is logged with its syndrome.
    * - Uncorrectable error on a read for a core
      - Response status ECC_ERR, uncorrectable error logged. The line stays in
        the L2 unchanged.
@@ -1086,8 +1095,9 @@ lines of one burst are served in parallel.
        boundary
      - No access. A read gets ARLEN+1 beats of zero data with SLVERR. A write
        takes its W beats and gets one B with SLVERR.
-   * - The fill of a line from memory returns DECERR
-     - DECERR on the R beats of that line. A write leaves the line unchanged
+   * - The fill of a line from memory returns DECERR on either beat
+     - DECERR on the R beats of that line, also when the other beat got
+       SLVERR. A write leaves the line unchanged
        and its burst gets DECERR.
    * - The fill of a line returns SLVERR, or the line has an uncorrectable
        ECC error
@@ -1127,7 +1137,9 @@ and ``SCRUB_PASSES`` with ``HAS_ECC`` = 0, ``PF_CTRL``\ *i* and
 ``PF_THRESHOLD`` with ``HAS_PREFETCH`` = 0, and every register from 0x400 to
 0x7FF with ``HAS_COUNTERS`` = 0. The counters of banks at or above ``BANKS``
 behave the same way, as do the ECC event counters without ECC and the
-prefetch event counters without the prefetcher.
+prefetch event counters without the prefetcher. The offsets from 0x400 to
+0x7FF that hold no register answer PSLVERR in every build, so the address map
+does not depend on ``HAS_COUNTERS``.
 
 .. list-table::
    :header-rows: 1
