@@ -1101,11 +1101,17 @@ Library
      - (72,64) Hsiao SECDED. The decoder gives corrected data, single error,
        double error and syndrome.
 
-``cl2_bank`` has the parameters ``BANKS``, ``SETS``, ``HAS_ECC`` and
-``HAS_ATOMICS``, the inputs ``clk``, ``rst_n`` and ``cfg_bank_id`` (the bank
-number, a tie-off), the ports of the three bank tables above and the
-maintenance port. ``cl2_top`` has exactly the ports and
-parameters of the interface document.
+``cl2_bank`` has the parameters ``BANKS``, ``SETS``, ``HAS_ECC``,
+``HAS_ATOMICS`` and ``MSHRS`` (32, fewer only for the formal harness), the
+inputs ``clk``, ``rst_n`` and ``cfg_bank_id`` (the bank number, a tie-off),
+the ports of the three bank tables above and the maintenance port. ``cl2_top``
+has exactly the ports and parameters of the interface document.
+
+The bank registers its static inputs (``cfg_bank_id``, the partition masks,
+``ctl_mask_write`` and the scrub interval) before they reach the pipeline. A
+mask write therefore takes effect in the bank one cycle after it leaves the
+registers, and its wake is delayed with it, so a woken miss replays under the
+new mask.
 
 Feature units
 -------------
