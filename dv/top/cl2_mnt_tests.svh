@@ -614,11 +614,15 @@
     // END POINT WATCH
     // An operation is followed from the cycle its command write completes to
     // the rising irq, so only the done bits may be enabled while it runs.
-    // The end is the cycle before that rise. Every write of a covered line
-    // offered before the end must have had its B before it, and memory as of
-    // those B responses must hold each covered line as it was one cycle
-    // after the take, or as it was at some later cycle. The snapshot waits
-    // that cycle because a store in the take cycle counts as earlier.
+    // The end is the cycle before that rise. Memory as of the B responses
+    // before the end must hold each covered line as it was one cycle after
+    // the take, or as it was at some later cycle. The snapshot waits that
+    // cycle because a store in the take cycle counts as earlier.
+    //
+    // A write the bank hands over after it has finished its part need not
+    // be answered by the end, and the port does not show that point. Only
+    // the writes already offered at the take are therefore required to have
+    // their B, and the data check covers the operation's own writes.
     bit end_watch;
     bit end_armed;
     bit end_snapshot_due;
@@ -757,10 +761,10 @@
       end_cycle = end_at;
       end_ops++;
 
-      // Writes offered before the end
+      // Writes offered by the take
       env.memory_at_b.late(end_at, late);
       foreach (late[i])
-        if (end_covers(late[i].line)) begin
+        if (late[i].offered <= end_taken && end_covers(late[i].line)) begin
           end_late_found++;
           model.error($sformatf("%s ended at %0d, the write of %h offered at %0d %s", what, end_at, late[i].line,
                                 late[i].offered, late[i].b_cycle < 0 ? "has no B yet" :
@@ -1900,7 +1904,14 @@
         clear_errors();
         evict_all();
 
-        // The next operation on a clean line ends OKAY again
+        // A failed write is not repeated, so the cleaned line leaves without one
+        if (!op[0]) begin
+          int writes;
+          evict_from_l2(la, writes);
+          if (writes != 0) fail($sformatf("%s: %0d memory writes evicting the line after the failed clean", what, writes));
+        end
+
+        // The next operation on the line ends OKAY again
         mnt_checked(MNT_CLEAN_INV_ADDR, la, 0, status, {what, ", then a clean and invalidate"});
         if (status != CL2_STATUS_OKAY) fail($sformatf("%s: a later operation ended %0d", what, status));
         clear_errors();
