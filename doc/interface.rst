@@ -1472,8 +1472,8 @@ memory write that makes its lines current has received its B. For a
 by-address operation these are the writes of its line that the bank handed
 to its AXI master before it finished the operation. For a by-way operation
 they are the writes of every line of its set that the bank handed over by
-then, which includes the write of every victim of that set chosen before the
-operation was taken. Then ``MNT_STATUS.BUSY`` falls, ``OP_STATUS`` takes the
+then, which includes the write of every victim of that set chosen before
+``MNT_CMD`` was written. Then ``MNT_STATUS.BUSY`` falls, ``OP_STATUS`` takes the
 status of the operation and ``INT_STATUS`` bit 5 is set, all in the same
 cycle. A testbench can check at that point that memory, as updated by the
 writes that have received their B, holds for the line the operation works on
