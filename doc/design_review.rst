@@ -316,11 +316,18 @@ run.
        a victim of its set, allocated before the operation was taken, still
        waits to write memory.
      - memory not current when an operation ends
-     - Not fixed. The victim entry retires when its last W beat enters the
-       AXI master's W queue (protocol model rule 16), a few cycles before
-       the beat is accepted on the port. The end point needs one definition
-       in the interface and the model, preferably the write's B.
-     - ``top.mnt_corner_by_way``: fails, known failure.
+     - Each bank has a write fence in its AXI master. The sequencer opens it
+       at the command with the line, the set or every write of the bank as
+       scope and closes it when the bank has finished. The master records
+       the matching write-table entries and answers once each has had its
+       B, with an error flag, so an operation or flush ends at the B and
+       reports BUS_ERR or ``FLUSH_ERR`` for a failed write. Victim entries
+       still retire at their last W beat. Protocol model rule 21.
+     - ``top.mnt_corner_by_way``, ``top.mnt_cex_4``, ``top.mnt_long_b``,
+       ``top.mnt_end_random``, ``top.mnt_write_error``,
+       ``top.mnt_way_miss``, ``top.flush_random_b4``,
+       ``top.flush_io_writes``, ``top.flush_write_error``,
+       ``unit_axi_master.fence``: pass.
    * - TR-06
      - Found by ``top.perf_counts``: the cache-to-cache forward event (bank
        event 5) is never counted.
