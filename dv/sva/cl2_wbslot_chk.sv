@@ -9,6 +9,10 @@ module cl2_wbslot_chk (
     input logic       pipe_p4_srsp_done,
     input logic       pipe_p4_srsp_retry,
     input logic [7:0] inpipe_q,
+    input logic [7:0] head_q,
+    input logic [7:0] tail_q,
+    input logic [15:0] full_q,
+    input logic [15:0] busy_q,
     input logic       xbar_srsp_valid,
     input logic [2:0] xbar_srsp_core
 );
@@ -27,7 +31,21 @@ module cl2_wbslot_chk (
   // A slot in the pipeline takes no beats, so its line is stable while read.
   a_no_beat_in_pipe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      xbar_srsp_valid |-> !inpipe_q[xbar_srsp_core]);
+      xbar_srsp_valid |-> !(inpipe_q[xbar_srsp_core] &&
+      tail_q[xbar_srsp_core] == head_q[xbar_srsp_core]));
+
+  // A beat never lands in a slot holding a whole message.
+  a_beat_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xbar_srsp_valid |-> !full_q[{xbar_srsp_core, tail_q[xbar_srsp_core]}]);
+
+  // Only a core's head slot is offered or in the pipeline.
+  a_inpipe_head_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (inpipe_q & ~{busy_q[15], busy_q[13], busy_q[11], busy_q[9], busy_q[7], busy_q[5],
+      busy_q[3], busy_q[1]} & head_q) == 8'd0 &&
+      (inpipe_q & ~{busy_q[14], busy_q[12], busy_q[10], busy_q[8], busy_q[6], busy_q[4],
+      busy_q[2], busy_q[0]} & ~head_q) == 8'd0);
 
 endmodule
 
@@ -41,6 +59,10 @@ bind cl2_wbslot cl2_wbslot_chk u_cl2_wbslot_chk (
     .pipe_p4_srsp_done(pipe_p4_srsp_done),
     .pipe_p4_srsp_retry(pipe_p4_srsp_retry),
     .inpipe_q       (inpipe_q),
+    .head_q         (head_q),
+    .tail_q         (tail_q),
+    .full_q         (full_q),
+    .busy_q         (busy_q),
     .xbar_srsp_valid(xbar_srsp_valid),
     .xbar_srsp_core (xbar_srsp_core)
 );

@@ -465,8 +465,16 @@ module cl2_bank_arb #(
 
   // The next cycle is a read window unless P0 holds a read, a tag write takes
   // the next cycle, or non-read work waits and did not get this cycle.
+  //
+  // A window that no source is eligible for and no MSHR wants goes to
+  // non-read work even right behind an SRSP message or an install, because
+  // with every MSHR busy the installs that free them would otherwise get
+  // only every other cycle. Two installs in a row would read the line
+  // buffers in the same cycle, so an install never follows an install.
+  wire window_idle = !read_work && (bank_src_ok == {CL2_NSRC{1'b0}});
+  wire nonread_again = window_idle && arb_pick_valid && (arb_pick_srsp || arb_pick_install);
   wire read_ok = init_done && !read_p0 && !amo_p1_q && !amo_p2_q && !tag_blocked;
-  wire read_slot_free = read_ok && !(w_work_idle && !nonread_p0);
+  wire read_slot_free = read_ok && !(w_work_idle && (!nonread_p0 || nonread_again));
 
   // MAINTENANCE
   // An operation is taken in the maintenance slot, one cycle in every
@@ -508,9 +516,12 @@ module cl2_bank_arb #(
   wire w_slot = init_done && !read_slot && !tag_blocked && !amo_p1_q && !mnt_take;
   // A directory repair goes first, because requests on its line replay
   // until it is done.
-  wire f_take = w_slot && fix_valid;
+  wire again_slot = nonread_p0 && read_ok;  // non-read work right behind non-read work
+  wire f_take = w_slot && fix_valid && !again_slot;
   wire force_install = install_work && (wturn_q == TURN_LIMIT);
-  wire i_take = w_slot && !f_take && install_work && (!srsp_work || force_install);
+  wire install_after = again_slot && arb_pick_install;
+  wire i_take = w_slot && !f_take && install_work && !install_after &&
+      (!srsp_work || force_install);
   wire s_take = w_slot && !f_take && srsp_work && !i_take;
 
   assign arb_fix_take    = f_take;

@@ -220,14 +220,12 @@ module cl2_victim #(
   reg  [             1:0] take_rd_q;
   reg  [             1:0] wb_rd_q;
   reg  [             1:0] newer_rd_q;
-  reg                     wr_v_q;
-  reg  [CL2_VICTIM_W-1:0] wr_idx_q;
-  reg                     wr_read_q;  // the writeback engine has issued its read
-  wire                    wb_rd = wr_v_q && !wr_read_q && !take_p1_q;
+  wire                    wb_rd;
+  wire [CL2_VICTIM_W-1:0] wb_rd_idx;
 
   always @(*) begin
     rd_en  = take_p1_q || wb_rd;
-    rd_idx = take_p1_q ? take_idx_p1_q : wr_idx_q;
+    rd_idx = take_p1_q ? take_idx_p1_q : wb_rd_idx;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -275,12 +273,26 @@ module cl2_victim #(
   end
 
   // WRITEBACK ENGINE
-  // AW goes as soon as an entry is chosen. W waits for the line in the
-  // writeback buffer.
-  reg                    aw_done_q;
+  // The AW of one entry, the RAM read of the next and the W beats of a third
+  // overlap, so a bank can write a line every two cycles. An entry's AW goes
+  // as soon as it is chosen. Entries whose AW was taken queue in that order,
+  // because the AXI master takes W bursts in AW order, and their lines are
+  // read into two line registers ahead of the beats.
+  localparam integer QCNT_W = CL2_VICTIM_W + 1;
+
+  reg                    aw_v_q;
+  reg [CL2_VICTIM_W-1:0] aw_idx_q;
+  reg [CL2_VICTIM_W-1:0] queue_idx_q    [0:CL2_VICTIMS-1];
+  reg [CL2_VICTIM_W-1:0] queue_head_q;  // next to retire
+  reg [CL2_VICTIM_W-1:0] queue_read_q;  // next to read
+  reg [CL2_VICTIM_W-1:0] queue_tail_q;
+  reg [      QCNT_W-1:0] unread_q;
+  reg [             1:0] lines_q;  // lines read or in reading, not yet sent
+  reg [             1:0] wbuf_v_q;
+  reg                    wbuf_wr_q;
+  reg                    wbuf_rd_q;
   reg                    beat_q;
-  reg                    wbuf_v_q;
-  reg [  CL2_LINE_W-1:0] wbuf_q;
+  reg [  CL2_LINE_W-1:0] wbuf_q         [0:1];
   reg [ CL2_VICTIMS-1:0] ready_vec;
   reg [ CL2_VICTIMS-1:0] clean_vec;
   reg                    start_v;
@@ -309,58 +321,80 @@ module cl2_victim #(
     end
   end
 
-  wire aw_fire = wr_v_q && !aw_done_q && axm_aw_ready;
-  wire w_fire = wr_v_q && aw_done_q && wbuf_v_q && axm_w_ready;
+  wire start = start_v && !aw_v_q;
+  wire aw_fire = aw_v_q && axm_aw_ready;
+  wire w_fire = wbuf_v_q[wbuf_rd_q] && axm_w_ready;
   wire w_last_fire = w_fire && beat_q;
-  wire start = start_v && !wr_v_q;
 
+  assign wb_rd     = (unread_q != {QCNT_W{1'b0}}) && (lines_q != 2'd2) && !take_p1_q;
+  assign wb_rd_idx = queue_idx_q[queue_read_q];
+
+  // QUEUE CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_v_q    <= 1'b0;
-      aw_done_q <= 1'b0;
-      beat_q    <= 1'b0;
-      wr_read_q <= 1'b0;
-      wbuf_v_q  <= 1'b0;
+      aw_v_q       <= 1'b0;
+      queue_head_q <= {CL2_VICTIM_W{1'b0}};
+      queue_read_q <= {CL2_VICTIM_W{1'b0}};
+      queue_tail_q <= {CL2_VICTIM_W{1'b0}};
+      unread_q     <= {QCNT_W{1'b0}};
+      lines_q      <= 2'd0;
+      wbuf_v_q     <= 2'b00;
+      wbuf_wr_q    <= 1'b0;
+      wbuf_rd_q    <= 1'b0;
+      beat_q       <= 1'b0;
     end else begin
       if (start) begin
-        wr_v_q    <= 1'b1;
-        aw_done_q <= 1'b0;
-        beat_q    <= 1'b0;
-        wr_read_q <= 1'b0;
-        wbuf_v_q  <= 1'b0;
-      end else begin
-        if (aw_fire) begin
-          aw_done_q <= 1'b1;
-        end
-        if (wb_rd) begin
-          wr_read_q <= 1'b1;
-        end
-        if (wb_rd_q[1]) begin
-          wbuf_v_q <= 1'b1;
-        end
-        if (w_fire) begin
-          beat_q <= 1'b1;
-        end
-        if (w_last_fire) begin
-          wr_v_q <= 1'b0;
-        end
+        aw_v_q <= 1'b1;
+      end else if (aw_fire) begin
+        aw_v_q <= 1'b0;
+      end
+
+      if (aw_fire) begin
+        queue_tail_q <= queue_tail_q + 1'b1;
+      end
+      if (wb_rd) begin
+        queue_read_q <= queue_read_q + 1'b1;
+      end
+      unread_q <= unread_q + {{CL2_VICTIM_W{1'b0}}, aw_fire} - {{CL2_VICTIM_W{1'b0}}, wb_rd};
+      lines_q  <= lines_q + {1'b0, wb_rd} - {1'b0, w_last_fire};
+
+      if (wb_rd_q[1]) begin
+        wbuf_wr_q <= !wbuf_wr_q;
+      end
+      if (w_fire) begin
+        beat_q <= !beat_q;
+      end
+      if (w_last_fire) begin
+        wbuf_rd_q    <= !wbuf_rd_q;
+        queue_head_q <= queue_head_q + 1'b1;
+      end
+      if (wb_rd_q[1]) begin
+        wbuf_v_q[wbuf_wr_q] <= 1'b1;
+      end
+      if (w_last_fire) begin
+        wbuf_v_q[wbuf_rd_q] <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
     if (start) begin
-      wr_idx_q <= start_idx;
+      aw_idx_q <= start_idx;
+    end
+    if (aw_fire) begin
+      queue_idx_q[queue_tail_q] <= aw_idx_q;
     end
     if (wb_rd_q[1]) begin
-      wbuf_q <= corrected;
+      wbuf_q[wbuf_wr_q] <= corrected;
     end
   end
 
-  assign bank_aw_valid = wr_v_q && !aw_done_q;
-  assign bank_aw_line  = line_q[wr_idx_q];
-  assign bank_w_valid  = wr_v_q && aw_done_q && wbuf_v_q;
-  assign bank_w_data   = beat_q ? wbuf_q[CL2_LINE_W-1:CL2_BEAT_W] : wbuf_q[CL2_BEAT_W-1:0];
+  wire [CL2_LINE_W-1:0] wbuf_head = wbuf_q[wbuf_rd_q];
+
+  assign bank_aw_valid = aw_v_q;
+  assign bank_aw_line  = line_q[aw_idx_q];
+  assign bank_w_valid  = wbuf_v_q[wbuf_rd_q];
+  assign bank_w_data   = beat_q ? wbuf_head[CL2_LINE_W-1:CL2_BEAT_W] : wbuf_head[CL2_BEAT_W-1:0];
   assign bank_w_last   = beat_q;
 
   // RETIREMENT
@@ -368,7 +402,7 @@ module cl2_victim #(
   // back-invalidation is over. One retirement per cycle, dirty first.
   wire                    retire_dirty = w_last_fire;
   wire                    retire_clean = clean_v && !retire_dirty;
-  wire [CL2_VICTIM_W-1:0] retire_idx = retire_dirty ? wr_idx_q : clean_idx;
+  wire [CL2_VICTIM_W-1:0] retire_idx = retire_dirty ? queue_idx_q[queue_head_q] : clean_idx;
   wire                    retire = retire_dirty || retire_clean;
 
   assign vic_retire = retire || pipe_p4_vic_drop;

@@ -1,4 +1,4 @@
-// Writeback slots, one SRSP message with its data per core.
+// Writeback slots, two SRSP messages with their data per core.
 module cl2_wbslot #(
     parameter integer BANKS = 4,
     parameter integer SETS  = 512
@@ -85,37 +85,68 @@ module cl2_wbslot #(
   output wire [CL2_LINE_W-1:0] wb_p4_data;  // the message at P4
 
   // SLOT STATE
-  reg [CL2_NCORE-1:0] busy_q;
-  reg [CL2_NCORE-1:0] full_q;
+  // Each core has two slots, used in turn. The head slot is the only one
+  // offered and the only one in the pipeline, so messages of a core are
+  // decided in arrival order, and the other slot can take the next message
+  // while the head waits or is in the pipeline.
+  localparam integer DEPTH = 2;
+  localparam integer NSLOT = CL2_NCORE * DEPTH;
+  localparam integer SLOT_W = CL2_CORE_W + 1;
+
+  reg [NSLOT-1:0] busy_q;
+  reg [NSLOT-1:0] full_q;
+  reg [CL2_NCORE-1:0] head_q;
+  reg [CL2_NCORE-1:0] tail_q;
   reg [CL2_NCORE-1:0] inpipe_q;
   reg [CL2_NCORE-1:0] ready_q;
-  reg [CL2_SRSP_OP_W-1:0] opcode_q[0:CL2_NCORE-1];
-  reg [CL2_LA_W-1:0] line_q[0:CL2_NCORE-1];
-  reg [CL2_STAG_W-1:0] stag_q[0:CL2_NCORE-1];
-  reg [CL2_TXN_W-1:0] txn_q[0:CL2_NCORE-1];
+  reg [CL2_SRSP_OP_W-1:0] opcode_q[0:NSLOT-1];
+  reg [CL2_LA_W-1:0] line_q[0:NSLOT-1];
+  reg [CL2_STAG_W-1:0] stag_q[0:NSLOT-1];
+  reg [CL2_TXN_W-1:0] txn_q[0:NSLOT-1];
 
-  wire [CL2_NCORE-1:0] in_bit = xbar_srsp_valid ?
-      ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << xbar_srsp_core) : {CL2_NCORE{1'b0}};
-  wire [CL2_NCORE-1:0] done_bit = pipe_p4_srsp_done ?
+  wire [SLOT_W-1:0] in_slot = {xbar_srsp_core, tail_q[xbar_srsp_core]};
+  wire [SLOT_W-1:0] done_slot = {pipe_p4_slot, head_q[pipe_p4_slot]};
+  wire [NSLOT-1:0] in_bit = xbar_srsp_valid ?
+      ({{(NSLOT - 1) {1'b0}}, 1'b1} << in_slot) : {NSLOT{1'b0}};
+  wire [NSLOT-1:0] done_bit = pipe_p4_srsp_done ?
+      ({{(NSLOT - 1) {1'b0}}, 1'b1} << done_slot) : {NSLOT{1'b0}};
+  wire [CL2_NCORE-1:0] done_core = pipe_p4_srsp_done ?
       ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << pipe_p4_slot) : {CL2_NCORE{1'b0}};
-  wire [CL2_NCORE-1:0] retry_bit = pipe_p4_srsp_retry ?
+  wire [CL2_NCORE-1:0] retry_core = pipe_p4_srsp_retry ?
       ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << pipe_p4_slot) : {CL2_NCORE{1'b0}};
-  wire [CL2_NCORE-1:0] pick_bit = arb_next_slot_v ?
+  wire [CL2_NCORE-1:0] pick_core = arb_next_slot_v ?
       ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << arb_next_slot) : {CL2_NCORE{1'b0}};
-  wire [CL2_NCORE-1:0] last_bit = xbar_srsp_last ? in_bit : {CL2_NCORE{1'b0}};
-  wire [CL2_NCORE-1:0] busy_next = (busy_q | in_bit) & ~done_bit;
+  wire [CL2_NCORE-1:0] last_core = (xbar_srsp_valid && xbar_srsp_last) ?
+      ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << xbar_srsp_core) : {CL2_NCORE{1'b0}};
+  wire [NSLOT-1:0] last_bit = xbar_srsp_last ? in_bit : {NSLOT{1'b0}};
+  wire [NSLOT-1:0] busy_next = (busy_q | in_bit) & ~done_bit;
+  reg [CL2_NCORE-1:0] room_next;  // a slot of the core is free after this cycle
+  reg [CL2_NCORE-1:0] head_full;
+
+  always @(*) begin : slot_views
+    integer c;
+
+    for (c = 0; c < CL2_NCORE; c = c + 1) begin
+      room_next[c] = !(busy_next[c*DEPTH] && busy_next[c*DEPTH+1]);
+      head_full[c] = full_q[c*DEPTH+head_q[c]];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q   <= {CL2_NCORE{1'b0}};
-      full_q   <= {CL2_NCORE{1'b0}};
+      busy_q   <= {NSLOT{1'b0}};
+      full_q   <= {NSLOT{1'b0}};
+      head_q   <= {CL2_NCORE{1'b0}};
+      tail_q   <= {CL2_NCORE{1'b0}};
       inpipe_q <= {CL2_NCORE{1'b0}};
       ready_q  <= {CL2_NCORE{1'b0}};
     end else begin
       busy_q   <= busy_next;
       full_q   <= (full_q | last_bit) & ~done_bit;
-      inpipe_q <= (inpipe_q | pick_bit) & ~done_bit & ~retry_bit;
-      ready_q  <= init_done ? ~busy_next : {CL2_NCORE{1'b0}};
+      head_q   <= head_q ^ done_core;
+      tail_q   <= tail_q ^ last_core;
+      inpipe_q <= (inpipe_q | pick_core) & ~done_core & ~retry_core;
+      ready_q  <= init_done ? room_next : {CL2_NCORE{1'b0}};
     end
   end
 
@@ -125,10 +156,10 @@ module cl2_wbslot #(
 
   always @(posedge clk) begin
     if (xbar_srsp_valid) begin
-      opcode_q[xbar_srsp_core] <= xbar_srsp_opcode;
-      line_q[xbar_srsp_core]   <= xbar_srsp_addr;
-      stag_q[xbar_srsp_core]   <= xbar_srsp_stag;
-      txn_q[xbar_srsp_core]    <= xbar_srsp_txn;
+      opcode_q[in_slot] <= xbar_srsp_opcode;
+      line_q[in_slot]   <= xbar_srsp_addr;
+      stag_q[in_slot]   <= xbar_srsp_stag;
+      txn_q[in_slot]    <= xbar_srsp_txn;
     end
   end
 
@@ -138,19 +169,23 @@ module cl2_wbslot #(
   genvar g;
   generate
     for (g = 0; g < CL2_NCORE; g = g + 1) begin : g_need
-      assign wb_need_ack[g] = (opcode_q[g] == CL2_SRSP_WRITEBACK) ||
-          (opcode_q[g] == CL2_SRSP_EVICT) || pipe_wback_held[g];
+      wire [CL2_SRSP_OP_W-1:0] head_opcode = opcode_q[g*DEPTH+head_q[g]];
+
+      assign wb_need_ack[g] = (head_opcode == CL2_SRSP_WRITEBACK) ||
+          (head_opcode == CL2_SRSP_EVICT) || pipe_wback_held[g];
     end
   endgenerate
 
-  assign wb_want         = full_q & ~inpipe_q;
+  assign wb_want         = head_full & ~inpipe_q;
   assign bank_srsp_ready = ready_q;
 
   // READS
-  assign wb_rd_opcode    = opcode_q[arb_pick_slot];
-  assign wb_rd_line      = line_q[arb_pick_slot];
-  assign wb_rd_stag      = stag_q[arb_pick_slot];
-  assign wb_rd_txn       = txn_q[arb_pick_slot];
+  wire [SLOT_W-1:0] pick_slot = {arb_pick_slot, head_q[arb_pick_slot]};
+
+  assign wb_rd_opcode = opcode_q[pick_slot];
+  assign wb_rd_line   = line_q[pick_slot];
+  assign wb_rd_stag   = stag_q[pick_slot];
+  assign wb_rd_txn    = txn_q[pick_slot];
 
   // LINE DATA
   // Each half of the line has its own RAM, written by its beat. A picked
@@ -158,7 +193,8 @@ module cl2_wbslot #(
   // of P2 and arrives at P4 in the RAM read registers. The slot of P2 is
   // tracked here from the arbiter pick, because the pipeline carries it as
   // its source only from P3 on. A new request takes P0 from the arbiter
-  // pick, as in the pipeline.
+  // pick, as in the pipeline. The head of a core in the pipeline does not
+  // move before its P4, so it names the row at P2.
   reg [1:0] pick_v_q;  // an SRSP message at P1 and P2
   reg [CL2_CORE_W-1:0] slot_p1_q;
   reg [CL2_CORE_W-1:0] slot_p2_q;
@@ -176,32 +212,33 @@ module cl2_wbslot #(
     slot_p2_q <= slot_p1_q;
   end
 
+  wire [SLOT_W-1:0] read_row = {slot_p2_q, head_q[slot_p2_q]};
   wire [CL2_BEAT_W-1:0] half0_rdata;
   wire [CL2_BEAT_W-1:0] half1_rdata;
 
   cl2_ram_1r1w #(
-      .DEPTH(CL2_NCORE),
+      .DEPTH(NSLOT),
       .WIDTH(CL2_BEAT_W)
   ) u_half0 (
       .clk  (clk),
       .re   (pick_v_q[1]),
-      .raddr(slot_p2_q),
+      .raddr(read_row),
       .rdata(half0_rdata),
       .we   (xbar_srsp_valid && first_beat),
-      .waddr(xbar_srsp_core),
+      .waddr(in_slot),
       .wdata(xbar_srsp_data)
   );
 
   cl2_ram_1r1w #(
-      .DEPTH(CL2_NCORE),
+      .DEPTH(NSLOT),
       .WIDTH(CL2_BEAT_W)
   ) u_half1 (
       .clk  (clk),
       .re   (pick_v_q[1]),
-      .raddr(slot_p2_q),
+      .raddr(read_row),
       .rdata(half1_rdata),
       .we   (xbar_srsp_valid && !first_beat),
-      .waddr(xbar_srsp_core),
+      .waddr(in_slot),
       .wdata(xbar_srsp_data)
   );
 

@@ -206,7 +206,8 @@ module cl2_xbar #(
   reg [BANKS-1:0] srsp_more;  // that beat is beat 0 of a two-beat message
   reg [BANKS*CORE_W-1:0] srsp_core_q;
   reg [BANKS*CORE_W-1:0] srsp_rr;
-  reg [BANKS*NCORE-1:0] srsp_pending;  // sent, the bank's ready level does not show it yet
+  reg [BANKS*NCORE-1:0] srsp_pending;  // picked one or two cycles ago
+  reg [BANKS*NCORE-1:0] srsp_pending_q;
   reg [BANKS-1:0] srsp_go_next;
   reg [BANKS-1:0] srsp_more_next;
   reg [BANKS*CORE_W-1:0] srsp_core_next;
@@ -451,10 +452,11 @@ module cl2_xbar #(
   // later. A bank takes one message at a time, with both beats of a data
   // message on consecutive cycles.
   //
-  // The bank's ready level drops only the cycle after a beat reaches it, so
-  // a slot stays marked as sent until its ready level is seen low. A core
-  // whose FIFO is read in this cycle still shows the head being taken and
-  // is not offered again.
+  // A bank's ready level counts a message from the cycle after its first
+  // beat reaches the bank, three cycles after the pick. The core is held
+  // back from that bank for the two cycles between. A core whose FIFO is
+  // read in this cycle still shows the head being taken and is not offered
+  // again.
   always @(*) begin : srsp_arbiter
     integer b;
     integer c;
@@ -472,7 +474,7 @@ module cl2_xbar #(
     for (b = 0; b < BANKS; b = b + 1) begin
       for (c = 0; c < NCORE; c = c + 1) begin
         srsp_candidate[c] = adp_srsp_valid[c] && !xbar_srsp_take[c]
-            && bank_srsp_ready[b*NCORE+c] && !srsp_pending[b*NCORE+c]
+            && bank_srsp_ready[b*NCORE+c] && !srsp_pending[b*NCORE+c] && !srsp_pending_q[b*NCORE+c]
             && adp_srsp_bank[c*BANK_ID_W+:BANK_ID_W] == b[BANK_ID_W-1:0];
       end
       srsp_pick = srsp_rr[b*CORE_W+:CORE_W];
@@ -507,13 +509,15 @@ module cl2_xbar #(
       srsp_core_q     <= {(BANKS * CORE_W) {1'b0}};
       srsp_rr         <= {(BANKS * CORE_W) {1'b0}};
       srsp_pending    <= {(BANKS * NCORE) {1'b0}};
+      srsp_pending_q  <= {(BANKS * NCORE) {1'b0}};
       xbar_srsp_take  <= {NCORE{1'b0}};
       xbar_srsp_valid <= {BANKS{1'b0}};
     end else begin
       srsp_go         <= srsp_go_next;
       srsp_more       <= srsp_more_next;
       srsp_core_q     <= srsp_core_next;
-      srsp_pending    <= (srsp_pending & bank_srsp_ready) | srsp_sent;
+      srsp_pending    <= srsp_sent;
+      srsp_pending_q  <= srsp_pending;
       xbar_srsp_take  <= srsp_take_next;
       xbar_srsp_valid <= srsp_go;
       for (b = 0; b < BANKS; b = b + 1) begin
