@@ -129,6 +129,7 @@ module cl2_mshr #(
     mshr_fwd_resv,
     mshr_fwd_cancel,
     mshr_fwd_go,
+    mshr_fwd_port_go,
     mshr_fwd_data0,
     mshr_fwd_data1,
     mshr_fwd_dest,
@@ -301,6 +302,7 @@ module cl2_mshr #(
   output wire mshr_fwd_resv;
   output wire mshr_fwd_cancel;
   output wire mshr_fwd_go;
+  output wire mshr_fwd_port_go;
   output wire [CL2_BEAT_W-1:0] mshr_fwd_data0;
   output wire [CL2_BEAT_W-1:0] mshr_fwd_data1;
   output wire [CL2_SRC_W-1:0] mshr_fwd_dest;
@@ -444,6 +446,7 @@ module cl2_mshr #(
   reg [MSHRS-1:0] rmw_vec;  // AMOs and I/O writes, which end in the merge path
   reg [MSHRS-1:0] from_core;
   reg [MSHRS-1:0] mnt_vec;
+  reg [MSHRS-1:0] amo_vec;
   reg [CL2_SRC_W-1:0] src;
   reg [CL2_REQ_OP_W-1:0] opcode;
 
@@ -456,6 +459,7 @@ module cl2_mshr #(
           ((src == CL2_SRC_IO) && (opcode != CL2_REQ_READ_SHARED));
       from_core[i] = (src < CL2_SRC_IO);
       mnt_vec[i] = valid_q[i] && (src == SRC_MNT);
+      amo_vec[i] = (opcode == CL2_REQ_AMO);
     end
   end
 
@@ -531,13 +535,21 @@ module cl2_mshr #(
 
   // FORWARDING
   // A fill with joined requesters is answered from the line buffer, and a
-  // join in this cycle wins over the forward.
+  // join in this cycle wins over the forward. Each entry is qualified from
+  // its own state, so the R beat's index only selects.
   wire fwd_fill_sent;
-  wire fill_entry_ok = valid_q[axm_r_mshr] && miss_q[axm_r_mshr] && pin_q[axm_r_mshr] &&
-      !sent_q[axm_r_mshr] && !got0_q[axm_r_mshr] && !got1_q[axm_r_mshr] &&
-      !inpipe_q[axm_r_mshr] && (axm_r_half == crit_q[axm_r_mshr]) && from_core[axm_r_mshr] &&
-      (opcode_flat[axm_r_mshr*CL2_REQ_OP_W+:CL2_REQ_OP_W] != CL2_REQ_AMO) && !joiners_left[axm_r_mshr] &&
-      !(pipe_p4_join && (pipe_p4_join_mshr == axm_r_mshr));
+  reg [MSHRS-1:0] r_bit;  // entry of the R beat
+
+  always @(*) begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      r_bit[i] = (axm_r_mshr == i[CL2_MSHR_W-1:0]);
+    end
+  end
+
+  wire [MSHRS-1:0] p4_join_bit = pipe_p4_join ?
+      ({{(MSHRS - 1) {1'b0}}, 1'b1} << pipe_p4_join_mshr) : {MSHRS{1'b0}};
+  wire [MSHRS-1:0] fill_ready = valid_q & miss_q & pin_q & ~sent_q & ~got0_q & ~got1_q &
+      ~inpipe_q & from_core & ~amo_vec & ~joiners_left & ~p4_join_bit;
 
   cl2_mshr_fwd #(
       .BANKS(BANKS),
@@ -552,9 +564,11 @@ module cl2_mshr #(
       .crit_vec           (crit_q),
       .line_flat          (line_flat),
       .opcode_flat        (opcode_flat),
-      .fill_entry_ok      (fill_entry_ok),
+      .fill_ready         (fill_ready),
       .axm_r_valid        (axm_r_valid),
       .axm_r_mshr         (axm_r_mshr),
+      .axm_r_bit          (r_bit),
+      .axm_r_half         (axm_r_half),
       .axm_r_last         (axm_r_last),
       .axm_r_err          (axm_r_err),
       .axm_r_data         (axm_r_data),
@@ -574,6 +588,7 @@ module cl2_mshr #(
       .mshr_fwd_resv      (mshr_fwd_resv),
       .mshr_fwd_cancel    (mshr_fwd_cancel),
       .mshr_fwd_go        (mshr_fwd_go),
+      .mshr_fwd_port_go   (mshr_fwd_port_go),
       .mshr_fwd_data0     (mshr_fwd_data0),
       .mshr_fwd_data1     (mshr_fwd_data1),
       .mshr_fwd_dest      (mshr_fwd_dest),
@@ -588,8 +603,38 @@ module cl2_mshr #(
   );
 
   // AXI READ AND FILL BEATS
+  // A read deferred at P4, and a read loaded into the AR register from P3 or
+  // from the deferred set, reach the entry flops a cycle late, which keeps
+  // the P4 outcome and pipe_p3_ar off them. The flops are read through
+  // ar_need and ar_done, which already include those late updates, so the
+  // pick and the state out see the same values as an update in place.
   wire ar_load_need;
   wire [CL2_MSHR_W-1:0] ar_pick;
+  reg defer_p5;
+  reg [CL2_MSHR_W-1:0] defer_mshr_p5;
+  reg ar_loaded_q;  // the AR register took a read in the last cycle
+  wire [MSHRS-1:0] defer_bit = defer_p5 ?
+      ({{(MSHRS - 1) {1'b0}}, 1'b1} << defer_mshr_p5) : {MSHRS{1'b0}};
+  wire [MSHRS-1:0] loaded_bit = ar_loaded_q ?
+      ({{(MSHRS - 1) {1'b0}}, 1'b1} << bank_ar_mshr) : {MSHRS{1'b0}};
+  wire [MSHRS-1:0] ar_need = (ar_need_q | (defer_bit & valid_q)) & ~loaded_bit;
+  wire [MSHRS-1:0] ar_done = ar_done_q | loaded_bit;
+  wire defer_ok_p4 = pipe_p4_mshr_v && !ar_done[pipe_p4_mshr] &&
+      !(ar_load_need && (ar_pick == pipe_p4_mshr));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      defer_p5    <= 1'b0;
+      ar_loaded_q <= 1'b0;
+    end else begin
+      defer_p5    <= pipe_p4_ar_defer && defer_ok_p4;
+      ar_loaded_q <= pipe_p3_ar || ar_load_need;
+    end
+  end
+
+  always @(posedge clk) begin
+    defer_mshr_p5 <= pipe_p4_mshr;
+  end
 
   cl2_mshr_ar #(
       .BANKS(BANKS),
@@ -600,7 +645,7 @@ module cl2_mshr #(
       .rst_n             (rst_n),
       .line_flat         (line_flat),
       .crit_vec          (crit_q),
-      .ar_need           (ar_need_q),
+      .ar_need           (ar_need),
       .fill_err          (ferr_q),
       .pipe_p3_ar        (pipe_p3_ar),
       .pipe_p3_ar_mshr   (pipe_p3_ar_mshr),
@@ -616,6 +661,7 @@ module cl2_mshr #(
       .axm_ar_ready      (axm_ar_ready),
       .axm_r_valid       (axm_r_valid),
       .axm_r_mshr        (axm_r_mshr),
+      .axm_r_bit         (r_bit),
       .axm_r_half        (axm_r_half),
       .axm_r_last        (axm_r_last),
       .axm_r_err         (axm_r_err),
@@ -686,8 +732,8 @@ module cl2_mshr #(
     replay_d    = ((replay_q | wake_victim | wake_way) & ~way_unneeded) | wake_pred;
     miss_d      = miss_q;
     pin_d       = pin_q;
-    ar_need_d   = ar_need_q;
-    ar_done_d   = ar_done_q;
+    ar_need_d   = ar_need;
+    ar_done_d   = ar_done;
     got0_d      = got0_q;
     got1_d      = got1_q;
     ferr_d      = ferr_q;
@@ -711,29 +757,20 @@ module cl2_mshr #(
     // fill beats
     if (axm_r_valid) begin
       if (axm_r_half) begin
-        got1_d[axm_r_mshr] = 1'b1;
+        got1_d = got1_d | r_bit;
       end else begin
-        got0_d[axm_r_mshr] = 1'b1;
+        got0_d = got0_d | r_bit;
       end
       if (axm_r_err) begin
-        ferr_d[axm_r_mshr] = 1'b1;
+        ferr_d = ferr_d | r_bit;
       end
       if (axm_r_err && axm_r_dec) begin
-        fdec_d[axm_r_mshr] = 1'b1;
+        fdec_d = fdec_d | r_bit;
       end
     end
     if (fwd_fill_sent) begin
       sent_d[fwd_mshr]  = 1'b1;
       first_d[fwd_mshr] = 1'b1;
-    end
-
-    // AXI read launched
-    if (pipe_p3_ar) begin
-      ar_done_d[pipe_p3_ar_mshr] = 1'b1;
-    end
-    if (ar_load_need) begin
-      ar_need_d[ar_pick] = 1'b0;
-      ar_done_d[ar_pick] = 1'b1;
     end
 
     // arbiter pick and dropped pick
@@ -796,10 +833,6 @@ module cl2_mshr #(
         if (pipe_p4_miss) begin
           installed_d[pipe_p4_mshr] = 1'b0;
         end
-      end
-      if (pipe_p4_ar_defer && !ar_done_q[pipe_p4_mshr] &&
-          !(ar_load_need && (ar_pick == pipe_p4_mshr))) begin
-        ar_need_d[pipe_p4_mshr] = 1'b1;
       end
       if (pipe_p4_installed) begin
         installed_d[pipe_p4_mshr] = 1'b1;
@@ -965,7 +998,7 @@ module cl2_mshr #(
     first_q,
     installed_q,
     inpipe_q,
-    ar_done_q | ar_need_q,
+    ar_done | ar_need,
     join_ok
   };
   wire [VECTORS*CL2_MSHRS-1:0] vectors_out;
