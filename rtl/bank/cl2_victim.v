@@ -282,7 +282,7 @@ module cl2_victim #(
 
   reg                    aw_v_q;
   reg [CL2_VICTIM_W-1:0] aw_idx_q;
-  reg [CL2_VICTIM_W-1:0] queue_idx_q    [0:CL2_VICTIMS-1];
+  reg [CL2_VICTIM_W-1:0] queue_idx_q                                        [0:CL2_VICTIMS-1];
   reg [CL2_VICTIM_W-1:0] queue_head_q;  // next to retire
   reg [CL2_VICTIM_W-1:0] queue_read_q;  // next to read
   reg [CL2_VICTIM_W-1:0] queue_tail_q;
@@ -292,7 +292,7 @@ module cl2_victim #(
   reg                    wbuf_wr_q;
   reg                    wbuf_rd_q;
   reg                    beat_q;
-  reg [  CL2_LINE_W-1:0] wbuf_q         [0:1];
+  reg [  CL2_LINE_W-1:0] wbuf_q                                             [            0:1];
   reg [ CL2_VICTIMS-1:0] ready_vec;
   reg [ CL2_VICTIMS-1:0] clean_vec;
   reg                    start_v;
