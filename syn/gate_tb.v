@@ -2,8 +2,9 @@
 `timescale 1ns / 1ps
 
 module gate_tb #(
-    parameter integer BANKS = 1,
-    parameter integer SETS  = 4
+    parameter integer BANKS  = 1,
+    parameter integer SETS   = 4,
+    parameter integer HAS_IO = 1
 );
 
   localparam integer N = 8;
@@ -12,7 +13,7 @@ module gate_tb #(
   localparam integer BEAT_W = 256;
   localparam integer CYCLE_LIMIT = 20000;
   localparam [31:0] ID_VALUE = 32'h434C3200;
-  localparam [31:0] BUILD_VALUE = 32'h00001F00 | ($clog2(SETS) << 4) | BANKS;
+  localparam [31:0] BUILD_VALUE = 32'h00001B00 | ((HAS_IO != 0) ? 32'h400 : 32'h0) | ($clog2(SETS) << 4) | BANKS;
 
   // Two lines in bank 0, both sent with their upper half critical
   localparam [43:0] LINE_A = 44'h0_1234_5678_60;
@@ -231,6 +232,7 @@ module gate_tb #(
 `ifdef GATE_TB_RTL
   defparam dut.BANKS = BANKS;
   defparam dut.SETS = SETS;
+  defparam dut.HAS_IO = HAS_IO;
 `endif
 
   // MEMORY CONTENTS
