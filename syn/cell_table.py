@@ -2,7 +2,8 @@
 """Per-module cell, flop and macro counts from Yosys synth_stat.txt reports.
 
 Each argument is a report, optionally followed by ":N" when its netlist is
-instantiated N times, as the bank netlist is in the full design.
+instantiated N times, as the bank and core adapter netlists are in the full
+design.
 """
 
 import re
@@ -33,8 +34,8 @@ def parse(path):
         cell = re.match(r"^\s+(\d+)\s+\S+\s+(\S+)$", line)
         if cell:
             count, kind = int(cell.group(1)), cell.group(2)
-            if kind == "cl2_bank":
-                # a bank black box, counted from its own report
+            if kind.startswith("cl2_"):
+                # a unit black box, counted from its own report
                 modules[name]["cells"] -= count
             elif FLOP.match(kind):
                 modules[name]["flops"] += count
@@ -45,7 +46,7 @@ def parse(path):
 
 PORT_MODULES = ("cl2_top", "cl2_core_adapter", "cl2_req_pool", "cl2_rsp_queue", "cl2_snp_queue",
                 "cl2_srsp_fifo", "cl2_credit_return", "cl2_xbar", "cl2_req_arb", "cl2_axi_master",
-                "cl2_regs", "cl2_io_decerr", "cl2_rst_sync")
+                "cl2_regs", "cl2_io_decerr", "cl2_rst_sync", "cl2_io_port", "cl2_prefetch")
 
 
 def main():

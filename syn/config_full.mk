@@ -23,11 +23,11 @@ export SYNTH_ARGS = -noabc
 # flat: one module, so ABC sees every path whole (one bank fits in memory).
 # top: the banks are black boxes, synthesized once on their own from
 # config_bank.mk and joined to this netlist for timing.
-# units: every unit stays a module, for the per-module cell counts.
+# units: the caller names every unit in SYNTH_BLACKBOXES and synthesizes
+# each on its own from config_unit.mk. Hierarchical synthesis is no way to
+# share a unit, because the slang frontend makes one module per instance.
 SYNTH_MODE ?= flat
-ifeq ($(SYNTH_MODE),units)
-export SYNTH_HIERARCHICAL = 1
-else ifeq ($(SYNTH_MODE),top)
+ifeq ($(SYNTH_MODE),top)
 export SYNTH_BLACKBOXES = cl2_bank
 endif
 export ADDER_MAP_FILE :=

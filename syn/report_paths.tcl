@@ -2,9 +2,11 @@
 # has linked the design and read the SDC, and sets REPORT to the path file.
 
 # The unit of a pin is its instance path up to the first unit instance
-# (u_*) below the bank, so flat and hierarchical netlists group alike.
+# (u_*) below the bank, so flat and hierarchical netlists group alike. The
+# banks share one netlist, so their groups are merged.
 proc unit_of {pin} {
-  set parts [split [regsub -all {\\} [get_full_name $pin] ""] "./"]
+  set name [regsub -all {\\} [get_full_name $pin] ""]
+  set parts [split [regsub {^g_bank\[\d+\]} $name {g_bank[*]}] "./"]
   set unit {}
   foreach part [lrange $parts 0 end-1] {
     lappend unit $part
