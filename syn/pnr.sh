@@ -11,11 +11,11 @@ cd "$(dirname "$0")/.."
 # the MSHR, victim and writeback-slot storage and not from the sets.
 # Units run smallest first.
 units=(
-  "cl2_core_adapter BANKS 2 SETS 128"
-  "cl2_xbar BANKS 2"
   "cl2_regs BANKS 2 SETS 128"
-  "cl2_axi_master NBANK 1 BANK_BASE 0"
   "cl2_prefetch BANKS 2 SETS 128"
+  "cl2_xbar BANKS 2"
+  "cl2_axi_master NBANK 1 BANK_BASE 0"
+  "cl2_core_adapter BANKS 2 SETS 128"
   "cl2_io_port BANKS 2 SETS 128"
   "cl2_bank BANKS 2 SETS 32"
 )
