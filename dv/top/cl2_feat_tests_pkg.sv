@@ -109,9 +109,15 @@ package cl2_feat_tests_pkg;
         "io_bursts", "io_random", "io_cases", "io_reset",
         "mnt_ops", "mnt_corner", "mnt_busy", "mnt_reset", "mnt_cex_4", "mnt_regs", "mnt_random",
         "flush_random", "flush_idle",
+        "mnt_end_random", "mnt_write_error", "flush_io_writes", "mnt_way_miss", "mnt_long_b",
+        "ecc_owner_log", "io_mixed_fill_error", "counter_holes",
+        "flush_write_error",
         "perf_regs", "perf_counts",
         "errlog_two_banks",
         "pf_stride", "pf_backoff", "pf_random":
+        return 1;
+        "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
+            "stress_ecc_victim":
         return 1;
         default: return 0;
       endcase
@@ -152,12 +158,24 @@ package cl2_feat_tests_pkg;
         "mnt_cex_4": test_mnt_cex_4();
         "mnt_regs": test_mnt_regs();
         "mnt_random": test_mnt_random();
+        "mnt_end_random": test_mnt_end_random();
+        "mnt_write_error": test_mnt_write_error();
+        "flush_io_writes": test_flush_io_writes();
+        "mnt_way_miss": test_mnt_way_miss();
+        "mnt_long_b": test_mnt_long_b();
+        "ecc_owner_log": test_ecc_owner_log();
+        "io_mixed_fill_error": test_io_mixed_fill_error();
+        "counter_holes": test_counter_holes();
+        "flush_write_error": test_flush_write_error();
         "perf_regs": test_perf_regs();
         "perf_counts": test_perf_counts();
         "errlog_two_banks": test_errlog_two_banks();
         "pf_stride": test_pf_stride();
         "pf_backoff": test_pf_backoff();
         "pf_random": test_pf_random();
+        "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
+            "stress_ecc_victim":
+        run_stress(name);
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -1896,6 +1914,7 @@ package cl2_feat_tests_pkg;
     endtask
 
     `include "dv/top/cl2_mnt_tests.svh"
+    `include "dv/top/cl2_stress_tests.svh"
   endclass
 
 endpackage
