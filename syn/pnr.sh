@@ -9,7 +9,6 @@ cd "$(dirname "$0")/.."
 # config_unit.mk and cl2_unit.sdc. Every unit but the bank keeps its
 # two-bank size. The bank is cut to 32 sets, because its size comes from
 # the MSHR, victim and writeback-slot storage and not from the sets.
-# Units run smallest first.
 units=(
   "cl2_regs BANKS 2 SETS 128"
   "cl2_prefetch BANKS 2 SETS 128"

@@ -24,9 +24,9 @@ def number(text):
         return math.nan
 
 
-def failures(result, rtl):
+def failures(result, rtl, started):
     if not result:
-        return ["not run"]
+        return ["stopped before sign-off" if started else "not run"]
     reasons = []
     if "error" in result:
         reasons.append(result["error"])
@@ -58,8 +58,9 @@ def main():
     passed = True
     for entry in entries:
         unit, _, params = entry.partition(" ")
-        result = read_result(os.path.join(root, unit, "signoff.txt"))
-        reasons = failures(result, rtl)
+        path = os.path.join(root, unit, "signoff.txt")
+        result = read_result(path)
+        reasons = failures(result, rtl, os.path.exists(path + ".new"))
         passed = passed and not reasons
         cells = [f"`{unit}`", params, result.get("cells", "")]
         cells += [result.get(f"{check}_{corner}", "") for corner in CORNERS
