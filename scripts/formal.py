@@ -16,8 +16,9 @@ FORMAL = ROOT / "dv" / "formal"
 TABLE = FORMAL / "checks.tsv"
 COLUMNS = ["name", "sby", "task", "kind", "ci", "timeout", "what"]
 # A prove must close, a bmc must pass to its depth, and a cover must reach
-# every cover statement within its depth.
-EXPECTED = {"prove": "PASS", "bmc": "PASS", "cover": "PASS"}
+# every cover statement within its depth. A reach check is a bmc whose only
+# assertions are negated targets, so its counterexample is the witness.
+EXPECTED = {"prove": "PASS", "bmc": "PASS", "cover": "PASS", "reach": "FAIL"}
 
 
 def read_table():
@@ -35,13 +36,11 @@ def read_table():
     return checks
 
 
-def depth_of(sby_text, task):
-    depth = None
-    for line in sby_text.splitlines():
-        match = re.match(r"^\s*(?:(\w+):\s*)?depth\s+(\d+)\s*$", line)
-        if match and match.group(1) in (None, task):
-            depth = int(match.group(2))
-    return depth
+def depth_of(sby_file, task):
+    result = subprocess.run(["sby", "--dumpcfg", sby_file.name, task], cwd=FORMAL,
+                            capture_output=True, text=True)
+    depths = re.findall(r"^\s*depth\s+(\d+)\s*$", result.stdout, re.M)
+    return int(depths[-1]) if depths else None
 
 
 def run_check(check, out_root):
@@ -74,11 +73,16 @@ def run_check(check, out_root):
     elif check["kind"] == "prove" and status == "PASS":
         step = "proved (PDR)"
     elif check["kind"] == "bmc":
-        step = f"bounded, depth {depth_of(sby_file.read_text(), task)}"
+        step = f"bounded, depth {depth_of(sby_file, task)}"
     elif check["kind"] == "cover":
         reached = re.findall(r"Reached cover statement .*?in step (\d+)", output)
         step = f"reached by step {max(map(int, reached))}" if reached else "not reached"
-    passed = status == EXPECTED[check["kind"]]
+    elif check["kind"] == "reach":
+        frames = re.findall(r"asserted in frame (\d+)", output)
+        steps = re.findall(r"[Aa]ssert(?:ion)? failed .*?step (\d+)", output)
+        found = frames or steps
+        step = f"reached in step {found[-1]}" if found else "not reached"
+    passed = status == EXPECTED[check["kind"]] and step != "not reached"
     return check, status, step, seconds, passed, work
 
 

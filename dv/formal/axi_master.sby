@@ -1,9 +1,11 @@
 [tasks]
 bmc
+cover
 
 [options]
 bmc: mode bmc
-bmc: depth 10
+cover: mode cover
+depth 11
 
 [engines]
 smtbmc bitwuzla

@@ -11,6 +11,12 @@ module cl2_axi_master_fv (
     input wire [  1:0] bank_w_valid,
     input wire [511:0] bank_w_data,
 
+    // MAINTENANCE SIDE
+    input wire [ 1:0] mnt_fence_open,
+    input wire [ 1:0] mnt_fence_close,
+    input wire [37:0] mnt_fence_line,
+    input wire [37:0] mnt_fence_mask,
+
     // MEMORY SIDE
     input wire         m_axi_awready,
     input wire         m_axi_wready,
@@ -51,6 +57,8 @@ module cl2_axi_master_fv (
   wire         axm_err_valid;
   wire [ 37:0] axm_err_line;
   wire [  1:0] axm_err_bank;
+  wire [  1:0] axm_fence_done;
+  wire [  1:0] axm_fence_err;
   wire         m_axi_awvalid;
   wire [  5:0] m_axi_awid;
   wire [ 43:0] m_axi_awaddr;
@@ -80,62 +88,68 @@ module cl2_axi_master_fv (
       .NBANK    (2),
       .BANK_BASE(0)
   ) u_master (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .bank_ar_valid(bank_ar_valid),
-      .bank_ar_line (bank_ar_line),
-      .bank_ar_half (bank_ar_half),
-      .bank_ar_mshr (bank_ar_mshr),
-      .axm_ar_ready (axm_ar_ready),
-      .axm_r_valid  (axm_r_valid),
-      .axm_r_mshr   (axm_r_mshr),
-      .axm_r_half   (axm_r_half),
-      .axm_r_last   (axm_r_last),
-      .axm_r_err    (axm_r_err),
-      .axm_r_data   (axm_r_data),
-      .bank_aw_valid(bank_aw_valid),
-      .bank_aw_line (bank_aw_line),
-      .axm_aw_ready (axm_aw_ready),
-      .bank_w_valid (bank_w_valid),
-      .bank_w_data  (bank_w_data),
-      .bank_w_last  (bank_w_last),
-      .axm_w_ready  (axm_w_ready),
-      .axm_err_valid(axm_err_valid),
-      .axm_err_line (axm_err_line),
-      .axm_err_bank (axm_err_bank),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awcache(m_axi_awcache),
-      .m_axi_awprot (m_axi_awprot),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_arid   (m_axi_arid),
-      .m_axi_araddr (m_axi_araddr),
-      .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arsize (m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arcache(m_axi_arcache),
-      .m_axi_arprot (m_axi_arprot),
-      .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .bank_ar_valid  (bank_ar_valid),
+      .bank_ar_line   (bank_ar_line),
+      .bank_ar_half   (bank_ar_half),
+      .bank_ar_mshr   (bank_ar_mshr),
+      .axm_ar_ready   (axm_ar_ready),
+      .axm_r_valid    (axm_r_valid),
+      .axm_r_mshr     (axm_r_mshr),
+      .axm_r_half     (axm_r_half),
+      .axm_r_last     (axm_r_last),
+      .axm_r_err      (axm_r_err),
+      .axm_r_data     (axm_r_data),
+      .bank_aw_valid  (bank_aw_valid),
+      .bank_aw_line   (bank_aw_line),
+      .axm_aw_ready   (axm_aw_ready),
+      .bank_w_valid   (bank_w_valid),
+      .bank_w_data    (bank_w_data),
+      .bank_w_last    (bank_w_last),
+      .axm_w_ready    (axm_w_ready),
+      .axm_err_valid  (axm_err_valid),
+      .axm_err_line   (axm_err_line),
+      .axm_err_bank   (axm_err_bank),
+      .mnt_fence_open (mnt_fence_open),
+      .mnt_fence_close(mnt_fence_close),
+      .mnt_fence_line (mnt_fence_line),
+      .mnt_fence_mask (mnt_fence_mask),
+      .axm_fence_done (axm_fence_done),
+      .axm_fence_err  (axm_fence_err),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast)
   );
 
   // BANK BEHAVIOUR
@@ -408,6 +422,139 @@ module cl2_axi_master_fv (
         assert (axm_r_half[track_bank] == (track_half_q ^ expect_second_q));
         assert (track_beat_q == expect_second_q);
       end
+    end
+  end
+
+  // WRITE FENCE
+  // The sequencer opens a bank's fence with a scope and closes it once,
+  // never in the same cycle, and opens it again only after done. The solver
+  // picks a bank and a line that only that bank writes. A close records the
+  // writes to the line taken from the bank up to the cycle after it, when
+  // the line is in the scope. Done must wait for the B of each of them.
+  reg [ 1:0] fence_armed_q;
+  reg [ 1:0] fence_asked_q;
+  reg [37:0] scope_line_q  [0:1];
+  reg [37:0] scope_mask_q  [0:1];
+
+  always @(*) begin
+    for (b = 0; b < 2; b = b + 1) begin
+      if (mnt_fence_close[b]) begin
+        assume (fence_armed_q[b] && !fence_asked_q[b] && !mnt_fence_open[b]);
+      end
+      if (mnt_fence_open[b]) begin
+        assume (!fence_asked_q[b]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fence_armed_q <= 2'd0;
+      fence_asked_q <= 2'd0;
+    end else begin
+      for (b = 0; b < 2; b = b + 1) begin
+        if (mnt_fence_open[b]) begin
+          fence_armed_q[b] <= 1'b1;
+          scope_line_q[b]  <= mnt_fence_line;
+          scope_mask_q[b]  <= mnt_fence_mask;
+        end else if (axm_fence_done[b]) begin
+          fence_armed_q[b] <= 1'b0;
+        end
+        if (mnt_fence_close[b]) begin
+          fence_asked_q[b] <= 1'b1;
+        end else if (axm_fence_done[b]) begin
+          fence_asked_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  reg fence_bank;
+  reg [37:0] fence_line;
+
+  always @(posedge clk) begin
+    fence_bank <= fence_bank;
+    fence_line <= fence_line;
+  end
+
+  reg fence_close_q;
+  reg fence_scoped_q;  // the recorded set below is in force
+  reg fence_waited_q;  // the close recorded at least one write
+  reg [3:0] fence_bank_writes_q;  // writes to the line taken, not yet on the port
+  reg [3:0] fence_older_bank_q;  // of those, the ones the close recorded
+  reg [IDS-1:0] fence_older_ids_q;  // recorded writes on the port, before their B
+  reg [IDS-1:0] fence_line_ids;
+
+  wire fence_take = aw_take[fence_bank] && (bank_aw_line[fence_bank*38+:38] == fence_line);
+  wire fence_port_aw = port_aw && (port_aw_line == fence_line);
+  wire [3:0] fence_bank_writes_next = fence_bank_writes_q + {3'd0, fence_take} -
+      {3'd0, fence_port_aw};
+  wire fence_in_scope = ((fence_line ^ scope_line_q[fence_bank]) & scope_mask_q[fence_bank]) ==
+      38'd0;
+
+  always @(*) begin
+    for (i = 0; i < IDS; i = i + 1) begin
+      fence_line_ids[i] = wr_out_q[i] && (wr_line_q[i] == fence_line) &&
+          !(port_b && (m_axi_bid == i[5:0]));
+    end
+    if (fence_port_aw) begin
+      fence_line_ids[m_axi_awid] = 1'b1;
+    end
+    for (b = 0; b < 2; b = b + 1) begin
+      if (bank_aw_valid[b] && (bank_aw_line[b*38+:38] == fence_line)) begin
+        assume (b == fence_bank);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fence_close_q       <= 1'b0;
+      fence_scoped_q      <= 1'b0;
+      fence_waited_q      <= 1'b0;
+      fence_bank_writes_q <= 4'd0;
+      fence_older_bank_q  <= 4'd0;
+      fence_older_ids_q   <= {IDS{1'b0}};
+    end else begin
+      fence_close_q       <= mnt_fence_close[fence_bank];
+      fence_bank_writes_q <= fence_bank_writes_next;
+      if (fence_port_aw && (fence_older_bank_q != 4'd0)) begin
+        fence_older_bank_q <= fence_older_bank_q - 4'd1;
+        fence_older_ids_q[m_axi_awid] <= 1'b1;
+      end
+      if (port_b) begin
+        fence_older_ids_q[m_axi_bid] <= 1'b0;
+      end
+      if (fence_close_q && fence_in_scope) begin
+        fence_scoped_q     <= 1'b1;
+        fence_waited_q     <= (fence_bank_writes_next != 4'd0) || (fence_line_ids != {IDS{1'b0}});
+        fence_older_bank_q <= fence_bank_writes_next;
+        fence_older_ids_q  <= fence_line_ids;
+      end else if (axm_fence_done[fence_bank]) begin
+        fence_scoped_q <= 1'b0;
+        fence_waited_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (b = 0; b < 2; b = b + 1) begin
+        if (axm_fence_done[b]) begin
+          assert (fence_asked_q[b]);
+        end
+      end
+      if (axm_fence_done[fence_bank] && fence_scoped_q) begin
+        assert (fence_older_bank_q == 4'd0);
+        assert ((fence_older_ids_q & wr_out_q) == {IDS{1'b0}});
+      end
+    end
+  end
+
+  // REACHABILITY
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (axm_fence_done[fence_bank] && fence_waited_q);
     end
   end
 

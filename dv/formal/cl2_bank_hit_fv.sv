@@ -1,7 +1,8 @@
 module cl2_bank_hit_fv #(
     parameter integer SETS = 2,
     parameter integer HAS_ECC = 1,
-    parameter integer HAS_ATOMICS = 1
+    parameter integer HAS_ATOMICS = 1,
+    parameter integer MSHRS = 32
 ) (
     input wire clk,
 
@@ -118,7 +119,8 @@ module cl2_bank_hit_fv #(
       .BANKS      (BANKS),
       .SETS       (SETS),
       .HAS_ECC    (HAS_ECC),
-      .HAS_ATOMICS(HAS_ATOMICS)
+      .HAS_ATOMICS(HAS_ATOMICS),
+      .MSHRS      (MSHRS)
   ) u_bank (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -332,7 +334,7 @@ module cl2_bank_hit_fv #(
 
   always @(*) begin
     if (bank_snp_valid) begin
-      assert (bank_snp_core < 3'd2);
+      snoop_core_known : assert (bank_snp_core < 3'd2);
     end
     if (srsp_valid) begin
       assume (srsp_opcode <= CL2_SRSP_EVICT);
@@ -476,17 +478,17 @@ module cl2_bank_hit_fv #(
     if (rst_n) begin
       // every operation issued at P0 reaches P4 four cycles later
       if (p_v_q[3]) begin
-        assert (u_bank.u_pipe.v_p4 && u_bank.u_pipe.new_p4);
+        hit_p0_reaches_p4 : assert (u_bank.u_pipe.v_p4 && u_bank.u_pipe.new_p4);
       end
       if (due_v_q[0]) begin
-        assert (bank_rspd_valid && !bank_rspd_last && data_opcode);
-        assert (bank_rspd_dest == due_src_q[0] && bank_rspd_txn == due_txn_q[0]);
-        assert (bank_rspd_half == due_crit_q[0]);
+        hit_first_beat : assert (bank_rspd_valid && !bank_rspd_last && data_opcode);
+        hit_first_owner : assert (bank_rspd_dest == due_src_q[0] && bank_rspd_txn == due_txn_q[0]);
+        hit_first_half : assert (bank_rspd_half == due_crit_q[0]);
       end
       if (second_v_q) begin
-        assert (bank_rspd_valid && bank_rspd_last && data_opcode);
-        assert (bank_rspd_dest == second_src_q && bank_rspd_txn == second_txn_q);
-        assert (bank_rspd_half == !second_crit_q);
+        hit_second_beat : assert (bank_rspd_valid && bank_rspd_last && data_opcode);
+        hit_second_owner : assert (bank_rspd_dest == second_src_q && bank_rspd_txn == second_txn_q);
+        hit_second_half : assert (bank_rspd_half == !second_crit_q);
       end
     end
   end
@@ -499,7 +501,7 @@ module cl2_bank_hit_fv #(
 
   always @(posedge clk) begin
     if (rst_n) begin
-      assert ((port_users & (port_users - 4'd1)) == 4'd0);
+      port_one_user : assert ((port_users & (port_users - 4'd1)) == 4'd0);
     end
   end
 
@@ -522,15 +524,61 @@ module cl2_bank_hit_fv #(
 
   always @(posedge clk) begin
     if (rst_n && dir_we) begin
-      assert (dir_ok);
+      dir_row_exclusive : assert (dir_ok);
+    end
+  end
+
+  // MSHR CHAINS
+  // A waiting entry names a live predecessor other than itself, and no two
+  // waiting entries name the same one. Each retirement therefore wakes at
+  // most one entry, and every waiter is woken once, when its predecessor
+  // retires.
+  wire [MSHRS-1:0] mshr_valid = u_bank.u_mshr.valid_q;
+  wire [MSHRS-1:0] mshr_waiting = u_bank.u_mshr.valid_q & u_bank.u_mshr.wait_m_q;
+  wire [MSHRS*5-1:0] mshr_pred_flat = u_bank.u_mshr.wait_mi_flat;
+  wire [MSHRS-1:0] mshr_wake = u_bank.u_mshr.wake_pred;
+  reg chain_live;
+  reg chain_unique;
+  integer j;
+  integer m;
+
+  always @(*) begin
+    chain_live   = 1'b1;
+    chain_unique = 1'b1;
+    for (j = 0; j < MSHRS; j = j + 1) begin
+      if (mshr_waiting[j]) begin
+        if ((mshr_pred_flat[j*5+:5] >= MSHRS) || (mshr_pred_flat[j*5+:5] == j[4:0]) ||
+            !mshr_valid[mshr_pred_flat[j*5+:5]]) begin
+          chain_live = 1'b0;
+        end
+        for (m = j + 1; m < MSHRS; m = m + 1) begin
+          if (mshr_waiting[m] && (mshr_pred_flat[m*5+:5] == mshr_pred_flat[j*5+:5])) begin
+            chain_unique = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      chain_pred_live : assert (chain_live);
+      chain_pred_unique : assert (chain_unique);
+      chain_one_wake : assert ((mshr_wake & (mshr_wake - 1'b1)) == {MSHRS{1'b0}});
     end
   end
 
   // REACHABILITY
+  // The reach tasks run on the bit-level engine, which has no cover mode.
+  // Each keeps one negated target as its only assertion and turns the other
+  // assertions into assumptions, so its counterexample is the witness.
+`ifdef CL2_FV_REACH
   always @(posedge clk) begin
     if (rst_n) begin
-      cover (hit_p4);
+      reach_first_beat : assert (!due_v_q[0]);
+      reach_chain_wake : assert (mshr_wake == {MSHRS{1'b0}});
     end
   end
+`endif
 
 endmodule
