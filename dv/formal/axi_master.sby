@@ -6,6 +6,7 @@ cover
 bmc: mode bmc
 cover: mode cover
 depth 11
+vcd off
 
 [engines]
 smtbmc bitwuzla

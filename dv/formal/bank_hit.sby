@@ -1,7 +1,8 @@
 [tasks]
-prove: proof
-bmc: bounded short
-chain: bounded
+prove: proof small
+prove_m32: proof
+bmc: bounded short small
+chain: bounded small
 reach: target bounded short
 reach_wake: target bounded short
 
@@ -18,11 +19,12 @@ bounded: abc bmc3
 
 [script]
 target: read_slang -D CL2_FV_REACH -f rtl/cl2.f cl2_bank_hit_fv.sv --top cl2_bank_hit_fv -G SETS=2 -G HAS_ECC=0 -G HAS_ATOMICS=0 -G MSHRS=4
-~target: read_slang -f rtl/cl2.f cl2_bank_hit_fv.sv --top cl2_bank_hit_fv -G SETS=2 -G HAS_ECC=0 -G HAS_ATOMICS=0 -G MSHRS=4
+prove_m32: read_slang -f rtl/cl2.f cl2_bank_hit_fv.sv --top cl2_bank_hit_fv -G SETS=2 -G HAS_ECC=0 -G HAS_ATOMICS=0 -G MSHRS=32
+small: read_slang -f rtl/cl2.f cl2_bank_hit_fv.sv --top cl2_bank_hit_fv -G SETS=2 -G HAS_ECC=0 -G HAS_ATOMICS=0 -G MSHRS=4
 prep -top cl2_bank_hit_fv
 
 # assertions kept by each task
-prove: chformal -assert -remove cl2_bank_hit_fv/* cl2_bank_hit_fv/hit_* %d
+proof: chformal -assert -remove cl2_bank_hit_fv/* cl2_bank_hit_fv/hit_* %d
 bmc: chformal -assert -remove cl2_bank_hit_fv/chain_*
 chain: chformal -assert -remove cl2_bank_hit_fv/* cl2_bank_hit_fv/chain_* %d
 reach: chformal -remove cl2_bank_hit_fv/reach_chain_wake

@@ -31,7 +31,12 @@ module cl2_axi_master_formal_chk #(
     input logic                rvalid,
     input logic                rready,
     input logic [         5:0] rid,
-    input logic                rlast
+    input logic                rlast,
+    input logic [   NBANK-1:0] fence_open,
+    input logic [   NBANK-1:0] fence_close,
+    input logic [        37:0] fence_line,
+    input logic [        37:0] fence_mask,
+    input logic [   NBANK-1:0] fence_done
 );
 
   localparam int READS = NBANK * 32;
@@ -184,6 +189,100 @@ module cl2_axi_master_formal_chk #(
     end
   endgenerate
 
+  // WRITE FENCES
+  // Writes are kept in take order from the bank handshake to the port AW.
+  // The cycle after a close marks every write of its bank in the scope,
+  // taken up to that cycle and still without a B. Done must find none
+  // left.
+  localparam int BANK_W = $clog2(NBANK + 1);
+
+  typedef struct packed {
+    logic [BANK_W-1:0] bank;
+    logic [37:0] line;
+    logic marked;
+  } taken_t;
+
+  taken_t taken[$];
+  logic [BANK_W-1:0] id_bank[IDS];
+  logic [IDS-1:0] id_marked;
+  logic [37:0] scope_line[NBANK];
+  logic [37:0] scope_mask[NBANK];
+  logic [NBANK-1:0] close_q;
+  logic [NBANK-1:0] fence_left;
+  bit aw_in_order;
+
+  function automatic logic in_scope(input int bank, input logic [37:0] line);
+    in_scope = ((line ^ scope_line[bank]) & scope_mask[bank]) == '0;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken.delete();
+      id_marked <= '0;
+      close_q   <= '0;
+    end else begin
+      automatic taken_t head;
+      close_q <= fence_close;
+      for (int b = 0; b < NBANK; b++) begin
+        if (fence_open[b]) begin
+          scope_line[b] <= fence_line;
+          scope_mask[b] <= fence_mask;
+        end
+      end
+
+      // marks on the state before this cycle's handshakes
+      foreach (taken[t]) begin
+        if (close_q[taken[t].bank] && in_scope(int'(taken[t].bank), taken[t].line)) begin
+          taken[t].marked = 1'b1;
+        end
+      end
+      for (int i = 0; i < IDS; i++) begin
+        if (write_open[i] && close_q[id_bank[i]] && in_scope(
+                int'(id_bank[i]), write_line[i]
+            ) && !(bvalid && bready && (bid == i[5:0]))) begin
+          id_marked[i] <= 1'b1;
+        end
+      end
+
+      if (awvalid && awready && (taken.size() != 0)) begin
+        head = taken.pop_front();
+        id_bank[awid]   <= head.bank;
+        id_marked[awid] <= head.marked;
+      end
+      if (bvalid && bready) begin
+        id_marked[bid] <= 1'b0;
+      end
+      for (int b = 0; b < NBANK; b++) begin
+        if (bank_aw_valid[b] && axm_aw_ready[b]) begin
+          taken.push_back('{bank: BANK_W'(b), line: bank_aw_line[b*38+:38],
+                          marked: close_q[b] && in_scope(b, bank_aw_line[b*38+:38])});
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    fence_left  = '0;
+    aw_in_order = (taken.size() != 0) && (taken[0].line == awaddr[43:6]);
+    foreach (taken[t]) begin
+      if (taken[t].marked) fence_left[taken[t].bank] = 1'b1;
+    end
+    for (int i = 0; i < IDS; i++) begin
+      if (id_marked[i] && write_open[i]) fence_left[id_bank[i]] = 1'b1;
+    end
+  end
+
+  // Each port AW carries the line of the oldest write taken from a bank.
+  a_aw_take_order :
+  assert property (@(posedge clk) disable iff (!rst_n) (awvalid && awready) |-> aw_in_order);
+
+  generate
+    for (genvar b = 0; b < NBANK; b++) begin : g_fence
+      a_fence_after_b :
+      assert property (@(posedge clk) disable iff (!rst_n) fence_done[b] |-> !fence_left[b]);
+    end
+  endgenerate
+
 endmodule
 
 bind cl2_axi_master cl2_axi_master_formal_chk #(
@@ -217,5 +316,10 @@ bind cl2_axi_master cl2_axi_master_formal_chk #(
     .rvalid       (m_axi_rvalid),
     .rready       (m_axi_rready),
     .rid          (m_axi_rid),
-    .rlast        (m_axi_rlast)
+    .rlast        (m_axi_rlast),
+    .fence_open   (mnt_fence_open),
+    .fence_close  (mnt_fence_close),
+    .fence_line   (mnt_fence_line),
+    .fence_mask   (mnt_fence_mask),
+    .fence_done   (axm_fence_done)
 );

@@ -1,5 +1,7 @@
 // Simulation twins of the bank properties proved formally.
-module cl2_bank_formal_chk (
+module cl2_bank_formal_chk #(
+    parameter int MSHRS = 32
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        xbar_req_valid,
@@ -121,9 +123,48 @@ module cl2_bank_formal_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (u_pipe.u_srsp.srp_sfwd_p4 && u_pipe.u_srsp.req_rs_q) |-> u_pipe.u_srsp.self_owner_p4);
 
+  // MSHR CHAINS
+  // A waiting entry names a live predecessor other than itself, no two
+  // waiting entries name the same one, and a retirement wakes at most one.
+  logic [MSHRS-1:0] waiting;
+  logic chain_live;
+  logic chain_unique;
+
+  assign waiting = u_mshr.valid_q & u_mshr.wait_m_q;
+
+  function automatic int pred_of(input int entry);
+    pred_of = int'(u_mshr.wait_mi_flat[entry*CL2_MSHR_W+:CL2_MSHR_W]);
+  endfunction
+
+  always_comb begin
+    chain_live   = 1'b1;
+    chain_unique = 1'b1;
+    for (int j = 0; j < MSHRS; j++) begin
+      if (waiting[j]) begin
+        if ((pred_of(j) >= MSHRS) || (pred_of(j) == j) || !u_mshr.valid_q[pred_of(j)]) begin
+          chain_live = 1'b0;
+        end
+        for (int m = j + 1; m < MSHRS; m++) begin
+          if (waiting[m] && (pred_of(m) == pred_of(j))) chain_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_chain_pred_live :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_live);
+  a_chain_pred_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_unique);
+  a_chain_one_wake :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(u_mshr.wake_pred));
+  c_chain_wake :
+  cover property (@(posedge clk) disable iff (!rst_n) u_mshr.wake_pred != '0);
+
 endmodule
 
-bind cl2_bank cl2_bank_formal_chk u_cl2_bank_formal_chk (
+bind cl2_bank cl2_bank_formal_chk #(
+    .MSHRS(MSHRS)
+) u_cl2_bank_formal_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .xbar_req_valid  (xbar_req_valid),
