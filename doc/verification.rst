@@ -269,6 +269,10 @@ Results
      - yes
      - answered fence in step 10, 2 min 4 s
      - two banks, 64 IDs
+   * - ``bank_hit_prove_m32``
+     - no
+     - proved by PDR, 7 min 17 s
+     - bank harness with ``MSHRS`` = 32
 
 The times are wall-clock on a shared 8-core machine under heavy load (a
 load average near 19), with two checks at a time. The five bank checks took
@@ -283,7 +287,8 @@ Open points:
   bounded. In trials with an earlier form of the script, PDR closed the
   data-port property after 18 minutes, left the directory and snoop
   properties open after 34 minutes and the chain rules after 12 minutes.
-- The bank is checked with four MSHRs and two sets, without ECC or AMOs.
+- The bank is checked with two sets, without ECC or AMOs, and with four
+  MSHRs except for the hit-latency proof with 32 MSHRs outside CI.
   Built with ``HAS_ECC`` = 1 the data array and line buffers stay in the
   model, because the double-bit flag feeds control, and the first steps
   already take minutes.
