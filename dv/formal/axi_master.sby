@@ -1,9 +1,12 @@
 [tasks]
 bmc
+cover
 
 [options]
 bmc: mode bmc
-bmc: depth 10
+cover: mode cover
+depth 11
+vcd off
 
 [engines]
 smtbmc bitwuzla
