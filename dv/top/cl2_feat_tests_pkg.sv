@@ -1566,6 +1566,7 @@ package cl2_feat_tests_pkg;
         int size = $urandom_range(3);
         cl2_io_xfer xfer = io_burst(1, {la, 6'b0} + 44'(8 * word), 1 + $urandom_range(3), size, AXI_INCR, 6'(round));
         line_data_t expected;
+        bit strobed = 0;
         string what = $sformatf("partial write round %0d line %h", round, la);
         store(owner, la, word);
         env.wait_idle();
@@ -1574,14 +1575,18 @@ package cl2_feat_tests_pkg;
           bit [43:0] at = xfer.beat_addr(n);
           bit [31:0] taken = xfer.strb[n] & xfer.lanes(n);
           if (line_t'(at >> 6) != la) continue;
+          if (taken != 0) strobed = 1;
           for (int lane = 0; lane < 32; lane++)
             if (taken[lane]) expected[(int'(at[5]) * 32 + lane)*8+:8] = xfer.data[n][lane*8+:8];
         end
         snoops.delete();
         io_run(xfer);
         if (xfer.resp[0] != AXI_OKAY) fail($sformatf("%s: BRESP %0d", what, xfer.resp[0]));
-        if (env.agents[owner].get_state(la) != MESI_I || snoops_to(la, owner) == 0)
+        if (strobed && (env.agents[owner].get_state(la) != MESI_I || snoops_to(la, owner) == 0))
           fail({what, ": owner still holds the line at the B"});
+        // A line in which the burst strobes no byte is not accessed
+        if (!strobed && (env.agents[owner].get_state(la) == MESI_I || snoops_to(la, owner) != 0))
+          fail({what, ": the owner was snooped for a write that strobes no byte of its line"});
         if (model.latest(la) != expected) fail($sformatf("%s: line %h, expected %h", what, model.latest(la), expected));
         for (int w = 0; w < WORDS; w++) load((owner + 1) % CL2_NCORE, la, w);
         env.wait_idle();
