@@ -22,8 +22,8 @@ ulimit -v "${SYNTH_MEMORY_KB:-10485760}"
 
 # UNITS
 # Name, instance count and parameters. Both AXI masters are timed with the
-# BANK_BASE 0 netlist, because the base only changes the constant added to
-# the bank number of a write error.
+# BANK_BASE 0 netlist, because the base only adds a constant to the bank
+# numbers that the master stores and compares.
 units=(
   "cl2_bank $banks BANKS $banks SETS $sets"
   "cl2_core_adapter 8 BANKS $banks SETS $sets"
