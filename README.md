@@ -95,7 +95,7 @@ then runs this command.
 | `make coverage` | every unit and bank test and the top-level tests on the small geometries, built with line and branch coverage; fails below 90% or on a missed cover point (`doc/verification.rst`) |
 | `make formal` | SymbiYosys checks of `dv/formal/checks.tsv` marked for CI (`doc/verification.rst`) |
 | `make model` | rumur on `model/` (outside CI, installs rumur) |
-| `make synth` | OpenROAD flow synthesis of the full design with one module per bank, slow-corner timing and a per-module cell table (outside CI) |
+| `make synth` | OpenROAD flow synthesis of the full design, each distinct unit once, the netlists joined and timed at the slow corner, with a per-module cell table (outside CI) |
 | `make place` | the full-size bank netlist of `make synth`, placed and buffered, timed with placement parasitics (outside CI) |
 | `make pnr` | the stock layout flow unit by unit at reduced sizes (the two-bank build is past what one 24 GiB machine routes), with setup and hold at both corners and router DRC checked per unit (outside CI) |
 | `make gatesim` | one-bank netlist from reset with X in Icarus, control outputs checked, and a short directed run (outside CI) |
@@ -118,8 +118,8 @@ test that measured it; every test runs under `make test`.
 | loaded hit, eight cores and the I/O port (two reads open) on one bank, worst | at most 96 | 64 (cores), 36 (I/O reads) | `top.loaded_hit_io` |
 | the same with eight I/O reads open | at most 96 | 150 (I/O reads), listed below | `top.loaded_hit_io_eight` |
 | data-array bandwidth on uniform random hits across four banks | at least 90% | 91.6%, none snooped | `top.throughput` |
-| the same with every line evicted after its grant | at least 90% | 65.7%, listed below | `top.throughput_evict` |
-| reads in flight per AXI port, dirty streaming misses, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 24.5 and 24.3, listed below | `top.dr11_dirty_stream` |
+| the same with every line evicted after its grant | at least 90% | 79.4%, listed below | `top.throughput_evict` |
+| reads in flight per AXI port, dirty streaming misses, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 24.4 and 24.6, listed below | `top.dr11_dirty_stream` |
 | snooped hit, request valid to first data beat, owner answering at once | none | 35 (owner without data), 28 (with data) | `top.snooped_hit` |
 | loaded hit at one bank, worst | at most 96 | 67 (reads with Evicts), 63 (stores with WriteBacks) | `bank.loaded_hit` |
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
@@ -134,8 +134,25 @@ test plan is hit. Verilator places no point on a continuous assignment
 without a conditional operator and counts no toggles, so these figures say
 which blocks and arms ran, not which conditions were seen both ways.
 `make formal` proves exclusive directory ownership by k-induction (depth 3)
-and runs the bank and AXI master checks as bounded checks (depth 14 and
-10). `doc/verification.rst` has the details.
+and the bank hit latency by PDR at one bank, two cores and four MSHRs, and
+runs the other bank and AXI master checks bounded (depth 25, 22 and 11) with
+cover checks that show a hit, a wake and a fence answer inside those depths.
+`doc/verification.rst` has the details.
+
+`make synth` (slow corner, before placement) counts the full design as
+follows. Its timing is under Known issues.
+
+| module | instances | cells | flops | macros |
+| --- | ---: | ---: | ---: | ---: |
+| `cl2_bank` | 4 | 730,424 | 101,012 | 636 |
+| `cl2_core_adapter` | 8 | 384,968 | 76,888 | 0 |
+| `cl2_axi_master` | 2 | 104,736 | 9,314 | 0 |
+| `cl2_io_port` | 1 | 78,205 | 14,761 | 24 |
+| `cl2_prefetch` | 1 | 47,198 | 7,780 | 0 |
+| `cl2_regs` | 1 | 39,779 | 4,942 | 0 |
+| `cl2_xbar` | 1 | 32,015 | 1,768 | 0 |
+| `cl2_top` glue | 1 | 34 | 14 | 0 |
+| total | | 1,417,359 | 216,479 | 660 |
 
 A whole `.ci/run` from a fresh clone (lint, elab, 38 mutants, 355 tests,
 coverage over 326 tests, formal) took 21 min 12 s on an otherwise idle
@@ -147,44 +164,52 @@ two lines with two requesters active (2,292,167 states, 199 s), and at two
 cores with the I/O port and maintenance (3,037,497 states, 245 s), and the
 pipeline model. What the cuts leave out is in `doc/protocol_model.rst`.
 
-The mutant table holds 38 rows that CI runs. Rows M06, M08, M12, M19 and
-M23 left it because their lines are gone. M38 (the reset value of the prefetcher's table
+The mutant table holds 36 rows that CI runs. Rows M02, M04, M06, M08, M12,
+M19 and M23 left it because their lines are gone. M38 (the reset value of the prefetcher's table
 valid bits) is waived: the prefetcher clears those bits in every cycle its
 core is disabled, and `PF_CTRL.ENABLE` resets to 0, so the reset value is
 overwritten before any training.
 
 ## Known issues
 
-- `top.mnt_corner_by_way` (b4s4, seed 109) fails: a clean by set and way
-  ends at cycle 119 (line 0x4e200, bank 0, set 0) while a victim of the same
-  set, allocated before the operation was taken, sends its last W beat at
-  cycle 125. The victim entry retires when its last W beat enters the AXI
-  master's W queue, which is the point rule 16 of the protocol model uses,
-  while the Maintenance section of `doc/interface.rst` ends the operation at
-  the last W beat accepted on the AXI port. Neither point is the write's B,
-  after which memory is current for an agent outside the L2.
-- A bank's full prefetch queue holds the cores' lines in their generators
-  for up to 15 cycles before it drops them, so a core's prefetch line can
-  now wait up to 128 cycles for its bank, and more windows may be dropped
-  for busy job slots under heavy load.
 - `top.dr11_dirty_stream` (full, seed 131) fails: with every miss evicting a
-  dirty line and an 86-cycle memory, each AXI port holds 24.5 reads in
-  flight against the 38.7 checked (90% of the 43 that the requirements
-  derive), 0.28 lines per cycle. The banks take 0.14 misses per cycle each
-  while the cores wait for REQ credits, so the request side, not the MSHRs
-  or the AXI ports, sets the rate.
-- `top.throughput_evict` gives 65.7% of the data-array bandwidth when every
-  line is evicted after its grant. The Evicts back up behind the two SRSP
-  credits, which now take two more cycles to reach the writeback slot
-  through the registered crossbar.
+  dirty line and an 86-cycle memory, each AXI port holds 24.4 and 24.6 reads
+  in flight against the 38.7 checked (90% of the 43 that the requirements
+  derive). REQ credits are not the limit, since every bank sees a request
+  head from each core in every open window. Read windows are lost because no
+  source is eligible (the 24 completion trackers are full in 45% of windows,
+  and a core's two response slots at a bank are often both held), and a
+  dirty-victim miss costs about five pipeline cycles where the target allows
+  4.5. Four response slots per core pass the test (38.8 and 39.0) but lower
+  `bank.loaded_hit` from 100% to 87% of bandwidth, so they are not built.
+- `top.throughput_evict` (full, seed 56) gives 79.4% of the data-array
+  bandwidth when every line is evicted after its grant. Hits and WbAcks share
+  a core's two response slots at a bank, and a busy core's writeback slots
+  are still full at times.
 - `top.loaded_hit_io_eight` fails: with the I/O master keeping eight reads
-  open to the loaded bank an I/O read takes 150 cycles, because the port's
-  reads are served one per turn of the bank's service order. The loaded-hit
-  figure of `doc/interface.rst` counts two open I/O reads.
+  open to the loaded bank an I/O read takes 150 cycles, about 19 cycles more
+  per open read beyond one. The I/O head takes its age when it comes into
+  view, so the crossbar's age order cannot favour older I/O reads without an
+  arrival age from the I/O port. The loaded-hit figure of `doc/interface.rst`
+  counts two open I/O reads.
 - When both banks of a port miss in one cycle the second ARVALID comes 9
   cycles after its request, one over the target, since ARVALID, ARID and
   ARADDR leave a port register (`top.dr13_two_bank_misses` checks the
   first at 8 and the second one cycle later).
+- A by-way maintenance operation can report BUS_ERR, and a flush can set
+  `FLUSH_ERR`, for a failed write of another line of the set or bank that it
+  did not wait for, because the write fence takes errors over the whole time
+  it is open.
+- A flush waits, per bank, for the writes that bank handed to its AXI master
+  before its own walk was done. Writes handed over later are not waited for,
+  even while other banks still walk. A by-way operation on a way that a miss
+  in flight has taken ends with OKAY and does not clean the line the miss
+  installs. Both follow the Maintenance and Flush sections of
+  `doc/interface.rst`.
+- A bank's full prefetch queue holds the cores' lines in their generators
+  for up to 15 cycles before it drops them, so a core's prefetch line can
+  wait up to 128 cycles for its bank, and more windows may be dropped for
+  busy job slots under heavy load.
 - A grant answered ECC_ERR takes the core out of the directory in a repair
   pass. Until it is done, misses and maintenance operations in the line's
   set replay, so a stream of hits in one set could delay a miss. The repair
@@ -198,7 +223,10 @@ overwritten before any training.
 - The I/O port keeps 16 read slots, so a read stream falls below the channel
   rate beyond about 24 cycles of bank latency, and one-line writes that all
   use one AWID reach only 0.083 lines per cycle because each waits for the
-  one before.
+  one before. Its 16 write-slot lines (8,192 bits) are in flops with a write
+  enable per byte, because the head presents its line in the cycle it is
+  chosen while the RAM wrapper answers two cycles after its address and has
+  no byte mask.
 - Only a new ReadShared merges, and only onto the chain tail. A ReadShared
   behind a chained waiter, or a replayed one, waits in the chain.
 - A dirty victim entry whose memory write has started does not hand its data
@@ -206,65 +234,52 @@ overwritten before any training.
 - A core cannot be reset alone while the L2 runs.
 - A random test's stimulus can change when local variables are added to
   its task, so a listed seed may stop reproducing its case after an
-  unrelated testbench edit.
-- `make formal` proves directory ownership by k-induction. The bank
-  hit-latency and AXI master checks in CI are bounded (depth 14 and 10);
-  the depth-14 bank check reaches no hit, so the hit-latency bound itself is
-  checked only by the depth-24 run outside CI (`python3 scripts/formal.py
-  --all`, about an hour). The bank runs with 32 MSHRs, not four, and
-  without ECC and atomics. `doc/verification.rst` lists what is assumed.
-- Timing is not met. Bank 0 synthesized alone at 512 sets
-  (`bash syn/synth.sh 4 bank`, slow corner, before placement, 40% of the
-  cycle on every port) has a worst setup slack of -487 ps (TNS -166 ns):
+  unrelated testbench edit. `top.loaded_hit` gives the same figures for
+  every seed, so its seed does not vary the traffic.
+- `make formal` proves the bank hit latency by PDR (critical half 8 cycles
+  after P0, 7 with an early read, the other half one cycle later) at one
+  bank, two cores, four MSHRs and two sets, with ECC and atomics off, and
+  with 32 MSHRs outside CI (`python3 scripts/formal.py --all`). The bank's
+  data-port, directory and snoop checks are bounded at depth 25, the MSHR
+  wait chains at 22, and the AXI master checks with the write fences at 11.
+  The loaded-hit budget of 96 cycles is not bounded formally, and the
+  crossbar has no formal check. `doc/verification.rst` lists what is assumed.
+- Timing is not met. `make synth` (each distinct unit synthesized once, the
+  netlists joined and timed at the slow corner before placement, ideal
+  clock, no wire load) gives a worst setup slack of -177 ps and a TNS of
+  -37.7 ns over six failing groups:
 
-  | slack | levels | start to end |
-  | ---: | ---: | --- |
-  | -487 ps | 36 | input `ctl_part_mask` to the data array's sub-bank row registers |
-  | -370 ps | 32 | input `axm_r_mshr` to the MSHR forwarding line |
-  | -352 ps | 32 | input `axm_r_mshr` to the arbiter's `bank_src_ok` |
-  | -280 ps | 39 | `pipe_p4_line` to the data array's sub-bank write enables |
-  | -251 ps | 39 | `pipe_p4_line` to the MSHR's `ar_need_q` |
-  | -192 ps | 12 | input `axm_r_mshr` to output `bank_rspd_valid` (straight through) |
-  | -135 ps | 30 | input `ctl_scrub_interval` to the scrubber |
+  | slack | levels | start to end | endpoints |
+  | ---: | ---: | --- | ---: |
+  | -177 ps | 37 | MSHR table (`way_q`) to the data array's `read_c0` | 12 |
+  | -144 ps | 39 | MSHR table to the arbiter's `bank_src_ok` | 144 |
+  | -116 ps | 36 | MSHR table to the response unit's `rsp_busy` | 12 |
+  | -106 ps | 39 | MSHR table to the AR register (`bank_ar_line`) | 188 |
+  | -104 ps | 36 | MSHR table to the data command's `early_p3` | 16 |
+  | -45 ps | 13 | input `apb_psel` to the `cl2_perf` counters | 37 |
 
-  The partition masks and the scrub interval are static configuration and
-  can be registered at the bank inputs without latency. That run used the
-  RTL before the port registers, the bank split and the RAM moves of this
-  release. The port logic was last timed after placement on older RTL
-  (SRSP data path -3526 ps); the SRSP, response and AXI input paths named
-  there now start or end at registers, and have not been re-timed.
-- `make synth` did not finish on the full design. Bank 0 synthesized in
-  30 min (248,531 cells, 35,347 flops, 117 macros), but the rest of the
-  design with the banks as black boxes was killed at 12.2 GB while the
-  machine also ran test builds, so there is no full-design timing and no
-  full cell table from this release. Yosys alone, on each unit flattened and
-  mapped with the `syn/rtl` RAM wrappers, counts the units whose storage
-  moved into RAMs as follows (cells / flops):
-
-  | unit | before | after |
-  | --- | ---: | ---: |
-  | `cl2_victim` | 33,311 / 4,985 | 17,488 / 2,566, plus 26 register-file macros |
-  | `cl2_wbslot` | 22,532 / 5,080 | 4,374 / 993, plus 12 macros |
-  | `cl2_snoop` | 14,857 / 2,998 | 9,194 / 1,486, plus 2 macros |
-  | `cl2_mshr` | 46,984 / 7,539 | 46,851 / 7,571 (tables still in flops) |
-- `make pnr` now runs the stock flow unit by unit from `syn/config_unit.mk`
-  and `syn/cl2_unit.sdc` (`cl2_core_adapter`, `cl2_xbar`, `cl2_regs` and
-  `cl2_io_port` at 2 banks and 128 sets, `cl2_axi_master` for one bank,
-  `cl2_prefetch` at 2 banks, `cl2_bank` at 2 banks and 32 sets) and fails
-  for any unit not run. Only `cl2_core_adapter` was started (23,082 cells,
-  setup +296 ps and hold -0.025 ps after global route) and stopped in
-  detailed routing with 5,213 violations after the first iteration, so no
-  unit has passed. `make place` (the full-size bank netlist placed) has not
-  run since it was changed.
-- `make gatesim` runs its own Verilog testbench (`syn/gate_tb.v`) in Icarus:
-  reset from X, every control output known and low in reset, a register
-  read, a miss, a snooped hit and a second miss. The RTL run passes (579
-  checks). The netlist run did not finish, because the flat generic
-  synthesis of the one-bank build went past 19 GB. The Verilator testbench
-  reaches into internal signals and cannot run on a netlist.
+  The MSHR table write is enabled by the late `pipe_p0_alloc`; writing the
+  free entry in every cycle that has one would take it off these paths. Bank
+  0 timed alone against the unit SDC (40% of the cycle on every port) gives
+  -425 ps, TNS -27.5 ns, mostly the arbiter's forward-slot query and
+  `bank_req_open`, which still depends combinationally on `xbar_req_valid`
+  (-96 ps input to output), as does `bank_mnt_take` on `mnt_req_valid`.
+  The write fence of the AXI master has not been timed alone.
+- `make pnr` runs the stock flow unit by unit from `syn/config_unit.mk` and
+  `syn/cl2_unit.sdc` and fails every unit: none has passed. `cl2_regs`
+  (25,461 cells, two banks) at 40% utilization left 8,455 router violations
+  after the first detailed-routing pass, three quarters on M2, with global
+  routing below 40% on every layer. At 30%, density 0.50 and one site of
+  cell padding it was stopped at 40% of the first pass with 1,490
+  violations. Setup after global routing was +12 ps and hold +10 ps. Those
+  runs used RTL from before this release. The other units were not run.
+- `make gatesim` passes on the one-bank, four-set build: each unit is
+  synthesized to generic gates on its own, and the joined netlist passes
+  `syn/gate_tb.v` in Icarus from X (591 checks). It refuses builds with more
+  than one bank, because it uses one AXI master netlist for every port. The
+  Verilator testbench reaches into internal signals and cannot run on a
+  netlist.
 - The response queues (4 x 256 bits) and SRSP FIFOs (2 x 256 bits) of the
   core adapters stay in flops under `cl2_ram_1r1w`, because the smallest
   two-port macro takes more area for them. Merging each adapter's four
   response queues into one 16 x 256 array would map to macros.
-- The Reset section of `doc/interface.rst` says every AXI ready output is low
-  in reset, while an unused memory port ties its ready outputs high.
