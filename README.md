@@ -140,7 +140,9 @@ cover checks that show a hit, a wake and a fence answer inside those depths.
 `doc/verification.rst` has the details.
 
 `make synth` (slow corner, before placement) counts the full design as
-follows. Its timing is under Known issues.
+follows. It ran on the tree before the last writeback-slot, victim, arbiter
+and P3 victim-choice changes of this release. Its timing is under Known
+issues.
 
 | module | instances | cells | flops | macros |
 | --- | ---: | ---: | ---: | ---: |
@@ -246,8 +248,9 @@ overwritten before any training.
   crossbar has no formal check. `doc/verification.rst` lists what is assumed.
 - Timing is not met. `make synth` (each distinct unit synthesized once, the
   netlists joined and timed at the slow corner before placement, ideal
-  clock, no wire load) gives a worst setup slack of -177 ps and a TNS of
-  -37.7 ns over six failing groups:
+  clock, no wire load, on the same tree as the cell table above) gives a
+  worst setup slack of -177 ps and a TNS of -37.7 ns over six failing
+  groups:
 
   | slack | levels | start to end | endpoints |
   | ---: | ---: | --- | ---: |
