@@ -61,7 +61,7 @@ Units
    * - victim and writeback buffer
      - in the bank
      - 4
-     - 8 victim entries, one writeback slot per core, address match
+     - 8 victim entries, two writeback slots per core, address match
    * - AXI master
      - ``cl2_axi_master``
      - 2
@@ -237,6 +237,9 @@ every other cycle. The cycles between are non-read cycles.
   right after it may take a non-read operation and the next stays empty,
   because two non-read operations in a row would read the line buffers in
   the same cycle.
+- A read window that no source is eligible for and no MSHR wants goes to an
+  SRSP message or an install, even right behind a non-read operation, but
+  an install never goes right behind an install.
 
 A new request is eligible when the bank has a free MSHR, a response slot for
 its destination and, for a core, a free completion-tracker entry. Eligibility
@@ -323,8 +326,9 @@ MSHRs, tracker, victims and writeback slots
      - line, pending back-invalidations, data if dirty. Freed after its last
        W beat, or after the back-invalidation when clean.
    * - writeback slot
-     - 8
-     - one per core, one SRSP message with its data
+     - 16
+     - two per core, used in turn, each one SRSP message with its data. A
+       core's messages are decided in arrival order.
    * - response slot
      - 2 per destination
      - reserved as described under Response slots
@@ -360,12 +364,13 @@ the entry, stay in flops.
      - RAM
      - read
    * - writeback slots
-     - 2 x 8 x 256 bits, one array per half line
+     - 2 x 16 x 256 bits, one array per half line
      - issued at P2, data in the read registers at P4
    * - victim buffer
      - 2 x 8 x (512 + 64) bits, array copy and L1 copy
      - install of a taken line at P1, registered for P4 after correction.
-       The writeback engine reads in any other cycle.
+       The writeback engine reads in any other cycle, up to two lines ahead
+       of the W channel.
    * - snoop engine
      - 40 x (1 + 38) bits, opcode and line
      - issued when the entry is picked, data two cycles later
@@ -387,10 +392,12 @@ reported.
 
 The install of a taken line reads the entry at P1 from its own copy of the
 victim number read at P0, so ``vic_take_data`` is registered in time for
-the array write at P4. The writeback engine sends AW as soon as it chooses an entry, reads
-the line when no install takes the read port and sends W from a line
-register. The first W beat therefore comes at least three cycles after the
-entry is chosen.
+the array write at P4. The writeback engine overlaps three entries: it sends the AW of one as soon
+as it chooses it, reads the line of the next when no install takes the read
+port, and sends the W beats of a third from one of two line registers.
+Entries wait for W in AW order. The first W beat of an entry comes at least
+three cycles after it is chosen, and a bank can write a line every two
+cycles.
 
 The snoop engine checks the tracker hold and decides the send when the
 opcode and line arrive from the table RAM, two cycles after the pick, so a
@@ -654,7 +661,7 @@ Sources 0 to 7 are the cores, 8 the I/O port and 9 the prefetcher.
    * - ``bank_srsp_ready``
      - out
      - 8
-     - registered, the core's writeback slot is free
+     - registered, one of the core's two writeback slots is free
    * - ``xbar_srsp_valid``, ``_core``, ``_opcode``, ``_addr``, ``_stag``,
        ``_txn``, ``_last``, ``_data``
      - in
@@ -723,9 +730,9 @@ The SRSP handshake is registered at every step:
 - In cycle *A*\ +2 the bank sees ``xbar_srsp_valid``. Beat 1 of a data
   message follows in *A*\ +3.
 
-``bank_srsp_ready`` drops only in the cycle after a beat arrives, so the
-crossbar marks a slot as sent from *A* until it sees the ready level low, and
-does not offer a core whose FIFO is being read in the same cycle. A bank
+``bank_srsp_ready`` counts a message from cycle *A*\ +3, so the crossbar
+holds a core back from that bank in *A*\ +1 and *A*\ +2 only, and does not
+offer a core whose FIFO is being read in the same cycle. A bank
 still takes every message it is sent into its writeback slot without an
 MSHR, so a snoop response or voluntary writeback is never refused.
 
@@ -1908,9 +1915,9 @@ Budgets
      - R input register 1 + ``bank_rspd`` 1 + response input register 1 = 3
    * - SRSP drain
      - bound
-     - At most 8 messages wait (one slot per core). They get 3 of every 4
-       non-read cycles, so the last is issued within 8 x 4/3 = 11 non-read
-       cycles, which is 22 cycles, plus the maintenance slots.
+     - At most 16 messages wait (two slots per core). They get 3 of every 4
+       non-read cycles, so the last is issued within 16 x 4/3 = 22 non-read
+       cycles, which is 44 cycles, plus the maintenance slots.
    * - SRSP transfer
      - none
      - A head offered in cycle *A* reaches the writeback slot in *A*\ +2.
