@@ -341,3 +341,25 @@ run.
      - None needed. The error log takes the lower bank and counts the other
        in ``ERR_OVERFLOW``.
      - ``top.errlog_two_banks``: pass.
+   * - TR-08
+     - Found by ``top.throughput_evict``: with every line evicted after its
+       grant, a core's Evict waits for the one writeback slot it has at the
+       bank while its previous message waits for a non-read cycle, and the
+       bank reaches 65.7% of the data-array bandwidth.
+     - throughput below target
+     - Two writeback slots per core, used in turn, the crossbar's SRSP hold
+       cut to two cycles, three victim entries overlapped in the writeback
+       engine, and idle read windows given to SRSP messages and installs.
+       The figure is 79.4%, still below the target, and listed as a known
+       issue.
+     - ``top.throughput_evict``: fails, known failure. ``top.throughput``,
+       ``bank.loaded_hit``: pass.
+   * - TR-09
+     - Found by synthesis of the I/O port: indexed part-selects over the
+       write-slot and read-slot flops became 33-bit signed shifters (one of
+       8,192 bits), and the unit ran out of memory in technology mapping.
+     - design cannot be synthesized
+     - Every indexed store is a per-entry decoded write and every indexed
+       read a one-hot AND-OR select. The unit synthesizes in 286 MB.
+     - ``make synth``, ``make gatesim``: pass. ``unit_io_port``, top-level
+       I/O tests: pass.
