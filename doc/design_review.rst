@@ -361,5 +361,5 @@ run.
      - design cannot be synthesized
      - Every indexed store is a per-entry decoded write and every indexed
        read a one-hot AND-OR select. The unit synthesizes in 286 MB.
-     - ``make synth``, ``make gatesim``: pass. ``unit_io_port``, top-level
-       I/O tests: pass.
+     - ``make synth`` finishes (its timing fails, see the README),
+       ``make gatesim``, ``unit_io_port`` and the top-level I/O tests pass.
