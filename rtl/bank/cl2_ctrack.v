@@ -105,19 +105,25 @@ module cl2_ctrack #(
   end
 
   // FREE COUNT
-  reg [CL2_TRACKER_W:0] free_cnt_q;
-  wire [CL2_TRACKER_W:0] free_cnt_next = free_cnt_q + release_cnt -
+  // Releases reach the count one cycle late to keep the CompAck inputs off
+  // the counter adder. The free check ORs in this cycle's releases instead,
+  // which is exact while no entry is reserved with the count at zero.
+  reg [CL2_TRACKER_W:0] free_cnt_q;  // free entries, less those in release_cnt_q
+  reg [CL2_TRACKER_W:0] release_cnt_q;
+  wire [CL2_TRACKER_W:0] free_cnt_next = free_cnt_q + release_cnt_q -
       {{CL2_TRACKER_W{1'b0}}, pipe_p0_alloc_trk};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_cnt_q <= CL2_TRACKERS[CL2_TRACKER_W:0];
+      free_cnt_q    <= CL2_TRACKERS[CL2_TRACKER_W:0];
+      release_cnt_q <= {(CL2_TRACKER_W + 1) {1'b0}};
     end else begin
-      free_cnt_q <= free_cnt_next;
+      free_cnt_q    <= free_cnt_next;
+      release_cnt_q <= release_cnt;
     end
   end
 
-  assign trk_free_ok = (free_cnt_next != {(CL2_TRACKER_W + 1) {1'b0}});
+  assign trk_free_ok = (free_cnt_next != {(CL2_TRACKER_W + 1) {1'b0}}) || |release_vec;
 
   // ENTRY STATE
   always @(posedge clk or negedge rst_n) begin

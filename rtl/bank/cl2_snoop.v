@@ -86,8 +86,8 @@ module cl2_snoop #(
 
   // TABLE
   reg     [       ENTRIES-1:0] valid_q;
-  reg     [     CL2_NCORE-1:0] pending_q  [0:ENTRIES-1];
-  reg     [     CL2_NCORE-1:0] outst_q    [0:ENTRIES-1];
+  reg     [     CL2_NCORE-1:0] pending_q   [0:ENTRIES-1];
+  reg     [     CL2_NCORE-1:0] outst_q     [0:ENTRIES-1];
   reg     [     CL2_NCORE-1:0] busy_q;
 
   // CANDIDATE ENTRY
@@ -95,7 +95,7 @@ module cl2_snoop #(
   // opcode from the table RAM, and its tracker hold is checked when they
   // arrive two cycles later.
   reg     [       ENTRIES-1:0] eligible;
-  reg     [CL2_STAG_IDX_W-1:0] ptr_q;
+  reg     [CL2_STAG_IDX_W-1:0] last_pick_q;
   reg                          pick_v;
   reg     [CL2_STAG_IDX_W-1:0] pick;
   reg                          read_q;
@@ -117,7 +117,7 @@ module cl2_snoop #(
       end
     end
     for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
-      if (eligible[e] && (e[CL2_STAG_IDX_W-1:0] >= ptr_q)) begin
+      if (eligible[e] && (e[CL2_STAG_IDX_W-1:0] > last_pick_q)) begin
         pick = e[CL2_STAG_IDX_W-1:0];
       end
     end
@@ -127,16 +127,19 @@ module cl2_snoop #(
   // the old line, so that candidate is dropped.
   wire reread = pipe_p4_snp_new && (pipe_p4_snp_idx == read_idx_q);
 
+  // The pointer keeps the last pick itself and is compared with a strict
+  // greater-than, so no increment sits between xbar_snp_ready and the flop.
+  // Reset to the last entry serves entry 0 first, as a pointer of zero would.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_q <= 1'b0;
-      cand_q <= 1'b0;
-      ptr_q  <= {CL2_STAG_IDX_W{1'b0}};
+      read_q      <= 1'b0;
+      cand_q      <= 1'b0;
+      last_pick_q <= LAST_ENTRY;
     end else begin
       read_q <= pick_v;
       cand_q <= read_q && !reread;
       if (pick_v) begin
-        ptr_q <= (pick == LAST_ENTRY) ? {CL2_STAG_IDX_W{1'b0}} : pick + 1'b1;
+        last_pick_q <= pick;
       end
     end
   end
