@@ -246,9 +246,11 @@ module cl2_bank_match #(
   wire [CL2_PLRU_W-1:0] plru_unused_p3;  // the touch side is used at P4
   /* verilator lint_on UNUSEDSIGNAL */
 
+  wire [CL2_WAYS-1:0] allowed_p3 = mask_p3 & ~pins_p3;
+
   cl2_plru u_plru_victim (
       .plru_bits     (prow_cmp_p3),
-      .plru_allowed  (mask_p3 & ~pins_p3),
+      .plru_allowed  (allowed_p3),
       .plru_invalid  (invalid_p3),
       .plru_touch_way({CL2_WAY_W{1'b0}}),
       .plru_victim   (vway_p3),
@@ -256,7 +258,11 @@ module cl2_bank_match #(
       .plru_updated  (plru_unused_p3)
   );
 
-  assign vvalid_p3 = trow_cmp_p3[vway_p3*TAGE_W+CL2_TAG_W];
+  // The victim valid bit is derived without the walk to keep the walk off
+  // the data array command. The walk ends on an invalid way if an allowed
+  // way is invalid, on a valid allowed way otherwise, and on the top way if
+  // no way is allowed.
+  assign vvalid_p3 = !(|(allowed_p3 & invalid_p3)) && (|allowed_p3 || !invalid_p3[CL2_WAYS-1]);
 
   // P3 TO P4 REGISTERS
   reg [CL2_WAYS-1:0] hit_vec_p4;

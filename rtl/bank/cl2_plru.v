@@ -12,67 +12,53 @@ module cl2_plru (
   // Node n has children 2n+1 (ways below) and 2n+2 (ways above). A node bit
   // of one points the walk to the upper half.
 
+  // NODE DECISIONS
+  // Every node decides from the allowed ways of its own two subtrees, so all
+  // fifteen decisions are taken in parallel and the walk is a mux chain.
+  wire [14:0] go_upper;
+
+  genvar n;
+  generate
+    for (n = 0; n < 15; n = n + 1) begin : g_node
+      localparam integer LEVEL = (n < 1) ? 0 : (n < 3) ? 1 : (n < 7) ? 2 : 3;
+      localparam integer HALF = 8 >> LEVEL;
+      localparam integer BASE = (n + 1 - (1 << LEVEL)) * 2 * HALF;
+      wire lower_any = |plru_allowed[BASE+:HALF];
+      wire upper_any = |plru_allowed[BASE+HALF+:HALF];
+      assign go_upper[n] = (plru_bits[n] && upper_any) || !lower_any;
+    end
+  endgenerate
+
   // VICTIM WALK
-  reg     [15:0] free_ways;
-  reg     [ 4:0] node;
-  reg     [ 3:0] way;
-  reg     [15:0] lower_mask;
-  reg     [15:0] upper_mask;
-  reg            go_upper;
-  integer        level;
-  integer        span;
-  integer        base;
+  reg [3:0] walk_way;
+
+  always @(*) begin
+    walk_way[3] = go_upper[0];
+    walk_way[2] = go_upper[4'd1+{3'd0, walk_way[3]}];
+    walk_way[1] = go_upper[4'd3+{2'd0, walk_way[3:2]}];
+    walk_way[0] = go_upper[4'd7+{1'd0, walk_way[3:1]}];
+  end
+
+  // INVALID WAYS FIRST
+  wire    [15:0] free_ways = plru_allowed & plru_invalid;
+  reg     [ 3:0] free_way;
   integer        i;
 
   always @(*) begin
-    free_ways   = plru_allowed & plru_invalid;
-    node        = 5'd0;
-    way         = 4'd0;
-    span        = 16;
-    base        = 0;
-    lower_mask  = 16'd0;
-    upper_mask  = 16'd0;
-    go_upper    = 1'b0;
-    plru_victim = 4'd0;
-    if (|free_ways) begin
-      for (i = 15; i >= 0; i = i - 1) begin
-        if (free_ways[i]) begin
-          plru_victim = i[3:0];
-        end
+    free_way = 4'd0;
+    for (i = 15; i >= 0; i = i - 1) begin
+      if (free_ways[i]) begin
+        free_way = i[3:0];
       end
-    end else begin
-      node = 5'd0;
-      way  = 4'd0;
-      for (level = 0; level < 4; level = level + 1) begin
-        span       = 16 >> level;
-        base       = {28'd0, way};
-        lower_mask = 16'd0;
-        upper_mask = 16'd0;
-        for (i = 0; i < 16; i = i + 1) begin
-          if (i >= base && i < base + (span >> 1)) begin
-            lower_mask[i] = 1'b1;
-          end
-          if (i >= base + (span >> 1) && i < base + span) begin
-            upper_mask[i] = 1'b1;
-          end
-        end
-        go_upper = (plru_bits[node[3:0]] && |(plru_allowed & upper_mask)) ||
-            !(|(plru_allowed & lower_mask));
-        if (go_upper) begin
-          way  = way + (4'd8 >> level);
-          node = 5'd2 * node + 5'd2;
-        end else begin
-          node = 5'd2 * node + 5'd1;
-        end
-      end
-      plru_victim = way;
     end
+    plru_victim = (|free_ways) ? free_way : walk_way;
   end
 
   assign plru_found = |plru_allowed;
 
   // TOUCH UPDATE
-  reg [4:0] touch_node;
+  reg     [4:0] touch_node;
+  integer       level;
 
   always @(*) begin
     plru_updated = plru_bits;
