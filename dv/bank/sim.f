@@ -6,6 +6,8 @@
 dv/sva/cl2_bank_chk.sv
 dv/sva/cl2_mshr_chk.sv
 dv/sva/cl2_snoop_chk.sv
+dv/sva/cl2_bank_match_chk.sv
+dv/sva/cl2_ctrack_chk.sv
 dv/sva/cl2_data_array_chk.sv
 dv/sva/cl2_bank_rmw_chk.sv
 dv/sva/cl2_amo_alu_chk.sv

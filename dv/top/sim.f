@@ -24,6 +24,8 @@ dv/sva/cl2_data_array_chk.sv
 dv/sva/cl2_bank_chk.sv
 dv/sva/cl2_mshr_chk.sv
 dv/sva/cl2_snoop_chk.sv
+dv/sva/cl2_bank_match_chk.sv
+dv/sva/cl2_ctrack_chk.sv
 dv/sva/cl2_req_arb_chk.sv
 dv/sva/cl2_core_adapter_chk.sv
 dv/sva/cl2_xbar_chk.sv
