@@ -68,29 +68,14 @@ points in ``dv/tests/cases/cover_points.tsv`` is never hit.
        early read (these keep the hit-latency twins from passing vacuously)
 
 The CI selection is every unit and bank test and the top-level tests of the
-small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 312 tests in
+small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 345 tests in
 53 builds. Patterns in the selection file match ``bench.test@build``. The
 512-set top-level builds add no RTL coverage over the other benches. The
-last run measured:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - figure
-     - lines
-     - branches
-   * - CI selection, no exclusions
-     - 4056 of 4078 (99.5%)
-     - 1583 of 1584 (99.9%)
-   * - CI selection, 26 lines excluded
-     - 4055 of 4055 (100%)
-     - 1582 of 1582 (100%)
-
-Every cover point was hit. The last run, after an RTL change, took
-31 min with two jobs on a shared 8-core machine and 46 min of CPU time.
-The tests of the CI selection take 17 min of run time together, and the
-slowest are top-level random tests of about 25 s each.
+last run, by ``make coverage`` in ``.ci/run`` on an idle 8-core machine,
+measured 4295 of 4295 lines and 1616 of 1616 branches (100%) with the 26
+lines of ``dv/tests/cases/coverage_exclusions.tsv`` excluded, and hit every
+cover point. It took 450 s with eight jobs. The figures without exclusions
+were not measured for this release.
 
 Note that Verilator measures blocks and branch arms only, with no expression
 or toggle coverage, so a full score does not mean that every condition of a

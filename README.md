@@ -126,10 +126,9 @@ test that measured it; every test runs under `make test`.
 
 `make coverage` counts Verilator's line and branch points over `rtl/` for
 every unit and bank test and the top-level tests on the small geometries
-(326 tests in 53 builds): 4064 of 4064 lines and 1584 of 1584 branches
+(345 tests in 53 builds): 4295 of 4295 lines and 1616 of 1616 branches
 after the 26 excluded lines of `dv/tests/cases/coverage_exclusions.tsv`,
-each with its reason (99.5% of lines and 99.9% of branches without the
-exclusions, on the tree before the last merges). Every cover point of the
+each with its reason. Every cover point of the
 test plan is hit. Verilator places no point on a continuous assignment
 without a conditional operator and counts no toggles, so these figures say
 which blocks and arms ran, not which conditions were seen both ways.
@@ -156,8 +155,8 @@ issues.
 | `cl2_top` glue | 1 | 34 | 14 | 0 |
 | total | | 1,417,359 | 216,479 | 660 |
 
-A whole `.ci/run` from a fresh clone (lint, elab, 38 mutants, 355 tests,
-coverage over 326 tests, formal) took 21 min 12 s on an otherwise idle
+A whole `.ci/run` from a fresh clone (lint, elab, 36 mutants, 375 tests,
+coverage over 345 tests, formal) took 24 min 46 s on an otherwise idle
 8-core machine.
 
 `make model` (outside CI) explores the whole state space of every run: the
