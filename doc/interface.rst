@@ -1606,8 +1606,8 @@ no backpressure for the miss figures.
      - ``make test``
    * - loaded hit
      - at most 96 cycles
-     - same, with eight cores and the I/O port saturating one bank with hits.
-       The maximum is printed.
+     - same, with eight cores and the I/O port saturating one bank with hits,
+       for every core hit and every I/O read. The maximum of each is printed.
      - ``make test``
    * - throughput
      - at least 90%
@@ -1623,14 +1623,45 @@ no backpressure for the miss figures.
      - first R beat accepted to the first RSP beat, when the fill is
        forwarded
      - ``make test``
+   * - streaming reads
+     - at least 38.7 reads in flight
+     - reads on each AXI master port, dirty and clean streaming misses
+     - ``make test``
+   * - I/O read stream
+     - at least 38.7 reads in flight
+     - one-line I/O reads that miss, spread over the banks
+     - ``make test``
 
-For the loaded hit, a read of the I/O port is measured from ``io_axi_arvalid``
-of a one-line read to its first R beat, with the I/O master keeping at most
-two reads open to the loaded bank, the number of requests the port keeps
-waiting in one bank's queue. The port has no credits on its AXI side, so
-every further open read waits for the port's earlier reads to the same bank,
-one turn of the bank's service order each (about 19 cycles with nine
-sources), and falls outside the figure.
+For the loaded hit, the I/O master saturates the bank as follows.
+
+- It keeps ARVALID asserted whenever it has a read, and keeps as many
+  one-line reads open as the port accepts, all to lines of the loaded bank.
+- It runs once with its reads spread over several ARIDs and once with every
+  read on one ARID.
+- An I/O read is measured from the first cycle of its ARVALID, not from its
+  handshake, to its first R beat. A read held off by ARREADY therefore
+  counts its wait.
+- The window is 4000 cycles after a ramp of 400. A core hit counts when its
+  first RSP beat falls in the window, and an I/O read counts when its
+  ARVALID rises before the window ends and its first R beat comes after the
+  window starts. Every core hit and every I/O read in the window must take
+  at most 96 cycles.
+
+The requirements size the memory side for 150 ns at 18.4 GB/s per port,
+which is 43 lines in flight, and the two streaming figures are checked at
+90% of that. Both use a memory that answers every read after 86 cycles with
+every ready signal high. A read is in flight from its AR handshake to its
+last R beat, and the figure is the mean count over every cycle of a window
+of 4000 cycles.
+
+- Streaming misses: every core stores to (dirty) or loads (clean) the lines
+  of a region larger than the L2, so every miss evicts a dirty or a clean
+  line. The window opens 2000 cycles after the sets have filled, and the
+  reads are counted at each AXI master port.
+- I/O read stream: the I/O master reads lines no cache holds, one line per
+  read, with its reads spread over the four banks and over every ARID. The
+  window opens 1000 cycles after the first read is queued, and the reads are
+  counted at the I/O port.
 
 An unloaded hit whose predicted way is read early takes 11 cycles. A port
 issues one AR per cycle, so when both banks of a port miss in the same cycle

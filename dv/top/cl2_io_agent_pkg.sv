@@ -509,38 +509,69 @@ package cl2_io_agent_pkg;
     endfunction
   endclass
 
-  // I/O READ HITS
-  // One-line reads of random pool lines, kept queued so that ARVALID is high
-  // whenever fewer than depth reads are open. The line is read from
-  // half 0 with INCR or from half 1 with WRAP, so every burst is one line
-  // operation. IDs rotate over 16 values, so a read seldom waits behind an
-  // older one of its ID.
+  // I/O READ LOAD
+  // One-line reads kept queued, so that ARVALID is high whenever the master
+  // has a read, and the agent opens as many as the port accepts. A line is
+  // read from half 0 with INCR or from half 1 with WRAP, so every burst is
+  // one line operation. ARIDs rotate over the ids given.
   class cl2_io_hit_load extends cl2_side_load;
     cl2_io_agent agent;
     cl2_io_xfer sent[$];
-    int queued = 4;  // bursts waiting behind the read burst entries
+    int queued = 4;  // bursts waiting behind the one on AR
+    int most_open;
+    longint held;  // cycles with ARVALID high and ARREADY low
+    bit watching;
 
     function new(cl2_io_agent agent);
       this.agent = agent;
     endfunction
 
-    virtual task run(line_t pool[$], longint stop, int depth);
-      agent.max_reads = depth;
+    function void saturate();
+      agent.max_reads = 1 << 30;
       agent.valid_gap_pct = 0;
       agent.r_ready_pct = 100;
       agent.b_ready_pct = 100;
+      if (watching) return;
+      watching = 1;
+      fork
+        watch();
+      join_none
+    endfunction
+
+    task automatic watch();
+      forever begin
+        @(negedge agent.vif.clk);
+        #4;
+        if (agent.vif.arvalid && !agent.vif.arready) held++;
+        if (agent.reads_open.size() > most_open) most_open = agent.reads_open.size();
+      end
+    endtask
+
+    function void read_line(line_t la, int ids);
+      cl2_io_xfer xfer = new();
+      bit half = $urandom_range(1);
+      xfer.id = 6'(sent.size() % ids);
+      xfer.addr = {la, half, 5'b0};
+      xfer.len = 8'd1;
+      xfer.size = 3'd5;
+      xfer.burst = half ? AXI_WRAP : AXI_INCR;
+      agent.push(xfer);
+      sent.push_back(xfer);
+    endfunction
+
+    virtual task run(line_t pool[$], longint stop, int ids);
+      saturate();
       while (agent.cycle < stop) begin
-        while (agent.ar_queue.size() < queued) begin
-          cl2_io_xfer xfer = new();
-          bit half = $urandom_range(1);
-          xfer.id = 6'(sent.size() % 16);
-          xfer.addr = {pool[$urandom_range(pool.size() - 1)], half, 5'b0};
-          xfer.len = 8'd1;
-          xfer.size = 3'd5;
-          xfer.burst = half ? AXI_WRAP : AXI_INCR;
-          agent.push(xfer);
-          sent.push_back(xfer);
-        end
+        while (agent.ar_queue.size() < queued) read_line(pool[$urandom_range(pool.size() - 1)], ids);
+        @(negedge agent.vif.clk);
+      end
+    endtask
+
+    virtual task run_lines(line_t lines[$], longint stop, int ids);
+      int next = 0;
+      saturate();
+      while (agent.cycle < stop && next < lines.size()) begin
+        while (agent.ar_queue.size() < queued && next < lines.size()) read_line(lines[next++], ids);
         @(negedge agent.vif.clk);
       end
     endtask
@@ -550,11 +581,29 @@ package cl2_io_agent_pkg;
       names.delete();
       foreach (sent[i]) begin
         cl2_io_xfer xfer = sent[i];
-        if (xfer.first_beat < from || xfer.first_beat >= to) continue;
+        if (xfer.offered < 0 || xfer.offered >= to || (xfer.first_beat >= 0 && xfer.first_beat < from)) continue;
+        if (xfer.first_beat < 0) begin
+          values.push_back(1 << 30);
+          names.push_back($sformatf("%s ARVALID at %0d, no R beat", xfer.describe(), xfer.offered));
+          continue;
+        end
         values.push_back(int'(xfer.first_beat - xfer.offered));
-        names.push_back($sformatf("%s ARVALID at %0d, first beat at %0d", xfer.describe(), xfer.offered,
-                                  xfer.first_beat));
+        names.push_back($sformatf("%s ARVALID at %0d, AR taken at %0d, first beat at %0d", xfer.describe(),
+                                  xfer.offered, xfer.addressed, xfer.first_beat));
       end
+    endfunction
+
+    virtual function int reads_in_flight();
+      return agent.reads_open.size();
+    endfunction
+
+    virtual function void port_stats(output int most_open, output longint held, output int issued,
+                                     output int finished);
+      most_open = this.most_open;
+      held = this.held;
+      issued = sent.size();
+      finished = 0;
+      foreach (sent[i]) if (sent[i].finished >= 0) finished++;
     endfunction
   endclass
 

@@ -1,7 +1,8 @@
-    // DIRTY STREAMING MISSES
-    // Every core stores to each line of a region larger than the L2, so once
-    // the sets are full every miss evicts a dirty line. The memory answers
-    // after a fixed latency with every READY high.
+    // STREAMING MISSES
+    // Every core stores to (or, for the clean stream, loads) each line of a
+    // region larger than the L2, so once the sets are full every miss evicts
+    // a dirty (or clean) line. The memory answers after a fixed latency with
+    // every READY high.
     longint axi_from = -1;  // measurement window [axi_from, axi_to)
     longint axi_to = -1;
     bit axi_monitor_on;
@@ -87,7 +88,8 @@
       void'($value$plusargs("mode=%s", mode));
       if (geom.banks != 4) env.fail("needs four banks");
       case (mode)
-        "stream": dirty_stream();
+        "stream": miss_stream(1);
+        "clean": miss_stream(0);
         "refetch": refetch_before_b();
         default: env.fail({"unknown mode ", mode});
       endcase
@@ -99,7 +101,7 @@
     // 86 cycles and R carrying one line every two cycles, a saturated port
     // holds 0.5 x 88 = 44 reads open. The stream fails below 90% of the 43,
     // the same floor as the throughput target.
-    task dirty_stream();
+    task miss_stream(bit dirty);
       int latency = arg("latency", 86);
       int sets_used = arg("sets_used", geom.sets);
       int tags = arg("tags", CL2_WAYS + 2);
@@ -130,8 +132,8 @@
       next_tag += tags;
       foreach (next[c]) next[c] = c;
       fills_start = fill_count();
-      $display("STREAM region %0d lines over %0d sets per bank, %0d lines fill those sets, memory latency %0d cycles",
-               region.size(), sets_used, sets_full, latency);
+      $display("STREAM %s region %0d lines over %0d sets per bank, %0d lines fill those sets, memory latency %0d",
+               dirty ? "dirty" : "clean", region.size(), sets_used, sets_full, latency);
 
       fork
         while (feeding) begin
@@ -142,7 +144,8 @@
               if (env.agents[c].req_queue.size() > 0 && env.agents[c].req_credits == 0) credit_waits++;
             end
             while (env.agents[c].ops.size() < 2) begin
-              store(c, region[next[c]], $urandom_range(WORDS - 1));
+              if (dirty) store(c, region[next[c]], $urandom_range(WORDS - 1));
+              else load(c, region[next[c]], $urandom_range(WORDS - 1));
               next[c] = (next[c] + CL2_NCORE) % region.size();
             end
           end
@@ -180,14 +183,19 @@
         real mean_open = real'(reads_open_sum[p]) / real'(window);
         real read_rate = real'(window_r_lines[p]) / real'(window);
         real write_rate = real'(window_w_lines[p]) / real'(window);
-        real dirty = window_ar[p] == 0 ? 0.0 : real'(window_aw[p]) / real'(window_ar[p]);
+        real victims = window_ar[p] == 0 ? 0.0 : real'(window_aw[p]) / real'(window_ar[p]);
         $display("STREAM port %0d: reads in flight mean %0.1f max %0d, read lines/cycle %0.3f (ceiling 0.5), write lines/cycle %0.3f, dirty victims per fill %0.2f",
-                 p, mean_open, reads_open_max[p], read_rate, write_rate, dirty);
+                 p, mean_open, reads_open_max[p], read_rate, write_rate, victims);
         $display("STREAM port %0d: writes in flight mean %0.1f max %0d", p, real'(writes_open_sum[p]) / real'(window),
                  writes_open_max[p]);
         $display("TARGET port %0d reads_in_flight=%0.1f (limit %0.1f, 90%% of 43)", p, mean_open, floor_lines);
-        if (dirty < 0.9) begin
-          $display("STREAM port %0d: only %0.2f dirty victims per fill, the stream does not evict dirty lines", p, dirty);
+        if (dirty && victims < 0.9) begin
+          $display("STREAM port %0d: only %0.2f dirty victims per fill, the stream does not evict dirty lines", p,
+                   victims);
+          failed = 1;
+        end
+        if (!dirty && window_aw[p] != 0) begin
+          $display("STREAM port %0d: %0d memory writes in a clean stream", p, window_aw[p]);
           failed = 1;
         end
         if (mean_open < floor_lines) begin
@@ -199,7 +207,8 @@
       // Data and directory are checked on a short run as well
       check_no_errors();
       env.check_inclusion("after the stream");
-      if (failed) env.fail("dirty streaming misses below the memory parallelism target");
+      if (failed)
+        env.fail($sformatf("%s streaming misses below the memory parallelism target", dirty ? "dirty" : "clean"));
       env.finish(0);
     endtask
 
@@ -265,5 +274,72 @@
       start_axi_monitor();
       bring_up();
       for (int b = 0; b < geom.banks; b++) refetch_case(b, 7 + 11 * b, b, (b + 3) % CL2_NCORE, (b + 5) % CL2_NCORE, hold);
+      env.finish();
+    endtask
+
+    // I/O READ STREAM
+    // One-line I/O reads of lines no cache holds, spread over the four banks
+    // and over every ARID, with the memory answering after 86 cycles. A read
+    // is in flight from its AR handshake at the I/O port to its last R beat.
+    // The window opens ramp cycles after the first read is queued, and reads
+    // keep coming until it closes. The floor is the memory-side one, because
+    // the port must keep that many misses open to carry a stream at that
+    // latency.
+    task test_io_stream();
+      int latency = arg("latency", 86);
+      int ids = arg("ids", 64);
+      longint ramp = arg("ramp", 1000);
+      longint window = arg("window", 4000);
+      int count = arg("reads", int'(ramp + window));
+      real floor_lines = 0.9 * 43.0;
+      line_t lines[$];
+      longint from, to;
+      longint open_sum = 0;
+      int open_low = 1 << 30;
+      int open_high = 0;
+      int finished_before, finished_after, issued, finished, most_open;
+      longint held;
+      real mean_open;
+
+      if (geom.banks != 4) env.fail("needs four banks");
+      if (io_load == null || !env.build.has_io) env.fail("the build has no I/O-coherent port");
+      set_latency(latency, latency);
+      bring_up();
+      for (int i = 0; i < count; i++) lines.push_back(fresh_line(i % geom.banks, (i / geom.banks * 37) % geom.sets));
+      $display("IO_STREAM up to %0d one-line reads over %0d banks and %0d ARIDs, memory latency %0d cycles", count,
+               geom.banks, ids, latency);
+
+      from = env.cycle + ramp;
+      to = from + window;
+      fork
+        io_load.run_lines(lines, to, ids);
+        begin
+          env.wait_cycles(int'(from - env.cycle));
+          io_load.port_stats(most_open, held, issued, finished_before);
+          while (env.cycle < to) begin
+            int open = io_load.reads_in_flight();
+            open_sum += open;
+            if (open < open_low) open_low = open;
+            if (open > open_high) open_high = open;
+            env.wait_cycles(1);
+          end
+          io_load.port_stats(most_open, held, issued, finished_after);
+        end
+      join
+      if (issued >= count) env.fail($sformatf("the stream ran out of its %0d reads before the window closed", count));
+      env.wait_idle();
+      io_load.port_stats(most_open, held, issued, finished);
+
+      mean_open = real'(open_sum) / real'(window);
+      $display("IO_STREAM window [%0d, %0d) after a ramp of %0d cycles", from, to, ramp);
+      $display("IO_STREAM reads in flight mean %0.1f, low %0d, high %0d; %0.3f reads finished per cycle (ceiling 0.5)",
+               mean_open, open_low, open_high, real'(finished_after - finished_before) / real'(window));
+      $display("IO_STREAM %0d reads issued, %0d finished, ARVALID waited for ARREADY in %0d cycles", issued, finished,
+               held);
+      $display("TARGET io_stream reads_in_flight=%0.1f (limit %0.1f, 90%% of 43)", mean_open, floor_lines);
+      if (finished != issued) env.fail($sformatf("%0d of %0d I/O reads finished", finished, issued));
+      check_no_errors();
+      if (mean_open < floor_lines)
+        env.fail($sformatf("%0.1f I/O reads in flight, below %0.1f", mean_open, floor_lines));
       env.finish();
     endtask

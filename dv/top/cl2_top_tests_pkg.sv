@@ -9,11 +9,34 @@ package cl2_top_tests_pkg;
   // Another master's reads added to the loaded-hit stream. The I/O master's
   // class comes from a package compiled after this one.
   virtual class cl2_side_load;
-    pure virtual task run(line_t pool[$], longint stop, int depth);
+    // One-line reads of random pool lines over ids ARIDs, ARVALID held high
+    // and as many reads open as the port accepts
+    pure virtual task run(line_t pool[$], longint stop, int ids);
 
-    // Request valid to first data beat of every read whose first beat fell
-    // in [from, to)
+    // ARVALID to first data beat of every read that waited at some point
+    // of [from, to), so its ARVALID came before to and its first beat at or
+    // after from
     pure virtual function void latencies(longint from, longint to, ref int values[$], ref string names[$]);
+
+    // One-line reads of the given lines in order, until stop
+    pure virtual task run_lines(line_t lines[$], longint stop, int ids);
+
+    // Reads past their AR handshake whose last R beat has not come
+    pure virtual function int reads_in_flight();
+
+    // Most reads open at once, cycles with ARVALID high and ARREADY low,
+    // and reads issued and finished so far
+    pure virtual function void port_stats(output int most_open, output longint held, output int issued,
+                                          output int finished);
+  endclass
+
+  // VICTIM RAM BACK DOOR
+  // Copy 0 is the array copy and copy 1 the L1 copy of a bank's victim
+  // entries, each row in the data array's layout. Implemented next to the
+  // design.
+  virtual class cl2_victim_ram;
+    pure virtual function bit [575:0] row(int bank, int copy, int entry);
+    pure virtual function void flip(int bank, int copy, int entry, int bit_index);
   endclass
 
   class cl2_top_tests;
@@ -66,6 +89,7 @@ package cl2_top_tests_pkg;
         "model_cex_1": test_model_cex_1();
         "model_cex_2": test_model_cex_2();
         "dr11": test_dr11();
+        "io_stream": test_io_stream();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -1099,9 +1123,12 @@ package cl2_top_tests_pkg;
 
     // LOADED HIT
     // Eight cores saturate bank 0 with read hits, with +io=1 joined by the
-    // I/O master's reads of the same lines, and the worst request valid to
-    // first beat is checked against the 96-cycle target. The I/O master
-    // keeps +io_reads one-line reads open, two unless told otherwise.
+    // I/O master's one-line reads of the same lines, and the worst request
+    // valid to first beat is checked against the 96-cycle target. The I/O
+    // master keeps ARVALID high and as many reads open as the port accepts,
+    // its ARIDs rotating over +io_ids values (16 unless told otherwise). An
+    // I/O read counts from its first ARVALID cycle, so a read held off by
+    // ARREADY counts its wait.
     task test_loaded_hit();
       line_t pool[$];
       cl2_l1_request grants[$];
@@ -1109,7 +1136,7 @@ package cl2_top_tests_pkg;
       int io_latencies[$];
       string io_names[$];
       bit with_io = arg("io", 0);
-      int io_reads = arg("io_reads", 2);
+      int io_ids = arg("io_ids", 16);
       string sources = "eight cores";
       int lines = arg("lines", 128);
       longint ramp = arg("ramp", 400);
@@ -1121,6 +1148,8 @@ package cl2_top_tests_pkg;
       int io_worst_index = -1;
       longint latency_sum = 0;
       longint io_latency_sum = 0;
+      int io_most_open, io_issued, io_finished;
+      longint io_held;
       int hits;
 
       set_latency(2, 10);
@@ -1131,7 +1160,7 @@ package cl2_top_tests_pkg;
       warm_up(pool);
 
       if (with_io && (io_load == null || !env.build.has_io)) env.fail("the build has no I/O-coherent port to join the load");
-      if (with_io) sources = $sformatf("eight cores and the I/O master with %0d reads open", io_reads);
+      if (with_io) sources = $sformatf("eight cores and the I/O master, reads over %0d ARIDs", io_ids);
       $display("LOADED_HIT sources: %s", sources);
 
       t0 = env.cycle + ramp;
@@ -1140,7 +1169,7 @@ package cl2_top_tests_pkg;
       starve_to = t1;
       fork
         hit_stream(pool, ramp + window + 200, 1);
-        if (with_io) io_load.run(pool, t1 + 200, io_reads);
+        if (with_io) io_load.run(pool, t1 + 200, io_ids);
         begin
           env.wait_cycles(int'(t0 - env.cycle));
           fills_before = fill_count();
@@ -1169,27 +1198,37 @@ package cl2_top_tests_pkg;
       end
 
       $display("LOADED_HIT %0d cycles measured after a ramp of %0d, %0d lines in bank 0", window, ramp, lines);
-      $display("LOADED_HIT bank 0 delivered %0d lines, %0.1f%% of %0d (cores %0d, I/O %0d)",
-               grants.size() + io_latencies.size(), percent(grants.size() + io_latencies.size(), window / 2),
-               window / 2, grants.size(), io_latencies.size());
+      $display("LOADED_HIT bank 0 delivered %0d core lines, %0.1f%% of %0d, and served %0d I/O reads", grants.size(),
+               percent(grants.size(), window / 2), window / 2, io_latencies.size());
       print_credit_idle("LOADED_HIT", window);
       if (worst_index >= 0)
         $display("LOADED_HIT worst core hit: core %0d %h REQ at %0d, first beat at %0d (%0d cycles)",
                  grant_core[worst_index], grants[worst_index].req.line, grants[worst_index].req_cycle,
                  grants[worst_index].first_beat_cycle, worst);
+      if (with_io) begin
+        io_load.port_stats(io_most_open, io_held, io_issued, io_finished);
+        $display("LOADED_HIT I/O port: at most %0d reads open, ARVALID waited for ARREADY in %0d cycles, %0d reads",
+                 io_most_open, io_held, io_issued);
+      end
       if (io_worst_index >= 0)
-        $display("LOADED_HIT worst I/O hit: %s (%0d cycles), average %0.1f over %0d reads", io_names[io_worst_index],
+        $display("LOADED_HIT worst I/O read: %s (%0d cycles), average %0.1f over %0d reads", io_names[io_worst_index],
                  io_worst, real'(io_latency_sum) / io_latencies.size(), io_latencies.size());
-      if (with_io) $display("LOADED_HIT maximum core hit %0d, I/O hit %0d cycles", worst, io_worst);
-      hits = grants.size() + io_latencies.size();
-      $display("TARGET loaded_hit max=%0d (limit 96) average=%0.1f hits=%0d fills=%0d",
-               worst > io_worst ? worst : io_worst, hits == 0 ? 0.0 : real'(latency_sum + io_latency_sum) / hits, hits,
-               fills_in_window);
+      $display("LOADED_HIT maximum core hit %0d cycles", worst);
+      if (with_io) $display("LOADED_HIT maximum I/O read %0d cycles", io_worst);
+      hits = grants.size();
+      $display("TARGET loaded_hit max=%0d (limit 96) average=%0.1f hits=%0d fills=%0d", worst,
+               hits == 0 ? 0.0 : real'(latency_sum) / hits, hits, fills_in_window);
+      if (with_io)
+        $display("TARGET loaded_hit_io max=%0d (limit 96) average=%0.1f reads=%0d ids=%0d", io_worst,
+                 io_latencies.size() == 0 ? 0.0 : real'(io_latency_sum) / io_latencies.size(), io_latencies.size(),
+                 io_ids);
       if (grants.size() == 0) env.fail("no hits in the window");
-      if (with_io && io_latencies.size() == 0) env.fail("no I/O hits in the window");
+      if (with_io && io_latencies.size() == 0) env.fail("no I/O reads in the window");
       if (fills_in_window != 0) env.fail($sformatf("%0d misses in a stream of hits", fills_in_window));
-      if (worst > 96) env.fail($sformatf("loaded hit took %0d cycles", worst));
-      if (io_worst > 96) env.fail($sformatf("loaded I/O hit took %0d cycles", io_worst));
+      if (worst > 96)
+        env.fail($sformatf("loaded hit took %0d cycles: core %0d %h REQ at %0d", worst, grant_core[worst_index],
+                           grants[worst_index].req.line, grants[worst_index].req_cycle));
+      if (io_worst > 96) env.fail($sformatf("loaded I/O read took %0d cycles: %s", io_worst, io_names[io_worst_index]));
       env.finish();
     endtask
 
