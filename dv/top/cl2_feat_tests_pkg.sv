@@ -116,6 +116,7 @@ package cl2_feat_tests_pkg;
         "errlog_two_banks",
         "pf_stride", "pf_backoff", "pf_random":
         return 1;
+        "ecc_victim_ram": return 1;
         "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
             "stress_ecc_victim":
         return 1;
@@ -173,6 +174,7 @@ package cl2_feat_tests_pkg;
         "pf_stride": test_pf_stride();
         "pf_backoff": test_pf_backoff();
         "pf_random": test_pf_random();
+        "ecc_victim_ram": test_ecc_victim_ram();
         "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
             "stress_ecc_victim":
         run_stress(name);
@@ -1920,6 +1922,7 @@ package cl2_feat_tests_pkg;
 
     `include "dv/top/cl2_mnt_tests.svh"
     `include "dv/top/cl2_stress_tests.svh"
+    `include "dv/top/cl2_victim_ram_tests.svh"
   endclass
 
 endpackage

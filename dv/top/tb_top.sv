@@ -312,6 +312,7 @@ module tb_top #(
   );
 
   `include "cl2_ecc_inject.svh"
+  `include "dv/top/cl2_victim_door.svh"
 
   // TEST
   virtual cl2_core_if core_vif[N];
@@ -330,6 +331,7 @@ module tb_top #(
     cl2_top_tests tests;
     cl2_feat_tests feat_tests;
     cl2_ecc_backdoor ecc_door;
+    cl2_victim_backdoor victim_door;
     cl2_io_hit_load io_load;
     string name;
     int seed;
@@ -348,6 +350,8 @@ module tb_top #(
     tests = new(env);
     ecc_door = new();
     feat_tests = new(env, ecc_door);
+    victim_door = new();
+    feat_tests.victim_ram = victim_door;
 
     // The I/O master of every test checks the port the build has
     feat_tests.io.coherent = build.has_io;
