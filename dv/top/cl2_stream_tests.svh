@@ -299,6 +299,7 @@
       int open_high = 0;
       int finished_before, finished_after, issued, finished, most_open;
       longint held;
+      longint fills_start;
       real mean_open;
 
       if (geom.banks != 4) env.fail("needs four banks");
@@ -309,6 +310,7 @@
       $display("IO_STREAM up to %0d one-line reads over %0d banks and %0d ARIDs, memory latency %0d cycles", count,
                geom.banks, ids, latency);
 
+      fills_start = fill_count();
       from = env.cycle + ramp;
       to = from + window;
       fork
@@ -338,6 +340,8 @@
                held);
       $display("TARGET io_stream reads_in_flight=%0.1f (limit %0.1f, 90%% of 43)", mean_open, floor_lines);
       if (finished != issued) env.fail($sformatf("%0d of %0d I/O reads finished", finished, issued));
+      if (fill_count() - fills_start < issued)
+        env.fail($sformatf("%0d fills for %0d I/O reads of lines no cache holds", fill_count() - fills_start, issued));
       check_no_errors();
       if (mean_open < floor_lines)
         env.fail($sformatf("%0.1f I/O reads in flight, below %0.1f", mean_open, floor_lines));
