@@ -56,19 +56,14 @@ formal:
 	python3 scripts/formal.py --jobs $(NPROC)
 
 # SYNTHESIS AND LAYOUT (outside CI)
-# Flow jobs take several GiB each, so run one at a time.
-synth:
-	bash syn/synth.sh
+# Flow jobs take several GiB each, so run one at a time. UNITS names a
+# subset of the units, for example UNITS=cl2_xbar, each synthesized and
+# timed alone or laid out alone.
+synth pnr:
+	bash syn/flow.sh $@ $(UNITS)
 
-place:
-	bash syn/place.sh bank
-
-# UNITS names a subset of the layout units, for example UNITS=cl2_xbar.
-pnr:
-	bash syn/pnr.sh $(UNITS)
-
-gatesim:
-	bash syn/gatesim.sh
+place gatesim:
+	bash syn/flow.sh $@
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,87 @@
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_DIR := $(abspath $(SYN_DIR)/..)
+
+# BUILD
+# UNIT is the top module (cl2_top for the whole design) and UNIT_PARAMS its
+# parameters. STAGE=place selects the placement-only settings of make place,
+# and every other run uses the layout settings of make pnr.
+UNIT ?= cl2_top
+UNIT_PARAMS ?= BANKS 4 SETS 512
+STAGE ?= pnr
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME ?= $(UNIT)
+export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
+export SDC_FILE = $(SYN_DIR)/cl2.sdc
+
+# SOURCES
+# The RAM wrappers are swapped for the macro versions in syn/rtl.
+RAM_WRAPPERS = rtl/lib/cl2_ram_sp.v rtl/lib/cl2_ram_1r1w.v
+RTL_FILES = $(filter-out +incdir+% $(RAM_WRAPPERS),$(shell cat $(REPO_DIR)/rtl/cl2.f))
+export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(RTL_FILES)) \
+                       $(SYN_DIR)/rtl/cl2_ram_sp.v $(SYN_DIR)/rtl/cl2_ram_1r1w.v
+export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl/include
+
+# SYNTHESIS
+# A unit is synthesized flat, so ABC sees every path whole. The caller
+# joins units by naming them in SYNTH_BLACKBOXES for the top-level glue.
+# Hierarchical synthesis is no way to share a unit, because the slang
+# frontend makes one module per instance.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+
+# MACROS
+PLATFORM_DIR_ASAP7 = $(FLOW_HOME)/platforms/asap7
+MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
+         fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR_ASAP7)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR_ASAP7)/lib/NLDM/$(m).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+# The units are wide at their edges (256-bit data buses), so the core is
+# kept loose enough for the pins and the buffers behind them.
+#
+# At 40% utilization and 0.60 density, cl2_regs left 8,455 violations after
+# the first detailed-routing pass, three quarters on M2 (end-of-line keep-out,
+# shorts and spacing) with global routing below 40% on every layer. That is
+# pin access between abutting cells, so the cells are spread and padded by
+# one site on each side.
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+export MACRO_PLACE_HALO = 2 2
+
+# TIMING REPAIR
+# Hold is repaired to 10 ps rather than 0, because output paths repaired
+# to exactly zero after global routing come out a fraction of a
+# picosecond negative after extraction.
+export HOLD_SLACK_MARGIN = 10
+
+# PLACEMENT ONLY
+# The full-size bank is mostly macro area, so its core is sized from the
+# macros and leaves room for their halos and the buffer trees that feed
+# them.
+#
+# The floorplan stage only strips the ABC buffers. Repairing setup there
+# with wire-load models runs for hours on the failing bank paths and is
+# redone after placement anyway. Placement is neither timing- nor
+# routability-driven, which keeps the run inside an hour, and the buffer
+# trees come from repair_design in the resize step.
+ifeq ($(STAGE),place)
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 4 4
+export REMOVE_ABC_BUFFERS = 1
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+endif

@@ -68,7 +68,7 @@ registers, reset), `architecture.rst` (units, pipeline, budgets),
 | `dv/` | testbenches: `unit/` per unit, `bank/` bank level, `top/` top level, `common/` reference model and AXI memory model, `sva/` bound checkers, `tests/cases/` test inputs and the mutant table |
 | `model/` | Murphi models run by `make model` |
 | `doc/` | specification (reStructuredText) |
-| `syn/` | SDC, OpenROAD flow configs, macro-mapped RAM wrappers for synthesis |
+| `syn/` | OpenROAD flow configuration and SDC, the flow script, macro-mapped RAM wrappers for synthesis, the gate-level testbench and macro simulation models |
 | `sw/` | register header |
 | `scripts/` | test runner, elaboration check, mutant script |
 
@@ -95,10 +95,10 @@ then runs this command.
 | `make coverage` | every unit and bank test and the top-level tests on the small geometries, built with line and branch coverage; fails below 90% or on a missed cover point (`doc/verification.rst`) |
 | `make formal` | SymbiYosys checks of `dv/formal/checks.tsv` marked for CI (`doc/verification.rst`) |
 | `make model` | rumur on `model/` (outside CI, installs rumur) |
-| `make synth` | OpenROAD flow synthesis of the full design, each distinct unit once, the netlists joined and timed at the slow corner, with a per-module cell table (outside CI) |
+| `make synth` | OpenROAD flow synthesis of the full design, each distinct unit once, the netlists joined and timed at the slow corner, with a per-module cell table; `UNITS` names units to synthesize and time alone (outside CI) |
 | `make place` | the full-size bank netlist of `make synth`, placed and buffered, timed with placement parasitics (outside CI) |
-| `make pnr` | the stock layout flow unit by unit at reduced sizes (the two-bank build is past what one 24 GiB machine routes), with setup and hold at both corners and router DRC checked per unit (outside CI) |
-| `make gatesim` | one-bank netlist from reset with X in Icarus, control outputs checked, and a short directed run (outside CI) |
+| `make pnr` | the stock layout flow unit by unit at reduced sizes (the two-bank build is past what one 24 GiB machine routes); a unit passes with every net routed, no router DRC violation and no negative setup or hold slack at either corner, on the current `rtl/` tree, and a unit not run fails (outside CI) |
+| `make gatesim` | the flow's ASAP7 netlist of the one-bank, four-set build, simulated in Icarus from X through reset with the control outputs checked, then a short directed run (outside CI) |
 
 A single bench or test runs with `python3 scripts/run_tests.py dv/bank` or
 `python3 scripts/run_tests.py --filter top.targets dv/top`.
@@ -267,8 +267,8 @@ overwritten before any training.
   `bank_req_open`, which still depends combinationally on `xbar_req_valid`
   (-96 ps input to output), as does `bank_mnt_take` on `mnt_req_valid`.
   The write fence of the AXI master has not been timed alone.
-- `make pnr` runs the stock flow unit by unit from `syn/config_unit.mk` and
-  `syn/cl2_unit.sdc` and fails every unit: none has passed. `cl2_regs`
+- `make pnr` runs the stock flow unit by unit from `syn/config.mk` and
+  `syn/cl2.sdc` and fails every unit: none has passed. `cl2_regs`
   (25,461 cells, two banks) at 40% utilization left 8,455 router violations
   after the first detailed-routing pass, three quarters on M2, with global
   routing below 40% on every layer. At 30%, density 0.50 and one site of
