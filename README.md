@@ -275,12 +275,19 @@ overwritten before any training.
   cell padding it was stopped at 40% of the first pass with 1,490
   violations. Setup after global routing was +12 ps and hold +10 ps. Those
   runs used RTL from before this release. The other units were not run.
-- `make gatesim` passes on the one-bank, four-set build: each unit is
-  synthesized to generic gates on its own, and the joined netlist passes
-  `syn/gate_tb.v` in Icarus from X (591 checks). It refuses builds with more
-  than one bank, because it uses one AXI master netlist for every port. The
-  Verilator testbench reaches into internal signals and cannot run on a
-  netlist.
+- `make gatesim` runs on the one-bank, four-set build (`BANKS 1 SETS 4`,
+  every option in). Each unit is synthesized to ASAP7 cells on its own by
+  the stock flow from `syn/config.mk`, the netlists are joined under the
+  flow's netlist of the top-level glue, and Icarus runs `syn/gate_tb.v` on
+  them with the platform's RVT cell models and the behavioural models of
+  the three macros the netlist uses (`fakeram7_64x256`,
+  `fakeregfile_32x46`, `fakeregfile_64x64`). The build is 528,271 cell
+  instances with 89 macros. From X it passes all 591 checks in 122 cycles.
+  The syntheses take 46 minutes (27 of them for the bank), the Icarus
+  compile 3 minutes at 5.2 GB and the run 3 minutes at 1.9 GB. It refuses
+  builds with more than one bank, because it uses one AXI master netlist
+  for every port. The Verilator testbench reaches into internal signals
+  and cannot run on a netlist.
 - The response queues (4 x 256 bits) and SRSP FIFOs (2 x 256 bits) of the
   core adapters stay in flops under `cl2_ram_1r1w`, because the smallest
   two-port macro takes more area for them. Merging each adapter's four
