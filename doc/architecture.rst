@@ -1934,6 +1934,63 @@ writebacks use non-read cycles, but their data writes can hold a read window
 through the set interlock. The loaded-hit test runs that mix as well and
 prints its maximum.
 
+Worst hit at one bank
+~~~~~~~~~~~~~~~~~~~~~
+
+This bound holds for one bank with two active cores, under any traffic of the
+other core, any fills, SRSP messages, replays and installs, and any
+maintenance and scrub operations. It counts from the cycle a core's head
+comes into view at the bank's request arbiter (``cl2_req_arb``) to its first
+beat on ``bank_rspd``, for a request that P4 grants from the data array and
+whose source is eligible (``bank_src_ok``) in every cycle until its grant.
+How long a source waits to become eligible depends on MSHR turnover, and with
+it on memory, snoop responses and CompAcks, so it is not part of the bound.
+
+A request slot can stay closed for several reasons:
+
+- The cycle after a grant holds a read at P0, and an AMO adds two merge-path
+  cycles.
+- A maintenance operation takes a read window and closes the next four
+  cycles (its P0, two merge-path cycles and the tag write slot).
+- One read window in four goes to MSHR work once three requests have been
+  granted since the last one.
+- Non-read work takes the cycle after a P0 that held no non-read operation,
+  and the tag write slots of installs fall between.
+
+An idle window can go to maintenance again after any read window, the MSHR
+window included, and the 16-cycle period adds due operations on top. With
+every other input of ``cl2_bank_arb`` free, the solver finds closed runs of
+44 cycles while some source is eligible and none longer than 45 within 120
+cycles of reset. We take 45 as the bound, so a request slot opens at least
+once in every 46 cycles. This figure is bounded, not proved (see Formal
+checks in the verification document).
+
+Within two rotations a head that stays eligible sees at most two grants to
+the other core, so it is granted in the third request slot at the latest:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - step
+     - cycles
+     - sum
+   * - head in view to P0
+     - 138
+     - (2 + 1) x (45 + 1)
+   * - P0 to the first beat
+     - 8
+     - 7 with the early read of the predicted way
+   * - head in view to the first beat
+     - 146
+     -
+
+With *n* sources in the rotation the same argument gives 2(*n* - 1) grants
+to others and a bound of (2(*n* - 1) + 1) x 46 + 8 cycles. The loaded-hit
+sum above charges a maintenance slot 2 cycles, whereas the closed run shows
+5 per operation, and it does not count idle windows taken while a request
+waits.
+
 Bank internals
 --------------
 

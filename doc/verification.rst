@@ -176,6 +176,86 @@ step 18. Depth 25 checks both beats of the earliest hit, and depth 22
 checks the first four steps after the earliest wake. The simulation twin
 checks the same chain rules with 32 MSHRs.
 
+Hit latency under contention
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness boundary is the request arbiter of the bank (``cl2_req_arb``, as
+the crossbar instantiates it for each bank). Two cores present one head each
+at its ``req_valid`` input. A head stays in view until its grant, the
+adapter still shows it in the P0 cycle, and the next head may appear in the
+cycle after. The age order between the two heads is free in every cycle,
+which covers any order of pool allocation. Sources 2 to 9 are idle. The
+solver chooses one core and one of its heads that comes into view while the
+core is eligible, and follows it while ``bank_src_ok`` of that core stays
+high. The latency is counted from the cycle the head comes into view.
+
+The proof has two parts. ``cl2_bank_arb_fv`` holds ``cl2_bank_arb`` and
+``cl2_req_arb`` alone. Every input of ``cl2_bank_arb`` that comes from the
+rest of the bank is free in every cycle (MSHR work, installs, SRSP messages,
+directory repairs, response slots returned, forwarded fills, free MSHRs and
+tracker entries, and the maintenance offer), except for three rules taken
+from the bank:
+
+- ``xbar_req_valid`` and the request's merge-path flag come from the
+  registered grant, which follows only an open request slot.
+- ``pipe_p0_drop`` is ``arb_pick_valid`` and ``xbar_req_valid``, as in
+  ``cl2_bank_pipe``.
+- ``init_done`` rises once and stays high.
+
+Because the rest of the bank can only restrict these inputs, its
+properties hold in the bank, whatever the MSHR table or the pipeline does.
+They are:
+
+- While some source is eligible, ``bank_req_open`` is low for at most 45
+  cycles in a row.
+- A followed head sees at most two grants to the other core.
+- A followed head reaches P0 at most 138 cycles after it came into view.
+
+Two helper invariants are checked with them: a followed head has seen at
+most three request slots, and its age is at most the slots it has seen
+times 46 plus the closed run in progress. The five properties are checked
+by BMC to depth 120, which covers the 46-cycle run bound and the two
+passes but not a whole 138-cycle wait that starts after cycle 0, so this
+part is bounded. A reach task shows a closed run of 44 cycles, so the run
+bound is at most one cycle above what the arbiter can do.
+
+``cl2_bank_wait_fv`` is the bank harness of the hit-latency proof with the
+crossbar replaced by these heads and ``cl2_req_arb``, and with the
+maintenance port free: any operation (``CL2_MOP_CLEAN_ADDR`` to
+``CL2_MOP_SCRUB_WAY``) of any line, set and way, offered in any cycle and
+held until ``bank_mnt_take``. It assumes the three properties above, written
+on its own signals (the bank-level bound therefore rests on the bounded
+check above), and proves that a followed request which P4 grants from
+the data array reaches P4 four cycles after P0, sends its critical half
+with its own destination and transaction, and does so at most 146 cycles
+after its head came into view. The arithmetic is under Budgets in the
+architecture document.
+
+The environment of both harnesses is that of the bank harness above (snoops
+answered with their tag, response slots freed only for messages sent, one
+CompAck per grant, memory beats only for reads taken). No bound is assumed
+on any of them, because the followed request is only required to stay
+eligible. The bound therefore says nothing about the time a source waits
+for an MSHR, a tracker entry or a response slot, and a request whose source
+loses eligibility while it waits is not followed. The partition masks stay
+tied off. ``HAS_ECC`` is 0, so the scrubber is not built, and its
+operations arrive on the maintenance port as ``CL2_MOP_SCRUB_WAY`` instead.
+
+The bank harness reads four internal signals of ``u_bank.u_pipe``:
+``dec_data`` and ``early_use_p4`` (the P4 decision and the early read, as
+in the hit-latency proof) and ``v_p4`` with ``new_p4``. The arbiter harness
+uses the port list of ``cl2_bank_arb`` and the definition of
+``pipe_p0_drop``. Nothing depends on the cycle in which ``bank_req_open``
+or ``bank_mnt_take`` is computed, so a registered form of either only
+needs the bounds rechecked.
+
+The simulation twins are ``a_req_slot_gap`` in ``cl2_bank_formal_chk``,
+which every bank and top coverage test runs, and ``cl2_req_wait_chk``,
+bound into every ``cl2_req_arb`` of the top coverage builds. The latter
+checks the same rules for all nine rotating sources, with 2(*n* - 1) = 16
+grants to others and a wait of 17 x 46 cycles. The P0-to-beat part has its
+twins in ``a_hit_first_beat`` and ``a_early_first_beat``.
+
 AXI master
 ~~~~~~~~~~
 
@@ -277,10 +357,10 @@ Open points:
   Built with ``HAS_ECC`` = 1 the data array and line buffers stay in the
   model, because the double-bit flag feeds control, and the first steps
   already take minutes.
-- The bank harness proves the bank's fixed latency from P0. The wait for a
-  read window under load (the loaded-hit budget of 96 cycles) is not
-  bounded formally, because a bound needs fairness assumptions on every
-  core and on memory, and a depth above 96 cycles.
+- The wait before P0 is bounded only for a request whose source stays
+  eligible, at two cores. The wait for eligibility needs bounds on memory,
+  snoop responses and CompAcks, and the loaded-hit budget of 96 cycles at
+  nine sources is not bounded formally.
 - The AXI master checks are bounded. ``bmc3`` gets no further than step 7
   on this harness within 10 minutes, so it stays on ``smtbmc``.
 - The crossbar has no formal check yet.

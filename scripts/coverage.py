@@ -27,7 +27,7 @@ THRESHOLD = 90.0
 EXTRA_CHECKERS = {
     "bank": ["dv/sva/cl2_corner_cov.sv", "dv/sva/cl2_bank_formal_chk.sv"],
     "top": ["dv/sva/cl2_corner_cov.sv", "dv/sva/cl2_bank_formal_chk.sv",
-            "dv/sva/cl2_axi_master_formal_chk.sv"],
+            "dv/sva/cl2_axi_master_formal_chk.sv", "dv/sva/cl2_req_wait_chk.sv"],
 }
 
 

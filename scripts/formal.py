@@ -7,6 +7,7 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -49,14 +50,17 @@ def run_check(check, out_root):
     work = out_root / f"{sby_file.stem}_{task}"
     cmd = ["sby", "-f", "-d", str(work), sby_file.name, task]
     start = time.time()
+    # sby runs in its own process group, so that a time-out also stops the
+    # solvers it started.
+    process = subprocess.Popen(cmd, cwd=FORMAL, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
     try:
-        result = subprocess.run(cmd, cwd=FORMAL, capture_output=True, text=True,
-                                timeout=int(check["timeout"]))
-        output = result.stdout + result.stderr
+        output, _ = process.communicate(timeout=int(check["timeout"]))
         timed_out = False
-    except subprocess.TimeoutExpired as error:
-        output = (error.stdout or b"").decode(errors="replace") if isinstance(
-            error.stdout, bytes) else (error.stdout or "")
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
         timed_out = True
     seconds = time.time() - start
     work.mkdir(parents=True, exist_ok=True)

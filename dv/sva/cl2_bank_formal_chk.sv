@@ -1,9 +1,12 @@
 // Simulation twins of the bank properties proved formally.
 module cl2_bank_formal_chk #(
-    parameter int MSHRS = 32
+    parameter int MSHRS   = 32,
+    parameter int GAP_MAX = 45
 ) (
     input logic        clk,
     input logic        rst_n,
+    input logic        bank_req_open,
+    input logic [ 9:0] bank_src_ok,
     input logic        xbar_req_valid,
     input logic [ 3:0] xbar_req_src,
     input logic [ 5:0] xbar_req_txn,
@@ -98,6 +101,14 @@ module cl2_bank_formal_chk #(
   c_hit_early :
   cover property (@(posedge clk) disable iff (!rst_n) hit_p4 && early_p4);
 
+  // REQUEST SLOTS
+  // While some source is eligible a request slot opens within GAP_MAX + 1
+  // cycles.
+  a_req_slot_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((bank_src_ok != '0) && !bank_req_open) |->
+      ##[1:GAP_MAX] (bank_req_open || (bank_src_ok == '0)));
+
   // DATA PORT
   a_port_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -167,6 +178,8 @@ bind cl2_bank cl2_bank_formal_chk #(
 ) u_cl2_bank_formal_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .bank_req_open   (bank_req_open),
+    .bank_src_ok     (bank_src_ok),
     .xbar_req_valid  (xbar_req_valid),
     .xbar_req_src    (xbar_req_src),
     .xbar_req_txn    (xbar_req_txn),
