@@ -1960,7 +1960,7 @@ A request slot can stay closed for several reasons:
 An idle window can go to maintenance again after any read window, the MSHR
 window included, and the 16-cycle period adds due operations on top. With
 every other input of ``cl2_bank_arb`` free, the solver finds closed runs of
-44 cycles while some source is eligible and none longer than 45 within 120
+44 cycles while some source is eligible and none longer than 45 within 200
 cycles of reset. We take 45 as the bound, so a request slot opens at least
 once in every 46 cycles. This figure is bounded, not proved (see Formal
 checks in the verification document).

@@ -214,10 +214,11 @@ They are:
 Two helper invariants are checked with them: a followed head has seen at
 most three request slots, and its age is at most the slots it has seen
 times 46 plus the closed run in progress. The five properties are checked
-by BMC to depth 120, which covers the 46-cycle run bound and the two
-passes but not a whole 138-cycle wait that starts after cycle 0, so this
-part is bounded. A reach task shows a closed run of 44 cycles, so the run
-bound is at most one cycle above what the arbiter can do.
+by BMC to depth 200, which covers every wait of up to 138 cycles that
+starts in the first 62 cycles, so this part is bounded. PDR on the same
+harness had proved two of the five (the grant and slot counts) after 16
+minutes and was stopped. A reach task shows a closed run of 44 cycles, so
+the run bound is at most one cycle above what the arbiter can do.
 
 ``cl2_bank_wait_fv`` is the bank harness of the hit-latency proof with the
 crossbar replaced by these heads and ``cl2_req_arb``, and with the
@@ -225,11 +226,13 @@ maintenance port free: any operation (``CL2_MOP_CLEAN_ADDR`` to
 ``CL2_MOP_SCRUB_WAY``) of any line, set and way, offered in any cycle and
 held until ``bank_mnt_take``. It assumes the three properties above, written
 on its own signals (the bank-level bound therefore rests on the bounded
-check above), and proves that a followed request which P4 grants from
-the data array reaches P4 four cycles after P0, sends its critical half
-with its own destination and transaction, and does so at most 146 cycles
-after its head came into view. The arithmetic is under Budgets in the
-architecture document.
+check above). Its properties are that a followed request which P4 grants
+from the data array reaches P4 four cycles after P0, sends its critical
+half with its own destination and transaction when due, and is at most
+146 cycles past its head then. PDR proved the first and the last of these
+within 60 minutes and left the two beat properties undecided, so the
+check stays out of CI and the P0-to-beat part under maintenance traffic is
+not proved. The arithmetic is under Budgets in the architecture document.
 
 The environment of both harnesses is that of the bank harness above (snoops
 answered with their tag, response slots freed only for messages sent, one
@@ -334,6 +337,18 @@ Results
      - yes
      - answered fence in step 10, 2 min 4 s
      - two banks, 64 IDs
+   * - ``bank_arb_short``
+     - yes
+     - bounded, depth 200, 3 min 49 s
+     - ``cl2_bank_arb`` and ``cl2_req_arb``
+   * - ``bank_arb_reach``
+     - yes
+     - closed run of 44 cycles in step 63, 23 s
+     - ``cl2_bank_arb`` and ``cl2_req_arb``
+   * - ``bank_wait_prove``
+     - no
+     - undecided after 60 min (two of four properties proved)
+     - bank harness with ``cl2_req_arb`` and the maintenance port free
    * - ``bank_hit_prove_m32``
      - no
      - proved by PDR, 7 min 17 s

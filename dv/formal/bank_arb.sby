@@ -1,13 +1,13 @@
 [tasks]
-prove
-bmc
+prove: whole
+bmc: whole
 reach
 
 [options]
 vcd off
 prove: mode prove
 bmc: mode bmc
-bmc: depth 120
+bmc: depth 200
 reach: mode bmc
 reach: depth 70
 
@@ -17,7 +17,7 @@ bmc: abc bmc3
 reach: abc bmc3
 
 [script]
-prove bmc: read_slang -f rtl/cl2.f cl2_bank_arb_fv.sv --top cl2_bank_arb_fv -G GAP_MAX=45 -G PASS_MAX=2 -G WAIT_MAX=138
+whole: read_slang -f rtl/cl2.f cl2_bank_arb_fv.sv --top cl2_bank_arb_fv -G GAP_MAX=45 -G PASS_MAX=2 -G WAIT_MAX=138
 reach: read_slang -D CL2_FV_REACH -f rtl/cl2.f cl2_bank_arb_fv.sv --top cl2_bank_arb_fv -G GAP_MAX=45 -G PASS_MAX=2 -G WAIT_MAX=138
 prep -top cl2_bank_arb_fv
 reach: chformal -assert -assert2assume cl2_bank_arb_fv/* cl2_bank_arb_fv/reach_* %d
