@@ -536,7 +536,11 @@ module cl2_mshr #(
     end
   end
 
-  assign mshr_free_ok = (free_cnt_next != {(CL2_MSHR_W + 1) {1'b0}});
+  // The late retire and allocation only select between counts compared from
+  // the register. An allocation always finds an entry free.
+  wire free_two = free_cnt_q > {{CL2_MSHR_W{1'b0}}, 1'b1};
+
+  assign mshr_free_ok = retire || (pipe_p0_alloc ? free_two : free_v);
 
   // FORWARDING
   // A fill with joined requesters is answered from the line buffer, and a
