@@ -260,13 +260,17 @@ overwritten before any training.
   | -104 ps | 36 | MSHR table to the data command's `early_p3` | 16 |
   | -45 ps | 13 | input `apb_psel` to the `cl2_perf` counters | 37 |
 
-  The MSHR table write is enabled by the late `pipe_p0_alloc`; writing the
-  free entry in every cycle that has one would take it off these paths. Bank
-  0 timed alone against the unit SDC (40% of the cycle on every port) gives
-  -425 ps, TNS -27.5 ns, mostly the arbiter's forward-slot query and
-  `bank_req_open`, which still depends combinationally on `xbar_req_valid`
-  (-96 ps input to output), as does `bank_mnt_take` on `mnt_req_valid`.
-  The write fence of the AXI master has not been timed alone.
+  Bank 0 timed alone against the unit SDC (40% of the cycle on every port)
+  gave -425 ps, TNS -27.5 ns, mostly the arbiter's forward-slot query and
+  `bank_req_open`, which then depended combinationally on `xbar_req_valid`
+  (-96 ps input to output), as did `bank_mnt_take` on `mnt_req_valid`. The
+  bank has since been changed for these paths (the MSHR table written into
+  its free entry every cycle, pins and line match registered a cycle ahead,
+  a per-entry forward-slot answer, neither output depending on a bank input)
+  and has not been timed again. The second beat of a forwarded fill still
+  passes from `axm_r_*` to `bank_rspd_*` in the same cycle, which keeps the
+  first R beat 3 cycles from the core. The write fence of the AXI master has
+  not been timed alone.
 - `make pnr` runs the stock flow unit by unit from `syn/config_unit.mk` and
   `syn/cl2_unit.sdc` and fails every unit: none has passed. `cl2_regs`
   (25,461 cells, two banks) at 40% utilization left 8,455 router violations
