@@ -1017,9 +1017,18 @@ access phase of a write that got no PSLVERR. Each unit answers with its read
 data, a hit for its own offsets and an error flag. A unit's read data is zero
 outside its offsets, so the block ORs them.
 
+``cl2_perf`` is the exception, because an APB input must not reach a counter
+flop in the cycle it arrives. It decodes the address in the setup phase only
+for its hit, and registers the decode, the write data and the byte mask with
+a capture pulse from the setup phase. Its read data comes from those
+registers in the next cycle, which for the offsets 0x400 to 0x7FF is a wait
+state, and ``cl2_regs`` registers it then. The write pulse of ``cl2_perf`` is
+registered in the wait state and lands in the last cycle of the access phase.
+
 Error, scrub and performance events are registered or tallied in the cycle
 they arrive. An event at an input in cycle *t* is in the counts and the log at
-the end of *t*\ +1 and is seen by a read whose setup phase is in *t*\ +2. ``cl2_io_decerr`` has
+the end of *t*\ +1 and is seen by a read whose setup phase is in *t*\ +2,
+or in *t*\ +1 for a performance counter. ``cl2_io_decerr`` has
 ``clk``, ``rst_n``, ``ctl_init_done`` and every ``io_axi_*`` port.
 
 Data array

@@ -377,7 +377,7 @@ APB4 slave port
    * - ``apb_pready``
      - out
      - 1
-     - Low in reset and outside access phases. High in an access phase (no wait states), except one wait state for an access whose setup phase fell inside reset
+     - Low in reset and outside access phases. High in the first cycle of an access phase, with one wait state for an offset from 0x400 to 0x7FF and one more for an access whose setup phase fell inside reset
    * - ``apb_pslverr``
      - out
      - 1
@@ -1131,6 +1131,11 @@ Reads of the write-only registers ``ERR_CLEAR``, ``MNT_CMD`` and
 ignore writes. A write takes effect at the end of its access phase and is seen
 by a read in the next transfer.
 
+An access to an offset from 0x400 to 0x7FF (``PERF_CTRL``, the performance
+counters and the unmapped offsets between them) has one wait state, in which
+the counters are read from the address registered in the setup phase. Every
+other offset answers in the first cycle of the access phase.
+
 The registers of a unit left out of the build stay mapped. They read zero and
 ignore writes, and they never answer PSLVERR. This covers ``SCRUB_INTERVAL``
 and ``SCRUB_PASSES`` with ``HAS_ECC`` = 0, ``PF_CTRL``\ *i* and
@@ -1366,7 +1371,8 @@ and that event is not counted. For a performance counter this holds for a
 write to either half.
 
 Each performance counter sits at two offsets, bits 31:0 at +0 and bits 47:32
-in [15:0] at +4. A read of the low half keeps bits 47:32 of the same count.
+in [15:0] at +4. A read returns the count as it stands at the start of its
+access phase. A read of the low half keeps bits 47:32 of the same count.
 A read of the high half that directly follows it, with no other register read
 in between, returns the kept bits, so the two reads give the count of a single
 cycle. A read of the high half at any other time returns the current bits
@@ -1575,8 +1581,8 @@ R + ``SETS`` + 3.
   request waits for its credits.
 - An access phase in cycle R or later completes, with ``apb_pready`` driven
   from reset state and the registered setup phase. An access phase whose setup phase fell before cycle R gets one
-  wait state (``apb_pready`` low for one cycle) while its read data is
-  registered. The registers hold their reset values.
+  more wait state (``apb_pready`` low for one more cycle) while its read data
+  is registered. The registers hold their reset values.
 - RREADY and BREADY are high from cycle R. The I/O port's ready signals stay
   low until ``STATUS.INIT_DONE``.
 - Cores, memory and the I/O master must be reset with the block. A reset in

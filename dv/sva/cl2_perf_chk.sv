@@ -1,7 +1,8 @@
 // Assertions for cl2_perf.
 module cl2_perf_chk #(
-    parameter int SLOTS  = 76,
-    parameter int LOW_W  = 32,
+    parameter int COUNTERS = 1,
+    parameter int SLOTS = 76,
+    parameter int LOW_W = 32,
     parameter int HIGH_W = 16
 ) (
     input logic                    clk,
@@ -9,6 +10,8 @@ module cl2_perf_chk #(
     input logic                    freeze,
     input logic                    clear,
     input logic                    write_counter,
+    input logic                    decoded,
+    input logic                    decoded_write,
     input logic                    reg_read,
     input logic                    reg_write,
     input logic [ SLOTS*LOW_W-1:0] low_flat,
@@ -35,6 +38,14 @@ module cl2_perf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(reg_read && reg_write))
   else $error("cl2_perf: read capture and write in one cycle");
 
+  // A write lands two cycles after its setup phase, on the decode of that
+  // setup phase.
+  a_write_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n || COUNTERS == 0) reg_write |-> decoded_write && $past(
+      decoded && decoded_write
+  ))
+  else $error("cl2_perf: write strobe without the decode of a write before it");
+
   a_rdata_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rdata))
   else $error("cl2_perf: read data unknown");
@@ -57,8 +68,9 @@ module cl2_perf_chk #(
 endmodule
 
 bind cl2_perf cl2_perf_chk #(
-    .SLOTS (SLOTS),
-    .LOW_W (LOW_W),
+    .COUNTERS(HAS_COUNTERS),
+    .SLOTS(SLOTS),
+    .LOW_W(LOW_W),
     .HIGH_W(HIGH_W)
 ) u_cl2_perf_chk (
     .clk          (clk),
@@ -66,7 +78,9 @@ bind cl2_perf cl2_perf_chk #(
     .freeze       (freeze),
     .clear        (clear),
     .write_counter(write_counter),
-    .reg_read     (ctl_reg_read),
+    .decoded      (decoded),
+    .decoded_write(decoded_write),
+    .reg_read     (read_stage),
     .reg_write    (ctl_reg_write),
     .low_flat     (low_flat),
     .high_flat    (high_flat),

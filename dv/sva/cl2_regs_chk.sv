@@ -33,17 +33,25 @@ module cl2_regs_chk (
   else $error("cl2_regs: address or data changed between setup and access");
 
   a_access_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |=> !penable)
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |=> !penable)
   else $error("cl2_regs: access phase longer than one cycle with PREADY high");
 
   // SLAVE RESPONSE
+  // Offsets 0x400 to 0x7FF answer after one wait state, all others at once.
   a_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> pready)
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable && paddr[11:10] != 2'b01
+    |=> pready)
   else $error("cl2_regs: wait state after a setup phase out of reset");
 
-  a_one_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready)
-  else $error("cl2_regs: more than one wait state");
+  a_counter_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable && paddr[11:10] == 2'b01
+    |=> !pready ##1 pready)
+  else $error("cl2_regs: a counter access without exactly one wait state");
+
+  a_two_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && !pready ##1 psel && penable && !pready |=> pready)
+  else $error("cl2_regs: more than two wait states");
 
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)

@@ -375,6 +375,8 @@ package cl2_env_pkg;
     task automatic access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
                           output bit slverr, input bit [3:0] strobe = 4'hF);
       bit ready;
+      int waits = 0;
+      int counter_waits = (addr[11:10] == 2'b01) ? 1 : 0;
       @(negedge vif.clk);
       vif.psel = 1;
       vif.penable = 0;
@@ -390,9 +392,14 @@ package cl2_env_pkg;
         ready = vif.pready;
         rdata = vif.prdata;
         slverr = vif.pslverr;
-        // PREADY may be low until cycle R, at most three edges after release
-        if (!ready && $time / 10 > release_time + 3)
-          model.error($sformatf("APB %h: PREADY low, zero wait states expected", addr));
+        // Offsets 0x400 to 0x7FF answer after one wait state, all others at
+        // once. PREADY may stay low until cycle R, at most three edges after
+        // release, and a counter offset's wait state comes after that.
+        if (!ready && waits >= counter_waits && $time / 10 > release_time + 3 + counter_waits)
+          model.error($sformatf("APB %h: PREADY low after %0d wait states", addr, waits));
+        if (ready && waits < counter_waits)
+          model.error($sformatf("APB %h: PREADY high without the counter wait state", addr));
+        waits++;
         if (trace) $display("[%0d] APB %s %h data %h slverr %0d", $time / 10, write ? "write" : "read", addr,
                             write ? wdata : rdata, slverr);
         @(negedge vif.clk);

@@ -8,9 +8,10 @@ module cl2_perf #(
     clk,
     rst_n,
     ctl_reg_addr,
+    ctl_reg_pwrite,
     ctl_reg_wdata,
     ctl_reg_wmask,
-    ctl_reg_read,
+    ctl_reg_capture,
     ctl_reg_write,
     prf_reg_rdata,
     prf_reg_hit,
@@ -56,13 +57,14 @@ module cl2_perf #(
   /* verilator lint_off UNUSEDSIGNAL */  // word address, bits 1:0 are zero
   input wire [CL2_APB_ADDR_W-1:0] ctl_reg_addr;
   /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // nothing is registered without HAS_COUNTERS
+  input wire ctl_reg_pwrite;
   input wire [DATA_W-1:0] ctl_reg_wdata;
   input wire [DATA_W-1:0] ctl_reg_wmask;
-  /* verilator lint_off UNUSEDSIGNAL */  // the snapshot needs HAS_COUNTERS
-  input wire ctl_reg_read;
+  input wire ctl_reg_capture;  // setup phase, the decode is registered
+  input wire ctl_reg_write;  // last cycle of the write captured before
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire ctl_reg_write;
-  output reg [DATA_W-1:0] prf_reg_rdata;
+  output reg [DATA_W-1:0] prf_reg_rdata;  // read of the access captured in the cycle before
   output reg prf_reg_hit;
 
   input wire [BANKS*CL2_PEV_N-1:0] bank_perf_event;
@@ -125,14 +127,19 @@ module cl2_perf #(
   endgenerate
 
   // REGISTER DECODE
+  // The setup phase decodes the address for PSLVERR only. The counters, the
+  // snapshot and PERF_CTRL see the decode registered at the end of the
+  // setup phase, so no APB input reaches them in the same cycle.
   localparam [CL2_APB_ADDR_W-1:0] CORE_BASE = CL2_REG_PERF_CORE_REQ;
   localparam [CL2_APB_ADDR_W-1:0] AXI_BASE = CL2_REG_PERF_AXI;
   localparam [CL2_APB_ADDR_W-1:0] BANK_BASE = CL2_REG_PERF_BANK;
 
   reg select_ctrl;
   reg select_counter;
+  /* verilator lint_off UNUSEDSIGNAL */  // registered only with HAS_COUNTERS
   reg [SLOT_W-1:0] read_slot;
   wire high_half = ctl_reg_addr[HALF_BIT];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [EVENT_SLOT_W-1:0] bank_event_index = ctl_reg_addr[SLOT_LSB+:EVENT_SLOT_W];
 
   always @* begin
@@ -157,9 +164,81 @@ module cl2_perf #(
     prf_reg_hit = select_ctrl || select_counter;
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */  // nothing is decoded without HAS_COUNTERS
+  wire decoded;  // access captured in the cycle before
+  wire decoded_write;
+  wire decoded_ctrl;
+  wire decoded_counter;
+  wire decoded_high;
+  wire [SLOT_W-1:0] decoded_slot;
+  wire [DATA_W-1:0] write_bits;
+  wire [DATA_W-1:0] write_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    if (HAS_COUNTERS != 0) begin : g_decode
+      reg decoded_q;
+      reg write_q;
+      reg ctrl_q;
+      reg counter_q;
+      reg high_half_q;
+      reg [SLOT_W-1:0] slot_q;
+      reg [DATA_W-1:0] write_bits_q;
+      reg [DATA_W-1:0] write_mask_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          decoded_q   <= 1'b0;
+          write_q     <= 1'b0;
+          ctrl_q      <= 1'b0;
+          counter_q   <= 1'b0;
+          high_half_q <= 1'b0;
+          slot_q      <= {SLOT_W{1'b0}};
+        end else begin
+          decoded_q <= ctl_reg_capture;
+          if (ctl_reg_capture) begin
+            write_q     <= ctl_reg_pwrite;
+            ctrl_q      <= select_ctrl;
+            counter_q   <= select_counter;
+            high_half_q <= high_half;
+            slot_q      <= read_slot;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (ctl_reg_capture) begin
+          write_bits_q <= ctl_reg_wdata & ctl_reg_wmask;
+          write_mask_q <= ctl_reg_wmask;
+        end
+      end
+
+      assign decoded         = decoded_q;
+      assign decoded_write   = write_q;
+      assign decoded_ctrl    = ctrl_q;
+      assign decoded_counter = counter_q;
+      assign decoded_high    = high_half_q;
+      assign decoded_slot    = slot_q;
+      assign write_bits      = write_bits_q;
+      assign write_mask      = write_mask_q;
+    end else begin : g_no_decode
+      assign decoded         = 1'b0;
+      assign decoded_write   = 1'b0;
+      assign decoded_ctrl    = 1'b0;
+      assign decoded_counter = 1'b0;
+      assign decoded_high    = 1'b0;
+      assign decoded_slot    = {SLOT_W{1'b0}};
+      assign write_bits      = {DATA_W{1'b0}};
+      assign write_mask      = {DATA_W{1'b0}};
+    end
+  endgenerate
+
+  // A read is served in the cycle after its setup phase, which for the
+  // counter offsets is the wait state. A write lands in its last cycle.
   /* verilator lint_off UNUSEDSIGNAL */  // no counter is written without HAS_COUNTERS
-  wire [DATA_W-1:0] write_bits = ctl_reg_wdata & ctl_reg_wmask;
-  wire write_counter = ctl_reg_write && select_counter;
+  wire read_stage = decoded && !decoded_write;
+  wire write_counter = ctl_reg_write && decoded_counter;
+  wire write_ctrl = ctl_reg_write && decoded_ctrl;
   wire clear;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -176,13 +255,13 @@ module cl2_perf #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           freeze_q <= 1'b0;
-        end else if (ctl_reg_write && select_ctrl && ctl_reg_wmask[CL2_PERF_CTRL_FREEZE]) begin
-          freeze_q <= ctl_reg_wdata[CL2_PERF_CTRL_FREEZE];
+        end else if (write_ctrl && write_mask[CL2_PERF_CTRL_FREEZE]) begin
+          freeze_q <= write_bits[CL2_PERF_CTRL_FREEZE];
         end
       end
 
       assign freeze = freeze_q;
-      assign clear  = ctl_reg_write && select_ctrl && write_bits[CL2_PERF_CTRL_CLEAR];
+      assign clear  = write_ctrl && write_bits[CL2_PERF_CTRL_CLEAR];
     end else begin : g_no_ctrl
       assign freeze = 1'b0;
       assign clear  = 1'b0;
@@ -202,9 +281,9 @@ module cl2_perf #(
         reg [LOW_W-1:0] low_q;
         reg carry_q;
         reg [HIGH_W-1:0] high_q;
-        wire write_this = write_counter && (read_slot == slot_index[SLOT_W-1:0]);
-        wire write_low = write_this && !high_half;
-        wire write_high = write_this && high_half;
+        wire write_this = write_counter && (decoded_slot == slot_index[SLOT_W-1:0]);
+        wire write_low = write_this && !decoded_high;
+        wire write_high = write_this && decoded_high;
         wire count = event_q && !freeze && !write_this;
         wire [LOW_W:0] low_next = {1'b0, low_q} + 1'b1;
 
@@ -222,13 +301,13 @@ module cl2_perf #(
               high_q  <= {HIGH_W{1'b0}};
             end else begin
               if (write_low) begin
-                low_q <= (low_q & ~ctl_reg_wmask) | write_bits;
+                low_q <= (low_q & ~write_mask) | write_bits;
               end else if (count) begin
                 low_q <= low_next[LOW_W-1:0];
               end
               carry_q <= count && low_next[LOW_W];
               if (write_high) begin
-                high_q <= (high_q & ~ctl_reg_wmask[HIGH_W-1:0]) | write_bits[HIGH_W-1:0];
+                high_q <= (high_q & ~write_mask[HIGH_W-1:0]) | write_bits[HIGH_W-1:0];
               end else begin
                 high_q <= high_q + {{(HIGH_W - 1) {1'b0}}, carry_q};
               end
@@ -249,8 +328,8 @@ module cl2_perf #(
   // A read of a low half keeps the high half of the same count. A read of
   // that high half right after it returns the kept value, so the two halves
   // come from one cycle.
-  wire [LOW_W-1:0] low_read = low_flat[read_slot*LOW_W+:LOW_W];
-  wire [HIGH_W-1:0] high_read = high_flat[read_slot*HIGH_W+:HIGH_W];
+  wire [LOW_W-1:0] low_read = low_flat[decoded_slot*LOW_W+:LOW_W];
+  wire [HIGH_W-1:0] high_read = high_flat[decoded_slot*HIGH_W+:HIGH_W];
   wire [HIGH_W-1:0] snapshot;
   wire snapshot_hit;
 
@@ -265,15 +344,15 @@ module cl2_perf #(
           snapshot_valid_q <= 1'b0;
           snapshot_slot_q  <= {SLOT_W{1'b0}};
           snapshot_q       <= {HIGH_W{1'b0}};
-        end else if (ctl_reg_read) begin
-          snapshot_valid_q <= select_counter && !high_half;
-          snapshot_slot_q  <= read_slot;
+        end else if (read_stage) begin
+          snapshot_valid_q <= decoded_counter && !decoded_high;
+          snapshot_slot_q  <= decoded_slot;
           snapshot_q       <= high_read;
         end
       end
 
       assign snapshot = snapshot_q;
-      assign snapshot_hit = snapshot_valid_q && (snapshot_slot_q == read_slot);
+      assign snapshot_hit = snapshot_valid_q && (snapshot_slot_q == decoded_slot);
     end else begin : g_no_snapshot
       assign snapshot = {HIGH_W{1'b0}};
       assign snapshot_hit = 1'b0;
@@ -282,11 +361,11 @@ module cl2_perf #(
 
   always @* begin
     prf_reg_rdata = {DATA_W{1'b0}};
-    if (select_ctrl) begin
+    if (decoded_ctrl) begin
       prf_reg_rdata[CL2_PERF_CTRL_FREEZE] = freeze;
-    end else if (select_counter && high_half) begin
+    end else if (decoded_counter && decoded_high) begin
       prf_reg_rdata[HIGH_W-1:0] = snapshot_hit ? snapshot : high_read;
-    end else if (select_counter) begin
+    end else if (decoded_counter) begin
       prf_reg_rdata = low_read;
     end
   end

@@ -260,7 +260,7 @@ module cl2_regs #(
           select_pf_threshold = 1'b1;
         end
         default: begin
-          read_value = elg_reg_rdata | prf_reg_rdata | mnt_reg_rdata;
+          read_value = elg_reg_rdata | mnt_reg_rdata;
           mapped = elg_reg_hit || prf_reg_hit || mnt_reg_hit;
         end
       endcase
@@ -273,11 +273,17 @@ module cl2_regs #(
   // PREADY comes from reset state only, so it is low in reset and outside an
   // access phase whose setup was seen. An access phase whose setup phase fell
   // inside reset has no registered read data yet, so it gets one wait state
-  // while the data is registered. A write takes effect only if its setup
-  // phase found no error.
+  // while the data is registered. The counter offsets get one wait state
+  // more, in which the counters are read from the decode registered at the
+  // setup phase. A write takes effect only if its setup phase found no error.
+  localparam integer COUNTER_RANGE_W = 10;  // 0x400 to 0x7FF
+  wire counter_range = word_addr[CL2_APB_ADDR_W-1:COUNTER_RANGE_W]
+      == CL2_REG_PERF_CTRL[CL2_APB_ADDR_W-1:COUNTER_RANGE_W];
   wire setup = apb_psel && !apb_penable;
   wire access = apb_psel && apb_penable;
   reg setup_seen_q;
+  reg counter_wait_q;
+  reg counter_write_q;  // last cycle of a write to the counter offsets
   wire late_access = access && !setup_seen_q;
   wire capture = setup || late_access;
   reg [DATA_W-1:0] prdata_q;
@@ -286,19 +292,30 @@ module cl2_regs #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      setup_seen_q <= 1'b0;
-      prdata_q     <= {DATA_W{1'b0}};
-      pslverr_q    <= 1'b0;
+      setup_seen_q    <= 1'b0;
+      counter_wait_q  <= 1'b0;
+      counter_write_q <= 1'b0;
+      prdata_q        <= {DATA_W{1'b0}};
+      pslverr_q       <= 1'b0;
     end else begin
-      setup_seen_q <= capture || (setup_seen_q && !(access && apb_pready));
-      prdata_q     <= (capture && !apb_pwrite) ? read_value : {DATA_W{1'b0}};
-      pslverr_q    <= capture && access_error;
+      setup_seen_q    <= capture || (setup_seen_q && !(access && apb_pready));
+      counter_wait_q  <= capture && counter_range;
+      counter_write_q <= counter_wait_q && access && apb_pwrite;
+      if (capture) begin
+        prdata_q  <= apb_pwrite ? {DATA_W{1'b0}} : read_value;
+        pslverr_q <= access_error;
+      end else if (counter_wait_q) begin
+        prdata_q <= apb_pwrite ? {DATA_W{1'b0}} : prf_reg_rdata;
+      end else begin
+        prdata_q  <= {DATA_W{1'b0}};
+        pslverr_q <= 1'b0;
+      end
     end
   end
 
   assign apb_prdata  = prdata_q;
   assign apb_pslverr = pslverr_q && apb_pready;
-  assign apb_pready  = rst_n && setup_seen_q;
+  assign apb_pready  = rst_n && setup_seen_q && !counter_wait_q;
 
   // BYTE LANES
   reg [DATA_W-1:0] lane_mask;
@@ -542,10 +559,11 @@ module cl2_regs #(
       .clk            (clk),
       .rst_n          (rst_n),
       .ctl_reg_addr   (word_addr),
+      .ctl_reg_pwrite (apb_pwrite),
       .ctl_reg_wdata  (apb_pwdata),
       .ctl_reg_wmask  (lane_mask),
-      .ctl_reg_read   (capture && !apb_pwrite),
-      .ctl_reg_write  (write_ok),
+      .ctl_reg_capture(capture),
+      .ctl_reg_write  (counter_write_q),
       .prf_reg_rdata  (prf_reg_rdata),
       .prf_reg_hit    (prf_reg_hit),
       .bank_perf_event(bank_perf_event),

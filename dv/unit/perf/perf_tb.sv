@@ -251,7 +251,7 @@ module perf_tb;
   end
 
   task automatic model_step();
-    bit write = psel && penable && pwrite && !pslverr;
+    bit write = psel && penable && pready && pwrite && !pslverr;
     int slot = write ? addr_slot(paddr) : -1;
     bit clear = write && paddr == PERF_CTRL && pstrb[0] && pwdata[1] && HAS_COUNTERS != 0;
     for (int index = 0; index < SLOTS; index++) begin
@@ -272,7 +272,7 @@ module perf_tb;
     pending = input_events();
   endtask
 
-  // Read value in the setup cycle of a read at addr.
+  // Read value of a read at addr whose access phase starts now.
   function automatic logic [31:0] model_read(logic [11:0] addr);
     int slot = addr_slot(addr);
     if (addr == PERF_CTRL) return {31'd0, m_freeze};
@@ -289,18 +289,23 @@ module perf_tb;
   int snapshot_carries = 0;
   logic [31:0] last_read;
 
-  // Called at a falling edge. The setup phase starts here.
+  // Called at a falling edge. The setup phase starts here. The counters are
+  // read as they stand at the start of the access phase, and offsets 0x400
+  // to 0x7FF answer after one wait state.
   task automatic apb_access(logic [11:0] addr, bit write, logic [31:0] data, logic [3:0] strobe,
                             bit check = 1'b1);
     logic [31:0] expect_data;
     bit perf = addr == PERF_CTRL || addr_slot(addr) >= 0;
     int slot = addr_slot(addr);
+    int waits = 0;
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
     paddr = addr;
     pwdata = data;
     pstrb = write ? strobe : 4'd0;
+    @(negedge clk);
+    penable = 1'b1;
     expect_data = model_read(addr);
     if (!write) begin
       if (slot >= 0 && addr[2] == 1'b1 && m_snapshot_valid && m_snapshot_slot == slot) begin
@@ -313,9 +318,14 @@ module perf_tb;
         if (m_carry_pending[slot]) snapshot_carries++;
       end
     end
-    @(negedge clk);
-    penable = 1'b1;
     #1;
+    while (pready !== 1'b1 && waits < 4) begin
+      @(negedge clk);
+      #1;
+      waits++;
+    end
+    if (waits != (addr[11:10] == 2'b01 ? 1 : 0))
+      mismatch($sformatf("%0d wait states at %h", waits, addr));
     if (pslverr !== 1'b0) mismatch($sformatf("PSLVERR at %h", addr));
     last_read = prdata;
     if (!write && perf && check && prdata !== expect_data)
@@ -452,7 +462,8 @@ module perf_tb;
   endtask
 
   // A write wins over the event of its cycle: with an event every cycle the
-  // read that follows the write returns exactly the written value.
+  // read that follows the write returns the written value plus the one event
+  // of its setup cycle.
   task automatic write_against_event();
     int slot = 72;
     logic [31:0] value;
@@ -462,7 +473,7 @@ module perf_tb;
     for (int index = 0; index < 4; index++) begin
       apb_write(slot_addr(slot), 32'h100 * index);
       apb_read(slot_addr(slot), value);
-      if (value != 32'h100 * index)
+      if (value != 32'h100 * index + 1)
         mismatch($sformatf(
                  "write of %h read back as %h with an event every cycle", 32'h100 * index, value));
     end

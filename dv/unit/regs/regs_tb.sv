@@ -465,7 +465,7 @@ module regs_tb;
 
   task automatic model_step();
     logic [11:0] addr = word(paddr);
-    bit write = psel && penable && pwrite && !access_refused;
+    bit write = psel && penable && pready && pwrite && !access_refused;
     logic [31:0] bits = pwdata & {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
     logic [INT_W-1:0] set = '0;
     int add[4] = '{0, 0, 0, 0};
@@ -657,7 +657,6 @@ module regs_tb;
       if (part_mask !== masks) mismatch("ctl_part_mask differs from the model");
       if (mask_write !== m_mask_write) mismatch("ctl_mask_write differs from the model");
       if (init_done !== m_init_done) mismatch("ctl_init_done differs from the model");
-      if (psel && penable && pready !== 1'b1) mismatch("PREADY low in an access phase");
       if (!(psel && penable) && pready !== 1'b0) mismatch("PREADY high outside an access phase");
       if (scrub_interval !== (HAS_ECC != 0 ? m_scrub_interval : 24'd0))
         mismatch("ctl_scrub_interval differs from the model");
@@ -680,6 +679,7 @@ module regs_tb;
   task automatic apb_access(logic [11:0] addr, bit write, logic [31:0] data, logic [3:0] strobe);
     logic [31:0] expect_data;
     bit expect_error;
+    int waits = 0;
     // Called at a falling edge. The setup phase starts here, so calls made
     // back to back give back-to-back transfers.
     psel = 1'b1;
@@ -696,6 +696,14 @@ module regs_tb;
     penable = 1'b1;
     access_refused = expect_error;
     #1;
+    // Offsets 0x400 to 0x7FF answer after one wait state, all others at once.
+    while (pready !== 1'b1 && waits < 4) begin
+      @(negedge clk);
+      #1;
+      waits++;
+    end
+    if (waits != (addr[11:10] == 2'b01 ? 1 : 0))
+      mismatch($sformatf("%0d wait states at %h", waits, addr));
     if (pslverr !== expect_error)
       mismatch(
           $sformatf(
@@ -804,7 +812,8 @@ module regs_tb;
   endtask
 
   // One cycle of chosen events, optionally with an APB write whose access
-  // phase meets them in the register stage. Sources are bank * 3 + port.
+  // phase meets them in the register stage. Sources are bank * ERR_PORTS +
+  // port.
   task automatic directed_case(int source_a, logic [2:0] type_a, int source_b, logic [2:0] type_b,
                                int axm_bank, logic [11:0] write_addr, logic [31:0] write_data);
     apb_write(ERR_CLEAR, 32'd1);
@@ -829,7 +838,7 @@ module regs_tb;
   endtask
 
   task automatic directed_cases();
-    int last = (BANKS - 1) * 3;
+    int last = (BANKS - 1) * ERR_PORTS;
     directed_case(2, 3'd5, -1, 3'd0, 0, 12'hFFF, 0);  // protocol against writeback, same bank
     directed_case(last + 1, 3'd3, -1, 3'd0, BANKS - 1, 12'hFFF, 0);  // fill bus against writeback
     directed_case(last, 3'd1, last - 1, 3'd5, -1, 12'hFFF, 0);  // lowest bank first
