@@ -386,9 +386,12 @@ in the same cycle, so the array copy and the L1 copy of a line have a RAM
 each, and ``newer_q`` selects the copy when the read is issued. No L1 data
 may arrive for an entry once its writeback has started or its data has been
 handed to a miss. Both copies hold SECDED check bits per 64-bit word in the
-data array's layout. A single-bit error is corrected on the read. An
-uncorrectable word read from a victim RAM is passed on as read and is not
-reported.
+data array's layout. A single-bit error is corrected on the read, and an
+uncorrectable word is passed on as read. The decoders' flags and syndromes
+come late in the read cycle, so they are registered per word, and the next
+cycle forms the line's event (uncorrectable ahead of corrected, syndrome of
+the lowest failing word) for error port 3. An uncorrectable word in the entry
+of a maintenance operation also gives that operation ECC_ERR.
 
 The install of a taken line reads the entry at P1 from its own copy of the
 victim number read at P0, so ``vic_take_data`` is registered in time for
@@ -891,19 +894,19 @@ Bank and registers
      - level, tag and directory initialization finished
    * - ``bank_err_valid``
      - out
-     - 3
+     - 4
      - one error event per port and cycle
    * - ``bank_err_type``
      - out
-     - 3 x 3
+     - 4 x 3
      - ``CL2_ERR_*`` type of each port
    * - ``bank_err_line``
      - out
-     - 3 x 38
+     - 4 x 38
      - line address of each port
    * - ``bank_err_syndrome``
      - out
-     - 3 x 8
+     - 4 x 8
      - ECC syndrome of each port, 0 for other types
    * - ``bank_scrub_pass``
      - out
@@ -918,7 +921,7 @@ Bank and registers
      -
      - maintenance port, see Maintenance port
 
-Every output is driven from a register in the bank. The three error ports
+Every output is driven from a register in the bank. The four error ports
 have fixed sources (``CL2_ERR_PORT_*`` in ``cl2_regs.vh``):
 
 - Port 0 carries the ECC events of data-array reads (reads for a core, victim
@@ -927,6 +930,9 @@ have fixed sources (``CL2_ERR_PORT_*`` in ``cl2_regs.vh``):
   one.
 - Port 1 carries fill bus errors.
 - Port 2 carries protocol errors.
+- Port 3 carries the ECC events of victim RAM reads (the writeback engine's
+  reads and the install of a taken line). They can fall in the same cycle as
+  an array read, so they have a port of their own.
 
 The register block counts every event on every port in the cycle it
 arrives, so a bank never has to drop or delay an event.
@@ -968,8 +974,8 @@ performance counters (``cl2_perf``) and the maintenance sequencer
      - banks
    * - ``bank_err_valid``, ``_type``, ``_line``, ``_syndrome``
      - in
-     - BANKS x 3 x (1, 3, 38, 8)
-     - banks, port *k* of bank *b* at field 3\ *b* + *k*
+     - BANKS x 4 x (1, 3, 38, 8)
+     - banks, port *k* of bank *b* at field 4\ *b* + *k*
    * - ``axm_err_valid``, ``_line``, ``_bank``
      - in
      - 2 x (1, 38, 2)
@@ -1779,8 +1785,8 @@ AR and AW handshakes of each memory port.
 Error log
 ~~~~~~~~~
 
-``cl2_errlog`` takes the three error ports of every bank and the error report
-of each AXI master, up to ``BANKS`` x 3 + 2 events per cycle.
+``cl2_errlog`` takes the four error ports of every bank and the error report
+of each AXI master, up to ``BANKS`` x 4 + 2 events per cycle.
 
 - A tally counts the events of each counter kind straight from the input
   registers of the sources and registers the counts, their total and the

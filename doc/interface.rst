@@ -1026,6 +1026,15 @@ half 0 first. The L2 never issues narrow, partial or exclusive accesses.
    * - Uncorrectable error on a clean victim
      - No memory write, because memory holds the line. The line leaves the
        L2 and the uncorrectable error is logged with the address.
+   * - Uncorrectable word read from a victim RAM for the memory write of a
+       dirty victim
+     - Data written to memory as read, with the flipped data bits. An
+       uncorrectable error is logged with the address and the syndrome of
+       the lowest failing word of that read. A maintenance operation that
+       wrote the line ends with ECC_ERR.
+   * - Single-bit error read from a victim RAM
+     - Corrected data used, corrected error logged with the address and
+       syndrome.
    * - Corrected or uncorrectable error in the array copy of a line whose
        owner returns data on a snoop
      - The owner's data is used and replaces the copy, the answer is OKAY,
@@ -1047,6 +1056,18 @@ half 0 first. The L2 never issues narrow, partial or exclusive accesses.
        bits (for an AMO with its new word).
    * - WriteBack or Evict whose core holds nothing
      - Dropped, WbAck sent, protocol error logged.
+
+An evicted line waits in a victim entry of its bank, which keeps the data
+read from the array and any data an L1 returned in two victim RAMs with their
+own check bits. A victim RAM is read only for the memory write of a dirty
+victim and for a miss that takes the entry's data, so an error in a clean
+victim's copy is never seen. A word that was already uncorrectable in the
+array is stored as read with fresh check bits, so its victim RAM read reports
+nothing more. An error read from a victim RAM for a miss that takes the
+entry's data is logged in the same way, and the miss installs the line with
+the word as read, answered OKAY. Victim RAM errors are counted in
+``CNT_ECC_CORR`` and ``CNT_ECC_UNCORR`` but not in the bank's performance
+events 11 and 12, which count data-array reads.
 
 AXI slave behaviour
 -------------------
@@ -1345,12 +1366,13 @@ Error log
 ~~~~~~~~~
 
 Every error event sets its ``INT_STATUS`` bit and increments its counter.
-Each bank can report up to three events in one cycle and each AXI master one,
+Each bank can report up to four events in one cycle and each AXI master one,
 and all of them are counted. The first event while ``ERR_INFO.VALID`` is 0 is
 logged in ``ERR_INFO`` and ``ERR_ADDR``, and later events leave the log alone
 until ``ERR_CLEAR`` is written. Among the events of one cycle the lowest bank
-is logged, then the lowest type, and at equal type an event reported by the
-bank ahead of a writeback error reported by its AXI master. An event in the cycle that
+is logged, then the lowest type. At equal type a data-array read is logged
+ahead of a victim RAM read, and an event reported by the bank ahead of a
+writeback error reported by its AXI master. An event in the cycle that
 ``ERR_CLEAR`` is written is logged.
 
 Every event that is not logged adds one to ``ERR_OVERFLOW``. As long as no
@@ -1425,10 +1447,10 @@ write. FREEZE and CLEAR do not touch the error counts.
      - demand request that hits a line brought in by a prefetch
    * - 11
      - ECC corrected
-     - line read with a corrected word, in this bank
+     - data-array line read with a corrected word, in this bank
    * - 12
      - ECC uncorrectable
-     - line read with an uncorrectable word, in this bank
+     - data-array line read with an uncorrectable word, in this bank
 
 Maintenance
 -----------

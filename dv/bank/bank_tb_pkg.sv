@@ -253,10 +253,10 @@ package bank_tb_pkg;
     beat_t w_data;
     bit w_last;
     bit init_done;
-    bit [2:0] err_valid;
-    bit [3*3-1:0] err_type;
-    bit [3*38-1:0] err_line;
-    bit [3*8-1:0] err_syndrome;
+    bit [3:0] err_valid;
+    bit [4*3-1:0] err_type;
+    bit [4*38-1:0] err_line;
+    bit [4*8-1:0] err_syndrome;
     bit scrub_pass;
     bit [CL2_PEV_N-1:0] perf_event;
     bit mnt_take;
@@ -421,6 +421,8 @@ package bank_tb_pkg;
     int stat_amo_ok;
     int stat_amo_status[4];
     int ecc_events[line_t][3];  // per line: corrected, uncorrectable, syndrome zero
+    int victim_ram_events[line_t][3];  // the same for victim RAM reads, third unused
+    bit [7:0] victim_ram_syndrome[line_t];  // of the last victim RAM event
     bit ecc_allow[line_t];
     int stat_miss_events;
     int miss_reports[line_t];  // miss port reports per line
@@ -1351,7 +1353,7 @@ package bank_tb_pkg;
 
     // ERROR EVENTS
     function void monitor_errors();
-      for (int port = 0; port < 3; port++) begin
+      for (int port = 0; port < 4; port++) begin
         bit [2:0] kind = pins.err_type[port*3+:3];
         line_t la = pins.err_line[port*38+:38];
         bit [7:0] syndrome = pins.err_syndrome[port*8+:8];
@@ -1361,7 +1363,9 @@ package bank_tb_pkg;
           0: if (!(kind inside {CL2_ERR_ECC_CORR, CL2_ERR_ECC_UNCORR}))
             fail($sformatf("error type %0d on the data-array port", kind));
           1: if (kind != CL2_ERR_FILL_BUS) fail($sformatf("error type %0d on the fill port", kind));
-          default: if (kind != CL2_ERR_PROTOCOL) fail($sformatf("error type %0d on the protocol port", kind));
+          2: if (kind != CL2_ERR_PROTOCOL) fail($sformatf("error type %0d on the protocol port", kind));
+          default: if (!(kind inside {CL2_ERR_ECC_CORR, CL2_ERR_ECC_UNCORR}))
+            fail($sformatf("error type %0d on the victim RAM port", kind));
         endcase
         case (kind)
           CL2_ERR_FILL_BUS: begin
@@ -1374,9 +1378,15 @@ package bank_tb_pkg;
           CL2_ERR_ECC_CORR, CL2_ERR_ECC_UNCORR: begin
             if (!cfg.has_ecc) fail($sformatf("ECC event for %h in a build without ECC", la));
             else if (!ecc_allow.exists(la)) fail($sformatf("ECC event type %0d for %h with no error injected", kind, la));
-            if (!ecc_events.exists(la)) ecc_events[la] = '{0, 0, 0};
-            ecc_events[la][kind == CL2_ERR_ECC_CORR ? 0 : 1]++;
-            if (syndrome == 0) ecc_events[la][2]++;
+            if (port == 3) begin
+              if (!victim_ram_events.exists(la)) victim_ram_events[la] = '{0, 0, 0};
+              victim_ram_events[la][kind == CL2_ERR_ECC_CORR ? 0 : 1]++;
+              victim_ram_syndrome[la] = syndrome;
+            end else begin
+              if (!ecc_events.exists(la)) ecc_events[la] = '{0, 0, 0};
+              ecc_events[la][kind == CL2_ERR_ECC_CORR ? 0 : 1]++;
+              if (syndrome == 0) ecc_events[la][2]++;
+            end
           end
           default: fail($sformatf("error event type %0d for %h with no error injected", kind, la));
         endcase

@@ -1010,6 +1010,96 @@ task automatic evict_line(line_t la);
   wait_quiet();
 endtask
 
+// VICTIM RAM ERROR INJECTION
+// Entry e of the victim buffer is row e of the array-copy and the L1-copy
+// RAM, each laid out as a data-array row. The L1 copy holds the current data
+// once an L1 has returned data for the entry.
+function automatic int victim_entry(line_t la);
+  for (int e = 0; e < CL2_VICTIMS; e++) if (dut.u_victim.valid_q[e] && dut.u_victim.line_q[e] == la) return e;
+  return -1;
+endfunction
+
+// Code position p of a word is data bit p below 64 and check bit p-64 above.
+task automatic flip_victim_word(int entry, int word, int positions[$]);
+  bit l1_copy = dut.u_victim.newer_q[entry];
+  foreach (positions[i]) begin
+    int index = positions[i] < 64 ? 64 * word + positions[i] : CL2_LINE_W + 8 * word + positions[i] - 64;
+    if (l1_copy) dut.u_victim.u_l1_copy.mem[entry][index] ^= 1'b1;
+    else dut.u_victim.u_array_copy.mem[entry][index] ^= 1'b1;
+  end
+endtask
+
+// A dirty line waits in a victim entry while AW is held off, one or two
+// code positions of one word are flipped in the RAM that holds its data, and
+// the line is then written. One flip is corrected, so memory gets the line
+// as stored. Two flips are written as read, and the reference line takes
+// the flipped data bits. Either is one event on the victim RAM port with the
+// word's syndrome from the reference code, and none on the data-array port.
+task automatic victim_ram_round(int set, bit l1_dirty, int flips);
+  line_t x = fresh_line(set);
+  bank_op op;
+  int word = $urandom_range(WORDS - 1, 0);
+  int positions[$];
+  int entry;
+  bit [7:0] syndrome = '0;
+  cl2_line_record record;
+  string where = l1_dirty ? "L1 copy" : "array copy";
+  positions.push_back($urandom_range(71, 0));
+  if (flips == 2) positions.push_back((positions[0] + $urandom_range(71, 1)) % 72);
+
+  for (int c = 0; c < 4; c++) env.pins.part_mask[c*16+:16] = 16'h0001;
+  env.mask_write_request = 1;
+  step(2);
+  issue(0, CL2_REQ_READ_UNIQUE, x, op);
+  wait_done(op);
+  env.store(0, x);
+  if (!l1_dirty) void'(env.release_line(0, x));
+  wait_quiet();
+
+  cfg.aw_ready_pct  = 0;
+  cfg.snp_delay_max = 5;
+  issue(2, CL2_REQ_READ_SHARED, fresh_line(set), op);
+  wait_done(op);
+  step(200);
+  entry = victim_entry(x);
+  if (entry < 0 || !dut.u_victim.data_v_q[entry])
+    finish_fail($sformatf("%h: no victim entry with data after its eviction", x));
+  if (dut.u_victim.newer_q[entry] != l1_dirty) finish_fail($sformatf("%h: data not in the %s RAM", x, where));
+
+  env.ecc_allow[x] = 1;
+  flip_victim_word(entry, word, positions);
+  foreach (positions[i]) syndrome ^= secded_ref_pkg::column[positions[i]];
+  record = env.model.line(x);
+  if (flips == 2) foreach (positions[i]) if (positions[i] < 64) record.latest[word*64+positions[i]] ^= 1'b1;
+
+  cfg.aw_ready_pct = 100;
+  for (int c = 0; c < 4; c++) env.pins.part_mask[c*16+:16] = 16'h0000;
+  env.mask_write_request = 1;
+  step(2);
+  wait_quiet();
+  step(8);
+
+  if (!env.victim_ram_events.exists(x))
+    finish_fail($sformatf("%h: %0d flips in the %s RAM not reported", x, flips, where));
+  if (env.victim_ram_events[x][0] != (flips == 1) || env.victim_ram_events[x][1] != (flips == 2))
+    finish_fail($sformatf("%h: %0d corrected and %0d uncorrectable events for %0d flips in the %s RAM", x,
+                          env.victim_ram_events[x][0], env.victim_ram_events[x][1], flips, where));
+  if (env.victim_ram_syndrome[x] != syndrome)
+    finish_fail($sformatf("%h: syndrome %h reported, %h expected", x, env.victim_ram_syndrome[x], syndrome));
+  if (env.ecc_events.exists(x)) finish_fail($sformatf("%h: victim RAM error reported as a data-array read", x));
+  $display("VICTIM RAM %s, %0d flips in word %0d at %p, syndrome %h", where, flips, word, positions, syndrome);
+  drop_all();
+endtask
+
+task automatic test_victim_ram_ecc();
+  string problem = secded_ref_pkg::build();
+  if (problem != "") finish_fail({"SECDED reference: ", problem});
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  for (int round = 0; round < 8; round++) victim_ram_round(round % SETS, round % 2, round % 4 < 2 ? 2 : 1);
+endtask
+
 task automatic expect_status(bank_op op, bit [1:0] status, string what);
   if (op.rsp_status != status)
     finish_fail($sformatf("%s: core %0d %h answered status %0d, %0d expected", what, op.core, op.line,
@@ -1627,6 +1717,7 @@ task automatic run();
     "amo_race": test_amo_race();
     "amo_err": test_amo_err();
     "ecc": test_ecc();
+    "victim_ram_ecc": test_victim_ram_ecc();
     "ecc_uncorr_hit": test_ecc_uncorr_hit();
     "ecc_uncorr_race": test_ecc_uncorr_race();
     "mnt_clean": test_mnt_clean();

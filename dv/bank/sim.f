@@ -15,6 +15,7 @@ dv/sva/cl2_scrub_chk.sv
 dv/sva/cl2_ram_sp_chk.sv
 dv/sva/cl2_ram_1r1w_chk.sv
 dv/common/cl2_ref_pkg.sv
+dv/unit/secded/secded_ref_pkg.sv
 dv/bank/bank_tb_pkg.sv
 dv/bank/tb_bank.sv
 --top-module tb_bank

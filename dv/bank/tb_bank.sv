@@ -93,10 +93,10 @@ module tb_bank #(
   logic                  ctl_mask_write;
   logic [          23:0] ctl_scrub_interval;
   logic                  bank_init_done;
-  logic [           2:0] bank_err_valid;
-  logic [           8:0] bank_err_type;
-  logic [         113:0] bank_err_line;
-  logic [          23:0] bank_err_syndrome;
+  logic [           3:0] bank_err_valid;
+  logic [          11:0] bank_err_type;
+  logic [         151:0] bank_err_line;
+  logic [          31:0] bank_err_syndrome;
   logic                  bank_scrub_pass;
   logic [ CL2_PEV_N-1:0] bank_perf_event;
   logic                  mnt_req_valid;

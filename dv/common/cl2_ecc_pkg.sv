@@ -12,6 +12,13 @@ package cl2_ecc_pkg;
     pure virtual function bit [ECC_ROW_W-1:0] data_row(int bank, int set, int way);
     pure virtual function void flip(int bank, int set, int way, int bit_index);
     pure virtual function bit [ECC_TAG_ROW_W-1:0] tag_row(int bank, int set);
+    // Victim buffer: entry holding a line (-1 when none), whether its data
+    // has been captured, whether the L1 copy RAM holds the current data, and
+    // one stored bit of entry e in the array-copy or L1-copy RAM
+    pure virtual function int victim_entry(int bank, line_t la);
+    pure virtual function bit victim_captured(int bank, int entry);
+    pure virtual function bit victim_l1_copy(int bank, int entry);
+    pure virtual function void victim_flip(int bank, int entry, bit l1_copy, int bit_index);
   endclass
 
   // INJECTOR
@@ -96,6 +103,26 @@ package cl2_ecc_pkg;
 
     function bit [ECC_ROW_W-1:0] snapshot(line_t la, int way);
       return row(la, way);
+    endfunction
+
+    // VICTIM BUFFER
+    // A victim RAM row has the data array's layout. Positions are flipped in
+    // the RAM that holds the entry's current data, which is the L1 copy once
+    // an L1 has returned data for the line. Flip only after the entry's data
+    // is captured and before its memory write starts, for example while AW
+    // is held off.
+    function int victim_of(line_t la);
+      return door.victim_entry(geom.bank_of(la), la);
+    endfunction
+
+    function bit victim_captured(int bank, int entry);
+      return door.victim_captured(bank, entry);
+    endfunction
+
+    function void flip_victim_word(int bank, int entry, int word, int positions[$]);
+      bit l1_copy = door.victim_l1_copy(bank, entry);
+      foreach (positions[i]) door.victim_flip(bank, entry, l1_copy, bit_index(word, positions[i]));
+      flips += positions.size();
     endfunction
   endclass
 

@@ -95,10 +95,10 @@ module cl2_bank_hit_fv #(
   wire [255:0] bank_w_data;
   wire         bank_w_last;
   wire         bank_init_done;
-  wire [  2:0] bank_err_valid;
-  wire [  8:0] bank_err_type;
-  wire [113:0] bank_err_line;
-  wire [ 23:0] bank_err_syndrome;
+  wire [  3:0] bank_err_valid;
+  wire [ 11:0] bank_err_type;
+  wire [151:0] bank_err_line;
+  wire [ 31:0] bank_err_syndrome;
   wire         bank_scrub_pass;
   wire [ 12:0] bank_perf_event;
   wire         bank_mnt_take;

@@ -18,7 +18,12 @@ module cl2_victim_chk (
     input logic         bank_w_valid,
     input logic [255:0] bank_w_data,
     input logic         bank_w_last,
-    input logic         axm_w_ready
+    input logic         axm_w_ready,
+    input logic [  1:0] take_rd_q,
+    input logic [  1:0] wb_rd_q,
+    input logic         vic_ram_ecc_v,
+    input logic         vic_ram_ecc_uncorr,
+    input logic [  2:0] vic_ram_ecc_idx
 );
 
   // TAKE READ
@@ -40,6 +45,15 @@ module cl2_victim_chk (
   a_update_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
       update |-> !writing_q[pipe_p4_vic_upd_idx] && !claim_q[pipe_p4_vic_upd_idx]);
+
+  // RAM READ ERRORS
+  // An event follows the data cycle of a read, and the entry it names still
+  // holds its line.
+  a_ram_event_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vic_ram_ecc_v |-> $past(take_rd_q[1] || wb_rd_q[1]) && valid_q[vic_ram_ecc_idx]);
+  a_ram_event_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) vic_ram_ecc_uncorr |-> vic_ram_ecc_v);
 
   // AXI WRITE
   a_aw_stable :
@@ -71,5 +85,10 @@ bind cl2_victim cl2_victim_chk u_cl2_victim_chk (
     .bank_w_valid       (bank_w_valid),
     .bank_w_data        (bank_w_data),
     .bank_w_last        (bank_w_last),
-    .axm_w_ready        (axm_w_ready)
+    .axm_w_ready        (axm_w_ready),
+    .take_rd_q          (take_rd_q),
+    .wb_rd_q            (wb_rd_q),
+    .vic_ram_ecc_v      (vic_ram_ecc_v),
+    .vic_ram_ecc_uncorr (vic_ram_ecc_uncorr),
+    .vic_ram_ecc_idx    (vic_ram_ecc_idx)
 );

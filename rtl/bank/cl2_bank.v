@@ -93,10 +93,10 @@ module cl2_bank #(
     input  wire            ctl_mask_write,
     input  wire [    23:0] ctl_scrub_interval,
     output wire            bank_init_done,
-    output wire [     2:0] bank_err_valid,      // ports: data array, fill, protocol
-    output wire [ 3*3-1:0] bank_err_type,
-    output wire [3*38-1:0] bank_err_line,
-    output wire [ 3*8-1:0] bank_err_syndrome,
+    output wire [     3:0] bank_err_valid,      // ports: data array, fill, protocol, victim RAM
+    output wire [ 4*3-1:0] bank_err_type,
+    output wire [4*38-1:0] bank_err_line,
+    output wire [ 4*8-1:0] bank_err_syndrome,
     output wire            bank_scrub_pass,
     output wire [    12:0] bank_perf_event,     // CL2_PEV_*
 
@@ -398,6 +398,11 @@ module cl2_bank #(
   wire vic_ecc_uncorr;
   wire [CL2_SYNDROME_W-1:0] vic_ecc_syndrome;
   wire [CL2_LA_W-1:0] vic_ecc_line;
+  wire vic_ram_ecc_v;
+  wire vic_ram_ecc_uncorr;
+  wire [CL2_SYNDROME_W-1:0] vic_ram_ecc_syndrome;
+  wire [CL2_LA_W-1:0] vic_ram_ecc_line;
+  wire [CL2_VICTIM_W-1:0] vic_ram_ecc_idx;
   wire [CL2_NCORE-1:0] wb_want;
   wire [CL2_NCORE-1:0] wb_need_ack;
   wire [CL2_NCORE-1:0] pipe_wback_held;
@@ -1080,7 +1085,12 @@ module cl2_bank #(
       .vic_ecc_v            (vic_ecc_v),
       .vic_ecc_uncorr       (vic_ecc_uncorr),
       .vic_ecc_syndrome     (vic_ecc_syndrome),
-      .vic_ecc_line         (vic_ecc_line)
+      .vic_ecc_line         (vic_ecc_line),
+      .vic_ram_ecc_v        (vic_ram_ecc_v),
+      .vic_ram_ecc_uncorr   (vic_ram_ecc_uncorr),
+      .vic_ram_ecc_syndrome (vic_ram_ecc_syndrome),
+      .vic_ram_ecc_line     (vic_ram_ecc_line),
+      .vic_ram_ecc_idx      (vic_ram_ecc_idx)
   );
 
   // WRITEBACK SLOTS
@@ -1376,6 +1386,10 @@ module cl2_bank #(
       .evt_array_uncorr  (array_evt_uncorr),
       .evt_array_syndrome(array_evt_syndrome),
       .evt_array_line    (array_evt_line),
+      .evt_vic_v         (vic_ram_ecc_v),
+      .evt_vic_uncorr    (vic_ram_ecc_uncorr),
+      .evt_vic_syndrome  (vic_ram_ecc_syndrome),
+      .evt_vic_line      (vic_ram_ecc_line),
       .evt_fill_err      (mshr_fill_err),
       .evt_fill_err_line (mshr_fill_err_line),
       .evt_proto_err     (pipe_proto_err),
@@ -1487,6 +1501,7 @@ module cl2_bank #(
   reg [CL2_MSHRS-1:0] mnt_ecc_q;
   reg [CL2_STATUS_W-1:0] mnt_status_q;
   wire vic_bad = vic_ecc_v && vic_ecc_uncorr && vic_mnt_q[pipe_vic_rd_idx];
+  wire vic_ram_bad = vic_ram_ecc_v && vic_ram_ecc_uncorr && vic_mnt_q[vic_ram_ecc_idx];
 
   always @(posedge clk) begin
     if (pipe_p4_vic_alloc) begin
@@ -1509,6 +1524,9 @@ module cl2_bank #(
       end
       if (vic_bad) begin
         mnt_ecc_q[vic_owner_q[pipe_vic_rd_idx]] <= 1'b1;
+      end
+      if (vic_ram_bad) begin
+        mnt_ecc_q[vic_owner_q[vic_ram_ecc_idx]] <= 1'b1;
       end
       mnt_done_q   <= pipe_p4_mnt_done;
       mnt_status_q <= mnt_ecc_q[pipe_p4_mshr] ? CL2_STATUS_ECC_ERR : CL2_STATUS_OKAY;

@@ -8,6 +8,10 @@ module cl2_bank_events #(
     evt_array_uncorr,
     evt_array_syndrome,
     evt_array_line,
+    evt_vic_v,
+    evt_vic_uncorr,
+    evt_vic_syndrome,
+    evt_vic_line,
     evt_fill_err,
     evt_fill_err_line,
     evt_proto_err,
@@ -49,10 +53,11 @@ module cl2_bank_events #(
 
   // Port numbers as CL2_ERR_PORT_* of cl2_regs.vh. That header cannot be
   // included beside cl2_defs.vh while both declare CL2_SCRUB_INTERVAL_W.
-  localparam integer PORTS = 3;
+  localparam integer PORTS = 4;
   localparam integer PORT_ARRAY = 0;
   localparam integer PORT_FILL = 1;
   localparam integer PORT_PROTOCOL = 2;
+  localparam integer PORT_VICTIM = 3;
   localparam integer USED_W = CL2_MSHR_W + 1;
 
   input wire clk;
@@ -63,6 +68,12 @@ module cl2_bank_events #(
   input wire evt_array_uncorr;
   input wire [CL2_SYNDROME_W-1:0] evt_array_syndrome;
   input wire [CL2_LA_W-1:0] evt_array_line;
+
+  // VICTIM RAM READ WITH AN ECC EVENT
+  input wire evt_vic_v;
+  input wire evt_vic_uncorr;
+  input wire [CL2_SYNDROME_W-1:0] evt_vic_syndrome;
+  input wire [CL2_LA_W-1:0] evt_vic_line;
 
   // FILL AND PROTOCOL ERRORS
   input wire evt_fill_err;
@@ -111,6 +122,7 @@ module cl2_bank_events #(
   // The ECC inputs are tied off without ECC, so no array event can be
   // reported by a build that stores no check bits.
   wire array_v = (HAS_ECC != 0) && evt_array_v;
+  wire victim_v = (HAS_ECC != 0) && evt_vic_v;
   wire [PORTS-1:0] err_valid_next;
   wire [PORTS*CL2_ERR_TYPE_W-1:0] err_type_next;
   wire [PORTS*CL2_LA_W-1:0] err_line_next;
@@ -119,19 +131,24 @@ module cl2_bank_events #(
   assign err_valid_next[PORT_ARRAY] = array_v;
   assign err_valid_next[PORT_FILL] = evt_fill_err;
   assign err_valid_next[PORT_PROTOCOL] = evt_proto_err;
+  assign err_valid_next[PORT_VICTIM] = victim_v;
 
   assign err_type_next[PORT_ARRAY*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W] =
       evt_array_uncorr ? CL2_ERR_ECC_UNCORR : CL2_ERR_ECC_CORR;
   assign err_type_next[PORT_FILL*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W] = CL2_ERR_FILL_BUS;
   assign err_type_next[PORT_PROTOCOL*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W] = CL2_ERR_PROTOCOL;
+  assign err_type_next[PORT_VICTIM*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W] =
+      evt_vic_uncorr ? CL2_ERR_ECC_UNCORR : CL2_ERR_ECC_CORR;
 
   assign err_line_next[PORT_ARRAY*CL2_LA_W+:CL2_LA_W] = evt_array_line;
   assign err_line_next[PORT_FILL*CL2_LA_W+:CL2_LA_W] = evt_fill_err_line;
   assign err_line_next[PORT_PROTOCOL*CL2_LA_W+:CL2_LA_W] = evt_proto_err_line;
+  assign err_line_next[PORT_VICTIM*CL2_LA_W+:CL2_LA_W] = evt_vic_line;
 
   assign err_syndrome_next[PORT_ARRAY*CL2_SYNDROME_W+:CL2_SYNDROME_W] = evt_array_syndrome;
   assign err_syndrome_next[PORT_FILL*CL2_SYNDROME_W+:CL2_SYNDROME_W] = {CL2_SYNDROME_W{1'b0}};
   assign err_syndrome_next[PORT_PROTOCOL*CL2_SYNDROME_W+:CL2_SYNDROME_W] = {CL2_SYNDROME_W{1'b0}};
+  assign err_syndrome_next[PORT_VICTIM*CL2_SYNDROME_W+:CL2_SYNDROME_W] = evt_vic_syndrome;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -50,7 +50,12 @@ module cl2_victim #(
     vic_ecc_v,
     vic_ecc_uncorr,
     vic_ecc_syndrome,
-    vic_ecc_line
+    vic_ecc_line,
+    vic_ram_ecc_v,
+    vic_ram_ecc_uncorr,
+    vic_ram_ecc_syndrome,
+    vic_ram_ecc_line,
+    vic_ram_ecc_idx
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
@@ -125,6 +130,13 @@ module cl2_victim #(
   output wire vic_ecc_uncorr;
   output wire [CL2_SYNDROME_W-1:0] vic_ecc_syndrome;
   output wire [CL2_LA_W-1:0] vic_ecc_line;
+
+  // ECC EVENTS ON READS OF THE VICTIM RAMS
+  output wire vic_ram_ecc_v;
+  output wire vic_ram_ecc_uncorr;
+  output reg [CL2_SYNDROME_W-1:0] vic_ram_ecc_syndrome;
+  output wire [CL2_LA_W-1:0] vic_ram_ecc_line;
+  output wire [CL2_VICTIM_W-1:0] vic_ram_ecc_idx;
 
   localparam integer WORD_W = 64;
   localparam integer CHECK_W = CL2_SYNDROME_W;
@@ -240,29 +252,77 @@ module cl2_victim #(
     end
   end
 
+  reg [CL2_VICTIM_W-1:0] rd_idx_q[0:1];
+
   always @(posedge clk) begin
     take_idx_p1_q <= mshr_rd_victim;
     newer_rd_q    <= {newer_rd_q[0], newer_q[rd_idx]};
+    rd_idx_q[0]   <= rd_idx;
+    rd_idx_q[1]   <= rd_idx_q[0];
   end
 
   // CORRECTION
   wire [  STORED_W-1:0] stored = newer_rd_q[1] ? l1_rdata : array_rdata;
   wire [CL2_LINE_W-1:0] corrected;
+  wire [     WORDS-1:0] single_err;
+  wire [     WORDS-1:0] double_err;
+  wire [ CL2_ECC_W-1:0] syndrome;
 
   generate
     for (g = 0; g < WORDS; g = g + 1) begin : g_dec
-      /* verilator lint_off PINCONNECTEMPTY */
       cl2_secded_dec u_dec (
           .data      (stored[g*WORD_W+:WORD_W]),
           .check     (stored[CL2_LINE_W+g*CHECK_W+:CHECK_W]),
           .corrected (corrected[g*WORD_W+:WORD_W]),
-          .single_err(),
-          .double_err(),
-          .syndrome  ()
+          .single_err(single_err[g]),
+          .double_err(double_err[g]),
+          .syndrome  (syndrome[g*CHECK_W+:CHECK_W])
       );
-      /* verilator lint_on PINCONNECTEMPTY */
     end
   endgenerate
+
+  // RAM READ ERRORS
+  // The flags leave the decoders late in the read cycle, so they are
+  // registered per word before the line summary, as in the data array. An
+  // uncorrectable word is passed on as read.
+  wire                    ram_read = take_rd_q[1] || wb_rd_q[1];
+  reg  [       WORDS-1:0] ram_single_q;
+  reg  [       WORDS-1:0] ram_double_q;
+  reg  [   CL2_ECC_W-1:0] ram_syndrome_q;
+  reg  [CL2_VICTIM_W-1:0] ram_idx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_single_q <= {WORDS{1'b0}};
+      ram_double_q <= {WORDS{1'b0}};
+    end else begin
+      ram_single_q <= ram_read ? single_err : {WORDS{1'b0}};
+      ram_double_q <= ram_read ? double_err : {WORDS{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ram_read) begin
+      ram_syndrome_q <= syndrome;
+      ram_idx_q      <= rd_idx_q[1];
+    end
+  end
+
+  wire [WORDS-1:0] ram_failing = ram_single_q | ram_double_q;
+
+  always @(*) begin
+    vic_ram_ecc_syndrome = {CL2_SYNDROME_W{1'b0}};
+    for (i = WORDS - 1; i >= 0; i = i - 1) begin
+      if (ram_failing[i]) begin
+        vic_ram_ecc_syndrome = ram_syndrome_q[i*CHECK_W+:CHECK_W];
+      end
+    end
+  end
+
+  assign vic_ram_ecc_v      = |ram_failing;
+  assign vic_ram_ecc_uncorr = |ram_double_q;
+  assign vic_ram_ecc_line   = line_q[ram_idx_q];
+  assign vic_ram_ecc_idx    = ram_idx_q;
 
   // A claimed entry's data no longer changes, so the install reads it early
   // and writes the array at P4 from a register.

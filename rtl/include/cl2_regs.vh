@@ -82,10 +82,11 @@ localparam integer CL2_ERR_CLEAR_VALID = 0;
 // ERROR EVENT PORTS OF A BANK
 // Every port carries its own valid, type, line and syndrome, so a bank can
 // report one event per port in the same cycle.
-localparam integer CL2_ERR_PORTS = 3;
+localparam integer CL2_ERR_PORTS = 4;
 localparam integer CL2_ERR_PORT_ARRAY = 0;  // data-array reads, ECC events
 localparam integer CL2_ERR_PORT_FILL = 1;  // fill bus errors
 localparam integer CL2_ERR_PORT_PROTOCOL = 2;  // protocol errors
+localparam integer CL2_ERR_PORT_VICTIM = 3;  // victim RAM reads, ECC events
 
 // ERROR COUNTERS
 localparam integer CL2_CNT_W = 32;

@@ -153,7 +153,7 @@ module cl2_top #(
   localparam integer STRB_W = CL2_BEAT_W / 8;
   localparam integer ID_W = CL2_AXI_ID_W;
   localparam integer BEAT_W = CL2_BEAT_W;
-  localparam integer ERR_PORTS = 3;  // error ports per bank
+  localparam integer ERR_PORTS = 4;  // error ports per bank
   localparam integer PF_DEGREE_W = 3;
   localparam integer PF_DISTANCE_W = 4;
   localparam integer USED_W = CL2_MSHR_W + 1;  // MSHR count and threshold

@@ -11,7 +11,7 @@ module maint_tb;
 
   localparam int LA_W = 38;
   localparam int PORTS = 2;
-  localparam int SOURCES = BANKS * 3;
+  localparam int SOURCES = BANKS * 4;
   localparam int CORES = 8;
   localparam int EVENTS = 13;
   localparam int WAYS = 16;

@@ -11,7 +11,7 @@ module perf_tb;
 
   localparam int LA_W = 38;
   localparam int PORTS = 2;
-  localparam int ERR_PORTS = 3;
+  localparam int ERR_PORTS = 4;
   localparam int SOURCES = BANKS * ERR_PORTS;
   localparam int CORES = 8;
   localparam int EVENTS = 13;

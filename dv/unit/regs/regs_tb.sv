@@ -11,7 +11,7 @@ module regs_tb;
 
   localparam int LA_W = 38;
   localparam int PORTS = 2;
-  localparam int ERR_PORTS = 3;
+  localparam int ERR_PORTS = 4;
   localparam int SOURCES = BANKS * ERR_PORTS;
   localparam int MASKS = 9;
   localparam int CORES = 8;
@@ -844,6 +844,7 @@ module regs_tb;
     directed_case(last, 3'd1, last - 1, 3'd5, -1, 12'hFFF, 0);  // lowest bank first
     directed_case(0, 3'd2, 2, 3'd5, -1, 12'hFFF, 0);  // two ports of one bank
     directed_case(2, 3'd1, 0, 3'd1, -1, 12'hFFF, 0);  // same type, lower port
+    directed_case(3, 3'd2, 0, 3'd2, -1, 12'hFFF, 0);  // data array ahead of victim RAM
     directed_case(0, 3'd4, -1, 3'd0, 0, 12'hFFF, 0);  // bank port ahead of its AXI master
     directed_case(0, 3'd2, -1, 3'd0, -1, ERR_CLEAR, 32'd1);  // clear and a new error
     directed_case(0, 3'd1, -1, 3'd0, -1, INT_STATUS, 32'h1);  // clear and a set of one bit
