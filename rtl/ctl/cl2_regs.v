@@ -273,9 +273,10 @@ module cl2_regs #(
   // PREADY comes from reset state only, so it is low in reset and outside an
   // access phase whose setup was seen. An access phase whose setup phase fell
   // inside reset has no registered read data yet, so it gets one wait state
-  // while the data is registered. The counter offsets get one wait state
-  // more, in which the counters are read from the decode registered at the
-  // setup phase. A write takes effect only if its setup phase found no error.
+  // while the data is registered. An access to 0x400 to 0x7FF waits one more
+  // cycle, in which cl2_perf reads its counters from the decode it registered
+  // at the setup phase, because no APB input may reach a counter flop
+  // directly. A write takes effect only if its setup phase found no error.
   localparam integer COUNTER_RANGE_W = 10;  // 0x400 to 0x7FF
   wire counter_range = word_addr[CL2_APB_ADDR_W-1:COUNTER_RANGE_W]
       == CL2_REG_PERF_CTRL[CL2_APB_ADDR_W-1:COUNTER_RANGE_W];
