@@ -377,7 +377,7 @@ APB4 slave port
    * - ``apb_pready``
      - out
      - 1
-     - Low in reset and outside access phases. High in an access phase (no wait states), except one wait state for an access whose setup phase fell inside reset
+     - Low in reset and outside access phases. High in the first cycle of an access phase, with one wait state for an offset from 0x400 to 0x7FF and one more for an access whose setup phase fell inside reset
    * - ``apb_pslverr``
      - out
      - 1
@@ -1026,6 +1026,15 @@ half 0 first. The L2 never issues narrow, partial or exclusive accesses.
    * - Uncorrectable error on a clean victim
      - No memory write, because memory holds the line. The line leaves the
        L2 and the uncorrectable error is logged with the address.
+   * - Uncorrectable word read from a victim RAM for the memory write of a
+       dirty victim
+     - Data written to memory as read, with the flipped data bits. An
+       uncorrectable error is logged with the address and the syndrome of
+       the lowest failing word of that read. A maintenance operation that
+       wrote the line ends with ECC_ERR.
+   * - Single-bit error read from a victim RAM
+     - Corrected data used, corrected error logged with the address and
+       syndrome.
    * - Corrected or uncorrectable error in the array copy of a line whose
        owner returns data on a snoop
      - The owner's data is used and replaces the copy, the answer is OKAY,
@@ -1047,6 +1056,18 @@ half 0 first. The L2 never issues narrow, partial or exclusive accesses.
        bits (for an AMO with its new word).
    * - WriteBack or Evict whose core holds nothing
      - Dropped, WbAck sent, protocol error logged.
+
+An evicted line waits in a victim entry of its bank, which keeps the data
+read from the array and any data an L1 returned in two victim RAMs with their
+own check bits. A victim RAM is read only for the memory write of a dirty
+victim and for a miss that takes the entry's data, so an error in a clean
+victim's copy is never seen. A word that was already uncorrectable in the
+array is stored as read with fresh check bits, so its victim RAM read reports
+nothing more. An error read from a victim RAM for a miss that takes the
+entry's data is logged in the same way, and the miss installs the line with
+the word as read, answered OKAY. Victim RAM errors are counted in
+``CNT_ECC_CORR`` and ``CNT_ECC_UNCORR`` but not in the bank's performance
+events 11 and 12, which count data-array reads.
 
 AXI slave behaviour
 -------------------
@@ -1130,6 +1151,11 @@ Reads of the write-only registers ``ERR_CLEAR``, ``MNT_CMD`` and
 ``FLUSH_CTRL`` return zero without an error. Bits not listed read zero and
 ignore writes. A write takes effect at the end of its access phase and is seen
 by a read in the next transfer.
+
+An access to an offset from 0x400 to 0x7FF (``PERF_CTRL``, the performance
+counters and the unmapped offsets between them) has one wait state, in which
+the counters are read from the address registered in the setup phase. Every
+other offset answers in the first cycle of the access phase.
 
 The registers of a unit left out of the build stay mapped. They read zero and
 ignore writes, and they never answer PSLVERR. This covers ``SCRUB_INTERVAL``
@@ -1340,12 +1366,13 @@ Error log
 ~~~~~~~~~
 
 Every error event sets its ``INT_STATUS`` bit and increments its counter.
-Each bank can report up to three events in one cycle and each AXI master one,
+Each bank can report up to four events in one cycle and each AXI master one,
 and all of them are counted. The first event while ``ERR_INFO.VALID`` is 0 is
 logged in ``ERR_INFO`` and ``ERR_ADDR``, and later events leave the log alone
 until ``ERR_CLEAR`` is written. Among the events of one cycle the lowest bank
-is logged, then the lowest type, and at equal type an event reported by the
-bank ahead of a writeback error reported by its AXI master. An event in the cycle that
+is logged, then the lowest type. At equal type a data-array read is logged
+ahead of a victim RAM read, and an event reported by the bank ahead of a
+writeback error reported by its AXI master. An event in the cycle that
 ``ERR_CLEAR`` is written is logged.
 
 Every event that is not logged adds one to ``ERR_OVERFLOW``. As long as no
@@ -1366,7 +1393,8 @@ and that event is not counted. For a performance counter this holds for a
 write to either half.
 
 Each performance counter sits at two offsets, bits 31:0 at +0 and bits 47:32
-in [15:0] at +4. A read of the low half keeps bits 47:32 of the same count.
+in [15:0] at +4. A read returns the count as it stands at the start of its
+access phase. A read of the low half keeps bits 47:32 of the same count.
 A read of the high half that directly follows it, with no other register read
 in between, returns the kept bits, so the two reads give the count of a single
 cycle. A read of the high half at any other time returns the current bits
@@ -1419,10 +1447,10 @@ write. FREEZE and CLEAR do not touch the error counts.
      - demand request that hits a line brought in by a prefetch
    * - 11
      - ECC corrected
-     - line read with a corrected word, in this bank
+     - data-array line read with a corrected word, in this bank
    * - 12
      - ECC uncorrectable
-     - line read with an uncorrectable word, in this bank
+     - data-array line read with an uncorrectable word, in this bank
 
 Maintenance
 -----------
@@ -1575,8 +1603,8 @@ R + ``SETS`` + 3.
   request waits for its credits.
 - An access phase in cycle R or later completes, with ``apb_pready`` driven
   from reset state and the registered setup phase. An access phase whose setup phase fell before cycle R gets one
-  wait state (``apb_pready`` low for one cycle) while its read data is
-  registered. The registers hold their reset values.
+  more wait state (``apb_pready`` low for one more cycle) while its read data
+  is registered. The registers hold their reset values.
 - RREADY and BREADY are high from cycle R. The I/O port's ready signals stay
   low until ``STATUS.INIT_DONE``.
 - Cores, memory and the I/O master must be reset with the block. A reset in
