@@ -138,32 +138,41 @@ endmodule
 
 // Read half
 module cl2_io_rd_chk #(
-    parameter int BANKS  = 4,
-    parameter int SLOTS  = 16,
-    parameter int SLOT_W = 2,
-    parameter int GID_W  = 4,
-    parameter int BURSTS = 8
+    parameter int BANKS    = 4,
+    parameter int SLOTS    = 64,
+    parameter int SLOT_W   = 4,
+    parameter int GID_W    = 6,
+    parameter int BURSTS   = 64,
+    parameter int BURST_W  = 6,
+    parameter int WAIT_W   = 7,
+    parameter int WAIT_CAP = 2
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   beat_valid_s2,
-    input logic                   r_fifo_ready,
-    input logic [      SLOTS-1:0] rs_busy,
-    input logic [      SLOTS-1:0] rs_issued,
-    input logic [    2*SLOTS-1:0] rs_arrived,
-    input logic [      BANKS-1:0] rd_issue,
-    input logic [BANKS*GID_W-1:0] head_gid,
-    input logic [      BANKS-1:0] xbar_rspd_valid,
-    input logic [BANKS*GID_W-1:0] rsp_gid,
-    input logic [      BANKS-1:0] bank_rspd_half,
-    input logic [     BURSTS-1:0] rb_valid,
-    input logic [     BURSTS-1:0] rb_tail,
-    input logic [     BURSTS-1:0] rb_pred_valid,
-    input logic [   BURSTS*3-1:0] rb_pred,
-    input logic [   BURSTS*6-1:0] rb_id,
-    input logic                   sp_active,
-    input logic [            2:0] sp_burst
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      ar_in_take,
+    input logic                      ar_hold,
+    input logic [  BANKS*WAIT_W-1:0] wait_count,
+    input logic [  BANKS*WAIT_W-1:0] wait_kept,
+    input logic                      beat_valid_s2,
+    input logic                      r_fifo_ready,
+    input logic [         SLOTS-1:0] rs_busy,
+    input logic [         SLOTS-1:0] rs_issued,
+    input logic [       2*SLOTS-1:0] rs_arrived,
+    input logic [         BANKS-1:0] rd_issue,
+    input logic [   BANKS*GID_W-1:0] head_gid,
+    input logic [         BANKS-1:0] xbar_rspd_valid,
+    input logic [   BANKS*GID_W-1:0] rsp_gid,
+    input logic [         BANKS-1:0] bank_rspd_half,
+    input logic [        BURSTS-1:0] rb_valid,
+    input logic [        BURSTS-1:0] rb_tail,
+    input logic [        BURSTS-1:0] rb_pred_valid,
+    input logic [BURSTS*BURST_W-1:0] rb_pred,
+    input logic [      BURSTS*6-1:0] rb_id,
+    input logic                      sp_active,
+    input logic [       BURST_W-1:0] sp_burst
 );
+
+  localparam int SLOTS_PER_BANK = SLOTS / BANKS;
 
   function automatic bit two_tails(logic [BURSTS-1:0] live, logic [BURSTS-1:0] tail,
                                    logic [BURSTS*6-1:0] ids);
@@ -188,13 +197,51 @@ module cl2_io_rd_chk #(
   for (genvar k = 0; k < BURSTS; k++) begin : g_burst
     a_pred_live :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rb_valid[k] && rb_pred_valid[k] |-> rb_valid[rb_pred[k*3+:3]])
+      rb_valid[k] && rb_pred_valid[k] |-> rb_valid[rb_pred[k*BURST_W+:BURST_W]])
     else $error("cl2_io_rd: burst %0d waits for a burst that is not open", k);
   end
+
+  // Lines waiting for a grant: a handshake only while every bank stays
+  // below the cap after this cycle's grants, and the count covers the
+  // bank's waiting slots plus at most the two AR queue entries and the
+  // splitter's line.
+  function automatic int most_kept();
+    int most = 0;
+    for (int b = 0; b < BANKS; b++)
+    if (int'(wait_kept[b*WAIT_W+:WAIT_W]) > most) most = int'(wait_kept[b*WAIT_W+:WAIT_W]);
+    return most;
+  endfunction
+
+  a_take_below_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_in_take |-> !ar_hold && most_kept() < WAIT_CAP)
+  else $error("cl2_io_rd: AR taken with %0d lines waiting for one bank", most_kept());
+
+  a_hold_at_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) most_kept() >= WAIT_CAP |-> ar_hold)
+  else $error("cl2_io_rd: ARREADY open with %0d lines waiting for one bank", most_kept());
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     wire [GID_W-1:0] issue_slot = head_gid[b*GID_W+:GID_W];
     wire [GID_W-1:0] data_slot = rsp_gid[b*GID_W+:GID_W];
+    wire [SLOTS_PER_BANK-1:0] slot_waits = rs_busy[b*SLOTS_PER_BANK+:SLOTS_PER_BANK]
+        & ~rs_issued[b*SLOTS_PER_BANK+:SLOTS_PER_BANK];
+    int waits;
+    int slots_waiting;
+
+    assign waits = int'(wait_count[b*WAIT_W+:WAIT_W]);
+    assign slots_waiting = $countones(slot_waits);
+
+    a_wait_covers_slots :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      waits >= slots_waiting && waits <= slots_waiting + 3)
+    else
+      $error(
+          "cl2_io_rd: bank %0d counts %0d lines waiting with %0d slots waiting",
+          b,
+          waits,
+          slots_waiting
+      );
 
     a_issue_waiting :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -324,14 +371,21 @@ bind cl2_io_port cl2_io_port_chk #(
 );
 
 bind cl2_io_rd cl2_io_rd_chk #(
-    .BANKS (BANKS),
-    .SLOTS (SLOTS),
-    .SLOT_W(SLOT_W),
-    .GID_W (GID_W),
-    .BURSTS(BURSTS)
+    .BANKS   (BANKS),
+    .SLOTS   (SLOTS),
+    .SLOT_W  (SLOT_W),
+    .GID_W   (GID_W),
+    .BURSTS  (BURSTS),
+    .BURST_W (BURST_W),
+    .WAIT_W  (WAIT_W),
+    .WAIT_CAP(WAIT_CAP)
 ) u_cl2_io_rd_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .ar_in_take     (ar_in_take),
+    .ar_hold        (ar_hold),
+    .wait_count     (wait_count),
+    .wait_kept      (wait_kept),
     .beat_valid_s2  (beat_valid_s2),
     .r_fifo_ready   (r_fifo_ready),
     .rs_busy        (rs_busy),

@@ -66,9 +66,12 @@ module cl2_io_port #(
   `include "cl2_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer SLOTS = 16;  // per direction, split evenly over the banks
-  localparam integer SLOTS_PER_BANK = SLOTS / BANKS;
-  localparam integer SLOT_W = $clog2(SLOTS_PER_BANK);
+  localparam integer RD_SLOTS_PER_BANK = (BANKS > 1) ? 32 : 64;  // the slot is the 6-bit txn
+  localparam integer RD_SLOTS = RD_SLOTS_PER_BANK * BANKS;
+  localparam integer RD_BURSTS = 64;
+  localparam integer RD_SLOT_W = $clog2(RD_SLOTS_PER_BANK);
+  localparam integer WR_SLOTS = 16;  // fixed inside cl2_io_wr
+  localparam integer WR_SLOT_W = $clog2(WR_SLOTS / BANKS);
   localparam integer BURST_W = 3;
   localparam integer AXI_LEN_W = 8;
   localparam integer AXI_SIZE_W = 3;
@@ -171,9 +174,15 @@ module cl2_io_port #(
   end
 
   // INPUT QUEUES
+  wire ar_hold;
   wire ar_ready;
+  wire ar_in_take;
+  wire ar_queued;
+  wire ar_direct;
   wire ar_valid;
   wire ar_pop;
+  wire [ADDR_Q_W-1:0] ar_in_entry;
+  wire [ADDR_Q_W-1:0] ar_queue_entry;
   wire [ADDR_Q_W-1:0] ar_entry;
   wire [CL2_IO_ID_W-1:0] ar_id;
   wire [CL2_PA_W-1:0] ar_addr;
@@ -201,9 +210,18 @@ module cl2_io_port #(
   wire [QUEUE_COUNT_W-1:0] w_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign io_axi_arready = ar_ready && open_q;
+  assign io_axi_arready = ar_ready && open_q && !ar_hold;
+  assign ar_in_take = io_axi_arvalid && io_axi_arready;
+  assign ar_in_entry = {io_axi_arid, io_axi_araddr, io_axi_arlen, io_axi_arsize, io_axi_arburst};
+
+  // An AR that finds its queue empty is offered to the read half in its
+  // handshake cycle and queued only if it is not taken. The cycle saved
+  // lets two lines waiting for one bank keep that bank busy.
+  assign ar_direct = !ar_queued;
+  assign ar_valid = ar_queued || ar_in_take;
+  assign ar_entry = ar_queued ? ar_queue_entry : ar_in_entry;
   assign io_axi_awready = aw_ready && open_q;
-  assign io_axi_wready  = w_ready && open_q;
+  assign io_axi_wready = w_ready && open_q;
 
   cl2_fifo #(
       .DEPTH(QUEUE_DEPTH),
@@ -211,12 +229,12 @@ module cl2_io_port #(
   ) u_ar_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (io_axi_arvalid && open_q),
+      .in_valid (ar_in_take && !(ar_direct && ar_pop)),
       .in_ready (ar_ready),
-      .in_data  ({io_axi_arid, io_axi_araddr, io_axi_arlen, io_axi_arsize, io_axi_arburst}),
-      .out_valid(ar_valid),
-      .out_ready(ar_pop),
-      .out_data (ar_entry),
+      .in_data  (ar_in_entry),
+      .out_valid(ar_queued),
+      .out_ready(ar_pop && ar_queued),
+      .out_data (ar_queue_entry),
       .count    (ar_count)
   );
 
@@ -255,15 +273,16 @@ module cl2_io_port #(
   assign {w_data, w_strb} = w_entry;
 
   // READ AND WRITE HALVES
-  reg [BANKS*SLOT_W-1:0] head_slot;
+  reg [BANKS*RD_SLOT_W-1:0] head_rd_slot;
+  reg [BANKS*WR_SLOT_W-1:0] head_wr_slot;
   reg [BANKS-1:0] head_write;
   wire [BANKS-1:0] rd_issue;
   wire [BANKS-1:0] rd_cand_valid;
-  wire [BANKS*SLOT_W-1:0] rd_cand_slot;
+  wire [BANKS*RD_SLOT_W-1:0] rd_cand_slot;
   wire [BANKS*CL2_PA_W-1:0] rd_head_addr;
   wire [BANKS-1:0] wr_issue;
   wire [BANKS-1:0] wr_cand_valid;
-  wire [BANKS*SLOT_W-1:0] wr_cand_slot;
+  wire [BANKS*WR_SLOT_W-1:0] wr_cand_slot;
   wire [BANKS-1:0] wr_head_full;
   wire [BANKS*CL2_PA_W-1:0] wr_head_addr;
   wire [BANKS*BURST_W-1:0] wr_head_burst;
@@ -273,11 +292,16 @@ module cl2_io_port #(
   assign wr_issue = xbar_req_grant & iop_req_valid & head_write;
 
   cl2_io_rd #(
-      .BANKS(BANKS),
-      .SETS (SETS)
+      .BANKS (BANKS),
+      .SETS  (SETS),
+      .SLOTS (RD_SLOTS),
+      .BURSTS(RD_BURSTS)
   ) u_rd (
       .clk             (clk),
       .rst_n           (rst_n),
+      .ar_in_take      (ar_in_take),
+      .ar_in_line      (io_axi_araddr[CL2_PA_W-1:CL2_OFFSET_W]),
+      .ar_hold         (ar_hold),
       .ar_valid        (ar_valid),
       .ar_id           (ar_id),
       .ar_addr         (ar_addr),
@@ -285,7 +309,7 @@ module cl2_io_port #(
       .ar_size         (ar_size),
       .ar_burst        (ar_burst),
       .ar_pop          (ar_pop),
-      .head_slot       (head_slot),
+      .head_slot       (head_rd_slot),
       .rd_issue        (rd_issue),
       .rd_cand_valid   (rd_cand_valid),
       .rd_cand_slot    (rd_cand_slot),
@@ -320,7 +344,7 @@ module cl2_io_port #(
       .w_data          (w_data),
       .w_strb          (w_strb),
       .w_pop           (w_pop),
-      .head_slot       (head_slot),
+      .head_slot       (head_wr_slot),
       .wr_issue        (wr_issue),
       .wr_cand_valid   (wr_cand_valid),
       .wr_cand_slot    (wr_cand_slot),
@@ -360,15 +384,16 @@ module cl2_io_port #(
     if (!rst_n) begin
       iop_req_valid <= {BANKS{1'b0}};
       head_write    <= {BANKS{1'b0}};
-      head_slot     <= {(BANKS * SLOT_W) {1'b0}};
+      head_rd_slot  <= {(BANKS * RD_SLOT_W) {1'b0}};
+      head_wr_slot  <= {(BANKS * WR_SLOT_W) {1'b0}};
       prefer_write  <= {BANKS{1'b0}};
     end else begin
       for (b = 0; b < BANKS; b = b + 1) begin
         if (!iop_req_valid[b] || xbar_req_grant[b]) begin
           iop_req_valid[b] <= pick_any[b];
           head_write[b] <= pick_write[b];
-          head_slot[b*SLOT_W+:SLOT_W] <= pick_write[b] ? wr_cand_slot[b*SLOT_W+:SLOT_W]
-              : rd_cand_slot[b*SLOT_W+:SLOT_W];
+          head_rd_slot[b*RD_SLOT_W+:RD_SLOT_W] <= rd_cand_slot[b*RD_SLOT_W+:RD_SLOT_W];
+          head_wr_slot[b*WR_SLOT_W+:WR_SLOT_W] <= wr_cand_slot[b*WR_SLOT_W+:WR_SLOT_W];
         end
         if (iop_req_valid[b] && xbar_req_grant[b]) begin
           prefer_write[b] <= !head_write[b];
@@ -393,9 +418,8 @@ module cl2_io_port #(
       end else begin
         iop_req_opcode[b*CL2_BOP_W+:CL2_BOP_W] = CL2_BOP_IO_READ;
         iop_req_addr[b*CL2_PA_W+:CL2_PA_W] = rd_head_addr[b*CL2_PA_W+:CL2_PA_W];
-        iop_req_txn[b*CL2_TXN_W+:CL2_TXN_W] = {
-          {(CL2_TXN_W - SLOT_W) {1'b0}}, head_slot[b*SLOT_W+:SLOT_W]
-        };
+        iop_req_txn[b*CL2_TXN_W+:CL2_TXN_W] = {CL2_TXN_W{1'b0}};
+        iop_req_txn[b*CL2_TXN_W+:RD_SLOT_W] = head_rd_slot[b*RD_SLOT_W+:RD_SLOT_W];
         iop_req_wstrb[b*CL2_STRB_W+:CL2_STRB_W] = {CL2_STRB_W{1'b0}};
       end
     end

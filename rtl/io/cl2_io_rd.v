@@ -1,10 +1,15 @@
 // Read half of the I/O port: read bursts, line splitter, read slots and the R sequencer.
 module cl2_io_rd #(
-    parameter integer BANKS = 4,
-    parameter integer SETS  = 512
+    parameter integer BANKS  = 4,
+    parameter integer SETS   = 512,
+    parameter integer SLOTS  = 64,   // read line operations, one line of buffer each
+    parameter integer BURSTS = 64
 ) (
     clk,
     rst_n,
+    ar_in_take,
+    ar_in_line,
+    ar_hold,
     ar_valid,
     ar_id,
     ar_addr,
@@ -37,13 +42,11 @@ module cl2_io_rd #(
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer SLOTS = 16;  // read line operations, one line of buffer each
   localparam integer SLOTS_PER_BANK = SLOTS / BANKS;
   localparam integer SLOT_W = $clog2(SLOTS_PER_BANK);
   localparam integer GID_W = $clog2(SLOTS);
   localparam integer BANK_IDX_W = (BANKS > 1) ? $clog2(BANKS) : 1;
-  localparam integer BURSTS = 8;
-  localparam integer BURST_W = 3;
+  localparam integer BURST_W = $clog2(BURSTS);
   localparam integer OFFSET_W = 12;
   localparam integer PAGE_W = CL2_PA_W - OFFSET_W;
   localparam integer LINE_IDX_W = OFFSET_W - CL2_OFFSET_W;
@@ -59,9 +62,17 @@ module cl2_io_rd #(
   localparam integer R_W = CL2_IO_ID_W + AXI_RESP_W + 1 + CL2_BEAT_W;
   localparam integer HALF_LSB = CL2_OFFSET_W - 1;
   localparam [R_COUNT_W-1:0] R_FULL = R_DEPTH[R_COUNT_W-1:0];
+  localparam integer WAIT_W = 7;  // lines of a bank accepted and not yet granted
+  localparam integer WAIT_CAP = 2;
+  localparam [WAIT_W-1:0] WAIT_LIMIT = WAIT_CAP[WAIT_W-1:0];
 
   input wire clk;
   input wire rst_n;
+
+  // AR HANDSHAKE
+  input wire ar_in_take;
+  input wire [CL2_LA_W-1:0] ar_in_line;
+  output reg ar_hold;  // hold ARREADY, a bank has WAIT_CAP lines waiting
 
   // AR QUEUE HEAD
   input wire ar_valid;
@@ -184,6 +195,19 @@ module cl2_io_rd #(
   reg [SLOTS-1:0] prev_onehot;
   reg [BURSTS-1:0] sp_burst_onehot;
 
+  // LINES WAITING FOR A GRANT
+  /* verilator lint_off UNUSEDSIGNAL */  // bank numbers above BANKS are zero
+  wire [CL2_BANK_ID_W-1:0] in_bank_id;
+  wire [CL2_BANK_ID_W-1:0] queue_bank_id;
+  wire [CL2_BANK_ID_W-1:0] next_bank_id;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BANK_IDX_W-1:0] in_bank;
+  wire [BANK_IDX_W-1:0] queue_bank;
+  wire [BANK_IDX_W-1:0] next_bank;
+  reg [BANKS*WAIT_W-1:0] wait_count;
+  reg [BANKS*WAIT_W-1:0] wait_kept;  // without this cycle's handshake
+  reg [BANKS*WAIT_W-1:0] wait_next;
+
   // POOLS
   wire [BANKS-1:0] pool_free_any;
   wire [BANKS*SLOT_W-1:0] pool_free_slot;
@@ -208,8 +232,6 @@ module cl2_io_rd #(
   reg [BURSTS-1:0] beat_line_end;
   reg [BURSTS-1:0] beat_last;
   reg [BURSTS-1:0] beat_frees;  // the beat is the last one of its slot
-  reg [BURSTS*GID_W-1:0] beat_next_head;
-  reg [BURSTS*AXI_RESP_W-1:0] beat_resp;
   reg [BURSTS-1:0] sent;
   reg [GID_W-1:0] beat_head;
   reg beat_half;
@@ -225,6 +247,8 @@ module cl2_io_rd #(
   reg [GID_W-1:0] sel_head;
   reg [CL2_IO_ID_W-1:0] sel_id;
   reg [AXI_RESP_W-1:0] sel_resp;
+  reg [GID_W-1:0] sel_next_head;
+  reg sel_frees;
   wire sel_half;
   wire sel_err;
   wire [BANK_IDX_W-1:0] sel_bank;
@@ -360,6 +384,68 @@ module cl2_io_rd #(
       sp_line <= sp_line_next;
       sp_left <= sp_left - 1'b1;
       sp_prev <= sp_gid;
+    end
+  end
+
+  // LINES WAITING FOR A GRANT
+  // A line counts in its bank from the AR handshake (the first line of a
+  // burst) or from the cycle the splitter moves on to it (the others) until
+  // the bank grants it. ARREADY is held while any bank has WAIT_CAP lines
+  // waiting, so a master that keeps ARVALID high queues at most that many
+  // reads in front of a loaded bank. Lines granted and in flight toward
+  // memory do not count.
+  //
+  // The hold looks at the count after this cycle's grants, so ARREADY
+  // depends on xbar_req_grant. A grant reopens ARREADY in the same cycle,
+  // which a stream that falls on one bank needs to reach one line every
+  // two cycles. An error burst leaves the count a cycle after its handshake
+  // and is not looked at, because ar_take depends on ARREADY.
+  assign in_bank_id = cl2_bank_of(ar_in_line);
+  assign queue_bank_id = cl2_bank_of(ar_addr[CL2_PA_W-1:CL2_OFFSET_W]);
+  assign next_bank_id = cl2_bank_of({sp_page, sp_line_next});
+  assign in_bank = in_bank_id[BANK_IDX_W-1:0];
+  assign queue_bank = queue_bank_id[BANK_IDX_W-1:0];
+  assign next_bank = next_bank_id[BANK_IDX_W-1:0];
+
+  always @(*) begin : waiting_lines
+    integer b;
+    reg [WAIT_W-1:0] count;
+
+    ar_hold = 1'b0;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      count = wait_count[b*WAIT_W+:WAIT_W];
+      if (sp_alloc && !sp_done && next_bank == b[BANK_IDX_W-1:0]) begin
+        count = count + 1'b1;
+      end
+      if (rd_issue[b]) begin
+        count = count - 1'b1;
+      end
+      wait_kept[b*WAIT_W+:WAIT_W] = count;
+      ar_hold = ar_hold || count >= WAIT_LIMIT;
+    end
+  end
+
+  always @(*) begin : waiting_next
+    integer b;
+    reg [WAIT_W-1:0] count;
+
+    for (b = 0; b < BANKS; b = b + 1) begin
+      count = wait_kept[b*WAIT_W+:WAIT_W];
+      if (ar_take && ar_err && queue_bank == b[BANK_IDX_W-1:0]) begin
+        count = count - 1'b1;
+      end
+      if (ar_in_take && in_bank == b[BANK_IDX_W-1:0]) begin
+        count = count + 1'b1;
+      end
+      wait_next[b*WAIT_W+:WAIT_W] = count;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_count <= {(BANKS * WAIT_W) {1'b0}};
+    end else begin
+      wait_count <= wait_next;
     end
   end
 
@@ -529,8 +615,6 @@ module cl2_io_rd #(
   // move on in the same cycle.
   always @(*) begin : readiness
     integer k;
-    integer g;
-    reg [CL2_STATUS_W-1:0] status;
 
     for (k = 0; k < BURSTS; k = k + 1) begin
       beat_head = rb_head[k*GID_W+:GID_W];
@@ -542,18 +626,6 @@ module cl2_io_rd #(
           && rs_arrived[{beat_head, beat_half}]
           && (!beat_line_end[k] || beat_last[k] || rs_next_valid[beat_head])));
       beat_frees[k] = !rb_err[k] && (beat_line_end[k] || beat_last[k]);
-
-      beat_next_head[k*GID_W+:GID_W] = {GID_W{1'b0}};
-      status = {CL2_STATUS_W{1'b0}};
-      for (g = 0; g < SLOTS; g = g + 1) begin
-        beat_next_head[k*GID_W+:GID_W] = beat_next_head[k*GID_W+:GID_W]
-            | (rs_next[g*GID_W+:GID_W] & {GID_W{beat_head == g[GID_W-1:0]}});
-        status = status | (rs_status[(g*2+1)*CL2_STATUS_W+:CL2_STATUS_W]
-            & {CL2_STATUS_W{beat_head == g[GID_W-1:0] && beat_half}});
-        status = status | (rs_status[g*2*CL2_STATUS_W+:CL2_STATUS_W]
-            & {CL2_STATUS_W{beat_head == g[GID_W-1:0] && !beat_half}});
-      end
-      beat_resp[k*AXI_RESP_W+:AXI_RESP_W] = rb_err[k] ? CL2_AXI_SLVERR : resp_of(status);
     end
   end
 
@@ -581,19 +653,33 @@ module cl2_io_rd #(
     retire = sent & beat_last;
   end
 
+  // Only the selected burst sends, so its slot's status and link are looked
+  // up once, after the selection.
   always @(*) begin : selected_burst
     integer k;
+    integer g;
+    reg [CL2_STATUS_W-1:0] status;
 
     sel_head = {GID_W{1'b0}};
     sel_id   = {CL2_IO_ID_W{1'b0}};
-    sel_resp = {AXI_RESP_W{1'b0}};
     for (k = 0; k < BURSTS; k = k + 1) begin
       rb_half[k] = rb_cur[k*OFFSET_W+HALF_LSB];
       new_onehot[k] = rb_new == k[BURST_W-1:0];
       sel_head = sel_head | (rb_head[k*GID_W+:GID_W] & {GID_W{sel_onehot[k]}});
       sel_id = sel_id | (rb_id[k*CL2_IO_ID_W+:CL2_IO_ID_W] & {CL2_IO_ID_W{sel_onehot[k]}});
-      sel_resp = sel_resp | (beat_resp[k*AXI_RESP_W+:AXI_RESP_W] & {AXI_RESP_W{sel_onehot[k]}});
     end
+
+    sel_next_head = {GID_W{1'b0}};
+    status = {CL2_STATUS_W{1'b0}};
+    for (g = 0; g < SLOTS; g = g + 1) begin
+      sel_next_head = sel_next_head | (rs_next[g*GID_W+:GID_W] & {GID_W{sel_head == g[GID_W-1:0]}});
+      status = status | (rs_status[(g*2+1)*CL2_STATUS_W+:CL2_STATUS_W]
+          & {CL2_STATUS_W{sel_head == g[GID_W-1:0] && sel_half}});
+      status = status | (rs_status[g*2*CL2_STATUS_W+:CL2_STATUS_W]
+          & {CL2_STATUS_W{sel_head == g[GID_W-1:0] && !sel_half}});
+    end
+    sel_resp  = sel_err ? CL2_AXI_SLVERR : resp_of(status);
+    sel_frees = beat_frees[sel];
   end
 
   assign go = sent != {BURSTS{1'b0}};
@@ -605,18 +691,12 @@ module cl2_io_rd #(
   always @(*) begin : read_enables
     integer b;
     integer g;
-    integer k;
 
     for (b = 0; b < BANKS; b = b + 1) begin
       ram_re[b] = go && !sel_err && sel_bank == b[BANK_IDX_W-1:0];
     end
-    pool_free = {SLOTS{1'b0}};
     for (g = 0; g < SLOTS; g = g + 1) begin
-      for (k = 0; k < BURSTS; k = k + 1) begin
-        if (sent[k] && beat_frees[k] && rb_head[k*GID_W+:GID_W] == g[GID_W-1:0]) begin
-          pool_free[g] = 1'b1;
-        end
-      end
+      pool_free[g] = go && sel_frees && sel_head == g[GID_W-1:0];
     end
   end
 
@@ -674,7 +754,7 @@ module cl2_io_rd #(
         rb_cur[k*OFFSET_W+:OFFSET_W]  <= rb_next[k*OFFSET_W+:OFFSET_W];
         rb_next[k*OFFSET_W+:OFFSET_W] <= rb_step[k*OFFSET_W+:OFFSET_W];
         if (beat_frees[k] && !beat_last[k]) begin
-          rb_head[k*GID_W+:GID_W] <= beat_next_head[k*GID_W+:GID_W];
+          rb_head[k*GID_W+:GID_W] <= sel_next_head;
         end
       end
       if (sp_alloc && sp_first && sp_burst_onehot[k]) begin

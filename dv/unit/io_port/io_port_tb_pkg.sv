@@ -104,6 +104,8 @@ package io_port_tb_pkg;
     bit err;
     int seq;
     bit accepted;
+    longint offered = -1;  // first cycle of AxVALID
+    longint first_beat = -1;
     int beats_done;
     bit [43:0] beat_addr[$];
     int beat_lo[$];
@@ -509,6 +511,10 @@ package io_port_tb_pkg;
     int narrow_pct = 30;
     bit stream;  // sequential full-size INCR bursts, no errors
     int stream_beats = 64;
+    bit stream_random;  // stream bursts start at random lines
+    int stream_bank = -1;  // stream lines all in this bank
+    int bank_bits;  // bank hash of the interface document
+    int set_bits;
     bit [31:0] pages[$];
 
     // STATE
@@ -531,6 +537,10 @@ package io_port_tb_pkg;
     longint last_b = -1;
     int lines_read;
     int lines_written;
+    int worst_read = -1;  // first ARVALID to first R beat
+    io_burst worst_burst;
+    longint read_latency_sum;
+    int read_latency_count;
 
     function new(virtual cl2_axi_if vif, io_scoreboard sb);
       this.vif = vif;
@@ -648,6 +658,13 @@ package io_port_tb_pkg;
       return burst;
     endfunction
 
+    // Bank of a line, low line-address bits folded with the lowest tag bits
+    function int bank_of(line_t line);
+      bit [37:0] low = line & ((38'd1 << bank_bits) - 1);
+      bit [37:0] tag = (line >> (bank_bits + set_bits)) & ((38'd1 << bank_bits) - 1);
+      return int'(low ^ tag);
+    endfunction
+
     function io_burst stream_burst(bit write);
       io_burst burst = new();
       burst.write = write;
@@ -655,8 +672,16 @@ package io_port_tb_pkg;
       burst.kind = BURST_INCR;
       burst.size = 3'd5;
       burst.len = 8'(stream_beats - 1);
-      burst.addr = stream_addr[write];
-      stream_addr[write] = stream_addr[write] + 44'(32 * stream_beats);
+      if (stream_random) begin
+        int room = 4096 / (32 * stream_beats);
+        burst.addr = {pages[$urandom_range(pages.size()-1, 0)], 12'(0)};
+        burst.addr = burst.addr + 44'(32 * stream_beats * $urandom_range(room - 1, 0));
+      end else begin
+        burst.addr = stream_addr[write];
+        stream_addr[write] = stream_addr[write] + 44'(32 * stream_beats);
+      end
+      while (stream_bank >= 0 && bank_of(line_t'(burst.addr >> 6)) != stream_bank)
+        burst.addr = burst.addr + 44'd64;
       burst.plan();
       return burst;
     endfunction
@@ -703,6 +728,7 @@ package io_port_tb_pkg;
       if (ar_cur == null && ar_todo.size() > 0 && chance(valid_pct)) ar_cur = ar_todo.pop_front();
       vif.arvalid = ar_cur != null;
       if (ar_cur != null) begin
+        if (ar_cur.offered < 0) ar_cur.offered = now;
         vif.arid = ar_cur.id;
         vif.araddr = ar_cur.addr;
         vif.arlen = ar_cur.len;
@@ -765,6 +791,17 @@ package io_port_tb_pkg;
         end
       end
       if (vif.rvalid && vif.rready) begin
+        if (sb.rd_queue[vif.rid].size() > 0 && sb.rd_queue[vif.rid][0].first_beat < 0) begin
+          io_burst burst = sb.rd_queue[vif.rid][0];
+          int latency = int'(cycle - burst.offered);
+          burst.first_beat = cycle;
+          read_latency_sum += latency;
+          read_latency_count++;
+          if (latency > worst_read) begin
+            worst_read  = latency;
+            worst_burst = burst;
+          end
+        end
         sb.r_beat(vif.rid, vif.rdata, vif.rresp, vif.rlast);
         if (first_r < 0) first_r = cycle;
         last_r = cycle;
@@ -805,6 +842,7 @@ package io_port_tb_pkg;
     int pause_pct = 2;  // chance to stop granting for a while
     int max_pending = 12;
     int error_permille = 50;
+    int grant_every;  // grant only in every n-th cycle, as a loaded bank does
 
     // STATE
     bit grant_next;
@@ -814,6 +852,7 @@ package io_port_tb_pkg;
     int slots;
     int ops_taken;
     int max_seen_pending;
+    int reads_open;  // granted and not yet answered
 
     function new(virtual io_bank_if vif, int bank, io_scoreboard sb, io_memory mem);
       this.vif  = vif;
@@ -945,6 +984,10 @@ package io_port_tb_pkg;
       else if (chance(pause_pct)) pause = $urandom_range(30, 1);
       grant_next = vif.req_valid && !vif.grant && pause == 0 && pending.size() < max_pending;
       grant_next = grant_next && chance(grant_pct);
+      grant_next = grant_next && (grant_every == 0 || cycle % grant_every == 0);
+      reads_open = 0;
+      foreach (pending[i]) if (!pending[i].write) reads_open++;
+      if (data_second != null) reads_open++;
     endfunction
   endclass
 
@@ -967,6 +1010,8 @@ package io_port_tb_pkg;
     int init_max = 40;
     bit stream;
     real min_rate;  // lines per cycle a stream must reach, 0 for none
+    int wait_cap;  // most one-line reads accepted and not granted per bank, 0 for no check
+    int max_latency;  // first ARVALID to first R beat, 0 for no check
 
     // STATE
     bit in_reset;
@@ -978,6 +1023,11 @@ package io_port_tb_pkg;
     int cycle_r_accesses;
     int init_accesses;
     int busy_resets;  // resets with bursts in flight
+    int waiting[4];  // lines accepted and not yet granted per bank
+    int most_waiting;
+    bit multi_line;  // a read of more than one line was accepted
+    longint open_sum;  // reads open at the banks, summed over the measured cycles
+    longint open_cycles;
 
     function new(virtual io_sys_if sys, virtual cl2_axi_if axi, io_memory mem, io_scoreboard sb,
                  io_master master);
@@ -1013,6 +1063,7 @@ package io_port_tb_pkg;
       foreach (stubs[b]) stubs[b].reset();
       sb.clear();
       init_seen = 0;
+      foreach (waiting[b]) waiting[b] = 0;
     endfunction
 
     task run();
@@ -1077,6 +1128,23 @@ package io_port_tb_pkg;
       end else if (init_wait > 0) init_wait--;
     endfunction
 
+    // Counted from the handshake of a read to the grant of each of its
+    // lines, by the bank hash computed here
+    function void count_waiting();
+      if (axi.arvalid && axi.arready && master.ar_cur != null && !master.ar_cur.err) begin
+        if (master.ar_cur.ops.size() > 1) multi_line = 1;
+        foreach (master.ar_cur.ops[i]) begin
+          int bank = master.bank_of(master.ar_cur.ops[i].line);
+          waiting[bank] = waiting[bank] + 1;
+        end
+      end
+      foreach (stubs[b])
+      if (stubs[b].vif.grant && stubs[b].vif.req_opcode == BOP_IO_READ) waiting[b] = waiting[b] - 1;
+      foreach (stubs[b]) if (waiting[b] > most_waiting) most_waiting = waiting[b];
+      if (wait_cap > 0 && !multi_line && most_waiting > wait_cap)
+        fail($sformatf("%0d one-line reads accepted and waiting for one bank", most_waiting));
+    endfunction
+
     function void check_reset_outputs();
       if (axi.arready || axi.awready || axi.wready || axi.rvalid || axi.bvalid)
         fail($sformatf(
@@ -1110,8 +1178,14 @@ package io_port_tb_pkg;
       progress = progress || (axi.wvalid && axi.wready) || (axi.rvalid && axi.rready);
       progress = progress || (axi.bvalid && axi.bready);
       foreach (stubs[b]) progress = progress || stubs[b].vif.grant;
+      count_waiting();
       master.sample();
       foreach (stubs[b]) stubs[b].sample();
+      if (master.first_r >= 0 && (master.ar_cur != null || master.ar_todo.size() > 0
+          || master.reads_made < master.reads_total)) begin
+        foreach (stubs[b]) open_sum += stubs[b].reads_open;
+        open_cycles++;
+      end
       init_seen = init_seen || sys.init_done;
       if (sb.errors > 0) fail(sb.first_error);
 
@@ -1160,6 +1234,25 @@ package io_port_tb_pkg;
       $display("accesses valid in cycle R %0d, when initialization ends %0d", cycle_r_accesses,
                init_accesses);
       $display("resets with bursts in flight %0d", busy_resets);
+
+      if (master.read_latency_count > 0)
+        $display("first ARVALID to first R beat: worst %0d cycles (ID %0d at %h), average %0.1f",
+                 master.worst_read, master.worst_burst.id, master.worst_burst.addr,
+                 real'(master.read_latency_sum) / real'(master.read_latency_count));
+      $display("most lines accepted and waiting for one bank %0d", most_waiting);
+      if (max_latency > 0 && master.worst_read > max_latency)
+        fail($sformatf("a read took %0d cycles to its first R beat", master.worst_read));
+
+      if (stream && master.stream_beats == 2 && master.reads_total > 0) begin
+        real data_rate = real'(master.lines_read) / real'(master.last_r - master.first_r + 1);
+        real open_avg = open_cycles == 0 ? 0.0 : real'(open_sum) / real'(open_cycles);
+        $display("throughput: one-line reads %0.3f lines per cycle from the first to the last R beat (%0d lines)",
+                 data_rate, master.lines_read);
+        $display("reads open at the banks %0.1f on average while the master had reads to send",
+                 open_avg);
+        if (data_rate < min_rate) fail($sformatf("one-line read stream below %0.3f", min_rate));
+        return;
+      end
 
       if (stream) begin
         if (master.reads_total > 0) begin

@@ -161,6 +161,12 @@ module tb_io_port;
     if ($value$plusargs("zero=%d", value)) master.zero_pct = value;
     if ($value$plusargs("narrow=%d", value)) master.narrow_pct = value;
     if ($value$plusargs("stray=%d", value)) master.stray_pct = value;
+    if ($value$plusargs("stream_bank=%d", value)) master.stream_bank = value;
+    if ($test$plusargs("stream_random")) master.stream_random = 1;
+    master.bank_bits = $clog2(BANKS);
+    master.set_bits  = $clog2(SETS);
+    if ($value$plusargs("wait_cap=%d", value)) env.wait_cap = value;
+    if ($value$plusargs("max_latency=%d", value)) env.max_latency = value;
     if ($value$plusargs("cycles=%d", value)) env.max_cycles = value;
     if ($value$plusargs("stall=%d", value)) env.stall_limit = value;
     if ($value$plusargs("resets=%d", value)) env.resets = value;
@@ -192,9 +198,11 @@ module tb_io_port;
       foreach (env.stubs[b]) begin
         env.stubs[b].grant_pct = 100;
         env.stubs[b].pause_pct = 0;
-        env.stubs[b].max_pending = 64;
+        env.stubs[b].max_pending = 128;
         env.stubs[b].error_permille = 0;
       end
+      // A loaded bank grants the port once in every n cycles
+      if ($value$plusargs("grant_every=%d", value)) env.stubs[0].grant_every = value;
     end
 
     $display("BANKS=%0d SETS=%0d reads %0d writes %0d ids %0d", BANKS, SETS, master.reads_total,
