@@ -695,6 +695,10 @@ as the cycle it comes on view, and a core entry allocated in that same cycle
 counts as older. One flop per bank, core and pool entry records whether the
 entry arrived before the bank's current I/O head.
 
+The I/O port is served once per rotation like a core, and its own hold on
+ARREADY keeps at most two of its reads waiting for a bank (see I/O port), so
+an I/O read that the master keeps valid waits for about three rotations.
+
 The arbiter keeps one served flag per source. A rotation ends in any cycle in
 which no eligible head of sources 0 to 8 is unserved, whether or not a grant
 is made in that cycle. The flags are therefore clear after an idle spell, and
@@ -1412,13 +1416,24 @@ lines of one burst, travel through the four banks in parallel. We keep the
 AXI order rules in the port, so the banks may answer in any order.
 
 - AR, AW and W enter two-entry queues. A ready is high while its queue has
-  room and the port is open after ``ctl_init_done``.
-- A read burst takes one of 8 read burst entries. The splitter then gives
+  room and the port is open after ``ctl_init_done``. An AR that finds its
+  queue empty is offered to the splitter in its handshake cycle.
+- A read burst takes one of 64 read burst entries. The splitter then gives
   one line per cycle a read slot in the bank of that line, in burst order,
-  and links the slots of the burst. The 16 read slots are split evenly over
-  the banks, 4 each with four banks, and each bank has its own buffer array
-  (``cl2_ram_1r1w``, two rows of 256 bits per slot, row {slot, half}), so
-  every bank can deliver a beat in every cycle.
+  and links the slots of the burst. Each bank has 32 read slots (64 in a
+  one-bank build, since the slot is the 6-bit transaction ID) and its own
+  buffer array (``cl2_ram_1r1w``, two rows of 256 bits per slot, row
+  {slot, half}), so every bank can deliver a beat in every cycle.
+- The port counts, per bank, the read lines it has accepted and the bank
+  has not yet granted. The first line of a burst counts from its AR
+  handshake and a later line from the cycle the splitter reaches it.
+  ARREADY is held low while any bank has two such lines after the grants
+  of the cycle, so a master that keeps ARVALID high has at most two reads
+  waiting in front of a loaded bank and waits at ARVALID for the rest.
+  Granted lines, which may wait for memory for a long time, do not count.
+  A line reaches its bank 4 cycles after its handshake when the bank is
+  idle, and a grant reopens ARREADY in its own cycle, so two lines keep
+  even a single bank busy at one grant every two cycles.
 - The R sequencer sends a beat of a burst whose beat is in the buffer and
   that has no older burst of its ARID still sending. It picks in S0, reads
   the array in S1 and queues the beat in S2 into a four-entry R queue, and
@@ -1427,8 +1442,8 @@ AXI order rules in the port, so the banks may answer in any order.
 - The write assembler takes W beats in AW order and writes the strobed bytes
   of each beat straight into the write slot of its line. A line takes a slot
   in its bank at its first strobed byte and is closed by its last beat. The
-  16 write slots are split over the banks like the read slots and hold a
-  line of data and its 64 strobes in flops.
+  16 write slots are split evenly over the banks, 4 each with four banks,
+  and hold a line of data and its 64 strobes in flops.
 - A write burst takes one of 8 write burst entries when its first beat is
   assembled. The entry counts the burst's operations in flight. The burst is
   complete when its last beat is in, every operation is done and the older
@@ -1490,20 +1505,49 @@ The port relies on the crossbar and the bank for the following:
 
 The slot counts follow from the R and W channels, which carry one line every
 two cycles. A read line holds its slot from the split to its last beat, which
-is the bank latency plus 6 cycles, so 14 cycles when the bank sends its first
-beat 8 cycles after the grant. Seven lines in flight therefore keep R busy,
-and 16 slots keep it busy up to about 24 cycles of bank latency. A write line
-holds its slot only until its grant, normally a few cycles. The other write
-slots hold lines of bursts that wait for an older write of their AWID, so a
-following burst of another AWID can still deliver its data. Eight burst
+is the bank latency plus about 8 cycles. A line that misses reaches its first
+beat about 94 cycles after its grant with an 86-cycle memory, so it holds its
+slot for about 102 cycles, and 90% of the R channel (0.45 lines per cycle, or
+38.7 reads in flight at the memory) takes about 46 slots. The splitter stops
+at a line whose bank has no free slot, and the lines of a random stream do
+not spread evenly, so every bank gets 32 slots rather than the 12 that an
+even spread would need. A burst entry is held from its AR to its last beat,
+so one-line reads need about as many entries as slots, and 64 are enough.
+
+A write line holds its slot only until its grant, normally a few cycles. The
+other write slots hold lines of bursts that wait for an older write of their
+AWID, so a following burst of another AWID can still deliver its data. Eight burst
 entries per direction are enough for one-line bursts at full rate.
 
 In the unit testbench, with banks that grant at once and send the first
 beat 8 cycles after the grant, a stream of 64-beat bursts moves 0.498 lines
 per cycle on R and on W, and the first R beat comes 17 cycles after the AR.
-The streaming tests fail below 0.45 lines per cycle, 90% of the channel
-rate. With 28 cycles of bank latency the read stream falls to 0.45 lines per
-cycle.
+With banks that answer 94 cycles after the grant, one-line reads move the
+following, measured from the first to the last R beat. The streaming tests
+fail below 0.45 lines per cycle, 90% of the channel rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - one-line read stream, four banks
+     - lines per cycle
+     - reads open at the banks
+   * - consecutive lines, 16 ARIDs
+     - 0.500
+     - 47.3
+   * - consecutive lines, one ARID
+     - 0.500
+     - 47.3
+   * - random lines, 16 ARIDs
+     - 0.500
+     - 47.8
+
+Random lines reach 0.497 lines per cycle with two banks and 0.500 with one.
+A bank that grants the port once every 19 cycles, as a bank saturated by
+eight cores does, gives one-line reads 70 cycles from the first ARVALID to
+the first R beat (3 x 19 - 1, plus 10 cycles of bank latency and 4 in the
+port).
 
 Because a write burst waits for the completion of the older burst of its
 AWID, one-line writes that all use one AWID run at one burst per round trip
@@ -1893,12 +1937,24 @@ Budgets
        response input register 1 = 12. The early predicted read gives 11.
    * - loaded hit
      - 96
-     - Older requests toward one bank: 7 other cores x 3 + 2 of its own + 2
-       from the I/O port = 25. Requests get 3 of every 4 read windows, and a
-       read window comes every 2 cycles, so each costs 8/3 cycles. 25 x 8/3 +
-       12 = 78.7, so 79 cycles. A maintenance slot can take a read window and
-       cost 2 cycles. Over 91 cycles there are at most 6 slots, and 79 + 6 x
-       2 = 91, at or under 96.
+     - Requests get 3 of every 4 read windows, and a read window comes every
+       2 cycles, so a grant costs 8/3 cycles. With the eight cores and the
+       I/O port waiting, a rotation is 9 grants, 24 cycles, and each source
+       is served once in it.
+
+       Core: its newest request has two of its own ahead in the pool and
+       arrives at least 1 cycle after the grant that returned its credit.
+       It is granted 3 rotations after that grant, and its first beat comes
+       10 cycles after its grant: 27 x 8/3 - 1 + 10 = 81.
+
+       I/O read: two reads wait for the bank when it raises ARVALID, the
+       earliest 1 cycle after the I/O grant that let its predecessor in.
+       It is granted 3 rotations after that grant, and its first R beat comes
+       12 cycles after the grant reaches the port: 27 x 8/3 - 1 + 12 = 83.
+
+       A maintenance slot can take a read window and cost 2 cycles. Over 83
+       cycles there are at most 6 slots, so 81 + 12 = 93 and 83 + 12 = 95,
+       at or under 96.
    * - throughput
      - 90%
      - Four banks give one line each every 2 cycles, 2 lines per cycle, which
@@ -1928,8 +1984,10 @@ Budgets
      - 32 MSHRs per bank give 64 reads per port against the 43 needed for
        150 ns at 18.4 GB/s. Victim entries free at the last W beat.
 
-The loaded-hit sum assumes read hits that need no snoop and L1s that return
-RSP credits in the cycle after each message. Store hits that cause dirty
+The loaded-hit sum assumes read hits that need no snoop, L1s that return
+RSP credits in the cycle after each message and one-line I/O reads. I/O
+writes to the loaded bank, and reads of several lines, share the port's one
+grant per rotation and lengthen the I/O figure, but never the cores'. Store hits that cause dirty
 writebacks use non-read cycles, but their data writes can hold a read window
 through the set interlock. The loaded-hit test runs that mix as well and
 prints its maximum.

@@ -1069,6 +1069,14 @@ lines of one burst are served in parallel.
 - Reads keep AR order within an ARID. Reads with different ARIDs finish in any
   order and their R beats may interleave. A burst that is sending keeps the R
   channel while its data is ready.
+- ARREADY is low while the port holds two read lines of one bank that the
+  bank has not yet taken, so a master that keeps ARVALID high has at most
+  two reads waiting for a loaded bank. The first line of a burst counts from
+  its AR handshake and a later line from the cycle the port reaches it in
+  its burst. A line stops counting in the cycle its bank takes it, also
+  when it then waits for memory. The port keeps up to 64 read bursts and 32 read lines per bank
+  (64 with ``BANKS`` = 1) open. Once those are in use, further reads wait
+  in a two-entry AR queue and then at ARREADY.
 - Writes keep AW order within an AWID, both for their B and for when their
   data becomes visible. No line of a write burst is written before every
   earlier write burst with the same AWID has been completed, in every bank.
