@@ -67,6 +67,110 @@ points in ``dv/tests/cases/cover_points.tsv`` is never hit.
      - a new request is granted from the array, or from the predicted way's
        early read (these keep the hit-latency twins from passing vacuously)
 
+Functional coverage
+~~~~~~~~~~~~~~~~~~~
+
+The protocol cases are counted by covergroups with plain crosses. Each is
+sampled from a checker bound into the unit it watches, in the coverage
+builds of the bank and top benches only, and each samples at a port of that
+unit or at a signal an existing checker already uses. Where an event at one
+point needs context from an earlier one (the snoop a response answers, the
+line of a fill in flight), the checker keeps that context itself from the
+same ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - covergroup
+     - bins
+   * - ``cg_bank_req_look``
+     - bank operation at P4 (the four core requests, I/O read, full-line
+       and partial I/O write, prefetch) crossed with what the lookup found:
+       hit, miss, victim entry or an MSHR at work on the line
+   * - ``cg_bank_req_dir``
+     - the same operations on a hit, crossed with the directory entry
+       (uncached, shared by others, shared including the requester, owned
+       by another core, owned by the requester) and its dirty bit
+   * - ``cg_bank_amo``
+     - AMO operation (the nine of the A extension and an unsupported code)
+       crossed with its size and the line state at its first P4
+   * - ``cg_bank_snoop``
+     - snoop type crossed with each response and with a WriteBack or Evict
+       of the line from the snooped core that reached the bank while the
+       snoop was open
+   * - ``cg_bank_collide``
+     - a new request crossed with the work in flight on its line: a fill, a
+       victim entry, a by-address maintenance operation, an I/O write or an
+       AMO not yet answered
+   * - ``cg_bank_limits``, ``cg_io_limits``, ``cg_port_credit_zero``
+     - MSHRs, victim entries, completion trackers and a core's writeback
+       slots or response slots all in use, the I/O port's read and write
+       address channels held back after initialization, and the last credit
+       used on each of the five core channels
+   * - ``cg_bank_rsp``, ``cg_bank_fill_err``, ``cg_axm_resp``,
+       ``cg_io_resp``
+     - response kind crossed with status at the bank, SLVERR and DECERR
+       fills by the kind of request that allocated the MSHR, memory
+       responses on both R beats and B, and RRESP and BRESP of the I/O port
+   * - ``cg_bank_ecc``, ``cg_rmw_ecc``, ``cg_rmw_result``
+     - corrected and uncorrectable words on a hit, a victim, an AMO, an I/O
+       merge and a scrub, and the status the merge path returns
+   * - ``cg_io_burst``, ``cg_io_incr``, ``cg_io_wrap``, ``cg_io_id``,
+       ``cg_io_strobe``
+     - burst type, size, length and start alignment in both directions, a
+       4 KB page crossed, an ID reused while a burst with it is open, and
+       W beats with no, some or all strobes set
+   * - ``cg_mnt_target``, ``cg_bank_mnt_end``
+     - maintenance and scrub operation crossed with the state of its line
+       at its first P4, and each operation's final status
+   * - ``cg_mnt_cmd``, ``cg_mnt_fence``
+     - each command and a flush written when idle, while an operation runs
+       and while a flush runs, a command before ``STATUS.INIT_DONE``, and a
+       write fence of an operation or a flush that met a failed write
+   * - ``cg_bank_reset``, ``cg_port_reset``, ``cg_io_reset``,
+       ``cg_mnt_reset``, ``cg_axm_reset``
+     - a reset in a cycle where the unit was busy: a request at P0, MSHRs,
+       victim entries, trackers, open snoops, writeback slots, fills and
+       writes of a bank, a core port with open requests or SRSP messages,
+       open I/O reads and writes, a maintenance operation or flush, and
+       open AXI reads and writes
+
+The checkers are ``dv/sva/cl2_bank_cov.sv``, ``cl2_bank_mnt_cov.sv``,
+``cl2_bank_rmw_cov.sv``, ``cl2_port_cov.sv``, ``cl2_io_cov.sv``,
+``cl2_maint_cov.sv`` and ``cl2_axi_master_cov.sv``. Besides the ports of
+the units they are bound to, they sample these internal signals:
+
+- in ``cl2_bank``, the P4 decision inputs ``req_v_p4``, ``req_new_p4``,
+  ``req_opcode_p4``, ``req_src_p4``, ``req_io_p4``, ``req_pf_p4``,
+  ``hit_p4``, ``hdir_p4``, ``busy_p4`` and ``vic_hit_p4`` of
+  ``u_pipe.u_decide``, the pipeline ports ``pipe_p0_alloc``,
+  ``pipe_p0_alloc_mshr``, ``pipe_p0_opcode``, ``pipe_p0_src``,
+  ``pipe_cap_ecc_v`` and ``pipe_cap_ecc_uncorr`` of ``u_pipe``, the victim
+  buffer ports ``vic_valid``, ``vic_line_flat``, ``vic_ecc_v`` and
+  ``vic_ecc_uncorr`` of ``u_victim``, ``trk_reserved``,
+  ``arb_rsp_avail_flat`` and ``mshr_valid`` of the bank checker, and
+  ``u_wbslot.busy_q``,
+- in ``cl2_maint``, ``op_busy_q`` and ``flush_busy_q``.
+
+Verilator 5.052 counts each bin of a covergroup, summed over instances, but
+ignores ``binsof``, so ``coverage.py`` reads the ``ignore_bins`` and
+``illegal_bins`` of each cross from the covergroup source. A bin that the
+protocol or a compliant L1 rules out is declared there with its reason. An
+illegal bin that is hit fails the target, as does every other bin that is
+neither hit nor listed below with its reason. The target prints the
+number of bins hit, listed and missed.
+
+Bins not hit
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - bin
+     - reason
+
 The CI selection is every unit and bank test and the top-level tests of the
 small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 345 tests in
 53 builds. Patterns in the selection file match ``bench.test@build``. The

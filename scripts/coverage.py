@@ -21,13 +21,21 @@ CASES = ROOT / "dv" / "tests" / "cases"
 SELECTION = CASES / "coverage_tests.txt"
 EXCLUSIONS = CASES / "coverage_exclusions.tsv"
 COVER_POINTS = CASES / "cover_points.tsv"
+TEST_PLAN = ROOT / "doc" / "verification.rst"
+UNHIT_TITLE = "Bins not hit"
 THRESHOLD = 90.0
 
 # Checkers bound only in coverage builds, per bench
+BANK_COVERGROUPS = ["dv/sva/cl2_bank_cov.sv", "dv/sva/cl2_bank_mnt_cov.sv",
+                    "dv/sva/cl2_bank_rmw_cov.sv"]
+TOP_COVERGROUPS = ["dv/sva/cl2_port_cov.sv", "dv/sva/cl2_io_cov.sv",
+                   "dv/sva/cl2_maint_cov.sv", "dv/sva/cl2_axi_master_cov.sv"]
 EXTRA_CHECKERS = {
-    "bank": ["dv/sva/cl2_corner_cov.sv", "dv/sva/cl2_bank_formal_chk.sv"],
+    "bank": ["dv/sva/cl2_corner_cov.sv", "dv/sva/cl2_bank_formal_chk.sv",
+             *BANK_COVERGROUPS],
     "top": ["dv/sva/cl2_corner_cov.sv", "dv/sva/cl2_bank_formal_chk.sv",
-            "dv/sva/cl2_axi_master_formal_chk.sv"],
+            "dv/sva/cl2_axi_master_formal_chk.sv", *BANK_COVERGROUPS,
+            *TOP_COVERGROUPS],
 }
 
 
@@ -280,6 +288,120 @@ def read_cover_points(path):
     return names
 
 
+# COVERGROUPS
+# Verilator 5.052 ignores binsof, so the ignore_bins and illegal_bins of a
+# cross are read from the covergroup source. Each must be a conjunction of
+# binsof(coverpoint.bin) terms.
+COVERGROUP = re.compile(r"covergroup\s+(\w+)(.*?)endgroup", re.S)
+CROSS = re.compile(r"(\w+)\s*:\s*cross\s+([\w\s,]+?)\s*(?:\{([^{}]*)\}|;)", re.S)
+CROSS_RULE = re.compile(r"(ignore_bins|illegal_bins)\s+(\w+)\s*=\s*([^;]+);")
+BINSOF = re.compile(r"^binsof\s*\(\s*(\w+)\.(\w+)\s*\)$")
+
+
+def read_cross_rules(paths):
+    groups = set()
+    rules = {}
+    for name in paths:
+        text = re.sub(r"//[^\n]*", "", (ROOT / name).read_text())
+        for group, body in COVERGROUP.findall(text):
+            groups.add(group)
+            for cross, points, rule_text in CROSS.findall(body):
+                order = [point.strip() for point in points.split(",")]
+                for kind, label, expr in CROSS_RULE.findall(rule_text or ""):
+                    terms = {}
+                    for term in expr.split("&&"):
+                        match = BINSOF.match(term.strip())
+                        if not match or match.group(1) not in order:
+                            raise SystemExit(f"coverage: {name}: {group}.{cross}.{label}: "
+                                             f"cannot read '{term.strip()}'")
+                        terms[order.index(match.group(1))] = match.group(2)
+                    rules.setdefault((group, cross), []).append((kind, label, terms))
+    return groups, rules
+
+
+def read_unhit_list(path):
+    # The list-table under the title UNHIT_TITLE in the test plan: a bin
+    # name (fnmatch pattern) and its reason on each row.
+    lines = path.read_text().splitlines()
+    try:
+        start = lines.index(UNHIT_TITLE) + 2
+    except ValueError:
+        raise SystemExit(f"coverage: {path.name} has no section '{UNHIT_TITLE}'")
+    rows = []
+    name = None
+    for raw in lines[start:]:
+        if re.match(r"^[=~^\-]{4,}$", raw):
+            break
+        match = re.match(r"^\s*\* - ``([^`]+)``\s*$", raw)
+        if match:
+            name = match.group(1)
+            continue
+        match = re.match(r"^\s+- (.+)$", raw)
+        if match and name:
+            rows.append((name, match.group(1).strip()))
+            name = None
+    return rows
+
+
+def bin_matches(bin_names, terms):
+    return all(index < len(bin_names) and
+               (bin_names[index] == want or bin_names[index].startswith(want + "["))
+               for index, want in terms.items())
+
+
+def check_covergroups(points, sources, unhit_rows):
+    groups, rules = read_cross_rules(sources)
+    bins = {}
+    for point in points:
+        if point.get("t") != "covergroup":
+            continue
+        key = point["h"]
+        entry = bins.setdefault(key, {"count": 0, "type": point.get("bin_type", ""),
+                                      "cross": point.get("cross") == "1",
+                                      "parts": point.get("Cb", "").split(",")})
+        entry["count"] += point["count"]
+    seen = {key.split(".")[0] for key in bins}
+    problems = [f"covergroup {group} has no data" for group in sorted(groups - seen)]
+    counts = collections.Counter()
+    missing = []
+    listed_hit = []
+    used_rows = set()
+    for key in sorted(bins):
+        entry = bins[key]
+        kind = entry["type"]
+        group, item, _ = key.split(".", 2)
+        if entry["cross"]:
+            for rule_kind, _, terms in rules.get((group, item), []):
+                if bin_matches(entry["parts"], terms):
+                    kind = "ignore" if rule_kind == "ignore_bins" else "illegal"
+                    break
+        if kind == "ignore":
+            counts["ignored"] += 1
+            continue
+        if kind == "illegal":
+            counts["illegal"] += 1
+            if entry["count"]:
+                problems.append(f"illegal bin {key} hit {entry['count']} times")
+            continue
+        counts["bins"] += 1
+        row = next((index for index, (pattern, _) in enumerate(unhit_rows)
+                    if fnmatch.fnmatchcase(key, pattern)), None)
+        if row is not None:
+            used_rows.add(row)
+        if entry["count"]:
+            counts["hit"] += 1
+            if row is not None:
+                listed_hit.append(key)
+        elif row is not None:
+            counts["listed"] += 1
+        else:
+            missing.append(key)
+    for index, (pattern, _) in enumerate(unhit_rows):
+        if index not in used_rows:
+            problems.append(f"'{pattern}' in {UNHIT_TITLE} matches no bin")
+    return counts, missing, listed_hit, problems
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
@@ -332,7 +454,9 @@ def main():
         print(f"coverage: {problem}")
     if problems:
         return 1
-    lines, branches, users = summarize(parse_points(merged), excluded)
+    points = parse_points(merged)
+    lines, branches, users = summarize([point for point in points
+                                        if point.get("t") != "covergroup"], excluded)
     # Verilator puts no point on a continuous assignment without a
     # conditional operator, so only a file with procedural code or a
     # conditional must have points.
@@ -345,6 +469,11 @@ def main():
     if missing:
         print(f"coverage: no points from {', '.join(missing)}")
         return 1
+    sources = sorted(set(sum(EXTRA_CHECKERS.values(), [])))
+    sources = [name for name in sources if name.endswith("_cov.sv")]
+    unhit_rows = read_unhit_list(TEST_PLAN)
+    counts, missing_bins, listed_hit, bin_problems = check_covergroups(
+        points, sources, unhit_rows)
     cover_names = read_cover_points(COVER_POINTS)
     text, line_pct, branch_pct, missed = report(
         lines, branches, users, cover_names,
@@ -353,7 +482,23 @@ def main():
     print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, "
           f"{len(cover_names) - len(missed)} of {len(cover_names)} cover points hit, "
           f"{time.time() - start:.0f} s (report {out_dir / 'coverage.txt'})")
+    with (out_dir / "coverage.txt").open("a") as handle:
+        handle.write("\ncovergroup bins not hit:\n")
+        handle.write("".join(f"  {key}\n" for key in missing_bins))
+        handle.write("\ncovergroup bins listed as not hit but hit:\n")
+        handle.write("".join(f"  {key}\n" for key in listed_hit))
+    for key in missing_bins:
+        print(f"coverage: bin not hit and not listed: {key}")
+    for key in listed_hit:
+        print(f"coverage: bin listed under '{UNHIT_TITLE}' is hit: {key}")
+    for problem in bin_problems:
+        print(f"coverage: {problem}")
+    print(f"coverage: covergroups {counts['hit']} of {counts['bins']} bins hit, "
+          f"{counts['listed']} listed as not hit, {len(missing_bins)} missed, "
+          f"{counts['ignored']} ignore and {counts['illegal']} illegal bins")
     status = 0
+    if missing_bins or bin_problems:
+        status = 1
     if line_pct < THRESHOLD or branch_pct < THRESHOLD:
         print(f"coverage: below {THRESHOLD:.0f}%")
         status = 1

@@ -119,6 +119,8 @@ package cl2_feat_tests_pkg;
         "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
             "stress_ecc_victim":
         return 1;
+        "cov_io_shapes", "cov_mnt_states":
+        return 1;
         default: return 0;
       endcase
     endfunction
@@ -176,6 +178,8 @@ package cl2_feat_tests_pkg;
         "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
             "stress_ecc_victim":
         run_stress(name);
+        "cov_io_shapes": test_cov_io_shapes();
+        "cov_mnt_states": test_cov_mnt_states();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -1920,6 +1924,7 @@ package cl2_feat_tests_pkg;
 
     `include "dv/top/cl2_mnt_tests.svh"
     `include "dv/top/cl2_stress_tests.svh"
+    `include "dv/top/cl2_cov_tests.svh"
   endclass
 
 endpackage
