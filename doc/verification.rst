@@ -161,6 +161,15 @@ illegal bin that is hit fails the target, as does every other bin that is
 neither hit nor listed below with its reason. The target prints the
 number of bins hit, listed and missed.
 
+Two top-level tests exist for bins the other tests leave out, and both are
+checked by the reference model like any other. ``cov_io_shapes`` sends
+every burst type with beats of 1, 8, 16, 32 and 64 bytes, 1 to 256 beats and
+three start alignments in both directions from four IDs, and the I/O agent
+checks each answer against the legality rules of the AXI slave behaviour.
+``cov_mnt_states`` writes a command before ``STATUS.INIT_DONE``, every
+command and a flush while an operation waits for its write and while a
+flush runs, and each operation when idle, and checks which are refused.
+
 Bins not hit
 ~~~~~~~~~~~~
 
@@ -170,6 +179,36 @@ Bins not hit
 
    * - bin
      - reason
+   * - ``cg_bank_collide.x_op_meet.prefetch_x_amo``
+     - The prefetcher runs in the pf tests, whose traffic is core loads and stores only, so no prefetch meets an AMO, an I/O write or a by-address maintenance operation of its line.
+   * - ``cg_bank_collide.x_op_meet.prefetch_x_io_write``
+     - As above.
+   * - ``cg_bank_collide.x_op_meet.prefetch_x_maint``
+     - As above.
+   * - ``cg_bank_collide.x_op_meet.prefetch_x_victim``
+     - A prefetch for a line whose victim entry is still open needs the line evicted in the few cycles before the prefetch arrives. No test directs it.
+   * - ``cg_bank_req_look.x_op_look.prefetch_x_victim``
+     - As above, seen at P4.
+   * - ``cg_bank_req_dir.x_op_state.prefetch_x_owned_other_x_dirty``
+     - No test directs a prefetch to a line that another core holds after writing it back into the L2 copy, and random prefetch traffic did not reach it.
+   * - ``cg_bank_fill_err.x_resp_kind.decerr_x_prefetch``
+     - No test with the prefetcher enabled has memory answer DECERR.
+   * - ``cg_bank_amo.x_op_size_state.add_x_word_x_victim``
+     - An AMO meets a victim entry only when a miss evicted its line within the cycles before. Random AMO traffic reaches it for the other operation and size pairs, and no test directs it.
+   * - ``cg_bank_amo.x_op_size_state.and_op_x_word_x_victim``
+     - As above.
+   * - ``cg_bank_amo.x_op_size_state.max_x_word_x_victim``
+     - As above.
+   * - ``cg_bank_amo.x_op_size_state.maxu_x_double_x_victim``
+     - As above.
+   * - ``cg_bank_amo.x_op_size_state.xor_op_x_word_x_victim``
+     - As above.
+   * - ``cg_bank_amo.x_op_size_state.unsupported_x_double_x_victim``
+     - Operation codes above 8 are sent by few directed AMO tests, none of them after an eviction of the line or to a line the requester owns.
+   * - ``cg_bank_amo.x_op_size_state.unsupported_x_word_x_owned_self``
+     - As above.
+   * - ``cg_bank_amo.x_op_size_state.unsupported_x_double_x_owned_self``
+     - As above.
 
 The CI selection is every unit and bank test and the top-level tests of the
 small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 345 tests in

@@ -66,7 +66,7 @@ module cl2_bank_cov #(
     // P0 allocation and the P4 decision
     input logic        p0_alloc,
     input logic [ 4:0] p0_alloc_mshr,
-    input logic [ 2:0] p0_opcode,
+    input logic [ 1:0] p0_opcode,
     input logic [ 3:0] p0_src,
     input logic        p4_req_v,
     input logic        p4_req_new,
@@ -502,10 +502,13 @@ module cl2_bank_cov #(
       bins clean_way = {CL2_MOP_CLEAN_WAY};
       bins clean_inv_way = {CL2_MOP_CLEAN_INV_WAY};
     }
+    // The bank ends an operation with OKAY or ECC_ERR. A failed write makes
+    // it BUS_ERR in the maintenance unit through the write fence, which
+    // cg_mnt_fence counts.
     cp_status: coverpoint status {
       bins okay = {CL2_STATUS_OKAY};
-      bins bus_err = {CL2_STATUS_BUS_ERR};
       bins ecc_err = {CL2_STATUS_ECC_ERR};
+      ignore_bins bus_err = {CL2_STATUS_BUS_ERR};
     }
     x_op_status: cross cp_op, cp_status;
   endgroup
@@ -521,9 +524,10 @@ module cl2_bank_cov #(
 
   always_comb begin
     if (p0_src == CL2_SRC_PF) p0_kind = FILL_PREFETCH;
+    // The P0 opcode is the REQ code, the low bits of the bank operation.
     else if (p0_src == CL2_SRC_IO)
-      p0_kind = (p0_opcode == CL2_BOP_IO_READ) ? FILL_IO_READ : FILL_IO_WRITE;
-    else if (p0_opcode == CL2_BOP_AMO) p0_kind = FILL_AMO;
+      p0_kind = (p0_opcode == CL2_REQ_READ_SHARED) ? FILL_IO_READ : FILL_IO_WRITE;
+    else if (p0_opcode == CL2_REQ_AMO) p0_kind = FILL_AMO;
     else p0_kind = FILL_CORE_READ;
   end
 

@@ -132,6 +132,9 @@ each with its reason. Every cover point of the
 test plan is hit. Verilator places no point on a continuous assignment
 without a conditional operator and counts no toggles, so these figures say
 which blocks and arms ran, not which conditions were seen both ways.
+`make coverage` also counts the bins of the protocol covergroups of the
+test plan and fails on any bin that is neither hit nor listed there with
+its reason (Functional coverage in `doc/verification.rst`).
 `make formal` proves exclusive directory ownership by k-induction (depth 3)
 and the bank hit latency by PDR at one bank, two cores and four MSHRs, and
 runs the other bank and AXI master checks bounded (depth 25, 22 and 11) with
@@ -217,6 +220,16 @@ overwritten before any training.
   queue holds four entries, and only an assertion checks that it never
   overflows. For about 10 cycles a hit that needs no snoop can still see the
   core in the directory and be answered DataShared.
+- The protocol covergroups of `make coverage` have not been counted over
+  the whole selection. Over 103 of the 176 bank and top-level tests, with
+  the I/O fill-error bins sampled before a fix of their request kind, 673 of
+  711 bins were hit. The bins not hit there that are not listed in
+  `doc/verification.rst` are reset bins (AXI reads and writes, bank writes,
+  I/O reads, a maintenance operation or flush in progress), I/O reads with
+  a fill error, collisions of I/O requests and AMOs with by-address
+  maintenance operations and with each other, and an I/O partial write
+  meeting a corrected word. `make coverage` fails until each is hit or
+  listed with its reason.
 - An uncorrectable word read from a victim RAM is not reported (the
   decoder's double-error flag is unused there).
 - The MSHR tables stay in flops. They are read at P0 with an index known one
