@@ -195,13 +195,7 @@ Bins not hit
      - No test with the prefetcher enabled has memory answer DECERR.
    * - ``cg_bank_amo.x_op_size_state.add_x_word_x_victim``
      - An AMO meets a victim entry only when a miss evicted its line within the cycles before. Random AMO traffic reaches it for the other operation and size pairs, and no test directs it.
-   * - ``cg_bank_amo.x_op_size_state.and_op_x_word_x_victim``
-     - As above.
-   * - ``cg_bank_amo.x_op_size_state.max_x_word_x_victim``
-     - As above.
    * - ``cg_bank_amo.x_op_size_state.maxu_x_double_x_victim``
-     - As above.
-   * - ``cg_bank_amo.x_op_size_state.xor_op_x_word_x_victim``
      - As above.
    * - ``cg_bank_amo.x_op_size_state.unsupported_x_double_x_victim``
      - Operation codes above 8 are sent by few directed AMO tests, none of them after an eviction of the line or to a line the requester owns.
@@ -211,7 +205,7 @@ Bins not hit
      - As above.
 
 The CI selection is every unit and bank test and the top-level tests of the
-small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 345 tests in
+small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 347 tests in
 53 builds. Patterns in the selection file match ``bench.test@build``. The
 512-set top-level builds add no RTL coverage over the other benches. The
 last run, by ``make coverage`` in ``.ci/run`` on an idle 8-core machine,

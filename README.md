@@ -221,15 +221,15 @@ overwritten before any training.
   overflows. For about 10 cycles a hit that needs no snoop can still see the
   core in the directory and be answered DataShared.
 - The protocol covergroups of `make coverage` have not been counted over
-  the whole selection. Over 103 of the 176 bank and top-level tests, with
-  the I/O fill-error bins sampled before a fix of their request kind, 673 of
-  711 bins were hit. The bins not hit there that are not listed in
-  `doc/verification.rst` are reset bins (AXI reads and writes, bank writes,
-  I/O reads, a maintenance operation or flush in progress), I/O reads with
-  a fill error, collisions of I/O requests and AMOs with by-address
-  maintenance operations and with each other, and an I/O partial write
-  meeting a corrected word. `make coverage` fails until each is hit or
-  listed with its reason.
+  the whole selection. Over 135 runs of 128 of the 176 bank and top-level
+  tests, partly on builds from before the last covergroup fixes, 682 of
+  705 bins were hit and 12 are listed as not hit in
+  `doc/verification.rst`. The other 11 were not hit: a reset with AXI reads,
+  AXI writes, bank writes, a maintenance operation or a flush in progress,
+  AMOs and I/O requests meeting a by-address maintenance operation of their
+  line, an I/O read whose fill got DECERR, and an I/O partial write meeting
+  a corrected word. `make coverage` fails until each is hit or listed with
+  its reason.
 - An uncorrectable word read from a victim RAM is not reported (the
   decoder's double-error flag is unused there).
 - The MSHR tables stay in flops. They are read at P0 with an index known one
