@@ -120,6 +120,8 @@ package cl2_feat_tests_pkg;
         "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
             "stress_ecc_victim":
         return 1;
+        "cov_io_shapes", "cov_mnt_states":
+        return 1;
         default: return 0;
       endcase
     endfunction
@@ -178,6 +180,8 @@ package cl2_feat_tests_pkg;
         "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
             "stress_ecc_victim":
         run_stress(name);
+        "cov_io_shapes": test_cov_io_shapes();
+        "cov_mnt_states": test_cov_mnt_states();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -1923,6 +1927,7 @@ package cl2_feat_tests_pkg;
     `include "dv/top/cl2_mnt_tests.svh"
     `include "dv/top/cl2_stress_tests.svh"
     `include "dv/top/cl2_victim_ram_tests.svh"
+    `include "dv/top/cl2_cov_tests.svh"
   endclass
 
 endpackage
