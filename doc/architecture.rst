@@ -254,21 +254,53 @@ when all are waiting.
 Response slots
 ~~~~~~~~~~~~~~
 
-Each bank holds two response slots in every destination's response queue and
-reserves one before it issues an operation that answers. The slot rules keep
-WbAck, and with it the writeback slots, free of any wait on a request:
+Each bank holds three response slots in every core's response queue and two
+in the I/O port's, and two WbAck slots in every core's queue. A response slot
+takes any message. A WbAck slot takes only a WbAck, which has no data, so the adapter
+keeps just its transaction ID. The bank reserves a slot before it issues an
+operation that answers:
 
-- A request reserves a slot at P0 because it may hit.
+- A request reserves a response slot at P0 because it may hit.
 - A request that misses or needs a snoop gives its slot back at P4. Its
-  completion, or its forwarded fill, reserves a slot again when it is issued.
-- An SRSP message reserves the slot for its WbAck when it is issued. A
-  WriteBack or Evict whose WbAck is held for the core's snoop response gives
-  its slot back at P4.
+  completion, or its forwarded fill, reserves a response slot again when it
+  is issued.
+- A WriteBack or Evict reserves a WbAck slot of its core when it is issued.
+  One whose WbAck is held for the core's snoop response gives the slot back
+  at P4. While a WbAck of the core is held, every SRSP message of that core
+  reserves a WbAck slot when it is issued, so the snoop response that
+  releases the held WbAck brings its own.
+- An SRSP message retried at P3 gives its WbAck slot back at P4.
 
-A slot is therefore only ever held by an operation that answers within a
-fixed time. Without the second rule two cores with both slots held by
-snooping requests, each waiting for the other's snoop response behind a
-WriteBack that waits for a slot, deadlock.
+The adapter frees the two kinds with separate pulses (``adp_rsp_free`` and
+``adp_wback_free``). When a bank has a message waiting in each kind, they
+leave in turn. A WbAck can therefore overtake a grant of the same bank. This
+is harmless because the core has at most one transaction per line, so no
+message in the queue names the line of the WbAck.
+
+The slots cannot deadlock:
+
+- A response slot is only held by an operation that answers within a fixed
+  time, and a WbAck slot only by an SRSP message in the pipeline or by a
+  WbAck on its way to the core.
+- The response queue drains both kinds under the core's RSP credits, which
+  the L1 returns without waiting for anything, and it alternates between
+  them, so neither kind waits for the other.
+- An SRSP message therefore waits only for WbAcks of its own core that are
+  already on their way. The writeback slots and the SRSP FIFO always drain,
+  every snoop response reaches its bank, and every snooping request and
+  completion can go ahead.
+
+The second rule keeps a miss from holding a response slot of its core for
+the whole memory latency, where that core's hits need it. WbAcks have slots
+of their own so that a core's WriteBacks never wait behind its hits and
+fills, and its hits and fills never find the response slots taken by WbAcks.
+
+Eligibility is registered, so a core flagged eligible keeps one slot free
+for a request that may reach P0 in the next cycle. A fill forward, which
+reserves its slot at the first R beat, therefore needs a second free slot
+whenever its core is eligible. The third slot is there for that case. With
+two slots a forward would fail whenever the core had a message on its way,
+and the fill would take an install and a send from the line buffer.
 
 Hazards
 -------
@@ -317,10 +349,10 @@ MSHRs, tracker, victims and writeback slots
      - line, way, requesters, copy of the directory entry, wait-chain link,
        line-buffer select bit. Allocated at P0, freed at retirement.
    * - completion tracker
-     - 24
-     - (line, core) from the grant until its CompAck. The index is the
-       completion tag's tracker field. A full tracker makes core requests
-       ineligible.
+     - 32
+     - (line, core) from the grant until its CompAck, reserved at P0. The
+       index is the completion tag's tracker field. A full tracker makes
+       core requests ineligible.
    * - victim entry
      - 8
      - line, pending back-invalidations, data if dirty. Freed after its last
@@ -330,7 +362,10 @@ MSHRs, tracker, victims and writeback slots
      - two per core, used in turn, each one SRSP message with its data. A
        core's messages are decided in arrival order.
    * - response slot
-     - 2 per destination
+     - 3 per core, 2 for the I/O port
+     - reserved as described under Response slots
+   * - WbAck slot
+     - 2 per core
      - reserved as described under Response slots
 
 Only one MSHR per line is active. Later requests for the line merge or wait in
@@ -504,7 +539,7 @@ The core port adapters keep their line data in RAMs too.
      - per core port
      - port type
    * - response queue line data
-     - one per bank, 4 x 256 bits (two slots, two beats)
+     - one per bank, 6 x 256 bits (three slots, two beats)
      - one read, one write (``cl2_ram_1r1w``)
    * - SRSP FIFO line data
      - one per beat, 2 x 256 bits (one row per message)
@@ -550,6 +585,9 @@ that bank, with its own copy of the fields.
    * - ``adp_rsp_free``
      - BANKS
      - pulse when a response slot of bank *b* empties
+   * - ``adp_wback_free``
+     - BANKS
+     - pulse when a WbAck slot of bank *b* empties
    * - ``adp_snp_ready``
      - BANKS
      - registered, the snoop slot for bank *b* is empty
@@ -565,8 +603,12 @@ The per-bank head updates in cycle 4, so one bank never grants a source in two
 consecutive cycles. At the crossbar ``xbar_req_grant``, ``xbar_rspd_valid``
 and ``xbar_rspc_valid`` are vectors over nine sources with the field of
 source *s* and bank *b* at bit *s* x BANKS + *b*, so the I/O port takes
-field 8. The response queue holds two message slots per bank and
-drains one beat per cycle under the core's RSP credits. A beat offered in
+field 8. The response queue holds three message slots and two WbAck slots
+per bank and drains one beat per cycle under the core's RSP credits. A
+WbAck from the control port goes to the WbAck slots, every other message to
+the message slots, and a bank with a message waiting in each kind is served
+from them in turn. A WbAck starts from its slot, at the earliest in the
+cycle after it arrives. A beat offered in
 cycle *N* reaches the core port in cycle *N*\ +1 when the queue is empty and a
 credit is held. Snoop slots drain round-robin under SNP credits, and a
 snoop waiting in its slot is sent before any other bank has two snoops sent.
@@ -579,7 +621,7 @@ Every bank beat is registered as it enters the response queue. The queue
 chooses in cycle *N* which beat the core gets in cycle *N*\ +1 and registers
 only that choice, so the core port is driven from the input registers, or
 from a RAM read register for a message that had to wait, through one mux
-with registered selects. Each bank has its own RAM of four rows (two slots,
+with registered selects. Each bank has its own RAM of six rows (three slots,
 two beats) for the line data, and the slot headers stay in flops. A waiting
 data message can start once beat 0 is in its RAM's read register, which is
 read two cycles ahead, so a message that misses its first cycle starts two
@@ -650,6 +692,10 @@ Sources 0 to 7 are the cores, 8 the I/O port and 9 the prefetcher.
      - in
      - 10
      - pulse when a response slot of that destination is freed, never for 9
+   * - ``xbar_wback_free``
+     - in
+     - 8
+     - pulse when a WbAck slot of that core is freed
    * - ``bank_snp_valid``, ``_core``, ``_opcode``, ``_addr``, ``_stag``
      - out
      - 1, 3, 1, 38, 8
@@ -1926,7 +1972,18 @@ Budgets
    * - memory parallelism
      - 43 lines
      - 32 MSHRs per bank give 64 reads per port against the 43 needed for
-       150 ns at 18.4 GB/s. Victim entries free at the last W beat.
+       150 ns at 18.4 GB/s. Each bank then misses 0.24 lines per cycle. A
+       miss holds its tracker entry from P0 to the CompAck, about the memory
+       latency plus 12 cycles, so it needs 0.24 x (86 + 12) = 24 of its 32
+       entries. Victim entries free at the last W beat.
+   * - streaming miss
+     - 4.5 cycles
+     - At 90% of the 43 lines a bank takes a miss every 4.5 cycles. A
+       forwarded fill uses no pipeline cycle, so a miss that evicts a line
+       costs its request (a read window), its install and the L1's WriteBack
+       or Evict (two non-read cycles) and the install's tag-write cycle, 4
+       cycles. A fill that cannot be forwarded adds a send from the line
+       buffer and its read window.
 
 The loaded-hit sum assumes read hits that need no snoop and L1s that return
 RSP credits in the cycle after each message. Store hits that cause dirty
@@ -2012,7 +2069,7 @@ replayed later.
        ``cl2_mshr_wake``
    * - tracker
      - ``cl2_ctrack``
-     - 24 entries, reserved at P0, active from the grant to the CompAck,
+     - 32 entries, reserved at P0, active from the grant to the CompAck,
        snoop hold
    * - snoop engine
      - ``cl2_snoop``
@@ -2116,13 +2173,13 @@ with BUS_ERR. A core that is already a requester of the MSHR chains instead.
 A miss MSHR retires at the later of its install and its grant, and its way
 stays pinned until then. The response slot of a request is reserved at P0,
 given back at P4 when the request parks, and reserved again when its replay,
-send or forwarded fill is picked. A WriteBack or Evict reserves the slot for
-its WbAck when it is picked. A WbAck for a WriteBack that overtook a snoop
-already sent to its core is held until that core's snoop response, so the
-core never sees the snoop after its WbAck. The held WbAck keeps no response
-slot. While a WbAck of a core is held, every SRSP message of that core to the
-bank reserves a slot when it is picked, so the snoop response that releases
-the WbAck brings its own slot.
+send or forwarded fill is picked. A WriteBack or Evict reserves a WbAck slot
+when it is picked. A WbAck for a WriteBack that overtook a snoop already sent
+to its core is held until that core's snoop response, so the core never sees
+the snoop after its WbAck. The held WbAck keeps no WbAck slot. While a WbAck
+of a core is held, every SRSP message of that core to the bank reserves a
+WbAck slot when it is picked, so the snoop response that releases the WbAck
+brings its own slot.
 
 Maintenance operations take an MSHR as well, with source number 10, and are
 decided at P4 by ``cl2_bank_mnt``. A by-way operation names its set in the

@@ -504,10 +504,15 @@ WbAck. The snoop tag and the completion tag are opaque to the L1, which
 returns them unchanged. Their bank field is the global bank number, and it is
 zero in the bits above the bank count.
 
+Responses carry no order. A WbAck can reach the core ahead of a grant that
+the same bank sent before it, which is safe because the core has at most one
+transaction outstanding per line.
+
 Every DataShared, DataUnique and UpgradeAck carries a completion tag and must
 be answered with exactly one CompAck. This holds for every status, error
 statuses included. The completion tag names a completion-tracker entry of the
-bank, which stays busy until the CompAck arrives.
+bank, and its tracker field takes any value from 0 to 31. The entry stays busy
+until the CompAck arrives.
 
 Status codes
 ~~~~~~~~~~~~

@@ -135,8 +135,8 @@ Bank
 because their number is a localparam. Two cores are active. The harness
 plays the crossbar, which grants only an eligible source in an open read
 window, and the cores, which answer their one outstanding snoop with its
-tag, send WriteBacks and Evicts of any line, free response slots only for
-messages already sent and acknowledge each grant once. Memory returns two
+tag, send WriteBacks and Evicts of any line, free response slots and WbAck
+slots only for messages already sent and acknowledge each grant once. Memory returns two
 beats, critical half first, only for an MSHR whose AR was taken. The
 maintenance port, the partition masks and the scrubber are tied off.
 

@@ -278,6 +278,7 @@ package bank_tb_pkg;
     line_data_t req_wdata;
     bit [63:0] req_wstrb;
     bit [CL2_NSRC-1:0] rsp_free;
+    bit [CL2_NCORE-1:0] wback_free;
     bit [CL2_NCORE-1:0] snp_ready;
     bit srsp_valid;
     bit [2:0] srsp_core;
@@ -382,6 +383,7 @@ package bank_tb_pkg;
     // response port state
     rsp_msg rspd_open;
     int slots_used[CL2_NSRC];
+    int wback_used[CL2_NCORE];
     bit tracker_busy[32];
 
     // SRSP bus
@@ -488,6 +490,7 @@ package bank_tb_pkg;
       monitor_maintenance();
 
       pins.rsp_free = '0;
+      pins.wback_free = '0;
       pins.mask_write = mask_write_request;
       mask_write_request = 0;
       deliver_responses();
@@ -567,6 +570,13 @@ package bank_tb_pkg;
       if (slots_used[dest] > CL2_RSP_SLOTS)
         fail($sformatf("core %0d has %0d response messages in its %0d slots", dest,
                        slots_used[dest], CL2_RSP_SLOTS));
+    endfunction
+
+    function void take_wback_slot(int dest);
+      wback_used[dest]++;
+      if (wback_used[dest] > CL2_WBACK_SLOTS)
+        fail($sformatf("core %0d has %0d WbAcks in its %0d WbAck slots", dest,
+                       wback_used[dest], CL2_WBACK_SLOTS));
     endfunction
 
     function void open_grant(rsp_msg msg);
@@ -659,7 +669,8 @@ package bank_tb_pkg;
         msg.t_first = now;
         msg.op = lookup(msg.dest, msg.txn, cl2_ref_model::rsp_name(msg.opcode));
         if (msg.op != null) begin
-          take_slot(msg.dest);
+          if (msg.opcode == CL2_RSP_WB_ACK) take_wback_slot(msg.dest);
+          else take_slot(msg.dest);
           first_response(msg);
           case (msg.opcode)
             CL2_RSP_UPGRADE_ACK: begin
@@ -771,8 +782,13 @@ package bank_tb_pkg;
         if (msg.due < 0) msg.due = now + $urandom_range(cfg.rsp_delay_max, 0);
         if (msg.due > now) continue;
         void'(agent.rsp_q.pop_front());
-        pins.rsp_free[c] = 1;
-        slots_used[c]--;
+        if (msg.opcode == CL2_RSP_WB_ACK) begin
+          pins.wback_free[c] = 1;
+          wback_used[c]--;
+        end else begin
+          pins.rsp_free[c] = 1;
+          slots_used[c]--;
+        end
         receive(agent, msg);
       end
       io_deliver();
@@ -1410,6 +1426,7 @@ package bank_tb_pkg;
       pins.part_mask = mask;
       rspd_open = null;
       foreach (slots_used[d]) slots_used[d] = 0;
+      foreach (wback_used[d]) wback_used[d] = 0;
       foreach (tracker_busy[t]) tracker_busy[t] = 0;
       srsp_core = -1;
       srsp_cur = null;
@@ -1443,6 +1460,7 @@ package bank_tb_pkg;
     function void final_checks();
       model.final_check();
       foreach (slots_used[d]) if (slots_used[d] != 0) fail($sformatf("core %0d still has %0d slots used", d, slots_used[d]));
+      foreach (wback_used[d]) if (wback_used[d] != 0) fail($sformatf("core %0d still has %0d WbAck slots used", d, wback_used[d]));
       foreach (tracker_busy[t]) if (tracker_busy[t]) fail($sformatf("tracker %0d still busy at the end", t));
       foreach (fill_err_pending[la])
         if (fill_err_pending[la] != 0) fail($sformatf("failed fill of %h never logged", la));

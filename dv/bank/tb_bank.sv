@@ -32,6 +32,7 @@ module tb_bank #(
   logic                  bank_req_open;
   logic [ CL2_NSRC-1:0]  bank_src_ok;
   logic [ CL2_NSRC-1:0]  xbar_rsp_free;
+  logic [CL2_NCORE-1:0]  xbar_wback_free;
 
   logic                  bank_rspd_valid;
   logic [           3:0] bank_rspd_dest;
@@ -149,6 +150,7 @@ module tb_bank #(
       .bank_rspc_txn    (bank_rspc_txn),
       .bank_rspc_ctag   (bank_rspc_ctag),
       .xbar_rsp_free    (xbar_rsp_free),
+      .xbar_wback_free  (xbar_wback_free),
       .bank_snp_valid   (bank_snp_valid),
       .bank_snp_core    (bank_snp_core),
       .bank_snp_opcode  (bank_snp_opcode),
@@ -305,6 +307,7 @@ module tb_bank #(
       xbar_req_wdata <= pins.req_wdata;
       xbar_req_wstrb <= pins.req_wstrb;
       xbar_rsp_free <= pins.rsp_free;
+      xbar_wback_free <= pins.wback_free;
       xbar_snp_ready <= pins.snp_ready;
       xbar_srsp_valid <= pins.srsp_valid;
       xbar_srsp_core <= pins.srsp_core;
@@ -349,6 +352,7 @@ module tb_bank #(
     xbar_req_wdata <= 0;
     xbar_req_wstrb <= 0;
     xbar_rsp_free <= 0;
+    xbar_wback_free <= 0;
     xbar_snp_ready <= 0;
     xbar_srsp_valid <= 0;
     xbar_srsp_core <= 0;

@@ -18,6 +18,7 @@ module cl2_bank_hit_fv #(
 
     // L1 SIDE
     input wire [  1:0] rsp_free,
+    input wire [  1:0] wback_free,
     input wire [  7:0] snp_ready,
     input wire         srsp_valid,
     input wire         srsp_core,
@@ -110,6 +111,7 @@ module cl2_bank_hit_fv #(
   wire [  5:0] bank_mshr_used;
 
   wire [  1:0] rsp_owed;
+  wire [  1:0] wback_owed;
   wire         srsp_last;
   wire [  7:0] srsp_stag;
   reg          r_half;
@@ -153,6 +155,7 @@ module cl2_bank_hit_fv #(
       .bank_rspc_txn     (bank_rspc_txn),
       .bank_rspc_ctag    (bank_rspc_ctag),
       .xbar_rsp_free     ({8'd0, rsp_free & rsp_owed}),
+      .xbar_wback_free   ({6'd0, wback_free & wback_owed}),
       .bank_snp_valid    (bank_snp_valid),
       .bank_snp_core     (bank_snp_core),
       .bank_snp_opcode   (bank_snp_opcode),
@@ -236,8 +239,13 @@ module cl2_bank_hit_fv #(
   // A slot is freed only after a message to that core has been sent.
   reg [1:0] owed0_q;
   reg [1:0] owed1_q;
+  reg [1:0] wback0_q;
+  reg [1:0] wback1_q;
   assign rsp_owed = {owed1_q != 2'd0, owed0_q != 2'd0};
+  assign wback_owed = {wback1_q != 2'd0, wback0_q != 2'd0};
   wire data_end = bank_rspd_valid && bank_rspd_last;
+  wire ctl_slot = bank_rspc_valid && (bank_rspc_opcode != CL2_RSP_WB_ACK);
+  wire ctl_wback = bank_rspc_valid && (bank_rspc_opcode == CL2_RSP_WB_ACK);
 
   function [1:0] owed_next;
     input [1:0] owed;
@@ -251,20 +259,34 @@ module cl2_bank_hit_fv #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      owed0_q <= 2'd0;
-      owed1_q <= 2'd0;
+      owed0_q  <= 2'd0;
+      owed1_q  <= 2'd0;
+      wback0_q <= 2'd0;
+      wback1_q <= 2'd0;
     end else begin
       owed0_q <= owed_next(
           owed0_q,
           data_end && (bank_rspd_dest == 4'd0),
-          bank_rspc_valid && (bank_rspc_dest == 4'd0),
+          ctl_slot && (bank_rspc_dest == 4'd0),
           rsp_free[0] && rsp_owed[0]
+      );
+      wback0_q <= owed_next(
+          wback0_q,
+          1'b0,
+          ctl_wback && (bank_rspc_dest == 4'd0),
+          wback_free[0] && wback_owed[0]
       );
       owed1_q <= owed_next(
           owed1_q,
           data_end && (bank_rspd_dest == 4'd1),
-          bank_rspc_valid && (bank_rspc_dest == 4'd1),
+          ctl_slot && (bank_rspc_dest == 4'd1),
           rsp_free[1] && rsp_owed[1]
+      );
+      wback1_q <= owed_next(
+          wback1_q,
+          1'b0,
+          ctl_wback && (bank_rspc_dest == 4'd1),
+          wback_free[1] && wback_owed[1]
       );
     end
   end
@@ -272,8 +294,8 @@ module cl2_bank_hit_fv #(
   // COMPACK
   // Every grant with data or UpgradeAck is acknowledged once, by its core,
   // with the tracker from its ctag.
-  reg [23:0] ack_due_q;
-  reg [23:0] ack_core_q;
+  reg [CL2_TRACKERS-1:0] ack_due_q;
+  reg [CL2_TRACKERS-1:0] ack_core_q;
   wire grant_rspd = data_end && (bank_rspd_dest < 4'd2) &&
       ((bank_rspd_opcode == CL2_RSP_DATA_SHARED) || (bank_rspd_opcode == CL2_RSP_DATA_UNIQUE));
   wire grant_rspc = bank_rspc_valid && (bank_rspc_dest < 4'd2) &&
@@ -282,9 +304,9 @@ module cl2_bank_hit_fv #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ack_due_q <= 24'd0;
+      ack_due_q <= {CL2_TRACKERS{1'b0}};
     end else begin
-      for (t = 0; t < 24; t = t + 1) begin
+      for (t = 0; t < CL2_TRACKERS; t = t + 1) begin
         if ((ack_valid[0] && (ack_tracker0 == t[4:0])) || (ack_valid[1] && (ack_tracker1 == t[4:0])))
           ack_due_q[t] <= 1'b0;
         if (grant_rspd && (bank_rspd_ctag[4:0] == t[4:0])) begin
@@ -301,11 +323,9 @@ module cl2_bank_hit_fv #(
 
   always @(*) begin
     if (ack_valid[0]) begin
-      assume (ack_tracker0 < 5'd24);
       assume (ack_due_q[ack_tracker0] && !ack_core_q[ack_tracker0]);
     end
     if (ack_valid[1]) begin
-      assume (ack_tracker1 < 5'd24);
       assume (ack_due_q[ack_tracker1] && ack_core_q[ack_tracker1]);
     end
     if (ack_valid == 2'b11) begin

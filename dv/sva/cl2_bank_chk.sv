@@ -43,7 +43,14 @@ module cl2_bank_chk #(
     input logic        mshr_fwd_go,
     input logic [ 7:0] rsp_busy,
     input logic        bank_rspd_valid,
+    input logic [ 3:0] bank_rspd_dest,
+    input logic        bank_rspd_last,
     input logic        bank_rspc_valid,
+    input logic [ 3:0] bank_rspc_dest,
+    input logic [ 2:0] bank_rspc_opcode,
+    input logic [ 9:0] xbar_rsp_free,
+    input logic [ 7:0] xbar_wback_free,
+    input logic [ 9:0] bank_src_ok,
     input logic [29:0] arb_rsp_avail_flat,
     input logic [31:0] mshr_valid,
     input logic [31:0] mshr_linked,
@@ -51,8 +58,8 @@ module cl2_bank_chk #(
     input logic [31:0] mshr_pin_v,
     input logic [ 7:0] vic_valid,
     input logic        vic_retire,
-    input logic [23:0] trk_reserved,
-    input logic [23:0] trk_active,
+    input logic [31:0] trk_reserved,
+    input logic [31:0] trk_active,
     input logic        bank_snp_valid,
     input logic [ 2:0] bank_snp_core,
     input logic [ 7:0] xbar_snp_ready,
@@ -131,6 +138,58 @@ module cl2_bank_chk #(
     end
   endgenerate
 
+  // Messages held in each destination's queue, counted from the first beats
+  // and control messages sent and the free pulses. WbAcks are held in their
+  // own slots. A source flagged as having a response slot must not have
+  // every slot held, counting a slot freed in the same cycle as free.
+  int data_held[10];
+  int wback_held[8];
+  logic rspd_open_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rspd_open_q <= 1'b0;
+      for (int d = 0; d < 10; d++) data_held[d] <= 0;
+      for (int d = 0; d < 8; d++) wback_held[d] <= 0;
+    end else begin
+      if (bank_rspd_valid) rspd_open_q <= !bank_rspd_last;
+      for (int d = 0; d < 10; d++) begin
+        int held;
+        held = data_held[d];
+        if (bank_rspd_valid && !rspd_open_q && bank_rspd_dest == 4'(d)) held++;
+        if (bank_rspc_valid && bank_rspc_opcode != CL2_RSP_WB_ACK && bank_rspc_dest == 4'(d)) held++;
+        if (xbar_rsp_free[d] && held > 0) held--;
+        data_held[d] <= held;
+      end
+      for (int d = 0; d < 8; d++) begin
+        int held;
+        held = wback_held[d];
+        if (bank_rspc_valid && bank_rspc_opcode == CL2_RSP_WB_ACK && bank_rspc_dest == 4'(d)) held++;
+        if (xbar_wback_free[d] && held > 0) held--;
+        wback_held[d] <= held;
+      end
+    end
+  end
+
+  generate
+    for (genvar d = 0; d < 9; d++) begin : g_held
+      localparam int LIMIT = (d == 8) ? IO_SLOTS : CORE_SLOTS;
+      a_data_held :
+      assert property (@(posedge clk) disable iff (!rst_n) data_held[d] <= LIMIT);
+      a_src_ok_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bank_src_ok[d] |-> data_held[d] - int'(xbar_rsp_free[d]) < LIMIT);
+    end
+    // The arbiter's free WbAck slots and the WbAcks the core still holds
+    // never add up to more than the core's WbAck slots.
+    for (genvar d = 0; d < 8; d++) begin : g_wback_held
+      wire [1:0] wback_free = u_arb.wback_avail_q[d] - {1'b0, u_arb.wback_taken_q[d]};
+      a_wback_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wback_held[d] + int'(wback_free) <= CL2_WBACK_SLOTS);
+    end
+  endgenerate
+
   // Requests arrive only after initialization.
   a_req_init :
   assert property (@(posedge clk) disable iff (!rst_n) xbar_req_valid |-> init_done);
@@ -169,7 +228,7 @@ module cl2_bank_chk #(
   a_pin_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (mshr_pin_v & ~mshr_valid) == 32'd0);
   a_trk_active_resv :
-  assert property (@(posedge clk) disable iff (!rst_n) (trk_active & ~trk_reserved) == 24'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_active & ~trk_reserved) == 32'd0);
 
   // A tracker entry is reserved only when free.
   a_trk_alloc_free :
@@ -397,7 +456,14 @@ bind cl2_bank cl2_bank_chk #(
     .mshr_fwd_go          (mshr_fwd_go),
     .rsp_busy             (rsp_busy),
     .bank_rspd_valid      (bank_rspd_valid),
+    .bank_rspd_dest       (bank_rspd_dest),
+    .bank_rspd_last       (bank_rspd_last),
     .bank_rspc_valid      (bank_rspc_valid),
+    .bank_rspc_dest       (bank_rspc_dest),
+    .bank_rspc_opcode     (bank_rspc_opcode),
+    .xbar_rsp_free        (xbar_rsp_free),
+    .xbar_wback_free      (xbar_wback_free),
+    .bank_src_ok          (bank_src_ok),
     .arb_rsp_avail_flat   (arb_rsp_avail_flat),
     .mshr_valid           (mshr_valid),
     .mshr_linked          (mshr_linked),

@@ -38,6 +38,10 @@ module cl2_core_adapter_chk #(
     input logic                rsp_pick_stored,
     input logic                rsp_pick_data,
     input logic                rsp_pick_read,
+    input logic                rsp_pick_wback,
+    input logic [ BANKS*2-1:0] rsp_wback_count,
+    input logic [   BANKS-1:0] rsp_wback_in,
+    input logic [   BANKS-1:0] rsp_wback_pop,
     input logic                req_valid_c1,
     input logic [         2:0] pool_valid,
     input logic                srsp_valid_c1,
@@ -57,7 +61,8 @@ module cl2_core_adapter_chk #(
   localparam int REQ_CREDITS = 3;
   localparam int SRSP_CREDITS = 2;
   localparam int ACK_CREDITS = 4;
-  localparam int SLOTS = 2;
+  localparam int SLOTS = 3;
+  localparam int WBACK_SLOTS = 2;
 
   // CREDITS SEEN AT THE CORE PORT
   int   req_held;
@@ -182,12 +187,18 @@ module cl2_core_adapter_chk #(
     a_slots_limit :
     assert property (@(posedge clk) disable iff (!rst_n) rsp_slot_count[b*2+:2] <= SLOTS)
     else $error("cl2_core_adapter: bank %0d overran its response slots", b);
+
+    a_wback_slots_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_wback_count[b*2+:2] <= WBACK_SLOTS &&
+      !(rsp_wback_count[b*2+:2] == WBACK_SLOTS && rsp_wback_in[b] && !rsp_wback_pop[b]))
+    else $error("cl2_core_adapter: bank %0d overran its WbAck slots", b);
   end
 
   // A waiting data message starts only with beat 0 in its RAM read register.
   a_rsp_held_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_start && rsp_pick_stored && rsp_pick_data |-> rsp_pick_read)
+    rsp_start && !rsp_pick_wback && rsp_pick_stored && rsp_pick_data |-> rsp_pick_read)
   else $error("cl2_core_adapter: waiting response started before its beat was read");
 
   // QUEUE CAPACITY
@@ -270,6 +281,10 @@ bind cl2_core_adapter cl2_core_adapter_chk #(
     .rsp_pick_stored   (u_rsp_queue.stored[u_rsp_queue.pick]),
     .rsp_pick_data     (u_rsp_queue.slot_data[u_rsp_queue.pick_k]),
     .rsp_pick_read     (u_rsp_queue.prefetched[u_rsp_queue.pick]),
+    .rsp_pick_wback    (u_rsp_queue.pick_wback),
+    .rsp_wback_count   (u_rsp_queue.wback_count),
+    .rsp_wback_in      (u_rsp_queue.wback_in),
+    .rsp_wback_pop     (u_rsp_queue.wback_pop),
     .req_valid_c1      (req_valid_c1),
     .pool_valid        (u_req_pool.entry_valid),
     .srsp_valid_c1     (srsp_valid_c1),

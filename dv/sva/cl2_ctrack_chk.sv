@@ -1,12 +1,14 @@
 // Bound checker for the completion tracker free count.
-module cl2_ctrack_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        pipe_p0_alloc_trk,
-    input logic [ 4:0] pipe_p0_alloc_trk_idx,
-    input logic [23:0] resv_q,
-    input logic [ 5:0] free_cnt_q,
-    input logic [ 5:0] release_cnt_q
+module cl2_ctrack_chk #(
+    parameter int TRACKERS = 32
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                pipe_p0_alloc_trk,
+    input logic [         4:0] pipe_p0_alloc_trk_idx,
+    input logic [TRACKERS-1:0] resv_q,
+    input logic [         5:0] free_cnt_q,
+    input logic [         5:0] release_cnt_q
 );
 
   // FREE COUNT
@@ -17,7 +19,7 @@ module cl2_ctrack_chk (
 
   a_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_cnt_q + release_cnt_q == 6'd24 - reserved);
+      free_cnt_q + release_cnt_q == 6'(TRACKERS) - reserved);
 
   // An entry is reserved only while free, which keeps the free check exact.
   a_alloc_free :
@@ -26,7 +28,9 @@ module cl2_ctrack_chk (
 
 endmodule
 
-bind cl2_ctrack cl2_ctrack_chk u_cl2_ctrack_chk (
+bind cl2_ctrack cl2_ctrack_chk #(
+    .TRACKERS(CL2_TRACKERS)
+) u_cl2_ctrack_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
     .pipe_p0_alloc_trk    (pipe_p0_alloc_trk),

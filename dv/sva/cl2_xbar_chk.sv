@@ -23,6 +23,7 @@ module cl2_xbar_chk #(
     input logic [        BANKS*6-1:0] xbar_req_txn,
     input logic [       BANKS*64-1:0] xbar_req_wstrb,
     input logic [     BANKS*NSRC-1:0] xbar_rsp_free,
+    input logic [    BANKS*NCORE-1:0] xbar_wback_free,
     input logic [          BANKS-1:0] bank_rspd_valid,
     input logic [        BANKS*4-1:0] bank_rspd_dest,
     input logic [          BANKS-1:0] bank_rspc_valid,
@@ -162,9 +163,11 @@ module cl2_xbar_chk #(
   // from the routed responses and the free pulses. The crossbar does not see
   // RSP last flags, so a run of data beats to one destination in consecutive
   // cycles counts as half its length, rounded up. That never counts more
-  // messages than were sent. A source flagged as having a response slot at
-  // a bank must not have both of that bank's slots held, counting a slot
-  // freed in the same cycle as free.
+  // messages than were sent. The crossbar does not see opcodes either, so a
+  // core's count covers its response slots and its WbAck slots together, and
+  // the bank checker keeps them apart. The I/O port gets no WbAck, so a
+  // source flagged as having a response slot there must not have both of
+  // that bank's slots held, counting a slot freed in the same cycle as free.
   localparam int NDEST = NCORE + 1;
   int rsp_held[BANKS][NDEST];
   logic [BANKS-1:0] run_open_q;  // the last data beat started a counted pair
@@ -192,6 +195,7 @@ module cl2_xbar_chk #(
           if (counted && dest == d) held++;
           if (bank_rspc_valid[b] && bank_rspc_dest[b*4+:4] == d) held++;
           if (xbar_rsp_free[b*NSRC+d] && held > 0) held--;
+          if (d < NCORE && xbar_wback_free[b*NCORE+d] && held > 0) held--;
           rsp_held[b][d] <= held;
         end
       end
@@ -200,14 +204,18 @@ module cl2_xbar_chk #(
 
   for (genvar b = 0; b < BANKS; b++) begin : g_slots
     for (genvar d = 0; d < NDEST; d++) begin : g_dest
-      a_rsp_slots_held :
-      assert property (@(posedge clk) disable iff (!rst_n) rsp_held[b][d] <= 2)
-      else $error("cl2_xbar: bank %0d holds more than two response slots of %0d", b, d);
+      localparam int LIMIT = (d < NCORE) ? 5 : 2;
 
-      a_src_ok_slot :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        bank_src_ok[b*NSRC+d] |-> rsp_held[b][d] - int'(xbar_rsp_free[b*NSRC+d]) < 2)
-      else $error("cl2_xbar: bank %0d flags a response slot for %0d with both held", b, d);
+      a_rsp_slots_held :
+      assert property (@(posedge clk) disable iff (!rst_n) rsp_held[b][d] <= LIMIT)
+      else $error("cl2_xbar: bank %0d holds more than %0d slots of %0d", b, LIMIT, d);
+
+      if (d == NCORE) begin : g_io
+        a_src_ok_slot :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          bank_src_ok[b*NSRC+d] |-> rsp_held[b][d] - int'(xbar_rsp_free[b*NSRC+d]) < 2)
+        else $error("cl2_xbar: bank %0d flags a response slot for %0d with both held", b, d);
+      end
     end
   end
 
@@ -298,6 +306,7 @@ bind cl2_xbar cl2_xbar_chk #(
     .xbar_req_txn   (xbar_req_txn),
     .xbar_req_wstrb (xbar_req_wstrb),
     .xbar_rsp_free  (xbar_rsp_free),
+    .xbar_wback_free(xbar_wback_free),
     .bank_rspd_valid(bank_rspd_valid),
     .bank_rspd_dest (bank_rspd_dest),
     .bank_rspc_valid(bank_rspc_valid),

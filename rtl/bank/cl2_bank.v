@@ -43,6 +43,7 @@ module cl2_bank #(
     output wire [5:0] bank_rspc_txn,
     output wire [6:0] bank_rspc_ctag,
     input  wire [9:0] xbar_rsp_free,
+    input  wire [7:0] xbar_wback_free,
 
     // SNOOP OUT
     output wire        bank_snp_valid,
@@ -242,6 +243,7 @@ module cl2_bank #(
   wire pipe_p4_rspc;
   wire [CL2_STATUS_W-1:0] pipe_p4_rspc_status;
   wire pipe_p4_release_slot;
+  wire pipe_p4_return_wback;
   wire [CL2_SRC_W-1:0] pipe_p4_release_dest;
   wire arb_fwd_slot_ok;
   wire [CL2_SRC_W-1:0] mshr_fwd_query_dest;
@@ -537,6 +539,7 @@ module cl2_bank #(
       .xbar_req_src        (xbar_req_src),
       .xbar_req_mrg        (req_mrg),
       .xbar_rsp_free       (xbar_rsp_free),
+      .xbar_wback_free     (xbar_wback_free),
       .mshr_free_ok        (mshr_free_ok),
       .trk_free_ok         (trk_free_ok),
       .mshr_want_replay    (mshr_want_replay),
@@ -553,6 +556,7 @@ module cl2_bank #(
       .wb_want             (wb_want),
       .wb_need_ack         (wb_need_ack),
       .pipe_p4_release_slot(pipe_p4_release_slot),
+      .pipe_p4_return_wback(pipe_p4_return_wback),
       .pipe_p4_release_dest(pipe_p4_release_dest),
       .mshr_src_flat       (mshr_src_flat),
       .mshr_fwd_resv       (fwd_resv_any),
@@ -764,6 +768,7 @@ module cl2_bank #(
       .pipe_p4_rspc         (pipe_p4_rspc),
       .pipe_p4_rspc_status  (pipe_p4_rspc_status),
       .pipe_p4_release_slot (pipe_p4_release_slot),
+      .pipe_p4_return_wback (pipe_p4_return_wback),
       .pipe_p4_release_dest (pipe_p4_release_dest),
       .pipe_wback_held      (pipe_wback_held),
       .pipe_lb_re           (pipe_lb_re),

@@ -12,6 +12,7 @@ module cl2_bank_arb #(
     xbar_req_src,
     xbar_req_mrg,
     xbar_rsp_free,
+    xbar_wback_free,
     mshr_free_ok,
     trk_free_ok,
     mshr_want_replay,
@@ -28,6 +29,7 @@ module cl2_bank_arb #(
     wb_want,
     wb_need_ack,
     pipe_p4_release_slot,
+    pipe_p4_return_wback,
     pipe_p4_release_dest,
     mshr_src_flat,
     mshr_fwd_resv,
@@ -71,6 +73,7 @@ module cl2_bank_arb #(
   input wire [CL2_SRC_W-1:0] xbar_req_src;
   input wire xbar_req_mrg;  // the request may end in the merge path
   input wire [CL2_NSRC-1:0] xbar_rsp_free;
+  input wire [CL2_NCORE-1:0] xbar_wback_free;
   input wire mshr_free_ok;
   input wire trk_free_ok;
 
@@ -94,8 +97,9 @@ module cl2_bank_arb #(
   input wire [CL2_NCORE-1:0] wb_want;
   input wire [CL2_NCORE-1:0] wb_need_ack;
 
-  // RESPONSE SLOT RETURNED BY A RETRIED WRITEBACK
-  input wire pipe_p4_release_slot;
+  // SLOTS RETURNED AT P4
+  input wire pipe_p4_release_slot;  // a parked request
+  input wire pipe_p4_return_wback;  // a retried SRSP message or a held WbAck
   input wire [CL2_SRC_W-1:0] pipe_p4_release_dest;
   input wire [CL2_MSHRS*CL2_SRC_W-1:0] mshr_src_flat;
   input wire mshr_fwd_resv;
@@ -126,6 +130,8 @@ module cl2_bank_arb #(
   output wire [CL2_NSRC*3-1:0] arb_rsp_avail_flat;
 
   localparam [2:0] SLOTS = CL2_RSP_SLOTS[2:0];
+  localparam [2:0] IO_SLOTS = 3'd2;  // the I/O port keeps two
+  localparam [1:0] WBACK_SLOTS = CL2_WBACK_SLOTS[1:0];
   localparam [1:0] TURN_LIMIT = 2'd3;
 
   // CYCLE KIND AT P0
@@ -221,16 +227,16 @@ module cl2_bank_arb #(
 
   // RESPONSE SLOTS
   // A slot is taken only by an operation that will answer: a new request at
-  // P0, an MSHR operation at its pick, a forwarded fill when armed and a
-  // WriteBack or Evict at its pick. An operation that parks at P4 gives its
-  // slot back, so a parked request never holds one that a WbAck needs.
+  // P0, an MSHR operation at its pick and a forwarded fill when armed. An
+  // operation that parks at P4 gives its slot back. WbAcks use slots of
+  // their own, below.
   //
   // The slots taken by this cycle's picks and forwarded fills are held one
   // cycle in pick_taken_q and fwd_taken_q before they leave avail_q, so the
   // pick does not feed the counter adders. The free count is avail_q less
   // both. The picks read free_one_q and free_two_q instead, which register
-  // whether that count is at least one or two, because the free count never
-  // exceeds the two slots of a destination.
+  // whether that count is at least one or two, which is all the picks and
+  // the eligibility need to know.
   reg [2:0] avail_q[0:CL2_NSRC-1];
   reg [CL2_NSRC-1:0] pick_taken_q;
   reg [CL2_NSRC-1:0] fwd_taken_q;
@@ -240,7 +246,6 @@ module cl2_bank_arb #(
   reg [2:0] avail_back[0:CL2_NSRC-1];
   reg [CL2_NSRC-1:0] req_p0;
   reg [CL2_NSRC-1:0] keep_one;  // a slot stays promised to the next request
-  reg [CL2_NCORE-1:0] slot_ok;  // WbAck slots at an SRSP pick
   reg [CL2_NSRC-1:0] slot_ok_idle;
   reg [CL2_NSRC-1:0] fwd_ok;
   reg [CL2_NSRC-1:0] pick_take;
@@ -283,9 +288,6 @@ module cl2_bank_arb #(
       req_p0[d] = xbar_req_valid && (xbar_req_src == d[CL2_SRC_W-1:0]);
       keep_one[d] = req_p0[d] || (slot_tight && bank_src_ok[d]);
     end
-    for (d = 0; d < CL2_NCORE; d = d + 1) begin
-      slot_ok[d] = keep_one[d] ? free_two_q[d] : free_one_q[d];
-    end
     // maintenance operations answer no source
     for (k = 0; k < CL2_MSHRS; k = k + 1) begin
       mshr_slot_ok[k] = mshr_mnt[k];
@@ -299,8 +301,7 @@ module cl2_bank_arb #(
   // against what the pick leaves.
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
-      pick_take[d] = (r_take && ((r_take_onehot & src_is[d]) != {CL2_MSHRS{1'b0}})) ||
-          (wb_take && (d < CL2_NCORE) && (wb_take_core == d[CL2_CORE_W-1:0]));
+      pick_take[d] = r_take && ((r_take_onehot & src_is[d]) != {CL2_MSHRS{1'b0}});
       if (pick_take[d]) begin
         fwd_ok[d] = !keep_one[d] && free_two_q[d];
       end else begin
@@ -345,7 +346,7 @@ module cl2_bank_arb #(
     for (gs = 0; gs < CL2_NSRC; gs = gs + 1) begin : g_slot
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          avail_q[gs]      <= SLOTS;
+          avail_q[gs]      <= (gs == CL2_SRC_IO) ? IO_SLOTS : SLOTS;
           pick_taken_q[gs] <= 1'b0;
           fwd_taken_q[gs]  <= 1'b0;
           free_one_q[gs]   <= 1'b1;
@@ -371,6 +372,50 @@ module cl2_bank_arb #(
   generate
     for (g = 0; g < CL2_NSRC; g = g + 1) begin : g_avail
       assign arb_rsp_avail_flat[g*3+:3] = avail_free[g];
+    end
+  endgenerate
+
+  // WBACK SLOTS
+  // A WriteBack or Evict takes a WbAck slot of its core at its pick, and so
+  // does every SRSP message of a core whose WbAck is held. The slot comes
+  // back at P4 when the message is retried or its WbAck is held, and when
+  // the adapter drains the WbAck. The count lags the pick by one cycle in
+  // wback_taken_q, as for the response slots.
+  reg [1:0] wback_avail_q[0:CL2_NCORE-1];
+  reg [CL2_NCORE-1:0] wback_taken_q;
+  reg [CL2_NCORE-1:0] wback_free_q;
+  reg [1:0] wback_back[0:CL2_NCORE-1];
+  reg [CL2_NCORE-1:0] wback_take;
+  reg [CL2_NCORE-1:0] wback_next;
+
+  always @(*) begin
+    for (d = 0; d < CL2_NCORE; d = d + 1) begin
+      wback_back[d] = wback_avail_q[d] - {1'b0, wback_taken_q[d]};
+      if (pipe_p4_return_wback && (pipe_p4_release_dest == d[CL2_SRC_W-1:0])) begin
+        wback_back[d] = wback_back[d] + 2'd1;
+      end
+      if (xbar_wback_free[d]) begin
+        wback_back[d] = wback_back[d] + 2'd1;
+      end
+      wback_take[d] = wb_take && (wb_take_core == d[CL2_CORE_W-1:0]);
+      wback_next[d] = wback_take[d] ? (wback_back[d] > 2'd1) : (wback_back[d] != 2'd0);
+    end
+  end
+
+  genvar gw;
+  generate
+    for (gw = 0; gw < CL2_NCORE; gw = gw + 1) begin : g_wback
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wback_avail_q[gw] <= WBACK_SLOTS;
+          wback_taken_q[gw] <= 1'b0;
+          wback_free_q[gw]  <= 1'b1;
+        end else begin
+          wback_avail_q[gw] <= wback_back[gw];
+          wback_taken_q[gw] <= wback_take[gw];
+          wback_free_q[gw]  <= wback_next[gw];
+        end
+      end
     end
   endgenerate
 
@@ -455,13 +500,11 @@ module cl2_bank_arb #(
       ~(send_on_a ? ~lbsel_p0 : {CL2_MSHRS{1'b0}}) & ~(send_on_b ? lbsel_p0 : {CL2_MSHRS{1'b0}});
   wire [CL2_MSHR_W-1:0] ipick = index32(first32(inst_ok, wptr_q));
   wire install_work = inst_ok != {CL2_MSHRS{1'b0}};
-  wire [CL2_NCORE-1:0] wb_ok = wb_want & (~wb_need_ack | slot_ok);
+  wire [CL2_NCORE-1:0] wb_ok = wb_want & (~wb_need_ack | wback_free_q);
   wire [CL2_NCORE-1:0] spick_onehot = first8(wb_ok, sptr_q);
   wire [CL2_CORE_W-1:0] spick = index8(spick_onehot);
   wire srsp_work = wb_ok != {CL2_NCORE{1'b0}};
-  wire srsp_work_idle = (wb_want & (~wb_need_ack | slot_ok_idle[CL2_NCORE-1:0])) !=
-      {CL2_NCORE{1'b0}};
-  wire w_work_idle = install_work || srsp_work_idle || fix_valid;
+  wire w_work_idle = install_work || srsp_work || fix_valid;
 
   // The next cycle is a read window unless P0 holds a read, a tag write takes
   // the next cycle, or non-read work waits and did not get this cycle.

@@ -185,6 +185,7 @@ module cl2_bank_pipe #(
     pipe_p4_rspc,
     pipe_p4_rspc_status,
     pipe_p4_release_slot,
+    pipe_p4_return_wback,
     pipe_p4_release_dest,
     pipe_wback_held,
     pipe_lb_re,
@@ -462,6 +463,7 @@ module cl2_bank_pipe #(
   output wire pipe_p4_rspc;
   output wire [CL2_STATUS_W-1:0] pipe_p4_rspc_status;
   output wire pipe_p4_release_slot;
+  output wire pipe_p4_return_wback;
   output wire [CL2_SRC_W-1:0] pipe_p4_release_dest;
   output wire [CL2_NCORE-1:0] pipe_wback_held;
 
@@ -1659,7 +1661,8 @@ module cl2_bank_pipe #(
       (io_send_p4 && fdec_p4) ? CL2_STATUS_DEC_ERR :
       (amo_send_p4 || io_send_p4) ? CL2_STATUS_BUS_ERR : (io_done_p4 && nwr_p4) ?
       CL2_STATUS_ECC_ERR : CL2_STATUS_OKAY;
-  assign pipe_p4_release_slot = srp_retry_release_p4 || srp_wback_hold_p4 || dec_release;
+  assign pipe_p4_release_slot = dec_release;
+  assign pipe_p4_return_wback = srp_retry_release_p4 || srp_wback_hold_p4;
   assign pipe_p4_release_dest = src_p4;
 
   // PREFETCH FIRST DEMAND HIT

@@ -30,9 +30,10 @@ localparam integer CL2_MSHRS       = 32;
 localparam integer CL2_MSHR_W      = 5;
 localparam integer CL2_VICTIMS     = 8;
 localparam integer CL2_VICTIM_W    = 3;
-localparam integer CL2_TRACKERS    = 24;
+localparam integer CL2_TRACKERS    = 32;
 localparam integer CL2_TRACKER_W   = 5;
-localparam integer CL2_RSP_SLOTS   = 2;
+localparam integer CL2_RSP_SLOTS   = 3;  // per core, any message
+localparam integer CL2_WBACK_SLOTS = 2;  // per core, WbAck only
 
 // CORE PORT CREDITS
 localparam integer CL2_REQ_CREDITS  = 3;

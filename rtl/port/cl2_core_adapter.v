@@ -65,6 +65,7 @@ module cl2_core_adapter #(
     bank_rspc_txn,
     bank_rspc_ctag,
     adp_rsp_free,
+    adp_wback_free,
     xbar_snp_valid,
     bank_snp_opcode,
     bank_snp_addr,
@@ -168,6 +169,7 @@ module cl2_core_adapter #(
   input wire [BANKS*CL2_TXN_W-1:0] bank_rspc_txn;
   input wire [BANKS*CL2_CTAG_W-1:0] bank_rspc_ctag;
   output wire [BANKS-1:0] adp_rsp_free;
+  output wire [BANKS-1:0] adp_wback_free;
 
   // SNOOPS FROM THE BANKS
   input wire [BANKS-1:0] xbar_snp_valid;
@@ -316,6 +318,7 @@ module cl2_core_adapter #(
       .bank_rspc_txn   (bank_rspc_txn),
       .bank_rspc_ctag  (bank_rspc_ctag),
       .adp_rsp_free    (adp_rsp_free),
+      .adp_wback_free  (adp_wback_free),
       .core_rsp_valid  (core_rsp_valid),
       .core_rsp_opcode (core_rsp_opcode),
       .core_rsp_status (core_rsp_status),

@@ -1,4 +1,4 @@
-// Response queue of one core port, two message slots per bank.
+// Response queue of one core port, message slots and WbAck slots per bank.
 module cl2_rsp_queue #(
     parameter integer BANKS = 4
 ) (
@@ -20,6 +20,7 @@ module cl2_rsp_queue #(
     bank_rspc_txn,
     bank_rspc_ctag,
     adp_rsp_free,
+    adp_wback_free,
     core_rsp_valid,
     core_rsp_opcode,
     core_rsp_status,
@@ -37,8 +38,13 @@ module cl2_rsp_queue #(
   localparam integer SLOTS = CL2_RSP_SLOTS;
   localparam integer NSLOT = BANKS * SLOTS;
   localparam integer ROWS = SLOTS * 2;  // two beats per slot
-  localparam integer ROW_W = 2;
-  localparam integer COUNT_W = 2;
+  localparam integer PTR_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam integer ROW_W = PTR_W + 1;
+  localparam integer COUNT_W = $clog2(SLOTS + 1);
+  localparam [PTR_W-1:0] LAST_PTR = SLOTS[PTR_W-1:0] - 1'b1;
+  localparam [31-PTR_W:0] PTR_PAD = 0;  // widens a pointer for slot indices
+  localparam integer WB_SLOTS = CL2_WBACK_SLOTS;
+  localparam integer NWB = BANKS * WB_SLOTS;
   localparam integer BANK_IDX_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam integer OP_W = CL2_RSP_OP_W;
   localparam integer ST_W = CL2_STATUS_W;
@@ -73,6 +79,7 @@ module cl2_rsp_queue #(
   input wire [BANKS*TXN_W-1:0] bank_rspc_txn;
   input wire [BANKS*CTAG_W-1:0] bank_rspc_ctag;
   output reg [BANKS-1:0] adp_rsp_free;
+  output reg [BANKS-1:0] adp_wback_free;
 
   // CORE PORT
   output reg core_rsp_valid;
@@ -99,10 +106,10 @@ module cl2_rsp_queue #(
 
   // QUEUE STATE
   reg [BANKS*COUNT_W-1:0] slot_count;
-  reg [BANKS-1:0] read_ptr;
-  reg [BANKS-1:0] write_ptr;
+  reg [PTR_W-1:0] read_ptr[0:BANKS-1];
+  reg [PTR_W-1:0] write_ptr[0:BANKS-1];
   reg [BANKS-1:0] open_msg;  // beat 1 of a data message is due
-  reg [BANKS-1:0] open_slot;
+  reg [PTR_W-1:0] open_slot[0:BANKS-1];
   reg [BANKS-1:0] prefetched;  // the RAM read register holds beat 0 of the head next cycle
 
   // SLOT HEADERS
@@ -116,6 +123,13 @@ module cl2_rsp_queue #(
   reg [NSLOT*ST_W-1:0] slot_status1;
   reg [NSLOT-1:0] slot_half0;
   reg [NSLOT-1:0] slot_half1;
+
+  // WBACK SLOTS
+  reg [BANKS*2-1:0] wback_count;
+  reg [BANKS-1:0] wback_read_ptr;
+  reg [BANKS-1:0] wback_write_ptr;
+  reg [NWB*TXN_W-1:0] wback_txn;
+  reg [BANKS-1:0] wback_turn;  // the WbAck goes first when the bank has both heads
 
   // DRAIN STATE
   reg [CL2_CREDIT_W-1:0] rsp_credits;
@@ -136,13 +150,22 @@ module cl2_rsp_queue #(
   // PER-BANK VIEWS
   reg [BANKS-1:0] data_first;
   reg [BANKS-1:0] data_second;
-  reg [BANKS-1:0] control_ptr;
+  reg [PTR_W-1:0] control_ptr[0:BANKS-1];
   reg [BANKS-1:0] stored;
   reg [BANKS-1:0] candidate;
+  reg [BANKS-1:0] wback_in;
+  reg [BANKS-1:0] slot_ctrl_in;
+  reg [BANKS-1:0] wback_candidate;
+  reg [BANKS-1:0] any_candidate;
+  reg [BANKS-1:0] wback_pop;
+  reg pick_wback;
   reg [BANKS-1:0] head_two_beat;
   reg [BANKS*COUNT_W-1:0] alloc_count;
   reg [BANKS*COUNT_W-1:0] count_next;
-  reg [BANKS-1:0] read_ptr_next;
+  reg [PTR_W-1:0] read_ptr_next[0:BANKS-1];
+  reg [PTR_W-1:0] write_step1[0:BANKS-1];
+  reg [PTR_W-1:0] write_step2[0:BANKS-1];
+  reg [PTR_W-1:0] read_step[0:BANKS-1];
   reg [BANKS-1:0] pop;
   reg [BANKS-1:0] read_beat1;
   reg [BANKS-1:0] prefetch_next;
@@ -155,21 +178,38 @@ module cl2_rsp_queue #(
   reg [BANK_IDX_W-1:0] pick;
   reg [BANK_IDX_W-1:0] idx;
 
-  reg [BANK_IDX_W:0] head_k;
-  reg [BANK_IDX_W:0] pick_k;
+  /* verilator lint_off UNUSEDSIGNAL */  // an index, only its low bits are used
+  integer head_k;
+  integer pick_k;
   integer second_k;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+
+  // POINTER STEPS
+  always @(*) begin : pointer_steps
+    integer b;
+
+    for (b = 0; b < BANKS; b = b + 1) begin
+      write_step1[b] = (write_ptr[b] == LAST_PTR) ? {PTR_W{1'b0}} : write_ptr[b] + 1'b1;
+      write_step2[b] = (write_step1[b] == LAST_PTR) ? {PTR_W{1'b0}} : write_step1[b] + 1'b1;
+      read_step[b]   = (read_ptr[b] == LAST_PTR) ? {PTR_W{1'b0}} : read_ptr[b] + 1'b1;
+    end
+  end
 
   // ARRIVALS AND HEADS
   always @(*) begin : arrivals
     integer b;
 
     for (b = 0; b < BANKS; b = b + 1) begin
-      head_k = {b[BANK_IDX_W-1:0], read_ptr[b]};
+      head_k = b * SLOTS + {PTR_PAD, read_ptr[b]};
       data_first[b] = xbar_rspd_valid[b] && !open_msg[b];
       data_second[b] = xbar_rspd_valid[b] && open_msg[b];
-      control_ptr[b] = write_ptr[b] ^ data_first[b];
-      alloc_count[b*COUNT_W+:COUNT_W] = {1'b0, data_first[b]} + {1'b0, xbar_rspc_valid[b]};
+      wback_in[b] = xbar_rspc_valid[b] && (bank_rspc_opcode[b*OP_W+:OP_W] == CL2_RSP_WB_ACK);
+      slot_ctrl_in[b] = xbar_rspc_valid[b] && !wback_in[b];
+      control_ptr[b] = data_first[b] ? write_step1[b] : write_ptr[b];
+      alloc_count[b*COUNT_W+:COUNT_W] = {1'b0, data_first[b]} + {1'b0, slot_ctrl_in[b]};
       stored[b] = slot_count[b*COUNT_W+:COUNT_W] != 0;
+      wback_candidate[b] = wback_count[b*2+:2] != 2'd0;
 
       // A stored data message can start once beat 0 is in the RAM read
       // register. An arrival at an empty queue starts from the input
@@ -178,9 +218,10 @@ module cl2_rsp_queue #(
         candidate[b]     = !slot_data[head_k] || prefetched[b];
         head_two_beat[b] = slot_two_beat[head_k];
       end else begin
-        candidate[b]     = data_first[b] || xbar_rspc_valid[b];
+        candidate[b]     = data_first[b] || slot_ctrl_in[b];
         head_two_beat[b] = data_first[b] && !bank_rspd_last[b];
       end
+      any_candidate[b] = candidate[b] || wback_candidate[b];
     end
   end
 
@@ -189,19 +230,24 @@ module cl2_rsp_queue #(
     integer o;
 
     start = link_up && !second_due && rsp_credits != {CL2_CREDIT_W{1'b0}}
-        && candidate != {BANKS{1'b0}};
+        && any_candidate != {BANKS{1'b0}};
     pick = rr_bank;
     for (o = BANKS - 1; o >= 0; o = o - 1) begin
       idx = rr_bank + o[BANK_IDX_W-1:0];
-      if (candidate[idx]) begin
+      if (any_candidate[idx]) begin
         pick = idx;
       end
     end
-    pick_k = {pick, read_ptr[pick]};
-    second_k = second_bank * SLOTS + read_ptr[second_bank];
+    pick_k = pick * SLOTS + {PTR_PAD, read_ptr[pick]};
+    second_k = second_bank * SLOTS + {PTR_PAD, read_ptr[second_bank]};
+    pick_wback = wback_candidate[pick] && (!candidate[pick] || wback_turn[pick]);
 
     pop = {BANKS{1'b0}};
-    if (start && !head_two_beat[pick]) begin
+    wback_pop = {BANKS{1'b0}};
+    if (start && pick_wback) begin
+      wback_pop[pick] = 1'b1;
+    end
+    if (start && !pick_wback && !head_two_beat[pick]) begin
       pop[pick] = 1'b1;
     end
     if (second_due) begin
@@ -218,8 +264,9 @@ module cl2_rsp_queue #(
     for (b = 0; b < BANKS; b = b + 1) begin
       count_next[b*COUNT_W+:COUNT_W] = slot_count[b*COUNT_W+:COUNT_W]
           + alloc_count[b*COUNT_W+:COUNT_W] - {1'b0, pop[b]};
-      read_ptr_next[b] = read_ptr[b] ^ pop[b];
-      read_beat1[b] = start && pick == b[BANK_IDX_W-1:0] && stored[b] && head_two_beat[b];
+      read_ptr_next[b] = pop[b] ? read_step[b] : read_ptr[b];
+      read_beat1[b] = start && !pick_wback && pick == b[BANK_IDX_W-1:0] && stored[b] &&
+          head_two_beat[b];
       if (read_beat1[b]) begin
         ram_raddr[b*ROW_W+:ROW_W] = {read_ptr[b], 1'b1};
       end else begin
@@ -230,7 +277,7 @@ module cl2_rsp_queue #(
       // slot_row0 is set the cycle after the write is issued, which is the
       // first cycle a read of the row returns the new beat.
       prefetch_next[b] = !read_beat1[b] && count_next[b*COUNT_W+:COUNT_W] != 0
-          && slot_row0[b*SLOTS+read_ptr_next[b]];
+          && slot_row0[b*SLOTS+{PTR_PAD, read_ptr_next[b]}];
       ram_waddr[b*ROW_W+:ROW_W] = data_first[b] ? {write_ptr[b], 1'b0} : {open_slot[b], 1'b1};
     end
   end
@@ -259,11 +306,13 @@ module cl2_rsp_queue #(
     integer b;
 
     if (!rst_n) begin
-      slot_count    <= {(BANKS * COUNT_W) {1'b0}};
-      read_ptr      <= {BANKS{1'b0}};
-      write_ptr     <= {BANKS{1'b0}};
-      open_msg      <= {BANKS{1'b0}};
-      open_slot     <= {BANKS{1'b0}};
+      slot_count <= {(BANKS * COUNT_W) {1'b0}};
+      open_msg   <= {BANKS{1'b0}};
+      for (b = 0; b < BANKS; b = b + 1) begin
+        read_ptr[b]  <= {PTR_W{1'b0}};
+        write_ptr[b] <= {PTR_W{1'b0}};
+        open_slot[b] <= {PTR_W{1'b0}};
+      end
       prefetched    <= {BANKS{1'b0}};
       slot_data     <= {NSLOT{1'b0}};
       slot_two_beat <= {NSLOT{1'b0}};
@@ -273,30 +322,57 @@ module cl2_rsp_queue #(
       slot_count <= count_next;
       prefetched <= prefetch_next;
       for (b = 0; b < BANKS; b = b + 1) begin
-        write_ptr[b] <= write_ptr[b] ^ alloc_count[b*COUNT_W];
+        if (alloc_count[b*COUNT_W+:COUNT_W] == 2) begin
+          write_ptr[b] <= write_step2[b];
+        end else if (alloc_count[b*COUNT_W+:COUNT_W] == 1) begin
+          write_ptr[b] <= write_step1[b];
+        end
         if (data_first[b]) begin
           open_msg[b] <= !bank_rspd_last[b];
           open_slot[b] <= write_ptr[b];
-          slot_data[b*SLOTS+write_ptr[b]] <= 1'b1;
-          slot_two_beat[b*SLOTS+write_ptr[b]] <= !bank_rspd_last[b];
-          slot_row0[b*SLOTS+write_ptr[b]] <= 1'b1;
+          slot_data[b*SLOTS+{PTR_PAD, write_ptr[b]}] <= 1'b1;
+          slot_two_beat[b*SLOTS+{PTR_PAD, write_ptr[b]}] <= !bank_rspd_last[b];
+          slot_row0[b*SLOTS+{PTR_PAD, write_ptr[b]}] <= 1'b1;
         end else if (data_second[b]) begin
           open_msg[b] <= 1'b0;
         end
-        if (xbar_rspc_valid[b]) begin
-          slot_data[b*SLOTS+control_ptr[b]] <= 1'b0;
-          slot_two_beat[b*SLOTS+control_ptr[b]] <= 1'b0;
-          slot_row0[b*SLOTS+control_ptr[b]] <= 1'b0;
+        if (slot_ctrl_in[b]) begin
+          slot_data[b*SLOTS+{PTR_PAD, control_ptr[b]}] <= 1'b0;
+          slot_two_beat[b*SLOTS+{PTR_PAD, control_ptr[b]}] <= 1'b0;
+          slot_row0[b*SLOTS+{PTR_PAD, control_ptr[b]}] <= 1'b0;
         end
 
         // A message that passes straight through is popped in the cycle it
         // is written, so the clear comes last.
         if (pop[b]) begin
-          slot_row0[b*SLOTS+read_ptr[b]] <= 1'b0;
+          slot_row0[b*SLOTS+{PTR_PAD, read_ptr[b]}] <= 1'b0;
         end
-        read_ptr[b] <= read_ptr[b] ^ pop[b];
+        read_ptr[b] <= read_ptr_next[b];
       end
       adp_rsp_free <= pop;
+    end
+  end
+
+  // WBACK QUEUE CONTROL
+  always @(posedge clk or negedge rst_n) begin : wback_control
+    integer b;
+
+    if (!rst_n) begin
+      wback_count     <= {(BANKS * 2) {1'b0}};
+      wback_read_ptr  <= {BANKS{1'b0}};
+      wback_write_ptr <= {BANKS{1'b0}};
+      wback_turn      <= {BANKS{1'b0}};
+      adp_wback_free  <= {BANKS{1'b0}};
+    end else begin
+      for (b = 0; b < BANKS; b = b + 1) begin
+        wback_count[b*2+:2] <= wback_count[b*2+:2] + {1'b0, wback_in[b]} - {1'b0, wback_pop[b]};
+        wback_write_ptr[b]  <= wback_write_ptr[b] ^ wback_in[b];
+        wback_read_ptr[b]   <= wback_read_ptr[b] ^ wback_pop[b];
+        if (start && (pick == b[BANK_IDX_W-1:0])) begin
+          wback_turn[b] <= !pick_wback;
+        end
+      end
+      adp_wback_free <= wback_pop;
     end
   end
 
@@ -306,22 +382,25 @@ module cl2_rsp_queue #(
 
     for (b = 0; b < BANKS; b = b + 1) begin
       if (data_first[b]) begin
-        slot_opcode[(b*SLOTS+write_ptr[b])*OP_W+:OP_W] <= bank_rspd_opcode[b*OP_W+:OP_W];
-        slot_txn[(b*SLOTS+write_ptr[b])*TXN_W+:TXN_W] <= bank_rspd_txn[b*TXN_W+:TXN_W];
-        slot_ctag[(b*SLOTS+write_ptr[b])*CTAG_W+:CTAG_W] <= bank_rspd_ctag[b*CTAG_W+:CTAG_W];
-        slot_status0[(b*SLOTS+write_ptr[b])*ST_W+:ST_W] <= bank_rspd_status[b*ST_W+:ST_W];
-        slot_half0[b*SLOTS+write_ptr[b]] <= bank_rspd_half[b];
+        slot_opcode[(b*SLOTS+{PTR_PAD, write_ptr[b]})*OP_W+:OP_W] <= bank_rspd_opcode[b*OP_W+:OP_W];
+        slot_txn[(b*SLOTS+{PTR_PAD, write_ptr[b]})*TXN_W+:TXN_W] <= bank_rspd_txn[b*TXN_W+:TXN_W];
+        slot_ctag[(b*SLOTS+{PTR_PAD, write_ptr[b]})*CTAG_W+:CTAG_W] <= bank_rspd_ctag[b*CTAG_W+:CTAG_W];
+        slot_status0[(b*SLOTS+{PTR_PAD, write_ptr[b]})*ST_W+:ST_W] <= bank_rspd_status[b*ST_W+:ST_W];
+        slot_half0[b*SLOTS+{PTR_PAD, write_ptr[b]}] <= bank_rspd_half[b];
       end
       if (data_second[b]) begin
-        slot_status1[(b*SLOTS+open_slot[b])*ST_W+:ST_W] <= bank_rspd_status[b*ST_W+:ST_W];
-        slot_half1[b*SLOTS+open_slot[b]] <= bank_rspd_half[b];
+        slot_status1[(b*SLOTS+{PTR_PAD, open_slot[b]})*ST_W+:ST_W] <= bank_rspd_status[b*ST_W+:ST_W];
+        slot_half1[b*SLOTS+{PTR_PAD, open_slot[b]}] <= bank_rspd_half[b];
       end
-      if (xbar_rspc_valid[b]) begin
-        slot_opcode[(b*SLOTS+control_ptr[b])*OP_W+:OP_W] <= bank_rspc_opcode[b*OP_W+:OP_W];
-        slot_txn[(b*SLOTS+control_ptr[b])*TXN_W+:TXN_W] <= bank_rspc_txn[b*TXN_W+:TXN_W];
-        slot_ctag[(b*SLOTS+control_ptr[b])*CTAG_W+:CTAG_W] <= bank_rspc_ctag[b*CTAG_W+:CTAG_W];
-        slot_status0[(b*SLOTS+control_ptr[b])*ST_W+:ST_W] <= bank_rspc_status[b*ST_W+:ST_W];
-        slot_half0[b*SLOTS+control_ptr[b]] <= 1'b0;
+      if (slot_ctrl_in[b]) begin
+        slot_opcode[(b*SLOTS+{PTR_PAD, control_ptr[b]})*OP_W+:OP_W] <= bank_rspc_opcode[b*OP_W+:OP_W];
+        slot_txn[(b*SLOTS+{PTR_PAD, control_ptr[b]})*TXN_W+:TXN_W] <= bank_rspc_txn[b*TXN_W+:TXN_W];
+        slot_ctag[(b*SLOTS+{PTR_PAD, control_ptr[b]})*CTAG_W+:CTAG_W] <= bank_rspc_ctag[b*CTAG_W+:CTAG_W];
+        slot_status0[(b*SLOTS+{PTR_PAD, control_ptr[b]})*ST_W+:ST_W] <= bank_rspc_status[b*ST_W+:ST_W];
+        slot_half0[b*SLOTS+{PTR_PAD, control_ptr[b]}] <= 1'b0;
+      end
+      if (wback_in[b]) begin
+        wback_txn[(b*WB_SLOTS+wback_write_ptr[b])*TXN_W+:TXN_W] <= bank_rspc_txn[b*TXN_W+:TXN_W];
       end
     end
   end
@@ -372,7 +451,7 @@ module cl2_rsp_queue #(
             - {{(CL2_CREDIT_W - 1) {1'b0}}, start};
       end
       if (start) begin
-        second_due  <= head_two_beat[pick];
+        second_due  <= !pick_wback && head_two_beat[pick];
         second_held <= stored[pick];
         second_bank <= pick;
         rr_bank     <= (BANKS > 1) ? pick + 1'b1 : {BANK_IDX_W{1'b0}};
@@ -384,6 +463,10 @@ module cl2_rsp_queue #(
         out_source   <= second_held ? OUT_HELD : OUT_IN_DATA;
         out_bank     <= second_bank;
         out_has_data <= 1'b1;
+      end else if (start && pick_wback) begin
+        out_source   <= OUT_HELD;
+        out_bank     <= pick;
+        out_has_data <= 1'b0;
       end else if (start) begin
         out_source <= stored[pick] ? OUT_HELD : data_first[pick] ? OUT_IN_DATA : OUT_IN_CTRL;
         out_bank <= pick;
@@ -400,6 +483,13 @@ module cl2_rsp_queue #(
       held_txn    <= slot_txn[second_k*TXN_W+:TXN_W];
       held_ctag   <= slot_ctag[second_k*CTAG_W+:CTAG_W];
       held_half   <= slot_half1[second_k];
+      held_last   <= 1'b1;
+    end else if (start && pick_wback) begin
+      held_opcode <= CL2_RSP_WB_ACK;
+      held_status <= CL2_STATUS_OKAY;
+      held_txn    <= wback_txn[(pick*WB_SLOTS+wback_read_ptr[pick])*TXN_W+:TXN_W];
+      held_ctag   <= {CTAG_W{1'b0}};
+      held_half   <= 1'b0;
       held_last   <= 1'b1;
     end else if (start) begin
       held_opcode <= slot_opcode[pick_k*OP_W+:OP_W];

@@ -44,8 +44,10 @@ module cl2_xbar #(
     bank_rspc_dest,
     xbar_rspc_valid,
     adp_rsp_free,
+    adp_wback_free,
     iop_rsp_free,
     xbar_rsp_free,
+    xbar_wback_free,
     bank_snp_valid,
     bank_snp_core,
     adp_snp_ready,
@@ -157,8 +159,10 @@ module cl2_xbar #(
   input wire [BANKS*SRC_W-1:0] bank_rspc_dest;
   output reg [NREQ*BANKS-1:0] xbar_rspc_valid;
   input wire [NCORE*BANKS-1:0] adp_rsp_free;
+  input wire [NCORE*BANKS-1:0] adp_wback_free;
   input wire [BANKS-1:0] iop_rsp_free;
   output reg [BANKS*NSRC-1:0] xbar_rsp_free;
+  output reg [BANKS*NCORE-1:0] xbar_wback_free;
 
   // SNOOPS
   input wire [BANKS-1:0] bank_snp_valid;
@@ -422,6 +426,7 @@ module cl2_xbar #(
     integer c;
 
     xbar_rsp_free    = {(BANKS * NSRC) {1'b0}};
+    xbar_wback_free  = {(BANKS * NCORE) {1'b0}};
     xbar_ack_tracker = {(BANKS * NCORE * TRK_W) {1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
       for (c = 0; c < NCORE; c = c + 1) begin
@@ -430,6 +435,7 @@ module cl2_xbar #(
         xbar_rspc_valid[c*BANKS+b] = bank_rspc_valid[b]
             && bank_rspc_dest[b*SRC_W+:SRC_W] == c[SRC_W-1:0];
         xbar_rsp_free[b*NSRC+c] = adp_rsp_free[c*BANKS+b];
+        xbar_wback_free[b*NCORE+c] = adp_wback_free[c*BANKS+b];
         xbar_snp_ready[b*NCORE+c] = adp_snp_ready[c*BANKS+b];
         xbar_snp_valid[c*BANKS+b] = bank_snp_valid[b] && adp_snp_ready[c*BANKS+b]
             && bank_snp_core[b*CORE_W+:CORE_W] == c[CORE_W-1:0];

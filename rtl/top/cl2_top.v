@@ -319,6 +319,7 @@ module cl2_top #(
   wire [NREQ*BANKS-1:0] xbar_rspd_valid;
   wire [NREQ*BANKS-1:0] xbar_rspc_valid;
   wire [N*BANKS-1:0] adp_rsp_free;
+  wire [N*BANKS-1:0] adp_wback_free;
   wire [N*BANKS-1:0] xbar_snp_valid;
   wire [N*BANKS-1:0] adp_snp_ready;
   wire [N-1:0] adp_srsp_valid;
@@ -376,6 +377,7 @@ module cl2_top #(
   wire [BANKS*CL2_TXN_W-1:0] bank_rspc_txn;
   wire [BANKS*CL2_CTAG_W-1:0] bank_rspc_ctag;
   wire [BANKS*NSRC-1:0] xbar_rsp_free;
+  wire [BANKS*N-1:0] xbar_wback_free;
   wire [BANKS-1:0] bank_snp_valid;
   wire [BANKS*CL2_CORE_W-1:0] bank_snp_core;
   wire [BANKS*CL2_SNP_OP_W-1:0] bank_snp_opcode;
@@ -536,6 +538,7 @@ module cl2_top #(
           .bank_rspc_txn       (bank_rspc_txn),
           .bank_rspc_ctag      (bank_rspc_ctag),
           .adp_rsp_free        (adp_rsp_free[gc*BANKS+:BANKS]),
+          .adp_wback_free      (adp_wback_free[gc*BANKS+:BANKS]),
           .xbar_snp_valid      (xbar_snp_valid[gc*BANKS+:BANKS]),
           .bank_snp_opcode     (bank_snp_opcode),
           .bank_snp_addr       (bank_snp_addr),
@@ -602,8 +605,10 @@ module cl2_top #(
       .bank_rspc_dest   (bank_rspc_dest),
       .xbar_rspc_valid  (xbar_rspc_valid),
       .adp_rsp_free     (adp_rsp_free),
+      .adp_wback_free   (adp_wback_free),
       .iop_rsp_free     (iop_rsp_free),
       .xbar_rsp_free    (xbar_rsp_free),
+      .xbar_wback_free  (xbar_wback_free),
       .bank_snp_valid   (bank_snp_valid),
       .bank_snp_core    (bank_snp_core),
       .adp_snp_ready    (adp_snp_ready),
@@ -675,6 +680,7 @@ module cl2_top #(
           .bank_rspc_txn     (bank_rspc_txn[gb*CL2_TXN_W+:CL2_TXN_W]),
           .bank_rspc_ctag    (bank_rspc_ctag[gb*CL2_CTAG_W+:CL2_CTAG_W]),
           .xbar_rsp_free     (xbar_rsp_free[gb*NSRC+:NSRC]),
+          .xbar_wback_free   (xbar_wback_free[gb*N+:N]),
           .bank_snp_valid    (bank_snp_valid[gb]),
           .bank_snp_core     (bank_snp_core[gb*CL2_CORE_W+:CL2_CORE_W]),
           .bank_snp_opcode   (bank_snp_opcode[gb*CL2_SNP_OP_W+:CL2_SNP_OP_W]),

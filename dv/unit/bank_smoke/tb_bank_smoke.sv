@@ -41,6 +41,7 @@ module tb_bank_smoke;
   logic [  5:0] bank_rspc_txn;
   logic [  6:0] bank_rspc_ctag;
   logic [  9:0] xbar_rsp_free = 0;
+  logic [  7:0] xbar_wback_free = 0;
   logic         bank_snp_valid;
   logic [  2:0] bank_snp_core;
   logic [  0:0] bank_snp_opcode;
@@ -125,6 +126,7 @@ module tb_bank_smoke;
       .bank_rspc_txn    (bank_rspc_txn),
       .bank_rspc_ctag   (bank_rspc_ctag),
       .xbar_rsp_free    (xbar_rsp_free),
+      .xbar_wback_free  (xbar_wback_free),
       .bank_snp_valid   (bank_snp_valid),
       .bank_snp_core    (bank_snp_core),
       .bank_snp_opcode  (bank_snp_opcode),
@@ -376,13 +378,15 @@ module tb_bank_smoke;
   logic [255:0] beat0[NCORE];
   logic beat0_half[NCORE];
   longint free_at[$];
-  int free_dest[$];
+  int free_dest[$];  // destination, plus WBACK_FREE for a WbAck slot
+  localparam int WBACK_FREE = 16;
   longint ack_at[$];
   int ack_core[$];
   int ack_trk[$];
 
   always @(posedge clk) begin
     xbar_rsp_free  <= '0;
+    xbar_wback_free <= '0;
     xbar_ack_valid <= '0;
     if (rst_n && bank_rspd_valid) begin
       int c;
@@ -413,7 +417,7 @@ module tb_bank_smoke;
       rsp[c].done = 1;
       rsp[c].first_beat = cycle;
       free_at.push_back(cycle + 2);
-      free_dest.push_back(c);
+      free_dest.push_back((bank_rspc_opcode == 3'd3) ? c + WBACK_FREE : c);
       if (bank_rspc_opcode == 3'd2) begin
         ack_at.push_back(cycle + 3);
         ack_core.push_back(c);
@@ -422,7 +426,9 @@ module tb_bank_smoke;
     end
     while (free_at.size() > 0 && free_at[0] <= cycle) begin
       void'(free_at.pop_front());
-      xbar_rsp_free[free_dest.pop_front()] <= 1'b1;
+      if (free_dest[0] >= WBACK_FREE) xbar_wback_free[free_dest[0]-WBACK_FREE] <= 1'b1;
+      else xbar_rsp_free[free_dest[0]] <= 1'b1;
+      void'(free_dest.pop_front());
     end
     if (ack_at.size() > 0 && ack_at[0] <= cycle) begin
       int c;

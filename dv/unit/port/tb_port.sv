@@ -7,6 +7,7 @@ module tb_port;
   localparam int N = 8;
   localparam int NSRC = 10;
   localparam int BEAT = 256;
+  localparam int RSP_SLOTS = 3;  // message slots per core and bank
   localparam int SET_W = $clog2(SETS);
   localparam int BANK_W = (BANKS > 1) ? $clog2(BANKS) : 0;
   localparam int TAG_LSB = BANK_W + SET_W;
@@ -75,6 +76,7 @@ module tb_port;
   wire [N*BANKS-1:0] xbar_rspd_valid;
   wire [N*BANKS-1:0] xbar_rspc_valid;
   wire [N*BANKS-1:0] adp_rsp_free;
+  wire [N*BANKS-1:0] adp_wback_free;
   wire [N*BANKS-1:0] xbar_snp_valid;
   wire [N*BANKS-1:0] adp_snp_ready;
   wire [N-1:0] adp_srsp_valid;
@@ -116,6 +118,7 @@ module tb_port;
   logic [BANKS*6-1:0] bank_rspc_txn;
   logic [BANKS*7-1:0] bank_rspc_ctag;
   wire [BANKS*NSRC-1:0] xbar_rsp_free;
+  wire [BANKS*N-1:0] xbar_wback_free;
   logic [BANKS-1:0] bank_snp_valid;
   logic [BANKS*3-1:0] bank_snp_core;
   logic [BANKS-1:0] bank_snp_opcode;
@@ -202,6 +205,7 @@ module tb_port;
         .bank_rspc_txn       (bank_rspc_txn),
         .bank_rspc_ctag      (bank_rspc_ctag),
         .adp_rsp_free        (adp_rsp_free[c*BANKS+:BANKS]),
+        .adp_wback_free      (adp_wback_free[c*BANKS+:BANKS]),
         .xbar_snp_valid      (xbar_snp_valid[c*BANKS+:BANKS]),
         .bank_snp_opcode     (bank_snp_opcode),
         .bank_snp_addr       (bank_snp_addr),
@@ -266,8 +270,10 @@ module tb_port;
       .bank_rspc_dest   (bank_rspc_dest),
       .xbar_rspc_valid  (xbar_rspc_valid),
       .adp_rsp_free     (adp_rsp_free),
+      .adp_wback_free   (adp_wback_free),
       .iop_rsp_free     ('0),
       .xbar_rsp_free    (xbar_rsp_free),
+      .xbar_wback_free  (xbar_wback_free),
       .bank_snp_valid   (bank_snp_valid),
       .bank_snp_core    (bank_snp_core),
       .adp_snp_ready    (adp_snp_ready),
@@ -397,11 +403,12 @@ module tb_port;
     logic        half;
   } beat_t;
   int bank_credit[BANKS][N];
+  int wback_credit[BANKS][N];
   bit tracker_busy[BANKS][32];
   int tracker_core[BANKS][32];
   beat_t data_plan[BANKS][int];  // cycle -> beat
   beat_t ctrl_plan[BANKS][int];  // cycle -> UpgradeAck
-  beat_t ctrl_queue[BANKS][$];  // WbAck waiting for a response slot
+  beat_t ctrl_queue[BANKS][$];  // WbAck waiting for a WbAck slot
   bit snoop_busy[BANKS][64];
   int snoop_core[BANKS][64];
   logic [37:0] snoop_line[BANKS][64];
@@ -633,7 +640,9 @@ module tb_port;
     // response slots freed by the adapters
     for (int c = 0; c < N; c++) begin
       if (xbar_rsp_free[b*NSRC+c]) bank_credit[b][c]++;
-      if (bank_credit[b][c] > 2) fail("more than two response slots returned");
+      if (bank_credit[b][c] > RSP_SLOTS) fail("more response slots returned than exist");
+      if (xbar_wback_free[b*N+c]) wback_credit[b][c]++;
+      if (wback_credit[b][c] > 2) fail("more than two WbAck slots returned");
     end
 
     // CompAck
@@ -742,18 +751,18 @@ module tb_port;
       bank_rspd_data[b*BEAT+:BEAT] = line_data(beat.line, beat.half, 0);
     end
 
-    // control port, WbAck needs a response slot of its own
+    // control port, WbAck needs a WbAck slot
     bank_rspc_valid[b] = 1'b0;
     if (ctrl_plan[b].exists(cycle) || ctrl_queue[b].size() != 0) begin
       beat_t beat;
       bit planned;
       planned = ctrl_plan[b].exists(cycle);
       beat = planned ? ctrl_plan[b][cycle] : ctrl_queue[b][0];
-      if (planned || bank_credit[b][beat.dest] > 0) begin
+      if (planned || wback_credit[b][beat.dest] > 0) begin
         if (planned) ctrl_plan[b].delete(cycle);
         else begin
           void'(ctrl_queue[b].pop_front());
-          bank_credit[b][beat.dest]--;
+          wback_credit[b][beat.dest]--;
         end
         bank_rspc_valid[b] = 1'b1;
         bank_rspc_dest[b*4+:4] = 4'(beat.dest);
@@ -925,7 +934,8 @@ module tb_port;
     end
     for (int b = 0; b < BANKS; b++) begin
       for (int c = 0; c < N; c++) begin
-        bank_credit[b][c] = 2;
+        bank_credit[b][c] = RSP_SLOTS;
+        wback_credit[b][c] = 2;
         srsp_slot_busy[b][c] = 0;
       end
       for (int t = 0; t < 32; t++) tracker_busy[b][t] = 0;
@@ -1030,7 +1040,7 @@ module tb_port;
       fail($sformatf("first beat reached the core after %0d cycles", directed_first - directed_sent
            ));
     // the directed response left its slot and still owes a CompAck
-    for (int b = 0; b < BANKS; b++) for (int c = 0; c < N; c++) bank_credit[b][c] = 2;
+    for (int b = 0; b < BANKS; b++) for (int c = 0; c < N; c++) bank_credit[b][c] = RSP_SLOTS;
     rsp_credit_owed[0] = 1;
     ack_pending[0].push_back({2'(home_bank(38'h0_4d15_9e25)), 5'd0});
     tracker_busy[home_bank(38'h0_4d15_9e25)][0] = 1;

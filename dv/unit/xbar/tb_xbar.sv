@@ -32,6 +32,7 @@ module tb_xbar;
   wire [NREQ*BANKS-1:0] xbar_rspd_valid;
   wire [NREQ*BANKS-1:0] xbar_rspc_valid;
   logic [N*BANKS-1:0] adp_rsp_free;
+  logic [N*BANKS-1:0] adp_wback_free;
 
   // I/O PORT AND PREFETCHER SIDE
   logic [BANKS-1:0] iop_req_valid;
@@ -65,6 +66,7 @@ module tb_xbar;
   logic [BANKS-1:0] bank_rspc_valid;
   logic [BANKS*4-1:0] bank_rspc_dest;
   wire [BANKS*NSRC-1:0] xbar_rsp_free;
+  wire [BANKS*N-1:0] xbar_wback_free;
 
   // SNOOP, SNOOP RESPONSE AND ACK PATHS (idle here, covered by the port bench)
   wire [N*BANKS-1:0] xbar_snp_valid;
@@ -126,8 +128,10 @@ module tb_xbar;
       .bank_rspc_dest   (bank_rspc_dest),
       .xbar_rspc_valid  (xbar_rspc_valid),
       .adp_rsp_free     (adp_rsp_free),
+      .adp_wback_free   (adp_wback_free),
       .iop_rsp_free     (iop_rsp_free),
       .xbar_rsp_free    (xbar_rsp_free),
+      .xbar_wback_free  (xbar_wback_free),
       .bank_snp_valid   ('0),
       .bank_snp_core    ('0),
       .adp_snp_ready    ('0),
@@ -439,6 +443,7 @@ module tb_xbar;
   // response slot and flags a source eligible only while it has one, as the
   // crossbar checker's slot counts require.
   int slot_held[BANKS][NREQ];
+  int wback_held[BANKS][N];  // control messages to a core, half of them in WbAck slots
 
   task automatic drive_responses();
     for (int b = 0; b < BANKS; b++) begin
@@ -448,14 +453,21 @@ module tb_xbar;
       bank_rspd_dest[b*4+:4] = 4'(d);
       if (bank_rspd_valid[b]) slot_held[b][d]++;
       d = $urandom_range(NREQ - 1);
-      bank_rspc_valid[b] = $urandom_range(99) < rsp_pct && slot_held[b][d] < 2;
+      if (d < N && $urandom_range(1)) begin
+        bank_rspc_valid[b] = $urandom_range(99) < rsp_pct && wback_held[b][d] < 2;
+        if (bank_rspc_valid[b]) wback_held[b][d]++;
+      end else begin
+        bank_rspc_valid[b] = $urandom_range(99) < rsp_pct && slot_held[b][d] < 2;
+        if (bank_rspc_valid[b]) slot_held[b][d]++;
+      end
       bank_rspc_dest[b*4+:4] = 4'(d);
-      if (bank_rspc_valid[b]) slot_held[b][d]++;
     end
     for (int b = 0; b < BANKS; b++) begin
       for (int c = 0; c < N; c++) begin
         adp_rsp_free[c*BANKS+b] = $urandom_range(1) && slot_held[b][c] > 0;
         if (adp_rsp_free[c*BANKS+b]) slot_held[b][c]--;
+        adp_wback_free[c*BANKS+b] = $urandom_range(1) && wback_held[b][c] > 0;
+        if (adp_wback_free[c*BANKS+b]) wback_held[b][c]--;
       end
       iop_rsp_free[b] = $urandom_range(1) && slot_held[b][SRC_IO] > 0;
       if (iop_rsp_free[b]) slot_held[b][SRC_IO]--;
@@ -476,6 +488,8 @@ module tb_xbar;
       for (int c = 0; c < N; c++) begin
         if (xbar_rsp_free[b*NSRC+c] != adp_rsp_free[c*BANKS+b])
           fail($sformatf("bank %0d slot free of core %0d", b, c));
+        if (xbar_wback_free[b*N+c] != adp_wback_free[c*BANKS+b])
+          fail($sformatf("bank %0d WbAck slot free of core %0d", b, c));
       end
       if (xbar_rsp_free[b*NSRC+SRC_IO] != iop_rsp_free[b])
         fail($sformatf("bank %0d slot free of the I/O port", b));
