@@ -141,9 +141,11 @@ run.
        ``top.dr11_refetch_before_b`` (B held 400 cycles, the AR of the
        re-fetch comes 3 cycles after B in every bank, written data returned):
        pass. ``top.dr11_dirty_stream`` (86-cycle memory, one dirty victim per
-       fill): 24.5 reads in flight per port against 38.7 (90% of 43), 0.28
-       lines per cycle per port, known failure. The banks take 0.14 misses
-       per cycle while the cores wait for REQ credits.
+       fill): 41.6 and 41.3 reads in flight per port against 38.7 (90% of
+       43), pass, with 32 tracker entries, WbAck slots apart from the
+       response slots and three response slots per core, which let almost
+       every fill be forwarded. The same stream with clean victims gives 40.9
+       and 40.7.
    * - DR-12
      - The cycle-2 arbiter and the fill route each need about 2 ns against
        the 1739 ps clock.

@@ -119,7 +119,7 @@ test that measured it; every test runs under `make test`.
 | the same with eight I/O reads open | at most 96 | 150 (I/O reads), listed below | `top.loaded_hit_io_eight` |
 | data-array bandwidth on uniform random hits across four banks | at least 90% | 91.6%, none snooped | `top.throughput` |
 | the same with every line evicted after its grant | at least 90% | 79.4%, listed below | `top.throughput_evict` |
-| reads in flight per AXI port, dirty streaming misses, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 24.4 and 24.6, listed below | `top.dr11_dirty_stream` |
+| reads in flight per AXI port, dirty streaming misses, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 41.6 and 41.3 | `top.dr11_dirty_stream` |
 | snooped hit, request valid to first data beat, owner answering at once | none | 35 (owner without data), 28 (with data) | `top.snooped_hit` |
 | loaded hit at one bank, worst | at most 96 | 67 (reads with Evicts), 63 (stores with WriteBacks) | `bank.loaded_hit` |
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
@@ -173,20 +173,11 @@ overwritten before any training.
 
 ## Known issues
 
-- `top.dr11_dirty_stream` (full, seed 131) fails: with every miss evicting a
-  dirty line and an 86-cycle memory, each AXI port holds 24.4 and 24.6 reads
-  in flight against the 38.7 checked (90% of the 43 that the requirements
-  derive). REQ credits are not the limit, since every bank sees a request
-  head from each core in every open window. Read windows are lost because no
-  source is eligible (the 24 completion trackers are full in 45% of windows,
-  and a core's two response slots at a bank are often both held), and a
-  dirty-victim miss costs about five pipeline cycles where the target allows
-  4.5. Four response slots per core pass the test (38.8 and 39.0) but lower
-  `bank.loaded_hit` from 100% to 87% of bandwidth, so they are not built.
-- `top.throughput_evict` (full, seed 56) gives 79.4% of the data-array
-  bandwidth when every line is evicted after its grant. Hits and WbAcks share
-  a core's two response slots at a bank, and a busy core's writeback slots
-  are still full at times.
+- `top.throughput_evict` (full, seed 56) gave 79.4% of the data-array
+  bandwidth when every line is evicted after its grant, with hits and WbAcks
+  sharing a core's two response slots at a bank and a busy core's writeback
+  slots full at times. It has not been run since WbAcks got slots of their
+  own and a third response slot was added.
 - `top.loaded_hit_io_eight` fails: with the I/O master keeping eight reads
   open to the loaded bank an I/O read takes 150 cycles, about 19 cycles more
   per open read beyond one. The I/O head takes its age when it comes into
@@ -281,7 +272,7 @@ overwritten before any training.
   than one bank, because it uses one AXI master netlist for every port. The
   Verilator testbench reaches into internal signals and cannot run on a
   netlist.
-- The response queues (4 x 256 bits) and SRSP FIFOs (2 x 256 bits) of the
+- The response queues (6 x 256 bits) and SRSP FIFOs (2 x 256 bits) of the
   core adapters stay in flops under `cl2_ram_1r1w`, because the smallest
   two-port macro takes more area for them. Merging each adapter's four
-  response queues into one 16 x 256 array would map to macros.
+  response queues into one 24 x 256 array would map to macros.
