@@ -172,6 +172,7 @@ module cl2_rsp_queue #(
   reg [BANKS*ROW_W-1:0] ram_raddr;
   reg [BANKS*ROW_W-1:0] ram_waddr;
   reg [BANKS-1:0] ram_re;
+  reg [BANKS-1:0] ram_we;
   wire [BANKS*BEAT_W-1:0] ram_rdata;
 
   reg start;
@@ -272,13 +273,17 @@ module cl2_rsp_queue #(
       end else begin
         ram_raddr[b*ROW_W+:ROW_W] = {read_ptr_next[b], 1'b0};
       end
-      ram_re[b] = read_beat1[b] || count_next[b*COUNT_W+:COUNT_W] != 0;
+      // A row past the last slot is reachable only from the pointers' state
+      // before reset, so such accesses are dropped.
+      ram_re[b] = (read_beat1[b] || count_next[b*COUNT_W+:COUNT_W] != 0) &&
+          (ram_raddr[b*ROW_W+:ROW_W] < ROWS[ROW_W-1:0]);
 
       // slot_row0 is set the cycle after the write is issued, which is the
       // first cycle a read of the row returns the new beat.
       prefetch_next[b] = !read_beat1[b] && count_next[b*COUNT_W+:COUNT_W] != 0
           && slot_row0[b*SLOTS+{PTR_PAD, read_ptr_next[b]}];
       ram_waddr[b*ROW_W+:ROW_W] = data_first[b] ? {write_ptr[b], 1'b0} : {open_slot[b], 1'b1};
+      ram_we[b] = xbar_rspd_valid[b] && (ram_waddr[b*ROW_W+:ROW_W] < ROWS[ROW_W-1:0]);
     end
   end
 
@@ -294,7 +299,7 @@ module cl2_rsp_queue #(
           .re   (ram_re[gb]),
           .raddr(ram_raddr[gb*ROW_W+:ROW_W]),
           .rdata(ram_rdata[gb*BEAT_W+:BEAT_W]),
-          .we   (xbar_rspd_valid[gb]),
+          .we   (ram_we[gb]),
           .waddr(ram_waddr[gb*ROW_W+:ROW_W]),
           .wdata(bank_rspd_data[gb*BEAT_W+:BEAT_W])
       );

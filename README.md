@@ -173,6 +173,11 @@ overwritten before any training.
 
 ## Known issues
 
+- `bank.loaded_hit` passes, but its bandwidth figure fell from 100% (reads
+  with Evicts) and 97% (stores with WriteBacks) to 93% and 93%, with the
+  worst latencies unchanged at 67 and 63 cycles. WbAcks no longer wait for a
+  response slot, so Evicts and WriteBacks reach the arbiter sooner and take
+  cycles that read windows used to get.
 - `top.throughput_evict` (full, seed 56) gave 79.4% of the data-array
   bandwidth when every line is evicted after its grant, with hits and WbAcks
   sharing a core's two response slots at a bank and a busy core's writeback
