@@ -117,8 +117,8 @@ test that measured it; every test runs under `make test`.
 | loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 55 | `top.loaded_hit` |
 | loaded hit, eight cores and the I/O port (two reads open) on one bank, worst | at most 96 | 64 (cores), 36 (I/O reads) | `top.loaded_hit_io` |
 | the same with eight I/O reads open | at most 96 | 150 (I/O reads), listed below | `top.loaded_hit_io_eight` |
-| data-array bandwidth on uniform random hits across four banks | at least 90% | 91.6%, none snooped | `top.throughput` |
-| the same with every line evicted after its grant | at least 90% | 79.4%, listed below | `top.throughput_evict` |
+| data-array bandwidth on uniform random hits across four banks | at least 90% | 92.3%, none snooped | `top.throughput` |
+| the same with every line evicted after its grant | at least 90% | 85.6%, listed below | `top.throughput_evict` |
 | reads in flight per AXI port, dirty streaming misses, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 41.6 and 41.3 | `top.dr11_dirty_stream` |
 | snooped hit, request valid to first data beat, owner answering at once | none | 35 (owner without data), 28 (with data) | `top.snooped_hit` |
 | loaded hit at one bank, worst | at most 96 | 67 (reads with Evicts), 63 (stores with WriteBacks) | `bank.loaded_hit` |
@@ -178,11 +178,10 @@ overwritten before any training.
   worst latencies unchanged at 67 and 63 cycles. WbAcks no longer wait for a
   response slot, so Evicts and WriteBacks reach the arbiter sooner and take
   cycles that read windows used to get.
-- `top.throughput_evict` (full, seed 56) gave 79.4% of the data-array
-  bandwidth when every line is evicted after its grant, with hits and WbAcks
-  sharing a core's two response slots at a bank and a busy core's writeback
-  slots full at times. It has not been run since WbAcks got slots of their
-  own and a third response slot was added.
+- `top.throughput_evict` (full, seed 56) gives 85.6% of the data-array
+  bandwidth when every line is evicted after its grant. WbAcks have slots of
+  their own, but each Evict still takes a non-read cycle and a busy core's
+  writeback slots are full at times.
 - `top.loaded_hit_io_eight` fails: with the I/O master keeping eight reads
   open to the loaded bank an I/O read takes 150 cycles, about 19 cycles more
   per open read beyond one. The I/O head takes its age when it comes into
