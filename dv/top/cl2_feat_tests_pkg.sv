@@ -117,6 +117,7 @@ package cl2_feat_tests_pkg;
         "pf_stride", "pf_backoff", "pf_random":
         return 1;
         "ecc_victim_ram": return 1;
+        "amo_unsupp_race", "mask_fill_error", "loaded_hit_io_write", "loaded_hit_flush": return 1;
         "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
             "stress_ecc_victim":
         return 1;
@@ -175,6 +176,10 @@ package cl2_feat_tests_pkg;
         "pf_backoff": test_pf_backoff();
         "pf_random": test_pf_random();
         "ecc_victim_ram": test_ecc_victim_ram();
+        "amo_unsupp_race": test_amo_unsupp_race();
+        "mask_fill_error": test_mask_fill_error();
+        "loaded_hit_io_write": test_loaded_hit_io_write();
+        "loaded_hit_flush": test_loaded_hit_flush();
         "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
             "stress_ecc_victim":
         run_stress(name);
@@ -1923,6 +1928,7 @@ package cl2_feat_tests_pkg;
     `include "dv/top/cl2_mnt_tests.svh"
     `include "dv/top/cl2_stress_tests.svh"
     `include "dv/top/cl2_victim_ram_tests.svh"
+    `include "dv/top/cl2_review_tests.svh"
   endclass
 
 endpackage

@@ -1,0 +1,333 @@
+    // UNSUPPORTED AMO AND A READ OF ITS LINE
+    // Core 1 sends an AMO to a line no cache holds and core 2 a ReadShared
+    // of the same line gap cycles later, over gaps of 0 to 6 and many
+    // lines. The AMO must be answered UNSUPP with no snoop and no fill, and
+    // the read must complete with the model's data within bound cycles.
+    // The watchdog is moved to each case, so a lost read ends the test in
+    // cycles, not in wall-clock time.
+    task test_amo_unsupp_race();
+      int lines_per_gap = arg("lines", 16);
+      int bound = arg("bound", 2000);
+      longint watchdog = env.watchdog;
+      int spacing[int];
+      int worst = 0;
+      int cases = 0;
+      set_latency(4, 30);
+      bring_up();
+      if (env.build.has_atomics) fail("the build has far atomics, UNSUPP cannot be expected");
+      for (int gap = 0; gap <= 6; gap++)
+        for (int round = 0; round < lines_per_gap; round++) begin
+          int index = gap * lines_per_gap + round;
+          line_t la = fresh_line(index % geom.banks, (index / geom.banks) % geom.sets);
+          int word = $urandom_range(WORDS - 1);
+          bit size = $urandom_range(1);
+          int offset = word * 8 + (size ? 0 : 4 * $urandom_range(1));
+          longint fills_before = fills();
+          longint start;
+          cl2_amo_call call;
+          cl2_l1_request read;
+          string what;
+
+          // AMO, then the read gap cycles later
+          snoops.delete();
+          env.watchdog = env.cycle + 4 * bound;
+          amo(1, la, 4'($urandom_range(8)), size, offset, random_operand(index), call);
+          env.wait_cycles(gap);
+          env.agents[2].send_request(l1_op(OP_LOAD, la, word), CL2_REQ_READ_SHARED);
+          read = env.agents[2].busy[la];
+          start = env.cycle;
+          what = $sformatf("gap %0d line %h bank %0d", gap, la, geom.bank_of(la));
+
+          // Both answered within the bound
+          while (!call.done || read.first_beat_cycle < 0 || !env.agents[1].idle() || !env.agents[2].idle()) begin
+            env.wait_cycles(1);
+            if (env.cycle - start > bound)
+              fail($sformatf("%s: AMO sent at %0d %s, ReadShared sent at %0d %s after %0d cycles", what,
+                             call.entry.req_cycle, call.done ? "answered" : "not answered", read.req_cycle,
+                             read.first_beat_cycle < 0 ? "not answered" : "answered", bound));
+          end
+
+          // UNSUPP without a snoop or a fill, one good grant for the read
+          what = $sformatf("%s, REQs at %0d and %0d", what, call.entry.req_cycle, read.req_cycle);
+          expect_call(call, CL2_STATUS_UNSUPP, what);
+          if (last(2, la).rsp_status != CL2_STATUS_OKAY)
+            fail($sformatf("%s: ReadShared answered with status %0d", what, read.rsp_status));
+          if (snoops_to(la) != 0) fail($sformatf("%s: %0d snoops for the line", what, snoops_to(la)));
+          if (fills() - fills_before != 1) fail($sformatf("%s: %0d fills, one expected", what, fills() - fills_before));
+          spacing[int'(read.req_cycle - call.entry.req_cycle)]++;
+          if (read.first_beat_cycle - read.req_cycle > worst) worst = int'(read.first_beat_cycle - read.req_cycle);
+          evict_all();
+          cases++;
+        end
+      env.watchdog = watchdog;
+      foreach (spacing[s]) $display("AMO_UNSUPP_RACE REQ spacing %0d: %0d cases", s, spacing[s]);
+      for (int s = 0; s <= 6; s++) if (!spacing.exists(s)) fail($sformatf("no case with the ReadShared %0d cycles after the AMO", s));
+      $display("AMO_UNSUPP_RACE %0d cases, longest ReadShared %0d cycles", cases, worst);
+      expect_no_log("after the races");
+      env.finish();
+    endtask
+
+    // FILL ERROR UNDER A ONE-WAY MASK
+    // The core may allocate one way of the set. Its first miss holds that
+    // way and gets SLVERR on its fill, and a second miss of the same core to
+    // another line of the set arrives offset cycles from the first R beat.
+    // The first must get BUS_ERR and the second must take the released way
+    // and complete with good data.
+    task test_mask_fill_error();
+      int from = arg("from", -20);
+      int to = arg("to", 10);
+      int latency = arg("latency", 40);
+      int bound = arg("bound", 2000);
+      longint watchdog = env.watchdog;
+      int realized[int];
+      int index = 0;
+      set_latency(latency, latency);
+      bring_up();
+      for (int offset = from; offset <= to; offset++)
+        for (int pattern = 0; pattern < 3; pattern++) begin
+          int core = index % CL2_NCORE;
+          int bank = index % geom.banks;
+          int set = (index / geom.banks) % geom.sets;
+          int way = (index / (geom.banks * geom.sets)) % 16;
+          line_t first = fresh_line(bank, set);
+          line_t second = fresh_line(bank, set);
+          int word = $urandom_range(WORDS - 1);
+          longint start;
+          longint due;
+          cl2_axi_read fill;
+          cl2_l1_request missed, waiting;
+          string what = $sformatf("offset %0d pattern %0d core %0d lines %h and %h bank %0d set %0d way %0d", offset,
+                                  pattern, core, first, second, bank, set, way);
+
+          env.apb.write(REG_PART_MASK_CORE + 12'(4 * core), 32'(1) << way);
+          clear_errors();
+          env.watchdog = env.cycle + 4 * bound;
+          start = env.cycle;
+
+          // First miss, its fill failed on beat 0, beat 1 or both
+          load(core, first, word);
+          do begin
+            env.wait_cycles(1);
+            fill = pending_fill(first);
+            if (env.cycle - start > bound) fail({what, ": no fill for the first miss"});
+          end while (fill == null);
+          if (pattern != 1) fill.resp[0] = AXI_SLVERR;
+          if (pattern != 0) fill.resp[1] = AXI_SLVERR;
+          missed = env.agents[core].busy[first];
+          due = fill.due;
+          if (due + offset <= env.cycle) fail($sformatf("%s: fill due at %0d, too early for the offset", what, due));
+
+          // Second miss, timed against the first R beat
+          env.wait_cycles(int'(due + offset - env.cycle - 1));
+          env.agents[core].send_request(l1_op(OP_LOAD, second, word), CL2_REQ_READ_SHARED);
+          waiting = env.agents[core].busy[second];
+          while (missed.first_beat_cycle < 0 || waiting.first_beat_cycle < 0 || !env.agents[core].idle()) begin
+            env.wait_cycles(1);
+            if (env.cycle - start > bound)
+              fail($sformatf("%s: first miss %s, second miss sent at %0d %s after %0d cycles, first R beat at %0d", what,
+                             missed.first_beat_cycle < 0 ? "not answered" : "answered", waiting.req_cycle,
+                             waiting.first_beat_cycle < 0 ? "not answered" : "answered", bound, fill.first_r_cycle));
+          end
+          what = $sformatf("%s, second REQ at %0d, first R beat at %0d", what, waiting.req_cycle, fill.first_r_cycle);
+
+          // BUS_ERR for the first, good data in the masked way for the second
+          if (!(missed.rsp_opcode inside {CL2_RSP_DATA_SHARED, CL2_RSP_DATA_UNIQUE}) ||
+              missed.rsp_status != CL2_STATUS_BUS_ERR)
+            fail($sformatf("%s: first miss answered %s status %0d, BUS_ERR expected", what,
+                           cl2_ref_model::rsp_name(missed.rsp_opcode), missed.rsp_status));
+          if (waiting.rsp_status != CL2_STATUS_OKAY)
+            fail($sformatf("%s: second miss answered status %0d", what, waiting.rsp_status));
+          if (env.agents[core].get_state(second) == MESI_I) fail({what, ": second line not installed in the L1"});
+          if (ecc.way_of(second) != way) fail($sformatf("%s: second line in way %0d", what, ecc.way_of(second)));
+          if (ecc.way_of(first) != -1) fail({what, ": failed line in the tags"});
+          expect_log(what, LOG_FILL_BUS, first);
+          expect_counts(what, 0, 0, 1);
+          realized[int'(waiting.req_cycle - fill.first_r_cycle)]++;
+
+          env.apb.write(REG_PART_MASK_CORE + 12'(4 * core), 0);
+          evict_all();
+          index++;
+        end
+      env.watchdog = watchdog;
+      foreach (realized[r]) $display("MASK_FILL_ERROR second REQ %0d cycles from the first R beat: %0d cases", r,
+                                     realized[r]);
+      // The ends of the sweep can land one cycle out, so only the inside is required
+      for (int r = from + 1; r < to; r++)
+        if (!realized.exists(r)) fail($sformatf("no case with the second REQ %0d cycles from the first R beat", r));
+      clear_errors();
+      env.finish();
+    endtask
+
+    // LOADED HIT WITH I/O WRITES OR A FLUSH
+    // The loaded-hit stream of eight cores on bank 0, with either the I/O
+    // master writing to the stream's lines or a full flush walking the
+    // banks. A grant counts as a hit when no fill of its line was in flight
+    // between its REQ and its first beat. Every hit must take at most 96
+    // cycles, and hits that met a snoop of their line are listed apart.
+    cl2_top_tests_pkg::cl2_top_tests streams;
+
+    function bit filled_between(line_t la, longint from, longint to);
+      cl2_axi_memory mem = env.mems[geom.port_of(la)];
+      foreach (mem.completed[i])
+        if (mem.completed[i].line == la && mem.completed[i].ar_cycle <= to && mem.completed[i].last_r_cycle >= from)
+          return 1;
+      foreach (mem.reads[i]) if (mem.reads[i].line == la && mem.reads[i].ar_cycle <= to) return 1;
+      if (mem.current != null && mem.current.line == la && mem.current.ar_cycle <= to) return 1;
+      return 0;
+    endfunction
+
+    task stream_setup(ref line_t pool[$]);
+      streams = new(env);
+      set_latency(2, 10);
+      streams.stream_knobs();
+      streams.start_monitor();
+      bring_up();
+      for (int i = 0; i < arg("lines", 128); i++) pool.push_back(fresh_line(0, (i * 5) % geom.sets));
+      streams.warm_up(pool);
+    endtask
+
+    // Hits in [from, to), checked against the 96-cycle budget
+    function void check_hits(string tag, longint from, longint to);
+      cl2_l1_request grants[$];
+      int grant_core[$];
+      int worst = 0, worst_snooped = 0;
+      int worst_index = -1;
+      int plain = 0, snooped = 0, misses = 0;
+      longint sum = 0;
+      streams.stream_grants(from, to, grants, grant_core);
+      foreach (grants[i]) begin
+        int latency = int'(grants[i].first_beat_cycle - grants[i].req_cycle);
+        line_t la = grants[i].req.line;
+        if (filled_between(la, grants[i].req_cycle, grants[i].first_beat_cycle)) begin
+          misses++;
+          continue;
+        end
+        if (streams.snooped_between(la, grants[i].req_cycle, grants[i].first_beat_cycle)) begin
+          snooped++;
+          if (latency > worst_snooped) worst_snooped = latency;
+        end else plain++;
+        sum += latency;
+        if (latency > worst) begin
+          worst = latency;
+          worst_index = i;
+        end
+      end
+      $display("%s %0d hits (%0d without a snoop, %0d with one), %0d misses, in %0d cycles", tag, plain + snooped, plain,
+               snooped, misses, to - from);
+      if (worst_index >= 0)
+        $display("%s worst core hit: core %0d %h REQ at %0d, first beat at %0d (%0d cycles)", tag,
+                 grant_core[worst_index], grants[worst_index].req.line, grants[worst_index].req_cycle,
+                 grants[worst_index].first_beat_cycle, worst);
+      $display("%s maximum core hit %0d cycles, %0d with a snoop of the line", tag, worst, worst_snooped);
+      $display("TARGET %s max=%0d (limit 96) average=%0.1f hits=%0d", tag, worst,
+               plain + snooped == 0 ? 0.0 : real'(sum) / (plain + snooped), plain + snooped);
+      if (plain + snooped == 0) fail("no hits in the window");
+      if (worst > 96)
+        fail($sformatf("loaded hit took %0d cycles: core %0d %h REQ at %0d", worst, grant_core[worst_index],
+                       grants[worst_index].req.line, grants[worst_index].req_cycle));
+    endfunction
+
+    // Full-line and partial one-line writes to pool lines over ids AWIDs,
+    // AWVALID held high and as many writes open as the port accepts
+    task automatic io_write_stream(line_t pool[$], longint stop, int ids, ref cl2_io_xfer sent[$]);
+      io.max_writes = 1 << 30;
+      io.valid_gap_pct = 0;
+      io.b_ready_pct = 100;
+      io.r_ready_pct = 100;
+      io.w_early_pct = 0;
+      while (env.cycle < stop) begin
+        while (io.aw_queue.size() < 4) begin
+          line_t la = pool[$urandom_range(pool.size() - 1)];
+          bit [5:0] id = 6'(32 + sent.size() % ids);
+          cl2_io_xfer xfer;
+          if (sent.size() % 2 == 0) begin
+            xfer = io_burst(1, {la, 6'b0}, 2, 5, AXI_INCR, id);
+            foreach (xfer.strb[n]) xfer.strb[n] = '1;
+          end else begin
+            bit half = $urandom_range(1);
+            bit [31:0] mask = $urandom();
+            xfer = io_burst(1, {la, half, 5'b0}, 1, 5, AXI_INCR, id);
+            if (mask == 0 || mask == '1) mask = 32'h00FF_0F0F;
+            xfer.strb[0] = mask;
+          end
+          io.push(xfer);
+          sent.push_back(xfer);
+        end
+        env.wait_cycles(1);
+      end
+    endtask
+
+    task test_loaded_hit_io_write();
+      line_t pool[$];
+      cl2_io_xfer sent[$];
+      longint ramp = arg("ramp", 400);
+      longint window = arg("window", 4000);
+      longint t0, t1, fills_before, fills_in_window;
+      int full = 0, partial = 0, in_window = 0, io_worst = 0;
+      io_setup();
+      if (!env.build.has_io) fail("the build has no I/O-coherent port");
+      stream_setup(pool);
+      t0 = env.cycle + ramp;
+      t1 = t0 + window;
+      fork
+        streams.hit_stream(pool, ramp + window + 200, 1);
+        io_write_stream(pool, t1 + 200, arg("io_ids", 16), sent);
+        begin
+          env.wait_cycles(int'(t0 - env.cycle));
+          fills_before = fills();
+          env.wait_cycles(int'(t1 - env.cycle));
+          fills_in_window = fills() - fills_before;
+        end
+      join
+      env.wait_idle();
+
+      foreach (sent[i]) begin
+        if (sent[i].offered < t0 || sent[i].offered >= t1) continue;
+        in_window++;
+        if (sent[i].len == 1) full++;
+        else partial++;
+        if (sent[i].finished - sent[i].offered > io_worst) io_worst = int'(sent[i].finished - sent[i].offered);
+      end
+      $display("LOADED_HIT_IO_WRITE %0d I/O writes offered in the window (%0d full-line, %0d partial), longest %0d cycles to B",
+               in_window, full, partial, io_worst);
+      if (full == 0 || partial == 0) fail("the window holds no full-line or no partial I/O write");
+      if (fills_in_window != 0) fail($sformatf("%0d fills in a stream of hits", fills_in_window));
+      check_hits("loaded_hit_io_write", t0, t1);
+      io.report();
+      model.io_report();
+      env.finish();
+    endtask
+
+    task test_loaded_hit_flush();
+      line_t pool[$];
+      longint ramp = arg("ramp", 400);
+      longint flush_from, flush_to;
+      bit flush_done = 0;
+      stream_setup(pool);
+      env.apb.write(REG_INT_ENABLE, INT_FLUSH_DONE);
+      flush_watch = 1;
+      flush_started = 0;
+      flush_checked = 0;
+      fork
+        begin
+          fork
+            streams.hit_stream(pool, longint'(1) << 40, 1);
+            begin
+              env.wait_cycles(int'(ramp));
+              flush_from = env.cycle;
+              run_flush("flush under loaded hits", arg("flush_limit", 400000));
+              flush_to = env.cycle;
+            end
+          join_any
+          disable fork;
+        end
+      join
+      env.wait_idle();
+      flush_watch = 0;
+      if (!flush_checked) fail("irq did not rise at the end of the flush");
+      $display("LOADED_HIT_FLUSH flush from %0d to %0d, %0d lines checked against memory", flush_from, flush_to,
+               flush_lines_checked);
+      end_report("flush");
+      check_hits("loaded_hit_flush", flush_from, flush_to);
+      env.finish();
+    endtask
