@@ -72,7 +72,8 @@
     // way and gets SLVERR on its fill, and a second miss of the same core to
     // another line of the set arrives offset cycles from the first R beat.
     // The first must get BUS_ERR and the second must take the released way
-    // and complete with good data.
+    // and complete with good data. In every fourth round the fill succeeds,
+    // and the second miss must then evict the first line from that way.
     task test_mask_fill_error();
       int from = arg("from", -20);
       int to = arg("to", 10);
@@ -84,7 +85,7 @@
       set_latency(latency, latency);
       bring_up();
       for (int offset = from; offset <= to; offset++)
-        for (int pattern = 0; pattern < 3; pattern++) begin
+        for (int pattern = 0; pattern < 4; pattern++) begin
           int core = index % CL2_NCORE;
           int bank = index % geom.banks;
           int set = (index / geom.banks) % geom.sets;
@@ -104,15 +105,15 @@
           env.watchdog = env.cycle + 4 * bound;
           start = env.cycle;
 
-          // First miss, its fill failed on beat 0, beat 1 or both
+          // First miss, its fill failed on beat 0, beat 1, both or neither
           load(core, first, word);
           do begin
             env.wait_cycles(1);
             fill = pending_fill(first);
             if (env.cycle - start > bound) fail({what, ": no fill for the first miss"});
           end while (fill == null);
-          if (pattern != 1) fill.resp[0] = AXI_SLVERR;
-          if (pattern != 0) fill.resp[1] = AXI_SLVERR;
+          if (pattern == 0 || pattern == 2) fill.resp[0] = AXI_SLVERR;
+          if (pattern == 1 || pattern == 2) fill.resp[1] = AXI_SLVERR;
           missed = env.agents[core].busy[first];
           due = fill.due;
           if (due + offset <= env.cycle) fail($sformatf("%s: fill due at %0d, too early for the offset", what, due));
@@ -128,21 +129,32 @@
                              missed.first_beat_cycle < 0 ? "not answered" : "answered", waiting.req_cycle,
                              waiting.first_beat_cycle < 0 ? "not answered" : "answered", bound, fill.first_r_cycle));
           end
-          what = $sformatf("%s, second REQ at %0d, first R beat at %0d", what, waiting.req_cycle, fill.first_r_cycle);
+          env.wait_idle();
+          begin
+            cl2_axi_read refill = completed_fill(second);
+            what = $sformatf("%s, second REQ at %0d, first R beat at %0d, second AR at %0d", what, waiting.req_cycle,
+                             fill.first_r_cycle, refill == null ? -1 : refill.ar_cycle);
+          end
 
           // BUS_ERR for the first, good data in the masked way for the second
           if (!(missed.rsp_opcode inside {CL2_RSP_DATA_SHARED, CL2_RSP_DATA_UNIQUE}) ||
-              missed.rsp_status != CL2_STATUS_BUS_ERR)
-            fail($sformatf("%s: first miss answered %s status %0d, BUS_ERR expected", what,
-                           cl2_ref_model::rsp_name(missed.rsp_opcode), missed.rsp_status));
+              missed.rsp_status != (pattern == 3 ? CL2_STATUS_OKAY : CL2_STATUS_BUS_ERR))
+            fail($sformatf("%s: first miss answered %s status %0d", what, cl2_ref_model::rsp_name(missed.rsp_opcode),
+                           missed.rsp_status));
           if (waiting.rsp_status != CL2_STATUS_OKAY)
             fail($sformatf("%s: second miss answered status %0d", what, waiting.rsp_status));
           if (env.agents[core].get_state(second) == MESI_I) fail({what, ": second line not installed in the L1"});
           if (ecc.way_of(second) != way) fail($sformatf("%s: second line in way %0d", what, ecc.way_of(second)));
-          if (ecc.way_of(first) != -1) fail({what, ": failed line in the tags"});
-          expect_log(what, LOG_FILL_BUS, first);
-          expect_counts(what, 0, 0, 1);
+          if (ecc.way_of(first) != -1) fail($sformatf("%s: first line still in way %0d", what, ecc.way_of(first)));
+          if (env.agents[core].get_state(first) != MESI_I) fail({what, ": first line still in the L1"});
+          if (pattern == 3) expect_no_log(what);
+          else begin
+            expect_log(what, LOG_FILL_BUS, first);
+            expect_counts(what, 0, 0, 1);
+          end
           realized[int'(waiting.req_cycle - fill.first_r_cycle)]++;
+          $display("[%0d] MASK_FILL_ERROR %s, first answered at %0d, second at %0d", env.cycle, what,
+                   missed.first_beat_cycle, waiting.first_beat_cycle);
 
           env.apb.write(REG_PART_MASK_CORE + 12'(4 * core), 0);
           evict_all();
@@ -190,7 +202,7 @@
     function void check_hits(string tag, longint from, longint to);
       cl2_l1_request grants[$];
       int grant_core[$];
-      int worst = 0, worst_snooped = 0;
+      int worst = 0, worst_plain = 0, worst_snooped = 0;
       int worst_index = -1;
       int plain = 0, snooped = 0, misses = 0;
       longint sum = 0;
@@ -205,7 +217,10 @@
         if (streams.snooped_between(la, grants[i].req_cycle, grants[i].first_beat_cycle)) begin
           snooped++;
           if (latency > worst_snooped) worst_snooped = latency;
-        end else plain++;
+        end else begin
+          plain++;
+          if (latency > worst_plain) worst_plain = latency;
+        end
         sum += latency;
         if (latency > worst) begin
           worst = latency;
@@ -218,7 +233,8 @@
         $display("%s worst core hit: core %0d %h REQ at %0d, first beat at %0d (%0d cycles)", tag,
                  grant_core[worst_index], grants[worst_index].req.line, grants[worst_index].req_cycle,
                  grants[worst_index].first_beat_cycle, worst);
-      $display("%s maximum core hit %0d cycles, %0d with a snoop of the line", tag, worst, worst_snooped);
+      $display("%s maximum core hit %0d cycles, %0d without a snoop of the line, %0d with one", tag, worst, worst_plain,
+               worst_snooped);
       $display("TARGET %s max=%0d (limit 96) average=%0.1f hits=%0d", tag, worst,
                plain + snooped == 0 ? 0.0 : real'(sum) / (plain + snooped), plain + snooped);
       if (plain + snooped == 0) fail("no hits in the window");
