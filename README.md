@@ -117,6 +117,8 @@ test that measured it; every test runs under `make test`.
 | loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 55 | `top.loaded_hit` |
 | loaded hit, eight cores and the I/O port (two reads open) on one bank, worst | at most 96 | 64 (cores), 36 (I/O reads) | `top.loaded_hit_io` |
 | the same with eight I/O reads open | at most 96 | 150 (I/O reads), listed below | `top.loaded_hit_io_eight` |
+| loaded hit, eight cores with the I/O port writing full and partial lines of the bank, worst core hit | at most 96 | 166 (142 without a snoop), listed below | `top.loaded_hit_io_write` |
+| loaded hit, eight cores while a full flush walks the banks, worst core hit | at most 96 | 314, listed below | `top.loaded_hit_flush` |
 | data-array bandwidth on uniform random hits across four banks | at least 90% | 91.6%, none snooped | `top.throughput` |
 | the same with every line evicted after its grant | at least 90% | 79.4%, listed below | `top.throughput_evict` |
 | reads in flight per AXI port, dirty streaming misses, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 24.4 and 24.6, listed below | `top.dr11_dirty_stream` |
@@ -193,6 +195,18 @@ overwritten before any training.
   view, so the crossbar's age order cannot favour older I/O reads without an
   arrival age from the I/O port. The loaded-hit figure of `doc/interface.rst`
   counts two open I/O reads.
+- `top.loaded_hit_io_write` (full, seed 153) fails: with the I/O master
+  keeping full-line and partial one-line writes to the loaded bank's lines
+  open beside the eight cores' hits, a core hit takes up to 166 cycles
+  against 96 and the hits average 81.9 cycles. Each I/O write invalidates
+  the L1 copies of its line, so some reads find an owner to snoop. The
+  worst of those takes 166 cycles and the worst hit that needs no snoop 142.
+  The cause has not been traced.
+- `top.loaded_hit_flush` (full, seed 154) fails: while a full flush walks
+  the banks under the cores' loaded-hit stream, a core hit takes up to 314
+  cycles against 96 (average 186.7). The flush ends correctly after 68,514
+  cycles, and bank 0 delivers 8,963 hit lines in that time, 26% of one line
+  every two cycles. The cause has not been traced.
 - When both banks of a port miss in one cycle the second ARVALID comes 9
   cycles after its request, one over the target, since ARVALID, ARID and
   ARADDR leave a port register (`top.dr13_two_bank_misses` checks the
