@@ -118,7 +118,7 @@ test that measured it; every test runs under `make test`.
 | loaded hit, eight cores and the I/O port (two reads open) on one bank, worst | at most 96 | 64 (cores), 36 (I/O reads) | `top.loaded_hit_io` |
 | the same with eight I/O reads open | at most 96 | 150 (I/O reads), listed below | `top.loaded_hit_io_eight` |
 | loaded hit, eight cores with the I/O port writing full and partial lines of the bank, worst core hit | at most 96 | 166 (142 without a snoop), listed below | `top.loaded_hit_io_write` |
-| loaded hit, eight cores while a full flush walks the banks, worst core hit | at most 96 | 314, listed below | `top.loaded_hit_flush` |
+| loaded hit, eight cores while a full flush walks the banks, worst core hit | at most 96 | 314 (280 without a snoop), listed below | `top.loaded_hit_flush` |
 | data-array bandwidth on uniform random hits across four banks | at least 90% | 91.6%, none snooped | `top.throughput` |
 | the same with every line evicted after its grant | at least 90% | 79.4%, listed below | `top.throughput_evict` |
 | reads in flight per AXI port, dirty streaming misses, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 24.4 and 24.6, listed below | `top.dr11_dirty_stream` |
@@ -204,9 +204,10 @@ overwritten before any training.
   The cause has not been traced.
 - `top.loaded_hit_flush` (full, seed 154) fails: while a full flush walks
   the banks under the cores' loaded-hit stream, a core hit takes up to 314
-  cycles against 96 (average 186.7). The flush ends correctly after 68,514
-  cycles, and bank 0 delivers 8,963 hit lines in that time, 26% of one line
-  every two cycles. The cause has not been traced.
+  cycles against 96 (280 for a hit that needs no snoop, average 186.7).
+  The flush ends correctly after 68,514 cycles, and bank 0 delivers 8,963
+  hit lines in that time, 26% of one line every two cycles. The cause has
+  not been traced.
 - When both banks of a port miss in one cycle the second ARVALID comes 9
   cycles after its request, one over the target, since ARVALID, ARID and
   ARADDR leave a port register (`top.dr13_two_bank_misses` checks the
