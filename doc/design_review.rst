@@ -11,7 +11,8 @@ counterexamples of the protocol models, each replayed by a directed test. TR
 rows are faults found by the tests of the feature units after they joined
 the banks. RV rows come from a review of the later changes for timing, the
 response and WbAck slots and the I/O read hold, by reviewers who had no
-part in them, and FV rows from the formal checks.
+part in them, and FV rows from the formal checks. The timing change of
+RV-04 and RV-06 was withdrawn after it failed maintenance tests.
 Tests are named as ``bench.test`` (``dv/bank``, ``dv/top`` and ``dv/unit``)
 and run under ``make test``. The results are those of the last ``make test``
 run.
@@ -73,11 +74,10 @@ run.
      - ``bank.loaded_hit`` (one bank, read hits with Evicts and store hits
        with WriteBacks): worst 62 cycles (reads) and 63 (stores), pass.
        ``top.loaded_hit`` (eight cores, read hits with Evicts on bank 0):
-       worst 55 cycles, pass. ``top.loaded_hit_io`` (eight cores and the
-       I/O master with two reads open, as ``doc/interface.rst`` counts it):
-       worst 64 cycles for cores and 36 for I/O reads, pass.
-       ``top.loaded_hit_io_eight`` (eight I/O reads open): 150 cycles for an
-       I/O read, known failure.
+       worst 55 cycles, pass. ``top.loaded_hit_io``, ``_eight`` and
+       ``_one_id`` (eight cores and an I/O master keeping ARVALID high over
+       16, 8 and 1 ARIDs, each I/O read timed from its first ARVALID
+       cycle): worst 64 cycles for cores and 68 for I/O reads, pass.
    * - DR-06
      - A word with a double-bit error is merged by an AMO, a partial I/O
        write or the scrubber and written back with fresh check bits, so later
@@ -146,8 +146,10 @@ run.
        fill): 41.6 and 41.3 reads in flight per port against 38.7 (90% of
        43), pass, with 32 tracker entries, WbAck slots apart from the
        response slots and three response slots per core, which let almost
-       every fill be forwarded. The same stream with clean victims gives 40.9
-       and 40.7.
+       every fill be forwarded. ``top.dr11_clean_stream`` (clean
+       victims): 41.3 and 41.4, pass. ``top.io_read_stream`` (one-line I/O
+       reads that miss, over the four banks): 66.3 in flight at the I/O
+       port, pass.
    * - DR-12
      - The cycle-2 arbiter and the fill route each need about 2 ns against
        the 1739 ps clock.
@@ -377,7 +379,7 @@ run.
        keeps the I/O sum of 95, and the measured worst case is well below
        it.
      - ``top.loaded_hit_io``, ``top.loaded_hit_io_eight``,
-       ``top.loaded_hit_io_one_id``: I/O reads at most 96, see the README.
+       ``top.loaded_hit_io_one_id``: I/O reads at most 68 cycles, pass.
    * - RV-02
      - An I/O write or merge to the loaded bank goes through the merge path,
        so no read may issue two or three cycles after it. Every rotation
@@ -386,7 +388,7 @@ run.
      - target miss (loaded hit)
      - Not fixed. A loaded-hit run with the I/O master writing was added
        and fails. Listed as a known issue.
-     - ``top.loaded_hit_io_write``: 166 cycles, known failure.
+     - ``top.loaded_hit_io_write``: 257 cycles, known failure.
    * - RV-03
      - A waiting maintenance operation may take every second read window
        that no MSHR work or SRSP message wants, even while requests wait,
@@ -395,14 +397,14 @@ run.
      - target miss (loaded hit under a flush)
      - Not fixed. A loaded-hit run during a full flush was added and fails.
        Listed as a known issue.
-     - ``top.loaded_hit_flush``: 314 cycles, known failure.
+     - ``top.loaded_hit_flush``: 344 cycles, known failure.
    * - RV-04
      - The line match moved to P2 does not see an MSHR freed at P4 in the
        P2 cycle (an AMO answered UNSUPP two cycles ahead of a ReadShared of
        its line). The ReadShared could become the active miss with no AR.
      - hang
-     - The match still counts for the read launch at P3, and P4 then
-       defers the request, which replays and finds the line free.
+     - The timing change that moved the line match to P2 is not in this
+       release (see the README). The test stays for when it returns.
      - ``top.rv04_amo_unsupp_race`` (112 cases, spacings 0 to 6 at the
        core ports): pass.
    * - RV-05
@@ -412,15 +414,16 @@ run.
      - target miss (memory parallelism)
      - 32 tracker entries. The memory-parallelism budget counts the tracker
        and its CompAck tail as well as the MSHRs.
-     - ``top.dr11_dirty_stream`` and ``top.dr11_clean_stream``: pass, see
-       the README.
+     - ``top.dr11_dirty_stream`` and ``top.dr11_clean_stream``: pass, at
+       least 41.3 reads in flight per port.
    * - RV-06
      - The registered P4 pins assume that only the operation at P4 changes
        a pin. A fill error that released its way at the R beat while a miss
        of a one-way partition mask was at P3 would leave that miss waiting
        with no wake-up to come.
      - hang
-     - None needed. A pin is cleared only when its MSHR retires, and an
+     - None needed in this release, whose P4 pins are read from the MSHR
+       table at P4. A pin is cleared only when its MSHR retires, and an
        MSHR retires only at the P4 of one of its own passes, so a fill error
        releases its way at P4 like every other release.
      - ``top.rv06_mask_fill_error`` (124 cases, the second miss swept from

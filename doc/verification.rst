@@ -203,6 +203,28 @@ Bins not hit
      - As above.
    * - ``cg_bank_amo.x_op_size_state.unsupported_x_double_x_owned_self``
      - As above.
+   * - ``cg_axm_reset.cp_reads.busy*``
+     - No test of the coverage selection resets the L2 while an AXI read is open. The reset tests with traffic on the small geometries reset at quiet points for the AXI ports, and ``top.mnt_reset`` and ``top.io_reset`` run on the 512-set build, which is outside the selection.
+   * - ``cg_axm_reset.cp_writes.busy*``
+     - As above, for an open AXI write.
+   * - ``cg_bank_reset.cp_writes.busy*``
+     - As above, for a bank write in flight.
+   * - ``cg_mnt_reset.cp_operation.busy*``
+     - As above, for a maintenance operation in progress.
+   * - ``cg_mnt_reset.cp_flush.busy*``
+     - As above, for a flush in progress.
+   * - ``cg_bank_collide.x_op_meet.amo_x_maint*``
+     - No test directs an AMO to a line while a by-address maintenance operation of that line is in flight, and random traffic did not reach it.
+   * - ``cg_bank_collide.x_op_meet.io_read_x_maint*``
+     - As above, for an I/O read.
+   * - ``cg_bank_collide.x_op_meet.io_write_x_maint*``
+     - As above, for a full-line I/O write.
+   * - ``cg_bank_collide.x_op_meet.io_merge_x_maint*``
+     - As above, for an I/O partial write.
+   * - ``cg_bank_fill_err.x_resp_kind.decerr_x_io_read*``
+     - The I/O tests with memory errors answer SLVERR or DECERR at random and did not give DECERR to a fill of an I/O read in the selection.
+   * - ``cg_rmw_ecc.x_kind_ecc.merge_x_corrected*``
+     - No test of the selection injects a single-bit error into a line that an I/O partial write then merges.
 
 The CI selection is every unit and bank test and the top-level tests of the
 small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 347 tests in

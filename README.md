@@ -41,14 +41,14 @@ the testbenches are SystemVerilog for Verilator.
 | eight five-channel core ports with credits and link-ready levels | built |
 | bank hash, 1, 2 or 4 banks by parameter, age-ordered crossbar over the cores and the I/O port, prefetches only in request slots no other source can use | built |
 | tag and directory pipeline, 12-cycle hit, way predictor in the pLRU RAM row, pLRU with partition masks, data array driven from per-sub-bank command registers | built |
-| 32 MSHRs per bank with chains and wake-ups, completion tracker, snoop engine, victim buffer, writeback slots | built |
+| 32 MSHRs per bank with chains and wake-ups, 32-entry completion tracker, snoop engine, victim buffer, writeback slots, three response slots and two WbAck slots per core at each bank | built |
 | secondary-miss merging of ReadShared before the first grant, victim data handed to a waiting miss | built |
 | cache-to-cache forwarding of snooped data from the writeback slot or line buffer | built |
 | data array with SECDED per 64 bits | built |
 | two AXI4 master ports with ID table, write-address hazard table, SLVERR and DECERR recovery, AR channel from a port register | built |
-| APB4 register block, error log with three event ports per bank and an overflow count, C header `sw/cl2_regs.h` | built |
+| APB4 register block, error log with four event ports per bank (victim RAM errors included) and an overflow count, C header `sw/cl2_regs.h` | built |
 | performance counters (48 bits, snapshot reads, freeze and clear) | built and wired |
-| I/O-coherent AXI4 slave port: bursts split into line requests, same-ID write ordering, reads that snoop dirty L1s, full-line writes that invalidate, partial writes merged under ownership | built |
+| I/O-coherent AXI4 slave port: bursts split into line requests, 64 read bursts and 32 read lines per bank open, ARREADY held at two lines waiting for one bank, same-ID write ordering, reads that snoop dirty L1s, full-line writes that invalidate, partial writes merged under ownership | built |
 | prefetcher (per-core stride and stream, MSHR-occupancy throttle) | built and wired, the banks serve prefetches |
 | merge path for AMOs, I/O partial writes and scrubbing (`cl2_bank_rmw`), set interlock held from read to write | built |
 | far atomics (the nine A-extension operations, 32 and 64 bits, at the bank once no L1 holds the line) | built |
@@ -115,15 +115,16 @@ test that measured it; every test runs under `make test`.
 | two banks of one port missing in one cycle, first and second ARVALID | at most 8 | 8 and 9, listed below | `top.dr13_two_bank_misses` |
 | first R beat to first core data beat (forwarded fill) | at most 3 | 3 | `top.targets` |
 | loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 55 | `top.loaded_hit` |
-| loaded hit, eight cores and the I/O port (two reads open) on one bank, worst | at most 96 | 64 (cores), 36 (I/O reads) | `top.loaded_hit_io` |
-| the same with eight I/O reads open | at most 96 | 150 (I/O reads), listed below | `top.loaded_hit_io_eight` |
-| loaded hit, eight cores with the I/O port writing full and partial lines of the bank, worst core hit | at most 96 | 166 (142 without a snoop), listed below | `top.loaded_hit_io_write` |
-| loaded hit, eight cores while a full flush walks the banks, worst core hit | at most 96 | 314 (280 without a snoop), listed below | `top.loaded_hit_flush` |
-| data-array bandwidth on uniform random hits across four banks | at least 90% | 91.6%, none snooped | `top.throughput` |
-| the same with every line evicted after its grant | at least 90% | 79.4%, listed below | `top.throughput_evict` |
-| reads in flight per AXI port, dirty streaming misses, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 24.4 and 24.6, listed below | `top.dr11_dirty_stream` |
+| loaded hit, eight cores and an I/O master keeping ARVALID high with reads to the same bank (16, 8 and 1 ARIDs), worst | at most 96 | 64 (cores), 68 (I/O reads from their first ARVALID cycle) | `top.loaded_hit_io`, `_eight`, `_one_id` |
+| the same with the I/O master writing lines of the bank | at most 96 | 257, listed below | `top.loaded_hit_io_write` |
+| loaded hit of the cores while a full flush walks the banks | at most 96 | 344, listed below | `top.loaded_hit_flush` |
+| data-array bandwidth on uniform random hits across four banks | at least 90% | 92.3%, none snooped | `top.throughput` |
+| the same with every line evicted after its grant | at least 90% | 85.6%, listed below | `top.throughput_evict` |
+| reads in flight per AXI port, streaming misses with dirty victims, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 41.3 and 41.6 | `top.dr11_dirty_stream` |
+| the same with clean victims | 43, checked at 90% | 41.3 and 41.4 | `top.dr11_clean_stream` |
+| one-line I/O reads in flight at the I/O port, misses over four banks | 43, checked at 90% | 66.3 | `top.io_read_stream` |
 | snooped hit, request valid to first data beat, owner answering at once | none | 35 (owner without data), 28 (with data) | `top.snooped_hit` |
-| loaded hit at one bank, worst | at most 96 | 67 (reads with Evicts), 63 (stores with WriteBacks) | `bank.loaded_hit` |
+| loaded hit at one bank, worst, and share of the data-array bandwidth | at most 96 | 67 and 93% (reads with Evicts), 63 and 93% (stores with WriteBacks) | `bank.loaded_hit` |
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
 
 `make coverage` counts Verilator's line and branch points over `rtl/` for
@@ -178,39 +179,30 @@ overwritten before any training.
 
 ## Known issues
 
-- `top.dr11_dirty_stream` (full, seed 131) fails: with every miss evicting a
-  dirty line and an 86-cycle memory, each AXI port holds 24.4 and 24.6 reads
-  in flight against the 38.7 checked (90% of the 43 that the requirements
-  derive). REQ credits are not the limit, since every bank sees a request
-  head from each core in every open window. Read windows are lost because no
-  source is eligible (the 24 completion trackers are full in 45% of windows,
-  and a core's two response slots at a bank are often both held), and a
-  dirty-victim miss costs about five pipeline cycles where the target allows
-  4.5. Four response slots per core pass the test (38.8 and 39.0) but lower
-  `bank.loaded_hit` from 100% to 87% of bandwidth, so they are not built.
-- `top.throughput_evict` (full, seed 56) gives 79.4% of the data-array
-  bandwidth when every line is evicted after its grant. Hits and WbAcks share
-  a core's two response slots at a bank, and a busy core's writeback slots
-  are still full at times.
-- `top.loaded_hit_io_eight` fails: with the I/O master keeping eight reads
-  open to the loaded bank an I/O read takes 150 cycles, about 19 cycles more
-  per open read beyond one. The I/O head takes its age when it comes into
-  view, so the crossbar's age order cannot favour older I/O reads without an
-  arrival age from the I/O port. The loaded-hit figure of `doc/interface.rst`
-  counts two open I/O reads.
 - `top.loaded_hit_io_write` (full, seed 153) fails: with the I/O master
-  keeping full-line and partial one-line writes to the loaded bank's lines
-  open beside the eight cores' hits, a core hit takes up to 166 cycles
-  against 96 and the hits average 81.9 cycles. Each I/O write invalidates
-  the L1 copies of its line, so some reads find an owner to snoop. The
-  worst of those takes 166 cycles and the worst hit that needs no snoop 142.
-  The cause has not been traced.
+  writing full and partial lines of the loaded bank, a core hit takes up to
+  257 cycles against 96 (162 without a snoop of the line, 81.0 on average).
+  Every I/O write or merge goes through the merge path, and no read may be
+  issued two or three cycles after it, so each rotation of the crossbar
+  loses a read window, which the loaded-hit budget does not count.
 - `top.loaded_hit_flush` (full, seed 154) fails: while a full flush walks
-  the banks under the cores' loaded-hit stream, a core hit takes up to 314
-  cycles against 96 (280 for a hit that needs no snoop, average 186.7).
-  The flush ends correctly after 68,514 cycles, and bank 0 delivers 8,963
-  hit lines in that time, 26% of one line every two cycles. The cause has
-  not been traced.
+  the banks a core hit takes up to 344 cycles against 96 (185.5 on
+  average). A waiting maintenance operation takes idle read windows while
+  requests wait, and the rule that keeps it out of two such windows in a
+  row counts any read window as a break, including one given to MSHR work.
+  Each operation closes about five cycles where the budget charges two.
+  The arbiter's formal check reaches 44 closed cycles while a core is
+  eligible. A short `SCRUB_INTERVAL` has the same effect.
+- `bank.loaded_hit` passes, but its share of the data-array bandwidth fell
+  from 100% (reads with Evicts) and 97% (stores with WriteBacks) to 93% and
+  93% when WbAcks got slots of their own, with the worst latencies at 67
+  and 63 cycles. Evicts and WriteBacks no longer wait for a response slot
+  and take cycles that read windows used to get. This cause is inferred
+  from the arbiter rules and has not been measured.
+- `top.throughput_evict` (full, seed 56) gives 85.6% of the data-array
+  bandwidth when every line is evicted after its grant. Each Evict still
+  takes a non-read cycle, and a busy core's writeback slots are full at
+  times.
 - When both banks of a port miss in one cycle the second ARVALID comes 9
   cycles after its request, one over the target, since ARVALID, ARID and
   ARADDR leave a port register (`top.dr13_two_bank_misses` checks the
@@ -235,27 +227,28 @@ overwritten before any training.
   queue holds four entries, and only an assertion checks that it never
   overflows. For about 10 cycles a hit that needs no snoop can still see the
   core in the directory and be answered DataShared.
-- The protocol covergroups of `make coverage` have not been counted over
-  the whole selection. Over 135 runs of 128 of the 176 bank and top-level
-  tests, partly on builds from before the last covergroup fixes, 682 of
-  705 bins were hit and 12 are listed as not hit in
-  `doc/verification.rst`. The other 11 were not hit: a reset with AXI reads,
-  AXI writes, bank writes, a maintenance operation or a flush in progress,
-  AMOs and I/O requests meeting a by-address maintenance operation of their
-  line, an I/O read whose fill got DECERR, and an I/O partial write meeting
-  a corrected word. `make coverage` fails until each is hit or listed with
-  its reason.
-- An uncorrectable word read from a victim RAM is not reported (the
-  decoder's double-error flag is unused there).
+- The protocol covergroups of `make coverage` leave 23 bins unhit, each
+  listed with its reason under Bins not hit in `doc/verification.rst`:
+  prefetches meeting other operations, rare AMO cases, a reset with AXI
+  reads, AXI writes, bank writes, a maintenance operation or a flush in
+  progress, AMOs and I/O requests meeting a by-address maintenance
+  operation of their line, an I/O read whose fill got DECERR, and an I/O
+  partial write meeting a corrected word. No directed test reaches them
+  yet.
+- A miss that takes a victim entry's data with an uncorrectable word logs
+  the error, but the line is installed with the word as read and fresh
+  check bits and answered OKAY, because the array write cannot keep a word
+  uncorrectable. This can hand corrupted data to a core.
+- One-line I/O writes that all use one AWID reach 0.083 lines per cycle,
+  because each waits for the completion of the one before (0.492 with
+  eight AWIDs). The 16 write-slot lines (8,192 bits) are in flops with a
+  write enable per byte, because the head presents its line in the cycle
+  it is chosen while the RAM wrapper answers two cycles after its address
+  and has no byte mask. The read side keeps 64 bursts and 128 read lines,
+  whose addresses, links and age matrices are in flops (about 14,000
+  flops by estimate, not yet synthesized).
 - The MSHR tables stay in flops. They are read at P0 with an index known one
   cycle before, and a RAM needs it two cycles before.
-- The I/O port keeps 16 read slots, so a read stream falls below the channel
-  rate beyond about 24 cycles of bank latency, and one-line writes that all
-  use one AWID reach only 0.083 lines per cycle because each waits for the
-  one before. Its 16 write-slot lines (8,192 bits) are in flops with a write
-  enable per byte, because the head presents its line in the cycle it is
-  chosen while the RAM wrapper answers two cycles after its address and has
-  no byte mask.
 - Only a new ReadShared merges, and only onto the chain tail. A ReadShared
   behind a chained waiter, or a replayed one, waits in the chain.
 - A dirty victim entry whose memory write has started does not hand its data
@@ -271,38 +264,49 @@ overwritten before any training.
   with 32 MSHRs outside CI (`python3 scripts/formal.py --all`). The bank's
   data-port, directory and snoop checks are bounded at depth 25, the MSHR
   wait chains at 22, and the AXI master checks with the write fences at 11.
-  The loaded-hit budget of 96 cycles is not bounded formally, and the
-  crossbar has no formal check. `doc/verification.rst` lists what is assumed.
-- Timing is not met. `make synth` (each distinct unit synthesized once, the
-  netlists joined and timed at the slow corner before placement, ideal
-  clock, no wire load, on the same tree as the cell table above) gives a
-  worst setup slack of -177 ps and a TNS of -37.7 ns over six failing
-  groups:
-
-  | slack | levels | start to end | endpoints |
-  | ---: | ---: | --- | ---: |
-  | -177 ps | 37 | MSHR table (`way_q`) to the data array's `read_c0` | 12 |
-  | -144 ps | 39 | MSHR table to the arbiter's `bank_src_ok` | 144 |
-  | -116 ps | 36 | MSHR table to the response unit's `rsp_busy` | 12 |
-  | -106 ps | 39 | MSHR table to the AR register (`bank_ar_line`) | 188 |
-  | -104 ps | 36 | MSHR table to the data command's `early_p3` | 16 |
-  | -45 ps | 13 | input `apb_psel` to the `cl2_perf` counters | 37 |
-
-  The MSHR table write is enabled by the late `pipe_p0_alloc`; writing the
-  free entry in every cycle that has one would take it off these paths. Bank
-  0 timed alone against the unit SDC (40% of the cycle on every port) gives
-  -425 ps, TNS -27.5 ns, mostly the arbiter's forward-slot query and
-  `bank_req_open`, which still depends combinationally on `xbar_req_valid`
-  (-96 ps input to output), as does `bank_mnt_take` on `mnt_req_valid`.
-  The write fence of the AXI master has not been timed alone.
+  The wait before P0 is checked at one bank with two cores on the bank
+  arbiter and the crossbar's request arbiter (`bank_arb_short`, bounded at
+  depth 200, not proved): a request slot opens within 46 cycles while a
+  source is eligible, and a head that stays eligible sees at most two
+  grants to the other core, so it reaches P0 within 138 cycles and its
+  first beat within 146. A PDR run of that harness was stopped with two of
+  five properties proved. The time a core waits to become eligible (for a
+  free MSHR, tracker entry or response slot) is not bounded.
+  `bank_wait_prove`, the whole bank from the head to the first beat with
+  the maintenance port free, was undecided after 60 minutes (two of four
+  properties proved) and is not in CI. The loaded-hit budget of 96 cycles
+  is not bounded formally. `doc/verification.rst` lists what is assumed.
+- Timing is not met. The full design was last timed by `make synth` on an
+  older tree (-177 ps, TNS -37.7 ns, paths from the MSHR table). A bank
+  change for those paths was built and timed but is not in this release:
+  the MSHR table written into its free entry every cycle, pins and the
+  MSHR line match registered a cycle ahead, and `bank_req_open` and
+  `bank_mnt_take` registered. With it the full-size bank alone (`make
+  synth UNITS=cl2_bank`, 4 banks, 512 sets, every port given 40% of the
+  cycle by `syn/cl2.sdc`, slow corner, before placement, ideal clock, rtl/
+  tree `867438a`) has 764,432 cells, 105,268 flops and 636 macros and a
+  worst setup slack of -513 ps (TNS -20.0 ns). The worst paths start at
+  the input `xbar_req_src` and end in the arbiter's slot counters (-513
+  ps, 33 levels), `rsp_busy` (-389 ps) and the MSHR forward logic (-319
+  ps), and internal paths from the P4 hit way reach `rsp_busy`, the data
+  command and `read_c0` (-136 to -93 ps). In integration the change broke
+  maintenance: `top.mnt_random_b1` found a directory entry naming a core
+  whose L1 had the line invalid, `top.flush_idle` saw 42 memory writes for
+  39 lines, and `bank.mnt_traffic_lean` fell one operation short of its
+  scenario count, so it was withdrawn. The register block's registered
+  APB decode, the grown I/O port and the response-slot changes have not
+  been synthesized, and `make place` was not run. `axm_r_valid`,
+  `axm_r_err` and `axm_r_mshr` reach `bank_rspd_valid` in the same cycle
+  (the second beat of a forwarded fill), which keeps the first R beat 3
+  cycles from the core.
 - `make pnr` runs the stock flow unit by unit from `syn/config.mk` and
-  `syn/cl2.sdc` and fails every unit: none has passed. `cl2_regs`
-  (25,461 cells, two banks) at 40% utilization left 8,455 router violations
-  after the first detailed-routing pass, three quarters on M2, with global
-  routing below 40% on every layer. At 30%, density 0.50 and one site of
-  cell padding it was stopped at 40% of the first pass with 1,490
-  violations. Setup after global routing was +12 ps and hold +10 ps. Those
-  runs used RTL from before this release. The other units were not run.
+  `syn/cl2.sdc` and no unit has passed. `cl2_regs` (BANKS 2, SETS 128, rtl/
+  tree `525248b`, 30% utilization, density 0.50, one site of cell padding)
+  passed global routing with setup and hold met (+10 ps worst setup) and
+  left 8,554 violations after the first detailed-routing iteration. It was
+  stopped at 30% of the second iteration (6,576 violations) after about two
+  hours of detailed routing, so it has no result. The other units were not
+  run.
 - `make gatesim` runs on the one-bank, four-set build (`BANKS 1 SETS 4`,
   every option in). Each unit is synthesized to ASAP7 cells on its own by
   the stock flow from `syn/config.mk`, the netlists are joined under the
@@ -314,9 +318,10 @@ overwritten before any training.
   The syntheses take 46 minutes (27 of them for the bank), the Icarus
   compile 3 minutes at 5.2 GB and the run 3 minutes at 1.9 GB. It refuses
   builds with more than one bank, because it uses one AXI master netlist
-  for every port. The Verilator testbench reaches into internal signals
+  for every port. It ran on rtl/ tree `525248b`, before this release's
+  bank, I/O port and register changes. The Verilator testbench reaches into internal signals
   and cannot run on a netlist.
-- The response queues (4 x 256 bits) and SRSP FIFOs (2 x 256 bits) of the
+- The response queues (6 x 256 bits) and SRSP FIFOs (2 x 256 bits) of the
   core adapters stay in flops under `cl2_ram_1r1w`, because the smallest
   two-port macro takes more area for them. Merging each adapter's four
-  response queues into one 16 x 256 array would map to macros.
+  response queues into one 24 x 256 array would map to macros.
