@@ -128,26 +128,33 @@ test that measured it; every test runs under `make test`.
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
 
 `make coverage` counts Verilator's line and branch points over `rtl/` for
-every unit and bank test and the top-level tests on the small geometries
-(345 tests in 53 builds): 4295 of 4295 lines and 1616 of 1616 branches
-after the 26 excluded lines of `dv/tests/cases/coverage_exclusions.tsv`,
-each with its reason. Every cover point of the
-test plan is hit. Verilator places no point on a continuous assignment
-without a conditional operator and counts no toggles, so these figures say
-which blocks and arms ran, not which conditions were seen both ways.
-`make coverage` also counts the bins of the protocol covergroups of the
-test plan and fails on any bin that is neither hit nor listed there with
-its reason (Functional coverage in `doc/verification.rst`).
+every unit and bank test and the top-level tests on the small geometries.
+Its last full run, on the tree before this release's changes (345 tests in
+53 builds), measured 4295 of 4295 lines and 1616 of 1616 branches after the
+26 excluded lines of `dv/tests/cases/coverage_exclusions.tsv`, each with
+its reason, and hit every cover point of the test plan. Verilator places no
+point on a continuous assignment without a conditional operator and counts
+no toggles, so these figures say which blocks and arms ran, not which
+conditions were seen both ways. `make coverage` also counts the bins of the
+protocol covergroups of the test plan and fails on any bin that is neither
+hit nor listed there with its reason (Functional coverage in
+`doc/verification.rst`). On this release's tree it has not been run to the
+end. Over 135 runs of 128 of the 176 bank and top-level tests, made before
+this release's other changes were merged, 682 of 705 bins were hit, and
+the 23 others are listed.
 `make formal` proves exclusive directory ownership by k-induction (depth 3)
 and the bank hit latency by PDR at one bank, two cores and four MSHRs, and
 runs the other bank and AXI master checks bounded (depth 25, 22 and 11) with
 cover checks that show a hit, a wake and a fence answer inside those depths.
+The wait for a request slot at one bank with two cores is checked on the
+bank arbiter and the crossbar's request arbiter, bounded at depth 200, with
+a cover check that reaches the longest closed run inside that depth.
 `doc/verification.rst` has the details.
 
 `make synth` (slow corner, before placement) counts the full design as
-follows. It ran on the tree before the last writeback-slot, victim, arbiter
-and P3 victim-choice changes of this release. Its timing is under Known
-issues.
+follows. It ran on a tree of the previous release, before its last
+writeback-slot, victim, arbiter and P3 victim-choice changes. Its timing is
+under Known issues.
 
 | module | instances | cells | flops | macros |
 | --- | ---: | ---: | ---: | ---: |
@@ -171,8 +178,8 @@ two lines with two requesters active (2,292,167 states, 199 s), and at two
 cores with the I/O port and maintenance (3,037,497 states, 245 s), and the
 pipeline model. What the cuts leave out is in `doc/protocol_model.rst`.
 
-The mutant table holds 36 rows that CI runs. Rows M02, M04, M06, M08, M12,
-M19 and M23 left it because their lines are gone. M38 (the reset value of the prefetcher's table
+The mutant table holds 33 rows that CI runs. Rows M02, M04, M06, M08, M12,
+M19, M23, M25, M27 and M30 left it because their lines are gone. M38 (the reset value of the prefetcher's table
 valid bits) is waived: the prefetcher clears those bits in every cycle its
 core is disabled, and `PF_CTRL.ENABLE` resets to 0, so the reset value is
 overwritten before any training.
