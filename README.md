@@ -168,9 +168,13 @@ under Known issues.
 | `cl2_top` glue | 1 | 34 | 14 | 0 |
 | total | | 1,417,359 | 216,479 | 660 |
 
-A whole `.ci/run` from a fresh clone (lint, elab, 36 mutants, 375 tests,
-coverage over 345 tests, formal) took 24 min 46 s on an otherwise idle
-8-core machine.
+On this release's tree the CI targets ran on fresh clones in parallel
+rather than as one `.ci/run`: lint and elab passed, `make formal` passed
+all 10 CI checks in 19 min 36 s, and `make test` gave 393 passed and the 3
+known failures listed below (249 unit and bank tests, 147 top-level
+tests). The 10 mutant rows in files
+that changed since the table's last full run (the bank and the crossbar)
+were run again and killed, and `make coverage` was not run to the end.
 
 `make model` (outside CI) explores the whole state space of every run: the
 message model at two cores and two lines (206,833 states), at three cores and
