@@ -462,11 +462,17 @@ and beat, each with one read and one write port.
 - The merge array is written by data-array reads and SRSP data.
 
 R beats arrive in cycles the bank does not choose, so they get an array of
-their own. The merge array is written only by operations that the bank
-arbiter issued, in cycles fixed by their issue cycle, and the arbiter keeps
-those writes apart. A bit per MSHR names the array that holds its current
-line, and completions and installs read that array. WriteBack and snoop data
-are full lines, so no byte merge is needed.
+their own. The merge array is written only by operations that the bank arbiter
+issued, in cycles fixed by their issue cycle. A snooping hit's line is written
+five cycles after its P4, whether it came from the early read or the P4 read,
+and a merge result six cycles after the P4 of its operation. Reads are never
+issued in adjacent cycles, so these writes never meet. An SRSP message with
+data writes at its P4. A capture due in that cycle waits one cycle in a line
+register, where no merge result or other capture can meet it. A message is
+retried when its P4 falls on a capture's read result, on the cycle a capture
+may wait into, or on a merge result. A bit per MSHR names the array that holds
+its current line, and completions and installs read that array. WriteBack and
+snoop data are full lines, so no byte merge is needed.
 
 Memory side
 -----------

@@ -92,3 +92,7 @@ bind cl2_victim cl2_victim_chk u_cl2_victim_chk (
     .vic_ram_ecc_uncorr (vic_ram_ecc_uncorr),
     .vic_ram_ecc_idx    (vic_ram_ecc_idx)
 );
+
+// The line buffer checkers come in with this file, which every bank and top
+// testbench already lists.
+`include "dv/sva/cl2_bank_lbuf_chk.sv"

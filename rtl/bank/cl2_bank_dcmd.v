@@ -121,7 +121,9 @@ module cl2_bank_dcmd #(
   // The predicted way is read at P3 when its tag matches in the P2 row, the
   // operation at P3 leaves the array idle and the response port is free
   // five and six cycles on. The request at P4 may still reserve the port for
-  // those cycles, so it holds the early read back.
+  // those cycles, so it holds the early read back. That also keeps the read
+  // register unchanged until a snooping hit at P4 has written its line into
+  // line buffer B.
   wire [TAGE_W-1:0] pred_ent_p2 = trow_p2[mru_p2*TAGE_W+:TAGE_W];
   wire pred_match_p2 = pred_ent_p2[CL2_TAG_W] && (pred_ent_p2[CL2_TAG_W-1:0] == cl2_tag_of(
       line_p2

@@ -127,10 +127,11 @@ module cl2_bank_lbuf (
   output wire [CL2_VICTIM_W-1:0] pipe_vic_rd_idx;
 
   // LINE BUFFER CAPTURE OF SNOOPING HITS
-  // A snooping hit's array read goes into its line buffer B when the result
-  // comes, three cycles after P4 from the early read or four from the P4
-  // read. Position d of the queue is due d cycles from now.
+  // A snooping hit's array read arrives three cycles after P4 from the early
+  // read or four from the P4 read. Position d of the queue is due d cycles
+  // from now.
   reg [CAP_DEPTH-1:0] cap_v_q;
+  reg [CAP_DEPTH-1:0] cap_early_q;
   reg [CL2_MSHR_W-1:0] cap_mshr_q[0:CAP_DEPTH-1];
   reg [CL2_LA_W-1:0] cap_line_q[0:CAP_DEPTH-1];
   reg [CL2_MSHRS-1:0] lb_uncorr_q;
@@ -140,9 +141,12 @@ module cl2_bank_lbuf (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cap_v_q <= {CAP_DEPTH{1'b0}};
+      cap_v_q     <= {CAP_DEPTH{1'b0}};
+      cap_early_q <= {CAP_DEPTH{1'b0}};
     end else begin
       cap_v_q <= {cap_p4 && !cap_early_p4, cap_v_q[CAP_DEPTH-1:1]} |
+          ((cap_p4 && cap_early_p4) ? 4'b0100 : 4'b0000);
+      cap_early_q <= {1'b0, cap_early_q[CAP_DEPTH-1:1]} |
           ((cap_p4 && cap_early_p4) ? 4'b0100 : 4'b0000);
     end
   end
@@ -160,28 +164,104 @@ module cl2_bank_lbuf (
     end
   end
 
-  // Line buffer B is busy for an SRSP message at P3 when a capture is due
-  // at its P4, when a capture for its line is still to come, or when the
-  // request at P4 on its line may start one.
-  reg cap_line_p3;
+  // CAPTURE WRITE, FIVE CYCLES AFTER P4
+  // Every capture writes line buffer B five cycles after its P4, and a merge
+  // result writes it six cycles after the P4 of its operation. Two reads
+  // never issue in adjacent cycles, so the two writes never meet and a read
+  // may follow a merge-path operation in the next read window. The line
+  // stays in the read register until then, because the operation issued
+  // right after the snooping hit reads nothing and the early read of the one
+  // after that is held back while the hit is at P4.
+  reg [1:0] cap_wr_v_q;  // position d writes d cycles from now
+  reg [1:0] cap_wr_uncorr_q;
+  reg [CL2_MSHR_W-1:0] cap_wr_mshr_q[0:1];
+  reg [CL2_LA_W-1:0] cap_wr_line_q[0:1];
+  wire cap_wr_late = cap_due && cap_early_q[0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_wr_v_q <= 2'b00;
+    end else begin
+      cap_wr_v_q[1] <= cap_wr_late;
+      cap_wr_v_q[0] <= cap_wr_v_q[1] || (cap_due && !cap_early_q[0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    cap_wr_mshr_q[1]   <= cap_mshr_q[0];
+    cap_wr_line_q[1]   <= cap_line_q[0];
+    cap_wr_uncorr_q[1] <= dat_rd_uncorrectable;
+    if (cap_wr_v_q[1]) begin
+      cap_wr_mshr_q[0]   <= cap_wr_mshr_q[1];
+      cap_wr_line_q[0]   <= cap_wr_line_q[1];
+      cap_wr_uncorr_q[0] <= cap_wr_uncorr_q[1];
+    end else begin
+      cap_wr_mshr_q[0]   <= cap_mshr_q[0];
+      cap_wr_line_q[0]   <= cap_line_q[0];
+      cap_wr_uncorr_q[0] <= dat_rd_uncorrectable;
+    end
+  end
+
+  // An SRSP message writing in that cycle keeps the port, and the capture is
+  // written from a copy of the line in the next, six cycles after P4, which
+  // neither a merge result nor another capture can take. Retrying the
+  // message instead made maintenance under load markedly slower.
+  reg                   cap_hold_v_q;
+  reg                   cap_hold_uncorr_q;
+  reg  [CL2_MSHR_W-1:0] cap_hold_mshr_q;
+  reg  [CL2_LINE_W-1:0] cap_hold_line_q;
+  wire                  cap_yield = cap_wr_v_q[0] && srp_lbb_we_p4;
+  wire                  cap_write_now = cap_wr_v_q[0] && !srp_lbb_we_p4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_hold_v_q <= 1'b0;
+    end else begin
+      cap_hold_v_q <= cap_yield;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cap_yield) begin
+      cap_hold_uncorr_q <= cap_wr_uncorr_q[0];
+      cap_hold_mshr_q   <= cap_wr_mshr_q[0];
+      cap_hold_line_q   <= dat_rd_line;
+    end
+  end
+
+  wire                  cap_write = cap_write_now || cap_hold_v_q;
+  wire [CL2_MSHR_W-1:0] cap_write_mshr = cap_hold_v_q ? cap_hold_mshr_q : cap_wr_mshr_q[0];
+  wire                  cap_write_uncorr = cap_hold_v_q ? cap_hold_uncorr_q : cap_wr_uncorr_q[0];
+  wire [CL2_LINE_W-1:0] cap_write_line = cap_hold_v_q ? cap_hold_line_q : dat_rd_line;
+
+  // Line buffer B is busy for an SRSP message at P3 when a capture result
+  // falls in its P4, when a capture due now may yield its write to that
+  // cycle, when a capture for its line is still to be written, or when the
+  // request at P4 on its line may start one. The yield itself is decided at
+  // P4, too late for the retry.
+  reg                   cap_line_p3;
 
   always @(*) begin
     cap_line_p3 = v_p4 && req_p4 && (line_p4 == line_p3);
-    for (d = 1; d < CAP_DEPTH; d = d + 1) begin
+    for (d = 0; d < CAP_DEPTH; d = d + 1) begin
       if (cap_v_q[d] && (cap_line_q[d] == line_p3)) begin
+        cap_line_p3 = 1'b1;
+      end
+    end
+    for (d = 0; d < 2; d = d + 1) begin
+      if (cap_wr_v_q[d] && (cap_wr_line_q[d] == line_p3)) begin
         cap_line_p3 = 1'b1;
       end
     end
   end
 
-  assign lbb_busy_p3 = cap_v_q[1] || cap_line_p3;
+  assign lbb_busy_p3 = cap_v_q[1] || cap_wr_v_q[0] || cap_line_p3;
 
   // LINE BUFFER B WRITE
-  // One full line per cycle, a capture or an SRSP message. The message is
-  // retried at P3 when a capture is due in its P4 slot.
-  assign pipe_lbb_we = cap_due || srp_lbb_we_p4;
-  assign pipe_lbb_waddr = cap_due ? cap_mshr_q[0] : srp_lbb_idx_p4;
-  assign pipe_lbb_wdata = cap_due ? dat_rd_line : wb_p4_data;
+  // One full line per cycle, a capture or an SRSP message.
+  assign pipe_lbb_we = cap_write || srp_lbb_we_p4;
+  assign pipe_lbb_waddr = cap_write ? cap_write_mshr : srp_lbb_idx_p4;
+  assign pipe_lbb_wdata = cap_write ? cap_write_line : wb_p4_data;
 
   assign pipe_cap_ecc_v = cap_due && (dat_rd_corrected || dat_rd_uncorrectable);
   assign pipe_cap_ecc_uncorr = dat_rd_uncorrectable;
@@ -196,8 +276,8 @@ module cl2_bank_lbuf (
       if (srp_lbb_we_p4) begin
         lb_uncorr_q[srp_lbb_idx_p4] <= 1'b0;
       end
-      if (cap_due) begin
-        lb_uncorr_q[cap_mshr_q[0]] <= dat_rd_uncorrectable;
+      if (cap_write) begin
+        lb_uncorr_q[cap_write_mshr] <= cap_write_uncorr;
       end
     end
   end
