@@ -1100,6 +1100,124 @@ task automatic test_victim_ram_ecc();
   for (int round = 0; round < 8; round++) victim_ram_round(round % SETS, round % 2, round % 4 < 2 ? 2 : 1);
 endtask
 
+// Syndrome of the last uncorrectable data-array event of each line
+bit [7:0] array_uncorr_syndrome[line_t];
+
+always @(posedge clk)
+  if (rst_n && bank_err_valid[0] && bank_err_type[2:0] == CL2_ERR_ECC_UNCORR)
+    array_uncorr_syndrome[line_t'(bank_err_line[37:0])] = bank_err_syndrome[7:0];
+
+// A miss takes a dirty victim entry's data while two code positions of one
+// word are flipped in the RAM that holds it. The victim RAM read logs the
+// uncorrectable error with the word's syndrome, and the line is installed
+// with the word poisoned, so the miss and every later read are answered
+// ECC_ERR and log an uncorrectable data-array error with syndrome 03h. The
+// eviction then writes the word to memory as read and logs the error again.
+task automatic victim_take_ecc_round(int set, bit l1_dirty);
+  line_t x = fresh_line(set);
+  line_t y = fresh_line(set);
+  bank_op op;
+  bank_op evictor;
+  int word = $urandom_range(WORDS - 1, 0);
+  int positions[$];
+  int entry;
+  int ars;
+  int takes;
+  bit [7:0] syndrome = '0;
+  cl2_line_record record;
+  bit [15:0] masks[4] = '{16'h0001, 16'h0002, 16'h0001, 16'h0002};
+  string where = l1_dirty ? "L1 copy" : "array copy";
+  positions.push_back($urandom_range(71, 0));
+  positions.push_back((positions[0] + $urandom_range(71, 1)) % 72);
+  foreach (positions[i]) syndrome ^= secded_ref_pkg::column[positions[i]];
+
+  // x dirty in way 0, y in way 1, both evicted with AW held, y first
+  foreach (masks[c]) env.pins.part_mask[c*16+:16] = masks[c];
+  env.mask_write_request = 1;
+  step(2);
+  issue(0, CL2_REQ_READ_UNIQUE, x, op);
+  wait_done(op);
+  env.store(0, x);
+  issue(1, CL2_REQ_READ_UNIQUE, y, op);
+  wait_done(op);
+  env.store(1, y);
+  void'(env.release_line(1, y));
+  if (!l1_dirty) void'(env.release_line(0, x));
+  wait_quiet();
+
+  cfg.aw_ready_pct  = 0;
+  cfg.snp_delay_max = 5;
+  issue(3, CL2_REQ_READ_SHARED, fresh_line(set), op);
+  wait_done(op);
+  issue(2, CL2_REQ_READ_SHARED, fresh_line(set), evictor);
+  wait_done(evictor);
+  step(200);
+  entry = victim_entry(x);
+  if (entry < 0 || !dut.u_victim.data_v_q[entry] || dut.u_victim.writing_q[entry])
+    finish_fail($sformatf("%h: no victim entry with data waiting for its write", x));
+  if (dut.u_victim.newer_q[entry] != l1_dirty) finish_fail($sformatf("%h: data not in the %s RAM", x, where));
+
+  env.ecc_allow[x] = 1;
+  env.model.poisoned[x] = 1;
+  flip_victim_word(entry, word, positions);
+  record = env.model.line(x);
+  foreach (positions[i]) if (positions[i] < 64) record.latest[word*64+positions[i]] ^= 1'b1;
+
+  // the miss takes the entry and is answered ECC_ERR
+  ars   = ar_count[x];
+  takes = take_count[x];
+  issue(4, CL2_REQ_READ_SHARED, x, op);
+  wait_done(op);
+  step(8);
+  if (ar_count[x] != ars) finish_fail($sformatf("%h: miss on a dirty victim entry read memory", x));
+  if (take_count[x] != takes + 1) finish_fail($sformatf("%h: miss did not take the victim entry's data", x));
+  expect_status(op, CL2_STATUS_ECC_ERR, "miss taking a victim entry with an uncorrectable word");
+  if (!env.victim_ram_events.exists(x) || env.victim_ram_events[x][0] != 0 || env.victim_ram_events[x][1] != 1)
+    finish_fail($sformatf("%h: victim RAM read not logged as one uncorrectable error", x));
+  if (env.victim_ram_syndrome[x] != syndrome)
+    finish_fail($sformatf("%h: victim RAM syndrome %h, %h expected", x, env.victim_ram_syndrome[x], syndrome));
+  if (ecc_count(x, 0) != 0 || ecc_count(x, 1) != 1 || array_uncorr_syndrome[x] != 8'h03)
+    finish_fail($sformatf("%h: %0d corrected and %0d uncorrectable array events, syndrome %h, after the take", x,
+                          ecc_count(x, 0), ecc_count(x, 1), array_uncorr_syndrome[x]));
+
+  // every later read finds the word poisoned
+  cfg.aw_ready_pct = 100;
+  for (int c = 0; c < 4; c++) env.pins.part_mask[c*16+:16] = 16'h0000;
+  env.mask_write_request = 1;
+  step(2);
+  wait_quiet();
+  issue(5, CL2_REQ_READ_UNIQUE, x, op);
+  wait_done(op);
+  step(8);
+  expect_status(op, CL2_STATUS_ECC_ERR, "read of a line installed with a poisoned word");
+  if (ecc_count(x, 1) != 2 || array_uncorr_syndrome[x] != 8'h03)
+    finish_fail($sformatf("%h: %0d uncorrectable array events, syndrome %h, after a second read", x,
+                          ecc_count(x, 1), array_uncorr_syndrome[x]));
+
+  // the eviction writes the word as read and logs it once more
+  drop_all();
+  evict_line(x);
+  if (ecc_count(x, 1) != 3) finish_fail($sformatf("%h: eviction of a poisoned dirty line not logged", x));
+  if (env.model.memory[x] != record.latest) finish_fail($sformatf("%h: memory does not hold the line as read", x));
+  env.model.poisoned.delete(x);
+  issue(6, CL2_REQ_READ_SHARED, x, op);
+  wait_done(op);
+  expect_status(op, CL2_STATUS_OKAY, "refill of a line written as read");
+  drop_all();
+  $display("VICTIM TAKE %s, flips in word %0d at %p, victim RAM syndrome %h, array syndrome %h", where, word,
+           positions, syndrome, array_uncorr_syndrome[x]);
+endtask
+
+task automatic test_victim_take_ecc();
+  string problem = secded_ref_pkg::build();
+  if (problem != "") finish_fail({"SECDED reference: ", problem});
+  cfg.r_err_pct = 0;
+  cfg.cross_pct = 0;
+  cfg.store_on_grant_pct = 0;
+  env.fixed_latency = 12;
+  for (int round = 0; round < 6; round++) victim_take_ecc_round(round % SETS, round % 2);
+endtask
+
 task automatic expect_status(bank_op op, bit [1:0] status, string what);
   if (op.rsp_status != status)
     finish_fail($sformatf("%s: core %0d %h answered status %0d, %0d expected", what, op.core, op.line,
@@ -1718,6 +1836,7 @@ task automatic run();
     "amo_err": test_amo_err();
     "ecc": test_ecc();
     "victim_ram_ecc": test_victim_ram_ecc();
+    "victim_take_ecc": test_victim_take_ecc();
     "ecc_uncorr_hit": test_ecc_uncorr_hit();
     "ecc_uncorr_race": test_ecc_uncorr_race();
     "mnt_clean": test_mnt_clean();

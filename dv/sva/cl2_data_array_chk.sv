@@ -8,6 +8,7 @@ module cl2_data_array_chk #(
     input logic                    pipe_dcmd_write,
     input logic [$clog2(SETS)-1:0] pipe_dcmd_set,
     input logic [             3:0] pipe_dcmd_way,
+    input logic [             7:0] vic_take_poison,
     input logic                    dat_rd_valid,
     input logic                    dat_rd_corrected,
     input logic                    dat_rd_uncorrectable,
@@ -39,6 +40,15 @@ module cl2_data_array_chk #(
       pipe_dcmd_valid
   )))
   else $error("cl2_data_array: sub-bank enables %b for valid %b", subbank_en, pipe_dcmd_valid);
+
+  // POISON
+  // Words are poisoned only by the write of a line taken from a victim
+  // entry, in the cycle of that write.
+  a_poison_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) vic_take_poison != 0 |-> $past(
+      pipe_dcmd_valid && pipe_dcmd_write
+  ))
+  else $error("cl2_data_array: poison %h without a write", vic_take_poison);
 
   // READ LATENCY
   a_read_returns :
@@ -99,6 +109,7 @@ bind cl2_data_array cl2_data_array_chk #(
     .pipe_dcmd_write     (pipe_dcmd_write),
     .pipe_dcmd_set       (pipe_dcmd_set),
     .pipe_dcmd_way       (pipe_dcmd_way),
+    .vic_take_poison     (vic_take_poison),
     .dat_rd_valid        (dat_rd_valid),
     .dat_rd_corrected    (dat_rd_corrected),
     .dat_rd_uncorrectable(dat_rd_uncorrectable),

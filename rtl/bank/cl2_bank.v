@@ -195,6 +195,7 @@ module cl2_bank #(
   wire [CL2_VICTIM_W-1:0] mshr_rd_victim;
   wire [CL2_VICTIMS-1:0] vic_takeable;
   wire [CL2_LINE_W-1:0] vic_take_data;
+  wire [CL2_WORDS-1:0] vic_take_poison;
   wire pipe_p4_wait_take;
   wire pipe_p4_take;
   wire pipe_p4_vic_claim;
@@ -1068,6 +1069,7 @@ module cl2_bank #(
       .pipe_p3_take_idx     (pipe_p3_take_idx),
       .vic_takeable         (vic_takeable),
       .vic_take_data        (vic_take_data),
+      .vic_take_poison      (vic_take_poison),
       .dat_rd_valid         (dat_rd_valid),
       .dat_rd_line          (dat_rd_line),
       .dat_rd_uncorrectable (dat_rd_uncorrectable),
@@ -1232,6 +1234,7 @@ module cl2_bank #(
       .pipe_dcmd_set       (pipe_dcmd_set),
       .pipe_dcmd_way       (pipe_dcmd_way),
       .pipe_dat_wdata      (pipe_dat_wdata),
+      .vic_take_poison     (vic_take_poison),
       .dat_rd_valid        (dat_rd_valid),
       .dat_rd_line         (dat_rd_line),
       .dat_rd_corrected    (dat_rd_corrected),

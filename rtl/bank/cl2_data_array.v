@@ -10,6 +10,7 @@ module cl2_data_array #(
     pipe_dcmd_set,
     pipe_dcmd_way,
     pipe_dat_wdata,
+    vic_take_poison,
     dat_rd_valid,
     dat_rd_line,
     dat_rd_corrected,
@@ -43,6 +44,9 @@ module cl2_data_array #(
   input wire [SET_W-1:0] pipe_dcmd_set;
   input wire [CL2_WAY_W-1:0] pipe_dcmd_way;
   input wire [CL2_LINE_W-1:0] pipe_dat_wdata;
+  /* verilator lint_off UNUSEDSIGNAL */  // no check bits to poison without ECC
+  input wire [WORDS-1:0] vic_take_poison;  // uncorrectable words of a line taken from a victim
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // READ RESULT, CYCLE T+4
   output reg dat_rd_valid;
@@ -55,7 +59,9 @@ module cl2_data_array #(
 
   // ROW LAYOUT
   // Data word w is held in bits [64w+63:64w] and its check bits in
-  // [512+8w+7:512+8w].
+  // [512+8w+7:512+8w]. A poisoned word is stored with check bits 0 and 1
+  // inverted, which every read decodes as a double error with syndrome 03h.
+  localparam [CHECK_W-1:0] POISON = 8'h03;
   wire [STORED_W-1:0] stored_wdata;
 
   generate
@@ -63,10 +69,14 @@ module cl2_data_array #(
       wire [CL2_ECC_W-1:0] check;
       genvar w;
       for (w = 0; w < WORDS; w = w + 1) begin : g_word
+        wire [CHECK_W-1:0] fresh;
+
         cl2_secded_enc u_enc (
             .data (pipe_dat_wdata[w*WORD_W+:WORD_W]),
-            .check(check[w*CHECK_W+:CHECK_W])
+            .check(fresh)
         );
+
+        assign check[w*CHECK_W+:CHECK_W] = fresh ^ (vic_take_poison[w] ? POISON : {CHECK_W{1'b0}});
       end
       assign stored_wdata = {check, pipe_dat_wdata};
     end else begin : g_no_encode

@@ -28,6 +28,7 @@ module cl2_victim #(
     pipe_p3_take_idx,
     vic_takeable,
     vic_take_data,
+    vic_take_poison,
     dat_rd_valid,
     dat_rd_line,
     dat_rd_uncorrectable,
@@ -99,6 +100,7 @@ module cl2_victim #(
   /* verilator lint_on UNUSEDSIGNAL */
   output wire [CL2_VICTIMS-1:0] vic_takeable;
   output reg [CL2_LINE_W-1:0] vic_take_data;  // the entry of P3, registered
+  output reg [CL2_WORDS-1:0] vic_take_poison;  // its uncorrectable words, in the P4 cycle only
   input wire dat_rd_valid;
   input wire [CL2_LINE_W-1:0] dat_rd_line;
   input wire dat_rd_uncorrectable;
@@ -329,6 +331,16 @@ module cl2_victim #(
   always @(posedge clk) begin
     if (take_rd_q[1]) begin
       vic_take_data <= corrected;
+    end
+  end
+
+  // An uncorrectable word of a taken line is written into the array with
+  // poisoned check bits, so the array keeps reporting it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic_take_poison <= {CL2_WORDS{1'b0}};
+    end else begin
+      vic_take_poison <= take_rd_q[1] ? double_err : {CL2_WORDS{1'b0}};
     end
   end
 

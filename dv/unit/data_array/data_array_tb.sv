@@ -34,6 +34,7 @@ module data_array_tb #(
   logic [ SET_W-1:0] pipe_dcmd_set;
   logic [ WAY_W-1:0] pipe_dcmd_way;
   logic [LINE_W-1:0] pipe_dat_wdata;
+  logic [ WORDS-1:0] vic_take_poison;
   logic              dat_rd_valid;
   logic [LINE_W-1:0] dat_rd_line;
   logic              dat_rd_corrected;
@@ -53,6 +54,7 @@ module data_array_tb #(
       .pipe_dcmd_set       (pipe_dcmd_set),
       .pipe_dcmd_way       (pipe_dcmd_way),
       .pipe_dat_wdata      (pipe_dat_wdata),
+      .vic_take_poison     (vic_take_poison),
       .dat_rd_valid        (dat_rd_valid),
       .dat_rd_line         (dat_rd_line),
       .dat_rd_corrected    (dat_rd_corrected),
@@ -85,6 +87,7 @@ module data_array_tb #(
   logic [LINE_W-1:0] model_line[ROWS];
   logic [LINE_W-1:0] model_data_flip[ROWS];
   logic [WORDS*CHECK_W-1:0] model_check_flip[ROWS];
+  logic [WORDS-1:0] model_poison[ROWS];
   bit written[ROWS];
 
   typedef struct {
@@ -131,6 +134,8 @@ module data_array_tb #(
         logic [DATA_W-1:0] data = model_line[row][w*DATA_W+:DATA_W];
         logic [CHECK_W-1:0] check = check_of(data) ^ model_check_flip[row][w*CHECK_W+:CHECK_W];
         decode_t word;
+        // a poisoned word is stored with check bits 0 and 1 inverted
+        if (model_poison[row][w]) check ^= 8'h03;
         word = decode(data ^ model_data_flip[row][w*DATA_W+:DATA_W], check);
         result.line[w*DATA_W+:DATA_W] = word.data;
         if ((word.single || word.double) && !result.corrected && !result.uncorrectable)
@@ -205,6 +210,8 @@ module data_array_tb #(
   bit last_write;
   int last_row;
   logic [LINE_W-1:0] last_wdata;
+  logic [WORDS-1:0] last_poison;
+  int poisoned_writes = 0;
   int recent[4];
   int written_rows[$];
 
@@ -231,6 +238,8 @@ module data_array_tb #(
       model_line[last_row] = last_wdata;
       model_data_flip[last_row] = '0;
       model_check_flip[last_row] = '0;
+      model_poison[last_row] = last_poison;
+      if (last_poison != 0) poisoned_writes++;
       if (!written[last_row]) written_rows.push_back(last_row);
       written[last_row] = 1'b1;
     end else if (rst_n) begin
@@ -244,13 +253,25 @@ module data_array_tb #(
   bit ahead_write;
   int ahead_row;
   logic [LINE_W-1:0] ahead_wdata;
+  logic [WORDS-1:0] ahead_poison = '0;
+
+  // One write in ten poisons one or two of its words.
+  function automatic logic [WORDS-1:0] random_poison(bit write);
+    logic [WORDS-1:0] poison = '0;
+    if (!write || $urandom_range(0, 9) != 0) return poison;
+    poison[$urandom_range(0, WORDS - 1)] = 1'b1;
+    if ($urandom_range(0, 1) == 0) poison[$urandom_range(0, WORDS - 1)] = 1'b1;
+    return poison;
+  endfunction
 
   task automatic drive(bit valid, bit write, int row);
     last_valid      = ahead_valid;
     last_write      = ahead_write;
     last_row        = ahead_row;
     last_wdata      = ahead_wdata;
+    last_poison     = ahead_poison;
     pipe_dat_wdata  = ahead_wdata;
+    vic_take_poison = ahead_poison;
     pipe_dcmd_valid = valid;
     pipe_dcmd_write = write;
     pipe_dcmd_set   = SET_W'(row / WAYS);
@@ -259,6 +280,7 @@ module data_array_tb #(
     ahead_write     = write;
     ahead_row       = row;
     ahead_wdata     = random_line();
+    ahead_poison    = random_poison(valid && write);
     if (valid) begin
       recent[$urandom_range(0, 3)] = row;
     end
@@ -348,13 +370,14 @@ module data_array_tb #(
     repeat (READ_LATENCY + 3) step(0, 0, 0);
 
     $display(
-        "data_array: %0d reads checked, %0d with injected flips, %0d corrected, %0d uncorrectable, %0d errors",
-        reads_checked, flipped_reads, corrected_seen, uncorrectable_seen, errors);
+        "data_array: %0d reads checked, %0d with injected flips, %0d poisoned writes, %0d corrected, %0d uncorrectable, %0d errors",
+        reads_checked, flipped_reads, poisoned_writes, corrected_seen, uncorrectable_seen, errors);
     if (errors != 0) fail($sformatf("%0d mismatches", errors));
     if (reads_checked < commands / 2) fail("too few reads checked");
     if (flipped_reads < 50) fail("too few reads of rows with injected flips");
     if (HAS_ECC != 0 && (corrected_seen < 20 || uncorrectable_seen < 20))
       fail("too few error reads");
+    if (poisoned_writes < 50) fail("too few poisoned writes");
     passed = 1'b1;
     $finish;
   end
