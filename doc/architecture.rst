@@ -430,7 +430,10 @@ of a maintenance operation also gives that operation ECC_ERR.
 
 The install of a taken line reads the entry at P1 from its own copy of the
 victim number read at P0, so ``vic_take_data`` is registered in time for
-the array write at P4. The writeback engine overlaps three entries: it sends the AW of one as soon
+the array write at P4. The decoders' double-error flags of that read are
+registered beside it as ``vic_take_poison``, which is nonzero only in the P4
+cycle of the install, and the array stores those words poisoned (see Data
+array). The writeback engine overlaps three entries: it sends the AW of one as soon
 as it chooses it, reads the line of the next when no install takes the read
 port, and sends the W beats of a third from one of two line registers.
 Entries wait for W in AW order. The first W beat of an entry comes at least
@@ -1100,7 +1103,9 @@ Data array
 for an access in cycle *t* arrives in cycle *t*\ -1 and is registered per
 sub-bank, so each sub-bank's macros are driven from their own flops. The write
 data arrives in cycle *t*. The SRAM is accessed in *t*\ +1 and the read result
-is registered in *t*\ +4. One access per cycle is allowed in total.
+is registered in *t*\ +4. One access per cycle is allowed in total. A poisoned
+word gets its fresh check bits with bits 0 and 1 inverted, one XOR after the
+encoder, and decodes as a double error with syndrome 03h.
 
 .. list-table::
    :header-rows: 1
@@ -1130,6 +1135,11 @@ is registered in *t*\ +4. One access per cycle is allowed in total.
      - in
      - 512
      - line to write, in the access cycle, check bits generated inside
+   * - ``vic_take_poison``
+     - in
+     - 8
+     - words to write poisoned, in the access cycle of a line taken from a
+       victim entry, 0 otherwise
    * - ``dat_rd_valid``
      - out
      - 1

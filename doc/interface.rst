@@ -1040,6 +1040,14 @@ half 0 first. The L2 never issues narrow, partial or exclusive accesses.
    * - Single-bit error read from a victim RAM
      - Corrected data used, corrected error logged with the address and
        syndrome.
+   * - Uncorrectable word read from a victim RAM for a miss that takes the
+       entry's data
+     - Uncorrectable error logged with the address and the syndrome of the
+       lowest failing word of that read. The line is installed dirty with
+       the word as read and poisoned. The miss then reads the installed line
+       like a hit, so it is answered as for an uncorrectable error on a read
+       or on the line of an AMO, and a second uncorrectable error is logged
+       with syndrome 03h.
    * - Corrected or uncorrectable error in the array copy of a line whose
        owner returns data on a snoop
      - The owner's data is used and replaces the copy, the answer is OKAY,
@@ -1068,11 +1076,16 @@ own check bits. A victim RAM is read only for the memory write of a dirty
 victim and for a miss that takes the entry's data, so an error in a clean
 victim's copy is never seen. A word that was already uncorrectable in the
 array is stored as read with fresh check bits, so its victim RAM read reports
-nothing more. An error read from a victim RAM for a miss that takes the
-entry's data is logged in the same way, and the miss installs the line with
-the word as read, answered OKAY. Victim RAM errors are counted in
-``CNT_ECC_CORR`` and ``CNT_ECC_UNCORR`` but not in the bank's performance
-events 11 and 12, which count data-array reads.
+nothing more. Such an entry is not handed to a miss unless an L1 has since
+returned the line's data. Victim RAM errors are counted in ``CNT_ECC_CORR``
+and ``CNT_ECC_UNCORR`` but not in the bank's performance events 11 and 12,
+which count data-array reads.
+
+A poisoned word is stored in the data array with check bits 0 and 1 of its
+fresh code inverted. A read of it finds syndrome 03h and reports the word as
+uncorrectable, like any other uncorrectable word in the array, until the line
+is next written. The line is dirty, so its eviction writes the word to memory
+as read and logs the error again. With ``HAS_ECC`` = 0 no word is poisoned.
 
 AXI slave behaviour
 -------------------
