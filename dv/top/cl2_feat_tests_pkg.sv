@@ -116,7 +116,7 @@ package cl2_feat_tests_pkg;
         "errlog_two_banks",
         "pf_stride", "pf_backoff", "pf_random":
         return 1;
-        "ecc_victim_ram": return 1;
+        "ecc_victim_ram", "ecc_victim_take", "ecc_victim_ram_single": return 1;
         "amo_unsupp_race", "mask_fill_error", "loaded_hit_io_write", "loaded_hit_flush": return 1;
         "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
             "stress_ecc_victim":
@@ -178,6 +178,8 @@ package cl2_feat_tests_pkg;
         "pf_backoff": test_pf_backoff();
         "pf_random": test_pf_random();
         "ecc_victim_ram": test_ecc_victim_ram();
+        "ecc_victim_take": test_ecc_victim_take();
+        "ecc_victim_ram_single": test_ecc_victim_ram_single();
         "amo_unsupp_race": test_amo_unsupp_race();
         "mask_fill_error": test_mask_fill_error();
         "loaded_hit_io_write": test_loaded_hit_io_write();
@@ -1575,6 +1577,7 @@ package cl2_feat_tests_pkg;
       if (io_case_on("exclusive")) io_case_exclusive();
       if (io_case_on("ecc_errors")) io_case_ecc_errors();
       if (io_case_on("ecc_full_writes")) io_case_ecc_errors(1);
+      if (io_case_on("ecc_corrected")) io_case_ecc_corrected();
       if (io_case_on("fill_errors")) io_case_fill_errors();
       model.io_report();
       env.finish();
@@ -1867,6 +1870,63 @@ package cl2_feat_tests_pkg;
         model.ecc_bad.delete(la);
         clear_errors();
         io_case_unchanged(la, original, what);
+      end
+    endtask
+
+    // A single-bit error under a one-word read and under a partial write of
+    // the word that holds it or of another word. Each access logs one
+    // corrected error and uses the corrected line. A read leaves the error
+    // in the array, and the merge of a partial write writes the whole line
+    // with fresh check bits.
+    task io_case_ecc_corrected();
+      if (!env.build.has_ecc) fail("the build has no ECC");
+      for (int round = 0; round < 6; round++) begin
+        int kind = round % 3;
+        line_t la = fresh_line(round % geom.banks, (round + 1) % geom.sets);
+        int word = $urandom_range(WORDS - 1);
+        int error_word = (kind == 2) ? (word + 1 + $urandom_range(WORDS - 2)) % WORDS : word;
+        int position = random_position(round / 3);
+        bit [7:0] syndrome = cl2_ecc_injector::syndrome_of('{position});
+        cl2_io_xfer xfer = io_burst(kind != 0, {la, 6'b0} + 44'(8 * word), 1, 3, AXI_INCR, 6'(round));
+        line_data_t expected;
+        int way;
+        string what;
+        if (kind != 0) xfer.strb[0] = 32'h5555_5555;
+        what = $sformatf("corrected round %0d %s error word %0d position %0d", round, xfer.describe(), error_word, position);
+        uncached_line(la, round % 2, round % CL2_NCORE);
+        way = find_way(la);
+        ecc.flip(la, way, error_word, position);
+        expected = model.latest(la);
+        for (int lane = 0; lane < 8; lane++)
+          if (kind != 0 && xfer.strb[0][(8 * word) % 32 + lane])
+            expected[(8 * word + lane)*8+:8] = xfer.data[0][((8 * word) % 32 + lane)*8+:8];
+        clear_errors();
+        io_run(xfer);
+        env.wait_idle();
+
+        if (xfer.resp[0] != AXI_OKAY) fail($sformatf("%s: response %0d, OKAY expected", what, xfer.resp[0]));
+        expect_log(what, LOG_ECC_CORR, la, syndrome);
+        expect_counts(what, 1, 0);
+        if (model.latest(la) != expected) fail({what, ": model line differs from the merged line"});
+        if (ecc.way_of(la) != way) fail({what, ": line moved"});
+        if (kind == 0) begin
+          if (ecc.stored_syndrome(la, way, error_word) != syndrome) fail({what, ": error left the array after a read"});
+        end else begin
+          if (ecc.stored_data(la, way) != expected) fail({what, ": array does not hold the merged line"});
+          for (int w = 0; w < WORDS; w++)
+            if (ecc.stored_syndrome(la, way, w) != 0)
+              fail($sformatf("%s: word %0d not written with fresh check bits", what, w));
+        end
+
+        // A core reads the line, logging the error again only after a read
+        clear_errors();
+        load(6, la, error_word);
+        env.wait_idle();
+        if (last(6, la).rsp_status != CL2_STATUS_OKAY || env.agents[6].contents[la] != expected)
+          fail({what, ": core read of the line"});
+        if (kind == 0) expect_counts({what, " core read"}, 1, 0);
+        else expect_no_log({what, " core read"});
+        evict_all();
       end
     endtask
 
