@@ -116,7 +116,7 @@ package cl2_feat_tests_pkg;
         "errlog_two_banks",
         "pf_stride", "pf_backoff", "pf_random":
         return 1;
-        "ecc_victim_ram", "ecc_victim_take", "ecc_victim_ram_single": return 1;
+        "ecc_victim_ram", "ecc_victim_take", "ecc_victim_ram_single", "ecc_victim_ram_mnt": return 1;
         "amo_unsupp_race", "mask_fill_error", "loaded_hit_io_write", "loaded_hit_flush": return 1;
         "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
             "stress_ecc_victim":
@@ -180,6 +180,7 @@ package cl2_feat_tests_pkg;
         "ecc_victim_ram": test_ecc_victim_ram();
         "ecc_victim_take": test_ecc_victim_take();
         "ecc_victim_ram_single": test_ecc_victim_ram_single();
+        "ecc_victim_ram_mnt": test_ecc_victim_ram_mnt();
         "amo_unsupp_race": test_amo_unsupp_race();
         "mask_fill_error": test_mask_fill_error();
         "loaded_hit_io_write": test_loaded_hit_io_write();

@@ -369,3 +369,78 @@
       end
       env.finish();
     endtask
+
+    // A clean and invalidate by address of a dirty line while the bank's
+    // writes are held at AW, with two code positions of one word flipped in
+    // the victim entry it made. The memory write carries the word as read,
+    // the victim RAM read is logged, and the operation ends with ECC_ERR.
+    task test_ecc_victim_ram_mnt();
+      set_latency(4, 30);
+      bring_up();
+      need_ecc();
+      if (victim_ram == null) fail("no back door to the victim RAMs");
+      for (int round = 0; round < 4; round++) begin
+        int bank = round % geom.banks;
+        int port = geom.port_of(geom.line_of(bank, 0, 0));
+        int core = round % CL2_NCORE;
+        line_t target = fresh_line(bank, (round + 1) % geom.sets);
+        line_t fillers[3];
+        int word = $urandom_range(WORDS - 1);
+        int positions[$];
+        int rows[$];
+        int prior, writes;
+        bit [1:0] status;
+        bit [ECC_ROW_W-1:0] flipped;
+        line_data_t as_read;
+        bit [7:0] syndrome;
+        string what;
+
+        positions.push_back($urandom_range(63));
+        positions.push_back($urandom_range(71, positions[0] + 1));
+        syndrome = cl2_ecc_injector::syndrome_of(positions);
+        what = $sformatf("maintenance round %0d line %h bank %0d word %0d positions %p", round, target, bank, word,
+                         positions);
+
+        foreach (fillers[i]) begin
+          fillers[i] = fresh_line(bank, (round + 2 + i) % geom.sets);
+          uncached_line(fillers[i], 1, (core + 1 + i) % CL2_NCORE);
+        end
+        uncached_line(target, 1, core);
+        clear_errors();
+        prior = memory_writes();
+        env.mems[port].aw_ready_pct = 0;
+        foreach (fillers[i]) push_out(fillers[i], (core + 4 + i) % CL2_NCORE);
+        mnt_command(MNT_CLEAN_INV_ADDR, target);
+        env.wait_cycles(40);
+        victim_rows_of(target, rows);
+        if (rows.size() == 0) begin
+          env.mems[port].aw_ready_pct = 100;
+          fail({what, ": no victim entry holds the line"});
+        end
+        foreach (rows[i])
+          foreach (positions[j])
+            victim_ram.flip(bank, rows[i] / 8, rows[i] % 8, cl2_ecc_injector::bit_index(word, positions[j]));
+        flipped = victim_ram.row(bank, rows[0] / 8, rows[0] % 8);
+        as_read = flipped[CL2_LINE_W-1:0];
+        model.line(target).latest = as_read;
+        model.ecc_bad[target] = 1;
+        env.mems[port].aw_ready_pct = 100;
+        mnt_wait(status, what);
+        env.wait_idle();
+
+        if (status != CL2_STATUS_ECC_ERR) fail($sformatf("%s: OP_STATUS %0d, ECC_ERR expected", what, status));
+        writes = memory_writes() - prior;
+        if (writes != 4) fail($sformatf("%s: %0d memory writes for four dirty lines", what, writes));
+        if (model.memory[target] != as_read) fail({what, ": memory does not hold the line as read"});
+        if (ecc.way_of(target) != -1) fail({what, ": line still in the L2"});
+        expect_log(what, LOG_ECC_UNCORR, target, syndrome);
+        expect_counts(what, 0, 1);
+        model.ecc_bad.delete(target);
+        load(core, target, word);
+        env.wait_idle();
+        if (last(core, target).rsp_status != CL2_STATUS_OKAY) fail({what, ": read after the operation"});
+        $display("[%0d] VICTIM_RAM_MNT %s: syndrome %h", env.cycle, what, syndrome);
+        evict_all();
+      end
+      env.finish();
+    endtask
