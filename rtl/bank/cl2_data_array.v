@@ -60,7 +60,7 @@ module cl2_data_array #(
   // ROW LAYOUT
   // Data word w is held in bits [64w+63:64w] and its check bits in
   // [512+8w+7:512+8w]. A poisoned word is stored with check bits 0 and 1
-  // inverted, which every read decodes as a double error with syndrome 03h.
+  // inverted, which reads decode as a double error with syndrome 03h.
   localparam [CHECK_W-1:0] POISON = 8'h03;
   wire [STORED_W-1:0] stored_wdata;
 
