@@ -465,6 +465,15 @@ package cl2_ref_pkg;
       amo_lost(core, la);
     endfunction
 
+    // WriteBack or Evict of a line the core does not hold. The L2 drops it
+    // and answers WbAck, so the line's data and holders stay as they are.
+    function void stray_release(int core, line_t la, bit [5:0] txn);
+      if (line(la).holder[core] != MESI_I)
+        error($sformatf("core %0d stray release of %h, which it holds %s", core, la, line(la).holder[core].name()));
+      if (releases[core].exists(int'(txn))) error($sformatf("core %0d reuses release txn %0d", core, txn));
+      releases[core][int'(txn)] = la;
+    endfunction
+
     function void wb_ack(int core, bit [5:0] txn, bit [1:0] status);
       line_t la;
       if (!releases[core].exists(int'(txn))) begin

@@ -123,6 +123,9 @@ package cl2_feat_tests_pkg;
         return 1;
         "cov_io_shapes", "cov_mnt_states":
         return 1;
+        "spec_victim_take", "spec_loaded_hit_scrub", "spec_loaded_hit_prefetch", "spec_mnt_miss_race",
+            "spec_reset_busy", "spec_loaded_hit_shared", "spec_stray_release":
+        return 1;
         default: return 0;
       endcase
     endfunction
@@ -187,6 +190,13 @@ package cl2_feat_tests_pkg;
         run_stress(name);
         "cov_io_shapes": test_cov_io_shapes();
         "cov_mnt_states": test_cov_mnt_states();
+        "spec_victim_take": test_spec_victim_take();
+        "spec_loaded_hit_scrub": test_spec_loaded_hit_scrub();
+        "spec_loaded_hit_prefetch": test_spec_loaded_hit_prefetch();
+        "spec_mnt_miss_race": test_spec_mnt_miss_race();
+        "spec_reset_busy": test_spec_reset_busy();
+        "spec_loaded_hit_shared": test_spec_loaded_hit_shared();
+        "spec_stray_release": test_spec_stray_release();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -1934,6 +1944,7 @@ package cl2_feat_tests_pkg;
     `include "dv/top/cl2_victim_ram_tests.svh"
     `include "dv/top/cl2_cov_tests.svh"
     `include "dv/top/cl2_review_tests.svh"
+    `include "dv/top/cl2_spec_tests.svh"
   endclass
 
 endpackage
