@@ -515,6 +515,7 @@ package cl2_ref_pkg;
     function void mem_write(line_t la, line_data_t data);
       cl2_line_record record = line(la);
       bit dirty_above = 0;
+      bit at_clean = 0;
       stat_mem_writes++;
       memory[la] = data;
       foreach (record.holder[c]) begin
@@ -524,8 +525,15 @@ package cl2_ref_pkg;
           record.backinv_since[c] = cycle;
         end
       end
-      if (!dirty_above) amo_observe(la, data, null, $sformatf("memory write %h", la));
-      if (!dirty_above && data != record.latest)
+      // The first write under a clean may carry the line as it was at the
+      // command, because an AMO or I/O write that arrives later can change
+      // the L2 copy before the clean's W beats leave.
+      if (clean_data.exists(la) && !clean_wrote.exists(la)) begin
+        clean_wrote[la] = 1;
+        at_clean = data == clean_data[la] && data != record.latest;
+      end
+      if (!dirty_above && !at_clean) amo_observe(la, data, null, $sformatf("memory write %h", la));
+      if (!dirty_above && !at_clean && data != record.latest)
         error($sformatf("memory write %h data %h, latest %h", la, data, record.latest));
     endfunction
 
@@ -540,15 +548,25 @@ package cl2_ref_pkg;
     // so a memory write of a line under a clean asks for no
     // back-invalidation. The test names the lines a clean may reach.
     int cleaning[line_t];
+    line_data_t clean_data[line_t];  // the line at the first clean_begin
+    bit clean_wrote[line_t];
 
     function void clean_begin(line_t la);
+      if (!cleaning.exists(la)) begin
+        clean_data[la] = line(la).latest;
+        clean_wrote.delete(la);
+      end
       cleaning[la] = cleaning.exists(la) ? cleaning[la] + 1 : 1;
     endfunction
 
     function void clean_end(line_t la);
       if (!cleaning.exists(la)) return;
       cleaning[la] = cleaning[la] - 1;
-      if (cleaning[la] == 0) cleaning.delete(la);
+      if (cleaning[la] == 0) begin
+        cleaning.delete(la);
+        clean_data.delete(la);
+        clean_wrote.delete(la);
+      end
     endfunction
 
     // PERIODIC AND FINAL CHECKS

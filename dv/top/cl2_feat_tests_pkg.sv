@@ -124,7 +124,9 @@ package cl2_feat_tests_pkg;
         "cov_io_shapes", "cov_mnt_states":
         return 1;
         "spec_victim_take", "spec_loaded_hit_scrub", "spec_loaded_hit_prefetch", "spec_mnt_miss_race",
-            "spec_reset_busy", "spec_loaded_hit_shared", "spec_stray_release":
+            "spec_reset_busy", "spec_loaded_hit_shared", "spec_stray_release",
+            "spec_pf_fill_error", "spec_pf_meet", "spec_amo_victim", "spec_mnt_meet", "spec_io_merge_ecc",
+            "spec_reset_units":
         return 1;
         default: return 0;
       endcase
@@ -197,6 +199,12 @@ package cl2_feat_tests_pkg;
         "spec_reset_busy": test_spec_reset_busy();
         "spec_loaded_hit_shared": test_spec_loaded_hit_shared();
         "spec_stray_release": test_spec_stray_release();
+        "spec_pf_fill_error": test_spec_pf_fill_error();
+        "spec_pf_meet": test_spec_pf_meet();
+        "spec_amo_victim": test_spec_amo_victim();
+        "spec_mnt_meet": test_spec_mnt_meet();
+        "spec_io_merge_ecc": test_spec_io_merge_ecc();
+        "spec_reset_units": test_spec_reset_units();
         default: env.fail({"unknown test ", name});
       endcase
     endtask

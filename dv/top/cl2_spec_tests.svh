@@ -481,3 +481,554 @@
       end
       env.finish();
     endtask
+
+    // PREFETCH FILL ERRORS
+    // Core 0 misses at offsets 4, 5 and 6 of a fresh page, so its stream
+    // window prefetches 8, 9 and 10, and each of these fills gets SLVERR or
+    // DECERR on one or both beats. Every failed fill must log one fill bus
+    // error and install nothing, so a later load of the line reads memory
+    // and is answered OKAY. In every other round core 1 loads line 9 while
+    // its failed prefetch fill is open. A prefetch takes no joined readers,
+    // so that load must wait, read memory itself and be answered OKAY.
+    task test_spec_pf_fill_error();
+      int rounds = arg("rounds", 8);
+      longint base = 64'h40_0000 + longint'($urandom_range(255)) * 64;
+      int by_code[4];
+      int waited = 0;
+      if (!env.build.has_prefetch) fail("the build has no prefetcher");
+      set_latency(30, 60);
+      bring_up();
+      env.apb.write(REG_PF_CTRL, pf_ctrl(1, 3, 2));
+      for (int round = 0; round < rounds; round++) begin
+        longint page = base + round;
+        line_t lines[3] = '{page_line(page, 8), page_line(page, 9), page_line(page, 10)};
+        bit [1:0] codes[3];
+        bit [1:0] beats[3];
+        bit open[3] = '{1, 1, 1};
+        bit demand = round % 2;
+        int left = 3;
+        longint start;
+        cl2_err_regs regs;
+        bit logged = 0;
+        string what = $sformatf("round %0d page %h", round, page);
+
+        // The window, with every prefetch fill answered with an error
+        train(0, page, '{4, 5});
+        clear_errors();
+        load(0, page_line(page, 6));
+        start = env.cycle;
+        while (left > 0 && env.cycle - start < 2000) begin
+          foreach (lines[i]) begin
+            cl2_axi_read fill = open[i] ? pending_fill(lines[i]) : null;
+            if (fill == null) continue;
+            codes[i] = (round + i) % 2 ? AXI_DECERR : AXI_SLVERR;
+            beats[i] = 2'((round + i) % 3 + 1);
+            if (beats[i][0]) fill.resp[0] = codes[i];
+            if (beats[i][1]) fill.resp[1] = codes[i];
+            by_code[codes[i]]++;
+            open[i] = 0;
+            left--;
+            if (i == 1 && demand) load(1, lines[1], $urandom_range(WORDS - 1));
+          end
+          env.wait_cycles(1);
+        end
+        env.wait_idle();
+        foreach (lines[i]) if (open[i]) fail($sformatf("%s: no prefetch fill of %h", what, lines[i]));
+
+        // One fill bus error per failed fill
+        read_errors(regs);
+        if (regs.bus != 3 || regs.corrected != 0 || regs.uncorrectable != 0 || regs.protocol != 0)
+          fail($sformatf("%s: counters corrected %0d uncorrectable %0d bus %0d protocol %0d, 3 fill bus errors expected",
+                         what, regs.corrected, regs.uncorrectable, regs.bus, regs.protocol));
+        if (regs.status[4:0] != 5'h04) fail($sformatf("%s: INT_STATUS %h, the fill bus error bit alone expected", what, regs.status));
+        foreach (lines[i])
+          if (regs.addr == {lines[i], 6'b0} && regs.info[17:16] == 2'(geom.bank_of(lines[i]))) logged = 1;
+        if (!regs.info[0] || regs.info[3:1] != LOG_FILL_BUS || regs.info[15:8] != 0 || !logged)
+          fail($sformatf("%s: ERR_INFO %h ERR_ADDR %h, a fill bus error of a prefetched line expected", what, regs.info,
+                         regs.addr));
+
+        // The waiting load read memory itself
+        if (demand) begin
+          if (last(1, lines[1]).rsp_status != CL2_STATUS_OKAY)
+            fail($sformatf("%s: load of %h behind its failed prefetch answered %0d", what, lines[1],
+                           last(1, lines[1]).rsp_status));
+          if (ar_count[lines[1]] != 2)
+            fail($sformatf("%s: %0d memory reads of %h, the prefetch and the load expected", what, ar_count[lines[1]],
+                           lines[1]));
+          waited++;
+        end
+
+        // Nothing installed, so each other line is read again
+        foreach (lines[i]) begin
+          if (i == 1 && demand) continue;
+          load(2, lines[i], $urandom_range(WORDS - 1));
+          env.wait_idle();
+          if (last(2, lines[i]).rsp_status != CL2_STATUS_OKAY)
+            fail($sformatf("%s: load of %h after its failed prefetch answered %0d", what, lines[i], last(2, lines[i]).rsp_status));
+          if (ar_count[lines[i]] != 2)
+            fail($sformatf("%s: %0d memory reads of %h, the prefetch and the load expected", what, ar_count[lines[i]],
+                           lines[i]));
+        end
+        clear_errors();
+        evict_all();
+      end
+      env.apb.write(REG_PF_CTRL, pf_ctrl(0, 1, 1));
+      $display("SPEC_PF_FILL_ERROR %0d SLVERR and %0d DECERR prefetch fills, %0d loads waited behind one", by_code[AXI_SLVERR],
+               by_code[AXI_DECERR], waited);
+      env.finish();
+    endtask
+
+    // PREFETCH MEETING WORK ON ITS LINE
+    // Core 0 misses at offsets 4, 5 and 6 of a fresh page, so its stream
+    // window requests 8, 9 and 10. Lines 8 and 9 each get one kind of work
+    // that is still open when the window reaches its bank: an AMO or an I/O
+    // partial write waiting for a slow fill, a clean whose memory write is
+    // held, a victim entry whose memory write is held, or a dirty L2 copy
+    // that another core owns. Line 10 is the control and must be prefetched.
+    // A prefetch that meets such work must be dropped, so each target line
+    // is read from memory only by its own miss.
+    localparam int MEET_AMO = 0;
+    localparam int MEET_IO_WRITE = 1;
+    localparam int MEET_CLEAN = 2;
+    localparam int MEET_VICTIM = 3;
+    localparam int MEET_OWNED_DIRTY = 4;
+
+    function string meet_name(int kind);
+      case (kind)
+        MEET_AMO: return "AMO";
+        MEET_IO_WRITE: return "I/O partial write";
+        MEET_CLEAN: return "clean";
+        MEET_VICTIM: return "victim entry";
+        default: return "owned dirty";
+      endcase
+    endfunction
+
+    function void hold_writes(int port, bit hold);
+      env.mems[port].aw_ready_pct = hold ? 0 : 100;
+      env.mems[port].w_ready_pct = hold ? 0 : 100;
+    endfunction
+
+    // A victim entry frees at its last W beat into the AXI master, which
+    // takes two lines ahead of the port. Three dirty lines of the bank
+    // evicted while the port holds AW and W fill that path, so the next
+    // victim entry of the bank stays open until the port moves. The lines
+    // are made dirty before the hold, because waiting for idle hangs while
+    // writes are held.
+    task automatic write_path_fillers(int bank, ref line_t fillers[$]);
+      for (int i = 0; i < 3; i++) begin
+        line_t la = fresh_line(bank, i % geom.sets);
+        uncached_line(la, 1, (bank + i) % CL2_NCORE);
+        fillers.push_back(la);
+      end
+    endtask
+
+    task test_spec_pf_meet();
+      int rounds = arg("rounds", 10);
+      longint base = 64'h48_0000 + longint'($urandom_range(255)) * 64;
+      int met[5];
+      if (!env.build.has_prefetch) fail("the build has no prefetcher");
+      set_latency(150, 200);
+      env.knobs.drop_on_shared_pct = 0;
+      io_setup();
+      bring_up();
+      env.apb.write(REG_PF_CTRL, pf_ctrl(1, 3, 2));
+      for (int round = 0; round < rounds; round++) begin
+        longint page = base + round;
+        int kinds[2] = '{round % 5, (round + 2) % 5};
+        line_t targets[2] = '{page_line(page, 8), page_line(page, 9)};
+        line_t control = page_line(page, 10);
+        int reads_before[2];
+        bit held[2] = '{0, 0};
+        cl2_amo_call calls[2];
+        word_t olds[2];
+        cl2_io_xfer writes[2];
+        bit cleaning = 0;
+        line_t cleaned;
+        bit [31:0] issued_before[4];
+        line_t fillers[$] = {};
+        bit [1:0] status;
+        string what = $sformatf("round %0d page %h, %s on %h and %s on %h", round, page, meet_name(kinds[0]), targets[0],
+                                meet_name(kinds[1]), targets[1]);
+
+        // Line states ahead of the training
+        foreach (targets[i]) begin
+          line_t la = targets[i];
+          case (kinds[i])
+            MEET_CLEAN, MEET_VICTIM: begin
+              uncached_line(la, 1, 3 + i);
+              write_path_fillers(geom.bank_of(la), fillers);
+            end
+            MEET_OWNED_DIRTY: begin
+              uncached_line(la, 1, 3 + i);
+              store(5 + i, la, $urandom_range(WORDS - 1));
+              env.wait_idle();
+            end
+            default: ;
+          endcase
+        end
+        train(0, page, '{4, 5});
+        foreach (targets[i])
+          if (kinds[i] inside {MEET_CLEAN, MEET_VICTIM}) begin
+            held[i] = 1;
+            hold_writes(geom.port_of(targets[i]), 1);
+          end
+        foreach (fillers[i]) push_out(fillers[i], 7);
+        foreach (targets[i])
+          if (kinds[i] == MEET_VICTIM) push_out(targets[i], 7);
+
+        // Work left open on the targets, then the miss that triggers the window
+        for (int b = 0; b < geom.banks; b++) perf_count(b, PEV_PF_ISSUED, issued_before[b]);
+        snoops.delete();
+        foreach (targets[i]) reads_before[i] = ar_count.exists(targets[i]) ? ar_count[targets[i]] : 0;
+        foreach (targets[i]) begin
+          line_t la = targets[i];
+          int word = $urandom_range(WORDS - 1);
+          case (kinds[i])
+            MEET_AMO: begin
+              bit size = $urandom_range(1);
+              int offset = word * 8 + (size ? 0 : 4 * $urandom_range(1));
+              word_t operand = random_operand(round + i);
+              word_t new_word;
+              olds[i] = predict(la, CL2_AMO_ADD, size, offset, operand, new_word);
+              amo(3 + i, la, CL2_AMO_ADD, size, offset, operand, calls[i]);
+            end
+            MEET_IO_WRITE: begin
+              writes[i] = io_burst(1, {la, 6'b0} + 44'(8 * word), 1, 3, AXI_INCR, 6'(40 + i));
+              io.push(writes[i]);
+            end
+            MEET_CLEAN: begin
+              cleaning = 1;
+              cleaned = la;
+              model.clean_begin(la);
+              mnt_command(MNT_CLEAN_ADDR, la);
+            end
+            default: ;
+          endcase
+        end
+        env.wait_cycles(30);
+        load(0, page_line(page, 6));
+        do env.wait_cycles(1); while (!env.agents[0].idle());
+        env.wait_cycles(60);
+        foreach (held[i]) if (held[i]) hold_writes(geom.port_of(targets[i]), 0);
+        if (cleaning) begin
+          mnt_wait(status, what);
+          model.clean_end(cleaned);
+          if (status != CL2_STATUS_OKAY) fail($sformatf("%s: clean ended with OP_STATUS %0d", what, status));
+        end
+        env.wait_idle();
+
+        // Each target read only by its own miss, the control prefetched
+        for (int b = 0; b < geom.banks; b++) begin
+          bit [31:0] issued;
+          int expected = geom.bank_of(control) == b;
+          perf_count(b, PEV_PF_ISSUED, issued);
+          if (issued - issued_before[b] != 32'(expected))
+            fail($sformatf("%s: bank %0d took %0d prefetches as misses, %0d expected (control in bank %0d, targets in %0d and %0d)",
+                           what, b, issued - issued_before[b], expected, geom.bank_of(control), geom.bank_of(targets[0]),
+                           geom.bank_of(targets[1])));
+        end
+        foreach (targets[i]) begin
+          int reads = (ar_count.exists(targets[i]) ? ar_count[targets[i]] : 0) - reads_before[i];
+          int expected = kinds[i] inside {MEET_AMO, MEET_IO_WRITE} ? 1 : 0;
+          if (reads != expected)
+            fail($sformatf("%s: %0d memory reads of %h, %0d expected", what, reads, targets[i], expected));
+          case (kinds[i])
+            MEET_AMO: expect_call(calls[i], okay_status(), what, olds[i], 1);
+            MEET_IO_WRITE:
+            if (writes[i].resp[0] != AXI_OKAY) fail($sformatf("%s: I/O write answered %0d", what, writes[i].resp[0]));
+            MEET_OWNED_DIRTY: begin
+              if (env.agents[5 + i].get_state(targets[i]) != MESI_M) fail({what, ": the owner lost its line"});
+              if (snoops_to(targets[i]) != 0) fail({what, ": the owner was snooped"});
+            end
+            default: ;
+          endcase
+          met[kinds[i]]++;
+        end
+        if (!ar_count.exists(control) || ar_count[control] != 1 || requested.exists(control))
+          fail($sformatf("%s: control line %h not prefetched once", what, control));
+
+        // Data of the targets through another core
+        foreach (targets[i]) begin
+          load(2, targets[i], $urandom_range(WORDS - 1));
+          env.wait_idle();
+          if (last(2, targets[i]).rsp_status != CL2_STATUS_OKAY)
+            fail($sformatf("%s: read of %h answered %0d", what, targets[i], last(2, targets[i]).rsp_status));
+        end
+        evict_all();
+      end
+      env.apb.write(REG_PF_CTRL, pf_ctrl(0, 1, 1));
+      $display("SPEC_PF_MEET targets by kind %p, %0d prefetch fills", met, pf_lines.size());
+      env.finish();
+    endtask
+
+    // AMO ON A VICTIM ENTRY OR ON THE REQUESTER'S OWN LINE
+    // A dirty line is evicted with its memory write held, and an AMO of
+    // each operation, size and an unknown code reaches its bank while the
+    // victim entry is open. Then a core that owns a line sends an unknown
+    // operation for it. Known operations must return the old value and an
+    // unknown one UNSUPP with no snoop and no change of holder.
+    task test_spec_amo_victim();
+      int rounds = arg("rounds", 20);
+      set_latency(4, 30);
+      bring_up();
+      for (int round = 0; round < rounds + 8; round++) begin
+        bit owner_case = round >= rounds;
+        bit [3:0] op = round / 2 < 9 ? 4'(round / 2) : 4'($urandom_range(15, 9));
+        bit size = round % 2;
+        int bank = round % geom.banks;
+        line_t la = fresh_line(bank, (round / geom.banks) % geom.sets);
+        int port = geom.port_of(la);
+        int core = round % CL2_NCORE;
+        int requester = (core + 3) % CL2_NCORE;
+        int word = $urandom_range(WORDS - 1);
+        int offset = word * 8 + (size ? 0 : 4 * $urandom_range(1));
+        word_t operand = random_operand(round);
+        word_t old, new_word;
+        bit [1:0] status = op > 8 ? CL2_STATUS_UNSUPP : okay_status();
+        mesi_t prior;
+        line_t fillers[$] = {};
+        cl2_amo_call call;
+        string what;
+
+        if (owner_case) begin
+          if (round % 2) store(requester, la, word);
+          else load(requester, la, word);
+          env.wait_idle();
+          prior = env.agents[requester].get_state(la);
+          what = $sformatf("round %0d op %0d size %0d on %h owned %s by the requester", round, op, size, la, prior.name());
+          if (prior != (round % 2 ? MESI_M : MESI_E)) fail({what, ": setup did not leave the requester the owner"});
+          snoops.delete();
+          old = predict(la, op, size, offset, operand, new_word);
+          amo(requester, la, op, size, offset, operand, call);
+          env.wait_idle();
+        end else begin
+          what = $sformatf("round %0d op %0d size %0d on %h in a victim entry", round, op, size, la);
+          uncached_line(la, 1, core);
+          write_path_fillers(bank, fillers);
+          hold_writes(port, 1);
+          foreach (fillers[i]) push_out(fillers[i], (core + 5) % CL2_NCORE);
+          push_out(la, (core + 5) % CL2_NCORE);
+          snoops.delete();
+          old = predict(la, op, size, offset, operand, new_word);
+          amo(requester, la, op, size, offset, operand, call);
+          env.wait_cycles(40 + $urandom_range(60));
+          hold_writes(port, 0);
+          env.wait_idle();
+        end
+
+        expect_call(call, status, what, old, 1);
+        if (op > 8) begin
+          if (snoops_to(la) != 0) fail({what, ": snoop for an unknown operation"});
+          if (owner_case && env.agents[requester].get_state(la) != prior)
+            fail($sformatf("%s: requester left in %s", what, env.agents[requester].get_state(la).name()));
+        end
+        load((requester + 1) % CL2_NCORE, la, word);
+        env.wait_idle();
+        if (last((requester + 1) % CL2_NCORE, la).rsp_status != CL2_STATUS_OKAY) fail({what, ": later read not OKAY"});
+        evict_all();
+      end
+      model.amo_report();
+      expect_no_log("after the AMO rounds");
+      env.finish();
+    endtask
+
+    // REQUESTS MEETING A BY-ADDRESS OPERATION OF THEIR LINE
+    // A dirty line is cleaned, or cleaned and invalidated, with its memory
+    // write held, so the operation stays open in its bank. An AMO, an I/O
+    // read, an I/O full-line write or an I/O partial write of the line
+    // arrives meanwhile. Each must wait for the operation and be answered
+    // OKAY with the line's latest data, and the operation must end OKAY with
+    // memory holding the line.
+    task test_spec_mnt_meet();
+      int rounds = arg("rounds", 16);
+      set_latency(4, 30);
+      env.knobs.drop_on_shared_pct = 0;
+      io_setup();
+      bring_up();
+      env.apb.write(REG_INT_ENABLE, INT_MNT_DONE);
+      end_watch = 1;
+      for (int round = 0; round < rounds; round++) begin
+        bit [2:0] op = round % 2 ? MNT_CLEAN_INV_ADDR : MNT_CLEAN_ADDR;
+        int kind = (round / 2) % 4;
+        int bank = round % geom.banks;
+        line_t la = fresh_line(bank, (round / geom.banks) % geom.sets);
+        int port = geom.port_of(la);
+        int core = round % CL2_NCORE;
+        int word = $urandom_range(WORDS - 1);
+        int delay = 16 + $urandom_range(16);
+        cl2_amo_call call;
+        word_t old, new_word;
+        cl2_io_xfer xfer = null;
+        line_t fillers[$] = {};
+        bit [1:0] status;
+        string kind_name;
+        string what;
+
+        case (kind)
+          0: kind_name = "AMO";
+          1: kind_name = "I/O read";
+          2: kind_name = "I/O full-line write";
+          default: kind_name = "I/O partial write";
+        endcase
+        what = $sformatf("round %0d, %s of %h met by a %s %0d cycles after the command", round, mnt_name(op), la, kind_name,
+                         delay);
+        uncached_line(la, 1, core);
+        write_path_fillers(bank, fillers);
+        hold_writes(port, 1);
+        foreach (fillers[i]) push_out(fillers[i], (core + 6) % CL2_NCORE);
+        model.clean_begin(la);
+        fork
+          mnt_checked(op, la, 0, status, what);
+          begin
+            env.wait_cycles(delay);
+            case (kind)
+              0: begin
+                bit size = $urandom_range(1);
+                int offset = word * 8 + (size ? 0 : 4 * $urandom_range(1));
+                word_t operand = random_operand(round);
+                old = predict(la, 4'(round % 9), size, offset, operand, new_word);
+                amo((core + 2) % CL2_NCORE, la, 4'(round % 9), size, offset, operand, call);
+              end
+              1: xfer = io_burst(0, {la, 6'b0}, 2, 5, AXI_INCR, 6'(round % 16));
+              2: xfer = full_line_write(la, 6'(40 + round % 8));
+              default: xfer = io_burst(1, {la, 6'b0} + 44'(8 * word), 1, 3, AXI_INCR, 6'(48 + round % 8));
+            endcase
+            if (xfer != null) io.push(xfer);
+            env.wait_cycles(80);
+            hold_writes(port, 0);
+          end
+        join
+        env.wait_idle();
+        model.clean_end(la);
+
+        if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
+        if (kind == 0) expect_call(call, okay_status(), what, old, 1);
+        else
+          foreach (xfer.resp[i])
+            if (xfer.resp[i] != AXI_OKAY) fail($sformatf("%s: I/O response %0d on beat %0d", what, xfer.resp[i], i));
+        load((core + 4) % CL2_NCORE, la, word);
+        env.wait_idle();
+        if (last((core + 4) % CL2_NCORE, la).rsp_status != CL2_STATUS_OKAY) fail({what, ": later read not OKAY"});
+        evict_all();
+      end
+      end_watch = 0;
+      end_report("operations met by requests of their line");
+      io.report();
+      env.finish();
+    endtask
+
+    // I/O PARTIAL WRITE ON A CORRECTED WORD
+    // One bit is flipped in a word of a line that no L1 holds, and an I/O
+    // partial write then merges into the line, into that word or another
+    // one. The write must be answered OKAY, one corrected error logged with
+    // the line and syndrome, and the merged line written back with fresh
+    // check bits, so a later read logs nothing.
+    task test_spec_io_merge_ecc();
+      set_latency(4, 30);
+      io_setup();
+      bring_up();
+      need_ecc();
+      for (int round = 0; round < arg("rounds", 12); round++) begin
+        int core = round % CL2_NCORE;
+        line_t la = fresh_line(round % geom.banks, (round / geom.banks) % geom.sets);
+        int word = $urandom_range(WORDS - 1);
+        int written = round % 2 ? word : (word + 1 + $urandom_range(WORDS - 2)) % WORDS;
+        int position = random_position(round);
+        bit [7:0] syndrome = cl2_ecc_injector::syndrome_of('{position});
+        cl2_io_xfer xfer = io_burst(1, {la, 6'b0} + 44'(8 * written), 1, 3, AXI_INCR, 6'(32 + round % 16));
+        int way;
+        string what = $sformatf("round %0d line %h, bit %0d of word %0d flipped, %s written", round, la, position, word,
+                                written == word ? "that word" : $sformatf("word %0d", written));
+
+        uncached_line(la, round % 3 == 0, core);
+        way = find_way(la);
+        clear_errors();
+        ecc.flip(la, way, word, position);
+        io_run(xfer);
+        env.wait_idle();
+        if (xfer.resp[0] != AXI_OKAY) fail($sformatf("%s: I/O write answered %0d", what, xfer.resp[0]));
+        expect_log(what, LOG_ECC_CORR, la, syndrome);
+        expect_counts(what, 1, 0);
+        way = find_way(la);
+        for (int w = 0; w < WORDS; w++)
+          if (ecc.stored_syndrome(la, way, w) != 0) fail($sformatf("%s: word %0d not written with fresh check bits", what, w));
+
+        clear_errors();
+        load((core + 1) % CL2_NCORE, la, word);
+        env.wait_idle();
+        if (last((core + 1) % CL2_NCORE, la).rsp_status != CL2_STATUS_OKAY) fail({what, ": later read not OKAY"});
+        expect_no_log({what, ", later read"});
+        evict_all();
+      end
+      io.report();
+      env.finish();
+    endtask
+
+    // RESET WITH THE MEMORY SIDE HELD
+    // Reset comes while the memory side holds work open in every unit that
+    // can carry it. Odd rounds hold AW and W while a flush walks over dirty
+    // lines, so bank writes wait for the AXI masters. Even rounds delay
+    // every B while a clean waits for its write fence. Loads of fresh lines
+    // against slow R beats keep AXI reads open in both. After release the
+    // registers must read their reset values, INIT_DONE must come in time,
+    // and the traffic that follows must match the model.
+    task test_spec_reset_units();
+      line_t pool[$];
+      int rounds = arg("rounds", 4);
+      io_setup();
+      streams = new(env);
+      bring_up();
+      env.make_pool(pool, arg("pool", 64), geom.sets, geom.banks);
+      for (int round = 0; round < rounds; round++) begin
+        bit writes_held = round % 2;
+        line_t cleaned = fresh_line(round % geom.banks, round % geom.sets);
+        longint release_cycle;
+        int reads_open = 0;
+        bit [31:0] value;
+
+        // Dirty lines in the L2 that no L1 holds
+        set_latency(10, 40);
+        env.random_traffic(pool, 40, 60, 20);
+        env.wait_idle();
+        evict_all();
+        uncached_line(cleaned, 1, round % CL2_NCORE);
+
+        // Slow memory, then loads and the maintenance work
+        set_latency(300, 400);
+        foreach (env.mems[p])
+          if (writes_held) hold_writes(p, 1);
+          else env.memory_at_b.b_delay[p] = 400;
+        foreach (env.agents[c]) load(c, fresh_line(c % geom.banks, (c / geom.banks) % geom.sets));
+        if (writes_held) env.apb.write(REG_FLUSH_CTRL, 32'h1);
+        else mnt_command(MNT_CLEAN_ADDR, cleaned);
+        env.wait_cycles(60 + $urandom_range(60));
+
+        env.apb.read(REG_MNT_STATUS, value);
+        foreach (env.mems[p]) reads_open += env.mems[p].reads.size();
+        $display("[%0d] SPEC_RESET_UNITS round %0d: reset with %s, MNT_STATUS %h, %0d reads open", env.cycle, round,
+                 writes_held ? "AW and W held" : "B delayed", value, reads_open);
+        if (value[1:0] == 0) fail($sformatf("round %0d: no operation or flush running at the reset", round));
+        if (reads_open == 0) fail($sformatf("round %0d: no memory read open at the reset", round));
+        env.reset_block(2 + round);
+        release_cycle = env.cycle;
+        foreach (env.mems[p]) begin
+          hold_writes(p, 0);
+          env.memory_at_b.b_delay[p] = 0;
+        end
+        set_latency(10, 40);
+
+        // Reset values and traffic against the model
+        streams.poll_init(release_cycle);
+        env.apb.read(REG_MNT_STATUS, value);
+        if (value != 0) fail($sformatf("round %0d: MNT_STATUS %h after init, 0 expected", round, value));
+        env.apb.read(REG_FLUSH_PROGRESS, value);
+        if (value != 0) fail($sformatf("round %0d: FLUSH_PROGRESS %0d after reset", round, value));
+        env.apb.read(REG_INT_STATUS, value);
+        if (value != 0) fail($sformatf("round %0d: INT_STATUS %h after reset", round, value));
+        env.apb.write(REG_INT_ENABLE, 32'h1F);
+        env.wait_credits();
+        env.random_traffic(pool, 200);
+        env.wait_idle();
+      end
+      env.finish();
+    endtask
