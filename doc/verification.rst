@@ -170,61 +170,46 @@ checks each answer against the legality rules of the AXI slave behaviour.
 command and a flush while an operation waits for its write and while a
 flush runs, and each operation when idle, and checks which are refused.
 
+The ``spec_*`` tests of the top level direct the rarer protocol cases, with
+the same checks:
+
+- ``spec_pf_meet`` trains a stream of core 0 whose window falls on lines
+  with an AMO or an I/O partial write waiting for a slow fill, a clean or a
+  victim entry whose memory write is held, or a dirty line that another
+  core owns. Each such prefetch must be dropped, which the bank's
+  prefetch-issued counter and the memory reads of the line show, while a
+  control line of the same window is prefetched.
+- ``spec_pf_fill_error`` answers the prefetch fills of a window with
+  SLVERR or DECERR on either beat, with a demand load waiting behind one of
+  them in every other round.
+- ``spec_amo_victim`` sends every AMO operation, both sizes and an unknown
+  code to lines in open victim entries, and unknown codes to lines the
+  requester owns.
+- ``spec_mnt_meet`` sends an AMO, an I/O read, a full-line I/O write or an
+  I/O partial write to a line while its clean, or clean and invalidate, is
+  held open.
+- ``spec_io_merge_ecc`` merges I/O partial writes into lines that hold a
+  corrected word.
+- ``spec_reset_units`` resets the L2 with AW and W held during a flush, or
+  with every B delayed during a clean, and with reads open in both cases.
+
+A victim entry frees at its last W beat into the AXI master, which takes
+two lines ahead of the port, so holding AW and W alone does not keep an
+entry open. These tests first evict three other dirty lines of the bank
+with the port held.
+
 Bins not hit
 ~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - bin
-     - reason
-   * - ``cg_bank_collide.x_op_meet.prefetch_x_amo``
-     - The prefetcher runs in the pf tests, whose traffic is core loads and stores only, so no prefetch meets an AMO, an I/O write or a by-address maintenance operation of its line.
-   * - ``cg_bank_collide.x_op_meet.prefetch_x_io_write``
-     - As above.
-   * - ``cg_bank_collide.x_op_meet.prefetch_x_maint``
-     - As above.
-   * - ``cg_bank_collide.x_op_meet.prefetch_x_victim``
-     - A prefetch for a line whose victim entry is still open needs the line evicted in the few cycles before the prefetch arrives. No test directs it.
-   * - ``cg_bank_req_look.x_op_look.prefetch_x_victim``
-     - As above, seen at P4.
-   * - ``cg_bank_req_dir.x_op_state.prefetch_x_owned_other_x_dirty``
-     - No test directs a prefetch to a line that another core holds after writing it back into the L2 copy, and random prefetch traffic did not reach it.
-   * - ``cg_bank_fill_err.x_resp_kind.decerr_x_prefetch``
-     - No test with the prefetcher enabled has memory answer DECERR.
-   * - ``cg_bank_amo.x_op_size_state.add_x_word_x_victim``
-     - An AMO meets a victim entry only when a miss evicted its line within the cycles before. Random AMO traffic reaches it for the other operation and size pairs, and no test directs it.
-   * - ``cg_bank_amo.x_op_size_state.maxu_x_double_x_victim``
-     - As above.
-   * - ``cg_bank_amo.x_op_size_state.unsupported_x_double_x_victim``
-     - Operation codes above 8 are sent by few directed AMO tests, none of them after an eviction of the line or to a line the requester owns.
-   * - ``cg_bank_amo.x_op_size_state.unsupported_x_word_x_owned_self``
-     - As above.
-   * - ``cg_bank_amo.x_op_size_state.unsupported_x_double_x_owned_self``
-     - As above.
-   * - ``cg_axm_reset.cp_reads.busy*``
-     - No test of the coverage selection resets the L2 while an AXI read is open. The reset tests with traffic on the small geometries reset at quiet points for the AXI ports, and ``top.mnt_reset`` and ``top.io_reset`` run on the 512-set build, which is outside the selection.
-   * - ``cg_axm_reset.cp_writes.busy*``
-     - As above, for an open AXI write.
-   * - ``cg_bank_reset.cp_writes.busy*``
-     - As above, for a bank write in flight.
-   * - ``cg_mnt_reset.cp_operation.busy*``
-     - As above, for a maintenance operation in progress.
-   * - ``cg_mnt_reset.cp_flush.busy*``
-     - As above, for a flush in progress.
-   * - ``cg_bank_collide.x_op_meet.amo_x_maint*``
-     - No test directs an AMO to a line while a by-address maintenance operation of that line is in flight, and random traffic did not reach it.
-   * - ``cg_bank_collide.x_op_meet.io_read_x_maint*``
-     - As above, for an I/O read.
-   * - ``cg_bank_collide.x_op_meet.io_write_x_maint*``
-     - As above, for a full-line I/O write.
-   * - ``cg_bank_collide.x_op_meet.io_merge_x_maint*``
-     - As above, for an I/O partial write.
-   * - ``cg_bank_fill_err.x_resp_kind.decerr_x_io_read*``
-     - The I/O tests with memory errors answer SLVERR or DECERR at random and did not give DECERR to a fill of an I/O read in the selection.
-   * - ``cg_rmw_ecc.x_kind_ecc.merge_x_corrected*``
-     - No test of the selection injects a single-bit error into a line that an I/O partial write then merges.
+Every bin has been hit in some coverage run or is declared as an ignore
+or illegal bin. A bin that a
+later change leaves unhit goes into a list table here, with the bin name
+(an ``fnmatch`` pattern) in the first column and its reason in the second,
+and ``coverage.py`` accepts it. The 23 bins that were listed before the
+``spec_*`` tests above were added are hit by coverage runs of these tests
+alone, together with ``spec_reset_busy`` and ``io_cases_fill_errors``,
+which already reached the reset bins and the DECERR fill of an I/O read.
+``make coverage`` has not been run to the end since.
 
 The CI selection is every unit and bank test and the top-level tests of the
 small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 347 tests in

@@ -140,8 +140,10 @@ protocol covergroups of the test plan and fails on any bin that is neither
 hit nor listed there with its reason (Functional coverage in
 `doc/verification.rst`). On this release's tree it has not been run to the
 end. Over 135 runs of 128 of the 176 bank and top-level tests, made before
-this release's other changes were merged, 682 of 705 bins were hit, and
-the 23 others are listed.
+this release's other changes were merged, 682 of 705 bins were hit. Coverage
+runs of the top-level `spec_*` tests that direct the other 23, with
+`top.spec_reset_busy` and `top.io_cases_fill_errors`, hit all of them, so
+none is listed now.
 `make formal` proves exclusive directory ownership by k-induction (depth 3)
 and the bank hit latency by PDR at one bank, two cores and four MSHRs, and
 runs the other bank and AXI master checks bounded (depth 25, 22 and 11) with
@@ -238,14 +240,6 @@ overwritten before any training.
   queue holds four entries, and only an assertion checks that it never
   overflows. For about 10 cycles a hit that needs no snoop can still see the
   core in the directory and be answered DataShared.
-- The protocol covergroups of `make coverage` leave 23 bins unhit, each
-  listed with its reason under Bins not hit in `doc/verification.rst`:
-  prefetches meeting other operations, rare AMO cases, a reset with AXI
-  reads, AXI writes, bank writes, a maintenance operation or a flush in
-  progress, AMOs and I/O requests meeting a by-address maintenance
-  operation of their line, an I/O read whose fill got DECERR, and an I/O
-  partial write meeting a corrected word. No directed test reaches them
-  yet.
 - A miss that takes a victim entry's data with an uncorrectable word logs
   the error, but the line is installed with the word as read and fresh
   check bits and answered OKAY, because the array write cannot keep a word
