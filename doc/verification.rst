@@ -192,6 +192,9 @@ the same checks:
   corrected word.
 - ``spec_reset_units`` resets the L2 with AW and W held during a flush, or
   with every B delayed during a clean, and with reads open in both cases.
+- ``spec_pf_mix`` is random. Every core runs strides and streams over a few
+  pages with its prefetcher on, with stores, evictions and AMOs to the same
+  pages, while I/O bursts and cleans by address reach them too.
 
 A victim entry frees at its last W beat into the AXI master, which takes
 two lines ahead of the port, so holding AW and W alone does not keep an
@@ -212,7 +215,7 @@ which already reached the reset bins and the DECERR fill of an I/O read.
 ``make coverage`` has not been run to the end since.
 
 The CI selection is every unit and bank test and the top-level tests of the
-small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 347 tests in
+small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 371 tests in
 53 builds. Patterns in the selection file match ``bench.test@build``. The
 512-set top-level builds add no RTL coverage over the other benches. The
 last run, by ``make coverage`` in ``.ci/run`` on an idle 8-core machine,

@@ -126,7 +126,7 @@ package cl2_feat_tests_pkg;
         "spec_victim_take", "spec_loaded_hit_scrub", "spec_loaded_hit_prefetch", "spec_mnt_miss_race",
             "spec_reset_busy", "spec_loaded_hit_shared", "spec_stray_release",
             "spec_pf_fill_error", "spec_pf_meet", "spec_amo_victim", "spec_mnt_meet", "spec_io_merge_ecc",
-            "spec_reset_units":
+            "spec_reset_units", "spec_pf_mix":
         return 1;
         default: return 0;
       endcase
@@ -205,6 +205,7 @@ package cl2_feat_tests_pkg;
         "spec_mnt_meet": test_spec_mnt_meet();
         "spec_io_merge_ecc": test_spec_io_merge_ecc();
         "spec_reset_units": test_spec_reset_units();
+        "spec_pf_mix": test_spec_pf_mix();
         default: env.fail({"unknown test ", name});
       endcase
     endtask

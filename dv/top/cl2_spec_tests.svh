@@ -1032,3 +1032,111 @@
       end
       env.finish();
     endtask
+
+    // PREFETCH UNDER MIXED TRAFFIC
+    // Every core runs strides and streams over a few pages with its
+    // prefetcher on, mixed with stores, evictions and AMOs to the same
+    // pages, while the I/O port reads and writes lines of those pages and
+    // cleans by address run one after another. The pages hold more lines
+    // than a small geometry caches, so prefetches keep meeting fills,
+    // victim entries, AMOs, I/O writes and cleans of their lines.
+    task test_spec_pf_mix();
+      int pages_used = arg("pages", 2);
+      longint first_page = 64'h70_0000 + longint'($urandom_range(255)) * 8;
+      int ops = arg("ops", 400);
+      int position[CL2_NCORE];
+      int step[CL2_NCORE];
+      int page_of[CL2_NCORE];
+      int issued[CL2_NCORE];
+      int operations = 0;
+      int bursts = 0;
+      bit traffic_done = 0;
+      bit more;
+      if (!env.build.has_prefetch) fail("the build has no prefetcher");
+      set_latency(2, 80);
+      env.knobs.evict_permille = 4;
+      env.knobs.credit_delay = 2;
+      env.knobs.ack_delay = 3;
+      env.knobs.snoop_delay = 2;
+      env.knobs.drop_on_shared_pct = 20;
+      io_setup();
+      bring_up();
+      for (int c = 0; c < CL2_NCORE; c++) begin
+        env.apb.write(REG_PF_CTRL + 12'(4 * c), pf_ctrl(1, $urandom_range(7, 1), $urandom_range(4, 1)));
+        page_of[c] = $urandom_range(pages_used - 1);
+        position[c] = $urandom_range(63);
+        step[c] = $urandom_range(1) ? 1 : -1;
+      end
+      env.apb.write(REG_INT_ENABLE, INT_MNT_DONE);
+      end_watch = 1;
+      fork
+        // Core streams, stores, evictions and AMOs
+        begin
+          do begin
+            more = 0;
+            foreach (env.agents[c]) begin
+              if (issued[c] >= ops) continue;
+              more = 1;
+              if (env.agents[c].ops.size() < 3 && $urandom_range(1) == 0) begin
+                int roll = $urandom_range(99);
+                op_kind_t kind = OP_LOAD;
+                line_t la;
+                if (roll < 70) begin
+                  if ($urandom_range(99) < 5) begin
+                    int strides[$] = '{1, -1, 2, 3, -2};
+                    step[c] = strides[$urandom_range(strides.size() - 1)];
+                  end
+                  position[c] += step[c];
+                  if (position[c] < 0 || position[c] > 63) begin
+                    page_of[c] = (page_of[c] + 1) % pages_used;
+                    position[c] = step[c] > 0 ? 0 : 63;
+                  end
+                  la = page_line(first_page + page_of[c], position[c]);
+                end else begin
+                  la = page_line(first_page + $urandom_range(pages_used - 1), $urandom_range(63));
+                  if (roll < 80 && env.build.has_atomics) kind = OP_AMO;
+                  else if (roll < 90) kind = OP_STORE;
+                  else kind = OP_EVICT;
+                end
+                env.agents[c].push(l1_op(kind, la, $urandom_range(WORDS - 1)));
+                issued[c]++;
+              end
+            end
+            env.wait_cycles(1);
+          end while (more);
+          traffic_done = 1;
+        end
+
+        // I/O bursts on the same pages
+        while (!traffic_done) begin
+          bit write = $urandom_range(1);
+          line_t la = page_line(first_page + $urandom_range(pages_used - 1), $urandom_range(63));
+          io.push(io_gen.make(write, la, 6'($urandom_range(3) + (write ? 32 : 0))));
+          bursts++;
+          env.wait_cycles($urandom_range(40, 10));
+        end
+
+        // Cleans by address, one at a time
+        while (!traffic_done) begin
+          bit [2:0] op = $urandom_range(1) ? MNT_CLEAN_INV_ADDR : MNT_CLEAN_ADDR;
+          line_t la = page_line(first_page + $urandom_range(pages_used - 1), $urandom_range(63));
+          bit [1:0] status;
+          string what = $sformatf("operation %0d, %s of %h", operations, mnt_name(op), la);
+          env.wait_cycles($urandom_range(30));
+          model.clean_begin(la);
+          mnt_checked(op, la, 0, status, what);
+          model.clean_end(la);
+          if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
+          operations++;
+        end
+      join
+      env.wait_idle();
+      end_watch = 0;
+      foreach (env.agents[c]) env.apb.write(REG_PF_CTRL + 12'(4 * c), pf_ctrl(0, 1, 1));
+      end_report("cleans under prefetch traffic");
+      io.report();
+      $display("SPEC_PF_MIX %0d prefetch fills, %0d I/O bursts, %0d cleans", pf_lines.size(), bursts, operations);
+      if (pf_lines.size() == 0) fail("no prefetch fill in the run");
+      if (operations < 20) fail("too few cleans in the run");
+      env.finish();
+    endtask

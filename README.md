@@ -206,6 +206,15 @@ overwritten before any training.
   Each operation closes about five cycles where the budget charges two.
   The arbiter's formal check reaches 44 closed cycles while a core is
   eligible. A short `SCRUB_INTERVAL` has the same effect.
+- `top.spec_loaded_hit_scrub` (b4s4, seed 162) fails: with
+  `SCRUB_INTERVAL` at 16 a core hit of the loaded-hit stream takes up to
+  171 cycles against 96 (108.6 on average). The scrubber's operations
+  use the maintenance slots, so the cause may be that of the flush item
+  above, but this run has not been traced.
+- `top.spec_loaded_hit_shared` (b4s4, seed 166) fails: while single cores
+  store to lines of the loaded-hit stream and write them back, a hit that
+  meets no snoop of its line takes up to 110 cycles against 96. Hits that
+  meet a snoop take up to 161 cycles, which the budget does not cover.
 - `bank.loaded_hit` passes, but its share of the data-array bandwidth fell
   from 100% (reads with Evicts) and 97% (stores with WriteBacks) to 93% and
   93% when WbAcks got slots of their own, with the worst latencies at 67
