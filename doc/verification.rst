@@ -170,8 +170,8 @@ checks each answer against the legality rules of the AXI slave behaviour.
 command and a flush while an operation waits for its write and while a
 flush runs, and each operation when idle, and checks which are refused.
 
-The ``spec_*`` tests of the top level direct the rarer protocol cases, with
-the same checks:
+The following top-level tests direct the rarer protocol cases, with the
+same checks:
 
 - ``spec_pf_meet`` trains a stream of core 0 whose window falls on lines
   with an AMO or an I/O partial write waiting for a slow fill, a clean or a
@@ -198,21 +198,22 @@ the same checks:
 
 A victim entry frees at its last W beat into the AXI master, which takes
 two lines ahead of the port, so holding AW and W alone does not keep an
-entry open. These tests first evict three other dirty lines of the bank
-with the port held.
+entry open. ``spec_pf_meet``, ``spec_amo_victim`` and ``spec_mnt_meet``
+therefore first evict three other dirty lines of the bank with the port
+held.
 
 Bins not hit
 ~~~~~~~~~~~~
 
-Every bin has been hit in some coverage run or is declared as an ignore
-or illegal bin. A bin that a
-later change leaves unhit goes into a list table here, with the bin name
-(an ``fnmatch`` pattern) in the first column and its reason in the second,
-and ``coverage.py`` accepts it. The 23 bins that were listed before the
-``spec_*`` tests above were added are hit by coverage runs of these tests
-alone, together with ``spec_reset_busy`` and ``io_cases_fill_errors``,
-which already reached the reset bins and the DECERR fill of an I/O read.
-``make coverage`` has not been run to the end since.
+Every bin has been hit in some coverage run or is declared as an ignore or
+illegal bin. A bin that a later change leaves unhit goes into a list table
+here, with the bin name (an ``fnmatch`` pattern) in the first column and its
+reason in the second, and ``coverage.py`` accepts it. The 23 bins that were
+listed before the tests above were added are hit by coverage runs of the
+first six of them alone, together with ``spec_reset_busy`` and
+``io_cases_fill_errors``, which already reached the reset bins and the
+DECERR fill of an I/O read. ``make coverage`` has not been run to the end
+since.
 
 The CI selection is every unit and bank test and the top-level tests of the
 small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 371 tests in

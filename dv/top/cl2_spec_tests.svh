@@ -766,9 +766,11 @@
     // each operation, size and an unknown code reaches its bank while the
     // victim entry is open. Then a core that owns a line sends an unknown
     // operation for it. Known operations must return the old value and an
-    // unknown one UNSUPP with no snoop and no change of holder.
+    // unknown one UNSUPP with no snoop, no memory read and no change of
+    // holder.
     task test_spec_amo_victim();
       int rounds = arg("rounds", 20);
+      int known = 0, took = 0;
       set_latency(4, 30);
       bring_up();
       for (int round = 0; round < rounds + 8; round++) begin
@@ -787,6 +789,7 @@
         bit [1:0] status = op > 8 ? CL2_STATUS_UNSUPP : okay_status();
         mesi_t prior;
         line_t fillers[$] = {};
+        int reads_before, reads;
         cl2_amo_call call;
         string what;
 
@@ -798,6 +801,7 @@
           what = $sformatf("round %0d op %0d size %0d on %h owned %s by the requester", round, op, size, la, prior.name());
           if (prior != (round % 2 ? MESI_M : MESI_E)) fail({what, ": setup did not leave the requester the owner"});
           snoops.delete();
+          reads_before = ar_count.exists(la) ? ar_count[la] : 0;
           old = predict(la, op, size, offset, operand, new_word);
           amo(requester, la, op, size, offset, operand, call);
           env.wait_idle();
@@ -809,6 +813,7 @@
           foreach (fillers[i]) push_out(fillers[i], (core + 5) % CL2_NCORE);
           push_out(la, (core + 5) % CL2_NCORE);
           snoops.delete();
+          reads_before = ar_count.exists(la) ? ar_count[la] : 0;
           old = predict(la, op, size, offset, operand, new_word);
           amo(requester, la, op, size, offset, operand, call);
           env.wait_cycles(40 + $urandom_range(60));
@@ -817,7 +822,13 @@
         end
 
         expect_call(call, status, what, old, 1);
+        reads = (ar_count.exists(la) ? ar_count[la] : 0) - reads_before;
+        if (!owner_case && op <= 8) begin
+          known++;
+          if (reads == 0) took++;
+        end
         if (op > 8) begin
+          if (reads != 0) fail($sformatf("%s: %0d memory reads for an unknown operation", what, reads));
           if (snoops_to(la) != 0) fail({what, ": snoop for an unknown operation"});
           if (owner_case && env.agents[requester].get_state(la) != prior)
             fail($sformatf("%s: requester left in %s", what, env.agents[requester].get_state(la).name()));
@@ -828,6 +839,7 @@
         evict_all();
       end
       model.amo_report();
+      $display("SPEC_AMO_VICTIM %0d of %0d AMOs with a known operation took the victim entry's data", took, known);
       expect_no_log("after the AMO rounds");
       env.finish();
     endtask
