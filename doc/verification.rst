@@ -194,7 +194,10 @@ same checks:
   with every B delayed during a clean, and with reads open in both cases.
 - ``spec_pf_mix`` is random. Every core runs strides and streams over a few
   pages with its prefetcher on, with stores, evictions and AMOs to the same
-  pages, while I/O bursts and cleans by address reach them too.
+  pages, while I/O bursts and cleans by address reach them too. In a
+  coverage run on ``b1s4`` only two prefetches reached P4, because a bank
+  grants a prefetch only when no other source waits, but AMOs, I/O reads
+  and I/O partial writes met cleans of their lines.
 
 A victim entry frees at its last W beat into the AXI master, which takes
 two lines ahead of the port, so holding AW and W alone does not keep an
