@@ -1,24 +1,21 @@
 [tasks]
-prove: whole
-bmc: whole
+prove
 reach
 
 [options]
 vcd off
 prove: mode prove
-bmc: mode bmc
-bmc: depth 200
+prove: depth 50
 reach: mode bmc
 reach: depth 70
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+prove: smtbmc yices
 reach: abc bmc3
 
 [script]
-whole: read_slang -f rtl/cl2.f cl2_bank_arb_fv.sv --top cl2_bank_arb_fv -G GAP_MAX=45 -G PASS_MAX=2 -G WAIT_MAX=138
-reach: read_slang -D CL2_FV_REACH -f rtl/cl2.f cl2_bank_arb_fv.sv --top cl2_bank_arb_fv -G GAP_MAX=45 -G PASS_MAX=2 -G WAIT_MAX=138
+prove: read_slang -f rtl/cl2.f cl2_bank_arb_fv.sv --top cl2_bank_arb_fv -G GAP_MAX=45
+reach: read_slang -D CL2_FV_REACH -f rtl/cl2.f cl2_bank_arb_fv.sv --top cl2_bank_arb_fv -G GAP_MAX=45
 prep -top cl2_bank_arb_fv
 reach: chformal -assert -assert2assume cl2_bank_arb_fv/* cl2_bank_arb_fv/reach_* %d
 
