@@ -2067,14 +2067,15 @@ prints its maximum.
 Worst hit at one bank
 ~~~~~~~~~~~~~~~~~~~~~
 
-This bound holds for one bank with two active cores, under any traffic of the
-other core, any fills, SRSP messages, replays and installs, and any
-maintenance and scrub operations. It counts from the cycle a core's head
-comes into view at the bank's request arbiter (``cl2_req_arb``) to its first
-beat on ``bank_rspd``, for a request that P4 grants from the data array and
-whose source is eligible (``bank_src_ok``) in every cycle until its grant.
-How long a source waits to become eligible depends on MSHR turnover, and with
-it on memory, snoop responses and CompAcks, so it is not part of the bound.
+This bound holds for one bank with two active cores and four MSHRs, under any
+traffic of the other core, any fills, SRSP messages, replays and installs,
+and any maintenance and scrub operations. It counts from the cycle a core's
+head comes into view at the bank's request arbiter (``cl2_req_arb``) to its
+first beat on ``bank_rspd``, for a request that P4 grants from the data
+array and whose source is eligible (``bank_src_ok``) in every cycle until
+its grant. How long a source waits to become eligible depends on MSHR
+turnover, and with it on memory, snoop responses and CompAcks, so it is not
+part of the bound.
 
 A request slot can stay closed for several reasons:
 
@@ -2087,16 +2088,19 @@ A request slot can stay closed for several reasons:
 - Non-read work takes the cycle after a P0 that held no non-read operation,
   and the tag write slots of installs fall between.
 
-An idle window can go to maintenance again after any read window, the MSHR
-window included, and the 16-cycle period adds due operations on top. With
-every other input of ``cl2_bank_arb`` free, the solver finds closed runs of
-44 cycles while some source is eligible and none longer than 45 within 200
-cycles of reset. We take 45 as the bound, so a request slot opens at least
-once in every 46 cycles. This figure is bounded, not proved (see Formal
-checks in the verification document).
+A closed run holds at most one MSHR window, because the turn count only
+moves on request grants. An idle window can go to maintenance again after
+any read window, the MSHR window included, and the 16-cycle period adds due
+operations on top. With every other input of ``cl2_bank_arb`` free, the
+longest closed run while some source is eligible is 44 cycles. We keep 45
+as the bound, one cycle above it, so a request slot opens at least once in
+every 46 cycles. Both figures are proved (see Hit latency under contention
+in the verification document).
 
-Within two rotations a head that stays eligible sees at most two grants to
-the other core, so it is granted in the third request slot at the latest:
+The head is a candidate in every request slot from the cycle it comes into
+view, so each of those slots is granted to one of the two cores. Within two
+rotations the head sees at most two grants to the other core, so it is
+granted in the third request slot at the latest:
 
 .. list-table::
    :header-rows: 1
@@ -2110,10 +2114,11 @@ the other core, so it is granted in the third request slot at the latest:
      - (2 + 1) x (45 + 1)
    * - P0 to the first beat
      - 8
-     - 7 with the early read of the predicted way
+     - cycle 3 to cycle 11 of the unloaded hit, 7 with the early read of
+       the predicted way
    * - head in view to the first beat
      - 146
-     -
+     - 138 + 8
 
 With *n* sources in the rotation the same argument gives 2(*n* - 1) grants
 to others and a bound of (2(*n* - 1) + 1) x 46 + 8 cycles. The loaded-hit

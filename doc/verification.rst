@@ -248,9 +248,10 @@ file, task, kind and time limit. Yosys reads the RTL with ``read_slang``,
 and the harnesses in ``dv/formal/`` use immediate assertions, because
 ``read_slang`` does not take concurrent properties with implication. Every
 asserted property is also written as concurrent SVA in a bound checker
-(``cl2_bank_formal_chk`` and ``cl2_axi_master_formal_chk``, and the ID and W
-order checks of ``cl2_axi_master_chk``), which the coverage builds bind and
-run in every bank and top test. A bounded check states its depth, and it
+(``cl2_bank_formal_chk``, ``cl2_axi_master_formal_chk`` and
+``cl2_req_wait_chk``, and the ID and W order checks of
+``cl2_axi_master_chk``), which the coverage builds bind and run in every
+bank and top test. A bounded check states its depth, and it
 counts only as that.
 
 There are four kinds of check:
@@ -338,85 +339,108 @@ checks the same chain rules with 32 MSHRs.
 Hit latency under contention
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The harness boundary is the request arbiter of the bank (``cl2_req_arb``, as
-the crossbar instantiates it for each bank). Two cores present one head each
-at its ``req_valid`` input. A head stays in view until its grant, the
-adapter still shows it in the P0 cycle, and the next head may appear in the
-cycle after. The age order between the two heads is free in every cycle,
-which covers any order of pool allocation. Sources 2 to 9 are idle. The
-solver chooses one core and one of its heads that comes into view while the
-core is eligible, and follows it while ``bank_src_ok`` of that core stays
-high. The latency is counted from the cycle the head comes into view.
+The bound of Worst hit at one bank in the architecture document is proved
+in three parts, each on a harness of its own, and the parts are joined by
+assume-guarantee reasoning. The boundaries are the ports of
+``cl2_bank_arb`` and of the bank's request arbiter (``cl2_req_arb``, as the
+crossbar instantiates it for each bank).
 
-The proof has two parts. ``cl2_bank_arb_fv`` holds ``cl2_bank_arb`` and
-``cl2_req_arb`` alone. Every input of ``cl2_bank_arb`` that comes from the
-rest of the bank is free in every cycle (MSHR work, installs, SRSP messages,
-directory repairs, response slots returned, forwarded fills, free MSHRs and
-tracker entries, and the maintenance offer), except for three rules taken
-from the bank:
+``cl2_bank_arb_fv`` holds ``cl2_bank_arb`` alone. Only the ports that the
+crossbar and the pipeline tie together are connected. Every other input is
+left open, and the script turns it into a free input in every cycle: MSHR
+work, installs, SRSP messages, directory repairs, response and WbAck slots
+returned, forwarded fills, free MSHRs and tracker entries, and the
+maintenance offer. Three rules are taken from the bank:
 
-- ``xbar_req_valid`` and the request's merge-path flag come from the
-  registered grant, which follows only an open request slot.
+- A request enters P0 only in the cycle after an open request slot, from a
+  source that was eligible in that slot. Whether a grant is made, its
+  source and its merge-path flag are free.
 - ``pipe_p0_drop`` is ``arb_pick_valid`` and ``xbar_req_valid``, as in
   ``cl2_bank_pipe``.
 - ``init_done`` rises once and stays high.
 
-Because the rest of the bank can only restrict these inputs, its
-properties hold in the bank, whatever the MSHR table or the pipeline does.
-They are:
+Its property ``arb_open_gap`` is that ``bank_req_open`` is low for at most
+45 cycles in a row while some source is eligible. It is proved by
+k-induction at depth 50 without helper invariants. A path of 50 cycles on
+which the run counter passes 45 has to hold the cycle the run started, so
+the induction step never starts from a counter value that the arbiter state
+cannot explain. The same proof also closes with 44, and ``bank_arb_reach``
+reaches a closed run of 44 cycles, so 44 is the exact figure and the
+budget's 45 keeps one cycle of margin. No constant that ``cl2_bank_arb``
+uses depends on ``BANKS``, ``SETS`` or the bank's ``MSHRS``, so the
+property holds for every geometry. The depth has to exceed the longest
+closed run, so an arbiter change that lengthens the runs needs a larger
+depth, and until it gets one the check fails rather than passes.
 
-- While some source is eligible, ``bank_req_open`` is low for at most 45
-  cycles in a row.
+``cl2_req_wait_fv`` holds ``cl2_req_arb`` with two cores presenting one head
+each at its ``req_valid`` input, and sources 2 to 9 idle. A head stays in
+view until its grant, the adapter still shows it in the P0 cycle, and the
+next head may appear in the cycle after. The age order between the two
+heads is free in every cycle, which covers any order of pool allocation.
+``bank_req_open`` and ``bank_src_ok`` are free inputs under one assumption,
+``arb_open_gap`` written with the same counter on the same two ports. The
+solver chooses one core and one of its heads that comes into view while
+the core is eligible, and follows it while ``bank_src_ok`` of that core
+stays high. The properties are:
+
 - A followed head sees at most two grants to the other core.
 - A followed head reaches P0 at most 138 cycles after it came into view.
 
-Two helper invariants are checked with them: a followed head has seen at
+Two helper invariants are proved with them: a followed head has seen at
 most three request slots, and its age is at most the slots it has seen
-times 46 plus the closed run in progress. The five properties are checked
-by BMC to depth 200, which covers every wait of up to 138 cycles that
-starts in the first 62 cycles, so this part is bounded. PDR on the same
-harness had proved two of the five (the grant and slot counts) after 16
-minutes and was stopped. A reach task shows a closed run of 44 cycles, so
-the run bound is at most one cycle above what the arbiter can do.
+times 46 plus the closed run in progress. PDR proves all four. It also
+proves the wait with 137 cycles and finds a wait of 137 when the limit is
+136, so the sum of 138 is one cycle above the exact figure.
 
-``cl2_bank_wait_fv`` is the bank harness of the hit-latency proof with the
-crossbar replaced by these heads and ``cl2_req_arb``, and with the
-maintenance port free: any operation (``CL2_MOP_CLEAN_ADDR`` to
-``CL2_MOP_SCRUB_WAY``) of any line, set and way, offered in any cycle and
-held until ``bank_mnt_take``. It assumes the three properties above, written
-on its own signals (the bank-level bound therefore rests on the bounded
-check above). Its properties are that a followed request which P4 grants
-from the data array reaches P4 four cycles after P0, sends its critical
-half with its own destination and transaction when due, and is at most
-146 cycles past its head then. PDR proved the first and the last of these
-within 60 minutes and left the two beat properties undecided, so the
-check stays out of CI and the P0-to-beat part under maintenance traffic is
-not proved. The arithmetic is under Budgets in the architecture document.
+``cl2_bank_load_fv`` is the bank harness of the hit-latency proof with the
+maintenance port free: any operation from ``CL2_MOP_CLEAN_ADDR`` to
+``CL2_MOP_SCRUB_WAY``, of any line, set and way, offered in any cycle and
+held until ``bank_mnt_take``. ``HAS_ECC`` is 0, so the scrubber is not
+built, and its operations arrive on the maintenance port as
+``CL2_MOP_SCRUB_WAY`` instead. The crossbar and the environment are those
+of the bank harness above, and its properties are the hit-latency
+properties listed there, from P0 to both beats. ``bank_load_reach`` shows
+a maintenance operation taken while a hit waits for its first beat, so the
+free port does meet hits in flight.
 
-The environment of both harnesses is that of the bank harness above (snoops
-answered with their tag, response slots freed only for messages sent, one
-CompAck per grant, memory beats only for reads taken). No bound is assumed
-on any of them, because the followed request is only required to stay
-eligible. The bound therefore says nothing about the time a source waits
-for an MSHR, a tracker entry or a response slot, and a request whose source
-loses eligibility while it waits is not followed. The partition masks stay
-tied off. ``HAS_ECC`` is 0, so the scrubber is not built, and its
-operations arrive on the maintenance port as ``CL2_MOP_SCRUB_WAY`` instead.
+The parts compose as follows:
 
-The bank harness reads four internal signals of ``u_bank.u_pipe``:
-``dec_data`` and ``early_use_p4`` (the P4 decision and the early read, as
-in the hit-latency proof) and ``v_p4`` with ``new_p4``. The arbiter harness
-uses the port list of ``cl2_bank_arb`` and the definition of
-``pipe_p0_drop``. Nothing depends on the cycle in which ``bank_req_open``
-or ``bank_mnt_take`` is computed, so a registered form of either only
-needs the bounds rechecked.
+- The arbiter part assumes nothing of the rest of the bank beyond the three
+  rules, and ``cl2_bank`` with ``cl2_xbar`` keeps them by construction (the
+  grant of ``cl2_req_arb`` is registered from ``req_open`` and ``src_ok``).
+  ``arb_open_gap`` therefore holds in every reachable state of the bank.
+- The wait part assumes only ``arb_open_gap``. Every trace of the bank
+  satisfies it, so the wait bound holds in the bank as well.
+- The crossbar of the P0 part grants any eligible source in any open slot,
+  which includes every grant ``cl2_req_arb`` can make, and its properties
+  hold from every P0 of every reachable state.
+- No part assumes a property of a later part, so the reasoning is not
+  circular. The wait to P0 (138 cycles) and P0 to the first beat (8 cycles)
+  add up to the bound of 146.
+
+Eligibility is assumed. The followed request's source has to stay eligible
+from the cycle its head comes into view to its grant, and a request whose
+source loses eligibility is not followed. A source waits for a free MSHR, a
+tracker entry and a response slot, and how long that takes depends on
+memory, snoop responses, CompAcks and the L1's slot frees, none of which
+the bank bounds. The harnesses place no bound on any of them. The partition
+masks stay tied off.
+
+The bank harness reads ``dec_data``, ``early_use_p4``, ``v_p4`` and
+``new_p4`` of ``u_bank.u_pipe``, as the hit-latency proof does. The
+arbiter harness uses only the ports listed above, and nothing in it
+depends on the cycle in which ``bank_req_open`` or ``bank_mnt_take`` is
+computed. After a change to either, the three checks are run again with
+``python3 scripts/formal.py --filter bank_arb``, ``--filter req_wait`` and
+``--filter bank_load``.
 
 The simulation twins are ``a_req_slot_gap`` in ``cl2_bank_formal_chk``,
 which every bank and top coverage test runs, and ``cl2_req_wait_chk``,
 bound into every ``cl2_req_arb`` of the top coverage builds. The latter
-checks the same rules for all nine rotating sources, with 2(*n* - 1) = 16
-grants to others and a wait of 17 x 46 cycles. The P0-to-beat part has its
-twins in ``a_hit_first_beat`` and ``a_early_first_beat``.
+checks the wait rules and both helper invariants for all nine rotating
+sources, with 2(*n* - 1) = 16 grants to others, 17 request slots and a
+wait of 17 x 46 cycles. The P0-to-beat part has its twins in
+``a_hit_first_beat`` and ``a_early_first_beat``.
 
 AXI master
 ~~~~~~~~~~
@@ -468,10 +492,10 @@ Results
      - yes
      - proved, k-induction depth 3, 4 s
      - ``cl2_bank_decide`` with AMOs, ``cl2_bank_mnt``, ``cl2_bank_srsp``
-   * - ``bank_hit_prove``
+   * - ``bank_load_prove``
      - yes
-     - proved by PDR, 7 min 32 s
-     - bank harness
+     - proved by PDR, 10 min 26 s
+     - bank harness with the maintenance port free
    * - ``bank_short``
      - yes
      - bounded, depth 25, 6 min 57 s
@@ -488,6 +512,10 @@ Results
      - yes
      - first wake in step 18, 2 min 13 s
      - bank harness
+   * - ``bank_load_reach``
+     - yes
+     - maintenance take during a hit in step 20, 3 min 7 s
+     - bank harness with the maintenance port free
    * - ``axi_master_short``
      - yes
      - bounded, depth 11, 11 min 3 s
@@ -496,18 +524,22 @@ Results
      - yes
      - answered fence in step 10, 2 min 4 s
      - two banks, 64 IDs
-   * - ``bank_arb_short``
+   * - ``bank_arb_gap``
      - yes
-     - bounded, depth 200, 3 min 49 s
-     - ``cl2_bank_arb`` and ``cl2_req_arb``
+     - proved, k-induction depth 50, 52 s
+     - ``cl2_bank_arb``
    * - ``bank_arb_reach``
      - yes
-     - closed run of 44 cycles in step 63, 23 s
-     - ``cl2_bank_arb`` and ``cl2_req_arb``
-   * - ``bank_wait_prove``
+     - closed run of 44 cycles in step 63, 12 s
+     - ``cl2_bank_arb``
+   * - ``req_wait_prove``
+     - yes
+     - proved by PDR, 8 s
+     - ``cl2_req_arb`` with two heads
+   * - ``bank_hit_prove``
      - no
-     - undecided after 60 min (two of four properties proved)
-     - bank harness with ``cl2_req_arb`` and the maintenance port free
+     - proved by PDR, 7 min 32 s
+     - bank harness
    * - ``bank_hit_prove_m32``
      - no
      - proved by PDR, 7 min 17 s
@@ -517,8 +549,13 @@ The times are wall-clock on a shared 8-core machine under heavy load (a
 load average near 19), with two checks at a time. The five bank checks took
 15 min 19 s together and the two AXI master checks 13 min 6 s one after the
 other. About 1.5 min of CPU of every bank check goes into building the
-gate-level model. ``python3 scripts/formal.py --all`` also runs the rows
-left out of CI.
+gate-level model. The rows of the hit-wait checks (``bank_load_prove``,
+``bank_load_reach``, ``bank_arb_gap``, ``bank_arb_reach`` and
+``req_wait_prove``) were measured later, one or two checks at a time beside
+other jobs (a load average near 16), and the other rows were not run again
+then. ``bank_hit_prove`` left CI because ``bank_load_prove`` checks the same
+properties on a harness whose maintenance port may also stay idle.
+``python3 scripts/formal.py --all`` also runs the rows left out of CI.
 
 Open points:
 
@@ -531,10 +568,10 @@ Open points:
   Built with ``HAS_ECC`` = 1 the data array and line buffers stay in the
   model, because the double-bit flag feeds control, and the first steps
   already take minutes.
-- The wait before P0 is bounded only for a request whose source stays
-  eligible, at two cores. The wait for eligibility needs bounds on memory,
-  snoop responses and CompAcks, and the loaded-hit budget of 96 cycles at
-  nine sources is not bounded formally.
+- The hit wait is proved only for a request whose source stays eligible,
+  at two cores. The wait for eligibility needs bounds on memory, snoop
+  responses and CompAcks, and the loaded-hit budget of 96 cycles at nine
+  sources is not bounded formally.
 - The AXI master checks are bounded. ``bmc3`` gets no further than step 7
   on this harness within 10 minutes, so it stays on ``smtbmc``.
 - The crossbar has no formal check yet.

@@ -8,6 +8,7 @@ module cl2_req_wait_chk #(
     input logic            rst_n,
     input logic [NSRC-1:0] req_valid,
     input logic [NSRC-1:0] src_ok,
+    input logic            req_open,
     input logic [NSRC-1:0] grant
 );
 
@@ -22,26 +23,32 @@ module cl2_req_wait_chk #(
   logic [NSRC-1:0] valid_q;
   logic [NSRC-1:0] grant_q;
   logic [NROT-1:0] follow_q;
-  int              age_q    [NROT];
-  int              passes_q [NROT];
+  int age_q[NROT];
+  int passes_q[NROT];
+  int opens_q[NROT];  // request slots since the head came into view
+  int gap_q;  // closed run in progress while some source is eligible
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q  <= '0;
       grant_q  <= '0;
       follow_q <= '0;
+      gap_q    <= 0;
     end else begin
       valid_q <= req_valid;
       grant_q <= grant;
+      gap_q   <= (req_open || (src_ok == '0)) ? 0 : gap_q + 1;
       for (int s = 0; s < NROT; s++) begin
         if (follow_q[s]) begin
           age_q[s] <= age_q[s] + 1;
+          if (req_open) opens_q[s] <= opens_q[s] + 1;
           if ((grant & ~(NSRC'(1) << s)) != '0) passes_q[s] <= passes_q[s] + 1;
           if (grant[s] || !src_ok[s] || !req_valid[s]) follow_q[s] <= 1'b0;
         end else if (req_valid[s] && (!valid_q[s] || grant_q[s]) && src_ok[s]) begin
           follow_q[s] <= 1'b1;
           age_q[s]    <= 1;
           passes_q[s] <= 0;
+          opens_q[s]  <= int'(req_open);
         end
       end
     end
@@ -55,6 +62,12 @@ module cl2_req_wait_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) follow_q[gs] |-> (passes_q[gs] <= PASS_MAX));
     a_wait_grant :
     assert property (@(posedge clk) disable iff (!rst_n) follow_q[gs] |-> (age_q[gs] <= WAIT_MAX));
+    // helper invariants of the proof
+    a_wait_slots :
+    assert property (@(posedge clk) disable iff (!rst_n) follow_q[gs] |-> (opens_q[gs] <= PASS_MAX + 1));
+    a_wait_age_split :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        follow_q[gs] |-> (age_q[gs] <= opens_q[gs] * (GAP_MAX + 1) + gap_q));
   end
 
 endmodule
@@ -67,5 +80,6 @@ bind cl2_req_arb cl2_req_wait_chk #(
     .rst_n    (rst_n),
     .req_valid(req_valid),
     .src_ok   (src_ok),
+    .req_open (req_open),
     .grant    (grant)
 );
