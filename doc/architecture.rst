@@ -2121,7 +2121,10 @@ granted in the third request slot at the latest:
      - 138 + 8
 
 With *n* sources in the rotation the same argument gives 2(*n* - 1) grants
-to others and a bound of (2(*n* - 1) + 1) x 46 + 8 cycles. The loaded-hit
+to others and a bound of (2(*n* - 1) + 1) x 46 + 8 cycles. The eight cores
+and the I/O port make *n* = 9, which gives 17 x 46 + 8 = 790 cycles. The
+prefetcher is the fill source and takes only slots that no other source can
+use, so it adds nothing. The loaded-hit
 sum above charges a maintenance slot 2 cycles, whereas the closed run shows
 5 per operation, and it does not count idle windows taken while a request
 waits.
