@@ -403,6 +403,20 @@ properties listed there, from P0 to both beats. ``bank_load_reach`` shows
 a maintenance operation taken while a hit waits for its first beat, so the
 free port does meet hits in flight.
 
+``HAS_ATOMICS`` is 0 in that check, so the bank refuses AMOs at P4 and they
+never enter the merge path. Two checks outside CI build the same harness
+with ``HAS_ATOMICS`` = 1, where either core's AMOs are performed at the
+bank and send their AmoResult on the data port:
+
+- ``bank_load_amo_short`` checks the hit-latency properties to depth 40.
+- ``bank_load_amo_reach`` shows that an AmoResult is sent, first in step
+  25, so the bounded check includes traces with AMOs performed at the bank.
+
+PDR on the same build (task ``prove_amo`` of ``bank_load.sby``) proved six of
+the seven assertions but left ``hit_first_beat`` open after 2 h 10 min. It
+is not listed in ``checks.tsv``, and with AMOs built the bound from P0 to
+the first beat is bounded at depth 40.
+
 The parts compose as follows:
 
 - The arbiter part assumes nothing of the rest of the bank beyond the three
@@ -418,29 +432,52 @@ The parts compose as follows:
   circular. The wait to P0 (138 cycles) and P0 to the first beat (8 cycles)
   add up to the bound of 146.
 
-Eligibility is assumed. The followed request's source has to stay eligible
-from the cycle its head comes into view to its grant, and a request whose
-source loses eligibility is not followed. A source waits for a free MSHR, a
-tracker entry and a response slot, and how long that takes depends on
-memory, snoop responses, CompAcks and the L1's slot frees, none of which
-the bank bounds. The harnesses place no bound on any of them. The partition
-masks stay tied off.
+The bound holds under these assumptions:
+
+- The followed request's source is eligible (``bank_src_ok``, which needs a
+  free MSHR, a tracker entry and a response slot) in every cycle from the
+  one its head comes into view to its grant. A request whose source loses
+  eligibility is not followed. How long a source waits to become eligible
+  depends on memory, snoop responses, CompAcks and the L1's slot frees,
+  none of which the bank bounds, and the harnesses place no bound on them.
+- P4 grants the request from the data array. A request that misses,
+  replays or has to snoop another core is not a hit and is not followed
+  past P4.
+- Only cores 0 and 1 send requests. The I/O port and the prefetcher stay
+  idle, and the partition masks are tied off.
+- The bank is built with ``SETS`` = 2, ``MSHRS`` = 4 and ``HAS_ECC`` = 0.
+  Scrub operations therefore reach the bank on the maintenance port as
+  ``CL2_MOP_SCRUB_WAY`` instead of through ``cl2_scrub``.
+- The cores and memory keep the rules of the bank harness described under
+  Bank (snoops answered with their tag, slots freed only for messages
+  already sent, each grant acknowledged once, R beats only for a taken AR).
 
 The bank harness reads ``dec_data``, ``early_use_p4``, ``v_p4`` and
 ``new_p4`` of ``u_bank.u_pipe``, as the hit-latency proof does. The
 arbiter harness uses only the ports listed above, and nothing in it
 depends on the cycle in which ``bank_req_open`` or ``bank_mnt_take`` is
-computed. After a change to either, the three checks are run again with
+computed. After a change to either, the checks are run again with
 ``python3 scripts/formal.py --filter bank_arb``, ``--filter req_wait`` and
-``--filter bank_load``.
+``--filter bank_load``, and with ``--all`` for the checks with AMOs.
 
-The simulation twins are ``a_req_slot_gap`` in ``cl2_bank_formal_chk``,
-which every bank and top coverage test runs, and ``cl2_req_wait_chk``,
-bound into every ``cl2_req_arb`` of the top coverage builds. The latter
-checks the wait rules and both helper invariants for all nine rotating
-sources, with 2(*n* - 1) = 16 grants to others, 17 request slots and a
-wait of 17 x 46 cycles. The P0-to-beat part has its twins in
-``a_hit_first_beat`` and ``a_early_first_beat``.
+The end-to-end twin is ``cl2_hit_wait_chk``, bound into ``cl2_top`` with
+one instance per bank and run by every top-level test. It follows every
+head of the nine rotating sources from the cycle it comes into view, with
+its source eligible, and drops it as the proof does. At P4 it reads
+``dec_data`` and ``new_p4`` of the bank's pipeline, and a followed request
+granted from the data array must send its first beat within 790 cycles of
+coming into view (Worst hit at one bank in the architecture document, with
+nine sources). It also checks that a followed head is granted within 782
+cycles. Run with ``+hit_wait_report``, it prints the number of hits it
+followed and the longest of them.
+
+The other twins are ``a_req_slot_gap`` in ``cl2_bank_formal_chk``, which
+every bank and top coverage test runs, and ``cl2_req_wait_chk``, bound
+into every ``cl2_req_arb`` of the top coverage builds. The latter checks
+the wait rules and both helper invariants for all nine rotating sources,
+with 2(*n* - 1) = 16 grants to others, 17 request slots and a wait of
+17 x 46 cycles. The P0-to-beat part has its twins in ``a_hit_first_beat``
+and ``a_early_first_beat``.
 
 AXI master
 ~~~~~~~~~~
@@ -490,52 +527,60 @@ Results
      - build
    * - ``dir_exclusive``
      - yes
-     - proved, k-induction depth 3, 4 s
+     - proved, k-induction depth 3, 3 s
      - ``cl2_bank_decide`` with AMOs, ``cl2_bank_mnt``, ``cl2_bank_srsp``
    * - ``bank_load_prove``
      - yes
-     - proved by PDR, 10 min 26 s
+     - proved by PDR, 7 min 17 s
      - bank harness with the maintenance port free
    * - ``bank_short``
      - yes
-     - bounded, depth 25, 6 min 57 s
+     - bounded, depth 25, 6 min 29 s
      - bank harness
    * - ``bank_chain_short``
      - yes
-     - bounded, depth 22, 6 min 53 s
+     - bounded, depth 22, 7 min 12 s
      - bank harness
    * - ``bank_hit_reach``
      - yes
-     - first beat of a hit in step 23, 5 min 34 s
+     - first beat of a hit in step 23, 5 min 40 s
      - bank harness
    * - ``bank_wake_reach``
      - yes
-     - first wake in step 18, 2 min 13 s
+     - first wake in step 18, 3 min 39 s
      - bank harness
    * - ``bank_load_reach``
      - yes
-     - maintenance take during a hit in step 20, 3 min 7 s
+     - maintenance take during a hit in step 20, 3 min 33 s
      - bank harness with the maintenance port free
    * - ``axi_master_short``
      - yes
-     - bounded, depth 11, 11 min 3 s
+     - bounded, depth 11, 12 min 35 s
      - two banks, 64 IDs
    * - ``axi_fence_cover``
      - yes
-     - answered fence in step 10, 2 min 4 s
+     - answered fence in step 10, 5 min 2 s
      - two banks, 64 IDs
    * - ``bank_arb_gap``
      - yes
-     - proved, k-induction depth 50, 52 s
+     - proved, k-induction depth 50, 1 min 19 s
      - ``cl2_bank_arb``
    * - ``bank_arb_reach``
      - yes
-     - closed run of 44 cycles in step 63, 12 s
+     - closed run of 44 cycles in step 63, 17 s
      - ``cl2_bank_arb``
    * - ``req_wait_prove``
      - yes
-     - proved by PDR, 8 s
+     - proved by PDR, 9 s
      - ``cl2_req_arb`` with two heads
+   * - ``bank_load_amo_short``
+     - no
+     - bounded, depth 40, 15 min 26 s
+     - bank harness with the maintenance port free and AMOs
+   * - ``bank_load_amo_reach``
+     - no
+     - AmoResult in step 25, 4 min 3 s
+     - bank harness with the maintenance port free and AMOs
    * - ``bank_hit_prove``
      - no
      - proved by PDR, 7 min 32 s
@@ -545,17 +590,79 @@ Results
      - proved by PDR, 7 min 17 s
      - bank harness with ``MSHRS`` = 32
 
-The times are wall-clock on a shared 8-core machine under heavy load (a
-load average near 19), with two checks at a time. The five bank checks took
-15 min 19 s together and the two AXI master checks 13 min 6 s one after the
-other. About 1.5 min of CPU of every bank check goes into building the
-gate-level model. The rows of the hit-wait checks (``bank_load_prove``,
-``bank_load_reach``, ``bank_arb_gap``, ``bank_arb_reach`` and
-``req_wait_prove``) were measured later, one or two checks at a time beside
-other jobs (a load average near 16), and the other rows were not run again
-then. ``bank_hit_prove`` left CI because ``bank_load_prove`` checks the same
-properties on a harness whose maintenance port may also stay idle.
-``python3 scripts/formal.py --all`` also runs the rows left out of CI.
+The CI rows were run together with ``--jobs 2`` on a shared 8-core machine
+under heavy load (a load average between 17 and 24), and took 29 min 11 s.
+The times are wall-clock. About 1.5 min of CPU of every bank check goes
+into building the gate-level model. ``bank_hit_prove`` and
+``bank_hit_prove_m32`` were not run again on this tree, and their rows give
+earlier times. ``bank_hit_prove`` left CI because ``bank_load_prove``
+checks the same properties on a harness whose maintenance port may also
+stay idle. ``python3 scripts/formal.py --all`` also runs the rows left out
+of CI.
+
+The runs with the tighter limits described above (44 for ``arb_open_gap``,
+137 and 136 for the wait) were repeated on this tree with the same results.
+
+.. list-table:: ``cl2_hit_wait_chk`` in top-level tests
+   :header-rows: 1
+   :widths: 30 14 18 38
+
+   * - test
+     - build
+     - followed hits
+     - longest, view to first beat
+   * - ``random_b1``
+     - b1s4
+     - 5287
+     - 44
+   * - ``amo_random_b1``
+     - b1s4
+     - 2225
+     - 32
+   * - ``ecc_random_b1``
+     - b1s4
+     - 2210
+     - 34
+   * - ``flush_random_b1``
+     - b1s4
+     - 1801
+     - 39
+   * - ``mnt_random_b1``
+     - b1s4
+     - 1710
+     - 37
+   * - ``io_random_b1``
+     - b1s4
+     - 276
+     - 53
+   * - ``pf_random_b1``
+     - b1s4
+     - 114
+     - 63
+   * - ``random_full``
+     - full
+     - 7965 (four banks)
+     - 30
+   * - ``loaded_hit``
+     - full
+     - 2549
+     - 25
+   * - ``loaded_hit_io``, ``loaded_hit_io_eight``, ``loaded_hit_io_one_id``
+     - full
+     - 2450
+     - 26
+   * - ``snooped_hit``
+     - full
+     - 40 (four banks)
+     - 11
+
+Every test in the table passed with the twin bound, against the bound of
+790 cycles. In the two known failures ``loaded_hit_io_write`` and
+``loaded_hit_flush`` the twin did not fire before the test stopped on its
+own latency check. The figures stay far below the bound and below the
+loaded-hit figures of the same tests, which count from the core's REQ and
+so include the wait in the adapter's pool and any cycles without
+eligibility. The twin counts neither.
 
 Open points:
 
@@ -563,15 +670,18 @@ Open points:
   bounded. In trials with an earlier form of the script, PDR closed the
   data-port property after 18 minutes, left the directory and snoop
   properties open after 34 minutes and the chain rules after 12 minutes.
-- The bank is checked with two sets, without ECC or AMOs, and with four
-  MSHRs except for the hit-latency proof with 32 MSHRs outside CI.
+- The bank is checked with two sets, without ECC, and with four MSHRs
+  except for the hit-latency proof with 32 MSHRs outside CI. AMOs are
+  built only in the two hit-latency checks with AMOs outside CI, and there
+  the first beat is bounded at depth 40.
   Built with ``HAS_ECC`` = 1 the data array and line buffers stay in the
   model, because the double-bit flag feeds control, and the first steps
   already take minutes.
 - The hit wait is proved only for a request whose source stays eligible,
-  at two cores. The wait for eligibility needs bounds on memory, snoop
-  responses and CompAcks, and the loaded-hit budget of 96 cycles at nine
-  sources is not bounded formally.
+  at two cores. At nine sources the bound of 790 cycles is checked only in
+  simulation, by ``cl2_hit_wait_chk``. The wait for eligibility needs bounds
+  on memory, snoop responses and CompAcks, and the loaded-hit budget of 96
+  cycles at nine sources is not bounded formally.
 - The AXI master checks are bounded. ``bmc3`` gets no further than step 7
   on this harness within 10 minutes, so it stays on ``smtbmc``.
 - The crossbar has no formal check yet.

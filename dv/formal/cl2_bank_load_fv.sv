@@ -542,11 +542,13 @@ module cl2_bank_load_fv #(
   end
 
   // REACHABILITY
-  // A maintenance operation is taken while a hit waits for its first beat.
+  // A maintenance operation is taken while a hit waits for its first beat,
+  // and with AMOs built an AmoResult is sent.
 `ifdef CL2_FV_REACH
   always @(posedge clk) begin
     if (rst_n) begin
       reach_mnt_hit : assert (!(bank_mnt_take && (due_v_q != 4'd0)));
+      reach_amo_result : assert (!u_bank.mrg_amo_v);
     end
   end
 `endif
