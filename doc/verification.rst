@@ -240,9 +240,10 @@ file, task, kind and time limit. Yosys reads the RTL with ``read_slang``,
 and the harnesses in ``dv/formal/`` use immediate assertions, because
 ``read_slang`` does not take concurrent properties with implication. Every
 asserted property is also written as concurrent SVA in a bound checker
-(``cl2_bank_formal_chk`` and ``cl2_axi_master_formal_chk``, and the ID and W
-order checks of ``cl2_axi_master_chk``), which the coverage builds bind and
-run in every bank and top test. A bounded check states its depth, and it
+(``cl2_bank_formal_chk``, ``cl2_axi_master_formal_chk`` and
+``cl2_req_wait_chk``, and the ID and W order checks of
+``cl2_axi_master_chk``), which the coverage builds bind and run in every
+bank and top test. A bounded check states its depth, and it
 counts only as that.
 
 There are four kinds of check:
@@ -330,85 +331,145 @@ checks the same chain rules with 32 MSHRs.
 Hit latency under contention
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The harness boundary is the request arbiter of the bank (``cl2_req_arb``, as
-the crossbar instantiates it for each bank). Two cores present one head each
-at its ``req_valid`` input. A head stays in view until its grant, the
-adapter still shows it in the P0 cycle, and the next head may appear in the
-cycle after. The age order between the two heads is free in every cycle,
-which covers any order of pool allocation. Sources 2 to 9 are idle. The
-solver chooses one core and one of its heads that comes into view while the
-core is eligible, and follows it while ``bank_src_ok`` of that core stays
-high. The latency is counted from the cycle the head comes into view.
+The bound of Worst hit at one bank in the architecture document is proved
+in three parts, each on a harness of its own, and the parts are joined by
+assume-guarantee reasoning. The boundaries are the ports of
+``cl2_bank_arb`` and of the bank's request arbiter (``cl2_req_arb``, as the
+crossbar instantiates it for each bank).
 
-The proof has two parts. ``cl2_bank_arb_fv`` holds ``cl2_bank_arb`` and
-``cl2_req_arb`` alone. Every input of ``cl2_bank_arb`` that comes from the
-rest of the bank is free in every cycle (MSHR work, installs, SRSP messages,
-directory repairs, response slots returned, forwarded fills, free MSHRs and
-tracker entries, and the maintenance offer), except for three rules taken
-from the bank:
+``cl2_bank_arb_fv`` holds ``cl2_bank_arb`` alone. Only the ports that the
+crossbar and the pipeline tie together are connected. Every other input is
+left open, and the script turns it into a free input in every cycle: MSHR
+work, installs, SRSP messages, directory repairs, response and WbAck slots
+returned, forwarded fills, free MSHRs and tracker entries, and the
+maintenance offer. Three rules are taken from the bank:
 
-- ``xbar_req_valid`` and the request's merge-path flag come from the
-  registered grant, which follows only an open request slot.
+- A request enters P0 only in the cycle after an open request slot, from a
+  source that was eligible in that slot. Whether a grant is made, its
+  source and its merge-path flag are free.
 - ``pipe_p0_drop`` is ``arb_pick_valid`` and ``xbar_req_valid``, as in
   ``cl2_bank_pipe``.
 - ``init_done`` rises once and stays high.
 
-Because the rest of the bank can only restrict these inputs, its
-properties hold in the bank, whatever the MSHR table or the pipeline does.
-They are:
+Its property ``arb_open_gap`` is that ``bank_req_open`` is low for at most
+45 cycles in a row while some source is eligible. It is proved by
+k-induction at depth 50 without helper invariants. A path of 50 cycles on
+which the run counter passes 45 has to hold the cycle the run started, so
+the induction step never starts from a counter value that the arbiter state
+cannot explain. The same proof also closes with 44, and ``bank_arb_reach``
+reaches a closed run of 44 cycles, so 44 is the exact figure and the
+budget's 45 keeps one cycle of margin. No constant that ``cl2_bank_arb``
+uses depends on ``BANKS``, ``SETS`` or the bank's ``MSHRS``, so the
+property holds for every geometry. The depth has to exceed the longest
+closed run, so an arbiter change that lengthens the runs needs a larger
+depth, and until it gets one the check fails rather than passes.
 
-- While some source is eligible, ``bank_req_open`` is low for at most 45
-  cycles in a row.
+``cl2_req_wait_fv`` holds ``cl2_req_arb`` with two cores presenting one head
+each at its ``req_valid`` input, and sources 2 to 9 idle. A head stays in
+view until its grant, the adapter still shows it in the P0 cycle, and the
+next head may appear in the cycle after. The age order between the two
+heads is free in every cycle, which covers any order of pool allocation.
+``bank_req_open`` and ``bank_src_ok`` are free inputs under one assumption,
+``arb_open_gap`` written with the same counter on the same two ports. The
+solver chooses one core and one of its heads that comes into view while
+the core is eligible, and follows it while ``bank_src_ok`` of that core
+stays high. The properties are:
+
 - A followed head sees at most two grants to the other core.
 - A followed head reaches P0 at most 138 cycles after it came into view.
 
-Two helper invariants are checked with them: a followed head has seen at
+Two helper invariants are proved with them: a followed head has seen at
 most three request slots, and its age is at most the slots it has seen
-times 46 plus the closed run in progress. The five properties are checked
-by BMC to depth 200, which covers every wait of up to 138 cycles that
-starts in the first 62 cycles, so this part is bounded. PDR on the same
-harness had proved two of the five (the grant and slot counts) after 16
-minutes and was stopped. A reach task shows a closed run of 44 cycles, so
-the run bound is at most one cycle above what the arbiter can do.
+times 46 plus the closed run in progress. PDR proves all four. It also
+proves the wait with 137 cycles and finds a wait of 137 when the limit is
+136, so the sum of 138 is one cycle above the exact figure.
 
-``cl2_bank_wait_fv`` is the bank harness of the hit-latency proof with the
-crossbar replaced by these heads and ``cl2_req_arb``, and with the
-maintenance port free: any operation (``CL2_MOP_CLEAN_ADDR`` to
-``CL2_MOP_SCRUB_WAY``) of any line, set and way, offered in any cycle and
-held until ``bank_mnt_take``. It assumes the three properties above, written
-on its own signals (the bank-level bound therefore rests on the bounded
-check above). Its properties are that a followed request which P4 grants
-from the data array reaches P4 four cycles after P0, sends its critical
-half with its own destination and transaction when due, and is at most
-146 cycles past its head then. PDR proved the first and the last of these
-within 60 minutes and left the two beat properties undecided, so the
-check stays out of CI and the P0-to-beat part under maintenance traffic is
-not proved. The arithmetic is under Budgets in the architecture document.
+``cl2_bank_load_fv`` is the bank harness of the hit-latency proof with the
+maintenance port free: any operation from ``CL2_MOP_CLEAN_ADDR`` to
+``CL2_MOP_SCRUB_WAY``, of any line, set and way, offered in any cycle and
+held until ``bank_mnt_take``. ``HAS_ECC`` is 0, so the scrubber is not
+built, and its operations arrive on the maintenance port as
+``CL2_MOP_SCRUB_WAY`` instead. The crossbar and the environment are those
+of the bank harness above, and its properties are the hit-latency
+properties listed there, from P0 to both beats. ``bank_load_reach`` shows
+a maintenance operation taken while a hit waits for its first beat, so the
+free port does meet hits in flight.
 
-The environment of both harnesses is that of the bank harness above (snoops
-answered with their tag, response slots freed only for messages sent, one
-CompAck per grant, memory beats only for reads taken). No bound is assumed
-on any of them, because the followed request is only required to stay
-eligible. The bound therefore says nothing about the time a source waits
-for an MSHR, a tracker entry or a response slot, and a request whose source
-loses eligibility while it waits is not followed. The partition masks stay
-tied off. ``HAS_ECC`` is 0, so the scrubber is not built, and its
-operations arrive on the maintenance port as ``CL2_MOP_SCRUB_WAY`` instead.
+``HAS_ATOMICS`` is 0 in that check, so the bank refuses AMOs at P4 and they
+never enter the merge path. Two checks outside CI build the same harness
+with ``HAS_ATOMICS`` = 1, where either core's AMOs are performed at the
+bank and send their AmoResult on the data port:
 
-The bank harness reads four internal signals of ``u_bank.u_pipe``:
-``dec_data`` and ``early_use_p4`` (the P4 decision and the early read, as
-in the hit-latency proof) and ``v_p4`` with ``new_p4``. The arbiter harness
-uses the port list of ``cl2_bank_arb`` and the definition of
-``pipe_p0_drop``. Nothing depends on the cycle in which ``bank_req_open``
-or ``bank_mnt_take`` is computed, so a registered form of either only
-needs the bounds rechecked.
+- ``bank_load_amo_short`` checks the hit-latency properties to depth 40.
+- ``bank_load_amo_reach`` shows that an AmoResult is sent, first in step
+  25, so the bounded check includes traces with AMOs performed at the bank.
 
-The simulation twins are ``a_req_slot_gap`` in ``cl2_bank_formal_chk``,
-which every bank and top coverage test runs, and ``cl2_req_wait_chk``,
-bound into every ``cl2_req_arb`` of the top coverage builds. The latter
-checks the same rules for all nine rotating sources, with 2(*n* - 1) = 16
-grants to others and a wait of 17 x 46 cycles. The P0-to-beat part has its
-twins in ``a_hit_first_beat`` and ``a_early_first_beat``.
+PDR on the same build (task ``prove_amo`` of ``bank_load.sby``) proved six of
+the seven assertions but left ``hit_first_beat`` open after 2 h 10 min. It
+is not listed in ``checks.tsv``, and with AMOs built the bound from P0 to
+the first beat is bounded at depth 40.
+
+The parts compose as follows:
+
+- The arbiter part assumes nothing of the rest of the bank beyond the three
+  rules, and ``cl2_bank`` with ``cl2_xbar`` keeps them by construction (the
+  grant of ``cl2_req_arb`` is registered from ``req_open`` and ``src_ok``).
+  ``arb_open_gap`` therefore holds in every reachable state of the bank.
+- The wait part assumes only ``arb_open_gap``. Every trace of the bank
+  satisfies it, so the wait bound holds in the bank as well.
+- The crossbar of the P0 part grants any eligible source in any open slot,
+  which includes every grant ``cl2_req_arb`` can make, and its properties
+  hold from every P0 of every reachable state.
+- No part assumes a property of a later part, so the reasoning is not
+  circular. The wait to P0 (138 cycles) and P0 to the first beat (8 cycles)
+  add up to the bound of 146.
+
+The bound holds under these assumptions:
+
+- The followed request's source is eligible (``bank_src_ok``, which needs a
+  free MSHR, a tracker entry and a response slot) in every cycle from the
+  one its head comes into view to its grant. A request whose source loses
+  eligibility is not followed. How long a source waits to become eligible
+  depends on memory, snoop responses, CompAcks and the L1's slot frees,
+  none of which the bank bounds, and the harnesses place no bound on them.
+- P4 grants the request from the data array. A request that misses,
+  replays or has to snoop another core is not a hit and is not followed
+  past P4.
+- Only cores 0 and 1 send requests. The I/O port and the prefetcher stay
+  idle, and the partition masks are tied off.
+- The bank is built with ``SETS`` = 2, ``MSHRS`` = 4 and ``HAS_ECC`` = 0.
+  Scrub operations therefore reach the bank on the maintenance port as
+  ``CL2_MOP_SCRUB_WAY`` instead of through ``cl2_scrub``.
+- The cores and memory keep the rules of the bank harness described under
+  Bank (snoops answered with their tag, slots freed only for messages
+  already sent, each grant acknowledged once, R beats only for a taken AR).
+
+The bank harness reads ``dec_data``, ``early_use_p4``, ``v_p4`` and
+``new_p4`` of ``u_bank.u_pipe``, as the hit-latency proof does. The
+arbiter harness uses only the ports listed above, and nothing in it
+depends on the cycle in which ``bank_req_open`` or ``bank_mnt_take`` is
+computed. After a change to either, the checks are run again with
+``python3 scripts/formal.py --filter bank_arb``, ``--filter req_wait`` and
+``--filter bank_load``, and with ``--all`` for the checks with AMOs.
+
+The end-to-end twin is ``cl2_hit_wait_chk``, bound into ``cl2_top`` with
+one instance per bank and run by every top-level test. It follows every
+head of the nine rotating sources from the cycle it comes into view, with
+its source eligible, and drops it as the proof does. At P4 it reads
+``dec_data`` and ``new_p4`` of the bank's pipeline, and a followed request
+granted from the data array must send its first beat within 790 cycles of
+coming into view (Worst hit at one bank in the architecture document, with
+nine sources). It also checks that a followed head is granted within 782
+cycles. Run with ``+hit_wait_report``, it prints the number of hits it
+followed and the longest of them.
+
+The other twins are ``a_req_slot_gap`` in ``cl2_bank_formal_chk``, which
+every bank and top coverage test runs, and ``cl2_req_wait_chk``, bound
+into every ``cl2_req_arb`` of the top coverage builds. The latter checks
+the wait rules and both helper invariants for all nine rotating sources,
+with 2(*n* - 1) = 16 grants to others, 17 request slots and a wait of
+17 x 46 cycles. The P0-to-beat part has its twins in ``a_hit_first_beat``
+and ``a_early_first_beat``.
 
 AXI master
 ~~~~~~~~~~
@@ -458,59 +519,142 @@ Results
      - build
    * - ``dir_exclusive``
      - yes
-     - proved, k-induction depth 3, 4 s
+     - proved, k-induction depth 3, 3 s
      - ``cl2_bank_decide`` with AMOs, ``cl2_bank_mnt``, ``cl2_bank_srsp``
-   * - ``bank_hit_prove``
+   * - ``bank_load_prove``
      - yes
-     - proved by PDR, 7 min 32 s
-     - bank harness
+     - proved by PDR, 7 min 17 s
+     - bank harness with the maintenance port free
    * - ``bank_short``
      - yes
-     - bounded, depth 25, 6 min 57 s
+     - bounded, depth 25, 6 min 29 s
      - bank harness
    * - ``bank_chain_short``
      - yes
-     - bounded, depth 22, 6 min 53 s
+     - bounded, depth 22, 7 min 12 s
      - bank harness
    * - ``bank_hit_reach``
      - yes
-     - first beat of a hit in step 23, 5 min 34 s
+     - first beat of a hit in step 23, 5 min 40 s
      - bank harness
    * - ``bank_wake_reach``
      - yes
-     - first wake in step 18, 2 min 13 s
+     - first wake in step 18, 3 min 39 s
      - bank harness
+   * - ``bank_load_reach``
+     - yes
+     - maintenance take during a hit in step 20, 3 min 33 s
+     - bank harness with the maintenance port free
    * - ``axi_master_short``
      - yes
-     - bounded, depth 11, 11 min 3 s
+     - bounded, depth 11, 12 min 35 s
      - two banks, 64 IDs
    * - ``axi_fence_cover``
      - yes
-     - answered fence in step 10, 2 min 4 s
+     - answered fence in step 10, 5 min 2 s
      - two banks, 64 IDs
-   * - ``bank_arb_short``
+   * - ``bank_arb_gap``
      - yes
-     - bounded, depth 200, 3 min 49 s
-     - ``cl2_bank_arb`` and ``cl2_req_arb``
+     - proved, k-induction depth 50, 1 min 19 s
+     - ``cl2_bank_arb``
    * - ``bank_arb_reach``
      - yes
-     - closed run of 44 cycles in step 63, 23 s
-     - ``cl2_bank_arb`` and ``cl2_req_arb``
-   * - ``bank_wait_prove``
+     - closed run of 44 cycles in step 63, 17 s
+     - ``cl2_bank_arb``
+   * - ``req_wait_prove``
+     - yes
+     - proved by PDR, 9 s
+     - ``cl2_req_arb`` with two heads
+   * - ``bank_load_amo_short``
      - no
-     - undecided after 60 min (two of four properties proved)
-     - bank harness with ``cl2_req_arb`` and the maintenance port free
+     - bounded, depth 40, 15 min 26 s
+     - bank harness with the maintenance port free and AMOs
+   * - ``bank_load_amo_reach``
+     - no
+     - AmoResult in step 25, 4 min 3 s
+     - bank harness with the maintenance port free and AMOs
+   * - ``bank_hit_prove``
+     - no
+     - proved by PDR, 7 min 32 s
+     - bank harness
    * - ``bank_hit_prove_m32``
      - no
      - proved by PDR, 7 min 17 s
      - bank harness with ``MSHRS`` = 32
 
-The times are wall-clock on a shared 8-core machine under heavy load (a
-load average near 19), with two checks at a time. The five bank checks took
-15 min 19 s together and the two AXI master checks 13 min 6 s one after the
-other. About 1.5 min of CPU of every bank check goes into building the
-gate-level model. ``python3 scripts/formal.py --all`` also runs the rows
-left out of CI.
+The CI rows were run together with ``--jobs 2`` on a shared 8-core machine
+under heavy load (a load average between 17 and 24), and took 29 min 11 s.
+The times are wall-clock. About 1.5 min of CPU of every bank check goes
+into building the gate-level model. ``bank_hit_prove`` and
+``bank_hit_prove_m32`` were not run again on this tree, and their rows give
+earlier times. ``bank_hit_prove`` left CI because ``bank_load_prove``
+checks the same properties on a harness whose maintenance port may also
+stay idle. ``python3 scripts/formal.py --all`` also runs the rows left out
+of CI.
+
+The runs with the tighter limits described above (44 for ``arb_open_gap``,
+137 and 136 for the wait) were repeated on this tree with the same results.
+
+.. list-table:: ``cl2_hit_wait_chk`` in top-level tests
+   :header-rows: 1
+   :widths: 30 14 18 38
+
+   * - test
+     - build
+     - followed hits
+     - longest, view to first beat
+   * - ``random_b1``
+     - b1s4
+     - 5287
+     - 44
+   * - ``amo_random_b1``
+     - b1s4
+     - 2225
+     - 32
+   * - ``ecc_random_b1``
+     - b1s4
+     - 2210
+     - 34
+   * - ``flush_random_b1``
+     - b1s4
+     - 1801
+     - 39
+   * - ``mnt_random_b1``
+     - b1s4
+     - 1710
+     - 37
+   * - ``io_random_b1``
+     - b1s4
+     - 276
+     - 53
+   * - ``pf_random_b1``
+     - b1s4
+     - 114
+     - 63
+   * - ``random_full``
+     - full
+     - 7965 (four banks)
+     - 30
+   * - ``loaded_hit``
+     - full
+     - 2549
+     - 25
+   * - ``loaded_hit_io``, ``loaded_hit_io_eight``, ``loaded_hit_io_one_id``
+     - full
+     - 2450
+     - 26
+   * - ``snooped_hit``
+     - full
+     - 40 (four banks)
+     - 11
+
+Every test in the table passed with the twin bound, against the bound of
+790 cycles. In the two known failures ``loaded_hit_io_write`` and
+``loaded_hit_flush`` the twin did not fire before the test stopped on its
+own latency check. The figures stay far below the bound and below the
+loaded-hit figures of the same tests, which count from the core's REQ and
+so include the wait in the adapter's pool and any cycles without
+eligibility. The twin counts neither.
 
 Open points:
 
@@ -518,15 +662,18 @@ Open points:
   bounded. In trials with an earlier form of the script, PDR closed the
   data-port property after 18 minutes, left the directory and snoop
   properties open after 34 minutes and the chain rules after 12 minutes.
-- The bank is checked with two sets, without ECC or AMOs, and with four
-  MSHRs except for the hit-latency proof with 32 MSHRs outside CI.
+- The bank is checked with two sets, without ECC, and with four MSHRs
+  except for the hit-latency proof with 32 MSHRs outside CI. AMOs are
+  built only in the two hit-latency checks with AMOs outside CI, and there
+  the first beat is bounded at depth 40.
   Built with ``HAS_ECC`` = 1 the data array and line buffers stay in the
   model, because the double-bit flag feeds control, and the first steps
   already take minutes.
-- The wait before P0 is bounded only for a request whose source stays
-  eligible, at two cores. The wait for eligibility needs bounds on memory,
-  snoop responses and CompAcks, and the loaded-hit budget of 96 cycles at
-  nine sources is not bounded formally.
+- The hit wait is proved only for a request whose source stays eligible,
+  at two cores. At nine sources the bound of 790 cycles is checked only in
+  simulation, by ``cl2_hit_wait_chk``. The wait for eligibility needs bounds
+  on memory, snoop responses and CompAcks, and the loaded-hit budget of 96
+  cycles at nine sources is not bounded formally.
 - The AXI master checks are bounded. ``bmc3`` gets no further than step 7
   on this harness within 10 minutes, so it stays on ``smtbmc``.
 - The crossbar has no formal check yet.

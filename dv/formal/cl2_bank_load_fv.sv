@@ -1,32 +1,31 @@
-module cl2_bank_wait_fv #(
+module cl2_bank_load_fv #(
     parameter integer SETS = 2,
-    parameter integer HAS_ECC = 0,
-    parameter integer HAS_ATOMICS = 0,
-    parameter integer MSHRS = 4,
-    parameter integer GAP_MAX = 45,
-    parameter integer PASS_MAX = 2,
-    parameter integer WAIT_MAX = 138,
-    parameter integer BEAT_MAX = 146
+    parameter integer HAS_ECC = 1,
+    parameter integer HAS_ATOMICS = 1,
+    parameter integer MSHRS = 32
 ) (
     input wire clk,
 
-    // REQUEST HEADS, CORES 0 AND 1
-    input wire [ 1:0] head_valid,
-    input wire [ 3:0] head_opcode,
-    input wire [87:0] head_addr,
-    input wire [11:0] head_txn,
-    input wire        head_older,   // core 0's head is older than core 1's
-    input wire        track_go,
+    // CORE REQUESTS, CORES 0 AND 1
+    input wire        req_valid,
+    input wire        req_core,
+    input wire [ 1:0] req_opcode,
+    input wire [43:0] req_addr,
+    input wire [ 5:0] req_txn,
+    input wire [ 3:0] req_amo_op,
+    input wire        req_amo_size,
+    input wire [63:0] req_amo_data,
 
     // MAINTENANCE PORT
-    input wire        mnt_valid,
-    input wire [ 2:0] mnt_op,
-    input wire [37:0] mnt_line,
-    input wire        mnt_set,
-    input wire [ 3:0] mnt_way,
+    input wire                    mnt_valid,
+    input wire [             2:0] mnt_op,
+    input wire [            37:0] mnt_line,
+    input wire [$clog2(SETS)-1:0] mnt_set,
+    input wire [             3:0] mnt_way,
 
     // L1 SIDE
     input wire [  1:0] rsp_free,
+    input wire [  1:0] wback_free,
     input wire [  7:0] snp_ready,
     input wire         srsp_valid,
     input wire         srsp_core,
@@ -63,69 +62,73 @@ module cl2_bank_wait_fv #(
   end
 
   // BANK
-  wire         bank_req_open;
-  wire [  9:0] bank_src_ok;
-  wire         xbar_req_valid;
-  wire [  3:0] xbar_req_src;
-  wire [  2:0] xbar_req_opcode;
-  wire [ 43:0] xbar_req_addr;
-  wire [  5:0] xbar_req_txn;
-  wire         bank_rspd_valid;
-  wire [  3:0] bank_rspd_dest;
-  wire [  2:0] bank_rspd_opcode;
-  wire [  1:0] bank_rspd_status;
-  wire [  5:0] bank_rspd_txn;
-  wire [  6:0] bank_rspd_ctag;
-  wire         bank_rspd_half;
-  wire         bank_rspd_last;
-  wire [255:0] bank_rspd_data;
-  wire         bank_rspc_valid;
-  wire [  3:0] bank_rspc_dest;
-  wire [  2:0] bank_rspc_opcode;
-  wire [  1:0] bank_rspc_status;
-  wire [  5:0] bank_rspc_txn;
-  wire [  6:0] bank_rspc_ctag;
-  wire         bank_snp_valid;
-  wire [  2:0] bank_snp_core;
-  wire [  0:0] bank_snp_opcode;
-  wire [ 37:0] bank_snp_addr;
-  wire [  7:0] bank_snp_stag;
-  wire [  7:0] bank_srsp_ready;
-  wire         bank_ar_valid;
-  wire [ 37:0] bank_ar_line;
-  wire         bank_ar_half;
-  wire [  4:0] bank_ar_mshr;
-  wire         bank_aw_valid;
-  wire [ 37:0] bank_aw_line;
-  wire         bank_w_valid;
-  wire [255:0] bank_w_data;
-  wire         bank_w_last;
-  wire         bank_init_done;
-  wire [  2:0] bank_err_valid;
-  wire [  8:0] bank_err_type;
-  wire [113:0] bank_err_line;
-  wire [ 23:0] bank_err_syndrome;
-  wire         bank_scrub_pass;
-  wire [ 12:0] bank_perf_event;
-  wire         bank_mnt_take;
-  wire         bank_mnt_done;
-  wire [  1:0] bank_mnt_status;
-  wire         bank_miss_valid;
-  wire [  2:0] bank_miss_core;
-  wire [ 37:0] bank_miss_line;
-  wire [  5:0] bank_mshr_used;
+  wire                    bank_req_open;
+  wire [             9:0] bank_src_ok;
+  reg                     xbar_req_valid;
+  reg  [             3:0] xbar_req_src;
+  reg  [             2:0] xbar_req_opcode;
+  reg  [            43:0] xbar_req_addr;
+  reg  [             5:0] xbar_req_txn;
+  reg  [             3:0] xbar_req_amo_op;
+  reg                     xbar_req_amo_size;
+  reg  [            63:0] xbar_req_amo_data;
+  wire                    bank_rspd_valid;
+  wire [             3:0] bank_rspd_dest;
+  wire [             2:0] bank_rspd_opcode;
+  wire [             1:0] bank_rspd_status;
+  wire [             5:0] bank_rspd_txn;
+  wire [             6:0] bank_rspd_ctag;
+  wire                    bank_rspd_half;
+  wire                    bank_rspd_last;
+  wire [           255:0] bank_rspd_data;
+  wire                    bank_rspc_valid;
+  wire [             3:0] bank_rspc_dest;
+  wire [             2:0] bank_rspc_opcode;
+  wire [             1:0] bank_rspc_status;
+  wire [             5:0] bank_rspc_txn;
+  wire [             6:0] bank_rspc_ctag;
+  wire                    bank_snp_valid;
+  wire [             2:0] bank_snp_core;
+  wire [             0:0] bank_snp_opcode;
+  wire [            37:0] bank_snp_addr;
+  wire [             7:0] bank_snp_stag;
+  wire [             7:0] bank_srsp_ready;
+  wire                    bank_ar_valid;
+  wire [            37:0] bank_ar_line;
+  wire                    bank_ar_half;
+  wire [             4:0] bank_ar_mshr;
+  wire                    bank_aw_valid;
+  wire [            37:0] bank_aw_line;
+  wire                    bank_w_valid;
+  wire [           255:0] bank_w_data;
+  wire                    bank_w_last;
+  wire                    bank_init_done;
+  wire [             3:0] bank_err_valid;
+  wire [            11:0] bank_err_type;
+  wire [           151:0] bank_err_line;
+  wire [            31:0] bank_err_syndrome;
+  wire                    bank_scrub_pass;
+  wire [            12:0] bank_perf_event;
+  wire                    bank_mnt_take;
+  wire                    bank_mnt_done;
+  wire [             1:0] bank_mnt_status;
+  wire                    bank_miss_valid;
+  wire [             2:0] bank_miss_core;
+  wire [            37:0] bank_miss_line;
+  wire [             5:0] bank_mshr_used;
 
-  wire [  1:0] rsp_owed;
-  wire         srsp_last;
-  wire [  7:0] srsp_stag;
-  reg          r_half;
-  wire         r_last;
+  wire [             1:0] rsp_owed;
+  wire [             1:0] wback_owed;
+  wire                    srsp_last;
+  wire [             7:0] srsp_stag;
+  reg                     r_half;
+  wire                    r_last;
 
-  reg          mnt_v_q;
-  reg  [  2:0] mnt_op_q;
-  reg  [ 37:0] mnt_line_q;
-  reg          mnt_set_q;
-  reg  [  3:0] mnt_way_q;
+  reg                     mnt_v_q;
+  reg  [             2:0] mnt_op_q;
+  reg  [            37:0] mnt_line_q;
+  reg  [$clog2(SETS)-1:0] mnt_set_q;
+  reg  [             3:0] mnt_way_q;
 
   cl2_bank #(
       .BANKS      (BANKS),
@@ -144,9 +147,9 @@ module cl2_bank_wait_fv #(
       .xbar_req_opcode   (xbar_req_opcode),
       .xbar_req_addr     (xbar_req_addr),
       .xbar_req_txn      (xbar_req_txn),
-      .xbar_req_amo_op   (4'd0),
-      .xbar_req_amo_size (1'b0),
-      .xbar_req_amo_data (64'd0),
+      .xbar_req_amo_op   (xbar_req_amo_op),
+      .xbar_req_amo_size (xbar_req_amo_size),
+      .xbar_req_amo_data (xbar_req_amo_data),
       .xbar_req_wdata    (512'd0),
       .xbar_req_wstrb    (64'd0),
       .bank_rspd_valid   (bank_rspd_valid),
@@ -165,6 +168,7 @@ module cl2_bank_wait_fv #(
       .bank_rspc_txn     (bank_rspc_txn),
       .bank_rspc_ctag    (bank_rspc_ctag),
       .xbar_rsp_free     ({8'd0, rsp_free & rsp_owed}),
+      .xbar_wback_free   ({6'd0, wback_free & wback_owed}),
       .bank_snp_valid    (bank_snp_valid),
       .bank_snp_core     (bank_snp_core),
       .bank_snp_opcode   (bank_snp_opcode),
@@ -224,69 +228,29 @@ module cl2_bank_wait_fv #(
       .bank_mshr_used    (bank_mshr_used)
   );
 
-  // REQUEST HEADS
-  // Each core shows one head, the oldest entry of its pool for the bank. A
-  // head stays in view until its grant, and in the P0 cycle the adapter still
-  // shows it, so the next head can appear one cycle after P0. The age order
-  // between the two heads is free in every cycle.
-  reg  [ 1:0] head_v_q;
-  reg  [ 1:0] head_new_q;  // head came into view this cycle
-  reg  [ 1:0] head_op_q   [0:1];
-  reg  [43:0] head_addr_q [0:1];
-  reg  [ 5:0] head_txn_q  [0:1];
-  wire [ 9:0] arb_grant;
-  wire [ 1:0] head_load = arb_grant[1:0] | ~head_v_q;
-  integer c;
+  // CROSSBAR GRANT
+  // The crossbar registers a grant only for an eligible source in an open
+  // read window, and the payload enters P0 in the next cycle.
+  wire grant = req_valid && bank_req_open && bank_src_ok[{3'd0, req_core}];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_v_q   <= 2'd0;
-      head_new_q <= 2'd0;
+      xbar_req_valid <= 1'b0;
     end else begin
-      for (c = 0; c < 2; c = c + 1) begin
-        head_new_q[c] <= head_load[c] && head_valid[c];
-        if (head_load[c]) begin
-          head_v_q[c] <= head_valid[c];
-        end
-      end
+      xbar_req_valid <= grant;
     end
-    for (c = 0; c < 2; c = c + 1) begin
-      if (head_load[c]) begin
-        head_op_q[c]   <= head_opcode[c*2+:2];
-        head_addr_q[c] <= head_addr[c*44+:44];
-        head_txn_q[c]  <= head_txn[c*6+:6];
-      end
-    end
+    xbar_req_src      <= {3'd0, req_core};
+    xbar_req_opcode   <= {1'b0, req_opcode};
+    xbar_req_addr     <= req_addr;
+    xbar_req_txn      <= req_txn;
+    xbar_req_amo_op   <= req_amo_op;
+    xbar_req_amo_size <= req_amo_size;
+    xbar_req_amo_data <= req_amo_data;
   end
 
-  // REQUEST ARBITER
-  // The bank's arbiter of the crossbar, with sources 2 to 9 idle.
-  wire [99:0] src_older = {89'd0, !head_older, 8'd0, head_older, 1'b0};
-
-  cl2_req_arb #(
-      .NSRC(10),
-      .FILL(1)
-  ) u_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid({8'd0, head_v_q}),
-      .src_ok   (bank_src_ok),
-      .req_open (bank_req_open),
-      .src_older(src_older),
-      .grant    (arb_grant)
-  );
-
-  wire p0_core = arb_grant[1];
-
-  assign xbar_req_valid  = arb_grant[0] || arb_grant[1];
-  assign xbar_req_src    = {3'd0, p0_core};
-  assign xbar_req_opcode = {1'b0, head_op_q[p0_core]};
-  assign xbar_req_addr   = head_addr_q[p0_core];
-  assign xbar_req_txn    = head_txn_q[p0_core];
-
   // MAINTENANCE PORT
-  // Sequencer and scrub operations of any kind and row, each held until the
-  // bank takes it.
+  // Sequencer and scrub operations of any kind, line, set and way, offered
+  // in any cycle and each held until the bank takes it.
   always @(posedge clk) begin
     if (!rst_n) begin
       mnt_v_q <= 1'b0;
@@ -309,8 +273,13 @@ module cl2_bank_wait_fv #(
   // A slot is freed only after a message to that core has been sent.
   reg [1:0] owed0_q;
   reg [1:0] owed1_q;
-  assign rsp_owed = {owed1_q != 2'd0, owed0_q != 2'd0};
+  reg [1:0] wback0_q;
+  reg [1:0] wback1_q;
+  assign rsp_owed   = {owed1_q != 2'd0, owed0_q != 2'd0};
+  assign wback_owed = {wback1_q != 2'd0, wback0_q != 2'd0};
   wire data_end = bank_rspd_valid && bank_rspd_last;
+  wire ctl_slot = bank_rspc_valid && (bank_rspc_opcode != CL2_RSP_WB_ACK);
+  wire ctl_wback = bank_rspc_valid && (bank_rspc_opcode == CL2_RSP_WB_ACK);
 
   function [1:0] owed_next;
     input [1:0] owed;
@@ -324,20 +293,28 @@ module cl2_bank_wait_fv #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      owed0_q <= 2'd0;
-      owed1_q <= 2'd0;
+      owed0_q  <= 2'd0;
+      owed1_q  <= 2'd0;
+      wback0_q <= 2'd0;
+      wback1_q <= 2'd0;
     end else begin
       owed0_q <= owed_next(
           owed0_q,
           data_end && (bank_rspd_dest == 4'd0),
-          bank_rspc_valid && (bank_rspc_dest == 4'd0),
+          ctl_slot && (bank_rspc_dest == 4'd0),
           rsp_free[0] && rsp_owed[0]
+      );
+      wback0_q <= owed_next(
+          wback0_q, 1'b0, ctl_wback && (bank_rspc_dest == 4'd0), wback_free[0] && wback_owed[0]
       );
       owed1_q <= owed_next(
           owed1_q,
           data_end && (bank_rspd_dest == 4'd1),
-          bank_rspc_valid && (bank_rspc_dest == 4'd1),
+          ctl_slot && (bank_rspc_dest == 4'd1),
           rsp_free[1] && rsp_owed[1]
+      );
+      wback1_q <= owed_next(
+          wback1_q, 1'b0, ctl_wback && (bank_rspc_dest == 4'd1), wback_free[1] && wback_owed[1]
       );
     end
   end
@@ -345,8 +322,8 @@ module cl2_bank_wait_fv #(
   // COMPACK
   // Every grant with data or UpgradeAck is acknowledged once, by its core,
   // with the tracker from its ctag.
-  reg [23:0] ack_due_q;
-  reg [23:0] ack_core_q;
+  reg [CL2_TRACKERS-1:0] ack_due_q;
+  reg [CL2_TRACKERS-1:0] ack_core_q;
   wire grant_rspd = data_end && (bank_rspd_dest < 4'd2) &&
       ((bank_rspd_opcode == CL2_RSP_DATA_SHARED) || (bank_rspd_opcode == CL2_RSP_DATA_UNIQUE));
   wire grant_rspc = bank_rspc_valid && (bank_rspc_dest < 4'd2) &&
@@ -355,9 +332,9 @@ module cl2_bank_wait_fv #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ack_due_q <= 24'd0;
+      ack_due_q <= {CL2_TRACKERS{1'b0}};
     end else begin
-      for (t = 0; t < 24; t = t + 1) begin
+      for (t = 0; t < CL2_TRACKERS; t = t + 1) begin
         if ((ack_valid[0] && (ack_tracker0 == t[4:0])) || (ack_valid[1] && (ack_tracker1 == t[4:0])))
           ack_due_q[t] <= 1'b0;
         if (grant_rspd && (bank_rspd_ctag[4:0] == t[4:0])) begin
@@ -374,11 +351,9 @@ module cl2_bank_wait_fv #(
 
   always @(*) begin
     if (ack_valid[0]) begin
-      assume (ack_tracker0 < 5'd24);
       assume (ack_due_q[ack_tracker0] && !ack_core_q[ack_tracker0]);
     end
     if (ack_valid[1]) begin
-      assume (ack_tracker1 < 5'd24);
       assume (ack_due_q[ack_tracker1] && ack_core_q[ack_tracker1]);
     end
     if (ack_valid == 2'b11) begin
@@ -488,112 +463,94 @@ module cl2_bank_wait_fv #(
     end
   end
 
-  // WAIT FOR THE GRANT
-  // One head of the chosen core is followed from the cycle it comes into
-  // view. It is dropped if its core is not eligible in some cycle before its
-  // grant, or if P4 does not grant it from the data array. A followed request
-  // reaches P0 at most WAIT_MAX cycles after it came into view and sends its
-  // first beat at most BEAT_MAX cycles after.
-  reg track_core_q;  // free start value, never changes
-  reg track_q;
-  reg track_p0_q;
-  reg [7:0] age_q;
-  reg [2:0] stage_q;  // cycles since P0, up to P4
-  reg [3:0] due_q;  // bit k: the first beat is due k + 1 cycles from now
-  reg [5:0] track_txn_q;
-  reg track_half_q;
+  // HIT LATENCY
+  // A new request decided at P4 as a grant from the data array sends its
+  // critical half 8 cycles after P0 (7 with the predicted way's early read)
+  // and the other half in the next cycle, with nothing else on the port.
+  reg [3:0] p_v_q;
+  reg [3:0] p_src_q[0:3];
+  reg [5:0] p_txn_q[0:3];
+  reg p_crit_q[0:3];
+  reg [3:0] due_v_q;  // bit k: a first beat is due k + 1 cycles from now
+  reg [3:0] due_src_q[0:3];
+  reg [5:0] due_txn_q[0:3];
+  reg due_crit_q[0:3];
+  reg second_v_q;
+  reg [3:0] second_src_q;
+  reg [5:0] second_txn_q;
+  reg second_crit_q;
+  integer k;
 
-  wire track_ok = bank_src_ok[track_core_q];
-  wire track_grant = arb_grant[track_core_q];
-  wire track_start = !track_q && track_go && head_new_q[track_core_q] && track_ok;
-  wire track_wait = track_q && !track_p0_q;
-  wire track_p4 = track_q && track_p0_q && (stage_q == 3'd4);
-  wire track_hit = track_p4 && u_bank.u_pipe.dec_data;
-  wire [1:0] track_slot = u_bank.u_pipe.early_use_p4 ? 2'd2 : 2'd3;
-  wire       data_opcode = (bank_rspd_opcode == CL2_RSP_DATA_SHARED) ||
+  wire hit_p4 = p_v_q[3] && u_bank.u_pipe.dec_data;
+  wire early_p4 = u_bank.u_pipe.early_use_p4;
+  wire [1:0] due_slot = early_p4 ? 2'd2 : 2'd3;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p_v_q      <= 4'd0;
+      due_v_q    <= 4'd0;
+      second_v_q <= 1'b0;
+    end else begin
+      p_v_q   <= {p_v_q[2:0], xbar_req_valid};
+      due_v_q <= {1'b0, due_v_q[3:1]};
+      for (k = 0; k < 3; k = k + 1) begin
+        due_src_q[k]  <= due_src_q[k+1];
+        due_txn_q[k]  <= due_txn_q[k+1];
+        due_crit_q[k] <= due_crit_q[k+1];
+      end
+      if (hit_p4) begin
+        due_v_q[due_slot]    <= 1'b1;
+        due_src_q[due_slot]  <= p_src_q[3];
+        due_txn_q[due_slot]  <= p_txn_q[3];
+        due_crit_q[due_slot] <= p_crit_q[3];
+      end
+      second_v_q    <= due_v_q[0];
+      second_src_q  <= due_src_q[0];
+      second_txn_q  <= due_txn_q[0];
+      second_crit_q <= due_crit_q[0];
+    end
+    p_src_q[0]  <= xbar_req_src;
+    p_txn_q[0]  <= xbar_req_txn;
+    p_crit_q[0] <= xbar_req_addr[5];
+    for (k = 1; k < 4; k = k + 1) begin
+      p_src_q[k]  <= p_src_q[k-1];
+      p_txn_q[k]  <= p_txn_q[k-1];
+      p_crit_q[k] <= p_crit_q[k-1];
+    end
+  end
+
+  wire data_opcode = (bank_rspd_opcode == CL2_RSP_DATA_SHARED) ||
       (bank_rspd_opcode == CL2_RSP_DATA_UNIQUE);
 
   always @(posedge clk) begin
-    track_core_q <= track_core_q;
-    if (!rst_n) begin
-      track_q    <= 1'b0;
-      track_p0_q <= 1'b0;
-      due_q      <= 4'd0;
-    end else if (track_start) begin
-      track_q      <= 1'b1;
-      track_p0_q   <= 1'b0;
-      age_q        <= 8'd1;
-      track_txn_q  <= head_txn_q[track_core_q];
-      track_half_q <= head_addr_q[track_core_q][5];
-    end else if (track_q) begin
-      if (age_q != 8'hff) begin
-        age_q <= age_q + 8'd1;
+    if (rst_n) begin
+      // every operation issued at P0 reaches P4 four cycles later
+      if (p_v_q[3]) begin
+        hit_p0_reaches_p4 : assert (u_bank.u_pipe.v_p4 && u_bank.u_pipe.new_p4);
       end
-      due_q <= {1'b0, due_q[3:1]};
-      if (track_wait && track_grant) begin
-        track_p0_q <= 1'b1;
-        stage_q    <= 3'd1;
-      end else if (track_wait && !track_ok) begin
-        track_q <= 1'b0;
+      if (due_v_q[0]) begin
+        hit_first_beat : assert (bank_rspd_valid && !bank_rspd_last && data_opcode);
+        hit_first_owner : assert (bank_rspd_dest == due_src_q[0] && bank_rspd_txn == due_txn_q[0]);
+        hit_first_half : assert (bank_rspd_half == due_crit_q[0]);
       end
-      if (track_q && track_p0_q && (stage_q != 3'd4)) begin
-        stage_q <= stage_q + 3'd1;
-      end
-      if (track_p4) begin
-        stage_q <= 3'd5;
-        if (track_hit) begin
-          due_q[track_slot] <= 1'b1;
-        end else begin
-          track_q <= 1'b0;
-        end
-      end
-      if (due_q[0]) begin
-        track_q    <= 1'b0;
-        track_p0_q <= 1'b0;
+      if (second_v_q) begin
+        hit_second_beat : assert (bank_rspd_valid && bank_rspd_last && data_opcode);
+        hit_second_owner : assert (bank_rspd_dest == second_src_q && bank_rspd_txn == second_txn_q);
+        hit_second_half : assert (bank_rspd_half == !second_crit_q);
       end
     end
   end
 
-  // REQUEST SLOTS
-  // While some source is eligible the bank opens a request slot at least
-  // once in every GAP_MAX + 1 cycles, and a followed head sees at most
-  // PASS_MAX grants to the other core before its own.
-  reg [5:0] gap_q;
-  reg [2:0] pass_q;
-
-  always @(posedge clk) begin
-    if (!rst_n || bank_req_open || (bank_src_ok == 10'd0)) begin
-      gap_q <= 6'd0;
-    end else if (gap_q != 6'h3f) begin
-      gap_q <= gap_q + 6'd1;
-    end
-    if (track_start) begin
-      pass_q <= 3'd0;
-    end else if (track_wait && arb_grant[!track_core_q] && (pass_q != 3'd7)) begin
-      pass_q <= pass_q + 3'd1;
-    end
-  end
-
+  // REACHABILITY
+  // A maintenance operation is taken while a hit waits for its first beat,
+  // and with AMOs built an AmoResult is sent.
+`ifdef CL2_FV_REACH
   always @(posedge clk) begin
     if (rst_n) begin
-      wait_open_gap : assert (gap_q <= GAP_MAX);
-      if (track_wait) begin
-        wait_passed : assert (pass_q <= PASS_MAX);
-      end
-      if (track_wait) begin
-        wait_p0 : assert (age_q <= WAIT_MAX);
-      end
-      if (track_p4) begin
-        wait_p0_reaches_p4 : assert (u_bank.u_pipe.v_p4 && u_bank.u_pipe.new_p4);
-      end
-      if (track_q && due_q[0]) begin
-        wait_first_beat : assert (bank_rspd_valid && !bank_rspd_last && data_opcode);
-        wait_first_owner :
-        assert ((bank_rspd_dest == {3'd0, track_core_q}) &&
-            (bank_rspd_txn == track_txn_q) && (bank_rspd_half == track_half_q));
-        wait_first_bound : assert (age_q <= BEAT_MAX);
-      end
+      reach_mnt_hit : assert (!(bank_mnt_take && (due_v_q != 4'd0)));
+      reach_amo_result : assert (!u_bank.mrg_amo_v);
     end
   end
+`endif
 
 endmodule
