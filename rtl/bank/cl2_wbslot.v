@@ -176,7 +176,24 @@ module cl2_wbslot #(
     end
   endgenerate
 
-  assign wb_want         = head_full & ~inpipe_q;
+  // A message is not offered in a cycle whose P0 is empty right behind a
+  // request at P0. The arbiter gives waiting non-read work the next cycle
+  // when P0 holds no non-read operation, and here that cycle is a read
+  // window. Held one cycle, the message goes in the non-read cycle behind
+  // the next request instead, or in the cycle after when none comes.
+  reg  req_p0_q;  // a crossbar request was at P0 in the cycle before
+  wire p0_empty = !xbar_req_valid && !arb_pick_valid;
+  wire offer_hold = p0_empty && req_p0_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_p0_q <= 1'b0;
+    end else begin
+      req_p0_q <= xbar_req_valid;
+    end
+  end
+
+  assign wb_want         = offer_hold ? {CL2_NCORE{1'b0}} : (head_full & ~inpipe_q);
   assign bank_srsp_ready = ready_q;
 
   // READS
