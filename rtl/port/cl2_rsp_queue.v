@@ -230,7 +230,10 @@ module cl2_rsp_queue #(
   always @(*) begin : message_start
     integer o;
 
-    start = link_up && !second_due && rsp_credits != {CL2_CREDIT_W{1'b0}}
+    // A returned credit is used in the cycle it leaves the input register,
+    // not a cycle later from the counter, because with few L1 credits the
+    // length of the credit loop limits the core port.
+    start = link_up && !second_due && (rsp_credits != {CL2_CREDIT_W{1'b0}} || rsp_credit_c1)
         && any_candidate != {BANKS{1'b0}};
     pick = rr_bank;
     for (o = BANKS - 1; o >= 0; o = o - 1) begin
