@@ -241,6 +241,14 @@ every other cycle. The cycles between are non-read cycles.
   SRSP message or an install, even right behind a non-read operation, but
   an install never goes right behind an install.
 
+The writeback slots offer no message in a cycle whose P0 is empty right
+behind a request. Such a cycle follows a non-read cycle that nothing used,
+and a message offered then would take the read window. Held for one cycle,
+it goes in the non-read cycle behind the next request, or in the next cycle
+when no request comes. Without the hold, a message that arrives one cycle
+late costs a read window, which is 7% of the bandwidth of a bank where
+every grant is followed by an Evict or a WriteBack.
+
 A new request is eligible when the bank has a free MSHR, a response slot for
 its destination and, for a core, a free completion-tracker entry. Eligibility
 (``bank_src_ok``) is registered, and an MSHR freed at P3 counts from the next
@@ -613,7 +621,9 @@ the message slots, and a bank with a message waiting in each kind is served
 from them in turn. A WbAck starts from its slot, at the earliest in the
 cycle after it arrives. A beat offered in
 cycle *N* reaches the core port in cycle *N*\ +1 when the queue is empty and a
-credit is held. Snoop slots drain round-robin under SNP credits, and a
+credit is held. A returned RSP credit can start a message in the cycle after
+its pulse, straight from the input register, without waiting for the credit
+counter. Snoop slots drain round-robin under SNP credits, and a
 snoop waiting in its slot is sent before any other bank has two snoops sent.
 SRSP is one FIFO of two messages, and its head goes to its bank (by address
 for WriteBack and Evict, by the tag's bank field for snoop responses) when
@@ -2024,6 +2034,15 @@ Budgets
        to return. With two it may take only 8.9 cycles, against a loop of at
        least 4 cycles plus the time a request waits in the pool behind other
        sources' requests to the same bank.
+
+       When every line is evicted after its grant, each bank also takes an
+       Evict for every grant. The Evict uses the non-read cycle behind a
+       read, so the bank still reaches one line every 2 cycles. Each core's
+       RSP port then carries 0.225 grants and 0.225 WbAcks per cycle. With
+       the L1 returning a credit in the cycle after each message, a credit
+       is back in use 4 cycles after a grant starts and 3 cycles after a
+       WbAck starts, so a core keeps 0.225 x (4 + 3) = 1.6 RSP credits in
+       the loop on average. An L1 with two RSP credits keeps up.
    * - miss to AR
      - 8
      - P3 in cycle 6 + AR register 1 + AR output queue 1 = 8
