@@ -116,15 +116,15 @@ test that measured it; every test runs under `make test`.
 | first R beat to first core data beat (forwarded fill) | at most 3 | 3 | `top.targets` |
 | loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 55 | `top.loaded_hit` |
 | loaded hit, eight cores and an I/O master keeping ARVALID high with reads to the same bank (16, 8 and 1 ARIDs), worst | at most 96 | 64 (cores), 68 (I/O reads from their first ARVALID cycle) | `top.loaded_hit_io`, `_eight`, `_one_id` |
-| the same with the I/O master writing lines of the bank | at most 96 | 257, listed below | `top.loaded_hit_io_write` |
-| loaded hit of the cores while a full flush walks the banks | at most 96 | 344, listed below | `top.loaded_hit_flush` |
+| the same with the I/O master writing lines of the bank | at most 96 | 557, listed below | `top.loaded_hit_io_write` |
+| loaded hit of the cores while a full flush walks the banks | at most 96 | 269, listed below | `top.loaded_hit_flush` |
 | data-array bandwidth on uniform random hits across four banks | at least 90% | 92.3%, none snooped | `top.throughput` |
-| the same with every line evicted after its grant | at least 90% | 85.6%, listed below | `top.throughput_evict` |
+| the same with every line evicted after its grant | at least 90% | 91.4% | `top.throughput_evict` |
 | reads in flight per AXI port, streaming misses with dirty victims, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 41.3 and 41.6 | `top.dr11_dirty_stream` |
 | the same with clean victims | 43, checked at 90% | 41.3 and 41.4 | `top.dr11_clean_stream` |
 | one-line I/O reads in flight at the I/O port, misses over four banks | 43, checked at 90% | 66.3 | `top.io_read_stream` |
 | snooped hit, request valid to first data beat, owner answering at once | none | 35 (owner without data), 28 (with data) | `top.snooped_hit` |
-| loaded hit at one bank, worst, and share of the data-array bandwidth | at most 96 | 67 and 93% (reads with Evicts), 63 and 93% (stores with WriteBacks) | `bank.loaded_hit` |
+| loaded hit at one bank, worst, and share of the data-array bandwidth | at most 96 | 59 and 100% (reads with Evicts), 59 and 100% (stores with WriteBacks) | `bank.loaded_hit` |
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
 
 `make coverage` counts Verilator's line and branch points over `rtl/` for
@@ -192,28 +192,18 @@ overwritten before any training.
 
 - `top.loaded_hit_io_write` (full, seed 153) fails: with the I/O master
   writing full and partial lines of the loaded bank, a core hit takes up to
-  257 cycles against 96 (162 without a snoop of the line, 81.0 on average).
+  557 cycles against 96 (483 without a snoop of the line, 84.4 on average).
   Every I/O write or merge goes through the merge path, and no read may be
   issued two or three cycles after it, so each rotation of the crossbar
   loses a read window, which the loaded-hit budget does not count.
 - `top.loaded_hit_flush` (full, seed 154) fails: while a full flush walks
-  the banks a core hit takes up to 344 cycles against 96 (185.5 on
+  the banks a core hit takes up to 269 cycles against 96 (182.3 on
   average). A waiting maintenance operation takes idle read windows while
   requests wait, and the rule that keeps it out of two such windows in a
   row counts any read window as a break, including one given to MSHR work.
   Each operation closes about five cycles where the budget charges two.
   The arbiter's formal check reaches 44 closed cycles while a core is
   eligible. A short `SCRUB_INTERVAL` has the same effect.
-- `bank.loaded_hit` passes, but its share of the data-array bandwidth fell
-  from 100% (reads with Evicts) and 97% (stores with WriteBacks) to 93% and
-  93% when WbAcks got slots of their own, with the worst latencies at 67
-  and 63 cycles. Evicts and WriteBacks no longer wait for a response slot
-  and take cycles that read windows used to get. This cause is inferred
-  from the arbiter rules and has not been measured.
-- `top.throughput_evict` (full, seed 56) gives 85.6% of the data-array
-  bandwidth when every line is evicted after its grant. Each Evict still
-  takes a non-read cycle, and a busy core's writeback slots are full at
-  times.
 - When both banks of a port miss in one cycle the second ARVALID comes 9
   cycles after its request, one over the target, since ARVALID, ARID and
   ARADDR leave a port register (`top.dr13_two_bank_misses` checks the
