@@ -883,6 +883,8 @@ package cl2_top_tests_pkg;
       env.knobs.credit_delay = 0;
       env.knobs.ack_delay = 0;
       env.knobs.snoop_delay = 0;
+      // the agents read the credit knobs only when their state is dropped
+      foreach (env.agents[c]) env.agents[c].drop_all();
     endfunction
 
     task hit_stream(line_t pool[$], longint cycles, bit evicting, int depth = 16);
