@@ -229,14 +229,15 @@ every other cycle. The cycles between are non-read cycles.
   taken in a read window that no MSHR work or SRSP message wants, but never
   in two such windows in a row, so a flush leaves every other window to
   the crossbar.
-- An operation that may go into the merge path (an AMO, an I/O write or
-  merge, a maintenance operation) writes its result into line buffer B six
-  cycles after its P4, and an AMO sends its AmoResult then. A snooping hit
-  captures its line in line buffer B three or four cycles after its P4, so
-  no read is issued two or three cycles after such an operation. The cycle
-  right after it may take a non-read operation and the next stays empty,
-  because two non-read operations in a row would read the line buffers in
-  the same cycle.
+- A core AMO sends its AmoResult on the data port six cycles after its P4,
+  where a read issued two cycles later sends its first beat, so no read is
+  issued two or three cycles after an AMO. The cycle right after it may
+  take a non-read operation and the next stays empty, because two non-read
+  operations in a row would read the line buffers in the same cycle. I/O
+  writes and merges, scrubs and other maintenance operations write their
+  result into line buffer B six cycles after P4 and send nothing on the
+  data port. A snooping hit writes its capture five cycles after its P4,
+  so these operations need no gap.
 - A read window that no source is eligible for and no MSHR wants goes to an
   SRSP message or an install, even right behind a non-read operation, but
   an install never goes right behind an install.

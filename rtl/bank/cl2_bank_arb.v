@@ -142,15 +142,18 @@ module cl2_bank_arb #(
       (arb_pick_valid && (arb_pick_replay || arb_pick_send || arb_pick_mnt));
   wire nonread_p0 = arb_pick_valid && (arb_pick_install || arb_pick_srsp || arb_pick_fix);
 
-  // An operation that may go into the merge path writes its result into line
-  // buffer B six cycles after its P4, and an AMO sends its AmoResult then.
-  // A snooping hit captures its line there three or four cycles after its
-  // P4, so no read is issued two or three cycles after such an operation.
-  // The cycle after it takes a non-read operation and the next stays empty,
-  // because two non-read operations in a row would read the line buffers in
-  // the same cycle.
-  wire amo_p0 = (xbar_req_valid && xbar_req_mrg) || (arb_pick_valid && !pipe_p0_drop &&
-      (((arb_pick_replay || arb_pick_send) && mshr_mrg[arb_pick_mshr]) || arb_pick_mnt));
+  // A core AMO sends its AmoResult on the data port six cycles after its P4,
+  // where the first beat of a read issued two cycles later would be, so no
+  // read is issued two or three cycles after it. The cycle after it takes a
+  // non-read operation and the next stays empty, because two non-read
+  // operations in a row would read the line buffers in the same cycle. I/O
+  // writes and merges and maintenance operations only write line buffer B
+  // six cycles after P4, which no snooping-hit capture can meet, so they
+  // need no gap.
+  wire [CL2_SRC_W-1:0] drop_src = mshr_src_flat[arb_pick_mshr*CL2_SRC_W+:CL2_SRC_W];
+  wire amo_p0 = (xbar_req_valid && xbar_req_mrg && (xbar_req_src < CL2_SRC_IO)) ||
+      (arb_pick_valid && !pipe_p0_drop && (arb_pick_replay || arb_pick_send) &&
+      mshr_mrg[arb_pick_mshr] && (drop_src < CL2_SRC_IO));
   reg amo_p1_q;
   reg amo_p2_q;
 
@@ -261,7 +264,6 @@ module cl2_bank_arb #(
   wire [CL2_MSHRS-1:0] r_take_onehot;
   wire wb_take;
   wire [CL2_CORE_W-1:0] wb_take_core;
-  wire [CL2_SRC_W-1:0] drop_src = mshr_src_flat[arb_pick_mshr*CL2_SRC_W+:CL2_SRC_W];
   wire slot_tight = !read_p0;  // a request may still arrive in the next cycle
   integer d;
   integer k;

@@ -1709,7 +1709,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_mnt_done    = mnt_done && (mop_p4 != CL2_MOP_SCRUB_WAY);
   assign pipe_p4_mnt_vic     = mnt_vic;
   assign pipe_p4_evict       = dec_evict;
-  assign pipe_p4_amo_resv    = dec_rmw;
+  assign pipe_p4_amo_resv    = dec_rmw && amo_p4;
 
   // PREFETCH ISSUE
   assign pipe_pf_issue       = dec_alloc && pf_p4;
