@@ -224,11 +224,13 @@ every other cycle. The cycles between are non-read cycles.
 - In a non-read cycle it issues SRSP messages, MSHR installs and other
   non-read work, then prefetches. When MSHR work waits it gets at least one of
   every four non-read cycles, oldest first. SRSP messages take the rest.
-- One cycle in every 16 (``CL2_MAINT_PERIOD``) is a maintenance slot for
+- One cycle in every 32 (``CL2_MAINT_PERIOD``) is a maintenance slot for
   maintenance, flush and scrub operations. A waiting operation is also
-  taken in a read window that no MSHR work or SRSP message wants, but never
-  in two such windows in a row, so a flush leaves every other window to
-  the crossbar.
+  taken in an idle read window, which no MSHR work or non-read work wants,
+  when the last window opened to requests went unused. A request or a
+  maintenance operation at P0 ends the idle state. Requests that keep the
+  windows busy therefore lose only the maintenance slot, and a flush of a
+  quiet bank still leaves every other window to the crossbar.
 - A core AMO sends its AmoResult on the data port six cycles after its P4,
   where a read issued two cycles later sends its first beat, so no read is
   issued two or three cycles after an AMO. The cycle right after it may
@@ -1358,9 +1360,9 @@ Maintenance port
 ~~~~~~~~~~~~~~~~
 
 Each bank takes maintenance operations in its maintenance slot, one cycle in
-every ``CL2_MAINT_PERIOD``, and in any cycle in which the arbiter has nothing
-else to issue. The maintenance sequencer (``cl2_maint``, one for the block)
-and the bank's scrubber (``cl2_scrub``) share the port, the sequencer first.
+every ``CL2_MAINT_PERIOD``, and in idle read windows (see Arbitration). The
+maintenance sequencer (``cl2_maint``, one for the block) and the bank's
+scrubber (``cl2_scrub``) share the port, the sequencer first.
 
 .. list-table::
    :header-rows: 1
@@ -2030,9 +2032,11 @@ Budgets
        It is granted 3 rotations after that grant, and its first R beat comes
        12 cycles after the grant reaches the port: 27 x 8/3 - 1 + 12 = 83.
 
-       A maintenance slot can take a read window and cost 2 cycles. Over 83
-       cycles there are at most 6 slots, so 81 + 12 = 93 and 83 + 12 = 95,
-       at or under 96.
+       While requests take the windows, maintenance gets only its slot, one
+       cycle in 32. An operation takes a read window and its tag write closes
+       one more cycle, and its replay after snoops closes one more cycle in
+       an MSHR window, 4 cycles per operation. A span of 96 cycles holds at
+       most 3 slots, so 81 + 12 = 93 and 83 + 12 = 95, at or under 96.
    * - throughput
      - 90%
      - Four banks give one line each every 2 cycles, 2 lines per cycle, which
@@ -2106,19 +2110,20 @@ A request slot can stay closed for several reasons:
 
 - The cycle after a grant holds a read at P0, and an AMO adds two merge-path
   cycles.
-- A maintenance operation takes a read window and closes the next four
-  cycles (its P0, two merge-path cycles and the tag write slot).
+- A maintenance operation takes a read window, and its tag write slot
+  closes one more cycle.
 - One read window in four goes to MSHR work once three requests have been
   granted since the last one.
 - Non-read work takes the cycle after a P0 that held no non-read operation,
   and the tag write slots of installs fall between.
 
-An idle window can go to maintenance again after any read window, the MSHR
-window included, and the 16-cycle period adds due operations on top. With
-every other input of ``cl2_bank_arb`` free, the solver finds closed runs of
-44 cycles while some source is eligible and none longer than 45 within 200
-cycles of reset. We take 45 as the bound, so a request slot opens at least
-once in every 46 cycles. This figure is bounded, not proved (see Formal
+An idle window goes to maintenance only after a request window that no
+request took, and the 32-cycle period adds due operations on top. With
+every other input of ``cl2_bank_arb`` free and the earlier rules (an idle
+window after any read window, five closed cycles per maintenance
+operation), the solver found closed runs of 44 cycles while some source is
+eligible and none longer than 45 within 200 cycles of reset. We take 45 as
+the bound, so a request slot opens at least once in every 46 cycles. This figure is bounded, not proved (see Formal
 checks in the verification document).
 
 Within two rotations a head that stays eligible sees at most two grants to
@@ -2143,9 +2148,9 @@ the other core, so it is granted in the third request slot at the latest:
 
 With *n* sources in the rotation the same argument gives 2(*n* - 1) grants
 to others and a bound of (2(*n* - 1) + 1) x 46 + 8 cycles. The loaded-hit
-sum above charges a maintenance slot 2 cycles, whereas the closed run shows
-5 per operation, and it does not count idle windows taken while a request
-waits.
+sum above charges 4 cycles per maintenance operation and counts only the
+slot. An idle window follows a request window that no request took, which
+cannot happen while an eligible request waits at the crossbar.
 
 Bank internals
 --------------

@@ -1578,7 +1578,8 @@ endtask
 // and by way, with every op waited for.
 task automatic test_mnt_traffic();
   int ops = 0;
-  cfg.ops = 6000;
+  // a busy bank takes maintenance only in its slot, one cycle in 32
+  cfg.ops = 8000;
   env.generating = 1;
   while (env.generating) begin
     line_t la = env.lines[$urandom_range(env.lines.size() - 1, 0)];

@@ -523,27 +523,32 @@ module cl2_bank_arb #(
 
   // MAINTENANCE
   // An operation is taken in the maintenance slot, one cycle in every
-  // CL2_MAINT_PERIOD, or in a read window that nothing else wants. An idle
-  // window is taken only if the previous one was opened to requests, so a
-  // flush never shuts the crossbar out.
+  // CL2_MAINT_PERIOD, or in an idle read window. A window is idle when no
+  // MSHR or non-read work waits and the last window opened to requests went
+  // unused. A request or a maintenance operation at P0 ends that, so while
+  // requests wait only the slot takes windows from them, and a flush on a
+  // quiet bank still leaves every other window to the crossbar.
   localparam integer PERIOD_W = $clog2(CL2_MAINT_PERIOD);
   reg [PERIOD_W-1:0] period_q;
   reg due_q;
-  reg idle_used_q;
-  wire idle_window = !read_work && !w_work_idle && !idle_used_q;
+  reg open_q;
+  reg req_idle_q;  // the last request window went unused
+  wire idle_window = !read_work && !w_work_idle && req_idle_q;
   wire mnt_take = read_ok && mnt_req_valid && mshr_free_ok && (due_q || idle_window);
   wire read_slot = read_slot_free && !mnt_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      period_q    <= {PERIOD_W{1'b0}};
-      due_q       <= 1'b0;
-      idle_used_q <= 1'b0;
+      period_q   <= {PERIOD_W{1'b0}};
+      due_q      <= 1'b0;
+      open_q     <= 1'b0;
+      req_idle_q <= 1'b0;
     end else begin
-      if (mnt_take) begin
-        idle_used_q <= 1'b1;
-      end else if (read_slot) begin
-        idle_used_q <= 1'b0;
+      open_q <= bank_req_open;
+      if (mnt_take || xbar_req_valid) begin
+        req_idle_q <= 1'b0;
+      end else if (open_q) begin
+        req_idle_q <= 1'b1;
       end
       period_q <= period_q + 1'b1;
       if (mnt_take || !mnt_req_valid) begin

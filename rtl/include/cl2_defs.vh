@@ -182,7 +182,7 @@ localparam integer CL2_APB_ADDR_W = 12;
 localparam integer CL2_APB_DATA_W = 32;
 
 // MAINTENANCE SLOT
-localparam integer CL2_MAINT_PERIOD = 16;
+localparam integer CL2_MAINT_PERIOD = 32;
 
 // PREFETCH ISSUE
 // Cycles a bank's full prefetch queue holds its offered lines before it drops them.
