@@ -2124,11 +2124,12 @@ A request slot can stay closed for several reasons:
 
 An idle window goes to maintenance only after a request window that no
 request took, and the 32-cycle period adds due operations on top. With
-every other input of ``cl2_bank_arb`` free and the earlier rules (an idle
-window after any read window, five closed cycles per maintenance
-operation), the solver found closed runs of 44 cycles while some source is
-eligible and none longer than 45 within 200 cycles of reset. We take 45 as
-the bound, so a request slot opens at least once in every 46 cycles. This figure is bounded, not proved (see Formal
+every other input of ``cl2_bank_arb`` free, the solver finds closed runs of
+31 cycles while some source is eligible and none longer than 32 within 200
+cycles of reset (44 and 45 under the earlier rules, which gave an idle
+window after any read window and closed five cycles per maintenance
+operation). We take 32 as the bound, so a request slot opens at least once
+in every 33 cycles. This figure is bounded, not proved (see Formal
 checks in the verification document).
 
 Within two rotations a head that stays eligible sees at most two grants to
@@ -2142,17 +2143,17 @@ the other core, so it is granted in the third request slot at the latest:
      - cycles
      - sum
    * - head in view to P0
-     - 138
-     - (2 + 1) x (45 + 1)
+     - 99
+     - (2 + 1) x (32 + 1)
    * - P0 to the first beat
      - 8
      - 7 with the early read of the predicted way
    * - head in view to the first beat
-     - 146
+     - 107
      -
 
 With *n* sources in the rotation the same argument gives 2(*n* - 1) grants
-to others and a bound of (2(*n* - 1) + 1) x 46 + 8 cycles. The loaded-hit
+to others and a bound of (2(*n* - 1) + 1) x 33 + 8 cycles. The loaded-hit
 sum above charges 4 cycles per maintenance operation and counts only the
 slot. An idle window follows a request window that no request took, which
 cannot happen while an eligible request waits at the crossbar.

@@ -365,18 +365,18 @@ Because the rest of the bank can only restrict these inputs, its
 properties hold in the bank, whatever the MSHR table or the pipeline does.
 They are:
 
-- While some source is eligible, ``bank_req_open`` is low for at most 45
+- While some source is eligible, ``bank_req_open`` is low for at most 32
   cycles in a row.
 - A followed head sees at most two grants to the other core.
-- A followed head reaches P0 at most 138 cycles after it came into view.
+- A followed head reaches P0 at most 99 cycles after it came into view.
 
 Two helper invariants are checked with them: a followed head has seen at
 most three request slots, and its age is at most the slots it has seen
-times 46 plus the closed run in progress. The five properties are checked
-by BMC to depth 200, which covers every wait of up to 138 cycles that
-starts in the first 62 cycles, so this part is bounded. PDR on the same
+times 33 plus the closed run in progress. The five properties are checked
+by BMC to depth 200, which covers every wait of up to 99 cycles that
+starts in the first 101 cycles, so this part is bounded. PDR on the same
 harness had proved two of the five (the grant and slot counts) after 16
-minutes and was stopped. A reach task shows a closed run of 44 cycles, so
+minutes and was stopped. A reach task shows a closed run of 31 cycles, so
 the run bound is at most one cycle above what the arbiter can do.
 
 ``cl2_bank_wait_fv`` is the bank harness of the hit-latency proof with the
@@ -416,7 +416,9 @@ which every bank and top coverage test runs, and ``cl2_req_wait_chk``,
 bound into every ``cl2_req_arb`` of the top coverage builds. The latter
 checks the same rules for all nine rotating sources, with 2(*n* - 1) = 16
 grants to others and a wait of 17 x 46 cycles. The P0-to-beat part has its
-twins in ``a_hit_first_beat`` and ``a_early_first_beat``.
+twins in ``a_hit_first_beat`` and ``a_early_first_beat``. The twins and
+``cl2_bank_wait_fv`` keep the earlier bound of 45 closed cycles, which the
+arbiter still meets.
 
 AXI master
 ~~~~~~~~~~
@@ -498,11 +500,11 @@ Results
      - two banks, 64 IDs
    * - ``bank_arb_short``
      - yes
-     - bounded, depth 200, 3 min 49 s
+     - bounded, depth 200, 50 s
      - ``cl2_bank_arb`` and ``cl2_req_arb``
    * - ``bank_arb_reach``
      - yes
-     - closed run of 44 cycles in step 63, 23 s
+     - closed run of 31 cycles in step 51, 24 s
      - ``cl2_bank_arb`` and ``cl2_req_arb``
    * - ``bank_wait_prove``
      - no

@@ -17,8 +17,8 @@ bmc: abc bmc3
 reach: abc bmc3
 
 [script]
-whole: read_slang -f rtl/cl2.f cl2_bank_arb_fv.sv --top cl2_bank_arb_fv -G GAP_MAX=45 -G PASS_MAX=2 -G WAIT_MAX=138
-reach: read_slang -D CL2_FV_REACH -f rtl/cl2.f cl2_bank_arb_fv.sv --top cl2_bank_arb_fv -G GAP_MAX=45 -G PASS_MAX=2 -G WAIT_MAX=138
+whole: read_slang -f rtl/cl2.f cl2_bank_arb_fv.sv --top cl2_bank_arb_fv -G GAP_MAX=32 -G PASS_MAX=2 -G WAIT_MAX=99
+reach: read_slang -D CL2_FV_REACH -f rtl/cl2.f cl2_bank_arb_fv.sv --top cl2_bank_arb_fv -G GAP_MAX=32 -G PASS_MAX=2 -G WAIT_MAX=99
 prep -top cl2_bank_arb_fv
 reach: chformal -assert -assert2assume cl2_bank_arb_fv/* cl2_bank_arb_fv/reach_* %d
 
