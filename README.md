@@ -115,9 +115,11 @@ test that measured it; every test runs under `make test`.
 | two banks of one port missing in one cycle, first and second ARVALID | at most 8 | 8 and 9, listed below | `top.dr13_two_bank_misses` |
 | first R beat to first core data beat (forwarded fill) | at most 3 | 3 | `top.targets` |
 | loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 55 | `top.loaded_hit` |
-| loaded hit, eight cores and an I/O master keeping ARVALID high with reads to the same bank (16, 8 and 1 ARIDs), worst | at most 96 | 64 (cores), 68 (I/O reads from their first ARVALID cycle) | `top.loaded_hit_io`, `_eight`, `_one_id` |
-| the same with the I/O master writing lines of the bank | at most 96 | 557, listed below | `top.loaded_hit_io_write` |
+| loaded hit, eight cores and an I/O master keeping ARVALID high with reads to the same bank (16, 8 and 1 ARIDs), worst | at most 96 | 61 (cores), 65 (I/O reads from their first ARVALID cycle) | `top.loaded_hit_io`, `_eight`, `_one_id` |
+| the same with the I/O master writing lines of the bank | at most 96 | 339, listed below | `top.loaded_hit_io_write` |
 | loaded hit of the cores while a full flush walks the banks | at most 96 | 269, listed below | `top.loaded_hit_flush` |
+| loaded hit of the cores with the scrubber at an interval of 16 cycles, four sets per bank | at most 96 | 117, listed below | `top.spec_loaded_hit_scrub` |
+| loaded hit without a snoop of the line while one core stores to and writes back shared lines every 20 cycles | at most 96 | 95 (175 for hits that meet a snoop) | `top.spec_loaded_hit_shared` |
 | data-array bandwidth on uniform random hits across four banks | at least 90% | 92.3%, none snooped | `top.throughput` |
 | the same with every line evicted after its grant | at least 90% | 91.4% | `top.throughput_evict` |
 | reads in flight per AXI port, streaming misses with dirty victims, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 41.3 and 41.6 | `top.dr11_dirty_stream` |
@@ -192,10 +194,12 @@ overwritten before any training.
 
 - `top.loaded_hit_io_write` (full, seed 153) fails: with the I/O master
   writing full and partial lines of the loaded bank, a core hit takes up to
-  557 cycles against 96 (483 without a snoop of the line, 84.4 on average).
-  Every I/O write or merge goes through the merge path, and no read may be
-  issued two or three cycles after it, so each rotation of the crossbar
-  loses a read window, which the loaded-hit budget does not count.
+  339 cycles against 96 (189 without a snoop of the line, 76.7 on average).
+  In the worst case a core read waits in the MSHR chain of its line behind
+  another core's read that snoops a third core. That L1 answers the snoop
+  75 cycles after it is sent, behind its own Evicts, and the answer reaches
+  P4 34 cycles later. The loaded-hit budget counts no snoops. The case
+  without a snoop has not been traced.
 - `top.loaded_hit_flush` (full, seed 154) fails: while a full flush walks
   the banks a core hit takes up to 269 cycles against 96 (182.3 on
   average). A waiting maintenance operation takes idle read windows while
@@ -204,6 +208,12 @@ overwritten before any training.
   Each operation closes about five cycles where the budget charges two.
   The arbiter's formal check reaches 44 closed cycles while a core is
   eligible. A short `SCRUB_INTERVAL` has the same effect.
+- `top.spec_loaded_hit_scrub` (b4s4, seed 162, `SCRUB_INTERVAL` 16)
+  fails: a core hit takes up to 117 cycles against 96 (69.1 on average).
+  The worst hit reaches P0 while a scrub of its own line holds the set
+  interlock, parks, and replays after the scrub's install, 28 cycles
+  later. The loaded-hit budget does not count a scrub of the hit's line.
+  Intervals other than 16 have not been measured on this tree.
 - When both banks of a port miss in one cycle the second ARVALID comes 9
   cycles after its request, one over the target, since ARVALID, ARID and
   ARADDR leave a port register (`top.dr13_two_bank_misses` checks the
@@ -267,10 +277,10 @@ overwritten before any training.
   wait chains at 22, and the AXI master checks with the write fences at 11.
   The wait before P0 is checked at one bank with two cores on the bank
   arbiter and the crossbar's request arbiter (`bank_arb_short`, bounded at
-  depth 200, not proved): a request slot opens within 46 cycles while a
+  depth 200, not proved): a request slot opens within 33 cycles while a
   source is eligible, and a head that stays eligible sees at most two
-  grants to the other core, so it reaches P0 within 138 cycles and its
-  first beat within 146. A PDR run of that harness was stopped with two of
+  grants to the other core, so it reaches P0 within 99 cycles and its
+  first beat within 107. A PDR run of that harness was stopped with two of
   five properties proved. The time a core waits to become eligible (for a
   free MSHR, tracker entry or response slot) is not bounded.
   `bank_wait_prove`, the whole bank from the head to the first beat with
