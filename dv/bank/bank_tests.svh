@@ -1579,7 +1579,7 @@ endtask
 task automatic test_mnt_traffic();
   int ops = 0;
   // a busy bank takes maintenance only in its slot, one cycle in 32
-  cfg.ops = 8000;
+  cfg.ops = 12000;
   env.generating = 1;
   while (env.generating) begin
     line_t la = env.lines[$urandom_range(env.lines.size() - 1, 0)];
