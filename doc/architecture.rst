@@ -255,13 +255,8 @@ every grant is followed by an Evict or a WriteBack.
 A new request is eligible when the bank has a free MSHR, a response slot for
 its destination and, for a core, a free completion-tracker entry. Eligibility
 (``bank_src_ok``) is registered, and an MSHR freed at P3 counts from the next
-cycle. A source is not eligible while one of its MSHRs wants to replay or
-send. An MSHR read of an eligible source needs two free slots, because one
-stays promised to the next request, and the I/O port sends new writes
-without a break, so a parked I/O write would otherwise wait for as long as
-the stream lasts, with the core requests chained behind it. The crossbar
-registers its one-hot grant at the end of cycle 2 and the payload is muxed
-in P0.
+cycle. The crossbar registers its one-hot grant at the end of cycle 2 and the
+payload is muxed in P0.
 
 Each core holds three REQ credits. The crossbar arbiter is oldest first with
 a guaranteed slot per source, so every source is granted once per rotation

@@ -424,22 +424,14 @@ module cl2_bank_arb #(
   // ELIGIBILITY
   // A core needs a response slot and a tracker entry, the I/O port a
   // response slot, and a prefetch only its MSHR.
-  //
-  // A source is also held out while one of its MSHRs wants to replay or
-  // send. The read pick of an eligible source needs two free slots, and the
-  // I/O port's stream of new writes kept one of its two slots promised, so a
-  // parked I/O write, and every core request chained behind it, waited for
-  // hundreds of cycles.
   reg [CL2_NSRC-1:0] src_ok_next;
-  reg [CL2_NSRC-1:0] src_mshr_read;
 
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
-      src_mshr_read[d] = ((mshr_want_replay | mshr_want_send) & src_is[d]) != {CL2_MSHRS{1'b0}};
       if (d < CL2_NCORE) begin
-        src_ok_next[d] = init_done && mshr_free_ok && trk_free_ok && one_next[d] && !src_mshr_read[d];
+        src_ok_next[d] = init_done && mshr_free_ok && trk_free_ok && one_next[d];
       end else if (d[CL2_SRC_W-1:0] == CL2_SRC_IO) begin
-        src_ok_next[d] = init_done && mshr_free_ok && one_next[d] && !src_mshr_read[d];
+        src_ok_next[d] = init_done && mshr_free_ok && one_next[d];
       end else begin
         src_ok_next[d] = init_done && mshr_free_ok;
       end
