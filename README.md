@@ -116,10 +116,10 @@ test that measured it; every test runs under `make test`.
 | first R beat to first core data beat (forwarded fill) | at most 3 | 3 | `top.targets` |
 | loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 55 | `top.loaded_hit` |
 | loaded hit, eight cores and an I/O master keeping ARVALID high with reads to the same bank (16, 8 and 1 ARIDs), worst | at most 96 | 61 (cores), 65 (I/O reads from their first ARVALID cycle) | `top.loaded_hit_io`, `_eight`, `_one_id` |
-| the same with the I/O master writing lines of the bank | at most 96 | 339, listed below | `top.loaded_hit_io_write` |
-| loaded hit of the cores while a full flush walks the banks | at most 96 | 269, listed below | `top.loaded_hit_flush` |
-| loaded hit of the cores with the scrubber at an interval of 16 cycles, four sets per bank | at most 96 | 117, listed below | `top.spec_loaded_hit_scrub` |
-| loaded hit without a snoop of the line while one core stores to and writes back shared lines every 20 cycles | at most 96 | 95 (175 for hits that meet a snoop) | `top.spec_loaded_hit_shared` |
+| the same with the I/O master writing lines of the bank | at most 96 | 1185, listed below | `top.loaded_hit_io_write` |
+| loaded hit of the cores while a full flush walks the banks | at most 96 | not measured on this tree, listed below | `top.loaded_hit_flush` |
+| loaded hit of the cores with the scrubber at an interval of 16 cycles, four sets per bank | at most 96 | 142, listed below | `top.spec_loaded_hit_scrub` |
+| loaded hit without a snoop of the line while one core stores to and writes back shared lines every 20 cycles | at most 96 | 107 (182 for hits that meet a snoop), listed below | `top.spec_loaded_hit_shared` |
 | data-array bandwidth on uniform random hits across four banks | at least 90% | 92.3%, none snooped | `top.throughput` |
 | the same with every line evicted after its grant | at least 90% | 91.4% | `top.throughput_evict` |
 | reads in flight per AXI port, streaming misses with dirty victims, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 41.3 and 41.6 | `top.dr11_dirty_stream` |
@@ -128,6 +128,15 @@ test that measured it; every test runs under `make test`.
 | snooped hit, request valid to first data beat, owner answering at once | none | 35 (owner without data), 28 (with data) | `top.snooped_hit` |
 | loaded hit at one bank, worst, and share of the data-array bandwidth | at most 96 | 59 and 100% (reads with Evicts), 59 and 100% (stores with WriteBacks) | `bank.loaded_hit` |
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
+
+The bandwidth, streaming and plain loaded-hit figures above were measured
+before this tree's maintenance and merge-path gap changes. With those
+changes and the withdrawn eligibility hold, `top.throughput`,
+`top.throughput_evict`, `top.loaded_hit`, `top.loaded_hit_io` (all three)
+and `bank.loaded_hit` gave the same figures, and `top.dr11_dirty_stream`
+and `top.dr11_clean_stream` passed (42.5 and 43.0, 42.9 and 43.0), while
+`top.io_read_stream` fell to 49.2. The final tree has not been measured
+for them.
 
 `make coverage` counts Verilator's line and branch points over `rtl/` for
 every unit and bank test and the top-level tests on the small geometries.
@@ -194,26 +203,32 @@ overwritten before any training.
 
 - `top.loaded_hit_io_write` (full, seed 153) fails: with the I/O master
   writing full and partial lines of the loaded bank, a core hit takes up to
-  339 cycles against 96 (189 without a snoop of the line, 76.7 on average).
-  In the worst case a core read waits in the MSHR chain of its line behind
-  another core's read that snoops a third core. That L1 answers the snoop
-  75 cycles after it is sent, behind its own Evicts, and the answer reaches
-  P4 34 cycles later. The loaded-hit budget counts no snoops. The case
-  without a snoop has not been traced.
-- `top.loaded_hit_flush` (full, seed 154) fails: while a full flush walks
-  the banks a core hit takes up to 269 cycles against 96 (182.3 on
-  average). A waiting maintenance operation takes idle read windows while
-  requests wait, and the rule that keeps it out of two such windows in a
-  row counts any read window as a break, including one given to MSHR work.
-  Each operation closes about five cycles where the budget charges two.
-  The arbiter's formal check reaches 44 closed cycles while a core is
-  eligible. A short `SCRUB_INTERVAL` has the same effect.
+  1185 cycles against 96 (556 without a snoop of the line, 83.9 on
+  average). An I/O write parked for snoops waits up to about 950 cycles to
+  replay, because an MSHR read of an eligible source needs two free
+  response slots and the stream of I/O writes keeps one of the port's two
+  slots promised. The core requests chained on its line wait with it.
+  Holding a source out of new requests while one of its MSHRs wants to
+  read brought the worst hit to 339 cycles, but with that change
+  `top.mnt_random_b4` (seed 116) found a directory entry naming a core
+  whose L1 had the line invalid, so it is not in this tree.
+- `top.loaded_hit_flush` (full, seed 154) failed with a core hit of up to
+  269 cycles against 96 (182.3 on average) before maintenance was limited
+  to its slot on a busy bank. A bank that the cores keep busy now takes one
+  flush operation in 32 cycles, so the flush of its 8192 rows can take
+  about 262,000 cycles, and the test has not run to its end on this tree.
+  It stays listed until it does.
 - `top.spec_loaded_hit_scrub` (b4s4, seed 162, `SCRUB_INTERVAL` 16)
-  fails: a core hit takes up to 117 cycles against 96 (69.1 on average).
-  The worst hit reaches P0 while a scrub of its own line holds the set
-  interlock, parks, and replays after the scrub's install, 28 cycles
+  fails: a core hit takes up to 142 cycles against 96 (71.0 on average).
+  In a trace of the worst case with the withdrawn eligibility hold (117
+  cycles), the hit reached P0 while a scrub of its own line held the set
+  interlock, parked, and replayed after the scrub's install, 28 cycles
   later. The loaded-hit budget does not count a scrub of the hit's line.
   Intervals other than 16 have not been measured on this tree.
+- `top.spec_loaded_hit_shared` (b4s4, seed 166) fails: while one core
+  stores to and writes back shared lines every 20 cycles, a hit without a
+  snoop of its line takes up to 107 cycles against 96. This case has not
+  been traced.
 - When both banks of a port miss in one cycle the second ARVALID comes 9
   cycles after its request, one over the target, since ARVALID, ARID and
   ARADDR leave a port register (`top.dr13_two_bank_misses` checks the
