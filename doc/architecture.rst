@@ -224,22 +224,33 @@ every other cycle. The cycles between are non-read cycles.
 - In a non-read cycle it issues SRSP messages, MSHR installs and other
   non-read work, then prefetches. When MSHR work waits it gets at least one of
   every four non-read cycles, oldest first. SRSP messages take the rest.
-- One cycle in every 16 (``CL2_MAINT_PERIOD``) is a maintenance slot for
+- One cycle in every 32 (``CL2_MAINT_PERIOD``) is a maintenance slot for
   maintenance, flush and scrub operations. A waiting operation is also
-  taken in a read window that no MSHR work or SRSP message wants, but never
-  in two such windows in a row, so a flush leaves every other window to
-  the crossbar.
-- An operation that may go into the merge path (an AMO, an I/O write or
-  merge, a maintenance operation) writes its result into line buffer B six
-  cycles after its P4, and an AMO sends its AmoResult then. A snooping hit
-  captures its line in line buffer B three or four cycles after its P4, so
-  no read is issued two or three cycles after such an operation. The cycle
-  right after it may take a non-read operation and the next stays empty,
-  because two non-read operations in a row would read the line buffers in
-  the same cycle.
+  taken in an idle read window, which no MSHR work or non-read work wants,
+  when the last window opened to requests went unused. A request or a
+  maintenance operation at P0 ends the idle state. Requests that keep the
+  windows busy therefore lose only the maintenance slot, and a flush of a
+  quiet bank still leaves every other window to the crossbar.
+- A core AMO sends its AmoResult on the data port six cycles after its P4,
+  where a read issued two cycles later sends its first beat, so no read is
+  issued two or three cycles after an AMO. The cycle right after it may
+  take a non-read operation and the next stays empty, because two non-read
+  operations in a row would read the line buffers in the same cycle. I/O
+  writes and merges, scrubs and other maintenance operations write their
+  result into line buffer B six cycles after P4 and send nothing on the
+  data port. A snooping hit writes its capture five cycles after its P4,
+  so these operations need no gap.
 - A read window that no source is eligible for and no MSHR wants goes to an
   SRSP message or an install, even right behind a non-read operation, but
   an install never goes right behind an install.
+
+The writeback slots offer no message in a cycle whose P0 is empty right
+behind a request. Such a cycle follows a non-read cycle that nothing used,
+and a message offered then would take the read window. Held for one cycle,
+it goes in the non-read cycle behind the next request, or in the next cycle
+when no request comes. Without the hold, a message that arrives one cycle
+late costs a read window, which is 7% of the bandwidth of a bank where
+every grant is followed by an Evict or a WriteBack.
 
 A new request is eligible when the bank has a free MSHR, a response slot for
 its destination and, for a core, a free completion-tracker entry. Eligibility
@@ -622,7 +633,9 @@ the message slots, and a bank with a message waiting in each kind is served
 from them in turn. A WbAck starts from its slot, at the earliest in the
 cycle after it arrives. A beat offered in
 cycle *N* reaches the core port in cycle *N*\ +1 when the queue is empty and a
-credit is held. Snoop slots drain round-robin under SNP credits, and a
+credit is held. A returned RSP credit can start a message in the cycle after
+its pulse, straight from the input register, without waiting for the credit
+counter. Snoop slots drain round-robin under SNP credits, and a
 snoop waiting in its slot is sent before any other bank has two snoops sent.
 SRSP is one FIFO of two messages, and its head goes to its bank (by address
 for WriteBack and Evict, by the tag's bank field for snoop responses) when
@@ -1357,9 +1370,9 @@ Maintenance port
 ~~~~~~~~~~~~~~~~
 
 Each bank takes maintenance operations in its maintenance slot, one cycle in
-every ``CL2_MAINT_PERIOD``, and in any cycle in which the arbiter has nothing
-else to issue. The maintenance sequencer (``cl2_maint``, one for the block)
-and the bank's scrubber (``cl2_scrub``) share the port, the sequencer first.
+every ``CL2_MAINT_PERIOD``, and in idle read windows (see Arbitration). The
+maintenance sequencer (``cl2_maint``, one for the block) and the bank's
+scrubber (``cl2_scrub``) share the port, the sequencer first.
 
 .. list-table::
    :header-rows: 1
@@ -2029,9 +2042,11 @@ Budgets
        It is granted 3 rotations after that grant, and its first R beat comes
        12 cycles after the grant reaches the port: 27 x 8/3 - 1 + 12 = 83.
 
-       A maintenance slot can take a read window and cost 2 cycles. Over 83
-       cycles there are at most 6 slots, so 81 + 12 = 93 and 83 + 12 = 95,
-       at or under 96.
+       While requests take the windows, maintenance gets only its slot, one
+       cycle in 32. An operation takes a read window and its tag write closes
+       one more cycle, and its replay after snoops closes one more cycle in
+       an MSHR window, 4 cycles per operation. A span of 96 cycles holds at
+       most 3 slots, so 81 + 12 = 93 and 83 + 12 = 95, at or under 96.
    * - throughput
      - 90%
      - Four banks give one line each every 2 cycles, 2 lines per cycle, which
@@ -2040,6 +2055,15 @@ Budgets
        to return. With two it may take only 8.9 cycles, against a loop of at
        least 4 cycles plus the time a request waits in the pool behind other
        sources' requests to the same bank.
+
+       When every line is evicted after its grant, each bank also takes an
+       Evict for every grant. The Evict uses the non-read cycle behind a
+       read, so the bank still reaches one line every 2 cycles. Each core's
+       RSP port then carries 0.225 grants and 0.225 WbAcks per cycle. With
+       the L1 returning a credit in the cycle after each message, a credit
+       is back in use 4 cycles after a grant starts and 3 cycles after a
+       WbAck starts, so a core keeps 0.225 x (4 + 3) = 1.6 RSP credits in
+       the loop on average. An L1 with two RSP credits keeps up.
    * - miss to AR
      - 8
      - P3 in cycle 6 + AR register 1 + AR output queue 1 = 8
@@ -2097,21 +2121,21 @@ A request slot can stay closed for several reasons:
 
 - The cycle after a grant holds a read at P0, and an AMO adds two merge-path
   cycles.
-- A maintenance operation takes a read window and closes the next four
-  cycles (its P0, two merge-path cycles and the tag write slot).
+- A maintenance operation takes a read window, and its tag write slot
+  closes one more cycle.
 - One read window in four goes to MSHR work once three requests have been
   granted since the last one.
 - Non-read work takes the cycle after a P0 that held no non-read operation,
   and the tag write slots of installs fall between.
 
-A closed run holds at most one MSHR window, because the turn count only
-moves on request grants. An idle window can go to maintenance again after
-any read window, the MSHR window included, and the 16-cycle period adds due
-operations on top. With every other input of ``cl2_bank_arb`` free, the
-longest closed run while some source is eligible is 44 cycles. We keep 45
-as the bound, one cycle above it, so a request slot opens at least once in
-every 46 cycles. Both figures are proved (see Hit latency under contention
-in the verification document).
+An idle window goes to maintenance only after a request window that no
+request took, and the 32-cycle period adds due operations on top. With
+every other input of ``cl2_bank_arb`` free, the solver reaches closed runs
+of 31 cycles while some source is eligible and proves that none is longer
+than 32 (44 under the earlier rules, which gave an idle window after any
+read window and closed five cycles per maintenance operation). We take 32
+as the bound, so a request slot opens at least once in every 33 cycles
+(see Hit latency under contention in the verification document).
 
 The head is a candidate in every request slot from the cycle it comes into
 view, so each of those slots is granted to one of the two cores. Within two
@@ -2126,24 +2150,24 @@ granted in the third request slot at the latest:
      - cycles
      - sum
    * - head in view to P0
-     - 138
-     - (2 + 1) x (45 + 1)
+     - 99
+     - (2 + 1) x (32 + 1)
    * - P0 to the first beat
      - 8
      - cycle 3 to cycle 11 of the unloaded hit, 7 with the early read of
        the predicted way
    * - head in view to the first beat
-     - 146
-     - 138 + 8
+     - 107
+     - 99 + 8
 
 With *n* sources in the rotation the same argument gives 2(*n* - 1) grants
-to others and a bound of (2(*n* - 1) + 1) x 46 + 8 cycles. The eight cores
-and the I/O port make *n* = 9, which gives 17 x 46 + 8 = 790 cycles. The
+to others and a bound of (2(*n* - 1) + 1) x 33 + 8 cycles. The eight cores
+and the I/O port make *n* = 9, which gives 17 x 33 + 8 = 569 cycles. The
 prefetcher is the fill source and takes only slots that no other source can
-use, so it adds nothing. The loaded-hit
-sum above charges a maintenance slot 2 cycles, whereas the closed run shows
-5 per operation, and it does not count idle windows taken while a request
-waits.
+use, so it adds nothing. The loaded-hit sum above charges 4 cycles per
+maintenance operation and counts only the slot. An idle window follows a
+request window that no request took, which cannot happen while an eligible
+request waits at the crossbar.
 
 Bank internals
 --------------

@@ -142,15 +142,18 @@ module cl2_bank_arb #(
       (arb_pick_valid && (arb_pick_replay || arb_pick_send || arb_pick_mnt));
   wire nonread_p0 = arb_pick_valid && (arb_pick_install || arb_pick_srsp || arb_pick_fix);
 
-  // An operation that may go into the merge path writes its result into line
-  // buffer B six cycles after its P4, and an AMO sends its AmoResult then.
-  // A snooping hit captures its line there three or four cycles after its
-  // P4, so no read is issued two or three cycles after such an operation.
-  // The cycle after it takes a non-read operation and the next stays empty,
-  // because two non-read operations in a row would read the line buffers in
-  // the same cycle.
-  wire amo_p0 = (xbar_req_valid && xbar_req_mrg) || (arb_pick_valid && !pipe_p0_drop &&
-      (((arb_pick_replay || arb_pick_send) && mshr_mrg[arb_pick_mshr]) || arb_pick_mnt));
+  // A core AMO sends its AmoResult on the data port six cycles after its P4,
+  // where the first beat of a read issued two cycles later would be, so no
+  // read is issued two or three cycles after it. The cycle after it takes a
+  // non-read operation and the next stays empty, because two non-read
+  // operations in a row would read the line buffers in the same cycle. I/O
+  // writes and merges and maintenance operations only write line buffer B
+  // six cycles after P4, which no snooping-hit capture can meet, so they
+  // need no gap.
+  wire [CL2_SRC_W-1:0] drop_src = mshr_src_flat[arb_pick_mshr*CL2_SRC_W+:CL2_SRC_W];
+  wire amo_p0 = (xbar_req_valid && xbar_req_mrg && (xbar_req_src < CL2_SRC_IO)) ||
+      (arb_pick_valid && !pipe_p0_drop && (arb_pick_replay || arb_pick_send) &&
+      mshr_mrg[arb_pick_mshr] && (drop_src < CL2_SRC_IO));
   reg amo_p1_q;
   reg amo_p2_q;
 
@@ -261,7 +264,6 @@ module cl2_bank_arb #(
   wire [CL2_MSHRS-1:0] r_take_onehot;
   wire wb_take;
   wire [CL2_CORE_W-1:0] wb_take_core;
-  wire [CL2_SRC_W-1:0] drop_src = mshr_src_flat[arb_pick_mshr*CL2_SRC_W+:CL2_SRC_W];
   wire slot_tight = !read_p0;  // a request may still arrive in the next cycle
   integer d;
   integer k;
@@ -521,27 +523,32 @@ module cl2_bank_arb #(
 
   // MAINTENANCE
   // An operation is taken in the maintenance slot, one cycle in every
-  // CL2_MAINT_PERIOD, or in a read window that nothing else wants. An idle
-  // window is taken only if the previous one was opened to requests, so a
-  // flush never shuts the crossbar out.
+  // CL2_MAINT_PERIOD, or in an idle read window. A window is idle when no
+  // MSHR or non-read work waits and the last window opened to requests went
+  // unused. A request or a maintenance operation at P0 ends that, so while
+  // requests wait only the slot takes windows from them, and a flush on a
+  // quiet bank still leaves every other window to the crossbar.
   localparam integer PERIOD_W = $clog2(CL2_MAINT_PERIOD);
   reg [PERIOD_W-1:0] period_q;
   reg due_q;
-  reg idle_used_q;
-  wire idle_window = !read_work && !w_work_idle && !idle_used_q;
+  reg open_q;
+  reg req_idle_q;  // the last request window went unused
+  wire idle_window = !read_work && !w_work_idle && req_idle_q;
   wire mnt_take = read_ok && mnt_req_valid && mshr_free_ok && (due_q || idle_window);
   wire read_slot = read_slot_free && !mnt_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      period_q    <= {PERIOD_W{1'b0}};
-      due_q       <= 1'b0;
-      idle_used_q <= 1'b0;
+      period_q   <= {PERIOD_W{1'b0}};
+      due_q      <= 1'b0;
+      open_q     <= 1'b0;
+      req_idle_q <= 1'b0;
     end else begin
-      if (mnt_take) begin
-        idle_used_q <= 1'b1;
-      end else if (read_slot) begin
-        idle_used_q <= 1'b0;
+      open_q <= bank_req_open;
+      if (mnt_take || xbar_req_valid) begin
+        req_idle_q <= 1'b0;
+      end else if (open_q) begin
+        req_idle_q <= 1'b1;
       end
       period_q <= period_q + 1'b1;
       if (mnt_take || !mnt_req_valid) begin

@@ -115,17 +115,28 @@ test that measured it; every test runs under `make test`.
 | two banks of one port missing in one cycle, first and second ARVALID | at most 8 | 8 and 9, listed below | `top.dr13_two_bank_misses` |
 | first R beat to first core data beat (forwarded fill) | at most 3 | 3 | `top.targets` |
 | loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 55 | `top.loaded_hit` |
-| loaded hit, eight cores and an I/O master keeping ARVALID high with reads to the same bank (16, 8 and 1 ARIDs), worst | at most 96 | 64 (cores), 68 (I/O reads from their first ARVALID cycle) | `top.loaded_hit_io`, `_eight`, `_one_id` |
-| the same with the I/O master writing lines of the bank | at most 96 | 257, listed below | `top.loaded_hit_io_write` |
-| loaded hit of the cores while a full flush walks the banks | at most 96 | 344, listed below | `top.loaded_hit_flush` |
+| loaded hit, eight cores and an I/O master keeping ARVALID high with reads to the same bank (16, 8 and 1 ARIDs), worst | at most 96 | 61 (cores), 65 (I/O reads from their first ARVALID cycle) | `top.loaded_hit_io`, `_eight`, `_one_id` |
+| the same with the I/O master writing lines of the bank | at most 96 | 1185, listed below | `top.loaded_hit_io_write` |
+| loaded hit of the cores while a full flush walks the banks | at most 96 | 162, listed below | `top.loaded_hit_flush` |
+| loaded hit of the cores with the scrubber at an interval of 16 cycles, four sets per bank | at most 96 | 142, listed below | `top.spec_loaded_hit_scrub` |
+| loaded hit without a snoop of the line while one core stores to and writes back shared lines every 20 cycles | at most 96 | 107 (182 for hits that meet a snoop), listed below | `top.spec_loaded_hit_shared` |
 | data-array bandwidth on uniform random hits across four banks | at least 90% | 92.3%, none snooped | `top.throughput` |
-| the same with every line evicted after its grant | at least 90% | 85.6%, listed below | `top.throughput_evict` |
+| the same with every line evicted after its grant | at least 90% | 91.4% | `top.throughput_evict` |
 | reads in flight per AXI port, streaming misses with dirty victims, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 41.3 and 41.6 | `top.dr11_dirty_stream` |
 | the same with clean victims | 43, checked at 90% | 41.3 and 41.4 | `top.dr11_clean_stream` |
 | one-line I/O reads in flight at the I/O port, misses over four banks | 43, checked at 90% | 66.3 | `top.io_read_stream` |
 | snooped hit, request valid to first data beat, owner answering at once | none | 35 (owner without data), 28 (with data) | `top.snooped_hit` |
-| loaded hit at one bank, worst, and share of the data-array bandwidth | at most 96 | 67 and 93% (reads with Evicts), 63 and 93% (stores with WriteBacks) | `bank.loaded_hit` |
+| loaded hit at one bank, worst, and share of the data-array bandwidth | at most 96 | 59 and 100% (reads with Evicts), 59 and 100% (stores with WriteBacks) | `bank.loaded_hit` |
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
+
+The bandwidth, streaming and plain loaded-hit figures above were measured
+before this tree's maintenance and merge-path gap changes. With those
+changes and the withdrawn eligibility hold, `top.throughput`,
+`top.throughput_evict`, `top.loaded_hit`, `top.loaded_hit_io` (all three)
+and `bank.loaded_hit` gave the same figures, and `top.dr11_dirty_stream`
+and `top.dr11_clean_stream` passed (42.5 and 43.0, 42.9 and 43.0), while
+`top.io_read_stream` fell to 49.2. The final tree has not been measured
+for them.
 
 `make coverage` counts Verilator's line and branch points over `rtl/` for
 every unit and bank test and the top-level tests on the small geometries.
@@ -194,37 +205,34 @@ overwritten before any training.
 
 - `top.loaded_hit_io_write` (full, seed 153) fails: with the I/O master
   writing full and partial lines of the loaded bank, a core hit takes up to
-  257 cycles against 96 (162 without a snoop of the line, 81.0 on average).
-  Every I/O write or merge goes through the merge path, and no read may be
-  issued two or three cycles after it, so each rotation of the crossbar
-  loses a read window, which the loaded-hit budget does not count.
-- `top.loaded_hit_flush` (full, seed 154) fails: while a full flush walks
-  the banks a core hit takes up to 344 cycles against 96 (185.5 on
-  average). A waiting maintenance operation takes idle read windows while
-  requests wait, and the rule that keeps it out of two such windows in a
-  row counts any read window as a break, including one given to MSHR work.
-  Each operation closes about five cycles where the budget charges two.
-  The arbiter's formal check reaches 44 closed cycles while a core is
-  eligible. A short `SCRUB_INTERVAL` has the same effect.
-- `top.spec_loaded_hit_scrub` (b4s4, seed 162) fails: with
-  `SCRUB_INTERVAL` at 16 a core hit of the loaded-hit stream takes up to
-  171 cycles against 96 (108.6 on average). The scrubber's operations
-  use the maintenance slots, so the cause may be that of the flush item
-  above, but this run has not been traced.
-- `top.spec_loaded_hit_shared` (b4s4, seed 166) fails: while single cores
-  store to lines of the loaded-hit stream and write them back, a hit that
-  meets no snoop of its line takes up to 110 cycles against 96. Hits that
-  meet a snoop take up to 161 cycles, which the budget does not cover.
-- `bank.loaded_hit` passes, but its share of the data-array bandwidth fell
-  from 100% (reads with Evicts) and 97% (stores with WriteBacks) to 93% and
-  93% when WbAcks got slots of their own, with the worst latencies at 67
-  and 63 cycles. Evicts and WriteBacks no longer wait for a response slot
-  and take cycles that read windows used to get. This cause is inferred
-  from the arbiter rules and has not been measured.
-- `top.throughput_evict` (full, seed 56) gives 85.6% of the data-array
-  bandwidth when every line is evicted after its grant. Each Evict still
-  takes a non-read cycle, and a busy core's writeback slots are full at
-  times.
+  1185 cycles against 96 (556 without a snoop of the line, 83.9 on
+  average). An I/O write parked for snoops waits up to about 950 cycles to
+  replay, because an MSHR read of an eligible source needs two free
+  response slots and the stream of I/O writes keeps one of the port's two
+  slots promised. The core requests chained on its line wait with it.
+  Holding a source out of new requests while one of its MSHRs wants to
+  read brought the worst hit to 339 cycles, but with that change
+  `top.mnt_random_b4` (seed 116) found a directory entry naming a core
+  whose L1 had the line invalid, so it is not in this tree.
+- `top.loaded_hit_flush` (full, seed 154) fails. Before maintenance was
+  limited to its slot on a busy bank a core hit took up to 269 cycles
+  against 96 (182.3 on average). With the slot rule and the withdrawn
+  eligibility hold the flush of the loaded bank took 262,146 cycles, one
+  operation in 32, and the worst hit was 162 cycles (121 without a snoop
+  of the line, 65.1 on average). The worst hits meet snoops, which the
+  loaded-hit budget does not count. The final tree has not run this test
+  to its end.
+- `top.spec_loaded_hit_scrub` (b4s4, seed 162, `SCRUB_INTERVAL` 16)
+  fails: a core hit takes up to 142 cycles against 96 (71.0 on average).
+  In a trace of the worst case with the withdrawn eligibility hold (117
+  cycles), the hit reached P0 while a scrub of its own line held the set
+  interlock, parked, and replayed after the scrub's install, 28 cycles
+  later. The loaded-hit budget does not count a scrub of the hit's line.
+  Intervals other than 16 have not been measured on this tree.
+- `top.spec_loaded_hit_shared` (b4s4, seed 166) fails: while one core
+  stores to and writes back shared lines every 20 cycles, a hit without a
+  snoop of its line takes up to 107 cycles against 96. This case has not
+  been traced.
 - When both banks of a port miss in one cycle the second ARVALID comes 9
   cycles after its request, one over the target, since ARVALID, ARID and
   ARADDR leave a port register (`top.dr13_two_bank_misses` checks the
@@ -280,10 +288,10 @@ overwritten before any training.
   wait chains at 22, and the AXI master checks with the write fences at 11.
   The wait before P0 is checked at one bank with two cores on the bank
   arbiter and the crossbar's request arbiter (`bank_arb_short`, bounded at
-  depth 200, not proved): a request slot opens within 46 cycles while a
+  depth 200, not proved): a request slot opens within 33 cycles while a
   source is eligible, and a head that stays eligible sees at most two
-  grants to the other core, so it reaches P0 within 138 cycles and its
-  first beat within 146. A PDR run of that harness was stopped with two of
+  grants to the other core, so it reaches P0 within 99 cycles and its
+  first beat within 107. A PDR run of that harness was stopped with two of
   five properties proved. The time a core waits to become eligible (for a
   free MSHR, tracker entry or response slot) is not bounded.
   `bank_wait_prove`, the whole bank from the head to the first beat with
