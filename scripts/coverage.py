@@ -3,7 +3,6 @@
 
 import argparse
 import collections
-import concurrent.futures
 import fnmatch
 import os
 import pathlib
@@ -78,53 +77,33 @@ def read_selection(path):
 
 
 # BUILDS AND RUNS
+def data_file(job):
+    return (ROOT / os.environ["CL2_BUILD"] / run_tests.bench_name(job[0]) /
+            job[1] / f"{job[3]}.dat")
+
+
 def run_all(jobs, workers):
-    wanted = {}
-    for bench, variant, extra, label, plusargs in jobs:
-        wanted.setdefault((bench, variant, extra), []).append((label, plusargs))
-    order = sorted(wanted, key=lambda key: (-run_tests.build_cost(key[0]), str(key)))
+    scheduled = []
+    for job in jobs:
+        dat = data_file(job)
+        dat.unlink(missing_ok=True)
+        scheduled.append((*job[:4], [*job[4], f"+verilator+coverage+file+{dat}"],
+                          False))
+    build_times = {}
     failures = []
     data = []
     times = {}
-    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        pending = {pool.submit(run_tests.build, *key, True, 1): ("build", key)
-                   for key in order}
-        while pending:
-            done, _ = concurrent.futures.wait(
-                pending, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                kind, what = pending.pop(future)
-                if kind == "build":
-                    ok, binary, log = future.result()
-                    if not ok:
-                        for label, _ in wanted[what]:
-                            failures.append(f"{label}: build failed, see {log}")
-                        continue
-                    for label, plusargs in wanted[what]:
-                        dat = binary.parent / f"{label}.dat"
-                        if dat.exists():
-                            dat.unlink()
-                        args = [*plusargs, f"+verilator+coverage+file+{dat}"]
-                        log = binary.parent / f"{label}.log"
-                        pending[pool.submit(timed_run, binary, label, args, log)] = (
-                            "run", (label, dat, log))
-                    continue
-                label, dat, log = what
-                passed, detail, seconds = future.result()
-                times[label] = seconds
-                if not passed:
-                    failures.append(f"{label}: {detail} ({log})")
-                elif not dat.exists():
-                    failures.append(f"{label}: no coverage data written")
-                else:
-                    data.append(dat)
-    return data, failures, times
-
-
-def timed_run(binary, label, args, log):
-    start = time.time()
-    passed, detail = run_tests.run(binary, label, args, log)
-    return passed, detail, time.time() - start
+    for label, passed, _, detail, log, seconds in run_tests.schedule(
+            scheduled, workers, True, build_times):
+        times[label] = seconds
+        dat = log.parent / f"{label}.dat"
+        if not passed:
+            failures.append(f"{label}: {detail} ({log})")
+        elif not dat.exists():
+            failures.append(f"{label}: no coverage data written")
+        else:
+            data.append(dat)
+    return data, failures, times, build_times
 
 
 def merge(data, out):
@@ -435,10 +414,14 @@ def main():
             print(f"coverage: no data from the last run for {len(absent)} tests")
             return 1
     else:
-        data, failures, times = run_all(jobs, args.jobs)
+        data, failures, times, build_times = run_all(jobs, args.jobs)
         slowest = sorted(times.items(), key=lambda item: -item[1])
         (out_dir / "test_times.txt").write_text(
             "".join(f"{seconds:8.1f} {label}\n" for label, seconds in slowest))
+        slowest = sorted(build_times.items(), key=lambda item: -item[1])
+        (out_dir / "build_times.txt").write_text(
+            "".join(f"{seconds:8.1f} {name}\n" for name, seconds in slowest))
+        print(f"coverage: runs done in {time.time() - start:.0f} s")
         for failure in sorted(failures):
             print(f"FAIL   {failure}")
         if failures:

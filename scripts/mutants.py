@@ -170,6 +170,7 @@ def run_one(row, jobs):
         matches = [number for number, text in enumerate(lines)
                    if text.strip() == row["old"]]
         if len(matches) != 1:
+            shutil.rmtree(work, ignore_errors=True)
             return row["id"], "LINE GONE", ""
         index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
@@ -185,7 +186,9 @@ def run_one(row, jobs):
     if " 0 passed, 0 failed" in output or "passed," not in output:
         return row["id"], "NOT RUN", output
     if result.returncode:
-        # a killed mutant's copy is of no further use and takes disk space
+        # A killed mutant's copy is of no further use. The copy of a mutant
+        # that survived stays for debugging, and run_tests.py has already
+        # deleted its build.
         shutil.rmtree(work, ignore_errors=True)
         return row["id"], "KILLED", output
     return row["id"], "SURVIVED", output

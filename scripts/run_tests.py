@@ -9,6 +9,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SIM_FLAGS = [
@@ -85,6 +86,28 @@ def build(bench, variant, extra, coverage, threads):
     return result.returncode == 0, out / f"V{top}", log
 
 
+# PRUNING
+# A top-level build takes about 350 MB, so once the last run of a build is
+# done its generated sources, objects and binary are deleted. Logs and
+# coverage data stay. CL2_KEEP_BUILDS=1 keeps everything for debugging.
+KEPT_SUFFIXES = (".log", ".dat")
+
+
+def prune(out):
+    if os.environ.get("CL2_KEEP_BUILDS", "") not in ("", "0"):
+        return
+    if not out.is_dir():
+        return
+    for path in out.iterdir():
+        if (path.name.endswith(KEPT_SUFFIXES) and
+                not path.name.endswith("__verFiles.dat")):
+            continue
+        if path.is_dir() and not path.is_symlink():
+            shutil.rmtree(path, ignore_errors=True)
+        else:
+            path.unlink(missing_ok=True)
+
+
 def run(binary, name, plusargs, log):
     cmd = [str(binary), *plusargs]
     if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
@@ -98,6 +121,77 @@ def run(binary, name, plusargs, log):
     passed = result.returncode == 0 and "TEST PASSED" in last
     detail = next((line for line in text if "TEST FAILED" in line), last)
     return passed, detail
+
+
+def timed(function, *args):
+    start = time.time()
+    return (*function(*args), time.time() - start)
+
+
+# SCHEDULE
+# Builds and runs share the slots. A test starts as soon as its build is
+# done, ahead of any build not yet started. A build gets one slot while
+# others wait behind it, and shares out the free slots once it is among the
+# last. Each job is (bench, variant, extra, label, plusargs, expected_fail),
+# and each result (label, passed, expected_fail, detail, log, seconds).
+def schedule(jobs, slots, coverage, build_times=None):
+    wanted = sorted({(job[0], job[1], job[2]) for job in jobs},
+                    key=lambda key: (-build_cost(key[0]), key))
+    tests_of = {}
+    for job in jobs:
+        tests_of.setdefault((job[0], job[1]), []).append(job)
+
+    builds = {}
+    left = {key: len(tests) for key, tests in tests_of.items()}
+    results = []
+    ready = []
+    running = {}
+    free = slots
+    with concurrent.futures.ThreadPoolExecutor(slots) as pool:
+        while wanted or ready or running:
+            while ready and free > 0:
+                bench, variant, _, label, plusargs, expected_fail = ready.pop(0)
+                binary = builds[(bench, variant)][1]
+                log = binary.parent / f"{label}.log"
+                future = pool.submit(timed, run, binary, label, plusargs, log)
+                running[future] = ("run", label, expected_fail, log, 1,
+                                   (bench, variant))
+                free -= 1
+            while wanted and free > 0 and not ready:
+                key = wanted.pop(0)
+                threads = max(1, free // (len(wanted) + 1))
+                future = pool.submit(timed, build, *key, coverage, threads)
+                running[future] = ("build", key, None, None, threads, None)
+                free -= threads
+
+            done, _ = concurrent.futures.wait(
+                running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, what, expected_fail, log, taken, build_key = \
+                    running.pop(future)
+                free += taken
+                if kind == "run":
+                    passed, detail, seconds = future.result()
+                    results.append((what, passed, expected_fail, detail, log,
+                                    seconds))
+                    left[build_key] -= 1
+                    if not left[build_key]:
+                        prune(log.parent)
+                    continue
+                ok, binary, build_log, seconds = future.result()
+                builds[what[:2]] = (ok, binary, build_log)
+                if build_times is not None:
+                    build_times[f"{bench_name(what[0])}/{what[1]}"] = seconds
+                if ok:
+                    ready += tests_of[what[:2]]
+                    continue
+                print(f"BUILD FAILED {bench_name(what[0])}/{what[1]}: "
+                      f"{build_log.relative_to(ROOT)}")
+                prune(build_log.parent)
+                for job in tests_of[what[:2]]:
+                    results.append((job[3], False, job[5], "build failed",
+                                    build_log, 0.0))
+    return results
 
 
 def main():
@@ -128,62 +222,10 @@ def main():
             jobs.append((bench, variant, variants[variant], label, plusargs,
                          expected_fail))
 
-    # SCHEDULE
-    # Builds and runs share args.jobs slots. A test starts as soon as its
-    # build is done, ahead of any build not yet started. A build gets one
-    # slot while others wait behind it, and shares out the free slots once
-    # it is among the last.
-    wanted = sorted({(job[0], job[1], job[2]) for job in jobs},
-                    key=lambda key: (-build_cost(key[0]), key))
-    tests_of = {}
-    for job in jobs:
-        tests_of.setdefault((job[0], job[1]), []).append(job)
-
-    builds = {}
-    results = []
-    ready = []
-    running = {}
-    free = args.jobs
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        while wanted or ready or running:
-            while ready and free > 0:
-                bench, variant, _, label, plusargs, expected_fail = ready.pop(0)
-                binary = builds[(bench, variant)][1]
-                log = binary.parent / f"{label}.log"
-                future = pool.submit(run, binary, label, plusargs, log)
-                running[future] = ("run", label, expected_fail, log, 1)
-                free -= 1
-            while wanted and free > 0 and not ready:
-                key = wanted.pop(0)
-                threads = max(1, free // (len(wanted) + 1))
-                future = pool.submit(build, *key, args.coverage, threads)
-                running[future] = ("build", key, None, None, threads)
-                free -= threads
-
-            done, _ = concurrent.futures.wait(
-                running, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                kind, what, expected_fail, log, slots = running.pop(future)
-                free += slots
-                if kind == "run":
-                    passed, detail = future.result()
-                    results.append((what, passed, expected_fail,
-                                    f"{detail} ({log.relative_to(ROOT)})"))
-                    continue
-                builds[what[:2]] = future.result()
-                ok, _, build_log = builds[what[:2]]
-                if ok:
-                    ready += tests_of[what[:2]]
-                    continue
-                print(f"BUILD FAILED {bench_name(what[0])}/{what[1]}: "
-                      f"{build_log.relative_to(ROOT)}")
-                for job in tests_of[what[:2]]:
-                    results.append((job[3], False, job[5],
-                                    f"build failed, see "
-                                    f"{build_log.relative_to(ROOT)}"))
+    results = [result[:5] for result in schedule(jobs, args.jobs, args.coverage)]
 
     passed = failed = known = 0
-    for label, ok, expected_fail, detail in sorted(results):
+    for label, ok, expected_fail, detail, log in sorted(results):
         if ok:
             state = "XPASS" if expected_fail else "PASS"
             passed += 1
@@ -193,7 +235,8 @@ def main():
         else:
             state = "FAIL"
             failed += 1
-        print(f"{state:6} {label}" + ("" if ok else f"  {detail}"))
+        print(f"{state:6} {label}" +
+              ("" if ok else f"  {detail} ({log.relative_to(ROOT)})"))
     print(f"known failures (listed in README): {known}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not results else 0
