@@ -30,7 +30,7 @@ lint:
 
 # TEST
 test:
-	python3 scripts/run_tests.py --jobs $(NPROC) dv
+	python3 scripts/run_tests.py --coverage --jobs $(NPROC) dv
 
 # ELABORATION CHECKS
 elab:

@@ -10,12 +10,26 @@ failure, a line they cannot parse, a time-out or an undecided proof.
 Coverage
 --------
 
-We build every testbench again with ``--coverage-line --coverage-user`` and
-run the tests listed in ``dv/tests/cases/coverage_tests.txt``. Listed known
-failures are never run, and a selected test that fails stops the target.
-Each run writes its own data file, and ``verilator_coverage --write`` merges
-them. Only the files under ``rtl/`` are counted, summed over all instances
-and parameter sets.
+The tests of ``dv/tests/cases/coverage_tests.txt`` run on builds made with
+``--coverage-line --coverage-user`` and the coverage checkers of the bank
+and top benches bound in. Listed known failures are never run, and a
+selected test that fails stops the target. Each run writes its own data
+file, and ``verilator_coverage --write`` merges them. Only the files under
+``rtl/`` are counted, summed over all instances and parameter sets.
+
+``make test`` builds every bench variant that has a selected test in this
+way (``run_tests.py --coverage``), so the same build serves both targets and
+its runs leave their data under ``build/sim/coverage``. Each build writes a
+stamp with a hash of ``rtl/``, ``dv/``, the Verilator version and its
+options. ``make coverage`` takes a test's data only when its build's stamp
+matches the current tree and its log ends in ``TEST PASSED``, and builds and
+runs every other selected test itself, so it still runs alone from a clean
+tree. ``coverage.py --rerun`` ignores earlier data.
+
+Both scripts delete a build's generated sources, objects and binary once its
+last test has run, and keep the logs, stamps and data files. A top-level
+build takes about 350 MB. ``CL2_KEEP_BUILDS=1`` keeps the builds for
+debugging.
 
 Verilator 5.052 places the points as follows, and the script counts them
 exactly so:

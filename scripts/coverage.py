@@ -5,7 +5,6 @@ import argparse
 import collections
 import fnmatch
 import os
-import pathlib
 import re
 import shlex
 import shutil
@@ -76,25 +75,47 @@ def read_selection(path):
     return patterns
 
 
+def coverage_builds():
+    return {(job[0], job[1]): job[2] for job in select_jobs(read_selection(SELECTION))}
+
+
 # BUILDS AND RUNS
+# Data that run_tests.py --coverage (make test) left from a build of the
+# same tree and options are used as they are. Every other test is built and
+# run here.
 def data_file(job):
-    return (ROOT / os.environ["CL2_BUILD"] / run_tests.bench_name(job[0]) /
-            job[1] / f"{job[3]}.dat")
+    return run_tests.build_dir(job[0], job[1], True) / f"{job[3]}.dat"
 
 
-def run_all(jobs, workers):
+def reusable(job):
+    out = run_tests.build_dir(job[0], job[1], True)
+    stamp = out / run_tests.STAMP
+    log = out / f"{job[3]}.log"
+    if not (stamp.exists() and log.exists() and data_file(job).exists()):
+        return False
+    if stamp.read_text().strip() != run_tests.build_stamp(job[0], job[1], job[2], True):
+        return False
+    return run_tests.log_passed(log.read_text(errors="replace"))
+
+
+def run_all(jobs, workers, reuse):
+    data = []
     scheduled = []
     for job in jobs:
         dat = data_file(job)
+        if reuse and reusable(job):
+            data.append(dat)
+            continue
         dat.unlink(missing_ok=True)
         scheduled.append((*job[:4], [*job[4], f"+verilator+coverage+file+{dat}"],
-                          False))
+                          False, True))
+    print(f"coverage: data of {len(data)} tests taken from an earlier run of this "
+          f"tree, {len(scheduled)} tests to run")
     build_times = {}
     failures = []
-    data = []
     times = {}
     for label, passed, _, detail, log, seconds in run_tests.schedule(
-            scheduled, workers, True, build_times):
+            scheduled, workers, build_times):
         times[label] = seconds
         dat = log.parent / f"{label}.dat"
         if not passed:
@@ -387,13 +408,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--filter", default="",
                         help="run only selected tests whose label contains one of these, comma separated")
+    parser.add_argument("--rerun", action="store_true",
+                        help="build and run every selected test, even with data from make test")
     parser.add_argument("--report-only", action="store_true",
                         help="merge and summarize the data the selected tests left in the last run")
     args = parser.parse_args()
 
-    build_root = os.environ.get("CL2_BUILD", "build/sim")
-    os.environ["CL2_BUILD"] = str(pathlib.Path(build_root) / "coverage")
-    out_dir = ROOT / os.environ["CL2_BUILD"]
+    out_dir = ROOT / os.environ.get("CL2_BUILD", "build/sim") / "coverage"
     out_dir.mkdir(parents=True, exist_ok=True)
     merged = out_dir / "merged.dat"
     start = time.time()
@@ -407,14 +428,13 @@ def main():
     print(f"coverage: {len(jobs)} tests in "
           f"{len({(job[0], job[1]) for job in jobs})} builds")
     if args.report_only:
-        data = [out_dir / run_tests.bench_name(job[0]) / job[1] / f"{job[3]}.dat"
-                for job in jobs]
+        data = [data_file(job) for job in jobs]
         absent = [str(path) for path in data if not path.exists()]
         if absent:
             print(f"coverage: no data from the last run for {len(absent)} tests")
             return 1
     else:
-        data, failures, times, build_times = run_all(jobs, args.jobs)
+        data, failures, times, build_times = run_all(jobs, args.jobs, not args.rerun)
         slowest = sorted(times.items(), key=lambda item: -item[1])
         (out_dir / "test_times.txt").write_text(
             "".join(f"{seconds:8.1f} {label}\n" for label, seconds in slowest))

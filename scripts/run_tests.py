@@ -2,6 +2,7 @@
 """Build and run the Verilator testbenches listed under dv/."""
 
 import argparse
+import hashlib
 import concurrent.futures
 import os
 import pathlib
@@ -69,20 +70,66 @@ def compiler_cache():
     return ["OBJCACHE=ccache"]
 
 
+def build_dir(bench, variant, coverage):
+    root = ROOT / os.environ.get("CL2_BUILD", "build/sim")
+    if coverage:
+        root = root / "coverage"
+    return root / bench_name(bench) / variant
+
+
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+STAMP = "build.stamp"
+
+
+# BUILD STAMP
+# The stamp names the sources and options a build was made from, so that
+# coverage.py can tell whether data left by an earlier run still belong to
+# the tree.
+_tree_hash = None
+
+
+def tree_hash():
+    global _tree_hash
+    if _tree_hash is None:
+        digest = hashlib.sha256()
+        version = subprocess.run(["verilator", "--version"], capture_output=True,
+                                 text=True).stdout
+        digest.update(version.encode())
+        for part in ("rtl", "dv"):
+            for path in sorted((ROOT / part).rglob("*")):
+                if path.is_file():
+                    digest.update(str(path.relative_to(ROOT)).encode() + b"\0")
+                    digest.update(path.read_bytes())
+        _tree_hash = digest.hexdigest()
+    return _tree_hash
+
+
+def build_stamp(bench, variant, extra, coverage):
+    options = [*SIM_FLAGS, *MAKE_FLAGS, str(bench.relative_to(ROOT)), variant,
+               *shlex.split(extra), *(COVERAGE_FLAGS if coverage else [])]
+    return tree_hash() + " " + " ".join(options).replace(str(ROOT) + "/", "")
+
+
 def build(bench, variant, extra, coverage, threads):
-    out = ROOT / os.environ.get("CL2_BUILD", "build/sim") / bench_name(bench) / variant
+    out = build_dir(bench, variant, coverage)
     out.mkdir(parents=True, exist_ok=True)
+    # runs of an earlier build no longer describe this one
+    for path in out.iterdir():
+        if path.is_file() and path.name.endswith(KEPT_SUFFIXES):
+            path.unlink()
     top = top_module(bench)
     cmd = ["verilator", *SIM_FLAGS, "-j", str(threads), "-Mdir", str(out),
            "-o", f"V{top}", "-f", str(bench / "sim.f"), *shlex.split(extra)]
     for flag in MAKE_FLAGS + compiler_cache():
         cmd += ["-MAKEFLAGS", flag]
     if coverage:
-        cmd += ["--coverage-line", "--coverage-user"]
+        cmd += COVERAGE_FLAGS
     log = out / "build.log"
     with log.open("w") as handle:
         result = subprocess.run(cmd, cwd=ROOT, stdout=handle,
                                 stderr=subprocess.STDOUT)
+    if result.returncode == 0:
+        (out / STAMP).write_text(build_stamp(bench, variant, extra, coverage) + "\n")
     return result.returncode == 0, out / f"V{top}", log
 
 
@@ -90,7 +137,7 @@ def build(bench, variant, extra, coverage, threads):
 # A top-level build takes about 350 MB, so once the last run of a build is
 # done its generated sources, objects and binary are deleted. Logs and
 # coverage data stay. CL2_KEEP_BUILDS=1 keeps everything for debugging.
-KEPT_SUFFIXES = (".log", ".dat")
+KEPT_SUFFIXES = (".log", ".dat", ".stamp")
 
 
 def prune(out):
@@ -108,6 +155,11 @@ def prune(out):
             path.unlink(missing_ok=True)
 
 
+def log_passed(text):
+    lines = text.strip().splitlines()
+    return bool(lines) and "TEST PASSED" in lines[-1]
+
+
 def run(binary, name, plusargs, log):
     cmd = [str(binary), *plusargs]
     if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
@@ -116,9 +168,10 @@ def run(binary, name, plusargs, log):
     with log.open("w") as handle:
         result = subprocess.run(cmd, cwd=ROOT, stdout=handle,
                                 stderr=subprocess.STDOUT)
-    text = log.read_text(errors="replace").strip().splitlines()
+    raw = log.read_text(errors="replace")
+    text = raw.strip().splitlines()
     last = text[-1] if text else ""
-    passed = result.returncode == 0 and "TEST PASSED" in last
+    passed = result.returncode == 0 and log_passed(raw)
     detail = next((line for line in text if "TEST FAILED" in line), last)
     return passed, detail
 
@@ -132,10 +185,11 @@ def timed(function, *args):
 # Builds and runs share the slots. A test starts as soon as its build is
 # done, ahead of any build not yet started. A build gets one slot while
 # others wait behind it, and shares out the free slots once it is among the
-# last. Each job is (bench, variant, extra, label, plusargs, expected_fail),
-# and each result (label, passed, expected_fail, detail, log, seconds).
-def schedule(jobs, slots, coverage, build_times=None):
-    wanted = sorted({(job[0], job[1], job[2]) for job in jobs},
+# last. Each job is (bench, variant, extra, label, plusargs, expected_fail,
+# coverage), and each result (label, passed, expected_fail, detail, log,
+# seconds).
+def schedule(jobs, slots, build_times=None):
+    wanted = sorted({(job[0], job[1], job[2], job[6]) for job in jobs},
                     key=lambda key: (-build_cost(key[0]), key))
     tests_of = {}
     for job in jobs:
@@ -150,7 +204,7 @@ def schedule(jobs, slots, coverage, build_times=None):
     with concurrent.futures.ThreadPoolExecutor(slots) as pool:
         while wanted or ready or running:
             while ready and free > 0:
-                bench, variant, _, label, plusargs, expected_fail = ready.pop(0)
+                bench, variant, _, label, plusargs, expected_fail, _ = ready.pop(0)
                 binary = builds[(bench, variant)][1]
                 log = binary.parent / f"{label}.log"
                 future = pool.submit(timed, run, binary, label, plusargs, log)
@@ -160,7 +214,7 @@ def schedule(jobs, slots, coverage, build_times=None):
             while wanted and free > 0 and not ready:
                 key = wanted.pop(0)
                 threads = max(1, free // (len(wanted) + 1))
-                future = pool.submit(timed, build, *key, coverage, threads)
+                future = pool.submit(timed, build, *key, threads)
                 running[future] = ("build", key, None, None, threads, None)
                 free -= threads
 
@@ -199,8 +253,15 @@ def main():
     parser.add_argument("paths", nargs="*", default=["dv"])
     parser.add_argument("--filter", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build the variants of the coverage selection with "
+                        "coverage and keep their data for coverage.py")
     args = parser.parse_args()
+
+    covered = {}
+    if args.coverage:
+        import coverage
+        covered = coverage.coverage_builds()
 
     jobs = []
     for bench in find_benches(args.paths):
@@ -219,10 +280,17 @@ def main():
                 continue
             if variant not in variants:
                 raise SystemExit(f"{label}: unknown build variant {variant}")
-            jobs.append((bench, variant, variants[variant], label, plusargs,
-                         expected_fail))
+            if (bench, variant) in covered:
+                dat = build_dir(bench, variant, True) / f"{label}.dat"
+                dat.unlink(missing_ok=True)
+                jobs.append((bench, variant, covered[(bench, variant)], label,
+                             [*plusargs, f"+verilator+coverage+file+{dat}"],
+                             expected_fail, True))
+            else:
+                jobs.append((bench, variant, variants[variant], label, plusargs,
+                             expected_fail, False))
 
-    results = [result[:5] for result in schedule(jobs, args.jobs, args.coverage)]
+    results = [result[:5] for result in schedule(jobs, args.jobs)]
 
     passed = failed = known = 0
     for label, ok, expected_fail, detail, log in sorted(results):
