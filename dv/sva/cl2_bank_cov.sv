@@ -91,7 +91,11 @@ module cl2_bank_cov #(
     input logic ecc_hit_v,
     input logic ecc_hit_uncorr,
     input logic ecc_vic_v,
-    input logic ecc_vic_uncorr
+    input logic ecc_vic_uncorr,
+
+    // Error log ports: data array, fill, protocol, victim RAM
+    input logic [ 3:0] bank_err_valid,
+    input logic [11:0] bank_err_type
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -585,6 +589,52 @@ module cl2_bank_cov #(
                       bank_srsp_ready != 8'hff, core_rsp_full, io_rsp_full);
   end
 
+  // ERROR LOG EVENTS
+  // Each error kind on the bank port that reports it. A kind reported on a
+  // port that never carries it falls in no bin.
+  localparam logic [2:0] EVT_NONE = 3'd0;
+  localparam logic [2:0] EVT_ARRAY_CORR = 3'd1;
+  localparam logic [2:0] EVT_ARRAY_UNCORR = 3'd2;
+  localparam logic [2:0] EVT_FILL_BUS = 3'd3;
+  localparam logic [2:0] EVT_PROTOCOL = 3'd4;
+  localparam logic [2:0] EVT_VICTIM_CORR = 3'd5;
+  localparam logic [2:0] EVT_VICTIM_UNCORR = 3'd6;
+
+  function automatic logic [2:0] err_event(input int port, input logic [2:0] kind);
+    logic corr;
+    logic uncorr;
+    corr   = kind == CL2_ERR_ECC_CORR;
+    uncorr = kind == CL2_ERR_ECC_UNCORR;
+    if (port == 0 && corr) return EVT_ARRAY_CORR;
+    if (port == 0 && uncorr) return EVT_ARRAY_UNCORR;
+    if (port == 1 && kind == CL2_ERR_FILL_BUS) return EVT_FILL_BUS;
+    if (port == 2 && kind == CL2_ERR_PROTOCOL) return EVT_PROTOCOL;
+    if (port == 3 && corr) return EVT_VICTIM_CORR;
+    if (port == 3 && uncorr) return EVT_VICTIM_UNCORR;
+    return EVT_NONE;
+  endfunction
+
+  covergroup cg_bank_err_event with function sample (logic [2:0] evt);
+    cp_event: coverpoint evt {
+      bins array_corrected = {EVT_ARRAY_CORR};
+      bins array_uncorrectable = {EVT_ARRAY_UNCORR};
+      bins fill_bus = {EVT_FILL_BUS};
+      // Only an L1 that breaks the protocol causes one, and every L1 agent
+      // of the testbenches is compliant.
+      ignore_bins protocol = {EVT_PROTOCOL};
+      bins victim_ram_corrected = {EVT_VICTIM_CORR};
+      bins victim_ram_uncorrectable = {EVT_VICTIM_UNCORR};
+    }
+  endgroup
+
+  cg_bank_err_event u_err_event = new();
+
+  always @(posedge clk) begin
+    if (rst_n)
+      for (int port = 0; port < 4; port++)
+      if (bank_err_valid[port]) u_err_event.sample(err_event(port, bank_err_type[port*3+:3]));
+  end
+
   // RESET IN MID-TRAFFIC
   // The state of the last cycle before reset is kept in flops without
   // reset and sampled in the first cycle of reset.
@@ -706,5 +756,7 @@ bind cl2_bank cl2_bank_cov #(
     .ecc_hit_v        (u_pipe.pipe_cap_ecc_v),
     .ecc_hit_uncorr   (u_pipe.pipe_cap_ecc_uncorr),
     .ecc_vic_v        (u_victim.vic_ecc_v),
-    .ecc_vic_uncorr   (u_victim.vic_ecc_uncorr)
+    .ecc_vic_uncorr   (u_victim.vic_ecc_uncorr),
+    .bank_err_valid   (bank_err_valid),
+    .bank_err_type    (bank_err_type)
 );
