@@ -87,15 +87,31 @@ def data_file(job):
     return run_tests.build_dir(job[0], job[1], True) / f"{job[3]}.dat"
 
 
+def data_complete(dat):
+    # A run that lost its disk can leave a cut-off file, and
+    # verilator_coverage merges what it finds, so the last line is checked.
+    if not dat.exists() or dat.stat().st_size == 0:
+        return False
+    with dat.open("rb") as handle:
+        handle.seek(max(0, dat.stat().st_size - 4096))
+        tail = handle.read().decode(errors="replace")
+    last = tail.rstrip("\n").rsplit("\n", 1)[-1]
+    return tail.endswith("\n") and bool(POINT.match(last))
+
+
 def reusable(job):
     out = run_tests.build_dir(job[0], job[1], True)
     stamp = out / run_tests.STAMP
     log = out / f"{job[3]}.log"
-    if not (stamp.exists() and log.exists() and data_file(job).exists()):
+    result = run_tests.result_file(out, job[3])
+    if not (stamp.exists() and log.exists() and result.exists()):
         return False
     if stamp.read_text().strip() != run_tests.build_stamp(job[0], job[1], job[2], True):
         return False
-    return run_tests.log_passed(log.read_text(errors="replace"))
+    if result.read_text().strip() != "PASS":
+        return False
+    return (run_tests.log_passed(log.read_text(errors="replace")) and
+            data_complete(data_file(job)))
 
 
 def run_all(jobs, workers, reuse):
@@ -122,6 +138,8 @@ def run_all(jobs, workers, reuse):
             failures.append(f"{label}: {detail} ({log})")
         elif not dat.exists():
             failures.append(f"{label}: no coverage data written")
+        elif not data_complete(dat):
+            failures.append(f"{label}: coverage data cut off")
         else:
             data.append(dat)
     return data, failures, times, build_times
@@ -429,7 +447,7 @@ def main():
           f"{len({(job[0], job[1]) for job in jobs})} builds")
     if args.report_only:
         data = [data_file(job) for job in jobs]
-        absent = [str(path) for path in data if not path.exists()]
+        absent = [str(path) for path in data if not data_complete(path)]
         if absent:
             print(f"coverage: no data from the last run for {len(absent)} tests")
             return 1

@@ -10,6 +10,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -63,7 +64,11 @@ def build_cost(bench):
 def compiler_cache():
     if not shutil.which("ccache"):
         return []
-    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    # A cache kept under build/ is capped well below ccache's default of
+    # 5 GiB, because it counts against the disk of a CI run.
+    if "CCACHE_DIR" not in os.environ:
+        os.environ["CCACHE_DIR"] = str(ROOT / "build" / "ccache")
+        os.environ.setdefault("CCACHE_MAXSIZE", CACHE_SIZE)
     os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
     # every translation unit of a build includes the build's own PCH
     os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros")
@@ -79,6 +84,7 @@ def build_dir(bench, variant, coverage):
 
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 STAMP = "build.stamp"
+CACHE_SIZE = "2G"
 
 
 # BUILD STAMP
@@ -86,22 +92,28 @@ STAMP = "build.stamp"
 # coverage.py can tell whether data left by an earlier run still belong to
 # the tree.
 _tree_hash = None
+_tree_lock = threading.Lock()
 
 
 def tree_hash():
     global _tree_hash
-    if _tree_hash is None:
-        digest = hashlib.sha256()
-        version = subprocess.run(["verilator", "--version"], capture_output=True,
-                                 text=True).stdout
-        digest.update(version.encode())
-        for part in ("rtl", "dv"):
-            for path in sorted((ROOT / part).rglob("*")):
-                if path.is_file():
-                    digest.update(str(path.relative_to(ROOT)).encode() + b"\0")
-                    digest.update(path.read_bytes())
-        _tree_hash = digest.hexdigest()
+    with _tree_lock:
+        if _tree_hash is None:
+            _tree_hash = hash_tree()
     return _tree_hash
+
+
+def hash_tree():
+    digest = hashlib.sha256()
+    version = subprocess.run(["verilator", "--version"], capture_output=True,
+                             text=True).stdout
+    digest.update(version.encode())
+    for part in ("rtl", "dv"):
+        for path in sorted((ROOT / part).rglob("*")):
+            if path.is_file():
+                digest.update(str(path.relative_to(ROOT)).encode() + b"\0")
+                digest.update(path.read_bytes())
+    return digest.hexdigest()
 
 
 def build_stamp(bench, variant, extra, coverage):
@@ -117,6 +129,7 @@ def build(bench, variant, extra, coverage, threads):
     for path in out.iterdir():
         if path.is_file() and path.name.endswith(KEPT_SUFFIXES):
             path.unlink()
+    stamp = build_stamp(bench, variant, extra, coverage)
     top = top_module(bench)
     cmd = ["verilator", *SIM_FLAGS, "-j", str(threads), "-Mdir", str(out),
            "-o", f"V{top}", "-f", str(bench / "sim.f"), *shlex.split(extra)]
@@ -129,7 +142,7 @@ def build(bench, variant, extra, coverage, threads):
         result = subprocess.run(cmd, cwd=ROOT, stdout=handle,
                                 stderr=subprocess.STDOUT)
     if result.returncode == 0:
-        (out / STAMP).write_text(build_stamp(bench, variant, extra, coverage) + "\n")
+        (out / STAMP).write_text(stamp + "\n")
     return result.returncode == 0, out / f"V{top}", log
 
 
@@ -137,7 +150,7 @@ def build(bench, variant, extra, coverage, threads):
 # A top-level build takes about 350 MB, so once the last run of a build is
 # done its generated sources, objects and binary are deleted. Logs and
 # coverage data stay. CL2_KEEP_BUILDS=1 keeps everything for debugging.
-KEPT_SUFFIXES = (".log", ".dat", ".stamp")
+KEPT_SUFFIXES = (".log", ".dat", ".stamp", ".result")
 
 
 def prune(out):
@@ -160,7 +173,14 @@ def log_passed(text):
     return bool(lines) and "TEST PASSED" in lines[-1]
 
 
+# A run leaves LABEL.result with PASS or FAIL, so that a later script can
+# tell a passing run from one that crashed after its last log line.
+def result_file(out, label):
+    return out / f"{label}.result"
+
+
 def run(binary, name, plusargs, log):
+    result_file(log.parent, name).unlink(missing_ok=True)
     cmd = [str(binary), *plusargs]
     if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
         cmd.append("+verilator+seed+1")
@@ -172,6 +192,7 @@ def run(binary, name, plusargs, log):
     text = raw.strip().splitlines()
     last = text[-1] if text else ""
     passed = result.returncode == 0 and log_passed(raw)
+    result_file(log.parent, name).write_text("PASS\n" if passed else "FAIL\n")
     detail = next((line for line in text if "TEST FAILED" in line), last)
     return passed, detail
 
@@ -262,6 +283,7 @@ def main():
     if args.coverage:
         import coverage
         covered = coverage.coverage_builds()
+        tree_hash()
 
     jobs = []
     for bench in find_benches(args.paths):
