@@ -18,6 +18,8 @@ import shutil
 import subprocess
 import sys
 
+import run_tests
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "tests" / "cases" / "mutants.tsv"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "bench",
@@ -205,7 +207,9 @@ def run(args):
         return 1
     # Every copy shares one compiler cache, so the parts of a build that a
     # mutant leaves alone are compiled once.
-    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    if "CCACHE_DIR" not in os.environ:
+        os.environ["CCACHE_DIR"] = str(ROOT / "build" / "ccache")
+        os.environ.setdefault("CCACHE_MAXSIZE", run_tests.CACHE_SIZE)
     workers = min(args.jobs, len(rows))
     jobs = max(1, args.jobs // workers)
     # largest testbenches first, so that no long build is left to the end
