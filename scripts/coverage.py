@@ -27,7 +27,8 @@ THRESHOLD = 90.0
 BANK_COVERGROUPS = ["dv/sva/cl2_bank_cov.sv", "dv/sva/cl2_bank_mnt_cov.sv",
                     "dv/sva/cl2_bank_rmw_cov.sv"]
 TOP_COVERGROUPS = ["dv/sva/cl2_port_cov.sv", "dv/sva/cl2_io_cov.sv",
-                   "dv/sva/cl2_maint_cov.sv", "dv/sva/cl2_axi_master_cov.sv"]
+                   "dv/sva/cl2_maint_cov.sv", "dv/sva/cl2_axi_master_cov.sv",
+                   "dv/sva/cl2_pf_cov.sv"]
 EXTRA_CHECKERS = {
     "bank": ["dv/sva/cl2_corner_cov.sv", "dv/sva/cl2_bank_formal_chk.sv",
              *BANK_COVERGROUPS],
