@@ -6,6 +6,7 @@ TOP         := cl2_top
 FILELIST    := rtl/cl2.f
 NPROC       := $(shell nproc 2>/dev/null || echo 2)
 MUTANT_JOBS := $(NPROC)
+FORMAL_JOBS := $(NPROC)
 
 # Shipped builds: the default build and every option left out
 BUILD_DEFAULT := -GBANKS=4 -GSETS=512
@@ -53,7 +54,7 @@ coverage:
 	python3 scripts/coverage.py --jobs $(NPROC)
 
 formal:
-	python3 scripts/formal.py --jobs $(NPROC)
+	python3 scripts/formal.py --jobs $(FORMAL_JOBS)
 
 # SYNTHESIS AND LAYOUT (outside CI)
 # Flow jobs take several GiB each, so run one at a time. UNITS names a
