@@ -19,17 +19,24 @@ file, and ``verilator_coverage --write`` merges them. Only the files under
 
 ``make test`` builds every bench variant that has a selected test in this
 way (``run_tests.py --coverage``), so the same build serves both targets and
-its runs leave their data under ``build/sim/coverage``. Each build writes a
-stamp with a hash of ``rtl/``, ``dv/``, the Verilator version and its
-options. ``make coverage`` takes a test's data only when its build's stamp
-matches the current tree and its log ends in ``TEST PASSED``, and builds and
-runs every other selected test itself, so it still runs alone from a clean
-tree. ``coverage.py --rerun`` ignores earlier data.
+its runs leave their data under ``build/sim/coverage``. Before it starts, a
+build writes a stamp with a hash of ``rtl/``, ``dv/``, the Verilator version
+and its options, and every run leaves a result file (PASS or FAIL) beside its
+log. ``make coverage`` takes the data of a test only when
 
-Both scripts delete a build's generated sources, objects and binary once its
-last test has run, and keep the logs, stamps and data files. A top-level
-build takes about 350 MB. ``CL2_KEEP_BUILDS=1`` keeps the builds for
-debugging.
+- the stamp of its build matches the current tree,
+- its result is PASS and its log ends in ``TEST PASSED``,
+- its data file ends in a complete point line.
+
+Every other selected test is built and run again, so the target also runs
+alone from a clean tree. A run that fails, or leaves no complete data file,
+fails the target. ``coverage.py --rerun`` ignores earlier data.
+
+Both scripts delete the generated sources, objects and binary of a build once
+its last test has run, and keep the logs, stamps, results and data files. A
+top-level coverage build takes about 450 MB while it exists (two precompiled
+headers of 137 MB each), and the data file of one top-level test 1.25 MB.
+``CL2_KEEP_BUILDS=1`` keeps the builds for debugging.
 
 Verilator 5.052 places the points as follows, and the script counts them
 exactly so:
@@ -130,6 +137,11 @@ same ports.
    * - ``cg_bank_ecc``, ``cg_rmw_ecc``, ``cg_rmw_result``
      - corrected and uncorrectable words on a hit, a victim, an AMO, an I/O
        merge and a scrub, and the status the merge path returns
+   * - ``cg_bank_err_event``
+     - each event on the bank's error log ports: corrected and
+       uncorrectable words from the data array and from the victim RAMs,
+       and fill bus errors (protocol errors are an ignore bin, because only
+       a non-compliant L1 causes one)
    * - ``cg_io_burst``, ``cg_io_incr``, ``cg_io_wrap``, ``cg_io_id``,
        ``cg_io_strobe``
      - burst type, size, length and start alignment in both directions, a
@@ -143,17 +155,19 @@ same ports.
        and while a flush runs, a command before ``STATUS.INIT_DONE``, and a
        write fence of an operation or a flush that met a failed write
    * - ``cg_bank_reset``, ``cg_port_reset``, ``cg_io_reset``,
-       ``cg_mnt_reset``, ``cg_axm_reset``
+       ``cg_mnt_reset``, ``cg_axm_reset``, ``cg_pf_reset``
      - a reset in a cycle where the unit was busy: a request at P0, MSHRs,
        victim entries, trackers, open snoops, writeback slots, fills and
        writes of a bank, a core port with open requests or SRSP messages,
-       open I/O reads and writes, a maintenance operation or flush, and
-       open AXI reads and writes
+       open I/O reads and writes, a maintenance operation or flush, open
+       AXI reads and writes, and a prefetcher with misses queued for
+       training, a stream job open, or lines queued or offered to a bank
 
 The checkers are ``dv/sva/cl2_bank_cov.sv``, ``cl2_bank_mnt_cov.sv``,
 ``cl2_bank_rmw_cov.sv``, ``cl2_port_cov.sv``, ``cl2_io_cov.sv``,
-``cl2_maint_cov.sv`` and ``cl2_axi_master_cov.sv``. Besides the ports of
-the units they are bound to, they sample these internal signals:
+``cl2_maint_cov.sv``, ``cl2_axi_master_cov.sv`` and ``cl2_pf_cov.sv``.
+Besides the ports of the units they are bound to, they sample these internal
+signals:
 
 - in ``cl2_bank``, the P4 decision inputs ``req_v_p4``, ``req_new_p4``,
   ``req_opcode_p4``, ``req_src_p4``, ``req_io_p4``, ``req_pf_p4``,
@@ -165,15 +179,17 @@ the units they are bound to, they sample these internal signals:
   ``vic_ecc_uncorr`` of ``u_victim``, ``trk_reserved``,
   ``arb_rsp_avail_flat`` and ``mshr_valid`` of the bank checker, and
   ``u_wbslot.busy_q``,
-- in ``cl2_maint``, ``op_busy_q`` and ``flush_busy_q``.
+- in ``cl2_maint``, ``op_busy_q`` and ``flush_busy_q``,
+- in ``cl2_prefetch``, ``trn_queue_count``, ``gen_jobs`` and ``iss_count``.
 
 Verilator 5.052 counts each bin of a covergroup, summed over instances, but
 ignores ``binsof``, so ``coverage.py`` reads the ``ignore_bins`` and
 ``illegal_bins`` of each cross from the covergroup source. A bin that the
 protocol or a compliant L1 rules out is declared there with its reason. An
 illegal bin that is hit fails the target, as does every other bin that is
-neither hit nor listed below with its reason. The target prints the
-number of bins hit, listed and missed.
+neither hit nor listed below with its reason. A listed bin that is hit also
+fails it, so a test that reaches a listed bin must remove its row. The
+target prints the number of bins hit, listed and missed.
 
 Two top-level tests exist for bins the other tests leave out, and both are
 checked by the reference model like any other. ``cov_io_shapes`` sends
