@@ -180,7 +180,7 @@ def run_one(row, jobs):
     target.write_text("".join(lines))
     result = subprocess.run(
         [sys.executable, "scripts/run_tests.py", "--jobs", str(jobs),
-         "--filter", row["test"], row["bench"]],
+         "--stop-on-failure", "--filter", row["test"], row["bench"]],
         cwd=work, capture_output=True, text=True)
     output = result.stdout
     if "BUILD FAILED" in output:

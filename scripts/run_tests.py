@@ -208,8 +208,9 @@ def timed(function, *args):
 # others wait behind it, and shares out the free slots once it is among the
 # last. Each job is (bench, variant, extra, label, plusargs, expected_fail,
 # coverage), and each result (label, passed, expected_fail, detail, log,
-# seconds).
-def schedule(jobs, slots, build_times=None):
+# seconds). With stop set, nothing new starts after the first unexpected
+# failure, and the runs that are under way finish.
+def schedule(jobs, slots, build_times=None, stop=False):
     wanted = sorted({(job[0], job[1], job[2], job[6]) for job in jobs},
                     key=lambda key: (-build_cost(key[0]), key))
     tests_of = {}
@@ -224,6 +225,10 @@ def schedule(jobs, slots, build_times=None):
     free = slots
     with concurrent.futures.ThreadPoolExecutor(slots) as pool:
         while wanted or ready or running:
+            if stop and any(not result[1] and not result[2] for result in results):
+                wanted, ready = [], []
+                if not running:
+                    break
             while ready and free > 0:
                 bench, variant, _, label, plusargs, expected_fail, _ = ready.pop(0)
                 binary = builds[(bench, variant)][1]
@@ -266,6 +271,9 @@ def schedule(jobs, slots, build_times=None):
                 for job in tests_of[what[:2]]:
                     results.append((job[3], False, job[5], "build failed",
                                     build_log, 0.0))
+    for key, count in left.items():
+        if count and key in builds:
+            prune(builds[key][1].parent)
     return results
 
 
@@ -274,6 +282,8 @@ def main():
     parser.add_argument("paths", nargs="*", default=["dv"])
     parser.add_argument("--filter", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--stop-on-failure", action="store_true",
+                        help="start nothing new after the first unexpected failure")
     parser.add_argument("--coverage", action="store_true",
                         help="build the variants of the coverage selection with "
                         "coverage and keep their data for coverage.py")
@@ -312,7 +322,8 @@ def main():
                 jobs.append((bench, variant, variants[variant], label, plusargs,
                              expected_fail, False))
 
-    results = [result[:5] for result in schedule(jobs, args.jobs)]
+    results = [result[:5] for result in schedule(jobs, args.jobs,
+                                                 stop=args.stop_on_failure)]
 
     passed = failed = known = 0
     for label, ok, expected_fail, detail, log in sorted(results):
@@ -327,6 +338,8 @@ def main():
             failed += 1
         print(f"{state:6} {label}" +
               ("" if ok else f"  {detail} ({log.relative_to(ROOT)})"))
+    if len(results) < len(jobs):
+        print(f"stopped after a failure, {len(jobs) - len(results)} tests not run")
     print(f"known failures (listed in README): {known}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not results else 0
