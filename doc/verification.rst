@@ -155,17 +155,20 @@ same ports.
        and while a flush runs, a command before ``STATUS.INIT_DONE``, and a
        write fence of an operation or a flush that met a failed write
    * - ``cg_bank_reset``, ``cg_port_reset``, ``cg_io_reset``,
-       ``cg_mnt_reset``, ``cg_axm_reset``, ``cg_pf_reset``
+       ``cg_mnt_reset``, ``cg_axm_reset``, ``cg_pf_reset``,
+       ``cg_scrub_reset``
      - a reset in a cycle where the unit was busy: a request at P0, MSHRs,
        victim entries, trackers, open snoops, writeback slots, fills and
        writes of a bank, a core port with open requests or SRSP messages,
        open I/O reads and writes, a maintenance operation or flush, open
-       AXI reads and writes, and a prefetcher with misses queued for
-       training, a stream job open, or lines queued or offered to a bank
+       AXI reads and writes, a prefetcher with misses queued for training,
+       a stream job open, or lines queued or offered to a bank, and a
+       scrubber with a scrub due
 
 The checkers are ``dv/sva/cl2_bank_cov.sv``, ``cl2_bank_mnt_cov.sv``,
 ``cl2_bank_rmw_cov.sv``, ``cl2_port_cov.sv``, ``cl2_io_cov.sv``,
-``cl2_maint_cov.sv``, ``cl2_axi_master_cov.sv`` and ``cl2_pf_cov.sv``.
+``cl2_maint_cov.sv``, ``cl2_axi_master_cov.sv``, ``cl2_pf_cov.sv`` and
+``cl2_scrub_cov.sv``.
 Besides the ports of the units they are bound to, they sample these internal
 signals:
 
@@ -180,7 +183,8 @@ signals:
   ``arb_rsp_avail_flat`` and ``mshr_valid`` of the bank checker, and
   ``u_wbslot.busy_q``,
 - in ``cl2_maint``, ``op_busy_q`` and ``flush_busy_q``,
-- in ``cl2_prefetch``, ``trn_queue_count``, ``gen_jobs`` and ``iss_count``.
+- in ``cl2_prefetch``, ``trn_queue_count``, ``gen_jobs`` and ``iss_count``,
+- in ``cl2_scrub``, ``want``.
 
 Verilator 5.052 counts each bin of a covergroup, summed over instances, but
 ignores ``binsof``, so ``coverage.py`` reads the ``ignore_bins`` and

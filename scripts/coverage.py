@@ -25,7 +25,7 @@ THRESHOLD = 90.0
 
 # Checkers bound only in coverage builds, per bench
 BANK_COVERGROUPS = ["dv/sva/cl2_bank_cov.sv", "dv/sva/cl2_bank_mnt_cov.sv",
-                    "dv/sva/cl2_bank_rmw_cov.sv"]
+                    "dv/sva/cl2_bank_rmw_cov.sv", "dv/sva/cl2_scrub_cov.sv"]
 TOP_COVERGROUPS = ["dv/sva/cl2_port_cov.sv", "dv/sva/cl2_io_cov.sv",
                    "dv/sva/cl2_maint_cov.sv", "dv/sva/cl2_axi_master_cov.sv",
                    "dv/sva/cl2_pf_cov.sv"]
