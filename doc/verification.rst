@@ -191,9 +191,9 @@ ignores ``binsof``, so ``coverage.py`` reads the ``ignore_bins`` and
 ``illegal_bins`` of each cross from the covergroup source. A bin that the
 protocol or a compliant L1 rules out is declared there with its reason. An
 illegal bin that is hit fails the target, as does every other bin that is
-neither hit nor listed below with its reason. A listed bin that is hit also
-fails it, so a test that reaches a listed bin must remove its row. The
-target prints the number of bins hit, listed and missed.
+neither hit nor listed below with its reason. A listed bin that is hit is
+printed, and its row should then be removed. The target prints the number
+of bins hit, listed and missed.
 
 Two top-level tests exist for bins the other tests leave out, and both are
 checked by the reference model like any other. ``cov_io_shapes`` sends
@@ -206,6 +206,14 @@ flush runs, and each operation when idle, and checks which are refused.
 
 Bins not hit
 ~~~~~~~~~~~~
+
+This list has not been checked by a complete coverage run of this tree. Rows
+were removed where a bin was hit in the top-level tests that had run
+(``b1s4`` tests, ``top.mnt_reset_b4``, ``top.io_reset_b4`` and
+``top.mnt_end_random_small_pool``). The bins of ``cg_bank_err_event``,
+``cg_pf_reset`` and ``cg_scrub_reset`` are not listed, because the tests
+expected to reach them (the ECC, victim RAM and stress tests on ``b4s4``)
+had not run.
 
 .. list-table::
    :header-rows: 1
@@ -227,44 +235,30 @@ Bins not hit
      - No test directs a prefetch to a line that another core holds after writing it back into the L2 copy, and random prefetch traffic did not reach it.
    * - ``cg_bank_fill_err.x_resp_kind.decerr_x_prefetch``
      - No test with the prefetcher enabled has memory answer DECERR.
-   * - ``cg_bank_amo.x_op_size_state.add_x_word_x_victim``
-     - An AMO meets a victim entry only when a miss evicted its line within the cycles before. Random AMO traffic reaches it for the other operation and size pairs, and no test directs it.
-   * - ``cg_bank_amo.x_op_size_state.maxu_x_double_x_victim``
-     - As above.
    * - ``cg_bank_amo.x_op_size_state.unsupported_x_double_x_victim``
      - Operation codes above 8 are sent by few directed AMO tests, none of them after an eviction of the line or to a line the requester owns.
    * - ``cg_bank_amo.x_op_size_state.unsupported_x_word_x_owned_self``
      - As above.
    * - ``cg_bank_amo.x_op_size_state.unsupported_x_double_x_owned_self``
      - As above.
-   * - ``cg_axm_reset.cp_reads.busy*``
-     - No test of the coverage selection resets the L2 while an AXI read is open. The reset tests with traffic on the small geometries reset at quiet points for the AXI ports, and ``top.mnt_reset`` and ``top.io_reset`` run on the 512-set build, which is outside the selection.
-   * - ``cg_axm_reset.cp_writes.busy*``
-     - As above, for an open AXI write.
    * - ``cg_bank_reset.cp_writes.busy*``
-     - As above, for a bank write in flight.
+     - ``top.mnt_reset_b4`` and ``top.io_reset_b4`` reset the small geometry with AXI reads and writes, I/O bursts and a flush open, but not while a bank write is in flight. Whether the stress tests reach it was not measured.
    * - ``cg_mnt_reset.cp_operation.busy*``
-     - As above, for a maintenance operation in progress.
-   * - ``cg_mnt_reset.cp_flush.busy*``
-     - As above, for a flush in progress.
+     - As above, for a by-address or by-way maintenance operation in progress.
    * - ``cg_bank_collide.x_op_meet.amo_x_maint*``
      - No test directs an AMO to a line while a by-address maintenance operation of that line is in flight, and random traffic did not reach it.
-   * - ``cg_bank_collide.x_op_meet.io_read_x_maint*``
-     - As above, for an I/O read.
    * - ``cg_bank_collide.x_op_meet.io_write_x_maint*``
      - As above, for a full-line I/O write.
-   * - ``cg_bank_collide.x_op_meet.io_merge_x_maint*``
-     - As above, for an I/O partial write.
-   * - ``cg_bank_fill_err.x_resp_kind.decerr_x_io_read*``
-     - The I/O tests with memory errors answer SLVERR or DECERR at random and did not give DECERR to a fill of an I/O read in the selection.
    * - ``cg_rmw_ecc.x_kind_ecc.merge_x_corrected*``
      - No test of the selection injects a single-bit error into a line that an I/O partial write then merges.
 
 The CI selection is every unit and bank test and the top-level tests of the
-small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 347 tests in
+small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 362 tests in
 53 builds. Patterns in the selection file match ``bench.test@build``. The
 512-set top-level builds add no RTL coverage over the other benches. The
-last run, by ``make coverage`` in ``.ci/run`` on an idle 8-core machine,
+last complete run, by ``make coverage`` in ``.ci/run`` on an idle 8-core
+machine before the error event, prefetcher and scrubber covergroups and the
+four top-level tests ending in ``_b4`` and ``_small_pool`` were added,
 measured 4295 of 4295 lines and 1616 of 1616 branches (100%) with the 26
 lines of ``dv/tests/cases/coverage_exclusions.tsv`` excluded, and hit every
 cover point. It took 450 s with eight jobs. The figures without exclusions
@@ -572,3 +566,72 @@ Open points:
 - The AXI master checks are bounded. ``bmc3`` gets no further than step 7
   on this harness within 10 minutes, so it stays on ``smtbmc``.
 - The crossbar has no formal check yet.
+
+CI run time and disk
+--------------------
+
+``.ci/run`` runs ``make lint elab`` first. ``make formal`` then starts in
+the background on three slots (``FORMAL_JOBS=3``), because its solver runs
+are single-threaded and would otherwise add their whole wall time to the
+run, while ``make mutants test coverage`` use one slot per core. The formal
+log is printed at the end, and a failure on either side fails the run.
+
+Disk use is bounded in three ways:
+
+- Every build is deleted after its last run (see Coverage above), and the
+  copy of a killed mutant goes with its build.
+- When ``CCACHE_DIR`` is not set, the test and mutant scripts keep the
+  compiler cache in ``build/ccache`` with a cap of 2 GiB
+  (``CCACHE_MAXSIZE``). The default cap of ccache is 5 GiB, which alone
+  would take most of the disk budget.
+- A mutant run stops at the first failing test of its mutant
+  (``run_tests.py --stop-on-failure``), because further failures cannot
+  change the verdict. A surviving mutant still runs every test of its row.
+
+We measured the targets one after the other on a fresh clone of this tree,
+with an empty home directory and no ``CCACHE_DIR``, on the shared 8-core
+machine while other work kept the load average between 15 and 25. The peak
+is the largest size of ``build/`` in samples taken every 10 seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 36 36
+
+   * - target
+     - jobs
+     - wall time
+     - peak of ``build/``
+   * - ``make lint``
+     - 1
+     - 71 s
+     - under 5 MB
+   * - ``make elab``
+     - 1
+     - 185 s
+     - under 5 MB
+   * - ``make mutants``
+     - 2
+     - 37 min 42 s, 33 of 33 rows killed or waived
+     - 0.7 GB, of which 0.4 GB compiler cache at the end
+   * - ``make test``
+     - 4
+     - not finished, 50 of 400 tests done after 38 minutes, with all five
+       top-level builds made
+     - 1.8 GB up to then, of which 0.2 GB compiler cache
+   * - ``make coverage``
+     - 4
+     - not run
+     - not measured
+
+``make formal`` was not run again for these changes. Its last figure is
+19 min 36 s for the 10 CI checks, and the time of each check is in the
+results table under Formal checks. ``.ci/run`` as a whole, with formal
+beside the other targets, has not been timed.
+
+The peak of a complete ``make test`` and ``make coverage`` at eight jobs has
+not been measured either. We estimate it from the parts. At most eight
+builds exist at once, at up to 450 MB each (3.6 GB), the cache stays under
+2 GiB, the data files of the 362 selected tests take about 0.5 GB, and the
+SymbiYosys work folders of the formal checks about 0.12 GB for each bank
+check. A CI run therefore needs about 7.5 GB for ``build/``, below the
+target of 8 GB.

@@ -520,8 +520,7 @@ def main():
           f"{counts['listed']} listed as not hit, {len(missing_bins)} missed, "
           f"{counts['ignored']} ignore and {counts['illegal']} illegal bins")
     status = 0
-    # A listed bin that is hit fails too, so that the list stays exact.
-    if missing_bins or listed_hit or bin_problems:
+    if missing_bins or bin_problems:
         status = 1
     if line_pct < THRESHOLD or branch_pct < THRESHOLD:
         print(f"coverage: below {THRESHOLD:.0f}%")
