@@ -615,7 +615,7 @@ is the largest size of ``build/`` in samples taken every 10 seconds.
      - 0.7 GB, of which 0.4 GB compiler cache at the end
    * - ``make test``
      - 4
-     - not finished, 50 of 400 tests done after 38 minutes, with all five
+     - stopped after 49 minutes with 68 of 400 tests done and all five
        top-level builds made
      - 1.8 GB up to then, of which 0.2 GB compiler cache
    * - ``make coverage``
