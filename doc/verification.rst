@@ -10,12 +10,33 @@ failure, a line they cannot parse, a time-out or an undecided proof.
 Coverage
 --------
 
-We build every testbench again with ``--coverage-line --coverage-user`` and
-run the tests listed in ``dv/tests/cases/coverage_tests.txt``. Listed known
-failures are never run, and a selected test that fails stops the target.
-Each run writes its own data file, and ``verilator_coverage --write`` merges
-them. Only the files under ``rtl/`` are counted, summed over all instances
-and parameter sets.
+The tests of ``dv/tests/cases/coverage_tests.txt`` run on builds made with
+``--coverage-line --coverage-user`` and the coverage checkers of the bank
+and top benches bound in. Listed known failures are never run, and a
+selected test that fails stops the target. Each run writes its own data
+file, and ``verilator_coverage --write`` merges them. Only the files under
+``rtl/`` are counted, summed over all instances and parameter sets.
+
+``make test`` builds every bench variant that has a selected test in this
+way (``run_tests.py --coverage``), so the same build serves both targets and
+its runs leave their data under ``build/sim/coverage``. Before it starts, a
+build writes a stamp with a hash of ``rtl/``, ``dv/``, the Verilator version
+and its options, and every run leaves a result file (PASS or FAIL) beside its
+log. ``make coverage`` takes the data of a test only when
+
+- the stamp of its build matches the current tree,
+- its result is PASS and its log ends in ``TEST PASSED``,
+- its data file ends in a complete point line.
+
+Every other selected test is built and run again, so the target also runs
+alone from a clean tree. A run that fails, or leaves no complete data file,
+fails the target. ``coverage.py --rerun`` ignores earlier data.
+
+Both scripts delete the generated sources, objects and binary of a build once
+its last test has run, and keep the logs, stamps, results and data files. A
+top-level coverage build takes about 450 MB while it exists (two precompiled
+headers of 137 MB each), and the data file of one top-level test 1.25 MB.
+``CL2_KEEP_BUILDS=1`` keeps the builds for debugging.
 
 Verilator 5.052 places the points as follows, and the script counts them
 exactly so:
@@ -116,6 +137,11 @@ same ports.
    * - ``cg_bank_ecc``, ``cg_rmw_ecc``, ``cg_rmw_result``
      - corrected and uncorrectable words on a hit, a victim, an AMO, an I/O
        merge and a scrub, and the status the merge path returns
+   * - ``cg_bank_err_event``
+     - each event on the bank's error log ports: corrected and
+       uncorrectable words from the data array and from the victim RAMs,
+       and fill bus errors (protocol errors are an ignore bin, because only
+       a non-compliant L1 causes one)
    * - ``cg_io_burst``, ``cg_io_incr``, ``cg_io_wrap``, ``cg_io_id``,
        ``cg_io_strobe``
      - burst type, size, length and start alignment in both directions, a
@@ -129,17 +155,22 @@ same ports.
        and while a flush runs, a command before ``STATUS.INIT_DONE``, and a
        write fence of an operation or a flush that met a failed write
    * - ``cg_bank_reset``, ``cg_port_reset``, ``cg_io_reset``,
-       ``cg_mnt_reset``, ``cg_axm_reset``
+       ``cg_mnt_reset``, ``cg_axm_reset``, ``cg_pf_reset``,
+       ``cg_scrub_reset``
      - a reset in a cycle where the unit was busy: a request at P0, MSHRs,
        victim entries, trackers, open snoops, writeback slots, fills and
        writes of a bank, a core port with open requests or SRSP messages,
-       open I/O reads and writes, a maintenance operation or flush, and
-       open AXI reads and writes
+       open I/O reads and writes, a maintenance operation or flush, open
+       AXI reads and writes, a prefetcher with misses queued for training,
+       a stream job open, or lines queued or offered to a bank, and a
+       scrubber with a scrub due
 
 The checkers are ``dv/sva/cl2_bank_cov.sv``, ``cl2_bank_mnt_cov.sv``,
 ``cl2_bank_rmw_cov.sv``, ``cl2_port_cov.sv``, ``cl2_io_cov.sv``,
-``cl2_maint_cov.sv`` and ``cl2_axi_master_cov.sv``. Besides the ports of
-the units they are bound to, they sample these internal signals:
+``cl2_maint_cov.sv``, ``cl2_axi_master_cov.sv``, ``cl2_pf_cov.sv`` and
+``cl2_scrub_cov.sv``.
+Besides the ports of the units they are bound to, they sample these internal
+signals:
 
 - in ``cl2_bank``, the P4 decision inputs ``req_v_p4``, ``req_new_p4``,
   ``req_opcode_p4``, ``req_src_p4``, ``req_io_p4``, ``req_pf_p4``,
@@ -151,15 +182,18 @@ the units they are bound to, they sample these internal signals:
   ``vic_ecc_uncorr`` of ``u_victim``, ``trk_reserved``,
   ``arb_rsp_avail_flat`` and ``mshr_valid`` of the bank checker, and
   ``u_wbslot.busy_q``,
-- in ``cl2_maint``, ``op_busy_q`` and ``flush_busy_q``.
+- in ``cl2_maint``, ``op_busy_q`` and ``flush_busy_q``,
+- in ``cl2_prefetch``, ``trn_queue_count``, ``gen_jobs`` and ``iss_count``,
+- in ``cl2_scrub``, ``want``.
 
 Verilator 5.052 counts each bin of a covergroup, summed over instances, but
 ignores ``binsof``, so ``coverage.py`` reads the ``ignore_bins`` and
 ``illegal_bins`` of each cross from the covergroup source. A bin that the
 protocol or a compliant L1 rules out is declared there with its reason. An
 illegal bin that is hit fails the target, as does every other bin that is
-neither hit nor listed below with its reason. The target prints the
-number of bins hit, listed and missed.
+neither hit nor listed below with its reason. A listed bin that is hit is
+printed, and its row should then be removed. The target prints the number
+of bins hit, listed and missed.
 
 Two top-level tests exist for bins the other tests leave out, and both are
 checked by the reference model like any other. ``cov_io_shapes`` sends
@@ -222,7 +256,9 @@ The CI selection is every unit and bank test and the top-level tests of the
 small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 371 tests in
 53 builds. Patterns in the selection file match ``bench.test@build``. The
 512-set top-level builds add no RTL coverage over the other benches. The
-last run, by ``make coverage`` in ``.ci/run`` on an idle 8-core machine,
+last complete run, by ``make coverage`` in ``.ci/run`` on an idle 8-core
+machine before the error event, prefetcher and scrubber covergroups and the
+four top-level tests ending in ``_b4`` and ``_small_pool`` were added,
 measured 4295 of 4295 lines and 1616 of 1616 branches (100%) with the 26
 lines of ``dv/tests/cases/coverage_exclusions.tsv`` excluded, and hit every
 cover point. It took 450 s with eight jobs. The figures without exclusions
@@ -679,3 +715,72 @@ Open points:
 - The AXI master checks are bounded. ``bmc3`` gets no further than step 7
   on this harness within 10 minutes, so it stays on ``smtbmc``.
 - The crossbar has no formal check yet.
+
+CI run time and disk
+--------------------
+
+``.ci/run`` runs ``make lint elab`` first. ``make formal`` then starts in
+the background on three slots (``FORMAL_JOBS=3``), because its solver runs
+are single-threaded and would otherwise add their whole wall time to the
+run, while ``make mutants test coverage`` use one slot per core. The formal
+log is printed at the end, and a failure on either side fails the run.
+
+Disk use is bounded in three ways:
+
+- Every build is deleted after its last run (see Coverage above), and the
+  copy of a killed mutant goes with its build.
+- When ``CCACHE_DIR`` is not set, the test and mutant scripts keep the
+  compiler cache in ``build/ccache`` with a cap of 2 GiB
+  (``CCACHE_MAXSIZE``). The default cap of ccache is 5 GiB, which alone
+  would take most of the disk budget.
+- A mutant run stops at the first failing test of its mutant
+  (``run_tests.py --stop-on-failure``), because further failures cannot
+  change the verdict. A surviving mutant still runs every test of its row.
+
+We measured the targets one after the other on a fresh clone of this tree,
+with an empty home directory and no ``CCACHE_DIR``, on the shared 8-core
+machine while other work kept the load average between 15 and 25. The peak
+is the largest size of ``build/`` in samples taken every 10 seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 36 36
+
+   * - target
+     - jobs
+     - wall time
+     - peak of ``build/``
+   * - ``make lint``
+     - 1
+     - 71 s
+     - under 5 MB
+   * - ``make elab``
+     - 1
+     - 185 s
+     - under 5 MB
+   * - ``make mutants``
+     - 2
+     - 37 min 42 s, 33 of 33 rows killed or waived
+     - 0.7 GB, of which 0.4 GB compiler cache at the end
+   * - ``make test``
+     - 4
+     - stopped after 49 minutes with 68 of 400 tests done and all five
+       top-level builds made
+     - 1.8 GB up to then, of which 0.2 GB compiler cache
+   * - ``make coverage``
+     - 4
+     - not run
+     - not measured
+
+``make formal`` was not run again for these changes. Its last figure is
+19 min 36 s for the 10 CI checks, and the time of each check is in the
+results table under Formal checks. ``.ci/run`` as a whole, with formal
+beside the other targets, has not been timed.
+
+The peak of a complete ``make test`` and ``make coverage`` at eight jobs has
+not been measured either. We estimate it from the parts. At most eight
+builds exist at once, at up to 450 MB each (3.6 GB), the cache stays under
+2 GiB, the data files of the 362 selected tests take about 0.5 GB, and the
+SymbiYosys work folders of the formal checks about 0.12 GB for each bank
+check. A CI run therefore needs about 7.5 GB for ``build/``, below the
+target of 8 GB.

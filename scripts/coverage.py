@@ -3,10 +3,8 @@
 
 import argparse
 import collections
-import concurrent.futures
 import fnmatch
 import os
-import pathlib
 import re
 import shlex
 import shutil
@@ -27,9 +25,10 @@ THRESHOLD = 90.0
 
 # Checkers bound only in coverage builds, per bench
 BANK_COVERGROUPS = ["dv/sva/cl2_bank_cov.sv", "dv/sva/cl2_bank_mnt_cov.sv",
-                    "dv/sva/cl2_bank_rmw_cov.sv"]
+                    "dv/sva/cl2_bank_rmw_cov.sv", "dv/sva/cl2_scrub_cov.sv"]
 TOP_COVERGROUPS = ["dv/sva/cl2_port_cov.sv", "dv/sva/cl2_io_cov.sv",
-                   "dv/sva/cl2_maint_cov.sv", "dv/sva/cl2_axi_master_cov.sv"]
+                   "dv/sva/cl2_maint_cov.sv", "dv/sva/cl2_axi_master_cov.sv",
+                   "dv/sva/cl2_pf_cov.sv"]
 EXTRA_CHECKERS = {
     "bank": ["dv/sva/cl2_corner_cov.sv", "dv/sva/cl2_bank_formal_chk.sv",
              *BANK_COVERGROUPS],
@@ -77,54 +76,74 @@ def read_selection(path):
     return patterns
 
 
+def coverage_builds():
+    return {(job[0], job[1]): job[2] for job in select_jobs(read_selection(SELECTION))}
+
+
 # BUILDS AND RUNS
-def run_all(jobs, workers):
-    wanted = {}
-    for bench, variant, extra, label, plusargs in jobs:
-        wanted.setdefault((bench, variant, extra), []).append((label, plusargs))
-    order = sorted(wanted, key=lambda key: (-run_tests.build_cost(key[0]), str(key)))
-    failures = []
+# Data that run_tests.py --coverage (make test) left from a build of the
+# same tree and options are used as they are. Every other test is built and
+# run here.
+def data_file(job):
+    return run_tests.build_dir(job[0], job[1], True) / f"{job[3]}.dat"
+
+
+def data_complete(dat):
+    # A run that lost its disk can leave a cut-off file, and
+    # verilator_coverage merges what it finds, so the last line is checked.
+    if not dat.exists() or dat.stat().st_size == 0:
+        return False
+    with dat.open("rb") as handle:
+        handle.seek(max(0, dat.stat().st_size - 4096))
+        tail = handle.read().decode(errors="replace")
+    last = tail.rstrip("\n").rsplit("\n", 1)[-1]
+    return tail.endswith("\n") and bool(POINT.match(last))
+
+
+def reusable(job):
+    out = run_tests.build_dir(job[0], job[1], True)
+    stamp = out / run_tests.STAMP
+    log = out / f"{job[3]}.log"
+    result = run_tests.result_file(out, job[3])
+    if not (stamp.exists() and log.exists() and result.exists()):
+        return False
+    if stamp.read_text().strip() != run_tests.build_stamp(job[0], job[1], job[2], True):
+        return False
+    if result.read_text().strip() != "PASS":
+        return False
+    return (run_tests.log_passed(log.read_text(errors="replace")) and
+            data_complete(data_file(job)))
+
+
+def run_all(jobs, workers, reuse):
     data = []
+    scheduled = []
+    for job in jobs:
+        dat = data_file(job)
+        if reuse and reusable(job):
+            data.append(dat)
+            continue
+        dat.unlink(missing_ok=True)
+        scheduled.append((*job[:4], [*job[4], f"+verilator+coverage+file+{dat}"],
+                          False, True))
+    print(f"coverage: data of {len(data)} tests taken from an earlier run of this "
+          f"tree, {len(scheduled)} tests to run")
+    build_times = {}
+    failures = []
     times = {}
-    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        pending = {pool.submit(run_tests.build, *key, True, 1): ("build", key)
-                   for key in order}
-        while pending:
-            done, _ = concurrent.futures.wait(
-                pending, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                kind, what = pending.pop(future)
-                if kind == "build":
-                    ok, binary, log = future.result()
-                    if not ok:
-                        for label, _ in wanted[what]:
-                            failures.append(f"{label}: build failed, see {log}")
-                        continue
-                    for label, plusargs in wanted[what]:
-                        dat = binary.parent / f"{label}.dat"
-                        if dat.exists():
-                            dat.unlink()
-                        args = [*plusargs, f"+verilator+coverage+file+{dat}"]
-                        log = binary.parent / f"{label}.log"
-                        pending[pool.submit(timed_run, binary, label, args, log)] = (
-                            "run", (label, dat, log))
-                    continue
-                label, dat, log = what
-                passed, detail, seconds = future.result()
-                times[label] = seconds
-                if not passed:
-                    failures.append(f"{label}: {detail} ({log})")
-                elif not dat.exists():
-                    failures.append(f"{label}: no coverage data written")
-                else:
-                    data.append(dat)
-    return data, failures, times
-
-
-def timed_run(binary, label, args, log):
-    start = time.time()
-    passed, detail = run_tests.run(binary, label, args, log)
-    return passed, detail, time.time() - start
+    for label, passed, _, detail, log, seconds in run_tests.schedule(
+            scheduled, workers, build_times):
+        times[label] = seconds
+        dat = log.parent / f"{label}.dat"
+        if not passed:
+            failures.append(f"{label}: {detail} ({log})")
+        elif not dat.exists():
+            failures.append(f"{label}: no coverage data written")
+        elif not data_complete(dat):
+            failures.append(f"{label}: coverage data cut off")
+        else:
+            data.append(dat)
+    return data, failures, times, build_times
 
 
 def merge(data, out):
@@ -408,13 +427,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--filter", default="",
                         help="run only selected tests whose label contains one of these, comma separated")
+    parser.add_argument("--rerun", action="store_true",
+                        help="build and run every selected test, even with data from make test")
     parser.add_argument("--report-only", action="store_true",
                         help="merge and summarize the data the selected tests left in the last run")
     args = parser.parse_args()
 
-    build_root = os.environ.get("CL2_BUILD", "build/sim")
-    os.environ["CL2_BUILD"] = str(pathlib.Path(build_root) / "coverage")
-    out_dir = ROOT / os.environ["CL2_BUILD"]
+    out_dir = ROOT / os.environ.get("CL2_BUILD", "build/sim") / "coverage"
     out_dir.mkdir(parents=True, exist_ok=True)
     merged = out_dir / "merged.dat"
     start = time.time()
@@ -428,17 +447,20 @@ def main():
     print(f"coverage: {len(jobs)} tests in "
           f"{len({(job[0], job[1]) for job in jobs})} builds")
     if args.report_only:
-        data = [out_dir / run_tests.bench_name(job[0]) / job[1] / f"{job[3]}.dat"
-                for job in jobs]
-        absent = [str(path) for path in data if not path.exists()]
+        data = [data_file(job) for job in jobs]
+        absent = [str(path) for path in data if not data_complete(path)]
         if absent:
             print(f"coverage: no data from the last run for {len(absent)} tests")
             return 1
     else:
-        data, failures, times = run_all(jobs, args.jobs)
+        data, failures, times, build_times = run_all(jobs, args.jobs, not args.rerun)
         slowest = sorted(times.items(), key=lambda item: -item[1])
         (out_dir / "test_times.txt").write_text(
             "".join(f"{seconds:8.1f} {label}\n" for label, seconds in slowest))
+        slowest = sorted(build_times.items(), key=lambda item: -item[1])
+        (out_dir / "build_times.txt").write_text(
+            "".join(f"{seconds:8.1f} {name}\n" for name, seconds in slowest))
+        print(f"coverage: runs done in {time.time() - start:.0f} s")
         for failure in sorted(failures):
             print(f"FAIL   {failure}")
         if failures:

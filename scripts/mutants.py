@@ -18,6 +18,8 @@ import shutil
 import subprocess
 import sys
 
+import run_tests
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "tests" / "cases" / "mutants.tsv"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "bench",
@@ -170,6 +172,7 @@ def run_one(row, jobs):
         matches = [number for number, text in enumerate(lines)
                    if text.strip() == row["old"]]
         if len(matches) != 1:
+            shutil.rmtree(work, ignore_errors=True)
             return row["id"], "LINE GONE", ""
         index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
@@ -177,7 +180,7 @@ def run_one(row, jobs):
     target.write_text("".join(lines))
     result = subprocess.run(
         [sys.executable, "scripts/run_tests.py", "--jobs", str(jobs),
-         "--filter", row["test"], row["bench"]],
+         "--stop-on-failure", "--filter", row["test"], row["bench"]],
         cwd=work, capture_output=True, text=True)
     output = result.stdout
     if "BUILD FAILED" in output:
@@ -185,7 +188,9 @@ def run_one(row, jobs):
     if " 0 passed, 0 failed" in output or "passed," not in output:
         return row["id"], "NOT RUN", output
     if result.returncode:
-        # a killed mutant's copy is of no further use and takes disk space
+        # A killed mutant's copy is of no further use. The copy of a mutant
+        # that survived stays for debugging, and run_tests.py has already
+        # deleted its build.
         shutil.rmtree(work, ignore_errors=True)
         return row["id"], "KILLED", output
     return row["id"], "SURVIVED", output
@@ -202,7 +207,9 @@ def run(args):
         return 1
     # Every copy shares one compiler cache, so the parts of a build that a
     # mutant leaves alone are compiled once.
-    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    if "CCACHE_DIR" not in os.environ:
+        os.environ["CCACHE_DIR"] = str(ROOT / "build" / "ccache")
+        os.environ.setdefault("CCACHE_MAXSIZE", run_tests.CACHE_SIZE)
     workers = min(args.jobs, len(rows))
     jobs = max(1, args.jobs // workers)
     # largest testbenches first, so that no long build is left to the end

@@ -2,6 +2,7 @@
 """Build and run the Verilator testbenches listed under dv/."""
 
 import argparse
+import hashlib
 import concurrent.futures
 import os
 import pathlib
@@ -9,6 +10,8 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SIM_FLAGS = [
@@ -61,31 +64,123 @@ def build_cost(bench):
 def compiler_cache():
     if not shutil.which("ccache"):
         return []
-    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    # A cache kept under build/ is capped well below ccache's default of
+    # 5 GiB, because it counts against the disk of a CI run.
+    if "CCACHE_DIR" not in os.environ:
+        os.environ["CCACHE_DIR"] = str(ROOT / "build" / "ccache")
+        os.environ.setdefault("CCACHE_MAXSIZE", CACHE_SIZE)
     os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
     # every translation unit of a build includes the build's own PCH
     os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros")
     return ["OBJCACHE=ccache"]
 
 
+def build_dir(bench, variant, coverage):
+    root = ROOT / os.environ.get("CL2_BUILD", "build/sim")
+    if coverage:
+        root = root / "coverage"
+    return root / bench_name(bench) / variant
+
+
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+STAMP = "build.stamp"
+CACHE_SIZE = "2G"
+
+
+# BUILD STAMP
+# The stamp names the sources and options a build was made from, so that
+# coverage.py can tell whether data left by an earlier run still belong to
+# the tree.
+_tree_hash = None
+_tree_lock = threading.Lock()
+
+
+def tree_hash():
+    global _tree_hash
+    with _tree_lock:
+        if _tree_hash is None:
+            _tree_hash = hash_tree()
+    return _tree_hash
+
+
+def hash_tree():
+    digest = hashlib.sha256()
+    version = subprocess.run(["verilator", "--version"], capture_output=True,
+                             text=True).stdout
+    digest.update(version.encode())
+    for part in ("rtl", "dv"):
+        for path in sorted((ROOT / part).rglob("*")):
+            if path.is_file():
+                digest.update(str(path.relative_to(ROOT)).encode() + b"\0")
+                digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def build_stamp(bench, variant, extra, coverage):
+    options = [*SIM_FLAGS, *MAKE_FLAGS, str(bench.relative_to(ROOT)), variant,
+               *shlex.split(extra), *(COVERAGE_FLAGS if coverage else [])]
+    return tree_hash() + " " + " ".join(options).replace(str(ROOT) + "/", "")
+
+
 def build(bench, variant, extra, coverage, threads):
-    out = ROOT / os.environ.get("CL2_BUILD", "build/sim") / bench_name(bench) / variant
+    out = build_dir(bench, variant, coverage)
     out.mkdir(parents=True, exist_ok=True)
+    # runs of an earlier build no longer describe this one
+    for path in out.iterdir():
+        if path.is_file() and path.name.endswith(KEPT_SUFFIXES):
+            path.unlink()
+    stamp = build_stamp(bench, variant, extra, coverage)
     top = top_module(bench)
     cmd = ["verilator", *SIM_FLAGS, "-j", str(threads), "-Mdir", str(out),
            "-o", f"V{top}", "-f", str(bench / "sim.f"), *shlex.split(extra)]
     for flag in MAKE_FLAGS + compiler_cache():
         cmd += ["-MAKEFLAGS", flag]
     if coverage:
-        cmd += ["--coverage-line", "--coverage-user"]
+        cmd += COVERAGE_FLAGS
     log = out / "build.log"
     with log.open("w") as handle:
         result = subprocess.run(cmd, cwd=ROOT, stdout=handle,
                                 stderr=subprocess.STDOUT)
+    if result.returncode == 0:
+        (out / STAMP).write_text(stamp + "\n")
     return result.returncode == 0, out / f"V{top}", log
 
 
+# PRUNING
+# A top-level build takes about 350 MB, so once the last run of a build is
+# done its generated sources, objects and binary are deleted. Logs and
+# coverage data stay. CL2_KEEP_BUILDS=1 keeps everything for debugging.
+KEPT_SUFFIXES = (".log", ".dat", ".stamp", ".result")
+
+
+def prune(out):
+    if os.environ.get("CL2_KEEP_BUILDS", "") not in ("", "0"):
+        return
+    if not out.is_dir():
+        return
+    for path in out.iterdir():
+        if (path.name.endswith(KEPT_SUFFIXES) and
+                not path.name.endswith("__verFiles.dat")):
+            continue
+        if path.is_dir() and not path.is_symlink():
+            shutil.rmtree(path, ignore_errors=True)
+        else:
+            path.unlink(missing_ok=True)
+
+
+def log_passed(text):
+    lines = text.strip().splitlines()
+    return bool(lines) and "TEST PASSED" in lines[-1]
+
+
+# A run leaves LABEL.result with PASS or FAIL, so that a later script can
+# tell a passing run from one that crashed after its last log line.
+def result_file(out, label):
+    return out / f"{label}.result"
+
+
 def run(binary, name, plusargs, log):
+    result_file(log.parent, name).unlink(missing_ok=True)
     cmd = [str(binary), *plusargs]
     if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
         cmd.append("+verilator+seed+1")
@@ -93,11 +188,93 @@ def run(binary, name, plusargs, log):
     with log.open("w") as handle:
         result = subprocess.run(cmd, cwd=ROOT, stdout=handle,
                                 stderr=subprocess.STDOUT)
-    text = log.read_text(errors="replace").strip().splitlines()
+    raw = log.read_text(errors="replace")
+    text = raw.strip().splitlines()
     last = text[-1] if text else ""
-    passed = result.returncode == 0 and "TEST PASSED" in last
+    passed = result.returncode == 0 and log_passed(raw)
+    result_file(log.parent, name).write_text("PASS\n" if passed else "FAIL\n")
     detail = next((line for line in text if "TEST FAILED" in line), last)
     return passed, detail
+
+
+def timed(function, *args):
+    start = time.time()
+    return (*function(*args), time.time() - start)
+
+
+# SCHEDULE
+# Builds and runs share the slots. A test starts as soon as its build is
+# done, ahead of any build not yet started. A build gets one slot while
+# others wait behind it, and shares out the free slots once it is among the
+# last. Each job is (bench, variant, extra, label, plusargs, expected_fail,
+# coverage), and each result (label, passed, expected_fail, detail, log,
+# seconds). With stop set, nothing new starts after the first unexpected
+# failure, and the runs that are under way finish.
+def schedule(jobs, slots, build_times=None, stop=False):
+    wanted = sorted({(job[0], job[1], job[2], job[6]) for job in jobs},
+                    key=lambda key: (-build_cost(key[0]), key))
+    tests_of = {}
+    for job in jobs:
+        tests_of.setdefault((job[0], job[1]), []).append(job)
+
+    builds = {}
+    left = {key: len(tests) for key, tests in tests_of.items()}
+    results = []
+    ready = []
+    running = {}
+    free = slots
+    with concurrent.futures.ThreadPoolExecutor(slots) as pool:
+        while wanted or ready or running:
+            if stop and any(not result[1] and not result[2] for result in results):
+                wanted, ready = [], []
+                if not running:
+                    break
+            while ready and free > 0:
+                bench, variant, _, label, plusargs, expected_fail, _ = ready.pop(0)
+                binary = builds[(bench, variant)][1]
+                log = binary.parent / f"{label}.log"
+                future = pool.submit(timed, run, binary, label, plusargs, log)
+                running[future] = ("run", label, expected_fail, log, 1,
+                                   (bench, variant))
+                free -= 1
+            while wanted and free > 0 and not ready:
+                key = wanted.pop(0)
+                threads = max(1, free // (len(wanted) + 1))
+                future = pool.submit(timed, build, *key, threads)
+                running[future] = ("build", key, None, None, threads, None)
+                free -= threads
+
+            done, _ = concurrent.futures.wait(
+                running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, what, expected_fail, log, taken, build_key = \
+                    running.pop(future)
+                free += taken
+                if kind == "run":
+                    passed, detail, seconds = future.result()
+                    results.append((what, passed, expected_fail, detail, log,
+                                    seconds))
+                    left[build_key] -= 1
+                    if not left[build_key]:
+                        prune(log.parent)
+                    continue
+                ok, binary, build_log, seconds = future.result()
+                builds[what[:2]] = (ok, binary, build_log)
+                if build_times is not None:
+                    build_times[f"{bench_name(what[0])}/{what[1]}"] = seconds
+                if ok:
+                    ready += tests_of[what[:2]]
+                    continue
+                print(f"BUILD FAILED {bench_name(what[0])}/{what[1]}: "
+                      f"{build_log.relative_to(ROOT)}")
+                prune(build_log.parent)
+                for job in tests_of[what[:2]]:
+                    results.append((job[3], False, job[5], "build failed",
+                                    build_log, 0.0))
+    for key, count in left.items():
+        if count and key in builds:
+            prune(builds[key][1].parent)
+    return results
 
 
 def main():
@@ -105,8 +282,18 @@ def main():
     parser.add_argument("paths", nargs="*", default=["dv"])
     parser.add_argument("--filter", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--stop-on-failure", action="store_true",
+                        help="start nothing new after the first unexpected failure")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build the variants of the coverage selection with "
+                        "coverage and keep their data for coverage.py")
     args = parser.parse_args()
+
+    covered = {}
+    if args.coverage:
+        import coverage
+        covered = coverage.coverage_builds()
+        tree_hash()
 
     jobs = []
     for bench in find_benches(args.paths):
@@ -125,65 +312,21 @@ def main():
                 continue
             if variant not in variants:
                 raise SystemExit(f"{label}: unknown build variant {variant}")
-            jobs.append((bench, variant, variants[variant], label, plusargs,
-                         expected_fail))
+            if (bench, variant) in covered:
+                dat = build_dir(bench, variant, True) / f"{label}.dat"
+                dat.unlink(missing_ok=True)
+                jobs.append((bench, variant, covered[(bench, variant)], label,
+                             [*plusargs, f"+verilator+coverage+file+{dat}"],
+                             expected_fail, True))
+            else:
+                jobs.append((bench, variant, variants[variant], label, plusargs,
+                             expected_fail, False))
 
-    # SCHEDULE
-    # Builds and runs share args.jobs slots. A test starts as soon as its
-    # build is done, ahead of any build not yet started. A build gets one
-    # slot while others wait behind it, and shares out the free slots once
-    # it is among the last.
-    wanted = sorted({(job[0], job[1], job[2]) for job in jobs},
-                    key=lambda key: (-build_cost(key[0]), key))
-    tests_of = {}
-    for job in jobs:
-        tests_of.setdefault((job[0], job[1]), []).append(job)
-
-    builds = {}
-    results = []
-    ready = []
-    running = {}
-    free = args.jobs
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        while wanted or ready or running:
-            while ready and free > 0:
-                bench, variant, _, label, plusargs, expected_fail = ready.pop(0)
-                binary = builds[(bench, variant)][1]
-                log = binary.parent / f"{label}.log"
-                future = pool.submit(run, binary, label, plusargs, log)
-                running[future] = ("run", label, expected_fail, log, 1)
-                free -= 1
-            while wanted and free > 0 and not ready:
-                key = wanted.pop(0)
-                threads = max(1, free // (len(wanted) + 1))
-                future = pool.submit(build, *key, args.coverage, threads)
-                running[future] = ("build", key, None, None, threads)
-                free -= threads
-
-            done, _ = concurrent.futures.wait(
-                running, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                kind, what, expected_fail, log, slots = running.pop(future)
-                free += slots
-                if kind == "run":
-                    passed, detail = future.result()
-                    results.append((what, passed, expected_fail,
-                                    f"{detail} ({log.relative_to(ROOT)})"))
-                    continue
-                builds[what[:2]] = future.result()
-                ok, _, build_log = builds[what[:2]]
-                if ok:
-                    ready += tests_of[what[:2]]
-                    continue
-                print(f"BUILD FAILED {bench_name(what[0])}/{what[1]}: "
-                      f"{build_log.relative_to(ROOT)}")
-                for job in tests_of[what[:2]]:
-                    results.append((job[3], False, job[5],
-                                    f"build failed, see "
-                                    f"{build_log.relative_to(ROOT)}"))
+    results = [result[:5] for result in schedule(jobs, args.jobs,
+                                                 stop=args.stop_on_failure)]
 
     passed = failed = known = 0
-    for label, ok, expected_fail, detail in sorted(results):
+    for label, ok, expected_fail, detail, log in sorted(results):
         if ok:
             state = "XPASS" if expected_fail else "PASS"
             passed += 1
@@ -193,7 +336,10 @@ def main():
         else:
             state = "FAIL"
             failed += 1
-        print(f"{state:6} {label}" + ("" if ok else f"  {detail}"))
+        print(f"{state:6} {label}" +
+              ("" if ok else f"  {detail} ({log.relative_to(ROOT)})"))
+    if len(results) < len(jobs):
+        print(f"stopped after a failure, {len(jobs) - len(results)} tests not run")
     print(f"known failures (listed in README): {known}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not results else 0
