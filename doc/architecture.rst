@@ -228,7 +228,8 @@ every other cycle. The cycles between are non-read cycles.
   maintenance, flush and scrub operations. A waiting operation is also
   taken in a read window that no MSHR work or SRSP message wants, but never
   in two such windows in a row, so a flush leaves every other window to
-  the crossbar.
+  the crossbar. The arbiter decides from the offer and the free MSHR count
+  of the cycle before, so an offer waits at least one cycle.
 - An operation that may go into the merge path (an AMO, an I/O write or
   merge, a maintenance operation) writes its result into line buffer B six
   cycles after its P4, and an AMO sends its AmoResult then. A snooping hit
@@ -452,6 +453,30 @@ P0, which is known one cycle before P0. A RAM would need the index two cycles
 before P0 and return the fields at P1, so these fields can move only when the
 pipeline takes them at P1 or later.
 
+The request fields are written into the lowest free entry in every cycle that
+has one, whether or not P0 allocates it, so the write enable does not wait for
+the allocation decision. A free entry holds nothing that is read.
+
+The victim choice at P3 does not decode the table. The ways pinned by MSHRs of
+the set are gathered at P2 from the set match and registered, together with
+the way that the operation at P4 in that cycle may pin. At P3 only the way of
+the operation then at P4 is added. A pin released in those two cycles still
+counts, and the exact pins at P4 send such a request back to replay rather
+than to wait.
+
+The P4 pins are registered at P3. Between P3 and P4 only the MSHR of the
+operation at P4 can gain, move or lose a pin, so the other entries of the set
+are gathered at P3 and that entry is added from its own update. The result
+equals the table of the next cycle. A request's line is compared against the
+MSHRs at P2 and registered, so the AR launch at P3 reads one flop. An MSHR
+allocated after that belongs to a younger operation. An entry relinked at P4
+in the P2 cycle is compared with its new line, and a by-way operation, whose
+line is known only at P3, is compared at P3.
+
+The fill forward asks the arbiter for a response slot per entry. The arbiter
+answers with a vector over the MSHRs, and the R beat's entry only selects from
+it.
+
 Line buffers
 ~~~~~~~~~~~~
 
@@ -652,8 +677,8 @@ Sources 0 to 7 are the cores, 8 the I/O port and 9 the prefetcher.
    * - ``bank_req_open``
      - out
      - 1
-     - combinational in cycle 2 from registered state, the next cycle is a
-       request slot
+     - from registered bank state in cycle 2, the next cycle is a request
+       slot unless a granted request is at P0 now (see below)
    * - ``bank_src_ok``
      - out
      - 10
@@ -767,6 +792,13 @@ before it drops them.
 The grant is taken from flops. ``bank_src_ok`` and the heads are registered
 at their sources, so the only path from a bank's state to the grant flops is
 the arbiter itself, with ``bank_req_open`` at its last gate.
+
+``bank_req_open`` does not look at ``xbar_req_valid``. It is computed as if
+P0 held no request, and the crossbar drops it in the cycle in which its own
+grant of the cycle before is at P0, so requests still reach a bank at least
+two cycles apart. We do this to keep every bank output off the bank's
+inputs in the same cycle. The bank still uses ``xbar_req_valid`` for its own
+picks, which are registered.
 
 Every bank picks among the cores' SRSP heads round-robin. A core whose head
 is offered while the bank's writeback slot for it is free is taken before
@@ -1372,7 +1404,9 @@ and the bank's scrubber (``cl2_scrub``) share the port, the sequencer first.
    * - ``bank_mnt_take``
      - out
      - 1
-     - the operation enters P0 in this cycle
+     - the operation enters P0 in this cycle. Only an operation that was
+       already offered in the cycle before is taken, and never in two cycles
+       in a row.
    * - ``bank_mnt_done``, ``bank_mnt_status``
      - out
      - 1, 2
@@ -1451,7 +1485,10 @@ scrub.
        the last row is taken.
 
 ``bank_mnt_take`` only selects between precomputed values inside the
-scrubber, so it may arrive late in the cycle.
+scrubber, so it may arrive late in the cycle. The scrubber tells which
+operation was taken from ``offered``, its registered record of a scrub left
+on the port, because the bank takes only an offer of the cycle before. So
+``scr_seq_take`` does not depend on ``seq_req_valid`` in the same cycle.
 
 I/O port and prefetcher at the crossbar
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1940,8 +1977,9 @@ phase.
 The bank must meet the following for the sequencer and the guarantees of the
 Maintenance section in the interface document:
 
-- ``bank_mnt_take`` is high only while ``mnt_req_valid`` is high. The offer
-  does not change until it is taken.
+- ``bank_mnt_take`` is high only while ``mnt_req_valid`` is high, and only
+  for an offer that was on the port in the cycle before. The offer does not
+  change until it is taken.
 - Every taken operation gives exactly one ``bank_mnt_done``, at the earliest
   in the cycle after ``bank_mnt_take``. ``bank_mnt_status`` is valid with it.
   Operations of the bank's scrubber give no ``bank_mnt_done``.
@@ -2237,11 +2275,12 @@ issued in the cycle an install writes the tag array.
      - an install reads half 0 of its line buffer
    * - P2
      - rows in the read registers with forwarded rows applied, an install
-       reads half 1, set match against MSHRs, early read of the predicted way
-       registered
+       reads half 1, set and line match against MSHRs and the MSHR pins of
+       the set registered, early read of the predicted way registered
    * - P3
-     - tag compare, address match against MSHRs and victim entries, AR
-       launch, victim choice, data array command registered
+     - tag compare, address match against victim entries (and MSHRs for a
+       by-way operation), AR launch, victim choice, data array command
+       registered, the P4 pins registered
    * - P4
      - decision, tag, directory and pLRU writes, data array access with the
        write data, table updates, response scheduling

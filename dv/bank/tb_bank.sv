@@ -244,7 +244,8 @@ module tb_bank #(
       drive_idle();
     end else begin
       pins = env.pins;
-      pins.req_open = bank_req_open;
+      // Like the crossbar, no slot is opened behind a grant at P0.
+      pins.req_open = bank_req_open && !xbar_req_valid;
       pins.src_ok = bank_src_ok;
       pins.rspd_valid = bank_rspd_valid;
       pins.rspd_dest = bank_rspd_dest;

@@ -110,9 +110,10 @@ module cl2_bank_chk #(
   a_req_after_open :
   assert property (p_req_after_open);
 
-  // A read window never directly follows a new request at P0.
+  // The window offered while a request is at P0 does not count that
+  // request, so the crossbar must not grant behind it.
   property p_open_alternates;
-    @(posedge clk) disable iff (!rst_n) xbar_req_valid |-> !bank_req_open;
+    @(posedge clk) disable iff (!rst_n) xbar_req_valid |=> !xbar_req_valid;
   endproperty
   a_open_alternates :
   assert property (p_open_alternates);

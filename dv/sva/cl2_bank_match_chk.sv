@@ -1,10 +1,15 @@
-// Bound checker for the P3 victim choice.
+// Bound checker for the P3 victim choice and the registered pins.
 module cl2_bank_match_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [ 3:0] vway_p3,
-    input logic        vvalid_p3,
-    input logic [15:0] invalid_p3
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  3:0] vway_p3,
+    input logic         vvalid_p3,
+    input logic [ 15:0] invalid_p3,
+    input logic [ 31:0] set_match_p3,
+    input logic [ 31:0] mshr_pin_v,
+    input logic [127:0] mshr_pin_way_flat,
+    input logic [ 15:0] pins_p3,
+    input logic [ 15:0] pins_p4
 );
 
   // The valid bit is derived apart from the walk and must match the way the
@@ -12,12 +17,45 @@ module cl2_bank_match_chk (
   a_victim_valid :
   assert property (@(posedge clk) disable iff (!rst_n) vvalid_p3 == !invalid_p3[vway_p3]);
 
+  // PINS FROM THE TABLE
+  // The pins decoded from the table in the current cycle, over the MSHRs
+  // that matched the set at P2.
+  logic [31:0] set_match_p4;
+  logic [15:0] table_p3;
+  logic [15:0] table_p4;
+
+  always @(posedge clk) set_match_p4 <= set_match_p3;
+
+  always_comb begin
+    table_p3 = '0;
+    table_p4 = '0;
+    for (int m = 0; m < 32; m++) begin
+      if (set_match_p3[m] && mshr_pin_v[m]) table_p3[mshr_pin_way_flat[m*4+:4]] = 1'b1;
+      if (set_match_p4[m] && mshr_pin_v[m]) table_p4[mshr_pin_way_flat[m*4+:4]] = 1'b1;
+    end
+  end
+
+  // The victim choice may see more pins than the table holds, never fewer.
+  a_pins_p3_cover :
+  assert property (@(posedge clk) disable iff (!rst_n) (table_p3 & ~pins_p3) == '0)
+  else $error("cl2_bank_match: P3 pins %h miss table pins %h", pins_p3, table_p3);
+
+  // The P4 pins are exact.
+  a_pins_p4_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 pins_p4 == table_p4)
+  else $error("cl2_bank_match: P4 pins %h, table %h", pins_p4, table_p4);
+
 endmodule
 
 bind cl2_bank_match cl2_bank_match_chk u_cl2_bank_match_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .vway_p3   (vway_p3),
-    .vvalid_p3 (vvalid_p3),
-    .invalid_p3(invalid_p3)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .vway_p3          (vway_p3),
+    .vvalid_p3        (vvalid_p3),
+    .invalid_p3       (invalid_p3),
+    .set_match_p3     (set_match_p3),
+    .mshr_pin_v       (mshr_pin_v),
+    .mshr_pin_way_flat(mshr_pin_way_flat),
+    .pins_p3          (pins_p3),
+    .pins_p4          (pins_p4)
 );

@@ -61,6 +61,12 @@ module cl2_scrub_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) bank_mnt_take |-> mnt_req_valid)
   else $error("cl2_scrub: bank_mnt_take without an offer");
 
+  a_take_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_mnt_take |-> $past(
+      mnt_req_valid && !bank_mnt_take
+  ))
+  else $error("cl2_scrub: bank_mnt_take of an offer not on the port the cycle before");
+
   a_offer_held :
   assert property (@(posedge clk) disable iff (!rst_n) mnt_req_valid && !bank_mnt_take |=>
     mnt_req_valid && $stable(

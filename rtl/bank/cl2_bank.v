@@ -245,7 +245,7 @@ module cl2_bank #(
   wire pipe_p4_release_slot;
   wire pipe_p4_return_wback;
   wire [CL2_SRC_W-1:0] pipe_p4_release_dest;
-  wire arb_fwd_slot_ok;
+  wire [CL2_MSHRS-1:0] arb_fwd_ok_vec;
   wire [CL2_SRC_W-1:0] mshr_fwd_query_dest;
   wire [CL2_MSHRS*CL2_SRC_W-1:0] mshr_src_flat;
   wire pipe_lb_re;
@@ -351,6 +351,7 @@ module cl2_bank #(
   wire [CL2_MSHRS-1:0] mshr_valid;
   wire [CL2_MSHRS-1:0] mshr_linked;
   wire [CL2_MSHRS-1:0] mshr_tail;
+  wire mshr_retire;
   wire [CL2_MSHRS-1:0] mshr_pin_v;
   wire [CL2_MSHRS*CL2_WAY_W-1:0] mshr_pin_way_flat;
   wire [CL2_MSHRS-1:0] mshr_miss;
@@ -568,7 +569,7 @@ module cl2_bank #(
       .mshr_fwd_cancel     (mshr_fwd_cancel),
       .mshr_fwd_dest       (mshr_fwd_dest),
       .mshr_fwd_query_dest (mshr_fwd_query_dest),
-      .arb_fwd_slot_ok     (arb_fwd_slot_ok),
+      .arb_fwd_ok_vec      (arb_fwd_ok_vec),
       .pipe_p0_drop        (pipe_p0_drop),
       .arb_next_mshr_v     (arb_next_mshr_v),
       .arb_next_mshr       (arb_next_mshr),
@@ -665,6 +666,7 @@ module cl2_bank #(
       .mshr_valid           (mshr_valid),
       .mshr_linked          (mshr_linked),
       .mshr_tail            (mshr_tail),
+      .mshr_retire          (mshr_retire),
       .mshr_pin_v           (mshr_pin_v),
       .mshr_pin_way_flat    (mshr_pin_way_flat),
       .mshr_miss            (mshr_miss),
@@ -878,6 +880,7 @@ module cl2_bank #(
       .mshr_valid           (mshr_valid),
       .mshr_linked          (mshr_linked),
       .mshr_tail            (mshr_tail),
+      .mshr_retire          (mshr_retire),
       .mshr_pin_v           (mshr_pin_v),
       .mshr_pin_way_flat    (mshr_pin_way_flat),
       .mshr_miss            (mshr_miss),
@@ -949,7 +952,7 @@ module cl2_bank #(
       .mshr_fill_err_line   (mshr_fill_err_line),
       .rsp_fwd_ok           (rsp_fwd_ok),
       .rsp_sfwd_ok          (rsp_sfwd_ok),
-      .arb_fwd_slot_ok      (arb_fwd_slot_ok),
+      .arb_fwd_ok_vec       (arb_fwd_ok_vec),
       .mshr_fwd_query_dest  (mshr_fwd_query_dest),
       .mshr_src_flat        (mshr_src_flat),
       .mshr_fwd_resv        (mshr_fwd_resv),

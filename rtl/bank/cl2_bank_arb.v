@@ -36,7 +36,7 @@ module cl2_bank_arb #(
     mshr_fwd_cancel,
     mshr_fwd_dest,
     mshr_fwd_query_dest,
-    arb_fwd_slot_ok,
+    arb_fwd_ok_vec,
     pipe_p0_drop,
     arb_next_mshr_v,
     arb_next_mshr,
@@ -106,7 +106,7 @@ module cl2_bank_arb #(
   input wire mshr_fwd_cancel;
   input wire [CL2_SRC_W-1:0] mshr_fwd_dest;
   input wire [CL2_SRC_W-1:0] mshr_fwd_query_dest;
-  output wire arb_fwd_slot_ok;
+  output reg [CL2_MSHRS-1:0] arb_fwd_ok_vec;  // a forward of entry k finds its slot
   input wire pipe_p0_drop;
 
   // PICK FOR THE NEXT CYCLE
@@ -138,8 +138,8 @@ module cl2_bank_arb #(
   // A read window may follow any cycle whose P0 holds no read operation, so a
   // request on an idle bank never waits for a phase. Reads are still at least
   // two cycles apart, which keeps the data port and the array free for them.
-  wire read_p0 = xbar_req_valid ||
-      (arb_pick_valid && (arb_pick_replay || arb_pick_send || arb_pick_mnt));
+  wire pick_read_p0 = arb_pick_valid && (arb_pick_replay || arb_pick_send || arb_pick_mnt);
+  wire read_p0 = xbar_req_valid || pick_read_p0;
   wire nonread_p0 = arb_pick_valid && (arb_pick_install || arb_pick_srsp || arb_pick_fix);
 
   // An operation that may go into the merge path writes its result into line
@@ -312,7 +312,16 @@ module cl2_bank_arb #(
     end
   end
 
-  assign arb_fwd_slot_ok = (fwd_ok & query_dest) != {CL2_NSRC{1'b0}};
+  // The answer is given per entry, so the R beat's entry only selects it
+  // and the slot query does not wait for the entry's destination.
+  always @(*) begin
+    for (k = 0; k < CL2_MSHRS; k = k + 1) begin
+      arb_fwd_ok_vec[k] = 1'b0;
+      for (d = 0; d < CL2_NSRC; d = d + 1) begin
+        arb_fwd_ok_vec[k] = arb_fwd_ok_vec[k] | (fwd_ok[d] && src_is[d][k]);
+      end
+    end
+  end
 
   // Slots given back this cycle, and the free count for the next cycle
   // compared without an adder behind the pick.
@@ -500,11 +509,16 @@ module cl2_bank_arb #(
       ~(send_on_a ? ~lbsel_p0 : {CL2_MSHRS{1'b0}}) & ~(send_on_b ? lbsel_p0 : {CL2_MSHRS{1'b0}});
   wire [CL2_MSHR_W-1:0] ipick = index32(first32(inst_ok, wptr_q));
   wire install_work = inst_ok != {CL2_MSHRS{1'b0}};
+  // The window decision leaves out this cycle's P4 merge, which comes too
+  // late for bank_req_open. At worst an install waits one window.
+  wire [CL2_MSHRS-1:0] inst_ok_early = mshr_want_install &
+      ~(send_on_a ? ~mshr_lbsel : {CL2_MSHRS{1'b0}}) & ~(send_on_b ? mshr_lbsel : {CL2_MSHRS{1'b0}});
+  wire install_work_early = inst_ok_early != {CL2_MSHRS{1'b0}};
   wire [CL2_NCORE-1:0] wb_ok = wb_want & (~wb_need_ack | wback_free_q);
   wire [CL2_NCORE-1:0] spick_onehot = first8(wb_ok, sptr_q);
   wire [CL2_CORE_W-1:0] spick = index8(spick_onehot);
   wire srsp_work = wb_ok != {CL2_NCORE{1'b0}};
-  wire w_work_idle = install_work || srsp_work || fix_valid;
+  wire w_work_idle = install_work_early || srsp_work || fix_valid;
 
   // The next cycle is a read window unless P0 holds a read, a tag write takes
   // the next cycle, or non-read work waits and did not get this cycle.
@@ -514,30 +528,49 @@ module cl2_bank_arb #(
   // with every MSHR busy the installs that free them would otherwise get
   // only every other cycle. Two installs in a row would read the line
   // buffers in the same cycle, so an install never follows an install.
+  //
+  // The window offered to the crossbar leaves out the request now at P0,
+  // because the crossbar already holds that grant and opens no slot behind
+  // it. This keeps xbar_req_valid off bank_req_open.
   wire window_idle = !read_work && (bank_src_ok == {CL2_NSRC{1'b0}});
   wire nonread_again = window_idle && arb_pick_valid && (arb_pick_srsp || arb_pick_install);
-  wire read_ok = init_done && !read_p0 && !amo_p1_q && !amo_p2_q && !tag_blocked;
-  wire read_slot_free = read_ok && !(w_work_idle && (!nonread_p0 || nonread_again));
+  wire open_ok = init_done && !pick_read_p0 && !amo_p1_q && !amo_p2_q && !tag_blocked;
+  wire read_ok = open_ok && !xbar_req_valid;
+  wire open_free = open_ok && !(w_work_idle && (!nonread_p0 || nonread_again));
+  wire read_slot_free = open_free && !xbar_req_valid;
 
   // MAINTENANCE
   // An operation is taken in the maintenance slot, one cycle in every
   // CL2_MAINT_PERIOD, or in a read window that nothing else wants. An idle
   // window is taken only if the previous one was opened to requests, so a
   // flush never shuts the crossbar out.
+  //
+  // The take is decided from the offer and the free MSHR count of the
+  // previous cycle, so no port of the bank reaches bank_req_open or
+  // bank_mnt_take in the same cycle. An offer stays on the port until it is
+  // taken, and no MSHR is allocated at P0 in a cycle that can take one.
   localparam integer PERIOD_W = $clog2(CL2_MAINT_PERIOD);
   reg [PERIOD_W-1:0] period_q;
   reg due_q;
   reg idle_used_q;
+  reg mnt_seen_q;  // offered last cycle and not taken then
+  reg mnt_room_q;  // a free MSHR at the start of the cycle
   wire idle_window = !read_work && !w_work_idle && !idle_used_q;
-  wire mnt_take = read_ok && mnt_req_valid && mshr_free_ok && (due_q || idle_window);
+  wire mnt_open = open_ok && mnt_seen_q && mnt_room_q && (due_q || idle_window);
+  wire mnt_take = mnt_open && !xbar_req_valid;
   wire read_slot = read_slot_free && !mnt_take;
+  wire open_slot = open_free && !mnt_open;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       period_q    <= {PERIOD_W{1'b0}};
       due_q       <= 1'b0;
       idle_used_q <= 1'b0;
+      mnt_seen_q  <= 1'b0;
+      mnt_room_q  <= 1'b0;
     end else begin
+      mnt_seen_q <= mnt_req_valid && !(arb_pick_valid && arb_pick_mnt);
+      mnt_room_q <= mshr_free_ok;
       if (mnt_take) begin
         idle_used_q <= 1'b1;
       end else if (read_slot) begin
@@ -552,7 +585,7 @@ module cl2_bank_arb #(
     end
   end
 
-  assign bank_req_open = read_slot && req_turn;
+  assign bank_req_open = open_slot && req_turn;
   assign r_take        = read_slot && read_work;
   assign r_take_onehot = rpick_onehot;
 

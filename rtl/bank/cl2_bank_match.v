@@ -9,6 +9,9 @@ module cl2_bank_match #(
     srsp_p2,
     mshr_p2,
     set_p2,
+    line_p2,
+    first_way_p3,
+    relink_p4,
     srsp_p3,
     mshr_p3,
     line_p3,
@@ -28,6 +31,11 @@ module cl2_bank_match #(
     mshr_valid,
     mshr_linked,
     mshr_tail,
+    mshr_p4_v,
+    mshr_p4,
+    pin_p4,
+    pin_way_p4,
+    retire_p4,
     mshr_pin_v,
     mshr_pin_way_flat,
     mshr_miss,
@@ -87,6 +95,9 @@ module cl2_bank_match #(
   input wire srsp_p2;
   input wire [CL2_MSHR_W-1:0] mshr_p2;
   input wire [CL2_SET_W-1:0] set_p2;
+  input wire [CL2_LA_W-1:0] line_p2;
+  input wire first_way_p3;  // a by-way operation whose line is found at P3
+  input wire relink_p4;  // MSHR mshr_p4 takes line_p4 at the end of this cycle
 
   // OPERATION AT P3
   input wire srsp_p3;
@@ -112,6 +123,11 @@ module cl2_bank_match #(
   input wire [CL2_MSHRS-1:0] mshr_valid;
   input wire [CL2_MSHRS-1:0] mshr_linked;
   input wire [CL2_MSHRS-1:0] mshr_tail;
+  input wire mshr_p4_v;  // the operation at P4 updates MSHR mshr_p4
+  input wire [CL2_MSHR_W-1:0] mshr_p4;
+  input wire pin_p4;
+  input wire [CL2_WAY_W-1:0] pin_way_p4;
+  input wire retire_p4;
   input wire [CL2_MSHRS-1:0] mshr_pin_v;
   input wire [CL2_MSHRS*CL2_WAY_W-1:0] mshr_pin_way_flat;
   input wire [CL2_MSHRS-1:0] mshr_miss;
@@ -188,29 +204,64 @@ module cl2_bank_match #(
     set_match_p3 <= set_match_p2;
   end
 
+  // P2 LINE MATCH AGAINST MSHRS
+  // The line is compared at P2 and registered, which keeps the table off the
+  // AXI read launch at P3. An MSHR allocated after P2 belongs to a younger
+  // operation and cannot be linked by this operation's P4. A by-way
+  // operation finds its line only at P3 and is compared there. An entry
+  // retired in the P2 cycle still counts for the read launch, which then
+  // waits for P4 to defer it.
+  reg [CL2_MSHRS-1:0] line_match_p2;
+  reg [CL2_MSHRS-1:0] early_match_p3;
+  reg early_any_p3;
+
+  always @(*) begin
+    for (m = 0; m < CL2_MSHRS; m = m + 1) begin
+      if (relink_p4 && (m[CL2_MSHR_W-1:0] == mshr_p4)) begin
+        line_match_p2[m] = mshr_valid[m] && (srsp_p2 || (m[CL2_MSHR_W-1:0] != mshr_p2)) &&
+            (line_p4 == line_p2);
+      end else begin
+        line_match_p2[m] = mshr_valid[m] && (srsp_p2 || (m[CL2_MSHR_W-1:0] != mshr_p2)) &&
+            (mshr_line_flat[m*CL2_LA_W+:CL2_LA_W] == line_p2);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    early_match_p3 <= line_match_p2;
+    early_any_p3   <= |line_match_p2;
+  end
+
   // P3 LINE MATCH AGAINST MSHRS AND VICTIMS
   reg [  CL2_MSHRS-1:0] line_match_p3;
   reg [CL2_VICTIMS-1:0] vic_match_p3;
 
   always @(*) begin
     for (m = 0; m < CL2_MSHRS; m = m + 1) begin
-      line_match_p3[m] = mshr_valid[m] && (srsp_p3 || (m[CL2_MSHR_W-1:0] != mshr_p3)) &&
-          (mshr_line_flat[m*CL2_LA_W+:CL2_LA_W] == line_p3);
+      if (first_way_p3) begin
+        line_match_p3[m] = mshr_valid[m] && (srsp_p3 || (m[CL2_MSHR_W-1:0] != mshr_p3)) &&
+            (mshr_line_flat[m*CL2_LA_W+:CL2_LA_W] == line_p3);
+      end else begin
+        line_match_p3[m] = mshr_valid[m] && early_match_p3[m];
+      end
     end
     for (m = 0; m < CL2_VICTIMS; m = m + 1) begin
       vic_match_p3[m] = vic_valid[m] && (vic_line_flat[m*CL2_LA_W+:CL2_LA_W] == line_p3);
     end
   end
 
-  assign line_match_any_p3 = |line_match_p3;
+  // used only for requests, whose line is known at P2
+  assign line_match_any_p3 = early_any_p3;
   assign vic_match_any_p3 = |vic_match_p3;
 
   // Victim allocated by the operation at P4, not yet in the victim table.
   assign vfix_p3 = (evict_p4 && (vline_p4 == line_p3)) || (mvic_p4 && (line_p4 == line_p3));
 
   // P3 VICTIM CHOICE
-  // Pins come from the MSHR table, plus the way the request at P4 may pin
-  // in this cycle. A way released at P4 counts as pinned for one more cycle.
+  // Pins come from the MSHR table, gathered at P2 and registered, plus the
+  // ways the operations at P4 in the P2 and P3 cycles may pin. A way
+  // released in those cycles counts as pinned until P4, where the exact
+  // check corrects it.
   wire [CL2_SET_W-1:0] set_p4 = cl2_set_of(line_p4);
   // The partition mask is selected at P2. A request that found no way with
   // a mask written since is woken or replayed at P4.
@@ -223,16 +274,30 @@ module cl2_bank_match #(
 
   wire [CL2_WAY_W-1:0] ahead_way_p4 = hit_p4 ? hit_way_p4 : vway_p4;
   wire ahead_pin_p4 = v_p4 && req_p4 && set_eq_p3;
+  wire ahead2_pin_p2 = v_p4 && req_p4 && (set_p4 == set_p2);
+  reg [CL2_WAYS-1:0] pins_p2;
+  reg [CL2_WAYS-1:0] table_pins_p3;
   reg [CL2_WAYS-1:0] pins_p3;
   reg [CL2_WAYS-1:0] invalid_p3;
 
   always @(*) begin
-    pins_p3 = {CL2_WAYS{1'b0}};
+    pins_p2 = {CL2_WAYS{1'b0}};
     for (m = 0; m < CL2_MSHRS; m = m + 1) begin
-      if (set_match_p3[m] && mshr_pin_v[m]) begin
-        pins_p3[mshr_pin_way_flat[m*CL2_WAY_W+:CL2_WAY_W]] = 1'b1;
+      if (set_match_p2[m] && mshr_pin_v[m]) begin
+        pins_p2[mshr_pin_way_flat[m*CL2_WAY_W+:CL2_WAY_W]] = 1'b1;
       end
     end
+    if (ahead2_pin_p2) begin
+      pins_p2[ahead_way_p4] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    table_pins_p3 <= pins_p2;
+  end
+
+  always @(*) begin
+    pins_p3 = table_pins_p3;
     if (ahead_pin_p4) begin
       pins_p3[ahead_way_p4] = 1'b1;
     end
@@ -267,7 +332,6 @@ module cl2_bank_match #(
   // P3 TO P4 REGISTERS
   reg [CL2_WAYS-1:0] hit_vec_p4;
   reg [CL2_MSHRS-1:0] line_match_p4;
-  reg [CL2_MSHRS-1:0] set_match_p4;
   reg [CL2_VICTIMS-1:0] vic_match_p4;
   reg [CL2_VICTIM_W-1:0] vfix_idx_p4;
 
@@ -279,11 +343,37 @@ module cl2_bank_match #(
     end
   end
 
+  // P4 PINS
+  // Only the MSHR of the operation at P4 can change its pin before the next
+  // cycle, so the other entries are gathered at P3 and that one is added
+  // from its update. The result is the table of the next cycle, exactly.
+  reg [CL2_WAYS-1:0] other_pins_p3;
+  reg [CL2_WAYS-1:0] other_pins_p4;
+  reg [CL2_WAYS-1:0] ahead_pins_p4;
+  wire [CL2_WAY_W-1:0] ahead_way_now = mshr_pin_way_flat[mshr_p4*CL2_WAY_W+:CL2_WAY_W];
+  wire [CL2_WAY_W-1:0] ahead_way_next = pin_p4 ? pin_way_p4 : ahead_way_now;
+  wire ahead_pin_next = mshr_p4_v && set_match_p3[mshr_p4] &&
+      (mshr_pin_v[mshr_p4] || pin_p4) && !retire_p4;
+
+  always @(*) begin
+    other_pins_p3 = {CL2_WAYS{1'b0}};
+    for (m = 0; m < CL2_MSHRS; m = m + 1) begin
+      if (set_match_p3[m] && mshr_pin_v[m] && !(mshr_p4_v && (m[CL2_MSHR_W-1:0] == mshr_p4))) begin
+        other_pins_p3[mshr_pin_way_flat[m*CL2_WAY_W+:CL2_WAY_W]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    other_pins_p4 <= other_pins_p3;
+    ahead_pins_p4 <= ahead_pin_next ? ({{(CL2_WAYS - 1) {1'b0}}, 1'b1} << ahead_way_next) :
+        {CL2_WAYS{1'b0}};
+  end
+
   always @(posedge clk) begin
     hit_vec_p4    <= hit_vec_p3;
     hit_way_p4    <= hit_way_p3;
     line_match_p4 <= line_match_p3;
-    set_match_p4  <= set_match_p3;
     vic_match_p4  <= vic_match_p3;
     vway_p4       <= vway_p3;
     vfound_p4     <= vfound_p3;
@@ -302,16 +392,13 @@ module cl2_bank_match #(
   assign hdir_p4    = drow_p4[hit_way_p4*CL2_DIR_W+:CL2_DIR_W];
 
   always @(*) begin
-    pins_p4 = {CL2_WAYS{1'b0}};
+    pins_p4 = other_pins_p4 | ahead_pins_p4;
     tail_p4 = {CL2_MSHR_W{1'b0}};
     merge_mshr_p4 = {CL2_MSHR_W{1'b0}};
     merge_hit_p4 = 1'b0;
     snooper_p4 = {CL2_MSHR_W{1'b0}};
     snooper_hit_p4 = 1'b0;
     for (m = 0; m < CL2_MSHRS; m = m + 1) begin
-      if (set_match_p4[m] && mshr_pin_v[m]) begin
-        pins_p4[mshr_pin_way_flat[m*CL2_WAY_W+:CL2_WAY_W]] = 1'b1;
-      end
       if (linked_p4[m] && mshr_tail[m]) begin
         tail_p4 = m[CL2_MSHR_W-1:0];
       end

@@ -77,6 +77,7 @@ module cl2_bank_pipe #(
     mshr_valid,
     mshr_linked,
     mshr_tail,
+    mshr_retire,
     mshr_pin_v,
     mshr_pin_way_flat,
     mshr_miss,
@@ -335,6 +336,7 @@ module cl2_bank_pipe #(
   input wire [CL2_MSHRS-1:0] mshr_valid;
   input wire [CL2_MSHRS-1:0] mshr_linked;
   input wire [CL2_MSHRS-1:0] mshr_tail;
+  input wire mshr_retire;  // the MSHR at P4 retires
   input wire [CL2_MSHRS-1:0] mshr_pin_v;
   input wire [CL2_MSHRS*CL2_WAY_W-1:0] mshr_pin_way_flat;
   input wire [CL2_MSHRS-1:0] mshr_miss;
@@ -956,6 +958,9 @@ module cl2_bank_pipe #(
       .srsp_p2          (srsp_p2),
       .mshr_p2          (mshr_p2),
       .set_p2           (set_p2),
+      .line_p2          (line_p2),
+      .first_way_p3     (first_way_p3),
+      .relink_p4        (pipe_p4_relink),
       .srsp_p3          (srsp_p3),
       .mshr_p3          (mshr_p3),
       .line_p3          (cmp_line_p3),
@@ -975,6 +980,11 @@ module cl2_bank_pipe #(
       .mshr_valid       (mshr_valid),
       .mshr_linked      (mshr_linked),
       .mshr_tail        (mshr_tail),
+      .mshr_p4_v        (pipe_p4_mshr_v),
+      .mshr_p4          (pipe_p4_mshr),
+      .pin_p4           (pipe_p4_pin),
+      .pin_way_p4       (pipe_p4_way),
+      .retire_p4        (mshr_retire),
       .mshr_pin_v       (mshr_pin_v),
       .mshr_pin_way_flat(mshr_pin_way_flat),
       .mshr_miss        (mshr_miss),

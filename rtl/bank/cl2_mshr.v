@@ -52,6 +52,7 @@ module cl2_mshr #(
     mshr_valid,
     mshr_linked,
     mshr_tail,
+    mshr_retire,
     mshr_pin_v,
     mshr_pin_way_flat,
     mshr_miss,
@@ -123,7 +124,7 @@ module cl2_mshr #(
     mshr_fill_err_line,
     rsp_fwd_ok,
     rsp_sfwd_ok,
-    arb_fwd_slot_ok,
+    arb_fwd_ok_vec,
     mshr_fwd_query_dest,
     mshr_src_flat,
     mshr_fwd_resv,
@@ -213,6 +214,7 @@ module cl2_mshr #(
   output wire [CL2_MSHRS-1:0] mshr_valid;
   output wire [CL2_MSHRS-1:0] mshr_linked;
   output wire [CL2_MSHRS-1:0] mshr_tail;
+  output wire mshr_retire;  // the entry at P4 retires
   output wire [CL2_MSHRS-1:0] mshr_pin_v;
   output wire [CL2_MSHRS*CL2_WAY_W-1:0] mshr_pin_way_flat;
   output wire [CL2_MSHRS-1:0] mshr_miss;
@@ -296,7 +298,7 @@ module cl2_mshr #(
   // FILL FORWARDING
   input wire rsp_fwd_ok;
   input wire rsp_sfwd_ok;  // the data port is free two and three cycles on
-  input wire arb_fwd_slot_ok;
+  input wire [CL2_MSHRS-1:0] arb_fwd_ok_vec;
   output wire [CL2_SRC_W-1:0] mshr_fwd_query_dest;
   output wire [CL2_MSHRS*CL2_SRC_W-1:0] mshr_src_flat;
   output wire mshr_fwd_resv;
@@ -357,6 +359,8 @@ module cl2_mshr #(
   wire [              MSHRS-1:0] fill_done = got0_q & got1_q;
 
   // PAYLOAD TABLE
+  reg  [           CL2_MSHR_W:0] free_cnt_q;
+  wire                           free_v = free_cnt_q != {(CL2_MSHR_W + 1) {1'b0}};
   wire [ MSHRS*CL2_REQ_OP_W-1:0] opcode_flat;
   wire [    MSHRS*CL2_SRC_W-1:0] src_flat;
   wire [    MSHRS*CL2_TXN_W-1:0] txn_flat;
@@ -373,7 +377,7 @@ module cl2_mshr #(
       .MSHRS(MSHRS)
   ) u_table (
       .clk                  (clk),
-      .pipe_p0_alloc        (pipe_p0_alloc),
+      .free_v               (free_v),
       .pipe_p0_alloc_mshr   (pipe_p0_alloc_mshr),
       .pipe_p0_line         (pipe_p0_line),
       .pipe_p0_crit         (pipe_p0_crit),
@@ -423,7 +427,6 @@ module cl2_mshr #(
 
   // FREE ENTRY
   reg     [CL2_MSHR_W-1:0] free_idx;
-  reg     [  CL2_MSHR_W:0] free_cnt_q;
   integer                  i;
 
   always @(*) begin
@@ -518,6 +521,8 @@ module cl2_mshr #(
       (p4_sent_evt && join_last_send && installed_q[pipe_p4_mshr]));
   wire [CL2_MSHR_W-1:0] retire_idx = pipe_p4_mshr;
 
+  assign mshr_retire = retire;
+
   // Entries counted free exclude the one allocated this cycle, so the
   // registered eligibility never promises an entry twice.
   wire [CL2_MSHR_W:0] free_cnt_next = free_cnt_q + {{CL2_MSHR_W{1'b0}}, retire} -
@@ -531,7 +536,11 @@ module cl2_mshr #(
     end
   end
 
-  assign mshr_free_ok = (free_cnt_next != {(CL2_MSHR_W + 1) {1'b0}});
+  // The late retire and allocation only select between counts compared from
+  // the register. An allocation always finds an entry free.
+  wire free_two = free_cnt_q > {{CL2_MSHR_W{1'b0}}, 1'b1};
+
+  assign mshr_free_ok = retire || (pipe_p0_alloc ? free_two : free_v);
 
   // FORWARDING
   // A fill with joined requesters is answered from the line buffer, and a
@@ -574,7 +583,7 @@ module cl2_mshr #(
       .axm_r_data         (axm_r_data),
       .rsp_fwd_ok         (rsp_fwd_ok),
       .rsp_sfwd_ok        (rsp_sfwd_ok),
-      .arb_fwd_slot_ok    (arb_fwd_slot_ok),
+      .arb_fwd_ok_vec     (arb_fwd_ok_vec[MSHRS-1:0]),
       .pipe_p3_sfwd       (pipe_p3_sfwd),
       .pipe_p3_sfwd_idx   (pipe_p3_sfwd_idx),
       .pipe_p4_sfwd       (pipe_p4_sfwd),

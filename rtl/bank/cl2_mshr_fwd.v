@@ -22,7 +22,7 @@ module cl2_mshr_fwd #(
     axm_r_data,
     rsp_fwd_ok,
     rsp_sfwd_ok,
-    arb_fwd_slot_ok,
+    arb_fwd_ok_vec,
     pipe_p3_sfwd,
     pipe_p3_sfwd_idx,
     pipe_p4_sfwd,
@@ -82,7 +82,7 @@ module cl2_mshr_fwd #(
   // SLOT QUERY
   input wire rsp_fwd_ok;
   input wire rsp_sfwd_ok;
-  input wire arb_fwd_slot_ok;
+  input wire [MSHRS-1:0] arb_fwd_ok_vec;  // the entry's destination has a slot
 
   // SNOOP RESPONSE AT P3 AND P4
   input wire pipe_p3_sfwd;
@@ -176,8 +176,10 @@ module cl2_mshr_fwd #(
 
   wire fill_cand = axm_r_valid && !axm_r_err && !axm_r_last && !fwd_q &&
       (fill_sel != {MSHRS{1'b0}});
-  wire fwd_arm = fill_cand && rsp_fwd_ok && arb_fwd_slot_ok;
-  wire sfwd_ok = !fill_cand && !fwd_q && rsp_sfwd_ok && arb_fwd_slot_ok;
+  wire fill_slot_ok = (fill_sel & arb_fwd_ok_vec) != {MSHRS{1'b0}};
+  wire sfwd_slot_ok = (p3_bit & arb_fwd_ok_vec) != {MSHRS{1'b0}};
+  wire fwd_arm = fill_cand && rsp_fwd_ok && fill_slot_ok;
+  wire sfwd_ok = !fill_cand && !fwd_q && rsp_sfwd_ok && sfwd_slot_ok;
   wire fwd_go = fwd_q && (fwd_snoop_q || (axm_r_valid && (axm_r_mshr == fwd_mshr_q) && !axm_r_err));
   wire [CL2_MSHR_W-1:0] arm_mshr = pipe_p4_sfwd ? pipe_p4_sfwd_idx : axm_r_mshr;
   wire sfwd_crit = crit_vec[pipe_p4_sfwd_idx];

@@ -5,7 +5,7 @@ module cl2_mshr_table #(
     parameter integer MSHRS = 32
 ) (
     clk,
-    pipe_p0_alloc,
+    free_v,
     pipe_p0_alloc_mshr,
     pipe_p0_line,
     pipe_p0_crit,
@@ -64,7 +64,10 @@ module cl2_mshr_table #(
   input wire clk;
 
   // ALLOCATION AT P0
-  input wire pipe_p0_alloc;
+  // The free entry is written in every cycle that has one, so the write
+  // enable does not wait for the allocation decision at P0. An entry that
+  // is not allocated holds nothing that is read.
+  input wire free_v;
   input wire [CL2_MSHR_W-1:0] pipe_p0_alloc_mshr;
   input wire [CL2_LA_W-1:0] pipe_p0_line;
   input wire pipe_p0_crit;
@@ -174,7 +177,7 @@ module cl2_mshr_table #(
 
   // UPDATE
   always @(posedge clk) begin
-    if (pipe_p0_alloc) begin
+    if (free_v) begin
       line_q[pipe_p0_alloc_mshr]   <= pipe_p0_line;
       crit_vec[pipe_p0_alloc_mshr] <= pipe_p0_crit;
       opcode_q[pipe_p0_alloc_mshr] <= pipe_p0_opcode;

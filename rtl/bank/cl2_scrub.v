@@ -58,19 +58,23 @@ module cl2_scrub #(
   // PORT SHARING
   // The sequencer wins a free port. A scrub already offered stays on the port
   // until taken, so the bank never sees an offer withdrawn.
+  //
+  // The bank takes only an offer that was on the port in the cycle before,
+  // and never in two cycles in a row, so offered tells which one it took.
+  // This keeps seq_req_valid off scr_seq_take.
   reg want;
   reg offered;
   reg [ROW_W-1:0] row;
 
   wire scrub_on_port = want && (offered || !seq_req_valid);
-  wire scrub_take = scrub_on_port && bank_mnt_take;
+  wire scrub_take = offered && bank_mnt_take;
 
   assign mnt_req_valid = want || seq_req_valid;
   assign mnt_req_op = scrub_on_port ? CL2_MOP_SCRUB_WAY : seq_req_op;
   assign mnt_req_line = seq_req_line;
   assign mnt_req_set = scrub_on_port ? row[ROW_W-1:CL2_WAY_W] : seq_req_set;
   assign mnt_req_way = scrub_on_port ? row[CL2_WAY_W-1:0] : seq_req_way;
-  assign scr_seq_take = bank_mnt_take && !scrub_on_port;
+  assign scr_seq_take = bank_mnt_take && !offered;
 
   // INTERVAL TIMER
   // elapsed is 1 in the cycle after a take, so an offer follows a take by

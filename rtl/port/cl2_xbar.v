@@ -340,7 +340,9 @@ module cl2_xbar #(
 
       assign xbar_pf_grant[gb] = arb_grant[gb*NSRC+SRC_PF];
 
-      // The prefetcher is the fill source of the arbiter.
+      // The prefetcher is the fill source of the arbiter. The bank's window
+      // does not account for a grant already made, so no slot is opened in
+      // the cycle that grant is at P0.
       cl2_req_arb #(
           .NSRC(NSRC),
           .FILL(1)
@@ -349,7 +351,7 @@ module cl2_xbar #(
           .rst_n    (rst_n),
           .req_valid(arb_req_valid[gb*NSRC+:NSRC]),
           .src_ok   (bank_src_ok[gb*NSRC+:NSRC]),
-          .req_open (bank_req_open[gb]),
+          .req_open (bank_req_open[gb] && !xbar_req_valid[gb]),
           .src_older(bank_src_older[gb*NSRC*NSRC+:NSRC*NSRC]),
           .grant    (arb_grant[gb*NSRC+:NSRC])
       );

@@ -453,7 +453,7 @@ module tb_bank_smoke;
 
   always @(posedge clk) begin
     xbar_req_valid <= 1'b0;
-    if (rst_n && req_pending && bank_req_open && bank_src_ok[req_core]) begin
+    if (rst_n && req_pending && bank_req_open && !xbar_req_valid && bank_src_ok[req_core]) begin
       xbar_req_valid  <= 1'b1;
       xbar_req_src    <= 4'(req_core);
       xbar_req_opcode <= req_op;

@@ -40,8 +40,13 @@ module scrub_tb #(
   logic                  bank_mnt_take;
   logic [    PASS_W-1:0] scr_pass_count;
   logic                  take_roll;
+  logic                  take_ok_q;
 
-  assign bank_mnt_take = mnt_req_valid && take_roll;
+  // Like the bank arbiter, an offer is taken at the earliest in the cycle
+  // after it appears, and never right after a take.
+  assign bank_mnt_take = take_ok_q && take_roll;
+
+  always @(posedge clk) take_ok_q <= rst_n && mnt_req_valid && !bank_mnt_take;
 
   cl2_scrub #(
       .SETS      (SETS),

@@ -578,7 +578,7 @@ module tb_xbar;
       for (int b = 0; b < BANKS; b++) bank_req_open[b] = $urandom_range(99) < open_pct;
       track_wait();
       eligible_q = shown_valid & bank_src_ok;
-      open_q = bank_req_open;
+      open_q = bank_req_open & ~xbar_req_valid;
       drive_responses();
     end
 
