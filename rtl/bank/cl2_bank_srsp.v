@@ -241,7 +241,14 @@ module cl2_bank_srsp (
   assign leave_dir_p4[CL2_DIR_OWNER_V] = owner_v_p4 && !self_owner_p4;
   assign leave_dir_p4[CL2_DIR_OWNER_LSB+:CL2_CORE_W] = owner_p4;
   assign leave_dir_p4[CL2_DIR_DIRTY] = hdir_p4[CL2_DIR_DIRTY] || wb_write_p4 || sr_msnp_write_p4;
-  assign srp_dir_we_p4 = (sr_msnp_p4 && hit_p4) || (sr_wb_tag_p4 && sr_holder_p4);
+  // A clean leaves its line in the tags, sharers included, while its victim
+  // entry writes the data. An Evict from such a sharer meets that entry and
+  // must still take its core out of the tag directory. No WriteBack can meet
+  // it, because the clean snooped the owner and hits wait for the entry.
+  wire sr_evict_copy_p4 = srp_wb_vic_p4 && (sop_p4 == CL2_SRSP_EVICT) && sr_holder_p4;
+
+  assign srp_dir_we_p4 = (sr_msnp_p4 && hit_p4) || (sr_wb_tag_p4 && sr_holder_p4) ||
+      sr_evict_copy_p4;
 
   // DIRECTORY OF A FORWARDING RESPONSE
   // The requester's grant goes on top of the owner's change, as a replay
