@@ -303,6 +303,19 @@ whenever its core is eligible. The third slot is there for that case. With
 two slots a forward would fail whenever the core had a message on its way,
 and the fill would take an install and a send from the line buffer.
 
+The forward check and the slot counters do not wait for the crossbar's
+grant, which reaches the bank late in P0:
+
+- The forward keeps one slot for every source that was eligible in a cycle
+  whose window was open, because that source may now be at P0, and for every
+  eligible source while P0 holds no read. It also counts the read pick as
+  taken whenever the window could go to it, even if a request at P0 then
+  cancels the pick. Both are never looser than the exact count, so a forward
+  can only fail more often.
+- The counters compute the next free count and its compares with and
+  without the request at P0, and the request only selects between them. The
+  count itself stays exact.
+
 Hazards
 -------
 

@@ -139,7 +139,6 @@ module cl2_bank_arb #(
   // request on an idle bank never waits for a phase. Reads are still at least
   // two cycles apart, which keeps the data port and the array free for them.
   wire pick_read_p0 = arb_pick_valid && (arb_pick_replay || arb_pick_send || arb_pick_mnt);
-  wire read_p0 = xbar_req_valid || pick_read_p0;
   wire nonread_p0 = arb_pick_valid && (arb_pick_install || arb_pick_srsp || arb_pick_fix);
 
   // An operation that may go into the merge path writes its result into line
@@ -244,8 +243,12 @@ module cl2_bank_arb #(
   reg [CL2_NSRC-1:0] free_two_q;
   reg [2:0] avail_free[0:CL2_NSRC-1];
   reg [2:0] avail_back[0:CL2_NSRC-1];
+  reg [2:0] avail_less[0:CL2_NSRC-1];
   reg [CL2_NSRC-1:0] req_p0;
-  reg [CL2_NSRC-1:0] keep_one;  // a slot stays promised to the next request
+  reg [CL2_NSRC-1:0] keep_one;  // a slot stays promised to a request at P0 or next
+  reg [CL2_NSRC-1:0] pick_may;  // the read pick may answer the source
+  reg open_q;  // bank_req_open of the previous cycle
+  reg [CL2_NSRC-1:0] src_ok_last_q;  // bank_src_ok of the previous cycle
   reg [CL2_NSRC-1:0] slot_ok_idle;
   reg [CL2_NSRC-1:0] fwd_ok;
   reg [CL2_NSRC-1:0] pick_take;
@@ -255,14 +258,15 @@ module cl2_bank_arb #(
   reg [CL2_NSRC-1:0] took_one;
   reg [CL2_NSRC-1:0] one_next;
   reg [CL2_NSRC-1:0] two_next;
+  reg [4:0] back_gt[0:CL2_NSRC-1];  // bit k: avail_back above k
   reg [CL2_MSHRS-1:0] mshr_slot_ok;
   reg [CL2_MSHRS-1:0] src_is[0:CL2_NSRC-1];  // MSHR k answers destination d
   wire r_take;
+  wire r_take_early;  // r_take unless a request is at P0
   wire [CL2_MSHRS-1:0] r_take_onehot;
   wire wb_take;
   wire [CL2_CORE_W-1:0] wb_take_core;
   wire [CL2_SRC_W-1:0] drop_src = mshr_src_flat[arb_pick_mshr*CL2_SRC_W+:CL2_SRC_W];
-  wire slot_tight = !read_p0;  // a request may still arrive in the next cycle
   integer d;
   integer k;
 
@@ -280,13 +284,19 @@ module cl2_bank_arb #(
   // A read window is only opened when P0 holds no read, so the read pick
   // uses slot_ok_idle, which assumes exactly that and does not wait for the
   // crossbar grant. Where P0 does hold a read the pick is not taken.
+  //
+  // The forwarded fill keeps a slot for every source that may be at P0
+  // (eligible while the last window was open) or may be granted now, and
+  // counts the read pick as taken even when a request at P0 cancels it.
+  // This is never looser than the exact count and keeps the crossbar grant
+  // off the fill check.
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
       avail_free[d] = avail_q[d] - {2'd0, pick_taken_q[d]} - {2'd0, fwd_taken_q[d]};
       slot_ok_idle[d] = (d[CL2_SRC_W-1:0] == CL2_SRC_PF) ||
           (bank_src_ok[d] ? free_two_q[d] : free_one_q[d]);
       req_p0[d] = xbar_req_valid && (xbar_req_src == d[CL2_SRC_W-1:0]);
-      keep_one[d] = req_p0[d] || (slot_tight && bank_src_ok[d]);
+      keep_one[d] = (open_q && src_ok_last_q[d]) || (!pick_read_p0 && bank_src_ok[d]);
     end
     // maintenance operations answer no source
     for (k = 0; k < CL2_MSHRS; k = k + 1) begin
@@ -301,8 +311,9 @@ module cl2_bank_arb #(
   // against what the pick leaves.
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
-      pick_take[d] = r_take && ((r_take_onehot & src_is[d]) != {CL2_MSHRS{1'b0}});
-      if (pick_take[d]) begin
+      pick_may[d]  = r_take_early && ((r_take_onehot & src_is[d]) != {CL2_MSHRS{1'b0}});
+      pick_take[d] = pick_may[d] && !xbar_req_valid;
+      if (pick_may[d]) begin
         fwd_ok[d] = !keep_one[d] && free_two_q[d];
       end else begin
         fwd_ok[d] = keep_one[d] ? free_two_q[d] : free_one_q[d];
@@ -324,10 +335,12 @@ module cl2_bank_arb #(
   end
 
   // Slots given back this cycle, and the free count for the next cycle
-  // compared without an adder behind the pick.
+  // compared without an adder behind the pick. The request at P0 comes
+  // late from the crossbar, so it only selects between counts and compares
+  // made without it.
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
-      avail_back[d] = avail_free[d] - {2'd0, req_p0[d]};
+      avail_back[d] = avail_free[d];
       if (pipe_p0_drop && (drop_src == d[CL2_SRC_W-1:0])) begin
         avail_back[d] = avail_back[d] + 3'd1;
       end
@@ -340,12 +353,25 @@ module cl2_bank_arb #(
       if (xbar_rsp_free[d]) begin
         avail_back[d] = avail_back[d] + 3'd1;
       end
-      took_none[d] = !pick_take[d] && !fwd_take[d];
-      took_one[d] = pick_take[d] != fwd_take[d];
-      one_next[d] = (took_none[d] && (avail_back[d] > 3'd0)) ||
-          (took_one[d] && (avail_back[d] > 3'd1)) || (avail_back[d] > 3'd2);
-      two_next[d] = (took_none[d] && (avail_back[d] > 3'd1)) ||
-          (took_one[d] && (avail_back[d] > 3'd2)) || (avail_back[d] > 3'd3);
+      avail_less[d] = avail_back[d] - 3'd1;
+      back_gt[d][0] = avail_back[d] > 3'd0;
+      back_gt[d][1] = avail_back[d] > 3'd1;
+      back_gt[d][2] = avail_back[d] > 3'd2;
+      back_gt[d][3] = avail_back[d] > 3'd3;
+      back_gt[d][4] = avail_back[d] > 3'd4;
+      took_none[d]  = !pick_take[d] && !fwd_take[d];
+      took_one[d]   = pick_take[d] != fwd_take[d];
+      if (req_p0[d]) begin
+        one_next[d] = (took_none[d] && back_gt[d][1]) || (took_one[d] && back_gt[d][2]) ||
+            back_gt[d][3];
+        two_next[d] = (took_none[d] && back_gt[d][2]) || (took_one[d] && back_gt[d][3]) ||
+            back_gt[d][4];
+      end else begin
+        one_next[d] = (took_none[d] && back_gt[d][0]) || (took_one[d] && back_gt[d][1]) ||
+            back_gt[d][2];
+        two_next[d] = (took_none[d] && back_gt[d][1]) || (took_one[d] && back_gt[d][2]) ||
+            back_gt[d][3];
+      end
     end
   end
 
@@ -367,7 +393,7 @@ module cl2_bank_arb #(
           free_one_q[gs]   <= 1'b1;
           free_two_q[gs]   <= 1'b1;
         end else begin
-          avail_q[gs]      <= avail_back[gs];
+          avail_q[gs]      <= req_p0[gs] ? avail_less[gs] : avail_back[gs];
           pick_taken_q[gs] <= pick_take[gs];
           fwd_taken_q[gs]  <= fwd_take[gs];
           free_one_q[gs]   <= one_next[gs];
@@ -447,9 +473,13 @@ module cl2_bank_arb #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_src_ok <= {CL2_NSRC{1'b0}};
+      bank_src_ok   <= {CL2_NSRC{1'b0}};
+      src_ok_last_q <= {CL2_NSRC{1'b0}};
+      open_q        <= 1'b0;
     end else begin
-      bank_src_ok <= src_ok_next;
+      bank_src_ok   <= src_ok_next;
+      src_ok_last_q <= bank_src_ok;
+      open_q        <= bank_req_open;
     end
   end
 
@@ -586,7 +616,8 @@ module cl2_bank_arb #(
   end
 
   assign bank_req_open = open_slot && req_turn;
-  assign r_take        = read_slot && read_work;
+  assign r_take_early  = open_free && !mnt_open && read_work;
+  assign r_take        = r_take_early && !xbar_req_valid;
   assign r_take_onehot = rpick_onehot;
 
   wire w_slot = init_done && !read_slot && !tag_blocked && !amo_p1_q && !mnt_take;

@@ -27,6 +27,7 @@ module cl2_bank_match #(
     mvic_p4,
     trow_p4,
     drow_p4,
+    drow_cmp_p3,
     mshr_line_flat,
     mshr_valid,
     mshr_linked,
@@ -117,6 +118,7 @@ module cl2_bank_match #(
   input wire mvic_p4;  // a maintenance operation hands its own line to a victim entry
   input wire [TROW_W-1:0] trow_p4;
   input wire [DROW_W-1:0] drow_p4;
+  input wire [DROW_W-1:0] drow_cmp_p3;
 
   // MSHR AND VICTIM TABLES
   input wire [CL2_MSHRS*CL2_LA_W-1:0] mshr_line_flat;
@@ -186,6 +188,23 @@ module cl2_bank_match #(
   end
 
   assign hit_p3 = |hit_vec_p3;
+
+  // HIT DIRECTORY ENTRY
+  // Selected at P3 with the one-hot hit vector, so the P4 decisions start
+  // from a register. Without a hit it is the entry of way 0, as before.
+  reg [CL2_DIR_W-1:0] hdir_p3;
+  reg [CL2_DIR_W-1:0] hdir_q;
+
+  always @(*) begin
+    hdir_p3 = drow_cmp_p3[0+:CL2_DIR_W] & {CL2_DIR_W{!hit_p3}};
+    for (w = 0; w < CL2_WAYS; w = w + 1) begin
+      hdir_p3 = hdir_p3 | (drow_cmp_p3[w*CL2_DIR_W+:CL2_DIR_W] & {CL2_DIR_W{hit_vec_p3[w]}});
+    end
+  end
+
+  always @(posedge clk) begin
+    hdir_q <= hdir_p3;
+  end
 
   // P2 SET MATCH AGAINST MSHRS
   // An MSHR allocated after P2 holds no pin before its own P4, so the set
@@ -389,7 +408,7 @@ module cl2_bank_match #(
   assign hit_p4     = |hit_vec_p4;
   assign busy_p4    = |linked_p4;
   assign vic_hit_p4 = |vic_live_p4 || vfix_p4;
-  assign hdir_p4    = drow_p4[hit_way_p4*CL2_DIR_W+:CL2_DIR_W];
+  assign hdir_p4    = hdir_q;
 
   always @(*) begin
     pins_p4 = other_pins_p4 | ahead_pins_p4;

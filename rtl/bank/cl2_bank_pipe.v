@@ -976,6 +976,7 @@ module cl2_bank_pipe #(
       .mvic_p4          (mnt_vic),
       .trow_p4          (trow_p4),
       .drow_p4          (drow_p4),
+      .drow_cmp_p3      (drow_cmp_p3),
       .mshr_line_flat   (mshr_line_flat),
       .mshr_valid       (mshr_valid),
       .mshr_linked      (mshr_linked),
