@@ -66,7 +66,9 @@ module cl2_bank_arb_fv #(
   wire        arb_pick_valid;
   wire        pipe_p0_drop = arb_pick_valid && xbar_req_valid;
   wire        arb_fix_take;
-  wire        arb_fwd_slot_ok;
+  wire [31:0] arb_fwd_ok_vec;
+  wire [31:0] arb_fwd_own_vec;
+  wire [31:0] arb_fwd_other_vec;
   wire        arb_next_mshr_v;
   wire [ 4:0] arb_next_mshr;
   wire        arb_next_slot_v;
@@ -116,7 +118,9 @@ module cl2_bank_arb_fv #(
       .mshr_fwd_cancel     (fwd_cancel),
       .mshr_fwd_dest       (fwd_dest),
       .mshr_fwd_query_dest (fwd_query_dest),
-      .arb_fwd_slot_ok     (arb_fwd_slot_ok),
+      .arb_fwd_ok_vec      (arb_fwd_ok_vec),
+      .arb_fwd_own_vec     (arb_fwd_own_vec),
+      .arb_fwd_other_vec   (arb_fwd_other_vec),
       .pipe_p0_drop        (pipe_p0_drop),
       .arb_next_mshr_v     (arb_next_mshr_v),
       .arb_next_mshr       (arb_next_mshr),

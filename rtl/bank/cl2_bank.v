@@ -246,6 +246,8 @@ module cl2_bank #(
   wire pipe_p4_return_wback;
   wire [CL2_SRC_W-1:0] pipe_p4_release_dest;
   wire [CL2_MSHRS-1:0] arb_fwd_ok_vec;
+  wire [CL2_MSHRS-1:0] arb_fwd_own_vec;
+  wire [CL2_MSHRS-1:0] arb_fwd_other_vec;
   wire [CL2_SRC_W-1:0] mshr_fwd_query_dest;
   wire [CL2_MSHRS*CL2_SRC_W-1:0] mshr_src_flat;
   wire pipe_lb_re;
@@ -570,6 +572,8 @@ module cl2_bank #(
       .mshr_fwd_dest       (mshr_fwd_dest),
       .mshr_fwd_query_dest (mshr_fwd_query_dest),
       .arb_fwd_ok_vec      (arb_fwd_ok_vec),
+      .arb_fwd_own_vec     (arb_fwd_own_vec),
+      .arb_fwd_other_vec   (arb_fwd_other_vec),
       .pipe_p0_drop        (pipe_p0_drop),
       .arb_next_mshr_v     (arb_next_mshr_v),
       .arb_next_mshr       (arb_next_mshr),
@@ -953,6 +957,10 @@ module cl2_bank #(
       .rsp_fwd_ok           (rsp_fwd_ok),
       .rsp_sfwd_ok          (rsp_sfwd_ok),
       .arb_fwd_ok_vec       (arb_fwd_ok_vec),
+      .arb_fwd_own_vec      (arb_fwd_own_vec),
+      .arb_fwd_other_vec    (arb_fwd_other_vec),
+      .xbar_req_valid       (xbar_req_valid),
+      .xbar_req_src         (xbar_req_src),
       .mshr_fwd_query_dest  (mshr_fwd_query_dest),
       .mshr_src_flat        (mshr_src_flat),
       .mshr_fwd_resv        (mshr_fwd_resv),

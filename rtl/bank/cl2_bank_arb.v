@@ -37,6 +37,8 @@ module cl2_bank_arb #(
     mshr_fwd_dest,
     mshr_fwd_query_dest,
     arb_fwd_ok_vec,
+    arb_fwd_own_vec,
+    arb_fwd_other_vec,
     pipe_p0_drop,
     arb_next_mshr_v,
     arb_next_mshr,
@@ -106,7 +108,9 @@ module cl2_bank_arb #(
   input wire mshr_fwd_cancel;
   input wire [CL2_SRC_W-1:0] mshr_fwd_dest;
   input wire [CL2_SRC_W-1:0] mshr_fwd_query_dest;
-  output reg [CL2_MSHRS-1:0] arb_fwd_ok_vec;  // a forward of entry k finds its slot
+  output reg [CL2_MSHRS-1:0] arb_fwd_ok_vec;  // a forward of entry k finds its slot, P0 holds no request
+  output reg [CL2_MSHRS-1:0] arb_fwd_own_vec;  // the same, P0 holds a request of its destination
+  output reg [CL2_MSHRS-1:0] arb_fwd_other_vec;  // the same, P0 holds a request of another source
   input wire pipe_p0_drop;
 
   // PICK FOR THE NEXT CYCLE
@@ -245,10 +249,8 @@ module cl2_bank_arb #(
   reg [2:0] avail_back[0:CL2_NSRC-1];
   reg [2:0] avail_less[0:CL2_NSRC-1];
   reg [CL2_NSRC-1:0] req_p0;
-  reg [CL2_NSRC-1:0] keep_one;  // a slot stays promised to a request at P0 or next
+  reg [CL2_NSRC-1:0] keep_one;  // a slot stays promised to the next request
   reg [CL2_NSRC-1:0] pick_may;  // the read pick may answer the source
-  reg open_q;  // bank_req_open of the previous cycle
-  reg [CL2_NSRC-1:0] src_ok_last_q;  // bank_src_ok of the previous cycle
   reg [CL2_NSRC-1:0] slot_ok_idle;
   reg [CL2_NSRC-1:0] fwd_ok;
   reg [CL2_NSRC-1:0] pick_take;
@@ -285,18 +287,17 @@ module cl2_bank_arb #(
   // uses slot_ok_idle, which assumes exactly that and does not wait for the
   // crossbar grant. Where P0 does hold a read the pick is not taken.
   //
-  // The forwarded fill keeps a slot for every source that may be at P0
-  // (eligible while the last window was open) or may be granted now, and
-  // counts the read pick as taken even when a request at P0 cancels it.
-  // This is never looser than the exact count and keeps the crossbar grant
-  // off the fill check.
+  // The forwarded fill is checked three ways, for no request at P0, for a
+  // request of the fill's destination and for one of another source. The
+  // forward logic picks one with the crossbar grant as the last select, so
+  // the grant does not pass through the per-entry answers.
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
       avail_free[d] = avail_q[d] - {2'd0, pick_taken_q[d]} - {2'd0, fwd_taken_q[d]};
       slot_ok_idle[d] = (d[CL2_SRC_W-1:0] == CL2_SRC_PF) ||
           (bank_src_ok[d] ? free_two_q[d] : free_one_q[d]);
       req_p0[d] = xbar_req_valid && (xbar_req_src == d[CL2_SRC_W-1:0]);
-      keep_one[d] = (open_q && src_ok_last_q[d]) || (!pick_read_p0 && bank_src_ok[d]);
+      keep_one[d] = !pick_read_p0 && bank_src_ok[d];
     end
     // maintenance operations answer no source
     for (k = 0; k < CL2_MSHRS; k = k + 1) begin
@@ -323,13 +324,18 @@ module cl2_bank_arb #(
     end
   end
 
-  // The answer is given per entry, so the R beat's entry only selects it
-  // and the slot query does not wait for the entry's destination.
+  // The answers are given per entry, so the R beat's entry only selects
+  // them and the slot query does not wait for the entry's destination. A
+  // request at P0 holds its own slot and cancels the read pick.
   always @(*) begin
     for (k = 0; k < CL2_MSHRS; k = k + 1) begin
-      arb_fwd_ok_vec[k] = 1'b0;
+      arb_fwd_ok_vec[k]    = 1'b0;
+      arb_fwd_own_vec[k]   = 1'b0;
+      arb_fwd_other_vec[k] = 1'b0;
       for (d = 0; d < CL2_NSRC; d = d + 1) begin
-        arb_fwd_ok_vec[k] = arb_fwd_ok_vec[k] | (fwd_ok[d] && src_is[d][k]);
+        arb_fwd_ok_vec[k]    = arb_fwd_ok_vec[k] | (fwd_ok[d] && src_is[d][k]);
+        arb_fwd_own_vec[k]   = arb_fwd_own_vec[k] | (free_two_q[d] && src_is[d][k]);
+        arb_fwd_other_vec[k] = arb_fwd_other_vec[k] | (free_one_q[d] && src_is[d][k]);
       end
     end
   end
@@ -473,13 +479,9 @@ module cl2_bank_arb #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_src_ok   <= {CL2_NSRC{1'b0}};
-      src_ok_last_q <= {CL2_NSRC{1'b0}};
-      open_q        <= 1'b0;
+      bank_src_ok <= {CL2_NSRC{1'b0}};
     end else begin
-      bank_src_ok   <= src_ok_next;
-      src_ok_last_q <= bank_src_ok;
-      open_q        <= bank_req_open;
+      bank_src_ok <= src_ok_next;
     end
   end
 

@@ -125,6 +125,10 @@ module cl2_mshr #(
     rsp_fwd_ok,
     rsp_sfwd_ok,
     arb_fwd_ok_vec,
+    arb_fwd_own_vec,
+    arb_fwd_other_vec,
+    xbar_req_valid,
+    xbar_req_src,
     mshr_fwd_query_dest,
     mshr_src_flat,
     mshr_fwd_resv,
@@ -299,6 +303,10 @@ module cl2_mshr #(
   input wire rsp_fwd_ok;
   input wire rsp_sfwd_ok;  // the data port is free two and three cycles on
   input wire [CL2_MSHRS-1:0] arb_fwd_ok_vec;
+  input wire [CL2_MSHRS-1:0] arb_fwd_own_vec;
+  input wire [CL2_MSHRS-1:0] arb_fwd_other_vec;
+  input wire xbar_req_valid;
+  input wire [CL2_SRC_W-1:0] xbar_req_src;
   output wire [CL2_SRC_W-1:0] mshr_fwd_query_dest;
   output wire [CL2_MSHRS*CL2_SRC_W-1:0] mshr_src_flat;
   output wire mshr_fwd_resv;
@@ -584,6 +592,10 @@ module cl2_mshr #(
       .rsp_fwd_ok         (rsp_fwd_ok),
       .rsp_sfwd_ok        (rsp_sfwd_ok),
       .arb_fwd_ok_vec     (arb_fwd_ok_vec[MSHRS-1:0]),
+      .arb_fwd_own_vec    (arb_fwd_own_vec[MSHRS-1:0]),
+      .arb_fwd_other_vec  (arb_fwd_other_vec[MSHRS-1:0]),
+      .xbar_req_valid     (xbar_req_valid),
+      .xbar_req_src       (xbar_req_src),
       .pipe_p3_sfwd       (pipe_p3_sfwd),
       .pipe_p3_sfwd_idx   (pipe_p3_sfwd_idx),
       .pipe_p4_sfwd       (pipe_p4_sfwd),

@@ -23,6 +23,10 @@ module cl2_mshr_fwd #(
     rsp_fwd_ok,
     rsp_sfwd_ok,
     arb_fwd_ok_vec,
+    arb_fwd_own_vec,
+    arb_fwd_other_vec,
+    xbar_req_valid,
+    xbar_req_src,
     pipe_p3_sfwd,
     pipe_p3_sfwd_idx,
     pipe_p4_sfwd,
@@ -83,6 +87,10 @@ module cl2_mshr_fwd #(
   input wire rsp_fwd_ok;
   input wire rsp_sfwd_ok;
   input wire [MSHRS-1:0] arb_fwd_ok_vec;  // the entry's destination has a slot
+  input wire [MSHRS-1:0] arb_fwd_own_vec;
+  input wire [MSHRS-1:0] arb_fwd_other_vec;
+  input wire xbar_req_valid;
+  input wire [CL2_SRC_W-1:0] xbar_req_src;
 
   // SNOOP RESPONSE AT P3 AND P4
   input wire pipe_p3_sfwd;
@@ -176,8 +184,17 @@ module cl2_mshr_fwd #(
 
   wire fill_cand = axm_r_valid && !axm_r_err && !axm_r_last && !fwd_q &&
       (fill_sel != {MSHRS{1'b0}});
-  wire fill_slot_ok = (fill_sel & arb_fwd_ok_vec) != {MSHRS{1'b0}};
-  wire sfwd_slot_ok = (p3_bit & arb_fwd_ok_vec) != {MSHRS{1'b0}};
+  // The crossbar grant comes late, so it only picks among the three answers.
+  wire fill_ok_idle = (fill_sel & arb_fwd_ok_vec) != {MSHRS{1'b0}};
+  wire fill_ok_own = (fill_sel & arb_fwd_own_vec) != {MSHRS{1'b0}};
+  wire fill_ok_other = (fill_sel & arb_fwd_other_vec) != {MSHRS{1'b0}};
+  wire sfwd_ok_idle = (p3_bit & arb_fwd_ok_vec) != {MSHRS{1'b0}};
+  wire sfwd_ok_own = (p3_bit & arb_fwd_own_vec) != {MSHRS{1'b0}};
+  wire sfwd_ok_other = (p3_bit & arb_fwd_other_vec) != {MSHRS{1'b0}};
+  wire fill_slot_ok = !xbar_req_valid ? fill_ok_idle :
+      (xbar_req_src == fill_src) ? fill_ok_own : fill_ok_other;
+  wire sfwd_slot_ok = !xbar_req_valid ? sfwd_ok_idle :
+      (xbar_req_src == sfwd_src) ? sfwd_ok_own : sfwd_ok_other;
   wire fwd_arm = fill_cand && rsp_fwd_ok && fill_slot_ok;
   wire sfwd_ok = !fill_cand && !fwd_q && rsp_sfwd_ok && sfwd_slot_ok;
   wire fwd_go = fwd_q && (fwd_snoop_q || (axm_r_valid && (axm_r_mshr == fwd_mshr_q) && !axm_r_err));
