@@ -166,7 +166,8 @@ Bank pipeline
    * - 6
      - P3
      - tag compare, miss detected, AR request register loaded, victim chosen,
-       data command for the P4 slot registered per sub-bank
+       data command for the P4 slot registered per sub-bank, hit way's
+       directory entry registered
    * - 7
      - P4
      - directory decision, data array macros driven from the command
@@ -303,18 +304,17 @@ whenever its core is eligible. The third slot is there for that case. With
 two slots a forward would fail whenever the core had a message on its way,
 and the fill would take an install and a send from the line buffer.
 
-The forward check and the slot counters do not wait for the crossbar's
-grant, which reaches the bank late in P0:
+The crossbar's grant reaches the bank late in P0, so the slot logic uses it
+only as a last select:
 
-- The forward keeps one slot for every source that was eligible in a cycle
-  whose window was open, because that source may now be at P0, and for every
-  eligible source while P0 holds no read. It also counts the read pick as
-  taken whenever the window could go to it, even if a request at P0 then
-  cancels the pick. Both are never looser than the exact count, so a forward
-  can only fail more often.
+- The arbiter answers the forward check per MSHR entry three times: for no
+  request at P0, for a request of the entry's destination (two free slots
+  needed) and for a request of another source (one free slot needed). The R
+  beat's entry picks its three answers, and the grant selects one of them.
 - The counters compute the next free count and its compares with and
-  without the request at P0, and the request only selects between them. The
-  count itself stays exact.
+  without the request at P0, and the request selects between them.
+
+Both give the same results as a check made after the grant.
 
 Hazards
 -------
@@ -487,8 +487,8 @@ in the P2 cycle is compared with its new line, and a by-way operation, whose
 line is known only at P3, is compared at P3.
 
 The fill forward asks the arbiter for a response slot per entry. The arbiter
-answers with a vector over the MSHRs, and the R beat's entry only selects from
-it.
+answers with three vectors over the MSHRs (see Response slots), the R beat's
+entry selects from them, and the crossbar grant picks the answer.
 
 Line buffers
 ~~~~~~~~~~~~
