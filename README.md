@@ -288,28 +288,40 @@ overwritten before any training.
   properties proved) and is not in CI. The loaded-hit budget of 96 cycles
   is not bounded formally. `doc/verification.rst` lists what is assumed.
 - Timing is not met. The full design was last timed by `make synth` on an
-  older tree (-177 ps, TNS -37.7 ns, paths from the MSHR table). A bank
-  change for those paths was built and timed but is not in this release:
-  the MSHR table written into its free entry every cycle, pins and the
-  MSHR line match registered a cycle ahead, and `bank_req_open` and
-  `bank_mnt_take` registered. With it the full-size bank alone (`make
-  synth UNITS=cl2_bank`, 4 banks, 512 sets, every port given 40% of the
-  cycle by `syn/cl2.sdc`, slow corner, before placement, ideal clock, rtl/
-  tree `867438a`) has 764,432 cells, 105,268 flops and 636 macros and a
-  worst setup slack of -513 ps (TNS -20.0 ns). The worst paths start at
-  the input `xbar_req_src` and end in the arbiter's slot counters (-513
-  ps, 33 levels), `rsp_busy` (-389 ps) and the MSHR forward logic (-319
-  ps), and internal paths from the P4 hit way reach `rsp_busy`, the data
-  command and `read_c0` (-136 to -93 ps). In integration the change broke
-  maintenance: `top.mnt_random_b1` found a directory entry naming a core
-  whose L1 had the line invalid, `top.flush_idle` saw 42 memory writes for
-  39 lines, and `bank.mnt_traffic_lean` fell one operation short of its
-  scenario count, so it was withdrawn. The register block's registered
-  APB decode, the grown I/O port and the response-slot changes have not
-  been synthesized, and `make place` was not run. `axm_r_valid`,
-  `axm_r_err` and `axm_r_mshr` reach `bank_rspd_valid` in the same cycle
-  (the second beat of a forwarded fill), which keeps the first R beat 3
-  cycles from the core.
+  older tree (-177 ps, TNS -37.7 ns, paths from the MSHR table). This tree
+  holds the bank change for those paths: the MSHR table written into its
+  free entry every cycle, pins and the MSHR line match registered a cycle
+  ahead, and `bank_req_open` and `bank_mnt_take` registered. With it the
+  full-size bank alone (`make synth UNITS=cl2_bank`, 4 banks, 512 sets,
+  every port given 40% of the cycle by `syn/cl2.sdc`, slow corner, before
+  placement, ideal clock, rtl/ tree `867438a`) had 764,432 cells, 105,268
+  flops and 636 macros and a worst setup slack of -513 ps (TNS -20.0 ns).
+  The worst paths started at the input `xbar_req_src` and ended in the
+  arbiter's slot counters (-513 ps, 33 levels), `rsp_busy` (-389 ps) and
+  the MSHR forward logic (-319 ps), and internal paths from the P4 hit way
+  reached `rsp_busy`, the data command and `read_c0` (-136 to -93 ps).
+  Since then the crossbar grant only selects between slot counts and
+  compares made with and without the request at P0, and between three
+  precomputed answers of the forward slot check, and the hit way's
+  directory entry is registered at P3. These changes have not been timed.
+  The register block's registered APB decode, the grown I/O port and the
+  response-slot changes have not been synthesized, and `make place` was not
+  run. `axm_r_valid`, `axm_r_err` and `axm_r_mshr` reach `bank_rspd_valid`
+  in the same cycle (the second beat of a forwarded fill), which keeps the
+  first R beat 3 cycles from the core.
+- `top.flush_idle` checks that an idle flush writes at most one line per
+  dirty or exclusive line, but an E copy may answer the SnpShared of a
+  second reader with its clean data, which leaves the line dirty in the L2
+  and is written by the flush as well. The bound therefore holds only for
+  some stimulus. On rtl/ tree `62cd6f9` (the timing change with the Evict
+  fix) seed 108 gave 42 writes for 26 dirty and 13 exclusive lines, every
+  line written once, 6 of them lines dirtied that way. Before the bank
+  timing change seeds 108 to 111 gave 36, 36, 38 and 37 writes.
+- `bank.mnt_traffic_lean` (seed 4) fails with 99 maintenance operations
+  during its traffic against the 100 it requires. The count depends on the
+  seed. Before the bank timing change seeds 4 to 10 gave 106, 115, 104,
+  100, 106, 111 and 90, and on rtl/ tree `daa020c` they give 99, 112, 97,
+  110, 103, 100 and 102.
 - `make pnr` runs the stock flow unit by unit from `syn/config.mk` and
   `syn/cl2.sdc` and no unit has passed. `cl2_regs` (BANKS 2, SETS 128, rtl/
   tree `525248b`, 30% utilization, density 0.50, one site of cell padding)
