@@ -301,9 +301,20 @@ overwritten before any training.
   the MSHR forward logic (-319 ps), and internal paths from the P4 hit way
   reached `rsp_busy`, the data command and `read_c0` (-136 to -93 ps).
   Since then the crossbar grant only selects between slot counts and
-  compares made with and without the request at P0, and between three
-  precomputed answers of the forward slot check, and the hit way's
-  directory entry is registered at P3. These changes have not been timed.
+  compares made with and without the request at P0, and the hit way's
+  directory entry is registered at P3. On rtl/ tree `aa84d2c`, where the
+  forward slot check also left the grant out by keeping a slot for every
+  source that might be at P0, the same run gives 783,444 cells, 107,424
+  flops and 636 macros and a worst setup slack of -105 ps (TNS -3.0 ns).
+  The worst paths run from the MSHR join state through the per-entry
+  sources to the arbiter's slot counters and `bank_src_ok` (-105 ps, 35
+  levels), from the victim valid bits to `rsp_busy` (-103 ps), the early
+  read at P3 and `valid_c0` (-59 and -56 ps), from `xbar_snp_ready` to the
+  snoop pick (-59 ps) and from `xbar_req_valid` to the tag RAM address
+  (-40 ps). That forward check cut the read bandwidth of `bank.loaded_hit`
+  to 87%, so this tree answers it three ways (no request at P0, one of the
+  entry's destination, one of another source) and lets the grant select
+  the answer last. This tree has not been timed.
   The register block's registered APB decode, the grown I/O port and the
   response-slot changes have not been synthesized, and `make place` was not
   run. `axm_r_valid`, `axm_r_err` and `axm_r_mshr` reach `bank_rspd_valid`
