@@ -326,7 +326,8 @@ overwritten before any training.
   and is written by the flush as well. The bound therefore holds only for
   some stimulus. On rtl/ tree `62cd6f9` (the timing change with the Evict
   fix) seed 108 gave 42 writes for 26 dirty and 13 exclusive lines, every
-  line written once, 6 of them lines dirtied that way. Before the bank
+  line written once, 6 of them lines dirtied that way, and rtl/ tree
+  `daa020c` gives the same 42 writes, so the test fails. Before the bank
   timing change seeds 108 to 111 gave 36, 36, 38 and 37 writes.
 - `bank.mnt_traffic_lean` (seed 4) fails with 99 maintenance operations
   during its traffic against the 100 it requires. The count depends on the
