@@ -166,7 +166,8 @@ Bank pipeline
    * - 6
      - P3
      - tag compare, miss detected, AR request register loaded, victim chosen,
-       data command for the P4 slot registered per sub-bank
+       data command for the P4 slot registered per sub-bank, hit way's
+       directory entry registered
    * - 7
      - P4
      - directory decision, data array macros driven from the command
@@ -230,7 +231,9 @@ every other cycle. The cycles between are non-read cycles.
   when the last window opened to requests went unused. A request or a
   maintenance operation at P0 ends the idle state. Requests that keep the
   windows busy therefore lose only the maintenance slot, and a flush of a
-  quiet bank still leaves every other window to the crossbar.
+  quiet bank still leaves every other window to the crossbar. The arbiter
+  decides from the offer and the free MSHR count of the cycle before, so an
+  offer waits at least one cycle.
 - A core AMO sends its AmoResult on the data port six cycles after its P4,
   where a read issued two cycles later sends its first beat, so no read is
   issued two or three cycles after an AMO. The cycle right after it may
@@ -312,6 +315,18 @@ reserves its slot at the first R beat, therefore needs a second free slot
 whenever its core is eligible. The third slot is there for that case. With
 two slots a forward would fail whenever the core had a message on its way,
 and the fill would take an install and a send from the line buffer.
+
+The crossbar's grant reaches the bank late in P0, so the slot logic uses it
+only as a last select:
+
+- The arbiter answers the forward check per MSHR entry three times: for no
+  request at P0, for a request of the entry's destination (two free slots
+  needed) and for a request of another source (one free slot needed). The R
+  beat's entry picks its three answers, and the grant selects one of them.
+- The counters compute the next free count and its compares with and
+  without the request at P0, and the request selects between them.
+
+Both give the same results as a check made after the grant.
 
 Hazards
 -------
@@ -465,6 +480,30 @@ fields and the joined-requester table are read from ``arb_pick_mshr`` at
 P0, which is known one cycle before P0. A RAM would need the index two cycles
 before P0 and return the fields at P1, so these fields can move only when the
 pipeline takes them at P1 or later.
+
+The request fields are written into the lowest free entry in every cycle that
+has one, whether or not P0 allocates it, so the write enable does not wait for
+the allocation decision. A free entry holds nothing that is read.
+
+The victim choice at P3 does not decode the table. The ways pinned by MSHRs of
+the set are gathered at P2 from the set match and registered, together with
+the way that the operation at P4 in that cycle may pin. At P3 only the way of
+the operation then at P4 is added. A pin released in those two cycles still
+counts, and the exact pins at P4 send such a request back to replay rather
+than to wait.
+
+The P4 pins are registered at P3. Between P3 and P4 only the MSHR of the
+operation at P4 can gain, move or lose a pin, so the other entries of the set
+are gathered at P3 and that entry is added from its own update. The result
+equals the table of the next cycle. A request's line is compared against the
+MSHRs at P2 and registered, so the AR launch at P3 reads one flop. An MSHR
+allocated after that belongs to a younger operation. An entry relinked at P4
+in the P2 cycle is compared with its new line, and a by-way operation, whose
+line is known only at P3, is compared at P3.
+
+The fill forward asks the arbiter for a response slot per entry. The arbiter
+answers with three vectors over the MSHRs (see Response slots), the R beat's
+entry selects from them, and the crossbar grant picks the answer.
 
 Line buffers
 ~~~~~~~~~~~~
@@ -674,8 +713,8 @@ Sources 0 to 7 are the cores, 8 the I/O port and 9 the prefetcher.
    * - ``bank_req_open``
      - out
      - 1
-     - combinational in cycle 2 from registered state, the next cycle is a
-       request slot
+     - from registered bank state in cycle 2, the next cycle is a request
+       slot unless a granted request is at P0 now (see below)
    * - ``bank_src_ok``
      - out
      - 10
@@ -789,6 +828,13 @@ before it drops them.
 The grant is taken from flops. ``bank_src_ok`` and the heads are registered
 at their sources, so the only path from a bank's state to the grant flops is
 the arbiter itself, with ``bank_req_open`` at its last gate.
+
+``bank_req_open`` does not look at ``xbar_req_valid``. It is computed as if
+P0 held no request, and the crossbar drops it in the cycle in which its own
+grant of the cycle before is at P0, so requests still reach a bank at least
+two cycles apart. We do this to keep every bank output off the bank's
+inputs in the same cycle. The bank still uses ``xbar_req_valid`` for its own
+picks, which are registered.
 
 Every bank picks among the cores' SRSP heads round-robin. A core whose head
 is offered while the bank's writeback slot for it is free is taken before
@@ -1401,7 +1447,9 @@ scrubber (``cl2_scrub``) share the port, the sequencer first.
    * - ``bank_mnt_take``
      - out
      - 1
-     - the operation enters P0 in this cycle
+     - the operation enters P0 in this cycle. Only an operation that was
+       already offered in the cycle before is taken, and never in two cycles
+       in a row.
    * - ``bank_mnt_done``, ``bank_mnt_status``
      - out
      - 1, 2
@@ -1480,7 +1528,10 @@ scrub.
        the last row is taken.
 
 ``bank_mnt_take`` only selects between precomputed values inside the
-scrubber, so it may arrive late in the cycle.
+scrubber, so it may arrive late in the cycle. The scrubber tells which
+operation was taken from ``offered``, its registered record of a scrub left
+on the port, because the bank takes only an offer of the cycle before. So
+``scr_seq_take`` does not depend on ``seq_req_valid`` in the same cycle.
 
 I/O port and prefetcher at the crossbar
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1969,8 +2020,9 @@ phase.
 The bank must meet the following for the sequencer and the guarantees of the
 Maintenance section in the interface document:
 
-- ``bank_mnt_take`` is high only while ``mnt_req_valid`` is high. The offer
-  does not change until it is taken.
+- ``bank_mnt_take`` is high only while ``mnt_req_valid`` is high, and only
+  for an offer that was on the port in the cycle before. The offer does not
+  change until it is taken.
 - Every taken operation gives exactly one ``bank_mnt_done``, at the earliest
   in the cycle after ``bank_mnt_take``. ``bank_mnt_status`` is valid with it.
   Operations of the bank's scrubber give no ``bank_mnt_done``.
@@ -2285,11 +2337,12 @@ issued in the cycle an install writes the tag array.
      - an install reads half 0 of its line buffer
    * - P2
      - rows in the read registers with forwarded rows applied, an install
-       reads half 1, set match against MSHRs, early read of the predicted way
-       registered
+       reads half 1, set and line match against MSHRs and the MSHR pins of
+       the set registered, early read of the predicted way registered
    * - P3
-     - tag compare, address match against MSHRs and victim entries, AR
-       launch, victim choice, data array command registered
+     - tag compare, address match against victim entries (and MSHRs for a
+       by-way operation), AR launch, victim choice, data array command
+       registered, the P4 pins registered
    * - P4
      - decision, tag, directory and pLRU writes, data array access with the
        write data, table updates, response scheduling

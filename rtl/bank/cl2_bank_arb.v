@@ -36,7 +36,9 @@ module cl2_bank_arb #(
     mshr_fwd_cancel,
     mshr_fwd_dest,
     mshr_fwd_query_dest,
-    arb_fwd_slot_ok,
+    arb_fwd_ok_vec,
+    arb_fwd_own_vec,
+    arb_fwd_other_vec,
     pipe_p0_drop,
     arb_next_mshr_v,
     arb_next_mshr,
@@ -106,7 +108,9 @@ module cl2_bank_arb #(
   input wire mshr_fwd_cancel;
   input wire [CL2_SRC_W-1:0] mshr_fwd_dest;
   input wire [CL2_SRC_W-1:0] mshr_fwd_query_dest;
-  output wire arb_fwd_slot_ok;
+  output reg [CL2_MSHRS-1:0] arb_fwd_ok_vec;  // a forward of entry k finds its slot, P0 holds no request
+  output reg [CL2_MSHRS-1:0] arb_fwd_own_vec;  // the same, P0 holds a request of its destination
+  output reg [CL2_MSHRS-1:0] arb_fwd_other_vec;  // the same, P0 holds a request of another source
   input wire pipe_p0_drop;
 
   // PICK FOR THE NEXT CYCLE
@@ -138,8 +142,7 @@ module cl2_bank_arb #(
   // A read window may follow any cycle whose P0 holds no read operation, so a
   // request on an idle bank never waits for a phase. Reads are still at least
   // two cycles apart, which keeps the data port and the array free for them.
-  wire read_p0 = xbar_req_valid ||
-      (arb_pick_valid && (arb_pick_replay || arb_pick_send || arb_pick_mnt));
+  wire pick_read_p0 = arb_pick_valid && (arb_pick_replay || arb_pick_send || arb_pick_mnt);
   wire nonread_p0 = arb_pick_valid && (arb_pick_install || arb_pick_srsp || arb_pick_fix);
 
   // A core AMO sends its AmoResult on the data port six cycles after its P4,
@@ -247,8 +250,10 @@ module cl2_bank_arb #(
   reg [CL2_NSRC-1:0] free_two_q;
   reg [2:0] avail_free[0:CL2_NSRC-1];
   reg [2:0] avail_back[0:CL2_NSRC-1];
+  reg [2:0] avail_less[0:CL2_NSRC-1];
   reg [CL2_NSRC-1:0] req_p0;
   reg [CL2_NSRC-1:0] keep_one;  // a slot stays promised to the next request
+  reg [CL2_NSRC-1:0] pick_may;  // the read pick may answer the source
   reg [CL2_NSRC-1:0] slot_ok_idle;
   reg [CL2_NSRC-1:0] fwd_ok;
   reg [CL2_NSRC-1:0] pick_take;
@@ -258,13 +263,14 @@ module cl2_bank_arb #(
   reg [CL2_NSRC-1:0] took_one;
   reg [CL2_NSRC-1:0] one_next;
   reg [CL2_NSRC-1:0] two_next;
+  reg [4:0] back_gt[0:CL2_NSRC-1];  // bit k: avail_back above k
   reg [CL2_MSHRS-1:0] mshr_slot_ok;
   reg [CL2_MSHRS-1:0] src_is[0:CL2_NSRC-1];  // MSHR k answers destination d
   wire r_take;
+  wire r_take_early;  // r_take unless a request is at P0
   wire [CL2_MSHRS-1:0] r_take_onehot;
   wire wb_take;
   wire [CL2_CORE_W-1:0] wb_take_core;
-  wire slot_tight = !read_p0;  // a request may still arrive in the next cycle
   integer d;
   integer k;
 
@@ -282,13 +288,18 @@ module cl2_bank_arb #(
   // A read window is only opened when P0 holds no read, so the read pick
   // uses slot_ok_idle, which assumes exactly that and does not wait for the
   // crossbar grant. Where P0 does hold a read the pick is not taken.
+  //
+  // The forwarded fill is checked three ways, for no request at P0, for a
+  // request of the fill's destination and for one of another source. The
+  // forward logic picks one with the crossbar grant as the last select, so
+  // the grant does not pass through the per-entry answers.
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
       avail_free[d] = avail_q[d] - {2'd0, pick_taken_q[d]} - {2'd0, fwd_taken_q[d]};
       slot_ok_idle[d] = (d[CL2_SRC_W-1:0] == CL2_SRC_PF) ||
           (bank_src_ok[d] ? free_two_q[d] : free_one_q[d]);
       req_p0[d] = xbar_req_valid && (xbar_req_src == d[CL2_SRC_W-1:0]);
-      keep_one[d] = req_p0[d] || (slot_tight && bank_src_ok[d]);
+      keep_one[d] = !pick_read_p0 && bank_src_ok[d];
     end
     // maintenance operations answer no source
     for (k = 0; k < CL2_MSHRS; k = k + 1) begin
@@ -303,8 +314,9 @@ module cl2_bank_arb #(
   // against what the pick leaves.
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
-      pick_take[d] = r_take && ((r_take_onehot & src_is[d]) != {CL2_MSHRS{1'b0}});
-      if (pick_take[d]) begin
+      pick_may[d]  = r_take_early && ((r_take_onehot & src_is[d]) != {CL2_MSHRS{1'b0}});
+      pick_take[d] = pick_may[d] && !xbar_req_valid;
+      if (pick_may[d]) begin
         fwd_ok[d] = !keep_one[d] && free_two_q[d];
       end else begin
         fwd_ok[d] = keep_one[d] ? free_two_q[d] : free_one_q[d];
@@ -314,13 +326,29 @@ module cl2_bank_arb #(
     end
   end
 
-  assign arb_fwd_slot_ok = (fwd_ok & query_dest) != {CL2_NSRC{1'b0}};
+  // The answers are given per entry, so the R beat's entry only selects
+  // them and the slot query does not wait for the entry's destination. A
+  // request at P0 holds its own slot and cancels the read pick.
+  always @(*) begin
+    for (k = 0; k < CL2_MSHRS; k = k + 1) begin
+      arb_fwd_ok_vec[k]    = 1'b0;
+      arb_fwd_own_vec[k]   = 1'b0;
+      arb_fwd_other_vec[k] = 1'b0;
+      for (d = 0; d < CL2_NSRC; d = d + 1) begin
+        arb_fwd_ok_vec[k]    = arb_fwd_ok_vec[k] | (fwd_ok[d] && src_is[d][k]);
+        arb_fwd_own_vec[k]   = arb_fwd_own_vec[k] | (free_two_q[d] && src_is[d][k]);
+        arb_fwd_other_vec[k] = arb_fwd_other_vec[k] | (free_one_q[d] && src_is[d][k]);
+      end
+    end
+  end
 
   // Slots given back this cycle, and the free count for the next cycle
-  // compared without an adder behind the pick.
+  // compared without an adder behind the pick. The request at P0 comes
+  // late from the crossbar, so it only selects between counts and compares
+  // made without it.
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
-      avail_back[d] = avail_free[d] - {2'd0, req_p0[d]};
+      avail_back[d] = avail_free[d];
       if (pipe_p0_drop && (drop_src == d[CL2_SRC_W-1:0])) begin
         avail_back[d] = avail_back[d] + 3'd1;
       end
@@ -333,12 +361,25 @@ module cl2_bank_arb #(
       if (xbar_rsp_free[d]) begin
         avail_back[d] = avail_back[d] + 3'd1;
       end
-      took_none[d] = !pick_take[d] && !fwd_take[d];
-      took_one[d] = pick_take[d] != fwd_take[d];
-      one_next[d] = (took_none[d] && (avail_back[d] > 3'd0)) ||
-          (took_one[d] && (avail_back[d] > 3'd1)) || (avail_back[d] > 3'd2);
-      two_next[d] = (took_none[d] && (avail_back[d] > 3'd1)) ||
-          (took_one[d] && (avail_back[d] > 3'd2)) || (avail_back[d] > 3'd3);
+      avail_less[d] = avail_back[d] - 3'd1;
+      back_gt[d][0] = avail_back[d] > 3'd0;
+      back_gt[d][1] = avail_back[d] > 3'd1;
+      back_gt[d][2] = avail_back[d] > 3'd2;
+      back_gt[d][3] = avail_back[d] > 3'd3;
+      back_gt[d][4] = avail_back[d] > 3'd4;
+      took_none[d]  = !pick_take[d] && !fwd_take[d];
+      took_one[d]   = pick_take[d] != fwd_take[d];
+      if (req_p0[d]) begin
+        one_next[d] = (took_none[d] && back_gt[d][1]) || (took_one[d] && back_gt[d][2]) ||
+            back_gt[d][3];
+        two_next[d] = (took_none[d] && back_gt[d][2]) || (took_one[d] && back_gt[d][3]) ||
+            back_gt[d][4];
+      end else begin
+        one_next[d] = (took_none[d] && back_gt[d][0]) || (took_one[d] && back_gt[d][1]) ||
+            back_gt[d][2];
+        two_next[d] = (took_none[d] && back_gt[d][1]) || (took_one[d] && back_gt[d][2]) ||
+            back_gt[d][3];
+      end
     end
   end
 
@@ -360,7 +401,7 @@ module cl2_bank_arb #(
           free_one_q[gs]   <= 1'b1;
           free_two_q[gs]   <= 1'b1;
         end else begin
-          avail_q[gs]      <= avail_back[gs];
+          avail_q[gs]      <= req_p0[gs] ? avail_less[gs] : avail_back[gs];
           pick_taken_q[gs] <= pick_take[gs];
           fwd_taken_q[gs]  <= fwd_take[gs];
           free_one_q[gs]   <= one_next[gs];
@@ -502,11 +543,16 @@ module cl2_bank_arb #(
       ~(send_on_a ? ~lbsel_p0 : {CL2_MSHRS{1'b0}}) & ~(send_on_b ? lbsel_p0 : {CL2_MSHRS{1'b0}});
   wire [CL2_MSHR_W-1:0] ipick = index32(first32(inst_ok, wptr_q));
   wire install_work = inst_ok != {CL2_MSHRS{1'b0}};
+  // The window decision leaves out this cycle's P4 merge, which comes too
+  // late for bank_req_open. At worst an install waits one window.
+  wire [CL2_MSHRS-1:0] inst_ok_early = mshr_want_install &
+      ~(send_on_a ? ~mshr_lbsel : {CL2_MSHRS{1'b0}}) & ~(send_on_b ? mshr_lbsel : {CL2_MSHRS{1'b0}});
+  wire install_work_early = inst_ok_early != {CL2_MSHRS{1'b0}};
   wire [CL2_NCORE-1:0] wb_ok = wb_want & (~wb_need_ack | wback_free_q);
   wire [CL2_NCORE-1:0] spick_onehot = first8(wb_ok, sptr_q);
   wire [CL2_CORE_W-1:0] spick = index8(spick_onehot);
   wire srsp_work = wb_ok != {CL2_NCORE{1'b0}};
-  wire w_work_idle = install_work || srsp_work || fix_valid;
+  wire w_work_idle = install_work_early || srsp_work || fix_valid;
 
   // The next cycle is a read window unless P0 holds a read, a tag write takes
   // the next cycle, or non-read work waits and did not get this cycle.
@@ -516,10 +562,16 @@ module cl2_bank_arb #(
   // with every MSHR busy the installs that free them would otherwise get
   // only every other cycle. Two installs in a row would read the line
   // buffers in the same cycle, so an install never follows an install.
+  //
+  // The window offered to the crossbar leaves out the request now at P0,
+  // because the crossbar already holds that grant and opens no slot behind
+  // it. This keeps xbar_req_valid off bank_req_open.
   wire window_idle = !read_work && (bank_src_ok == {CL2_NSRC{1'b0}});
   wire nonread_again = window_idle && arb_pick_valid && (arb_pick_srsp || arb_pick_install);
-  wire read_ok = init_done && !read_p0 && !amo_p1_q && !amo_p2_q && !tag_blocked;
-  wire read_slot_free = read_ok && !(w_work_idle && (!nonread_p0 || nonread_again));
+  wire open_ok = init_done && !pick_read_p0 && !amo_p1_q && !amo_p2_q && !tag_blocked;
+  wire read_ok = open_ok && !xbar_req_valid;
+  wire open_free = open_ok && !(w_work_idle && (!nonread_p0 || nonread_again));
+  wire read_slot_free = open_free && !xbar_req_valid;
 
   // MAINTENANCE
   // An operation is taken in the maintenance slot, one cycle in every
@@ -528,14 +580,23 @@ module cl2_bank_arb #(
   // unused. A request or a maintenance operation at P0 ends that, so while
   // requests wait only the slot takes windows from them, and a flush on a
   // quiet bank still leaves every other window to the crossbar.
+  //
+  // The take is decided from the offer and the free MSHR count of the
+  // previous cycle, so no port of the bank reaches bank_req_open or
+  // bank_mnt_take in the same cycle. An offer stays on the port until it is
+  // taken, and no MSHR is allocated at P0 in a cycle that can take one.
   localparam integer PERIOD_W = $clog2(CL2_MAINT_PERIOD);
   reg [PERIOD_W-1:0] period_q;
   reg due_q;
   reg open_q;
   reg req_idle_q;  // the last request window went unused
+  reg mnt_seen_q;  // offered last cycle and not taken then
+  reg mnt_room_q;  // a free MSHR at the start of the cycle
   wire idle_window = !read_work && !w_work_idle && req_idle_q;
-  wire mnt_take = read_ok && mnt_req_valid && mshr_free_ok && (due_q || idle_window);
+  wire mnt_open = open_ok && mnt_seen_q && mnt_room_q && (due_q || idle_window);
+  wire mnt_take = mnt_open && !xbar_req_valid;
   wire read_slot = read_slot_free && !mnt_take;
+  wire open_slot = open_free && !mnt_open;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -543,8 +604,12 @@ module cl2_bank_arb #(
       due_q      <= 1'b0;
       open_q     <= 1'b0;
       req_idle_q <= 1'b0;
+      mnt_seen_q <= 1'b0;
+      mnt_room_q <= 1'b0;
     end else begin
-      open_q <= bank_req_open;
+      mnt_seen_q <= mnt_req_valid && !(arb_pick_valid && arb_pick_mnt);
+      mnt_room_q <= mshr_free_ok;
+      open_q     <= bank_req_open;
       if (mnt_take || xbar_req_valid) begin
         req_idle_q <= 1'b0;
       end else if (open_q) begin
@@ -559,8 +624,9 @@ module cl2_bank_arb #(
     end
   end
 
-  assign bank_req_open = read_slot && req_turn;
-  assign r_take        = read_slot && read_work;
+  assign bank_req_open = open_slot && req_turn;
+  assign r_take_early  = open_free && !mnt_open && read_work;
+  assign r_take        = r_take_early && !xbar_req_valid;
   assign r_take_onehot = rpick_onehot;
 
   wire w_slot = init_done && !read_slot && !tag_blocked && !amo_p1_q && !mnt_take;
