@@ -32,6 +32,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# The I/O port's age matrices are loops over slot pairs (64 by 64 in the
+# one-bank build), past the frontend's default unroll limit of 4,000.
+export SYNTH_SLANG_ARGS = --unroll-limit=65536
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
