@@ -3,7 +3,7 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 : "${FLOW_HOME:?set FLOW_HOME to the OpenROAD flow scripts}"
 
-usage="usage: syn/flow.sh synth|place|pnr|gatesim [unit ...]"
+usage="usage: syn/flow.sh synth|place|pnr|size|gatesim [unit ...]"
 stage="${1:?$usage}"
 shift
 selected=("$@")
@@ -231,43 +231,11 @@ proc report_summary {} {
 EOF
 }
 
-# SYNTHESIS
-# The full design is synthesized unit by unit, each distinct unit once,
-# the unit netlists are joined under the top-level glue and timed at the
-# slow corner. Named units are each synthesized and timed alone. BANKS
-# sets the bank count (default 4, the full 2 MiB design).
-run_synth() {
-  local banks="${BANKS:-4}" sets=512
-  local root="build/syn/cl2_b$banks"
-  local netlists=() stats=() blackboxes=() failed=() timed=()
-  mkdir -p "$root"
-  while read -r unit count params; do
-    blackboxes+=("$unit")
-    wanted "$unit" || continue
-    if synth_unit "$root" "$unit" "$params"; then
-      netlists+=("$(netlist_of "$root" "$unit")")
-      stats+=("$root/$unit/reports/asap7/$unit/base/synth_stat.txt:$count")
-      timed+=("$unit")
-    else
-      failed+=("$unit")
-    fi
-  done < <(unit_list "$banks" "$sets" 1)
-
-  # A unit that fails is left out and the rest are still timed, with the
-  # failed unit as an empty black box. The target fails at the end.
-  if [ ${#selected[@]} -eq 0 ]; then
-    synth_glue "$root" "BANKS $banks SETS $sets" "${blackboxes[@]}"
-    local glue
-    glue=$(netlist_of "$root" cl2_top)
-    netlists=("${glue%.v}_glue.v" "${netlists[@]}")
-    stats=("$root/cl2_top/reports/asap7/cl2_top/base/synth_stat.txt" "${stats[@]}")
-    timed=(cl2_top)
-  fi
-
-  # CELL COUNTS
-  # Each synth_stat.txt may be followed by ":N" when its netlist serves N
-  # instances. Black boxes are counted from their own reports.
-  python3 - "${stats[@]}" <<'EOF' | tee "$root/cells.md"
+# CELL COUNTS
+# Each synth_stat.txt may be followed by ":N" when its netlist serves N
+# instances. Black boxes are counted from their own reports.
+cell_table() {
+  python3 - "$@" <<'EOF'
 import re, sys
 rows = {}
 for argument in sys.argv[1:]:
@@ -302,6 +270,42 @@ for name, row in sorted(rows.items(), key=lambda item: -item[1]["cells"]):
 total = {key: sum(row[key] for row in rows.values()) for key in ("cells", "flops", "macros")}
 print(f"| total | | {total['cells']:,} | {total['flops']:,} | {total['macros']} |")
 EOF
+}
+
+# SYNTHESIS
+# The full design is synthesized unit by unit, each distinct unit once,
+# the unit netlists are joined under the top-level glue and timed at the
+# slow corner. Named units are each synthesized and timed alone. BANKS
+# and SETS set the geometry (default 4 and 512, the full 2 MiB design).
+run_synth() {
+  local banks="${BANKS:-4}" sets="${SETS:-512}"
+  local root="build/syn/cl2_b${banks}s$sets"
+  local netlists=() stats=() blackboxes=() failed=() timed=()
+  mkdir -p "$root"
+  while read -r unit count params; do
+    blackboxes+=("$unit")
+    wanted "$unit" || continue
+    if synth_unit "$root" "$unit" "$params"; then
+      netlists+=("$(netlist_of "$root" "$unit")")
+      stats+=("$root/$unit/reports/asap7/$unit/base/synth_stat.txt:$count")
+      timed+=("$unit")
+    else
+      failed+=("$unit")
+    fi
+  done < <(unit_list "$banks" "$sets" 1)
+
+  # A unit that fails is left out and the rest are still timed, with the
+  # failed unit as an empty black box. The target fails at the end.
+  if [ ${#selected[@]} -eq 0 ]; then
+    synth_glue "$root" "BANKS $banks SETS $sets" "${blackboxes[@]}"
+    local glue
+    glue=$(netlist_of "$root" cl2_top)
+    netlists=("${glue%.v}_glue.v" "${netlists[@]}")
+    stats=("$root/cl2_top/reports/asap7/cl2_top/base/synth_stat.txt" "${stats[@]}")
+    timed=(cl2_top)
+  fi
+
+  cell_table "${stats[@]}" | tee "$root/cells.md"
 
   # TIMING AT THE SLOW CORNER
   # Resets are still unbuffered before placement, so only data pins are
@@ -367,7 +371,7 @@ EOF
 # with parasitics estimated from the placement and an ideal clock.
 # Detailed placement only legalizes, so it is left to the layout run.
 run_place() {
-  local root=build/syn/cl2_b4 unit=cl2_bank params="BANKS 4 SETS 512"
+  local root=build/syn/cl2_b4s512 unit=cl2_bank params="BANKS 4 SETS 512"
   local work=build/syn/cl2_bank_place
   synth_unit "$root" "$unit" "$params"
   local place=(WORK_HOME="$work" UNIT="$unit" UNIT_PARAMS="$params" STAGE=place
@@ -570,6 +574,37 @@ sys.exit(0 if passed else 1)
 EOF
 }
 
+# LAYOUT SIZE
+# Every entry of the layout list synthesized at its layout parameters and
+# counted, so an entry that has grown past what one machine routes is seen
+# before a layout run is spent on it.
+run_size() {
+  local root=build/syn/size limit="${PNR_CELL_LIMIT:-40000}" entry unit params
+  local stats=() failed=()
+  mkdir -p "$root"
+  rm -f "$root/cells.md"
+  for entry in "${pnr_units[@]}"; do
+    read -r unit params <<<"$entry"
+    wanted "$unit" || continue
+    if synth_unit "$root" "$unit" "$params"; then
+      stats+=("$root/$unit/reports/asap7/$unit/base/synth_stat.txt")
+    else
+      failed+=("$unit")
+    fi
+  done
+  [ ${#stats[@]} -eq 0 ] || cell_table "${stats[@]}" | tee "$root/cells.md"
+  local large
+  large=$(awk -F'|' -v limit="$limit" '$2 ~ /`/ { cells = $4; gsub(/[ ,]/, "", cells); if (cells + 0 > limit) print $2 }' \
+    "$root/cells.md" 2>/dev/null | tr -d ' `' | xargs)
+  if [ -n "$large" ]; then
+    echo "past $limit cells: $large" >&2
+  fi
+  if [ ${#failed[@]} -gt 0 ]; then
+    echo "not synthesized: ${failed[*]}" >&2
+  fi
+  [ -z "$large" ] && [ ${#failed[@]} -eq 0 ]
+}
+
 # GATE-LEVEL SIMULATION
 # The one-bank, four-set build from the flow's ASAP7 netlists: each unit
 # synthesized on its own, joined under the top-level glue and simulated in
@@ -622,6 +657,7 @@ case "$stage" in
   synth) run_synth ;;
   place) run_place ;;
   pnr) run_pnr ;;
+  size) run_size ;;
   gatesim) run_gatesim ;;
   *)
     echo "$usage" >&2
