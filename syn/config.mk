@@ -65,6 +65,15 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export MACRO_PLACE_HALO = 2 2
 
+# The crossbar is bound by its pins rather than its cells: 8,338 port bits
+# for about 1,900 um^2 of cells, where the pin placer needs roughly 800 um
+# of die edge at its default spacing and 30% utilization gives 324 um. Its
+# die is sized for the pins, and the cells are spread towards them.
+ifeq ($(UNIT),cl2_xbar)
+export CORE_UTILIZATION = 3
+export PLACE_DENSITY = 0.20
+endif
+
 # TIMING REPAIR
 # Hold is repaired to 10 ps rather than 0, because output paths repaired
 # to exactly zero after global routing come out a fraction of a
