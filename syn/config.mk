@@ -66,12 +66,16 @@ export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export MACRO_PLACE_HALO = 2 2
 
 # The crossbar is bound by its pins rather than its cells: 8,338 port bits
-# for about 1,900 um^2 of cells, where the pin placer needs roughly 800 um
-# of die edge at its default spacing and 30% utilization gives 324 um. Its
-# die is sized for the pins, and the cells are spread towards them.
+# for about 2,000 um^2 of cells. At 30% utilization the pin placer found
+# room for 3,316 pins on M4 and M5. Sized for the pins on those two layers
+# alone (3% utilization, a 252 um die), detailed routing passed the flow's
+# 10 GiB cap before a tenth of its first iteration, so the pins are placed
+# on M6 and M7 as well and the die is half as wide.
 ifeq ($(UNIT),cl2_xbar)
-export CORE_UTILIZATION = 3
-export PLACE_DENSITY = 0.20
+export CORE_UTILIZATION = 12
+export PLACE_DENSITY = 0.30
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 endif
 
 # TIMING REPAIR
