@@ -56,13 +56,17 @@ export GDS_ALLOW_EMPTY = fake.*
 #
 # At 40% utilization and 0.60 density, cl2_regs left 8,455 violations after
 # the first detailed-routing pass, three quarters on M2 (end-of-line keep-out,
-# shorts and spacing) with global routing below 40% on every layer. That is
-# pin access between abutting cells, so the cells are spread and padded by
-# one site on each side.
-export CORE_UTILIZATION = 30
-export PLACE_DENSITY = 0.50
-export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
-export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+# shorts and spacing) with global routing below 40% on every layer. Spread to
+# 30% and 0.50 with one site of padding, it left 8,554, so spreading does not
+# buy pin access.
+#
+# The detailed router's memory grows with the die rather than the cells. At
+# 30%, cl2_regs (11,700 um^2 die) reached 8.9 GB halfway through the first
+# pass and cl2_prefetch (19,600 um^2) 5.2 GB a tenth of the way in. The core
+# is therefore packed to 45% without padding, which shrinks the die by a
+# third.
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # The crossbar is bound by its pins rather than its cells: 8,338 port bits
