@@ -32,6 +32,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# The I/O port's age matrices are loops over slot pairs (64 by 64 in the
+# one-bank build), past the frontend's default unroll limit of 4,000.
+export SYNTH_SLANG_ARGS = --unroll-limit=65536
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
@@ -52,14 +56,31 @@ export GDS_ALLOW_EMPTY = fake.*
 #
 # At 40% utilization and 0.60 density, cl2_regs left 8,455 violations after
 # the first detailed-routing pass, three quarters on M2 (end-of-line keep-out,
-# shorts and spacing) with global routing below 40% on every layer. That is
-# pin access between abutting cells, so the cells are spread and padded by
-# one site on each side.
-export CORE_UTILIZATION = 30
-export PLACE_DENSITY = 0.50
-export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
-export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+# shorts and spacing) with global routing below 40% on every layer. Spread to
+# 30% and 0.50 with one site of padding, it left 8,554, so spreading does not
+# buy pin access.
+#
+# The detailed router's memory grows with the die rather than the cells. At
+# 30%, cl2_regs (11,700 um^2 die) reached 8.9 GB halfway through the first
+# pass and cl2_prefetch (19,600 um^2) 5.2 GB a tenth of the way in. The core
+# is therefore packed to 45% without padding, which shrinks the die by a
+# third.
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# The crossbar is bound by its pins rather than its cells: 8,338 port bits
+# for about 2,000 um^2 of cells. At 30% utilization the pin placer found
+# room for 3,316 pins on M4 and M5. Sized for the pins on those two layers
+# alone (3% utilization, a 252 um die), detailed routing passed the flow's
+# 10 GiB cap before a tenth of its first iteration, so the pins are placed
+# on M6 and M7 as well and the die is half as wide.
+ifeq ($(UNIT),cl2_xbar)
+export CORE_UTILIZATION = 12
+export PLACE_DENSITY = 0.30
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
 
 # TIMING REPAIR
 # Hold is repaired to 10 ps rather than 0, because output paths repaired
