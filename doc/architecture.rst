@@ -2183,10 +2183,11 @@ A request slot can stay closed for several reasons:
 An idle window goes to maintenance only after a request window that no
 request took, and the 32-cycle period adds due operations on top. With
 every other input of ``cl2_bank_arb`` free, the solver reaches closed runs
-of 31 cycles while some source is eligible and proves that none is longer
-than 32 (44 under the earlier rules, which gave an idle window after any
-read window and closed five cycles per maintenance operation). We take 32
-as the bound, so a request slot opens at least once in every 33 cycles
+of 33 cycles while some source is eligible and proves that none is longer
+than 34 (44 under the earlier rules, which gave an idle window after any
+read window and closed five cycles per maintenance operation). The take is
+decided from the offer of the cycle before, which adds to the run. We take
+34 as the bound, so a request slot opens at least once in every 35 cycles
 (see Hit latency under contention in the verification document).
 
 The head is a candidate in every request slot from the cycle it comes into
@@ -2202,19 +2203,19 @@ granted in the third request slot at the latest:
      - cycles
      - sum
    * - head in view to P0
-     - 99
-     - (2 + 1) x (32 + 1)
+     - 105
+     - (2 + 1) x (34 + 1)
    * - P0 to the first beat
      - 8
      - cycle 3 to cycle 11 of the unloaded hit, 7 with the early read of
        the predicted way
    * - head in view to the first beat
-     - 107
-     - 99 + 8
+     - 113
+     - 105 + 8
 
 With *n* sources in the rotation the same argument gives 2(*n* - 1) grants
-to others and a bound of (2(*n* - 1) + 1) x 33 + 8 cycles. The eight cores
-and the I/O port make *n* = 9, which gives 17 x 33 + 8 = 569 cycles. The
+to others and a bound of (2(*n* - 1) + 1) x 35 + 8 cycles. The eight cores
+and the I/O port make *n* = 9, which gives 17 x 35 + 8 = 603 cycles. The
 prefetcher is the fill source and takes only slots that no other source can
 use, so it adds nothing. The loaded-hit sum above charges 4 cycles per
 maintenance operation and counts only the slot. An idle window follows a

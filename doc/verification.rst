@@ -388,11 +388,11 @@ maintenance offer. Three rules are taken from the bank:
 - ``init_done`` rises once and stays high.
 
 Its property ``arb_open_gap`` is that ``bank_req_open`` is low for at most
-32 cycles in a row while some source is eligible. It is proved by
+34 cycles in a row while some source is eligible. It is proved by
 k-induction at depth 50 without helper invariants. A path of 50 cycles on
-which the run counter passes 32 has to hold the cycle the run started, so
+which the run counter passes 34 has to hold the cycle the run started, so
 the induction step never starts from a counter value that the arbiter state
-cannot explain. ``bank_arb_reach`` reaches a closed run of 31 cycles, so the bound of 32
+cannot explain. ``bank_arb_reach`` reaches a closed run of 33 cycles, so the bound of 34
 is at most one cycle above what the arbiter can do. Under the earlier
 maintenance rule (an idle window after any read window, five closed cycles
 per operation) the exact figure was 44. No constant that ``cl2_bank_arb``
@@ -413,11 +413,11 @@ the core is eligible, and follows it while ``bank_src_ok`` of that core
 stays high. The properties are:
 
 - A followed head sees at most two grants to the other core.
-- A followed head reaches P0 at most 99 cycles after it came into view.
+- A followed head reaches P0 at most 105 cycles after it came into view.
 
 Two helper invariants are proved with them: a followed head has seen at
 most three request slots, and its age is at most the slots it has seen
-times 33 plus the closed run in progress. PDR proves all four.
+times 35 plus the closed run in progress. PDR proves all four.
 
 ``cl2_bank_load_fv`` is the bank harness of the hit-latency proof with the
 maintenance port free: any operation from ``CL2_MOP_CLEAN_ADDR`` to
@@ -456,8 +456,8 @@ The parts compose as follows:
   which includes every grant ``cl2_req_arb`` can make, and its properties
   hold from every P0 of every reachable state.
 - No part assumes a property of a later part, so the reasoning is not
-  circular. The wait to P0 (99 cycles) and P0 to the first beat (8 cycles)
-  add up to the bound of 107.
+  circular. The wait to P0 (105 cycles) and P0 to the first beat (8 cycles)
+  add up to the bound of 113.
 
 The bound holds under these assumptions:
 
@@ -492,9 +492,9 @@ one instance per bank and run by every top-level test. It follows every
 head of the nine rotating sources from the cycle it comes into view, with
 its source eligible, and drops it as the proof does. At P4 it reads
 ``dec_data`` and ``new_p4`` of the bank's pipeline, and a followed request
-granted from the data array must send its first beat within 569 cycles of
+granted from the data array must send its first beat within 603 cycles of
 coming into view (Worst hit at one bank in the architecture document, with
-nine sources). It also checks that a followed head is granted within 561
+nine sources). It also checks that a followed head is granted within 595
 cycles. Run with ``+hit_wait_report``, it prints the number of hits it
 followed and the longest of them.
 
@@ -503,7 +503,7 @@ every bank and top coverage test runs, and ``cl2_req_wait_chk``, bound
 into every ``cl2_req_arb`` of the top coverage builds. The latter checks
 the wait rules and both helper invariants for all nine rotating sources,
 with 2(*n* - 1) = 16 grants to others, 17 request slots and a wait of
-17 x 33 cycles. The P0-to-beat part has its twins in ``a_hit_first_beat``
+17 x 35 cycles. The P0-to-beat part has its twins in ``a_hit_first_beat``
 and ``a_early_first_beat``.
 
 AXI master
@@ -594,7 +594,7 @@ Results
      - ``cl2_bank_arb``
    * - ``bank_arb_reach``
      - yes
-     - closed run of 31 cycles in step 51, 10.5 s
+     - closed run of 33 cycles in step 40, 21.7 s
      - ``cl2_bank_arb``
    * - ``req_wait_prove``
      - yes
@@ -628,10 +628,11 @@ stay idle. ``python3 scripts/formal.py --all`` also runs the rows left out
 of CI.
 
 ``bank_arb_gap``, ``bank_arb_reach`` and ``req_wait_prove`` were run again
-after the maintenance take rule changed, with the limits of 32 and 99
-cycles, and their rows give those runs. The twin figures below were taken
+after the maintenance take rule changed and the take was registered, with
+the limits of 34 and 105 cycles. The same proof fails with 33, so 34 is
+the exact figure. The twin figures below were taken
 before that change, when the twin checked a bound of 790 cycles (45 closed
-cycles). The twin now checks 569 cycles.
+cycles). The twin now checks 603 cycles.
 
 .. list-table:: ``cl2_hit_wait_chk`` in top-level tests
    :header-rows: 1
@@ -708,7 +709,7 @@ Open points:
   model, because the double-bit flag feeds control, and the first steps
   already take minutes.
 - The hit wait is proved only for a request whose source stays eligible,
-  at two cores. At nine sources the bound of 569 cycles is checked only in
+  at two cores. At nine sources the bound of 603 cycles is checked only in
   simulation, by ``cl2_hit_wait_chk``. The wait for eligibility needs bounds
   on memory, snoop responses and CompAcks, and the loaded-hit budget of 96
   cycles at nine sources is not bounded formally.

@@ -14,8 +14,8 @@ prove: smtbmc yices
 reach: abc bmc3
 
 [script]
-prove: read_slang -f rtl/cl2.f cl2_bank_arb_fv.sv --top cl2_bank_arb_fv -G GAP_MAX=32
-reach: read_slang -D CL2_FV_REACH -f rtl/cl2.f cl2_bank_arb_fv.sv --top cl2_bank_arb_fv -G GAP_MAX=32
+prove: read_slang -f rtl/cl2.f cl2_bank_arb_fv.sv --top cl2_bank_arb_fv -G GAP_MAX=34
+reach: read_slang -D CL2_FV_REACH -f rtl/cl2.f cl2_bank_arb_fv.sv --top cl2_bank_arb_fv -G GAP_MAX=34
 prep -top cl2_bank_arb_fv
 reach: chformal -assert -assert2assume cl2_bank_arb_fv/* cl2_bank_arb_fv/reach_* %d
 

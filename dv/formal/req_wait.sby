@@ -9,7 +9,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -f rtl/cl2.f cl2_req_wait_fv.sv --top cl2_req_wait_fv -G GAP_MAX=32 -G PASS_MAX=2 -G WAIT_MAX=99
+read_slang -f rtl/cl2.f cl2_req_wait_fv.sv --top cl2_req_wait_fv -G GAP_MAX=34 -G PASS_MAX=2 -G WAIT_MAX=105
 prep -top cl2_req_wait_fv
 
 # memories, x bits and start values as in bank_hit.sby

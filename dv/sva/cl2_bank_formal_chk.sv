@@ -1,7 +1,7 @@
 // Simulation twins of the bank properties proved formally.
 module cl2_bank_formal_chk #(
     parameter int MSHRS   = 32,
-    parameter int GAP_MAX = 32
+    parameter int GAP_MAX = 34
 ) (
     input logic        clk,
     input logic        rst_n,

@@ -2,7 +2,7 @@
 module cl2_hit_wait_chk #(
     parameter int NSRC     = 10,
     parameter int FILL     = 1,
-    parameter int GAP_MAX  = 32,
+    parameter int GAP_MAX  = 34,
     parameter int BEAT_MAX = 8,
     parameter int PENDING  = 8
 ) (

@@ -2,7 +2,7 @@
 module cl2_req_wait_chk #(
     parameter int NSRC    = 10,
     parameter int FILL    = 1,
-    parameter int GAP_MAX = 32
+    parameter int GAP_MAX = 34
 ) (
     input logic            clk,
     input logic            rst_n,
