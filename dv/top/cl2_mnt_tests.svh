@@ -535,7 +535,9 @@
             load((core + 1) % CL2_NCORE, la);
           end
         endcase
-        if (i % 5 == 3) exclusive++;
+        // An exclusive copy may be written, and one that answers the second
+        // reader's snoop with its data leaves the L2 copy dirty.
+        if (i % 5 >= 3) exclusive++;
       end
       env.wait_idle();
       foreach (model.lines[la]) if (model.lines[la].latest != model.memory_value(la)) dirty++;
