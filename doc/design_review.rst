@@ -11,8 +11,8 @@ counterexamples of the protocol models, each replayed by a directed test. TR
 rows are faults found by the tests of the feature units after they joined
 the banks. RV rows come from a review of the later changes for timing, the
 response and WbAck slots and the I/O read hold, by reviewers who had no
-part in them, and FV rows from the formal checks. The timing change of
-RV-04 and RV-06 was withdrawn after it failed maintenance tests.
+part in them, and FV rows from the formal checks. RV-04 and RV-06 concern
+the bank timing change, which is in this release with the fix of TR-10.
 Tests are named as ``bench.test`` (``dv/bank``, ``dv/top`` and ``dv/unit``)
 and run under ``make test``. The results are those of the last ``make test``
 run.
@@ -90,7 +90,11 @@ run.
        every pass and never rewritten), ``unit_rmw``, ``unit_data_array``,
        ``top.ecc_amo``, ``top.ecc_scrub``, ``top.ecc_scrub_b1``,
        ``top.io_cases_ecc`` (partial writes over an uncorrectable word get
-       SLVERR and leave the line): pass.
+       SLVERR and leave the line), ``bank.victim_take_ecc``,
+       ``top.ecc_victim_take`` (an uncorrectable word in a taken victim
+       entry is installed with poisoned check bits, answered ECC_ERR and
+       written to memory as read on eviction), ``top.ecc_victim_ram_mnt``:
+       pass.
    * - DR-07
      - A set-and-way clean or a flush started just after reset reads tags
        that are not yet initialized and writes random data to memory.
@@ -386,25 +390,32 @@ run.
        then loses a read window, and a core hit can take 99 cycles in the
        budget's own model. The loaded-hit test used reads only.
      - target miss (loaded hit)
-     - Not fixed. A loaded-hit run with the I/O master writing was added
-       and fails. Listed as a known issue.
-     - ``top.loaded_hit_io_write``: 257 cycles, known failure.
+     - Partly fixed. Snooping-hit captures are written five cycles after
+       P4, so only core AMOs keep the two-window gap. The test then showed
+       a second cause: an I/O write parked for snoops waits to replay while
+       the stream of I/O writes keeps the port's response slots promised,
+       and the core requests chained on its line wait with it. Not fixed,
+       listed as a known issue.
+     - ``top.loaded_hit_io_write``: 1185 cycles, known failure.
    * - RV-03
      - A waiting maintenance operation may take every second read window
        that no MSHR work or SRSP message wants, even while requests wait,
        so a flush or a short scrub interval makes a request grant cost 4
        cycles instead of 8/3, and a core hit takes about 117 cycles.
      - target miss (loaded hit under a flush)
-     - Not fixed. A loaded-hit run during a full flush was added and fails.
-       Listed as a known issue.
-     - ``top.loaded_hit_flush``: 344 cycles, known failure.
+     - An idle window goes to maintenance only after a window opened to
+       requests went unused, and the maintenance period is 32 cycles. The
+       worst hits left meet snoops or a scrub of their own line, which the
+       budget does not count. Listed as a known issue.
+     - ``top.loaded_hit_flush``: 151 cycles, ``top.spec_loaded_hit_scrub``:
+       163 cycles, known failures.
    * - RV-04
      - The line match moved to P2 does not see an MSHR freed at P4 in the
        P2 cycle (an AMO answered UNSUPP two cycles ahead of a ReadShared of
        its line). The ReadShared could become the active miss with no AR.
      - hang
-     - The timing change that moved the line match to P2 is not in this
-       release (see the README). The test stays for when it returns.
+     - An entry retired or relinked at P4 in the P2 cycle is compared with
+       its new state, and a by-way operation is compared at P3.
      - ``top.rv04_amo_unsupp_race`` (112 cases, spacings 0 to 6 at the
        core ports): pass.
    * - RV-05
@@ -422,10 +433,9 @@ run.
        of a one-way partition mask was at P3 would leave that miss waiting
        with no wake-up to come.
      - hang
-     - None needed in this release, whose P4 pins are read from the MSHR
-       table at P4. A pin is cleared only when its MSHR retires, and an
-       MSHR retires only at the P4 of one of its own passes, so a fill error
-       releases its way at P4 like every other release.
+     - A pin released in the P2 and P3 cycles still counts for the victim
+       choice, and the exact pins at P4 send such a request back to replay
+       rather than to wait.
      - ``top.rv06_mask_fill_error`` (124 cases, the second miss swept from
        20 cycles before to 10 after the failing R beat): pass.
    * - FV-01
@@ -438,8 +448,27 @@ run.
        budget charges two. Request slots stay closed for up to 44 cycles
        while a core is eligible.
      - target miss (loaded hit under maintenance)
-     - Not fixed. The rule that keeps a maintenance operation out of two
-       idle windows in a row counts any read window as a break. Listed as a
-       known issue together with RV-03.
-     - ``bank_arb_reach`` reaches a closed run of 44 cycles.
-       ``bank_arb_short``: no run longer than 45 cycles to depth 200.
+     - An idle window goes to maintenance only after a window opened to
+       requests went unused, and maintenance operations no longer close
+       the merge-path gap. With the take registered, request slots stay
+       closed for at most 34 cycles.
+     - ``bank_arb_gap``: proved, at most 34 closed cycles.
+       ``bank_arb_reach``: a closed run of 33 cycles.
+   * - TR-10
+     - A clean keeps its line and sharers in the tags while its victim entry
+       writes the data. An Evict from such a sharer hit the victim entry and
+       left the core in the directory, so a later snoop or grant counted a
+       copy that the L1 no longer held.
+     - coherence (stale directory entry)
+     - An Evict that meets a victim entry while its core still holds the
+       line in the tags updates the directory.
+     - ``top.mnt_random_b1`` (found it once the maintenance take was
+       registered), ``top.mnt_random_b4``: pass.
+   * - TR-11
+     - A clean that hands its line to a victim entry leaves the line in the
+       tags, so an AMO or I/O write that arrives before the W beats leave
+       changes the L2 copy, and memory gets the data as of the command.
+     - none (allowed by the Maintenance section of the interface document)
+     - The reference model accepts exactly that data for the first write
+       under a clean.
+     - ``top.spec_mnt_meet``: pass.

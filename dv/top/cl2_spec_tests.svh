@@ -70,6 +70,7 @@
         flipped = victim_ram.row(bank, rows[0] / 8, rows[0] % 8);
         expected = single ? model.latest(target) : flipped[CL2_LINE_W-1:0];
         model.line(target).latest = expected;
+        if (!single) model.ecc_bad[target] = 1;
 
         // The miss, answered while memory still holds its writes back
         fills_before = fills();
@@ -83,10 +84,15 @@
         $display("[%0d] SPEC_VICTIM_TAKE %s: %s, %0d copies flipped", env.cycle, what,
                  took ? "the miss took the entry" : "the miss waited for memory", rows.size());
 
-        // OKAY with the data as read and the event logged. When the entry
-        // handed its data over, its memory write may or may not read the
-        // copy again.
-        if (last(reader, target).rsp_status != CL2_STATUS_OKAY)
+        // A corrected word is answered OKAY, an uncorrectable one taken from
+        // the entry ECC_ERR, and a miss that waited for memory gets the
+        // line as written, OKAY. The event is logged either way. When the
+        // entry handed its data over, its memory write may or may not read
+        // the copy again.
+        if (!single && took) begin
+          if (last(reader, target).rsp_status != CL2_STATUS_ECC_ERR)
+            fail($sformatf("%s: miss answered with status %0d", what, last(reader, target).rsp_status));
+        end else if (last(reader, target).rsp_status != CL2_STATUS_OKAY)
           fail($sformatf("%s: miss answered with status %0d", what, last(reader, target).rsp_status));
         expect_log(what, single ? LOG_ECC_CORR : LOG_ECC_UNCORR, target, syndrome);
         if (took) begin
@@ -100,6 +106,7 @@
           if (model.memory[target] != expected) fail({what, ": memory does not hold the line as read"});
           expect_counts(what, single ? 1 : 0, single ? 0 : 1);
         end
+        // The L2 copy keeps the poisoned word until the line leaves the L2
         evict_all();
       end
       $display("SPEC_VICTIM_TAKE %0d of %0d misses took the victim entry's data", taken, rounds);

@@ -84,7 +84,10 @@ It needs Verilator 5.052 or later, slang, Yosys with `read_slang`,
 SymbiYosys with the bitwuzla and yices solvers, Python 3 and a C++ compiler.
 `.ci/run` installs what is missing from Debian's packages, stops when a tool
 is still missing (Debian has no SymbiYosys, bitwuzla or yices package), and
-then runs this command.
+then runs these targets. It runs `make lint elab` first and then `make
+formal FORMAL_JOBS=3` beside `make mutants test coverage`, because the
+solvers use one thread each. The formal log is printed at the end, and a
+failure on either side fails the run.
 
 | target | what it does |
 | --- | --- |
@@ -117,26 +120,20 @@ test that measured it; every test runs under `make test`.
 | loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 55 | `top.loaded_hit` |
 | loaded hit, eight cores and an I/O master keeping ARVALID high with reads to the same bank (16, 8 and 1 ARIDs), worst | at most 96 | 61 (cores), 65 (I/O reads from their first ARVALID cycle) | `top.loaded_hit_io`, `_eight`, `_one_id` |
 | the same with the I/O master writing lines of the bank | at most 96 | 1185, listed below | `top.loaded_hit_io_write` |
-| loaded hit of the cores while a full flush walks the banks | at most 96 | 162, listed below | `top.loaded_hit_flush` |
-| loaded hit of the cores with the scrubber at an interval of 16 cycles, four sets per bank | at most 96 | 142, listed below | `top.spec_loaded_hit_scrub` |
+| loaded hit of the cores while a full flush walks the banks | at most 96 | 151, listed below | `top.loaded_hit_flush` |
+| loaded hit of the cores with the scrubber at an interval of 16 cycles, four sets per bank | at most 96 | 163, listed below | `top.spec_loaded_hit_scrub` |
 | loaded hit without a snoop of the line while one core stores to and writes back shared lines every 20 cycles | at most 96 | 107 (182 for hits that meet a snoop), listed below | `top.spec_loaded_hit_shared` |
 | data-array bandwidth on uniform random hits across four banks | at least 90% | 92.3%, none snooped | `top.throughput` |
-| the same with every line evicted after its grant | at least 90% | 91.4% | `top.throughput_evict` |
-| reads in flight per AXI port, streaming misses with dirty victims, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 41.3 and 41.6 | `top.dr11_dirty_stream` |
-| the same with clean victims | 43, checked at 90% | 41.3 and 41.4 | `top.dr11_clean_stream` |
+| the same with every line evicted after its grant | at least 90% | 92.3% | `top.throughput_evict` |
+| reads in flight per AXI port, streaming misses with dirty victims, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 43.3 and 42.9 | `top.dr11_dirty_stream` |
+| the same with clean victims | 43, checked at 90% | 42.6 and 42.7 | `top.dr11_clean_stream` |
 | one-line I/O reads in flight at the I/O port, misses over four banks | 43, checked at 90% | 66.3 | `top.io_read_stream` |
 | snooped hit, request valid to first data beat, owner answering at once | none | 35 (owner without data), 28 (with data) | `top.snooped_hit` |
 | loaded hit at one bank, worst, and share of the data-array bandwidth | at most 96 | 59 and 100% (reads with Evicts), 59 and 100% (stores with WriteBacks) | `bank.loaded_hit` |
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
 
-The bandwidth, streaming and plain loaded-hit figures above were measured
-before this tree's maintenance and merge-path gap changes. With those
-changes and the withdrawn eligibility hold, `top.throughput`,
-`top.throughput_evict`, `top.loaded_hit`, `top.loaded_hit_io` (all three)
-and `bank.loaded_hit` gave the same figures, and `top.dr11_dirty_stream`
-and `top.dr11_clean_stream` passed (42.5 and 43.0, 42.9 and 43.0), while
-`top.io_read_stream` fell to 49.2. The final tree has not been measured
-for them.
+Every figure above comes from the `make test` run of this release's tree
+(rtl/ tree `1c2847a`).
 
 `make coverage` counts Verilator's line and branch points over `rtl/` for
 every unit and bank test and the top-level tests on the small geometries.
@@ -159,27 +156,34 @@ none is listed now.
 and the bank hit latency by PDR at one bank, two cores and four MSHRs, and
 runs the other bank and AXI master checks bounded (depth 25, 22 and 11) with
 cover checks that show a hit, a wake and a fence answer inside those depths.
-The wait for a request slot at one bank with two cores is checked on the
-bank arbiter and the crossbar's request arbiter, bounded at depth 200, with
-a cover check that reaches the longest closed run inside that depth.
-`doc/verification.rst` has the details.
+The worst hit at one bank with two cores, from the request's valid at the
+bank to its first beat, is proved in three parts: the bank arbiter opens a
+request slot at least once in every 35 cycles while a source is eligible
+(k-induction, and a reach check shows a closed run of 33), the crossbar's
+request arbiter then grants a head within 105 cycles (PDR), and P0 to the
+first beat takes 8 cycles with maintenance operations offered freely (PDR),
+113 cycles in all. `cl2_hit_wait_chk` checks the same bound for nine
+sources (603 cycles) in every top-level test. `doc/verification.rst` has
+the details and the assumptions.
 
-`make synth` (slow corner, before placement) counts the full design as
-follows. It ran on a tree of the previous release, before its last
-writeback-slot, victim, arbiter and P3 victim-choice changes. Its timing is
-under Known issues.
+`make synth` (slow corner, before placement, ideal clock) gives the
+following per instance at the full geometry (4 banks, 512 sets), each unit
+synthesized and timed alone with `syn/cl2.sdc`. The bank ran on rtl/ tree
+`aa84d2c` (`make synth UNITS=cl2_bank`), the other units on rtl/ tree
+`ca1da2c`. The released tree changes the bank's arbiter, line buffer,
+victim buffer and data array after those runs and has not been timed. The
+units were not joined and timed as one design. Timing is under Known
+issues.
 
-| module | instances | cells | flops | macros |
-| --- | ---: | ---: | ---: | ---: |
-| `cl2_bank` | 4 | 730,424 | 101,012 | 636 |
-| `cl2_core_adapter` | 8 | 384,968 | 76,888 | 0 |
-| `cl2_axi_master` | 2 | 104,736 | 9,314 | 0 |
-| `cl2_io_port` | 1 | 78,205 | 14,761 | 24 |
-| `cl2_prefetch` | 1 | 47,198 | 7,780 | 0 |
-| `cl2_regs` | 1 | 39,779 | 4,942 | 0 |
-| `cl2_xbar` | 1 | 32,015 | 1,768 | 0 |
-| `cl2_top` glue | 1 | 34 | 14 | 0 |
-| total | | 1,417,359 | 216,479 | 660 |
+| module | instances | cells | flops | macros | worst setup slack |
+| --- | ---: | ---: | ---: | ---: | ---: |
+| `cl2_bank` | 4 | 783,444 | 107,424 | 636 | -105 ps |
+| `cl2_io_port` | 1 | 187,322 | 28,685 | 16 | -607 ps |
+| `cl2_axi_master` | 2 | 52,368 | 4,657 | 0 | +110 ps |
+| `cl2_prefetch` | 1 | 47,198 | 7,780 | 0 | +146 ps |
+| `cl2_regs` | 1 | 43,629 | 5,198 | 0 | -79 ps |
+| `cl2_xbar` | 1 | 32,094 | 1,800 | 0 | +222 ps |
+| `cl2_core_adapter` | 8 | 31,661 | 5,679 | 24 | +29 ps |
 
 On this release's tree the CI targets ran on fresh clones in parallel
 rather than as one `.ci/run`: lint and elab passed, `make formal` passed
@@ -195,8 +199,11 @@ two lines with two requesters active (2,292,167 states, 199 s), and at two
 cores with the I/O port and maintenance (3,037,497 states, 245 s), and the
 pipeline model. What the cuts leave out is in `doc/protocol_model.rst`.
 
-The mutant table holds 33 rows that CI runs. Rows M02, M04, M06, M08, M12,
-M19, M23, M25, M27 and M30 left it because their lines are gone. M38 (the reset value of the prefetcher's table
+The mutant table holds 33 rows that CI runs, and `make mutants` killed 32
+of them on this tree. Rows M02, M04, M06, M08, M12, M19, M23, M25, M27 and
+M30 left it because their lines are gone. M32 is marked gone as well,
+because the scrubber's take now follows its registered offer, and M44
+puts the same fault on the new line. M38 (the reset value of the prefetcher's table
 valid bits) is waived: the prefetcher clears those bits in every cycle its
 core is disabled, and `PF_CTRL.ENABLE` resets to 0, so the reset value is
 overwritten before any training.
@@ -215,17 +222,14 @@ overwritten before any training.
   `top.mnt_random_b4` (seed 116) found a directory entry naming a core
   whose L1 had the line invalid, so it is not in this tree.
 - `top.loaded_hit_flush` (full, seed 154) fails. Before maintenance was
-  limited to its slot on a busy bank a core hit took up to 269 cycles
-  against 96 (182.3 on average). With the slot rule and the withdrawn
-  eligibility hold the flush of the loaded bank took 262,146 cycles, one
-  operation in 32, and the worst hit was 162 cycles (121 without a snoop
-  of the line, 65.1 on average). The worst hits meet snoops, which the
-  loaded-hit budget does not count. The final tree has not run this test
-  to its end.
+  limited to its slot on a busy bank a core hit took up to 344 cycles
+  against 96. With the slot rule the flush of the loaded bank takes 249,126
+  cycles and the worst hit is 151 cycles (115 without a snoop of the line,
+  65.6 on average). The worst hits meet snoops, which the loaded-hit budget
+  does not count.
 - `top.spec_loaded_hit_scrub` (b4s4, seed 162, `SCRUB_INTERVAL` 16)
-  fails: a core hit takes up to 142 cycles against 96 (71.0 on average).
-  In a trace of the worst case with the withdrawn eligibility hold (117
-  cycles), the hit reached P0 while a scrub of its own line held the set
+  fails: a core hit takes up to 163 cycles against 96 (71.0 on average).
+  In a trace of the worst case on an earlier tree (117 cycles), the hit reached P0 while a scrub of its own line held the set
   interlock, parked, and replayed after the scrub's install, 28 cycles
   later. The loaded-hit budget does not count a scrub of the hit's line.
   Intervals other than 16 have not been measured on this tree.
@@ -257,10 +261,6 @@ overwritten before any training.
   queue holds four entries, and only an assertion checks that it never
   overflows. For about 10 cycles a hit that needs no snoop can still see the
   core in the directory and be answered DataShared.
-- A miss that takes a victim entry's data with an uncorrectable word logs
-  the error, but the line is installed with the word as read and fresh
-  check bits and answered OKAY, because the array write cannot keep a word
-  uncorrectable. This can hand corrupted data to a core.
 - One-line I/O writes that all use one AWID reach 0.083 lines per cycle,
   because each waits for the completion of the one before (0.492 with
   eight AWIDs). The 16 write-slot lines (8,192 bits) are in flops with a
@@ -282,91 +282,79 @@ overwritten before any training.
   every seed, so its seed does not vary the traffic.
 - `make formal` proves the bank hit latency by PDR (critical half 8 cycles
   after P0, 7 with an early read, the other half one cycle later) at one
-  bank, two cores, four MSHRs and two sets, with ECC and atomics off, and
-  with 32 MSHRs outside CI (`python3 scripts/formal.py --all`). The bank's
-  data-port, directory and snoop checks are bounded at depth 25, the MSHR
-  wait chains at 22, and the AXI master checks with the write fences at 11.
-  The wait before P0 is checked at one bank with two cores on the bank
-  arbiter and the crossbar's request arbiter (`bank_arb_short`, bounded at
-  depth 200, not proved): a request slot opens within 33 cycles while a
-  source is eligible, and a head that stays eligible sees at most two
-  grants to the other core, so it reaches P0 within 99 cycles and its
-  first beat within 107. A PDR run of that harness was stopped with two of
-  five properties proved. The time a core waits to become eligible (for a
-  free MSHR, tracker entry or response slot) is not bounded.
-  `bank_wait_prove`, the whole bank from the head to the first beat with
-  the maintenance port free, was undecided after 60 minutes (two of four
-  properties proved) and is not in CI. The loaded-hit budget of 96 cycles
-  is not bounded formally. `doc/verification.rst` lists what is assumed.
-- Timing is not met. The full design was last timed by `make synth` on an
-  older tree (-177 ps, TNS -37.7 ns, paths from the MSHR table). This tree
-  holds the bank change for those paths: the MSHR table written into its
-  free entry every cycle, pins and the MSHR line match registered a cycle
-  ahead, and `bank_req_open` and `bank_mnt_take` registered. With it the
-  full-size bank alone (`make synth UNITS=cl2_bank`, 4 banks, 512 sets,
-  every port given 40% of the cycle by `syn/cl2.sdc`, slow corner, before
-  placement, ideal clock, rtl/ tree `867438a`) had 764,432 cells, 105,268
-  flops and 636 macros and a worst setup slack of -513 ps (TNS -20.0 ns).
-  The worst paths started at the input `xbar_req_src` and ended in the
-  arbiter's slot counters (-513 ps, 33 levels), `rsp_busy` (-389 ps) and
-  the MSHR forward logic (-319 ps), and internal paths from the P4 hit way
-  reached `rsp_busy`, the data command and `read_c0` (-136 to -93 ps).
-  Since then the crossbar grant only selects between slot counts and
-  compares made with and without the request at P0, and the hit way's
-  directory entry is registered at P3. On rtl/ tree `aa84d2c`, where the
-  forward slot check also left the grant out by keeping a slot for every
-  source that might be at P0, the same run gives 783,444 cells, 107,424
-  flops and 636 macros and a worst setup slack of -105 ps (TNS -3.0 ns).
-  The worst paths run from the MSHR join state through the per-entry
-  sources to the arbiter's slot counters and `bank_src_ok` (-105 ps, 35
-  levels), from the victim valid bits to `rsp_busy` (-103 ps), the early
-  read at P3 and `valid_c0` (-59 and -56 ps), from `xbar_snp_ready` to the
-  snoop pick (-59 ps) and from `xbar_req_valid` to the tag RAM address
-  (-40 ps). That forward check cut the read bandwidth of `bank.loaded_hit`
-  to 87%, so this tree answers it three ways (no request at P0, one of the
-  entry's destination, one of another source) and lets the grant select
-  the answer last. This tree has not been timed.
-  The register block's registered APB decode, the grown I/O port and the
-  response-slot changes have not been synthesized, and `make place` was not
-  run. `axm_r_valid`, `axm_r_err` and `axm_r_mshr` reach `bank_rspd_valid`
-  in the same cycle (the second beat of a forwarded fill), which keeps the
-  first R beat 3 cycles from the core.
-- `top.flush_idle` checks that an idle flush writes at most one line per
-  dirty or exclusive line, but an E copy may answer the SnpShared of a
-  second reader with its clean data, which leaves the line dirty in the L2
-  and is written by the flush as well. The bound therefore holds only for
-  some stimulus. On rtl/ tree `62cd6f9` (the timing change with the Evict
-  fix) seed 108 gave 42 writes for 26 dirty and 13 exclusive lines, every
-  line written once, 6 of them lines dirtied that way, and rtl/ tree
-  `daa020c` gives the same 42 writes, so the test fails. Before the bank
-  timing change seeds 108 to 111 gave 36, 36, 38 and 37 writes.
-- `bank.mnt_traffic_lean` (seed 4) fails with 99 maintenance operations
-  during its traffic against the 100 it requires. The count depends on the
-  seed. Before the bank timing change seeds 4 to 10 gave 106, 115, 104,
-  100, 106, 111 and 90, and on rtl/ tree `daa020c` they give 99, 112, 97,
-  110, 103, 100 and 102.
-- `make pnr` runs the stock flow unit by unit from `syn/config.mk` and
-  `syn/cl2.sdc` and no unit has passed. `cl2_regs` (BANKS 2, SETS 128, rtl/
-  tree `525248b`, 30% utilization, density 0.50, one site of cell padding)
-  passed global routing with setup and hold met (+10 ps worst setup) and
-  left 8,554 violations after the first detailed-routing iteration. It was
-  stopped at 30% of the second iteration (6,576 violations) after about two
-  hours of detailed routing, so it has no result. The other units were not
-  run.
+  bank, two cores, four MSHRs and two sets, with ECC and atomics off. With
+  atomics built the first beat is checked only to depth 40
+  (`bank_load_amo_short`, outside CI), and a PDR run of that build left
+  `hit_first_beat` open after 2 h 10 min. The bank's data-port, directory
+  and snoop checks are bounded at depth 25, the MSHR wait chains at 22, and
+  the AXI master checks with the write fences at 11.
+- The worst-hit bound from the bank's request input to the first beat (113
+  cycles) is proved only at two cores, for a request whose source stays
+  eligible, with ECC off. At nine sources its figure of 603 cycles is
+  checked only in simulation by `cl2_hit_wait_chk`, and the time a source
+  waits to become eligible (for a free MSHR, tracker entry or response
+  slot) is not bounded. The loaded-hit budget of 96 cycles is not bounded
+  formally, and its per-operation maintenance charge was derived before the
+  maintenance take was registered.
+- Timing is not met (`make synth`, slow corner, before placement, ideal
+  clock, every port given 40% of the cycle by `syn/cl2.sdc`). The full-size
+  bank alone (`make synth UNITS=cl2_bank`, 4 banks, 512 sets) on rtl/ tree
+  `aa84d2c`, which holds this release's bank timing change (the MSHR table
+  written into its free entry every cycle, `bank_req_open` and
+  `bank_mnt_take` registered, the crossbar grant only selecting between
+  precomputed slot counts, the hit way's directory entry registered at P3),
+  has 783,444 cells, 107,424 flops and 636 macros and a worst setup slack
+  of -105 ps (TNS -3.0 ns), against -513 ps before. The worst paths run from
+  the MSHR join state through the per-entry sources to the arbiter's slot
+  counters and `bank_src_ok` (-105 ps, 35 levels), from the victim valid
+  bits to `rsp_busy` (-103 ps), the early read at P3 and `valid_c0` (-59
+  and -56 ps), from `xbar_snp_ready` to the snoop pick (-59 ps) and from
+  `xbar_req_valid` to the tag RAM address (-40 ps). The released tree
+  answers the forward slot check three ways and adds the loaded-hit and
+  maintenance-take changes, and has not been timed. The other units on
+  rtl/ tree `ca1da2c` (full geometry, each alone): `cl2_io_port` misses by
+  607 ps (TNS -284 ns, 828 endpoints, from `u_rd.rb_cur` to `u_rd.rb_head`,
+  37 levels, and -71 ps on the `xbar_req_grant` to `io_axi_arready`
+  feed-through) and `cl2_regs` by 79 ps (`bank_err_type` to the error
+  log's `event_extra_q`, 21 levels). `cl2_axi_master` (+110 ps),
+  `cl2_prefetch` (+146 ps), `cl2_xbar` (+222 ps) and `cl2_core_adapter`
+  (+29 ps) meet it. The units have not been joined and timed as one design
+  on a current tree, and `make place` was not run. `axm_r_valid`,
+  `axm_r_err` and `axm_r_mshr` reach `bank_rspd_valid` in the same cycle
+  (the second beat of a forwarded fill), which keeps the first R beat 3
+  cycles from the core.
+- `make pnr` has no passing unit. At 30% utilization the detailed router's
+  memory grew with the die: `cl2_regs` (BANKS 2, SETS 128, rtl/ tree
+  `ca1da2c`, 32,102 instances, global routing without overflow, +5 ps setup
+  and +10 ps hold there) was killed at 8.9 GB halfway through its first
+  pass, and `cl2_prefetch` (40,763 instances, +66 ps after global routing)
+  was stopped at 6.2 GB at 10% of it. The crossbar's 8,338 port bits did
+  not fit its first die, and at 3% utilization its router passed 10 GiB.
+  `syn/config.mk` now packs the core to 45% without cell padding and
+  places the crossbar's pins on M4 to M7 in a narrower die. With these
+  settings and the flow capped at 8 GiB a job, `cl2_regs` (31,573
+  instances, 49% utilization, no overflow in global routing, +44 ps setup
+  and +10 ps hold there) reached 70% of the first detailed-routing
+  iteration with 3,737 violations before its router ran out of memory at
+  the cap after 22 minutes, and `cl2_xbar` did so after 5 minutes. No unit
+  has a result. The router needs more than 8 GiB for these units, so the
+  next runs need the machine to themselves. `cl2_axi_master`,
+  `cl2_core_adapter`, `cl2_io_port` and `cl2_bank` were not run, and the
+  layout list still names `cl2_io_port` and `cl2_bank` whole although both
+  are past 40,000 cells and must be laid out by their sub-units.
 - `make gatesim` runs on the one-bank, four-set build (`BANKS 1 SETS 4`,
   every option in). Each unit is synthesized to ASAP7 cells on its own by
   the stock flow from `syn/config.mk`, the netlists are joined under the
   flow's netlist of the top-level glue, and Icarus runs `syn/gate_tb.v` on
-  them with the platform's RVT cell models and the behavioural models of
-  the three macros the netlist uses (`fakeram7_64x256`,
-  `fakeregfile_32x46`, `fakeregfile_64x64`). The build is 528,271 cell
-  instances with 89 macros. From X it passes all 591 checks in 122 cycles.
-  The syntheses take 46 minutes (27 of them for the bank), the Icarus
-  compile 3 minutes at 5.2 GB and the run 3 minutes at 1.9 GB. It refuses
-  builds with more than one bank, because it uses one AXI master netlist
-  for every port. It ran on rtl/ tree `525248b`, before this release's
-  bank, I/O port and register changes. The Verilator testbench reaches into internal signals
-  and cannot run on a netlist.
+  them with the platform's RVT cell models and behavioural models of the
+  macros the netlist uses. On rtl/ tree `ca1da2c` the build is 569,706
+  cells, 97,625 flops and 135 macros (bank 210,030 cells, I/O port
+  136,035), and from X it passes all 591 checks in 122 cycles. The
+  syntheses took 80 minutes on a loaded machine, the Icarus compile 104 s
+  at 5.8 GB and the run 147 s at 2.2 GB. It refuses builds with more than
+  one bank, because it uses one AXI master netlist for every port. The
+  Verilator testbench reaches into internal signals and cannot run on a
+  netlist.
 - The response queues (6 x 256 bits) and SRSP FIFOs (2 x 256 bits) of the
   core adapters stay in flops under `cl2_ram_1r1w`, because the smallest
   two-port macro takes more area for them. Merging each adapter's four
