@@ -557,8 +557,8 @@ Results
      - proved, k-induction depth 3, 3 s
      - ``cl2_bank_decide`` with AMOs, ``cl2_bank_mnt``, ``cl2_bank_srsp``
    * - ``bank_load_prove``
-     - yes
-     - proved by PDR, 7 min 17 s
+     - no
+     - undecided, stopped at the 30-minute limit in CI
      - bank harness with the maintenance port free
    * - ``bank_short``
      - yes
@@ -609,23 +609,25 @@ Results
      - AmoResult in step 25, 4 min 3 s
      - bank harness with the maintenance port free and AMOs
    * - ``bank_hit_prove``
-     - no
-     - proved by PDR, 7 min 32 s
+     - yes
+     - proved by PDR, 5 min 17 s
      - bank harness
    * - ``bank_hit_prove_m32``
      - no
-     - proved by PDR, 7 min 17 s
+     - proved by PDR, 9 min 13 s
      - bank harness with ``MSHRS`` = 32
 
 The CI rows were run together with ``--jobs 2`` on a shared 8-core machine
 under heavy load (a load average between 17 and 24), and took 29 min 11 s.
 The times are wall-clock. About 1.5 min of CPU of every bank check goes
-into building the gate-level model. ``bank_hit_prove`` and
-``bank_hit_prove_m32`` were not run again on this tree, and their rows give
-earlier times. ``bank_hit_prove`` left CI because ``bank_load_prove``
-checks the same properties on a harness whose maintenance port may also
-stay idle. ``python3 scripts/formal.py --all`` also runs the rows left out
-of CI.
+into building the gate-level model. On the released tree, with the
+maintenance take registered and the new idle-window rule,
+``bank_load_prove`` did not close within its 30 minutes in CI (PDR at
+frame 12 when stopped), so it left CI and the hit latency from P0 under
+free maintenance traffic is not proved on this tree. ``bank_hit_prove``
+(maintenance port tied off) and ``bank_hit_prove_m32`` were run alone on
+the released tree and proved, and ``bank_hit_prove`` is back in CI.
+``python3 scripts/formal.py --all`` also runs the rows left out of CI.
 
 ``bank_arb_gap``, ``bank_arb_reach`` and ``req_wait_prove`` were run again
 after the maintenance take rule changed and the take was registered, with

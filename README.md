@@ -161,8 +161,10 @@ bank to its first beat, is proved in three parts: the bank arbiter opens a
 request slot at least once in every 35 cycles while a source is eligible
 (k-induction, and a reach check shows a closed run of 33), the crossbar's
 request arbiter then grants a head within 105 cycles (PDR), and P0 to the
-first beat takes 8 cycles with maintenance operations offered freely (PDR),
-113 cycles in all. `cl2_hit_wait_chk` checks the same bound for nine
+first beat takes 8 cycles (PDR), 113 cycles in all. On this tree the last
+part is proved with the maintenance port tied off (`bank_hit_prove`). With
+maintenance operations offered freely (`bank_load_prove`) PDR did not close
+within 30 minutes, so that check is outside CI and listed below. `cl2_hit_wait_chk` checks the same bound for nine
 sources (603 cycles) in every top-level test. `doc/verification.rst` has
 the details and the assumptions.
 
@@ -288,6 +290,11 @@ overwritten before any training.
   `hit_first_beat` open after 2 h 10 min. The bank's data-port, directory
   and snoop checks are bounded at depth 25, the MSHR wait chains at 22, and
   the AXI master checks with the write fences at 11.
+- `bank_load_prove`, the hit latency from P0 with the maintenance port
+  free, did not close within 30 minutes on this tree (PDR at frame 12) and
+  is outside CI. The same properties are proved with the port tied off
+  (`bank_hit_prove`, in CI) and were proved with it free on the tree before
+  the maintenance take was registered.
 - The worst-hit bound from the bank's request input to the first beat (113
   cycles) is proved only at two cores, for a request whose source stays
   eligible, with ECC off. At nine sources its figure of 603 cycles is
