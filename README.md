@@ -187,13 +187,13 @@ issues.
 | `cl2_xbar` | 1 | 32,094 | 1,800 | 0 | +222 ps |
 | `cl2_core_adapter` | 8 | 31,661 | 5,679 | 24 | +29 ps |
 
-On this release's tree the CI targets ran on fresh clones in parallel
-rather than as one `.ci/run`: lint and elab passed, `make formal` passed
-all 10 CI checks in 19 min 36 s, and `make test` gave 393 passed and the 3
-known failures listed below (249 unit and bank tests, 147 top-level
-tests). The 10 mutant rows in files
-that changed since the table's last full run (the bank and the crossbar)
-were run again and killed, and `make coverage` was not run to the end.
+`.ci/run` on a fresh clone of this release's tree (rtl/ tree `1c2847a`)
+passed lint, elab, `make mutants` (33 of 33 rows killed or waived), `make
+test` (416 passed, counting the 4 known failures listed below) and `make
+formal` (11 of 11 CI checks, beside the other targets) in 35 min 36 s, and
+stopped in `make coverage` on an exclusion row whose line had moved. The
+coverage result after that fix is given above. The test plan
+(`doc/verification.rst`) has the times and disk use per target.
 
 `make model` (outside CI) explores the whole state space of every run: the
 message model at two cores and two lines (206,833 states), at three cores and
