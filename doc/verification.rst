@@ -242,18 +242,33 @@ held.
 Bins not hit
 ~~~~~~~~~~~~
 
-Every bin has been hit in some coverage run or is declared as an ignore or
-illegal bin. A bin that a later change leaves unhit goes into a list table
-here, with the bin name (an ``fnmatch`` pattern) in the first column and its
-reason in the second, and ``coverage.py`` accepts it. The 23 bins that were
-listed before the tests above were added are hit by coverage runs of the
-first six of them alone, together with ``spec_reset_busy`` and
-``io_cases_fill_errors``, which already reached the reset bins and the
-DECERR fill of an I/O read. ``make coverage`` has not been run to the end
-since.
+The complete ``make coverage`` run of the released tree hit 710 of the 714
+bins that are neither ignore nor illegal bins. The four others are listed
+here, and ``coverage.py`` accepts a bin whose name matches a pattern of the
+first column. The 23 bins listed before the directed ``spec_*`` tests were
+added are all hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - bin
+     - reason
+   * - ``cg_bank_collide.x_op_meet.clean_unique_x_fill``
+     - A CleanUnique meeting a fill of its line in flight. Random traffic
+       reached it before the maintenance take and idle-window rules changed
+       and did not in the run of the released tree. No test directs it.
+   * - ``cg_pf_reset.cp_jobs.busy``
+     - No test of the coverage selection resets the L2 while a prefetcher
+       job is open. The reset tests with the prefetcher on reached reset
+       with it idle in the run of the released tree.
+   * - ``cg_pf_reset.cp_requests.busy``
+     - As above, for a prefetch request waiting for its bank.
+   * - ``cg_pf_reset.cp_training.busy``
+     - As above, for a generator in training.
 
 The CI selection is every unit and bank test and the top-level tests of the
-small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 371 tests in
+small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 380 tests in
 53 builds. Patterns in the selection file match ``bench.test@build``. The
 512-set top-level builds add no RTL coverage over the other benches. The
 last complete run, by ``make coverage`` in ``.ci/run`` on an idle 8-core

@@ -136,22 +136,18 @@ Every figure above comes from the `make test` run of this release's tree
 (rtl/ tree `1c2847a`).
 
 `make coverage` counts Verilator's line and branch points over `rtl/` for
-every unit and bank test and the top-level tests on the small geometries.
-Its last full run, on the tree before this release's changes (345 tests in
-53 builds), measured 4295 of 4295 lines and 1616 of 1616 branches after the
-26 excluded lines of `dv/tests/cases/coverage_exclusions.tsv`, each with
-its reason, and hit every cover point of the test plan. Verilator places no
-point on a continuous assignment without a conditional operator and counts
-no toggles, so these figures say which blocks and arms ran, not which
+every unit and bank test and the top-level tests on the small geometries
+(380 tests in 53 builds). On this release's tree it measured 100% of lines
+and branches after the excluded lines of
+`dv/tests/cases/coverage_exclusions.tsv`, each with its reason, and hit
+every cover point of the test plan. Verilator places no point on a
+continuous assignment without a conditional operator and counts no
+toggles, so these figures say which blocks and arms ran, not which
 conditions were seen both ways. `make coverage` also counts the bins of the
 protocol covergroups of the test plan and fails on any bin that is neither
 hit nor listed there with its reason (Functional coverage in
-`doc/verification.rst`). On this release's tree it has not been run to the
-end. Over 135 runs of 128 of the 176 bank and top-level tests, made before
-this release's other changes were merged, 682 of 705 bins were hit. Coverage
-runs of the top-level `spec_*` tests that direct the other 23, with
-`top.spec_reset_busy` and `top.io_cases_fill_errors`, hit all of them, so
-none is listed now.
+`doc/verification.rst`). It hit 710 of 714 bins, and the four others are
+listed below and in the test plan.
 `make formal` proves exclusive directory ownership by k-induction (depth 3)
 and the bank hit latency by PDR at one bank, two cores and four MSHRs, and
 runs the other bank and AXI master checks bounded (depth 25, 22 and 11) with
@@ -278,6 +274,10 @@ overwritten before any training.
 - A dirty victim entry whose memory write has started does not hand its data
   over. The miss reads memory after the write completes.
 - A core cannot be reset alone while the L2 runs.
+- Four covergroup bins are not hit by `make coverage` and are listed with
+  their reasons under Bins not hit in `doc/verification.rst`: a CleanUnique
+  meeting a fill of its line, and a reset while a prefetcher job, request
+  or training is busy.
 - A random test's stimulus can change when local variables are added to
   its task, so a listed seed may stop reproducing its case after an
   unrelated testbench edit. `top.loaded_hit` gives the same figures for
