@@ -13,7 +13,6 @@ module cl2_errlog_chk #(
     input logic [        1:0] log_bank,
     input logic [       37:0] log_line,
     input logic [EVENT_W-1:0] event_total,
-    input logic [EVENT_W-1:0] event_extra,
     input logic               reg_write,
     input logic               select_overflow,
     input logic [        3:0] select_counter,
@@ -32,11 +31,6 @@ module cl2_errlog_chk #(
   a_hit_means_events :
   assert property (@(posedge clk) disable iff (!rst_n) log_hit == (event_total != '0))
   else $error("cl2_errlog: log decode and event tally disagree");
-
-  a_extra_one_less :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    log_hit |-> event_extra == event_total - 1'b1)
-  else $error("cl2_errlog: events left out of the log miscounted");
 
   // LOG
   a_log_needs_event :
@@ -57,6 +51,13 @@ module cl2_errlog_chk #(
       overflow
   ))
   else $error("cl2_errlog: overflow count went down without a write");
+
+  a_overflow_adds_unlogged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(reg_write && select_overflow) |=> {1'b0, overflow} == (
+      ({1'b0, $past(overflow)} + $past(event_total) - $past(log_take)) > 33'hFFFF_FFFF
+      ? 33'hFFFF_FFFF : {1'b0, $past(overflow)} + $past(event_total) - $past(log_take)))
+  else $error("cl2_errlog: overflow count added other than the events left out of the log");
 
   a_counters_grow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -87,7 +88,6 @@ bind cl2_errlog cl2_errlog_chk #(
     .log_bank          (log_bank_q),
     .log_line          (log_line_q),
     .event_total       (event_total_q),
-    .event_extra       (event_extra_q),
     .reg_write         (ctl_reg_write),
     .select_overflow   (select_overflow),
     .select_counter    (select_counter),

@@ -139,7 +139,7 @@ module cl2_errlog #(
   reg [EVENT_W-1:0] event_total;
   reg [EVENT_W-1:0] event_count_q[0:COUNTERS-1];
   reg [EVENT_W-1:0] event_total_q;
-  reg [EVENT_W-1:0] event_extra_q;  // all but the one that may be logged
+  wire [EVENT_W-1:0] event_extra = event_total_q - 1'b1;  // all but the logged one
 
   always @* begin : event_tally
     integer source;
@@ -164,8 +164,22 @@ module cl2_errlog #(
         event_count[CNT_BUS_ERR] = event_count[CNT_BUS_ERR] + 1'b1;
       end
     end
-    event_total = event_count[CNT_ECC_CORR] + event_count[CNT_ECC_UNCORR]
-        + event_count[CNT_BUS_ERR] + event_count[CNT_PROTO_ERR];
+
+    // The total is counted from the inputs beside the kinds, because a sum
+    // of the four kind counts is too deep for the input path.
+    event_total = {EVENT_W{1'b0}};
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      if (bank_err_valid[source]
+          && (bank_err_type[source*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W] != CL2_ERR_NONE)
+          && (bank_err_type[source*CL2_ERR_TYPE_W+:CL2_ERR_TYPE_W] <= CL2_ERR_PROTOCOL)) begin
+        event_total = event_total + 1'b1;
+      end
+    end
+    for (source = 0; source < PORTS; source = source + 1) begin
+      if (axm_err_valid[source]) begin
+        event_total = event_total + 1'b1;
+      end
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin : event_capture
@@ -175,13 +189,11 @@ module cl2_errlog #(
         event_count_q[kind] <= {EVENT_W{1'b0}};
       end
       event_total_q <= {EVENT_W{1'b0}};
-      event_extra_q <= {EVENT_W{1'b0}};
     end else begin
       for (kind = 0; kind < COUNTERS; kind = kind + 1) begin
         event_count_q[kind] <= event_count[kind];
       end
       event_total_q <= event_total;
-      event_extra_q <= (event_total != {EVENT_W{1'b0}}) ? event_total - 1'b1 : {EVENT_W{1'b0}};
     end
   end
 
@@ -311,13 +323,14 @@ module cl2_errlog #(
 
   // ERROR COUNTERS
   // A write sets the counter and drops the events counted in that cycle.
-  // Every event that is not logged adds to the overflow count.
-  wire [EVENT_W-1:0] overflow_add = log_take ? event_extra_q : event_total_q;
-
+  // Every event that is not logged adds to the overflow count. Both overflow
+  // sums are formed before log_take picks one, because log_take follows the
+  // APB decode and arrives late.
   always @(posedge clk or negedge rst_n) begin : counter_update
     integer kind;
     reg [CL2_CNT_W:0] sum;
-    reg [CL2_CNT_W:0] overflow_sum;
+    reg [CL2_CNT_W:0] overflow_all;
+    reg [CL2_CNT_W:0] overflow_extra;
     if (!rst_n) begin
       for (kind = 0; kind < COUNTERS; kind = kind + 1) begin
         counter_q[kind] <= {CL2_CNT_W{1'b0}};
@@ -334,13 +347,14 @@ module cl2_errlog #(
           counter_q[kind] <= sum[CL2_CNT_W-1:0];
         end
       end
-      overflow_sum = {1'b0, overflow_q} + {{(CL2_CNT_W + 1 - EVENT_W) {1'b0}}, overflow_add};
+      overflow_all = {1'b0, overflow_q} + {{(CL2_CNT_W + 1 - EVENT_W) {1'b0}}, event_total_q};
+      overflow_extra = {1'b0, overflow_q} + {{(CL2_CNT_W + 1 - EVENT_W) {1'b0}}, event_extra};
       if (ctl_reg_write && select_overflow) begin
         overflow_q <= (overflow_q & ~ctl_reg_wmask) | write_bits;
-      end else if (overflow_sum[CL2_CNT_W]) begin
-        overflow_q <= {CL2_CNT_W{1'b1}};
+      end else if (log_take) begin
+        overflow_q <= overflow_extra[CL2_CNT_W] ? {CL2_CNT_W{1'b1}} : overflow_extra[CL2_CNT_W-1:0];
       end else begin
-        overflow_q <= overflow_sum[CL2_CNT_W-1:0];
+        overflow_q <= overflow_all[CL2_CNT_W] ? {CL2_CNT_W{1'b1}} : overflow_all[CL2_CNT_W-1:0];
       end
     end
   end
