@@ -1958,15 +1958,19 @@ Error log
 ``cl2_errlog`` takes the four error ports of every bank and the error report
 of each AXI master, up to ``BANKS`` x 4 + 2 events per cycle.
 
-- A tally counts the events of each counter kind straight from the input
-  registers of the sources and registers the counts, their total and the
-  total less one. The counters add the registered counts one cycle later,
-  so the 32-bit adds start from flops.
+- A tally counts the events of each counter kind straight from the output
+  registers of the sources and registers the counts. The total of all
+  kinds is counted from the same inputs in parallel, not summed from the
+  kind counts, because the sum was too deep behind the input delay. The
+  counters add the registered counts one cycle later, so the 32-bit adds
+  start from flops.
 - In parallel the inputs are registered, and the decode picks the event to
   log, lowest bank first, then lowest type, then lowest port with the AXI
   master last.
 - ``ERR_OVERFLOW`` adds the total, or the total less one when the log takes
-  an event in that cycle.
+  an event in that cycle. Both sums are formed from the registered total,
+  and the log's take only selects between them at the end, because it
+  depends on the APB decode of an ``ERR_CLEAR`` write.
 
 An event with type 0, 6 or 7 is not an error event. It is neither counted nor
 logged and sets no interrupt bit.

@@ -167,11 +167,11 @@ the details and the assumptions.
 `make synth` (slow corner, before placement, ideal clock) gives the
 following per instance at the full geometry (4 banks, 512 sets), each unit
 synthesized and timed alone with `syn/cl2.sdc`. The bank ran on rtl/ tree
-`aa84d2c` (`make synth UNITS=cl2_bank`), the other units on rtl/ tree
-`ca1da2c`. The released tree changes the bank's arbiter, line buffer,
-victim buffer and data array after those runs and has not been timed. The
-units were not joined and timed as one design. Timing is under Known
-issues.
+`aa84d2c` (`make synth UNITS=cl2_bank`), `cl2_regs` on rtl/ tree `63e2a2a`
+and the other units on rtl/ tree `ca1da2c`. The released tree changes the
+bank's arbiter, line buffer, victim buffer and data array after those runs
+and has not been timed. The units were not joined and timed as one design.
+Timing is under Known issues.
 
 | module | instances | cells | flops | macros | worst setup slack |
 | --- | ---: | ---: | ---: | ---: | ---: |
@@ -179,7 +179,7 @@ issues.
 | `cl2_io_port` | 1 | 187,322 | 28,685 | 16 | -607 ps |
 | `cl2_axi_master` | 2 | 52,368 | 4,657 | 0 | +110 ps |
 | `cl2_prefetch` | 1 | 47,198 | 7,780 | 0 | +146 ps |
-| `cl2_regs` | 1 | 43,629 | 5,198 | 0 | -79 ps |
+| `cl2_regs` | 1 | 43,782 | 5,193 | 0 | +196 ps |
 | `cl2_xbar` | 1 | 32,094 | 1,800 | 0 | +222 ps |
 | `cl2_core_adapter` | 8 | 31,661 | 5,679 | 24 | +29 ps |
 
@@ -322,11 +322,15 @@ overwritten before any training.
   rtl/ tree `ca1da2c` (full geometry, each alone): `cl2_io_port` misses by
   607 ps (TNS -284 ns, 828 endpoints, from `u_rd.rb_cur` to `u_rd.rb_head`,
   37 levels, and -71 ps on the `xbar_req_grant` to `io_axi_arready`
-  feed-through) and `cl2_regs` by 79 ps (`bank_err_type` to the error
-  log's `event_extra_q`, 21 levels). `cl2_axi_master` (+110 ps),
-  `cl2_prefetch` (+146 ps), `cl2_xbar` (+222 ps) and `cl2_core_adapter`
-  (+29 ps) meet it. The units have not been joined and timed as one design
-  on a current tree, and `make place` was not run. `axm_r_valid`,
+  feed-through). `cl2_axi_master` (+110 ps), `cl2_prefetch` (+146 ps),
+  `cl2_xbar` (+222 ps) and `cl2_core_adapter` (+29 ps) meet it.
+  `cl2_regs` missed by 79 ps on that tree and on the released tree (TNS
+  -349 ps, `bank_err_type` to the error log's `event_extra_q`, 21 levels).
+  On rtl/ tree `63e2a2a`, where the error log counts its event total beside
+  the kinds, it meets the clock by 196 ps at the full geometry (TNS 0,
+  `bank_err_type` to `event_count_q`, 17 levels) and by 261 ps at BANKS 2,
+  SETS 128 (`rst_n` to `apb_pslverr`). The units have not been joined and
+  timed as one design on a current tree, and `make place` was not run. `axm_r_valid`,
   `axm_r_err` and `axm_r_mshr` reach `bank_rspd_valid` in the same cycle
   (the second beat of a forwarded fill), which keeps the first R beat 3
   cycles from the core.
