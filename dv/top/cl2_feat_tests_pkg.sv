@@ -128,6 +128,7 @@ package cl2_feat_tests_pkg;
             "spec_pf_fill_error", "spec_pf_meet", "spec_amo_victim", "spec_mnt_meet", "spec_io_merge_ecc",
             "spec_reset_units", "spec_pf_mix":
         return 1;
+        "regs_reset", "errlog_irq", "errlog_banks", "io_id_chains", "io_write_flags", "io_sparse_strobes": return 1;
         default: return 0;
       endcase
     endfunction
@@ -209,6 +210,12 @@ package cl2_feat_tests_pkg;
         "spec_io_merge_ecc": test_spec_io_merge_ecc();
         "spec_reset_units": test_spec_reset_units();
         "spec_pf_mix": test_spec_pf_mix();
+        "regs_reset": test_regs_reset();
+        "errlog_irq": test_errlog_irq();
+        "errlog_banks": test_errlog_banks();
+        "io_id_chains": test_io_id_chains();
+        "io_write_flags": test_io_write_flags();
+        "io_sparse_strobes": test_io_sparse_strobes();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -2015,6 +2022,7 @@ package cl2_feat_tests_pkg;
     `include "dv/top/cl2_cov_tests.svh"
     `include "dv/top/cl2_review_tests.svh"
     `include "dv/top/cl2_spec_tests.svh"
+    `include "dv/top/cl2_io_regs_tests.svh"
   endclass
 
 endpackage
