@@ -18,6 +18,8 @@ module cl2_mshr_chk (
     input logic [  31:0] vsrc_q,
     input logic [ 255:0] join_vec_q,
     input logic [ 255:0] join_vec_d,
+    input logic [ 127:0] cur_src_flat,
+    input logic [ 319:0] cur_src_hot,
     input logic [1215:0] mshr_line_flat,
     input logic          retire,
     input logic [   4:0] retire_idx,
@@ -125,6 +127,19 @@ module cl2_mshr_chk (
   a_fwd_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       (mshr_fwd_go && !fwd_snoop_q) |-> join_vec_q[fwd_mshr_q*8+:8] == 0);
+  // The registered decode of the current requester matches the encoded one
+  // in every valid entry.
+  function automatic bit hot_mismatch();
+    for (int i = 0; i < 32; i++) begin
+      for (int d = 0; d < 10; d++) begin
+        if (valid_q[i] && (cur_src_hot[i*10+d] != (cur_src_flat[i*4+:4] == 4'(d)))) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  a_src_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) !hot_mismatch());
   a_take_no_read :
   assert property (@(posedge clk) disable iff (!rst_n) (vsrc_q & ar_done) == 0);
 
@@ -149,6 +164,8 @@ bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
     .vsrc_q            (vsrc_q),
     .join_vec_q        (u_join.join_vec_q),
     .join_vec_d        (u_join.join_vec_d),
+    .cur_src_flat      (cur_src_flat),
+    .cur_src_hot       (cur_src_hot),
     .mshr_line_flat    (mshr_line_flat),
     .retire            (retire),
     .retire_idx        (retire_idx),

@@ -251,6 +251,7 @@ module cl2_bank #(
   wire [CL2_MSHRS-1:0] arb_fwd_other_vec;
   wire [CL2_SRC_W-1:0] mshr_fwd_query_dest;
   wire [CL2_MSHRS*CL2_SRC_W-1:0] mshr_src_flat;
+  wire [CL2_MSHRS*CL2_NSRC-1:0] mshr_src_hot;
   wire pipe_lb_re;
   wire pipe_lb_rsel;
   wire [CL2_MSHR_W:0] pipe_lb_raddr;
@@ -567,7 +568,7 @@ module cl2_bank #(
       .pipe_p4_release_slot(pipe_p4_release_slot),
       .pipe_p4_return_wback(pipe_p4_return_wback),
       .pipe_p4_release_dest(pipe_p4_release_dest),
-      .mshr_src_flat       (mshr_src_flat),
+      .mshr_src_hot        (mshr_src_hot),
       .mshr_fwd_resv       (fwd_resv_any),
       .mshr_fwd_cancel     (mshr_fwd_cancel),
       .mshr_fwd_dest       (mshr_fwd_dest),
@@ -964,6 +965,7 @@ module cl2_bank #(
       .xbar_req_src         (xbar_req_src),
       .mshr_fwd_query_dest  (mshr_fwd_query_dest),
       .mshr_src_flat        (mshr_src_flat),
+      .mshr_src_hot         (mshr_src_hot),
       .mshr_fwd_resv        (mshr_fwd_resv),
       .mshr_fwd_cancel      (mshr_fwd_cancel),
       .mshr_fwd_go          (mshr_fwd_go),

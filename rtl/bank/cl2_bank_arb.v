@@ -31,7 +31,7 @@ module cl2_bank_arb #(
     pipe_p4_release_slot,
     pipe_p4_return_wback,
     pipe_p4_release_dest,
-    mshr_src_flat,
+    mshr_src_hot,
     mshr_fwd_resv,
     mshr_fwd_cancel,
     mshr_fwd_dest,
@@ -103,7 +103,7 @@ module cl2_bank_arb #(
   input wire pipe_p4_release_slot;  // a parked request
   input wire pipe_p4_return_wback;  // a retried SRSP message or a held WbAck
   input wire [CL2_SRC_W-1:0] pipe_p4_release_dest;
-  input wire [CL2_MSHRS*CL2_SRC_W-1:0] mshr_src_flat;
+  input wire [CL2_MSHRS*CL2_NSRC-1:0] mshr_src_hot;  // bit d of entry k: k answers source d
   input wire mshr_fwd_resv;
   input wire mshr_fwd_cancel;
   input wire [CL2_SRC_W-1:0] mshr_fwd_dest;
@@ -153,10 +153,10 @@ module cl2_bank_arb #(
   // writes and merges and maintenance operations only write line buffer B
   // six cycles after P4, which no snooping-hit capture can meet, so they
   // need no gap.
-  wire [CL2_SRC_W-1:0] drop_src = mshr_src_flat[arb_pick_mshr*CL2_SRC_W+:CL2_SRC_W];
+  wire [CL2_NSRC-1:0] drop_src = mshr_src_hot[arb_pick_mshr*CL2_NSRC+:CL2_NSRC];
   wire amo_p0 = (xbar_req_valid && xbar_req_mrg && (xbar_req_src < CL2_SRC_IO)) ||
       (arb_pick_valid && !pipe_p0_drop && (arb_pick_replay || arb_pick_send) &&
-      mshr_mrg[arb_pick_mshr] && (drop_src < CL2_SRC_IO));
+      mshr_mrg[arb_pick_mshr] && (drop_src[CL2_NCORE-1:0] != {CL2_NCORE{1'b0}}));
   reg amo_p1_q;
   reg amo_p2_q;
 
@@ -277,7 +277,7 @@ module cl2_bank_arb #(
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
       for (k = 0; k < CL2_MSHRS; k = k + 1) begin
-        src_is[d][k] = mshr_src_flat[k*CL2_SRC_W+:CL2_SRC_W] == d[CL2_SRC_W-1:0];
+        src_is[d][k] = mshr_src_hot[k*CL2_NSRC+d];
       end
     end
   end
@@ -349,7 +349,7 @@ module cl2_bank_arb #(
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
       avail_back[d] = avail_free[d];
-      if (pipe_p0_drop && (drop_src == d[CL2_SRC_W-1:0])) begin
+      if (pipe_p0_drop && drop_src[d]) begin
         avail_back[d] = avail_back[d] + 3'd1;
       end
       if (mshr_fwd_cancel && (mshr_fwd_dest == d[CL2_SRC_W-1:0])) begin

@@ -131,6 +131,7 @@ module cl2_mshr #(
     xbar_req_src,
     mshr_fwd_query_dest,
     mshr_src_flat,
+    mshr_src_hot,
     mshr_fwd_resv,
     mshr_fwd_cancel,
     mshr_fwd_go,
@@ -309,6 +310,7 @@ module cl2_mshr #(
   input wire [CL2_SRC_W-1:0] xbar_req_src;
   output wire [CL2_SRC_W-1:0] mshr_fwd_query_dest;
   output wire [CL2_MSHRS*CL2_SRC_W-1:0] mshr_src_flat;
+  output wire [CL2_MSHRS*CL2_NSRC-1:0] mshr_src_hot;
   output wire mshr_fwd_resv;
   output wire mshr_fwd_cancel;
   output wire mshr_fwd_go;
@@ -357,6 +359,7 @@ module cl2_mshr #(
   reg  [              MSHRS-1:0] installed_q;
   reg  [              MSHRS-1:0] sent_q;
   reg  [              MSHRS-1:0] first_q;
+  reg  [              MSHRS-1:0] first_d;
   reg  [              MSHRS-1:0] wait_t_q;
   reg  [              MSHRS-1:0] vsrc_q;
   reg  [              MSHRS-1:0] lbhit_q;
@@ -371,6 +374,7 @@ module cl2_mshr #(
   wire                           free_v = free_cnt_q != {(CL2_MSHR_W + 1) {1'b0}};
   wire [ MSHRS*CL2_REQ_OP_W-1:0] opcode_flat;
   wire [    MSHRS*CL2_SRC_W-1:0] src_flat;
+  wire [     MSHRS*CL2_NSRC-1:0] src_hot_flat;
   wire [    MSHRS*CL2_TXN_W-1:0] txn_flat;
   wire [MSHRS*CL2_TRACKER_W-1:0] trk_flat;
   wire [   MSHRS*CL2_MSHR_W-1:0] wait_mi_flat;
@@ -422,6 +426,7 @@ module cl2_mshr #(
       .crit_vec             (crit_q),
       .opcode_flat          (opcode_flat),
       .src_flat             (src_flat),
+      .src_hot_flat         (src_hot_flat),
       .txn_flat             (txn_flat),
       .trk_flat             (trk_flat),
       .wait_mshr_flat       (wait_mi_flat),
@@ -478,6 +483,7 @@ module cl2_mshr #(
   wire [MSHRS-1:0] joiners_left;
   wire [MSHRS-1:0] join_ok;
   wire [MSHRS*CL2_SRC_W-1:0] cur_src_flat;
+  wire [MSHRS*CL2_NSRC-1:0] cur_src_hot;
   wire join_last_send;
   wire fwd_armed;
   wire [CL2_MSHR_W-1:0] fwd_mshr;
@@ -493,6 +499,7 @@ module cl2_mshr #(
       .miss_vec         (miss_q),
       .pin_vec          (pin_q),
       .first_vec        (first_q),
+      .first_next       (first_d),
       .installed_vec    (installed_q),
       .inpipe_vec       (inpipe_q),
       .fill_err_vec     (ferr_q),
@@ -500,6 +507,7 @@ module cl2_mshr #(
       .from_core_vec    (from_core),
       .opcode_flat      (opcode_flat),
       .src_flat         (src_flat),
+      .src_hot_flat     (src_hot_flat),
       .txn_flat         (txn_flat),
       .trk_flat         (trk_flat),
       .crit_vec         (crit_q),
@@ -515,6 +523,7 @@ module cl2_mshr #(
       .joiners_left     (joiners_left),
       .join_last_send   (join_last_send),
       .cur_src_flat     (cur_src_flat),
+      .cur_src_hot      (cur_src_hot),
       .rd_crit          (mshr_rd_crit),
       .rd_txn           (mshr_rd_txn),
       .rd_tracker       (mshr_rd_tracker),
@@ -735,7 +744,7 @@ module cl2_mshr #(
   // same cycle wins. Retirement and allocation clear the whole entry last.
   reg [MSHRS-1:0] valid_d, inpipe_d, linked_d, tail_d, wait_m_d, wait_v_d, wait_w_d;
   reg [MSHRS-1:0] replay_d, miss_d, pin_d, ar_need_d, ar_done_d, got0_d, got1_d;
-  reg [MSHRS-1:0] ferr_d, lbsel_d, installed_d, sent_d, first_d, wait_t_d, vsrc_d;
+  reg [MSHRS-1:0] ferr_d, lbsel_d, installed_d, sent_d, wait_t_d, vsrc_d;
   reg [MSHRS-1:0] lbhit_d, fdec_d;
   reg [MSHRS-1:0] rmw_wait_d, rmw_ready_d, rmw_nowr_d;
 
@@ -1036,11 +1045,13 @@ module cl2_mshr #(
       assign mshr_line_flat    = {{(SPARE * CL2_LA_W) {1'b0}}, line_flat};
       assign mshr_pin_way_flat = {{(SPARE * CL2_WAY_W) {1'b0}}, way_flat};
       assign mshr_src_flat     = {{(SPARE * CL2_SRC_W) {1'b0}}, cur_src_flat};
+      assign mshr_src_hot      = {{(SPARE * CL2_NSRC) {1'b0}}, cur_src_hot};
     end else begin : g_full
       assign vectors_out       = vectors;
       assign mshr_line_flat    = line_flat;
       assign mshr_pin_way_flat = way_flat;
       assign mshr_src_flat     = cur_src_flat;
+      assign mshr_src_hot      = cur_src_hot;
     end
   endgenerate
 

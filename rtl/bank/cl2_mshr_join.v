@@ -10,6 +10,7 @@ module cl2_mshr_join #(
     miss_vec,
     pin_vec,
     first_vec,
+    first_next,
     installed_vec,
     inpipe_vec,
     fill_err_vec,
@@ -17,6 +18,7 @@ module cl2_mshr_join #(
     from_core_vec,
     opcode_flat,
     src_flat,
+    src_hot_flat,
     txn_flat,
     trk_flat,
     crit_vec,
@@ -32,6 +34,7 @@ module cl2_mshr_join #(
     joiners_left,
     join_last_send,
     cur_src_flat,
+    cur_src_hot,
     rd_crit,
     rd_txn,
     rd_tracker,
@@ -56,6 +59,7 @@ module cl2_mshr_join #(
   input wire [MSHRS-1:0] miss_vec;
   input wire [MSHRS-1:0] pin_vec;
   input wire [MSHRS-1:0] first_vec;  // the first grant has gone
+  input wire [MSHRS-1:0] first_next;
   input wire [MSHRS-1:0] installed_vec;
   input wire [MSHRS-1:0] inpipe_vec;
   input wire [MSHRS-1:0] fill_err_vec;
@@ -63,6 +67,7 @@ module cl2_mshr_join #(
   input wire [MSHRS-1:0] from_core_vec;
   input wire [MSHRS*CL2_REQ_OP_W-1:0] opcode_flat;
   input wire [MSHRS*CL2_SRC_W-1:0] src_flat;
+  input wire [MSHRS*CL2_NSRC-1:0] src_hot_flat;
   input wire [MSHRS*CL2_TXN_W-1:0] txn_flat;
   input wire [MSHRS*CL2_TRACKER_W-1:0] trk_flat;
   input wire [MSHRS-1:0] crit_vec;
@@ -82,6 +87,7 @@ module cl2_mshr_join #(
   output reg [MSHRS-1:0] joiners_left;  // the entry has joiners left
   output wire join_last_send;  // the send at P4 answers the last requester
   output wire [MSHRS*CL2_SRC_W-1:0] cur_src_flat;
+  output wire [MSHRS*CL2_NSRC-1:0] cur_src_hot;  // cur_src_flat decoded, from flops
   output wire rd_crit;
   output wire [CL2_TXN_W-1:0] rd_txn;
   output wire [CL2_TRACKER_W-1:0] rd_tracker;
@@ -159,6 +165,45 @@ module cl2_mshr_join #(
       join_crit_q[{pipe_p4_join_mshr, pipe_p4_core}] <= crit_vec[pipe_p4_mshr];
     end
   end
+
+  // DECODED CURRENT REQUESTER
+  // The lowest joined core and the joined flag are registered from the next
+  // table state and the next first flag, so cur_src_hot equals the decode of
+  // cur_src_flat in every cycle without the priority encoder behind it.
+  reg [MSHRS-1:0] joined_q;
+  reg [MSHRS-1:0] joined_d;
+  reg [CL2_NCORE-1:0] join_low_q[0:MSHRS-1];
+  reg [CL2_NCORE-1:0] join_low_d[0:MSHRS-1];
+  reg [CL2_NCORE-1:0] join_row;
+
+  always @(*) begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      join_row = join_vec_d[i*CL2_NCORE+:CL2_NCORE];
+      joined_d[i] = first_next[i] && (join_row != {CL2_NCORE{1'b0}});
+      join_low_d[i] = join_row & ~(join_row - {{(CL2_NCORE - 1) {1'b0}}, 1'b1});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      joined_q <= {MSHRS{1'b0}};
+    end else begin
+      joined_q <= joined_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      join_low_q[i] <= join_low_d[i];
+    end
+  end
+
+  generate
+    for (g = 0; g < MSHRS; g = g + 1) begin : g_hot
+      assign cur_src_hot[g*CL2_NSRC+:CL2_NSRC] = joined_q[g] ?
+          {{(CL2_NSRC - CL2_NCORE) {1'b0}}, join_low_q[g]} : src_hot_flat[g*CL2_NSRC+:CL2_NSRC];
+    end
+  endgenerate
 
   // JOIN WINDOW
   // Open on a ReadShared miss holding its way until its first grant, its

@@ -42,6 +42,7 @@ module cl2_mshr_table #(
     crit_vec,
     opcode_flat,
     src_flat,
+    src_hot_flat,
     txn_flat,
     trk_flat,
     wait_mshr_flat,
@@ -108,6 +109,7 @@ module cl2_mshr_table #(
   output reg [MSHRS-1:0] crit_vec;
   output wire [MSHRS*CL2_REQ_OP_W-1:0] opcode_flat;
   output wire [MSHRS*CL2_SRC_W-1:0] src_flat;
+  output wire [MSHRS*CL2_NSRC-1:0] src_hot_flat;  // one bit per requester, none for maintenance
   output wire [MSHRS*CL2_TXN_W-1:0] txn_flat;
   output wire [MSHRS*CL2_TRACKER_W-1:0] trk_flat;
   output wire [MSHRS*CL2_MSHR_W-1:0] wait_mshr_flat;
@@ -124,6 +126,7 @@ module cl2_mshr_table #(
   reg [     CL2_LA_W-1:0] line_q   [0:MSHRS-1];
   reg [ CL2_REQ_OP_W-1:0] opcode_q [0:MSHRS-1];
   reg [    CL2_SRC_W-1:0] src_q    [0:MSHRS-1];
+  reg [     CL2_NSRC-1:0] src_hot_q[0:MSHRS-1];
   reg [    CL2_TXN_W-1:0] txn_q    [0:MSHRS-1];
   reg [CL2_TRACKER_W-1:0] trk_q    [0:MSHRS-1];
   reg [   CL2_MSHR_W-1:0] wait_mi_q[0:MSHRS-1];
@@ -139,6 +142,7 @@ module cl2_mshr_table #(
       assign line_flat[g*CL2_LA_W+:CL2_LA_W]                = line_q[g];
       assign opcode_flat[g*CL2_REQ_OP_W+:CL2_REQ_OP_W]      = opcode_q[g];
       assign src_flat[g*CL2_SRC_W+:CL2_SRC_W]               = src_q[g];
+      assign src_hot_flat[g*CL2_NSRC+:CL2_NSRC]             = src_hot_q[g];
       assign txn_flat[g*CL2_TXN_W+:CL2_TXN_W]               = txn_q[g];
       assign trk_flat[g*CL2_TRACKER_W+:CL2_TRACKER_W]       = trk_q[g];
       assign wait_mshr_flat[g*CL2_MSHR_W+:CL2_MSHR_W]       = wait_mi_q[g];
@@ -175,6 +179,17 @@ module cl2_mshr_table #(
     end
   end
 
+  // The source is also kept decoded, so the arbiter's slot checks start
+  // from flops.
+  reg [CL2_NSRC-1:0] p0_src_hot;
+  integer d;
+
+  always @(*) begin
+    for (d = 0; d < CL2_NSRC; d = d + 1) begin
+      p0_src_hot[d] = pipe_p0_src == d[CL2_SRC_W-1:0];
+    end
+  end
+
   // UPDATE
   always @(posedge clk) begin
     if (free_v) begin
@@ -182,6 +197,7 @@ module cl2_mshr_table #(
       crit_vec[pipe_p0_alloc_mshr] <= pipe_p0_crit;
       opcode_q[pipe_p0_alloc_mshr] <= pipe_p0_opcode;
       src_q[pipe_p0_alloc_mshr]    <= pipe_p0_src;
+      src_hot_q[pipe_p0_alloc_mshr] <= p0_src_hot;
       txn_q[pipe_p0_alloc_mshr]    <= pipe_p0_txn;
       trk_q[pipe_p0_alloc_mshr]    <= pipe_p0_alloc_trk_idx;
       mop_q[pipe_p0_alloc_mshr]    <= pipe_p0_mop;
