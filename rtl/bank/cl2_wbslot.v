@@ -181,9 +181,13 @@ module cl2_wbslot #(
   // when P0 holds no non-read operation, and here that cycle is a read
   // window. Held one cycle, the message goes in the non-read cycle behind
   // the next request instead, or in the cycle after when none comes.
+  //
+  // The crossbar never grants in the cycle right after a request at P0, so
+  // P0 holds no request whenever req_p0_q is set and xbar_req_valid is left
+  // out here. It would otherwise reach bank_req_open and the slot counters
+  // through wb_want.
   reg  req_p0_q;  // a crossbar request was at P0 in the cycle before
-  wire p0_empty = !xbar_req_valid && !arb_pick_valid;
-  wire offer_hold = p0_empty && req_p0_q;
+  wire offer_hold = req_p0_q && !arb_pick_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
