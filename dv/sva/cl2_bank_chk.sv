@@ -258,6 +258,13 @@ module cl2_bank_chk #(
       ((u_pipe.dec_data && !u_pipe.dec_early_use && !u_pipe.lbhit_p4) || u_pipe.dec_evict) |-> $past(
       u_pipe.cmd_read_p3
   ));
+  // The P3 compare leaves a maintenance clear at P4 out of the row and
+  // masks its way instead. That is exact only while a clear never meets an
+  // install at P4 or a by-way operation taking its line at P3.
+  a_clear_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_pipe.mnt_inval |-> !(u_pipe.v_p4 && u_pipe.inst_p4) &&
+      !(u_pipe.v_p3 && u_pipe.first_way_p3));
   a_early_issued :
   assert property (@(posedge clk) disable iff (!rst_n) u_pipe.dec_early_use |-> $past(
       u_pipe.early_go_p2, 2

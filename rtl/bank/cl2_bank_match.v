@@ -16,7 +16,8 @@ module cl2_bank_match #(
     mshr_p3,
     line_p3,
     part_p2,
-    trow_cmp_p3,
+    trow_ins_p3,
+    clear_p3,
     prow_cmp_p3,
     v_p4,
     req_p4,
@@ -105,7 +106,8 @@ module cl2_bank_match #(
   input wire [CL2_MSHR_W-1:0] mshr_p3;
   input wire [CL2_LA_W-1:0] line_p3;
   input wire [CL2_SRC_W-1:0] part_p2;  // partition mask index
-  input wire [TROW_W-1:0] trow_cmp_p3;
+  input wire [TROW_W-1:0] trow_ins_p3;  // with an install at P4, without a maintenance clear
+  input wire [CL2_WAYS-1:0] clear_p3;  // ways that the P4 maintenance operation clears now
   input wire [CL2_PLRU_W-1:0] prow_cmp_p3;
 
   // OPERATION AT P4
@@ -179,8 +181,8 @@ module cl2_bank_match #(
   always @(*) begin
     hit_way_p3 = {CL2_WAY_W{1'b0}};
     for (w = 0; w < CL2_WAYS; w = w + 1) begin
-      hit_vec_p3[w] = trow_cmp_p3[w*TAGE_W+CL2_TAG_W] &&
-          (trow_cmp_p3[w*TAGE_W+:CL2_TAG_W] == cl2_tag_of(line_p3));
+      hit_vec_p3[w] = trow_ins_p3[w*TAGE_W+CL2_TAG_W] && !clear_p3[w] &&
+          (trow_ins_p3[w*TAGE_W+:CL2_TAG_W] == cl2_tag_of(line_p3));
       if (hit_vec_p3[w]) begin
         hit_way_p3 = w[CL2_WAY_W-1:0];
       end
@@ -321,7 +323,7 @@ module cl2_bank_match #(
       pins_p3[ahead_way_p4] = 1'b1;
     end
     for (w = 0; w < CL2_WAYS; w = w + 1) begin
-      invalid_p3[w] = !trow_cmp_p3[w*TAGE_W+CL2_TAG_W];
+      invalid_p3[w] = !trow_ins_p3[w*TAGE_W+CL2_TAG_W] || clear_p3[w];
     end
   end
 

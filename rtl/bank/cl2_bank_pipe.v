@@ -845,6 +845,7 @@ module cl2_bank_pipe #(
   wire hint_early_we_p4;
   wire [HROW_W-1:0] hint_wrow_p4;
   wire [TAGE_W-1:0] tag_went_p4 = {!ferr_p4, cl2_tag_of(line_p4)};
+  wire in_p4 = v_p4 && inst_p4;
   wire [CL2_WAY_W-1:0] tag_wway_p4;
   wire [TAGE_W-1:0] tag_wentry_p4;
 
@@ -868,7 +869,7 @@ module cl2_bank_pipe #(
   // TAG, DIRECTORY AND HINT ROWS
   wire [TROW_W-1:0] trow_p2;
   wire [CL2_WAY_W-1:0] mru_p2;
-  wire [TROW_W-1:0] trow_cmp_p3;
+  wire [TROW_W-1:0] trow_ins_p3;
   wire [DROW_W-1:0] drow_cmp_p3;
   wire [CL2_PLRU_W-1:0] prow_cmp_p3;
   wire [TROW_W-1:0] trow_p4;
@@ -892,6 +893,9 @@ module cl2_bank_pipe #(
       .tag_we_p4       (tag_we_p4),
       .tag_way_p4      (tag_wway_p4),
       .tag_entry_p4    (tag_wentry_p4),
+      .tag_ins_we_p4   (in_p4),
+      .tag_ins_way_p4  (way_p4),
+      .tag_ins_entry_p4(tag_went_p4),
       .dir_we_p4       (dir_we_p4),
       .dir_wrow_p4     (dir_wrow_p4),
       .hint_we_p4      (hint_we_p4),
@@ -899,7 +903,7 @@ module cl2_bank_pipe #(
       .hint_wrow_p4    (hint_wrow_p4),
       .trow_p2         (trow_p2),
       .mru_p2          (mru_p2),
-      .trow_cmp_p3     (trow_cmp_p3),
+      .trow_ins_p3     (trow_ins_p3),
       .drow_cmp_p3     (drow_cmp_p3),
       .prow_cmp_p3     (prow_cmp_p3),
       .trow_p4         (trow_p4),
@@ -913,7 +917,12 @@ module cl2_bank_pipe #(
   wire way_op_p3 = (mop_p3 == CL2_MOP_CLEAN_WAY) || (mop_p3 == CL2_MOP_CLEAN_INV_WAY) ||
       (mop_p3 == CL2_MOP_SCRUB_WAY);
   wire first_way_p3 = mnt_p3 && new_p3 && way_op_p3;
-  wire [CL2_TAG_W-1:0] mway_tag_p3 = trow_cmp_p3[mway_p3*TAGE_W+:CL2_TAG_W];
+  //
+  // No maintenance operation sits at P4 behind one at P3, because read
+  // operations enter P0 at least two cycles apart. The way's tag therefore
+  // needs only the install forward, which keeps the late P4 maintenance
+  // outcome off the line compare.
+  wire [CL2_TAG_W-1:0] mway_tag_p3 = trow_ins_p3[mway_p3*TAGE_W+:CL2_TAG_W];
   wire [CL2_LA_W-1:0] line_way_p3 = cl2_line_of(cfg_bank_id, set_p3, mway_tag_p3);
   assign cmp_line_p3 = first_way_p3 ? line_way_p3 : line_p3;
 
@@ -948,6 +957,12 @@ module cl2_bank_pipe #(
   wire [CL2_NCORE-1:0] vholders_p4;
   wire dec_evict;
 
+  // The compare uses the row with the install at P4 only. A tag cleared by
+  // the maintenance operation at P4 in this cycle masks its way afterwards,
+  // so the late maintenance outcome does not pass through the compare.
+  wire [CL2_WAYS-1:0] clear_p3 = (mnt_inval && set_eq_p3) ?
+      ({{(CL2_WAYS - 1) {1'b0}}, 1'b1} << hit_way_p4) : {CL2_WAYS{1'b0}};
+
   cl2_bank_match #(
       .BANKS(BANKS),
       .SETS (SETS)
@@ -965,7 +980,8 @@ module cl2_bank_pipe #(
       .mshr_p3          (mshr_p3),
       .line_p3          (cmp_line_p3),
       .part_p2          (part_p2),
-      .trow_cmp_p3      (trow_cmp_p3),
+      .trow_ins_p3      (trow_ins_p3),
+      .clear_p3         (clear_p3),
       .prow_cmp_p3      (prow_cmp_p3),
       .v_p4             (v_p4),
       .req_p4           (req_p4 || mnt_p4),
@@ -1283,7 +1299,6 @@ module cl2_bank_pipe #(
   // An AMO or I/O write reads its line again after the snoops, into the
   // merge path, so its snooping pass captures nothing.
   wire cap_p4 = dec_snoop && !lbhit_p4 && !amo_p4 && !io_write_p4;
-  wire in_p4 = v_p4 && inst_p4;
   wire lbb_busy_p3;
   wire lb_uncorr_hit_p4;
   wire srp_lbb_we_p4;

@@ -16,6 +16,9 @@ module cl2_bank_rows #(
     tag_we_p4,
     tag_way_p4,
     tag_entry_p4,
+    tag_ins_we_p4,
+    tag_ins_way_p4,
+    tag_ins_entry_p4,
     dir_we_p4,
     dir_wrow_p4,
     hint_we_p4,
@@ -23,7 +26,7 @@ module cl2_bank_rows #(
     hint_wrow_p4,
     trow_p2,
     mru_p2,
-    trow_cmp_p3,
+    trow_ins_p3,
     drow_cmp_p3,
     prow_cmp_p3,
     trow_p4,
@@ -63,6 +66,9 @@ module cl2_bank_rows #(
   input wire tag_we_p4;
   input wire [CL2_WAY_W-1:0] tag_way_p4;
   input wire [TAGE_W-1:0] tag_entry_p4;
+  input wire tag_ins_we_p4;  // the install part of tag_we_p4, from registers only
+  input wire [CL2_WAY_W-1:0] tag_ins_way_p4;
+  input wire [TAGE_W-1:0] tag_ins_entry_p4;
   input wire dir_we_p4;
   input wire [DROW_W-1:0] dir_wrow_p4;
   input wire hint_we_p4;
@@ -72,7 +78,7 @@ module cl2_bank_rows #(
   // ROWS
   output wire [TROW_W-1:0] trow_p2;  // without the writes of P3 and P4
   output wire [CL2_WAY_W-1:0] mru_p2;
-  output wire [TROW_W-1:0] trow_cmp_p3;  // includes the P4 write of this cycle
+  output wire [TROW_W-1:0] trow_ins_p3;  // includes an install at P4 only
   output wire [DROW_W-1:0] drow_cmp_p3;  // includes the P4 write of this cycle
   output wire [CL2_PLRU_W-1:0] prow_cmp_p3;  // includes an install at P4 only
   output reg [TROW_W-1:0] trow_p4;
@@ -153,6 +159,7 @@ module cl2_bank_rows #(
   reg hfw_v_p1, hfw_v_p2;
   reg [HROW_W-1:0] hfw_p1, hfw_p2;
   reg [TROW_W-1:0] trow_p3;
+  wire [TROW_W-1:0] trow_cmp_p3;  // includes the P4 write of this cycle
   reg [DROW_W-1:0] drow_p3;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [HROW_W-1:0] hrow_p3;  // the MRU way is not used past P2
@@ -186,6 +193,8 @@ module cl2_bank_rows #(
   // only an install, which comes from registers. A grant at P4 never sits
   // directly ahead of a request, so the victim walk at P3 loses nothing.
   assign trow_cmp_p3 = tw_hit_p3 ? patch_row(trow_p3, tag_way_p4, tag_entry_p4) : trow_p3;
+  assign trow_ins_p3 = (tag_ins_we_p4 && set_eq_p3) ?
+      patch_row(trow_p3, tag_ins_way_p4, tag_ins_entry_p4) : trow_p3;
   assign drow_cmp_p3 = dw_hit_p3 ? dir_wrow_p4 : drow_p3;
   assign prow_cmp_p3 = hw_early_p3 ? hint_wrow_p4[CL2_PLRU_W-1:0] : hrow_p3[CL2_PLRU_W-1:0];
   assign prow_p4 = plru_p4;
