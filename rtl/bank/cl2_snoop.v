@@ -104,22 +104,32 @@ module cl2_snoop #(
   reg     [CL2_STAG_IDX_W-1:0] cand_idx_q;
   integer                      e;
 
+  // The first eligible entry after the last pick, or else the first one,
+  // found with a prefix OR in log steps and encoded with an OR tree, so the
+  // ready inputs do not ripple through a chain of 40 priority muxes.
+  reg [ENTRIES-1:0] after_last;
+  reg [ENTRIES-1:0] upper;
+  reg [ENTRIES-1:0] pool;
+  reg [ENTRIES-1:0] below;
+  reg [ENTRIES-1:0] first;
+  integer step;
+
   always @(*) begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      eligible[e] = valid_q[e] && |(pending_q[e] & ~busy_q & xbar_snp_ready);
+      eligible[e]   = valid_q[e] && |(pending_q[e] & ~busy_q & xbar_snp_ready);
+      after_last[e] = e[CL2_STAG_IDX_W-1:0] > last_pick_q;
     end
-    pick_v = 1'b0;
+    upper = eligible & after_last;
+    pool  = (upper != {ENTRIES{1'b0}}) ? upper : eligible;
+    below = pool << 1;
+    for (step = 1; step < ENTRIES; step = step * 2) begin
+      below = below | (below << step);
+    end
+    first  = pool & ~below;
+    pick_v = eligible != {ENTRIES{1'b0}};
     pick   = {CL2_STAG_IDX_W{1'b0}};
-    for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
-      if (eligible[e]) begin
-        pick_v = 1'b1;
-        pick   = e[CL2_STAG_IDX_W-1:0];
-      end
-    end
-    for (e = ENTRIES - 1; e >= 0; e = e - 1) begin
-      if (eligible[e] && (e[CL2_STAG_IDX_W-1:0] > last_pick_q)) begin
-        pick = e[CL2_STAG_IDX_W-1:0];
-      end
+    for (e = 0; e < ENTRIES; e = e + 1) begin
+      pick = pick | (first[e] ? e[CL2_STAG_IDX_W-1:0] : {CL2_STAG_IDX_W{1'b0}});
     end
   end
 
