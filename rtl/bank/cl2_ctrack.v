@@ -84,6 +84,23 @@ module cl2_ctrack #(
   end
 
   // RELEASES
+  // The count is a balanced adder tree, heap ordered with the entries as
+  // leaves, because a chain of 32 increments sits behind the CompAck inputs.
+  function [CL2_TRACKER_W:0] count_ones;
+    input [CL2_TRACKERS-1:0] vector;
+    reg [CL2_TRACKER_W:0] sum[0:2*CL2_TRACKERS-2];
+    integer n;
+    begin
+      for (n = 0; n < CL2_TRACKERS; n = n + 1) begin
+        sum[CL2_TRACKERS-1+n] = {{CL2_TRACKER_W{1'b0}}, vector[n]};
+      end
+      for (n = CL2_TRACKERS - 2; n >= 0; n = n - 1) begin
+        sum[n] = sum[2*n+1] + sum[2*n+2];
+      end
+      count_ones = sum[0];
+    end
+  endfunction
+
   reg [CL2_TRACKERS-1:0] release_vec;
   reg [ CL2_TRACKER_W:0] release_cnt;
 
@@ -98,10 +115,7 @@ module cl2_ctrack #(
       release_vec[pipe_p4_trk_idx] = 1'b1;
     end
     release_vec = release_vec & resv_q;
-    release_cnt = {(CL2_TRACKER_W + 1) {1'b0}};
-    for (i = 0; i < CL2_TRACKERS; i = i + 1) begin
-      release_cnt = release_cnt + {{CL2_TRACKER_W{1'b0}}, release_vec[i]};
-    end
+    release_cnt = count_ones(release_vec);
   end
 
   // FREE COUNT
