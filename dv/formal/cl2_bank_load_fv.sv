@@ -230,8 +230,9 @@ module cl2_bank_load_fv #(
 
   // CROSSBAR GRANT
   // The crossbar registers a grant only for an eligible source in an open
-  // read window, and the payload enters P0 in the next cycle.
-  wire grant = req_valid && bank_req_open && bank_src_ok[{3'd0, req_core}];
+  // read window, never in the cycle its last grant is at P0, and the payload
+  // enters P0 in the next cycle.
+  wire grant = req_valid && bank_req_open && !xbar_req_valid && bank_src_ok[{3'd0, req_core}];
 
   always @(posedge clk) begin
     if (!rst_n) begin
