@@ -241,6 +241,26 @@ module cl2_bank_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (bank_snp_valid && !xbar_snp_ready[bank_snp_core]) |=> bank_snp_valid);
 
+  // The snoop pick equals a plain scan for the first eligible entry after
+  // the last pick, or else the first eligible entry.
+  function automatic logic [6:0] snoop_scan();
+    int found = -1;
+    for (int e = 39; e >= 0; e--) begin
+      if (u_snoop.valid_q[e] && ((u_snoop.pending_q[e] & ~u_snoop.busy_q & xbar_snp_ready) != 0))
+        found = e;
+    end
+    for (int e = 39; e >= 0; e--) begin
+      if (u_snoop.valid_q[e] && ((u_snoop.pending_q[e] & ~u_snoop.busy_q & xbar_snp_ready) != 0) &&
+          (e > int'(u_snoop.last_pick_q)))
+        found = e;
+    end
+    return (found < 0) ? 7'd0 : {1'b1, 6'(found)};
+  endfunction
+
+  a_snoop_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {u_snoop.pick_v, u_snoop.pick_v ? u_snoop.pick : 6'd0} == snoop_scan());
+
   // DATA ARRAY COMMAND FROM P3
   // The command for the P4 slot is registered at P3. A WriteBack write
   // decided there must be the one the P4 decision would make, a miss never

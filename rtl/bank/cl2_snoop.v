@@ -94,7 +94,6 @@ module cl2_snoop #(
   // An entry with work for a core that is free and ready reads its line and
   // opcode from the table RAM, and its tracker hold is checked when they
   // arrive two cycles later.
-  reg     [       ENTRIES-1:0] eligible;
   reg     [CL2_STAG_IDX_W-1:0] last_pick_q;
   reg                          pick_v;
   reg     [CL2_STAG_IDX_W-1:0] pick;
@@ -103,33 +102,70 @@ module cl2_snoop #(
   reg                          cand_q;
   reg     [CL2_STAG_IDX_W-1:0] cand_idx_q;
   integer                      e;
+  integer                      c;
+  integer                      o;
 
-  // The first eligible entry after the last pick, or else the first one,
-  // found with a prefix OR in log steps and encoded with an OR tree, so the
-  // ready inputs do not ripple through a chain of 40 priority muxes.
+  // The pick is the first eligible entry after the last pick, or else the
+  // first eligible entry. The ready inputs come late, so every core's own
+  // first entry in that order and the order between any two cores' firsts
+  // are found from flops, and ready only chooses among the cores. The first
+  // entry over all ready cores is the earliest of their own firsts.
   reg [ENTRIES-1:0] after_last;
+  reg [ENTRIES-1:0] cand[0:CL2_NCORE-1];  // entries with work for the core
   reg [ENTRIES-1:0] upper;
   reg [ENTRIES-1:0] pool;
   reg [ENTRIES-1:0] below;
-  reg [ENTRIES-1:0] first;
+  reg [ENTRIES-1:0] first_hot[0:CL2_NCORE-1];
+  reg [ENTRIES-1:0] from_first[0:CL2_NCORE-1];  // entries at or above the first
+  reg [CL2_STAG_IDX_W-1:0] first_idx[0:CL2_NCORE-1];
+  reg [CL2_NCORE-1:0] has_cand;
+  reg [CL2_NCORE-1:0] in_upper;  // the core's first lies after the last pick
+  reg [CL2_NCORE-1:0] not_after[0:CL2_NCORE-1];  // bit o: the first of o is not later
+  reg [CL2_NCORE-1:0] offered;
+  reg [CL2_NCORE-1:0] winner;
   integer step;
 
   always @(*) begin
     for (e = 0; e < ENTRIES; e = e + 1) begin
-      eligible[e]   = valid_q[e] && |(pending_q[e] & ~busy_q & xbar_snp_ready);
       after_last[e] = e[CL2_STAG_IDX_W-1:0] > last_pick_q;
     end
-    upper = eligible & after_last;
-    pool  = (upper != {ENTRIES{1'b0}}) ? upper : eligible;
-    below = pool << 1;
-    for (step = 1; step < ENTRIES; step = step * 2) begin
-      below = below | (below << step);
+    for (c = 0; c < CL2_NCORE; c = c + 1) begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        cand[c][e] = valid_q[e] && pending_q[e][c] && !busy_q[c];
+      end
+      upper = cand[c] & after_last;
+      in_upper[c] = upper != {ENTRIES{1'b0}};
+      has_cand[c] = cand[c] != {ENTRIES{1'b0}};
+      pool = in_upper[c] ? upper : cand[c];
+      below = pool << 1;
+      for (step = 1; step < ENTRIES; step = step * 2) begin
+        below = below | (below << step);
+      end
+      first_hot[c] = pool & ~below;
+      from_first[c] = below | first_hot[c];
+      first_idx[c] = {CL2_STAG_IDX_W{1'b0}};
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        first_idx[c] = first_idx[c] |
+            (first_hot[c][e] ? e[CL2_STAG_IDX_W-1:0] : {CL2_STAG_IDX_W{1'b0}});
+      end
     end
-    first  = pool & ~below;
-    pick_v = eligible != {ENTRIES{1'b0}};
-    pick   = {CL2_STAG_IDX_W{1'b0}};
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      pick = pick | (first[e] ? e[CL2_STAG_IDX_W-1:0] : {CL2_STAG_IDX_W{1'b0}});
+
+    // Core c's first comes no later than core o's when it lies after the
+    // last pick and o's does not, or both lie on the same side and o's is at
+    // or above c's. Two cores with the same first may both win.
+    for (c = 0; c < CL2_NCORE; c = c + 1) begin
+      for (o = 0; o < CL2_NCORE; o = o + 1) begin
+        not_after[c][o] = (in_upper[c] && !in_upper[o]) || ((in_upper[c] == in_upper[o]) &&
+            ((first_hot[o] & from_first[c]) != {ENTRIES{1'b0}}));
+      end
+    end
+
+    offered = has_cand & xbar_snp_ready;
+    pick_v  = offered != {CL2_NCORE{1'b0}};
+    pick    = {CL2_STAG_IDX_W{1'b0}};
+    for (c = 0; c < CL2_NCORE; c = c + 1) begin
+      winner[c] = offered[c] && ((offered & ~not_after[c]) == {CL2_NCORE{1'b0}});
+      pick = pick | (winner[c] ? first_idx[c] : {CL2_STAG_IDX_W{1'b0}});
     end
   end
 
