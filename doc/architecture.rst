@@ -253,7 +253,11 @@ and a message offered then would take the read window. Held for one cycle,
 it goes in the non-read cycle behind the next request, or in the next cycle
 when no request comes. Without the hold, a message that arrives one cycle
 late costs a read window, which is 7% of the bandwidth of a bank where
-every grant is followed by an Evict or a WriteBack.
+every grant is followed by an Evict or a WriteBack. The hold is decided
+from the registered request flag and the arbiter's pick only. The crossbar
+never grants in the cycle after a request at P0, so that cycle's P0 holds
+no request, and the request input stays off the window decision and the
+slot counters.
 
 A new request is eligible when the bank has a free MSHR, a response slot for
 its destination and, for a core, a free completion-tracker entry. Eligibility
@@ -469,9 +473,13 @@ cycles.
 The snoop engine checks the tracker hold and decides the send when the
 opcode and line arrive from the table RAM, two cycles after the pick, so a
 snoop leaves the bank three cycles after its entry becomes eligible. The
-pending and outstanding core masks stay in flops because every entry is
-searched each cycle. A candidate whose entry is set up again while its old
-line is being read is dropped.
+pick is the first eligible entry after the last one picked, or else the
+first eligible entry. The cores' ready inputs arrive late in the cycle, so
+each core's own first entry in that order, and which of any two cores'
+firsts comes earlier, are found from flops. Ready then only chooses the
+earliest first among the ready cores. The pending and outstanding core
+masks stay in flops because every entry is searched each cycle. A candidate
+whose entry is set up again while its old line is being read is dropped.
 
 The MSHR tables stay in flops. Line, way, source, opcode, critical half and
 the numbers of the awaited victim entry and predecessor are compared against
@@ -485,12 +493,25 @@ The request fields are written into the lowest free entry in every cycle that
 has one, whether or not P0 allocates it, so the write enable does not wait for
 the allocation decision. A free entry holds nothing that is read.
 
+The source is also stored decoded, one bit per requester, and an entry that
+answers joined readers registers its lowest joined core and a joined flag
+from the next state of the join table and of its first-grant flag. The
+arbiter's response-slot checks therefore read each entry's current requester
+from flops, and no priority encoder of the join table lies in front of them.
+
 The victim choice at P3 does not decode the table. The ways pinned by MSHRs of
 the set are gathered at P2 from the set match and registered, together with
 the way that the operation at P4 in that cycle may pin. At P3 only the way of
 the operation then at P4 is added. A pin released in those two cycles still
 counts, and the exact pins at P4 send such a request back to replay rather
 than to wait.
+
+The tag compare at P3 uses the row with an install at P4 forwarded, which
+comes from registers. A tag that a maintenance operation at P4 clears in the
+same cycle is decided late, so it only masks its way in the hit and
+invalid vectors after the compare. A by-way operation at P3 takes its line
+from the same row. No maintenance operation is at P4 in that cycle,
+because read operations enter P0 at least two cycles apart.
 
 The P4 pins are registered at P3. Between P3 and P4 only the MSHR of the
 operation at P4 can gain, move or lose a pin, so the other entries of the set
