@@ -644,6 +644,19 @@ free maintenance traffic is not proved on this tree. ``bank_hit_prove``
 the released tree and proved, and ``bank_hit_prove`` is back in CI.
 ``python3 scripts/formal.py --all`` also runs the rows left out of CI.
 
+After the bank timing changes (decoded MSHR requester, writeback offer hold
+without the request input, P3 tag compare with the install forward only,
+prefix-OR snoop pick), each check was run alone on that tree:
+``bank_arb_gap`` proved (114 s), ``bank_arb_reach`` reached a closed run of
+33 cycles (step 42, 28 s), ``req_wait_prove`` proved (8 s),
+``dir_exclusive`` proved (2 s), ``bank_hit_prove`` proved (379 s),
+``bank_short`` passed to depth 25 (644 s), ``bank_load_reach`` reached its
+target in step 20 (215 s) and ``bank_hit_reach`` in step 23 (205 s). The
+arbiter bounds of 34 and 105 cycles and the 8-cycle hit are unchanged. The
+per-core snoop pick that replaced the prefix-OR pick gives the same pick,
+which a bound assertion checks in every bank and top-level test, and the
+bank checks were not run again on it.
+
 ``bank_arb_gap``, ``bank_arb_reach`` and ``req_wait_prove`` were run again
 after the maintenance take rule changed and the take was registered, with
 the limits of 34 and 105 cycles. The same proof fails with 33, so 34 is

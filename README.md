@@ -168,10 +168,9 @@ the details and the assumptions.
 following per instance at the full geometry (4 banks, 512 sets), each unit
 synthesized and timed alone with `syn/cl2.sdc`. The bank ran on rtl/ tree
 `aa84d2c` (`make synth UNITS=cl2_bank`), the other units on rtl/ tree
-`ca1da2c`. The released tree changes the bank's arbiter, line buffer,
-victim buffer and data array after those runs and has not been timed. The
-units were not joined and timed as one design. Timing is under Known
-issues.
+`ca1da2c`. The bank of this tree was timed only at 32 sets, as given under
+Known issues. The units were not joined and timed as one design. Timing is
+under Known issues.
 
 | module | instances | cells | flops | macros | worst setup slack |
 | --- | ---: | ---: | ---: | ---: | ---: |
@@ -316,9 +315,29 @@ overwritten before any training.
   counters and `bank_src_ok` (-105 ps, 35 levels), from the victim valid
   bits to `rsp_busy` (-103 ps), the early read at P3 and `valid_c0` (-59
   and -56 ps), from `xbar_snp_ready` to the snoop pick (-59 ps) and from
-  `xbar_req_valid` to the tag RAM address (-40 ps). The released tree
-  answers the forward slot check three ways and adds the loaded-hit and
-  maintenance-take changes, and has not been timed. The other units on
+  `xbar_req_valid` to the tag RAM address (-40 ps). The full-size run needs
+  more time and memory than a shared machine gives, so the bank of the later
+  trees was timed at 4 banks and 32 sets (`BANKS=4 SETS=32 bash
+  syn/flow.sh synth cl2_bank`). Only the tag RAM address paths depend on the
+  set count. On rtl/ tree `1c2847a` (the release before the changes below)
+  it gave -390 ps (TNS -17.0 ns, 786,060 cells). The writeback slots' offer
+  hold had put `xbar_req_valid` in front of `bank_req_open` (-235 ps, an
+  input-to-output path) and of the slot counters and `bank_src_ok` (-390 ps,
+  28 levels), and the victim valid bits reached `rsp_busy` and `valid_c0`
+  through the P4 maintenance clear and the P3 tag compare (-146 and -136
+  ps). This tree keeps the MSHR requester decoded in flops, decides the
+  offer hold without the request input, compares tags at P3 on the row with
+  the P4 install only and picks snoops per core. Without the per-core snoop
+  pick only the snoop pick failed (-274 ps, TNS -3.3 ns, 23 endpoints, with
+  a prefix-OR pick that was slower than the original chain). With it, on
+  rtl/ tree `ce1639b`, the bank has 812,236 cells and a worst slack of -130
+  ps (TNS -39.5 ns). The snoop pick from its own pointer misses by 50 ps (32
+  levels). `xbar_req_valid` misses the MSHR state by up to 130 ps (658
+  endpoints, 12 levels) because `pipe_p0_alloc` was mapped to one INVx1
+  with 23 loads (520 ps), where the run before drove the same logic with a
+  BUFx2 and met it. `xbar_req_valid` to `mnt_ecc_q` misses by 31 ps. No
+  path into the arbiter, the data array command or `rsp_busy` fails. The
+  other units on
   rtl/ tree `ca1da2c` (full geometry, each alone): `cl2_io_port` misses by
   607 ps (TNS -284 ns, 828 endpoints, from `u_rd.rb_cur` to `u_rd.rb_head`,
   37 levels, and -71 ps on the `xbar_req_grant` to `io_axi_arready`
