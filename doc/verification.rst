@@ -239,6 +239,33 @@ entry open. ``spec_pf_meet``, ``spec_amo_victim`` and ``spec_mnt_meet``
 therefore first evict three other dirty lines of the bank with the port
 held.
 
+The ``probe_*`` tests load one corner of the bank at a time on the small
+geometries. Besides the checks of the model and the L1 agents, each fails
+when its corner is seen fewer times than the test sets:
+
+- ``probe_mshr_full`` keeps more misses open than the bank has MSHRs, with
+  memory answering after 150 to 400 cycles, while gangs of four or five
+  cores send ReadShared to lines no cache holds. It needs cycles with every
+  MSHR busy (performance event 8) and DataShared grants with no other
+  holder. ``probe_pinned_mshr`` does the same with every request in one set
+  of one bank, so misses also wait for ways.
+- ``probe_wb_race`` has owners in one set write back while other cores
+  snoop them and misses back-invalidate them, with snoop answers delayed
+  and AW and W ready a third of the time. It needs snoops that meet the
+  core's own WriteBack or Evict, and requests sent while a memory write or
+  a snoop of their line is open.
+- ``probe_rsp_pressure`` gives every core one RSP credit that returns up to
+  12 cycles late, while the I/O master reads and writes the same lines with
+  R and B ready a quarter of the time. It needs forwarded fills (event 5)
+  and answered I/O bursts.
+- ``probe_mnt_mix`` runs cleans by address and by way, and now and then a
+  flush, under core traffic with slow memory, gangs and I/O bursts.
+- ``probe_chain_evict`` sets a line up absent, dirty in the L2 only,
+  modified in a core or shared by two. Four cores then request it while the
+  other four miss on 18 fresh lines of its set. A quarter of the rounds must
+  have a request open while the line's memory write is open or while it is
+  read from memory again.
+
 Bins not hit
 ~~~~~~~~~~~~
 

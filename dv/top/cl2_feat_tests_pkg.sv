@@ -128,6 +128,9 @@ package cl2_feat_tests_pkg;
             "spec_pf_fill_error", "spec_pf_meet", "spec_amo_victim", "spec_mnt_meet", "spec_io_merge_ecc",
             "spec_reset_units", "spec_pf_mix":
         return 1;
+        "probe_mshr_full", "probe_pinned_mshr", "probe_wb_race", "probe_rsp_pressure", "probe_mnt_mix",
+            "probe_chain_evict":
+        return 1;
         default: return 0;
       endcase
     endfunction
@@ -209,6 +212,9 @@ package cl2_feat_tests_pkg;
         "spec_io_merge_ecc": test_spec_io_merge_ecc();
         "spec_reset_units": test_spec_reset_units();
         "spec_pf_mix": test_spec_pf_mix();
+        "probe_mshr_full", "probe_pinned_mshr", "probe_wb_race", "probe_rsp_pressure", "probe_mnt_mix":
+        run_probe(name);
+        "probe_chain_evict": test_probe_chain_evict();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -2015,6 +2021,7 @@ package cl2_feat_tests_pkg;
     `include "dv/top/cl2_cov_tests.svh"
     `include "dv/top/cl2_review_tests.svh"
     `include "dv/top/cl2_spec_tests.svh"
+    `include "dv/top/cl2_bank_probe_tests.svh"
   endclass
 
 endpackage
