@@ -247,17 +247,18 @@ when its corner is seen fewer times than the test sets:
   memory answering after 150 to 400 cycles, while gangs of four or five
   cores send ReadShared to lines no cache holds. It needs cycles with every
   MSHR busy (performance event 8) and DataShared grants with no other
-  holder. ``probe_pinned_mshr`` does the same with every request in one set
-  of one bank, so misses also wait for ways.
+  holder. ``probe_pinned_mshr`` does the same with memory answering after
+  100 to 250 cycles and every request in one set of one bank, so misses
+  also wait for ways.
 - ``probe_wb_race`` has owners in one set write back while other cores
   snoop them and misses back-invalidate them, with snoop answers delayed
-  and AW and W ready a third of the time. It needs snoops that meet the
-  core's own WriteBack or Evict, and requests sent while a memory write or
-  a snoop of their line is open.
+  and AWREADY high in 30% and WREADY in 40% of the cycles. It needs snoops
+  that meet the core's own WriteBack or Evict, and requests sent while a
+  memory write or a snoop of their line is open.
 - ``probe_rsp_pressure`` gives every core one RSP credit that returns up to
   12 cycles late, while the I/O master reads and writes the same lines with
-  R and B ready a quarter of the time. It needs forwarded fills (event 5)
-  and answered I/O bursts.
+  RREADY high in 25% and BREADY in 30% of the cycles. It needs forwarded
+  fills (event 5) and answered I/O bursts.
 - ``probe_mnt_mix`` runs cleans by address and by way, and now and then a
   flush, under core traffic with slow memory, gangs and I/O bursts.
 - ``probe_chain_evict`` sets a line up absent, dirty in the L2 only,
