@@ -129,6 +129,9 @@ package cl2_feat_tests_pkg;
             "spec_reset_units", "spec_pf_mix":
         return 1;
         "regs_reset", "errlog_irq", "errlog_banks", "io_id_chains", "io_write_flags", "io_sparse_strobes": return 1;
+        "probe_mshr_full", "probe_pinned_mshr", "probe_wb_race", "probe_rsp_pressure", "probe_mnt_mix",
+            "probe_chain_evict":
+        return 1;
         default: return 0;
       endcase
     endfunction
@@ -216,6 +219,9 @@ package cl2_feat_tests_pkg;
         "io_id_chains": test_io_id_chains();
         "io_write_flags": test_io_write_flags();
         "io_sparse_strobes": test_io_sparse_strobes();
+        "probe_mshr_full", "probe_pinned_mshr", "probe_wb_race", "probe_rsp_pressure", "probe_mnt_mix":
+        run_probe(name);
+        "probe_chain_evict": test_probe_chain_evict();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -2023,6 +2029,7 @@ package cl2_feat_tests_pkg;
     `include "dv/top/cl2_review_tests.svh"
     `include "dv/top/cl2_spec_tests.svh"
     `include "dv/top/cl2_io_regs_tests.svh"
+    `include "dv/top/cl2_bank_probe_tests.svh"
   endclass
 
 endpackage
