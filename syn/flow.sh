@@ -3,7 +3,7 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 : "${FLOW_HOME:?set FLOW_HOME to the OpenROAD flow scripts}"
 
-usage="usage: syn/flow.sh synth|place|pnr|size|gatesim [unit ...]"
+usage="usage: syn/flow.sh synth|place|pnr|signoff|size|gatesim [unit ...]"
 stage="${1:?$usage}"
 shift
 selected=("$@")
@@ -51,21 +51,31 @@ unit_list() {
 step_times() {
   local log
   for log in "$@"; do
+    [ -f "$log" ] || continue
     sed -n "s/^Elapsed time: \([^[]*\)\[.*Peak memory: \([0-9]*\)KB.*/$(basename "$log" .log): \1, peak \2 KB/p" "$log"
   done
 }
 
-# One unit synthesized flat by the flow into WORK/UNIT
+# A unit is named by its module, or by LABEL=MODULE where one module
+# serves two entries with different parameters. The label names the
+# folders and the table row.
+unit_flow() {
+  local label=${1%%=*}
+  echo WORK_HOME="$2/$label" DESIGN_NICKNAME="$label" UNIT="${1#*=}"
+}
+
+# One unit synthesized flat by the flow into WORK/LABEL
 synth_unit() {
-  local work=$1 unit=$2 params=$3
+  local work=$1 name=$2 params=$3
+  local label=${name%%=*}
   mkdir -p "$work"
-  echo "$(date -u +%H:%M) synthesizing $unit ($params)"
-  if ! flow WORK_HOME="$work/$unit" UNIT="$unit" UNIT_PARAMS="$params" synth \
-    >"$work/$unit.log" 2>&1; then
-    echo "synthesis of $unit failed, see $work/$unit.log" >&2
+  echo "$(date -u +%H:%M) synthesizing $name ($params)"
+  # shellcheck disable=SC2046
+  if ! flow $(unit_flow "$name" "$work") UNIT_PARAMS="$params" synth >"$work/$label.log" 2>&1; then
+    echo "synthesis of $name failed, see $work/$label.log" >&2
     return 1
   fi
-  step_times "$work/$unit/logs/asap7/$unit/base"/1_*.log
+  step_times "$work/$label/logs/asap7/$label/base"/1_*.log
 }
 
 netlist_of() {
@@ -233,13 +243,14 @@ EOF
 
 # CELL COUNTS
 # Each synth_stat.txt may be followed by ":N" when its netlist serves N
-# instances. Black boxes are counted from their own reports.
+# instances and by ":LABEL" to name its row. Black boxes are counted from
+# their own reports.
 cell_table() {
   python3 - "$@" <<'EOF'
 import re, sys
 rows = {}
 for argument in sys.argv[1:]:
-    path, _, times = argument.partition(":")
+    path, times, label = (argument.split(":") + ["", ""])[:3]
     times = int(times or 1)
     name = None
     for line in open(path):
@@ -247,7 +258,7 @@ for argument in sys.argv[1:]:
         if header:
             if header.group(1) == "design hierarchy":
                 break
-            name = header.group(1).partition("$")[0]
+            name = label or header.group(1).partition("$")[0]
             row = rows.setdefault(name, {"instances": 0, "cells": 0, "flops": 0, "macros": 0})
             row["instances"] += times
             continue
@@ -404,54 +415,80 @@ EOF
 
 # LAYOUT
 # The two-bank build (BANKS 2, SETS 128) is about 628,000 cells, far past
-# what routes on one machine, so it is laid out unit by unit. Every unit
-# but the bank keeps its two-bank size. The bank is cut to 32 sets,
-# because its size comes from the MSHR, victim and writeback-slot storage
-# and not from the sets.
+# what routes on one machine, so it is laid out unit by unit, each entry
+# with the parameters its parent passes in that build. The bank and the
+# I/O port are laid out by their sub-units, and the logic of their own
+# between the sub-units is not laid out. In the bank that is the
+# configuration registers, the request opcode mapping and AMO checks, the
+# line-buffer port selection and read registers, the error and event
+# selection, the scrubber's share of the maintenance port and the
+# maintenance status. In the I/O port it is the queue control, the
+# per-bank request heads and the response slot counters. The line buffers
+# u_lbb_lo and u_lbb_hi share the bank_lbb entry, and the address queues
+# u_ar_queue and u_aw_queue share io_addr_queue.
 pnr_units=(
   "cl2_regs BANKS 2 SETS 128"
   "cl2_prefetch BANKS 2 SETS 128"
   "cl2_xbar BANKS 2"
   "cl2_axi_master NBANK 1 BANK_BASE 0"
   "cl2_core_adapter BANKS 2 SETS 128"
-  "cl2_io_port BANKS 2 SETS 128"
-  "cl2_bank BANKS 2 SETS 32"
+
+  # BANK
+  "cl2_bank_pipe BANKS 2 SETS 128 HAS_ATOMICS 1"
+  "cl2_mshr BANKS 2 SETS 128 MSHRS 32"
+  "cl2_snoop BANKS 2 SETS 128"
+  "cl2_data_array SETS 128 HAS_ECC 1"
+  "cl2_victim BANKS 2 SETS 128"
+  "cl2_wbslot BANKS 2 SETS 128"
+  "cl2_bank_mrg HAS_ECC 1"
+  "cl2_bank_arb BANKS 2 SETS 128"
+  "cl2_bank_fix BANKS 2 SETS 128"
+  "cl2_bank_rsp BANKS 2 SETS 128"
+  "cl2_ctrack BANKS 2 SETS 128"
+  "cl2_bank_events HAS_ECC 1"
+  "cl2_scrub SETS 128 INTERVAL_W 24 PASS_W 16"
+  "bank_lba=cl2_ram_1r1w DEPTH 64 WIDTH 256"
+  "bank_lbb=cl2_ram_1r1w DEPTH 32 WIDTH 256"
+
+  # I/O PORT
+  "cl2_io_rd BANKS 2 SETS 128 SLOTS 64 BURSTS 64"
+  "cl2_io_wr BANKS 2 SETS 128"
+  "io_addr_queue=cl2_fifo DEPTH 2 WIDTH 63"
+  "io_w_queue=cl2_fifo DEPTH 2 WIDTH 288"
 )
 
 layout_unit() {
-  local root=$1 unit=$2 params=$3
-  local work="$root/$unit"
-  local logs="$work/logs/asap7/$unit/base"
-  local unit_flow=(WORK_HOME="$work" UNIT="$unit" UNIT_PARAMS="$params")
-  local result="$work/signoff.txt"
+  local root=$1 name=$2 params=$3
+  local label=${name%%=*}
+  local work="$root/$label"
   rm -rf "$work"
   mkdir -p "$work"
   {
     echo "commit $(git rev-parse --short HEAD)"
     echo "rtl $rtl"
     echo "params $params"
-  } >"$result.new"
+  } >"$work/signoff.txt.new"
 
   # The GDS merge adds nothing to the checks, so the flow stops at the
   # final report.
-  if ! flow "${unit_flow[@]}" "$logs/6_report.log" >"$work/flow.log" 2>&1; then
-    local stage_done
-    stage_done=$(ls "$logs" 2>/dev/null | sed -n 's/\.log$//p' | sort | tail -1)
-    echo "error flow stopped after ${stage_done:-nothing}" >>"$result.new"
-    mv "$result.new" "$result"
-    return
-  fi
-  step_times "$logs"/[1-6]_*.log
-  python3 -c 'import json, sys; print("drc", json.load(open(sys.argv[1]))["detailedroute__route__drc_errors"])' \
-    "$logs/5_2_route.json" >>"$result.new" 2>/dev/null || echo "drc missing" >>"$result.new"
+  # shellcheck disable=SC2046
+  flow $(unit_flow "$name" "$root") UNIT_PARAMS="$params" \
+    "$work/logs/asap7/$label/base/6_report.log" >"$work/flow.log" 2>&1 || true
+  step_times "$work/logs/asap7/$label/base"/[1-6]_*.log
+  signoff_unit "$root" "$name"
+}
 
-  # SIGN-OFF
-  # The final report extracts the routed nets with the platform's RCX
-  # rules, and a missing SPEF fails the unit rather than falling back to
-  # estimates.
-  cat >"$work/signoff.tcl" <<'EOF'
+# SIGN-OFF
+# Read from a finished layout folder, keeping the commit, rtl and params
+# lines that the layout run wrote. The final report extracts the routed
+# nets with the platform's RCX rules, and a missing SPEF fails the unit
+# rather than falling back to estimates.
+write_signoff_tcl() {
+  cat >"$1" <<'EOF'
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+# The flow stops before 6_final.sdc is copied, so the SDC of the fill
+# step is read. Both are copies of the routed design's SDC.
+load_design 6_final.odb 6_1_fill.sdc
 set_propagated_clock [all_clocks]
 sta::set_recovery_removal_checks_enabled 1
 set results [open $::env(SIGNOFF_FILE) w]
@@ -468,21 +505,31 @@ if {![file exists $spef]} {
 }
 read_spef $spef
 
-# CELLS AND ROUTING
+# CELLS AND AREA
+# Taps and fillers have no timing model and are left out, as in the
+# final netlist.
+set block [ord::get_db_block]
 set physical_only [find_physical_only_masters]
 set cells 0
 set macros 0
-foreach inst [[ord::get_db_block] getInsts] {
+set area 0
+foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[lsearch -exact $physical_only [$master getName]] >= 0} continue
   incr cells
   if {[$master isBlock]} { incr macros }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight]}]
 }
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
 result cells $cells
 result macros $macros
+result area [format "%.0f" [expr {$area / $dbu / $dbu}]]
+result utilization [format "%.1f" [expr {100.0 * $area / ([$core dx] * double([$core dy]))}]]
 
+# ROUTING
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} continue
   if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} continue
   if {[$net getWire] eq "NULL"} { incr unrouted }
@@ -500,8 +547,33 @@ report_checks -path_delay max -group_path_count 5 -format end -digits 1
 report_checks -path_delay min -group_path_count 5 -format end -digits 1
 close $results
 EOF
-  SIGNOFF_FILE="$work/signoff.part" flow "${unit_flow[@]}" RUN_SCRIPT="$PWD/$work/signoff.tcl" \
-    RUN_LOG_NAME_STEM=7_signoff run >"$work/signoff.log" 2>&1 || true
+}
+
+signoff_unit() {
+  local root=$1 name=$2
+  local label=${name%%=*}
+  local work="$root/$label"
+  local logs="$work/logs/asap7/$label/base" result="$work/signoff.txt"
+  [ -d "$work" ] || return 0
+  { cat "$result" "$result.new" 2>/dev/null || true; } |
+    awk '/^(commit|rtl|params) / && !seen[$1]++' >"$work/signoff.head"
+  mv "$work/signoff.head" "$result.new"
+
+  if [ ! -f "$work/results/asap7/$label/base/6_final.odb" ]; then
+    local stage_done
+    stage_done=$(ls "$logs" 2>/dev/null | sed -n 's/\.log$//p' | sort | tail -1)
+    echo "error flow stopped after ${stage_done:-nothing}" >>"$result.new"
+    mv "$result.new" "$result"
+    return
+  fi
+  python3 -c 'import json, sys; print("drc", json.load(open(sys.argv[1]))["detailedroute__route__drc_errors"])' \
+    "$logs/5_2_route.json" >>"$result.new" 2>/dev/null || echo "drc missing" >>"$result.new"
+
+  write_signoff_tcl "$root/signoff.tcl"
+  rm -f "$work/signoff.part"
+  # shellcheck disable=SC2046
+  SIGNOFF_FILE="$work/signoff.part" flow $(unit_flow "$name" "$root") \
+    RUN_SCRIPT="$root/signoff.tcl" RUN_LOG_NAME_STEM=7_signoff run >"$work/signoff.log" 2>&1 || true
   cat "$work/signoff.part" >>"$result.new" 2>/dev/null ||
     echo "error no sign-off report" >>"$result.new"
   mv "$result.new" "$result"
@@ -511,17 +583,8 @@ EOF
 # negative setup or hold slack at either corner and complete constraints,
 # on the RTL as it is now (the tree hash of rtl/). The summary always
 # covers the whole list, so a unit that was not run fails the target.
-run_pnr() {
-  local root=build/syn/pnr entry unit params
-  mkdir -p "$root"
-  for entry in "${pnr_units[@]}"; do
-    read -r unit params <<<"$entry"
-    if wanted "$unit"; then
-      echo "$(date -u +%H:%M) $unit ($params)"
-      layout_unit "$root" "$unit" "$params"
-    fi
-  done
-  python3 - "$rtl" "$root" "${pnr_units[@]}" <<'EOF' | tee "$root/summary.md"
+summary() {
+  python3 - "$rtl" "$1" "${pnr_units[@]}" <<'EOF' | tee "$1/summary.md"
 import math, os, sys
 
 def number(text):
@@ -533,13 +596,15 @@ def number(text):
 rtl, root, entries = sys.argv[1], sys.argv[2], sys.argv[3:]
 corners = ("WC", "BC")
 checks = [f"{check}_{corner}" for corner in corners for check in ("setup", "hold")]
-print("| unit | parameters | cells | " + " | ".join(f"{c.replace('_', ' ')}/ps" for c in checks)
-      + " | DRC | unrouted | result |")
-print("| --- | --- |" + " ---: |" * (len(checks) + 3) + " --- |")
+sizes = ["cells", "macros", "area", "utilization"]
+print("| unit | parameters | rtl/ | cells | macros | area/um^2 | utilization/% | "
+      + " | ".join(f"{c.replace('_', ' ')}/ps" for c in checks) + " | DRC | unrouted | result |")
+print("| --- | --- | --- |" + " ---: |" * (len(sizes) + len(checks) + 2) + " --- |")
 passed = True
 for entry in entries:
-    unit, _, params = entry.partition(" ")
-    path = os.path.join(root, unit, "signoff.txt")
+    name, _, params = entry.partition(" ")
+    label = name.partition("=")[0]
+    path = os.path.join(root, label, "signoff.txt")
     result = {}
     if os.path.exists(path):
         for line in open(path):
@@ -566,12 +631,46 @@ for entry in entries:
             if result.get("constraints_ok") != "1":
                 reasons.append("constraints incomplete")
     passed = passed and not reasons
-    cells = [f"`{unit}`", params, result.get("cells", "")] + [result.get(c, "") for c in checks]
-    cells += [result.get("drc", ""), result.get("unrouted_nets", "")]
-    cells.append("pass" if not reasons else "FAIL: " + ", ".join(reasons))
-    print("| " + " | ".join(cells) + " |")
+    row = [f"`{name}`", params, result.get("rtl", "")]
+    row += [result.get(key, "") for key in sizes + checks + ["drc", "unrouted_nets"]]
+    row.append("pass" if not reasons else "FAIL: " + ", ".join(reasons))
+    print("| " + " | ".join(row) + " |")
 sys.exit(0 if passed else 1)
 EOF
+}
+
+# PNR_ROOT moves the layout folders, for instance to read a layout that
+# ran in another checkout. The path is made absolute because the sign-off
+# script runs from the flow's own folder.
+pnr_root() {
+  mkdir -p "${PNR_ROOT:-build/syn/pnr}"
+  realpath "${PNR_ROOT:-build/syn/pnr}"
+}
+
+run_pnr() {
+  local root entry name params
+  root=$(pnr_root)
+  for entry in "${pnr_units[@]}"; do
+    read -r name params <<<"$entry"
+    if wanted "${name%%=*}"; then
+      echo "$(date -u +%H:%M) $name ($params)"
+      layout_unit "$root" "$name" "$params"
+    fi
+  done
+  summary "$root"
+}
+
+# The sign-off read alone, on layouts that are already finished
+run_signoff() {
+  local root entry name params
+  root=$(pnr_root)
+  for entry in "${pnr_units[@]}"; do
+    read -r name params <<<"$entry"
+    if wanted "${name%%=*}"; then
+      signoff_unit "$root" "$name"
+    fi
+  done
+  summary "$root"
 }
 
 # LAYOUT SIZE
@@ -579,17 +678,18 @@ EOF
 # counted, so an entry that has grown past what one machine routes is seen
 # before a layout run is spent on it.
 run_size() {
-  local root=build/syn/size limit="${PNR_CELL_LIMIT:-40000}" entry unit params
+  local root=build/syn/size limit="${PNR_CELL_LIMIT:-40000}" entry name label params
   local stats=() failed=()
   mkdir -p "$root"
   rm -f "$root/cells.md"
   for entry in "${pnr_units[@]}"; do
-    read -r unit params <<<"$entry"
-    wanted "$unit" || continue
-    if synth_unit "$root" "$unit" "$params"; then
-      stats+=("$root/$unit/reports/asap7/$unit/base/synth_stat.txt")
+    read -r name params <<<"$entry"
+    label=${name%%=*}
+    wanted "$label" || continue
+    if synth_unit "$root" "$name" "$params"; then
+      stats+=("$root/$label/reports/asap7/$label/base/synth_stat.txt:1:$label")
     else
-      failed+=("$unit")
+      failed+=("$label")
     fi
   done
   [ ${#stats[@]} -eq 0 ] || cell_table "${stats[@]}" | tee "$root/cells.md"
@@ -657,6 +757,7 @@ case "$stage" in
   synth) run_synth ;;
   place) run_place ;;
   pnr) run_pnr ;;
+  signoff) run_signoff ;;
   size) run_size ;;
   gatesim) run_gatesim ;;
   *)
