@@ -70,16 +70,24 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # The crossbar is bound by its pins rather than its cells: 8,338 port bits
-# for about 2,000 um^2 of cells. At 30% utilization the pin placer found
-# room for 3,316 pins on M4 and M5. Sized for the pins on those two layers
-# alone (3% utilization, a 252 um die), detailed routing passed the flow's
-# 10 GiB cap before a tenth of its first iteration, so the pins are placed
-# on M6 and M7 as well and the die is half as wide.
+# for 1,874 um^2 of cells in the two-bank build. With the pin placer's
+# default of two tracks between pins, M4 to M7 give 73 pin slots per
+# micrometre of core side, so the pins needed a 125 um core (12%
+# utilization) and filled 91% of its slots. Its detailed routing passed
+# 10 GiB after 5 minutes, and the memory grows with the die.
+#
+# Pins are therefore placed on every track, which halves the side they
+# need, and the core is packed to 22%. That is a 92 um core (8,492 um^2
+# against 15,580) with 62% of its 13,508 slots used. Global placement ends
+# at a weighted routing congestion of 0.98 against 1.03 at 12%, and the
+# HPWL of the I/O nets halves (229,000 um against 446,000). At 30% (79 um)
+# the placement could not bring congestion below 1.35.
 ifeq ($(UNIT),cl2_xbar)
-export CORE_UTILIZATION = 12
-export PLACE_DENSITY = 0.30
+export CORE_UTILIZATION = 22
+export PLACE_DENSITY = 0.40
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
 # TIMING REPAIR
