@@ -416,16 +416,33 @@ EOF
 # LAYOUT
 # The two-bank build (BANKS 2, SETS 128) is about 628,000 cells, far past
 # what routes on one machine, so it is laid out unit by unit, each entry
-# with the parameters its parent passes in that build. The bank and the
-# I/O port are laid out by their sub-units, and the logic of their own
-# between the sub-units is not laid out. In the bank that is the
-# configuration registers, the request opcode mapping and AMO checks, the
-# line-buffer port selection and read registers, the error and event
-# selection, the scrubber's share of the maintenance port and the
-# maintenance status. In the I/O port it is the queue control, the
-# per-bank request heads and the response slot counters. The line buffers
-# u_lbb_lo and u_lbb_hi share the bank_lbb entry, and the address queues
-# u_ar_queue and u_aw_queue share io_addr_queue.
+# with the parameters its parent passes in that build. An entry should stay
+# under about 40,000 cells, which the size stage checks. The bank and the I/O port are laid
+# out by their sub-units, and so are the bank's pipeline (40,310 cells
+# whole) and MSHR file (57,694). The line buffers u_lbb_lo and u_lbb_hi
+# share the bank_lbb entry, and the address queues u_ar_queue and
+# u_aw_queue share io_addr_queue.
+#
+# The logic that a split parent holds between its sub-units is not laid
+# out:
+#   cl2_bank: configuration registers, request opcode mapping and AMO
+#     checks, line-buffer port selection and read registers, error and
+#     event selection, the scrubber's share of the maintenance port and
+#     the maintenance status
+#   cl2_bank_pipe: the P0 to P4 stage registers, tag initialization, lines
+#     waiting for a directory repair, row write data and the outcomes sent
+#     to the other bank units
+#   cl2_mshr: entry state and its update, free-entry choice, requester
+#     kinds, retirement and the work offered to the arbiter
+#   cl2_io_port: queue control, per-bank request heads and response slot
+#     counters
+#
+# cl2_io_rd is laid out with 16 read bursts instead of the 64 the I/O port
+# gives it, because every burst looks up its head slot in parallel and the
+# full size did not finish synthesis in 37 minutes. cl2_io_wr is past the
+# limit (45,165 cells) and laid out whole. Its size is the sixteen write
+# slots of a line, held in flops with a write enable per byte, which are
+# fixed inside the module and belong to none of its sub-units.
 pnr_units=(
   "cl2_regs BANKS 2 SETS 128"
   "cl2_prefetch BANKS 2 SETS 128"
@@ -434,8 +451,20 @@ pnr_units=(
   "cl2_core_adapter BANKS 2 SETS 128"
 
   # BANK
-  "cl2_bank_pipe BANKS 2 SETS 128 HAS_ATOMICS 1"
-  "cl2_mshr BANKS 2 SETS 128 MSHRS 32"
+  "cl2_bank_rows BANKS 2 SETS 128"
+  "cl2_bank_match BANKS 2 SETS 128"
+  "cl2_bank_dcmd BANKS 2 SETS 128"
+  "cl2_bank_decide HAS_ATOMICS 1"
+  "cl2_bank_lbuf"
+  "cl2_bank_mnt BANKS 2 SETS 128"
+  "cl2_bank_srsp"
+  "cl2_plru"
+  "cl2_bank_pfuse SETS 128"
+  "cl2_mshr_table BANKS 2 SETS 128 MSHRS 32"
+  "cl2_mshr_join BANKS 2 SETS 128 MSHRS 32"
+  "cl2_mshr_fwd BANKS 2 SETS 128 MSHRS 32"
+  "cl2_mshr_ar BANKS 2 SETS 128 MSHRS 32"
+  "cl2_mshr_wake BANKS 2 SETS 128 MSHRS 32"
   "cl2_snoop BANKS 2 SETS 128"
   "cl2_data_array SETS 128 HAS_ECC 1"
   "cl2_victim BANKS 2 SETS 128"
@@ -451,7 +480,7 @@ pnr_units=(
   "bank_lbb=cl2_ram_1r1w DEPTH 32 WIDTH 256"
 
   # I/O PORT
-  "cl2_io_rd BANKS 2 SETS 128 SLOTS 64 BURSTS 64"
+  "cl2_io_rd BANKS 2 SETS 128 SLOTS 64 BURSTS 16"
   "cl2_io_wr BANKS 2 SETS 128"
   "io_addr_queue=cl2_fifo DEPTH 2 WIDTH 63"
   "io_w_queue=cl2_fifo DEPTH 2 WIDTH 288"
