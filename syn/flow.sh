@@ -515,6 +515,7 @@ layout_unit() {
 write_signoff_tcl() {
   cat >"$1" <<'EOF'
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] reports.tcl]
 # The flow stops before 6_final.sdc is copied, so the SDC of the fill
 # step is read. Both are copies of the routed design's SDC.
 load_design 6_final.odb 6_1_fill.sdc
@@ -566,8 +567,7 @@ foreach net [$block getNets] {
 result unrouted_nets $unrouted
 
 # CONSTRAINTS AND SLACK
-result constraints_ok [check_setup -verbose -no_input_delay -no_output_delay -no_clock \
-  -unconstrained_endpoints -loops]
+result constraints_ok [constraints_ok]
 foreach corner $::env(CORNERS) {
   result setup_$corner [format "%.3f" [sta::worst_slack -max -corner $corner]]
   result hold_$corner [format "%.3f" [sta::worst_slack -min -corner $corner]]
@@ -598,6 +598,7 @@ signoff_unit() {
   python3 -c 'import json, sys; print("drc", json.load(open(sys.argv[1]))["detailedroute__route__drc_errors"])' \
     "$logs/5_2_route.json" >>"$result.new" 2>/dev/null || echo "drc missing" >>"$result.new"
 
+  write_report_procs "$root/reports.tcl"
   write_signoff_tcl "$root/signoff.tcl"
   rm -f "$work/signoff.part"
   # shellcheck disable=SC2046
