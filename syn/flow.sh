@@ -416,12 +416,12 @@ EOF
 # LAYOUT
 # The two-bank build (BANKS 2, SETS 128) is about 628,000 cells, far past
 # what routes on one machine, so it is laid out unit by unit, each entry
-# with the parameters its parent passes in that build. An entry should stay
-# under about 40,000 cells, which the size stage checks. The bank and the I/O port are laid
-# out by their sub-units, and so are the bank's pipeline (40,310 cells
-# whole) and MSHR file (57,694). The line buffers u_lbb_lo and u_lbb_hi
-# share the bank_lbb entry, and the address queues u_ar_queue and
-# u_aw_queue share io_addr_queue.
+# with the parameters its parent passes in that build. An entry should
+# stay under about 40,000 cells, which the size stage checks. The bank and
+# the I/O port are laid out by their sub-units, and so are the bank's
+# pipeline (40,310 cells whole) and MSHR file (57,694). The line buffers
+# u_lbb_lo and u_lbb_hi share the bank_lbb entry, and the address queues
+# u_ar_queue and u_aw_queue share io_addr_queue.
 #
 # The logic that a split parent holds between its sub-units is not laid
 # out:
