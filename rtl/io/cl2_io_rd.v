@@ -147,8 +147,14 @@ module cl2_io_rd #(
   reg [BURSTS*BURST_W-1:0] rb_pred;
   reg [BURSTS-1:0] rb_head_valid;
   reg [BURSTS*GID_W-1:0] rb_head;  // slot of the line of the next beat
+  reg [2*BURSTS-1:0] rb_arrived;  // [burst*2+half] of the head slot
+  reg [BURSTS-1:0] rb_head2_valid;  // the line after the head has a slot
+  reg [BURSTS*GID_W-1:0] rb_head2;
+  reg [2*BURSTS-1:0] rb_arrived2;
   reg [BURSTS*CL2_IO_ID_W-1:0] rb_id;
-  reg [BURSTS*OFFSET_W-1:0] rb_cur;  // next beat
+  reg [BURSTS-1:0] rb_half;  // of the next beat
+  reg [BURSTS-1:0] rb_line_end;  // the next beat is the last one of its line
+  reg [BURSTS-1:0] rb_last;  // the next beat is the last one of the burst
   reg [BURSTS*OFFSET_W-1:0] rb_next;  // beat after it
   reg [BURSTS*OFFSET_W-1:0] rb_mask;
   reg [BURSTS*AXI_SIZE_W-1:0] rb_size;
@@ -213,6 +219,8 @@ module cl2_io_rd #(
   wire [BANKS*SLOT_W-1:0] pool_free_slot;
   reg [SLOTS-1:0] pool_free;
   reg [SLOTS-1:0] pool_eligible;
+  wire [BANKS-1:0] pool_pick_valid;
+  wire [BANKS*SLOT_W-1:0] pool_pick_slot;
 
   // AR DECODE
   wire ar_err;
@@ -229,29 +237,42 @@ module cl2_io_rd #(
 
   // R SEQUENCER
   reg [BURSTS-1:0] beat_ready;
-  reg [BURSTS-1:0] beat_line_end;
-  reg [BURSTS-1:0] beat_last;
   reg [BURSTS-1:0] beat_frees;  // the beat is the last one of its slot
+  reg [BURSTS-1:0] advance;  // the head moves on to the next line
   reg [BURSTS-1:0] sent;
-  reg [GID_W-1:0] beat_head;
-  reg beat_half;
+  reg [BURSTS-1:0] ready_before;  // a lower burst is ready
+  reg [BURSTS-1:0] lowest_ready;
+  reg [BURSTS-1:0] sel_onehot;
+  reg [BURSTS-1:0] sel_q;  // burst that sent the last beat
   reg [BURST_W-1:0] sel;
-  reg [BURST_W-1:0] sel_q;  // burst that sent the last beat
   reg [R_COUNT_W:0] in_flight;  // beats queued or in S1 and S2
   reg credit_ok;
   wire go;
   reg [BURSTS-1:0] retire;
   reg [BURSTS-1:0] new_onehot;
-  reg [BURSTS-1:0] sel_onehot;
-  reg [BURSTS-1:0] rb_half;
   reg [GID_W-1:0] sel_head;
+  reg [GID_W-1:0] sel_head2;
   reg [CL2_IO_ID_W-1:0] sel_id;
-  reg [AXI_RESP_W-1:0] sel_resp;
-  reg [GID_W-1:0] sel_next_head;
+  reg sel_half;
+  reg sel_err;
+  reg sel_last;
   reg sel_frees;
-  wire sel_half;
-  wire sel_err;
+  reg sel_advance;
   wire [BANK_IDX_W-1:0] sel_bank;
+  wire pred_retires;  // the tail of the new burst's ID sends its last beat
+
+  // HEAD ARRIVALS AND LINKS
+  reg [2*BURSTS-1:0] head_in;  // [burst*2+half] data for the head arrives
+  reg [2*BURSTS-1:0] head2_in;
+  reg [GID_W-1:0] split_head;
+  reg [GID_W-1:0] split_head2;
+  reg [BURSTS-1:0] link;  // the splitter links the line after the head
+  reg refresh_q;  // the head moved on, fetch the line after it
+  reg [BURSTS-1:0] refresh_onehot_q;
+  reg [GID_W-1:0] refresh_from_q;
+  reg refresh_valid;
+  reg [GID_W-1:0] refresh_slot;
+  reg [1:0] refresh_arrived;
   reg [BANKS-1:0] ram_re;
   wire [ROW_W-1:0] ram_raddr;
   wire [BANKS*CL2_BEAT_W-1:0] ram_rdata;
@@ -261,7 +282,9 @@ module cl2_io_rd #(
   reg beat_last_s1;
   reg [BANK_IDX_W-1:0] beat_bank_s1;
   reg [CL2_IO_ID_W-1:0] beat_id_s1;
-  reg [AXI_RESP_W-1:0] beat_resp_s1;
+  reg [GID_W-1:0] beat_slot_s1;
+  reg beat_half_s1;
+  reg [CL2_STATUS_W-1:0] beat_status_s1;
   reg beat_valid_s2;
   reg beat_err_s2;
   reg beat_last_s2;
@@ -316,8 +339,7 @@ module cl2_io_rd #(
     pred_found = 1'b0;
     pred_idx   = {BURST_W{1'b0}};
     for (k = 0; k < BURSTS; k = k + 1) begin
-      pred_match[k] = rb_valid[k] && rb_tail[k] && !retire[k]
-          && rb_id[k*CL2_IO_ID_W+:CL2_IO_ID_W] == ar_id;
+      pred_match[k] = rb_valid[k] && rb_tail[k] && rb_id[k*CL2_IO_ID_W+:CL2_IO_ID_W] == ar_id;
       if (pred_match[k]) begin
         pred_found = 1'b1;
         pred_idx   = k[BURST_W-1:0];
@@ -395,10 +417,9 @@ module cl2_io_rd #(
   // reads in front of a loaded bank. Lines granted and in flight toward
   // memory do not count.
   //
-  // The hold looks at the count after this cycle's grants, so ARREADY
-  // depends on xbar_req_grant. A grant reopens ARREADY in the same cycle,
-  // which a stream that falls on one bank needs to reach one line every
-  // two cycles. An error burst leaves the count a cycle after its handshake
+  // The hold looks at the count before this cycle's grants, which keeps
+  // xbar_req_grant off the ARREADY output. A grant reopens ARREADY in the
+  // next cycle. An error burst leaves the count a cycle after its handshake
   // and is not looked at, because ar_take depends on ARREADY.
   assign in_bank_id = cl2_bank_of(ar_in_line);
   assign queue_bank_id = cl2_bank_of(ar_addr[CL2_PA_W-1:CL2_OFFSET_W]);
@@ -417,11 +438,11 @@ module cl2_io_rd #(
       if (sp_alloc && !sp_done && next_bank == b[BANK_IDX_W-1:0]) begin
         count = count + 1'b1;
       end
+      ar_hold = ar_hold || count >= WAIT_LIMIT;
       if (rd_issue[b]) begin
         count = count - 1'b1;
       end
       wait_kept[b*WAIT_W+:WAIT_W] = count;
-      ar_hold = ar_hold || count >= WAIT_LIMIT;
     end
   end
 
@@ -477,9 +498,15 @@ module cl2_io_rd #(
           .slot_busy  (rs_busy[gb*SLOTS_PER_BANK+:SLOTS_PER_BANK]),
           .free_any   (pool_free_any[gb]),
           .free_slot  (pool_free_slot[gb*SLOT_W+:SLOT_W]),
-          .pick_valid (rd_cand_valid[gb]),
-          .pick_slot  (rd_cand_slot[gb*SLOT_W+:SLOT_W])
+          .pick_valid (pool_pick_valid[gb]),
+          .pick_slot  (pool_pick_slot[gb*SLOT_W+:SLOT_W])
       );
+
+      // A line is offered in the cycle it takes its slot when no older
+      // line of the bank waits, one cycle before the pool could pick it.
+      assign rd_cand_valid[gb] = pool_pick_valid[gb] || (sp_alloc && sp_bank == gb);
+      assign rd_cand_slot[gb*SLOT_W+:SLOT_W] = pool_pick_valid[gb]
+          ? pool_pick_slot[gb*SLOT_W+:SLOT_W] : sp_free_slot;
     end
   endgenerate
 
@@ -610,81 +637,75 @@ module cl2_io_rd #(
   endgenerate
 
   // BEAT READINESS
-  // Every burst looks up its head slot in parallel. The last beat of a line
-  // also waits until the next line of the burst has a slot, so the head can
-  // move on in the same cycle.
+  // Every burst keeps the arrival bits of its head slot and the slot of the
+  // line after it, so readiness needs no lookup into the slot tables. The
+  // last beat of a line also waits until the line after it has a slot.
   always @(*) begin : readiness
     integer k;
 
     for (k = 0; k < BURSTS; k = k + 1) begin
-      beat_head = rb_head[k*GID_W+:GID_W];
-      beat_half = rb_cur[k*OFFSET_W+HALF_LSB];
-      beat_line_end[k] = rb_cur[k*OFFSET_W+CL2_OFFSET_W+:LINE_IDX_W]
-          != rb_next[k*OFFSET_W+CL2_OFFSET_W+:LINE_IDX_W];
-      beat_last[k] = rb_left[k*AXI_LEN_W+:AXI_LEN_W] == {AXI_LEN_W{1'b0}};
       beat_ready[k] = rb_valid[k] && !rb_pred_valid[k] && (rb_err[k] || (rb_head_valid[k]
-          && rs_arrived[{beat_head, beat_half}]
-          && (!beat_line_end[k] || beat_last[k] || rs_next_valid[beat_head])));
-      beat_frees[k] = !rb_err[k] && (beat_line_end[k] || beat_last[k]);
+          && rb_arrived[k*2+rb_half[k]]
+          && (!rb_line_end[k] || rb_last[k] || rb_head2_valid[k])));
+      beat_frees[k] = !rb_err[k] && (rb_line_end[k] || rb_last[k]);
+      advance[k] = !rb_err[k] && rb_line_end[k] && !rb_last[k];
     end
   end
 
   // BURST SELECTION
   // The burst that sent the last beat keeps the channel while it is ready,
   // so bursts of different IDs interleave only when one has to wait.
+  // Otherwise the lowest ready burst is taken.
   always @(*) begin : selection
     integer k;
+    integer span;
 
     in_flight = {1'b0, r_count} + {{R_COUNT_W{1'b0}}, beat_valid_s1}
         + {{R_COUNT_W{1'b0}}, beat_valid_s2};
     credit_ok = in_flight < {1'b0, R_FULL};
-    sel = sel_q;
-    if (!beat_ready[sel_q]) begin
-      for (k = BURSTS - 1; k >= 0; k = k - 1) begin
-        if (beat_ready[k]) begin
-          sel = k[BURST_W-1:0];
-        end
-      end
+
+    ready_before = beat_ready << 1;
+    for (span = 1; span < BURSTS; span = span * 2) begin
+      ready_before = ready_before | (ready_before << span);
     end
+    lowest_ready = beat_ready & ~ready_before;
+    sel_onehot = ((beat_ready & sel_q) != {BURSTS{1'b0}}) ? sel_q : lowest_ready;
+    sent = sel_onehot & {BURSTS{beat_ready != {BURSTS{1'b0}} && credit_ok}};
+
+    sel = {BURST_W{1'b0}};
     for (k = 0; k < BURSTS; k = k + 1) begin
-      sel_onehot[k] = sel == k[BURST_W-1:0];
-      sent[k] = sel_onehot[k] && beat_ready != {BURSTS{1'b0}} && credit_ok;
+      sel = sel | (k[BURST_W-1:0] & {BURST_W{sel_onehot[k]}});
     end
-    retire = sent & beat_last;
+    retire = sent & rb_last;
   end
 
-  // Only the selected burst sends, so its slot's status and link are looked
-  // up once, after the selection.
+  assign go = beat_ready != {BURSTS{1'b0}} && credit_ok;
+
   always @(*) begin : selected_burst
     integer k;
-    integer g;
-    reg [CL2_STATUS_W-1:0] status;
 
-    sel_head = {GID_W{1'b0}};
-    sel_id   = {CL2_IO_ID_W{1'b0}};
+    sel_head    = {GID_W{1'b0}};
+    sel_head2   = {GID_W{1'b0}};
+    sel_id      = {CL2_IO_ID_W{1'b0}};
+    sel_half    = 1'b0;
+    sel_err     = 1'b0;
+    sel_last    = 1'b0;
+    sel_frees   = 1'b0;
+    sel_advance = 1'b0;
     for (k = 0; k < BURSTS; k = k + 1) begin
-      rb_half[k] = rb_cur[k*OFFSET_W+HALF_LSB];
       new_onehot[k] = rb_new == k[BURST_W-1:0];
       sel_head = sel_head | (rb_head[k*GID_W+:GID_W] & {GID_W{sel_onehot[k]}});
+      sel_head2 = sel_head2 | (rb_head2[k*GID_W+:GID_W] & {GID_W{sel_onehot[k]}});
       sel_id = sel_id | (rb_id[k*CL2_IO_ID_W+:CL2_IO_ID_W] & {CL2_IO_ID_W{sel_onehot[k]}});
+      sel_half = sel_half | (rb_half[k] & sel_onehot[k]);
+      sel_err = sel_err | (rb_err[k] & sel_onehot[k]);
+      sel_last = sel_last | (rb_last[k] & sel_onehot[k]);
+      sel_frees = sel_frees | (beat_frees[k] & sel_onehot[k]);
+      sel_advance = sel_advance | (advance[k] & sel_onehot[k]);
     end
-
-    sel_next_head = {GID_W{1'b0}};
-    status = {CL2_STATUS_W{1'b0}};
-    for (g = 0; g < SLOTS; g = g + 1) begin
-      sel_next_head = sel_next_head | (rs_next[g*GID_W+:GID_W] & {GID_W{sel_head == g[GID_W-1:0]}});
-      status = status | (rs_status[(g*2+1)*CL2_STATUS_W+:CL2_STATUS_W]
-          & {CL2_STATUS_W{sel_head == g[GID_W-1:0] && sel_half}});
-      status = status | (rs_status[g*2*CL2_STATUS_W+:CL2_STATUS_W]
-          & {CL2_STATUS_W{sel_head == g[GID_W-1:0] && !sel_half}});
-    end
-    sel_resp  = sel_err ? CL2_AXI_SLVERR : resp_of(status);
-    sel_frees = beat_frees[sel];
   end
 
-  assign go = sent != {BURSTS{1'b0}};
-  assign sel_half = rb_half[sel];
-  assign sel_err = rb_err[sel];
+  assign pred_retires = go && sel_last && sel == pred_idx;
   assign sel_bank = bank_of_gid(sel_head);
   assign ram_raddr = {sel_head[SLOT_W-1:0], sel_half};
 
@@ -700,21 +721,104 @@ module cl2_io_rd #(
     end
   end
 
+  // HEAD ARRIVALS
+  // A bank answers at most one half per cycle, so every burst compares the
+  // answering slot of each bank with its head and the line after it.
+  always @(*) begin : head_arrivals
+    integer k;
+    integer b;
+    integer h;
+
+    head_in  = {(2 * BURSTS) {1'b0}};
+    head2_in = {(2 * BURSTS) {1'b0}};
+    for (k = 0; k < BURSTS; k = k + 1) begin
+      for (b = 0; b < BANKS; b = b + 1) begin
+        for (h = 0; h < 2; h = h + 1) begin
+          if (xbar_rspd_valid[b] && bank_rspd_half[b] == h[0]) begin
+            if (rsp_gid[b*GID_W+:GID_W] == rb_head[k*GID_W+:GID_W]) begin
+              head_in[k*2+h] = 1'b1;
+            end
+            if (rsp_gid[b*GID_W+:GID_W] == rb_head2[k*GID_W+:GID_W]) begin
+              head2_in[k*2+h] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // LINE AFTER THE HEAD
+  // The splitter links a new line to the line before it. When that line is
+  // the head of its burst, after this cycle's move, the new slot becomes the
+  // line after the head. A head that moves on fetches the link of its new
+  // slot in the next cycle, and until then its line end waits.
+  always @(*) begin : head_links
+    integer k;
+    integer b;
+    integer h;
+
+    split_head  = {GID_W{1'b0}};
+    split_head2 = {GID_W{1'b0}};
+    for (k = 0; k < BURSTS; k = k + 1) begin
+      split_head = split_head | (rb_head[k*GID_W+:GID_W] & {GID_W{sp_burst_onehot[k]}});
+      split_head2 = split_head2 | (rb_head2[k*GID_W+:GID_W] & {GID_W{sp_burst_onehot[k]}});
+    end
+    for (k = 0; k < BURSTS; k = k + 1) begin
+      link[k] = sp_alloc && !sp_first && sp_burst_onehot[k]
+          && sp_prev == (advance[k] && sent[k] ? split_head2 : split_head);
+    end
+
+    refresh_valid = 1'b0;
+    refresh_slot  = {GID_W{1'b0}};
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (refresh_from_q == k[GID_W-1:0]) begin
+        refresh_valid = rs_next_valid[k];
+        refresh_slot  = rs_next[k*GID_W+:GID_W];
+      end
+    end
+    refresh_arrived = {rs_arrived[{refresh_slot, 1'b1}], rs_arrived[{refresh_slot, 1'b0}]};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      for (h = 0; h < 2; h = h + 1) begin
+        if (xbar_rspd_valid[b] && bank_rspd_half[b] == h[0]
+            && rsp_gid[b*GID_W+:GID_W] == refresh_slot) begin
+          refresh_arrived[h] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh_q <= 1'b0;
+    end else begin
+      refresh_q <= go && sel_advance;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (go) begin
+      refresh_onehot_q <= sel_onehot & {BURSTS{sel_advance}};
+      refresh_from_q   <= sel_head2;
+    end
+  end
+
   // BURST STATE
   always @(posedge clk or negedge rst_n) begin : burst_control
     integer k;
 
     if (!rst_n) begin
-      rb_valid      <= {BURSTS{1'b0}};
-      rb_err        <= {BURSTS{1'b0}};
-      rb_tail       <= {BURSTS{1'b0}};
-      rb_pred_valid <= {BURSTS{1'b0}};
-      rb_head_valid <= {BURSTS{1'b0}};
-      rb_left       <= {(BURSTS * AXI_LEN_W) {1'b0}};
-      sel_q         <= {BURST_W{1'b0}};
+      rb_valid       <= {BURSTS{1'b0}};
+      rb_err         <= {BURSTS{1'b0}};
+      rb_tail        <= {BURSTS{1'b0}};
+      rb_pred_valid  <= {BURSTS{1'b0}};
+      rb_head_valid  <= {BURSTS{1'b0}};
+      rb_head2_valid <= {BURSTS{1'b0}};
+      rb_left        <= {(BURSTS * AXI_LEN_W) {1'b0}};
+      rb_last        <= {BURSTS{1'b0}};
+      sel_q          <= {BURSTS{1'b0}};
     end else begin
       for (k = 0; k < BURSTS; k = k + 1) begin
-        if (rb_pred_valid[k] && retire[rb_pred[k*BURST_W+:BURST_W]]) begin
+        if (rb_pred_valid[k] && go && sel_last && sel == rb_pred[k*BURST_W+:BURST_W]) begin
           rb_pred_valid[k] <= 1'b0;
         end
         if (ar_take && pred_match[k]) begin
@@ -722,26 +826,35 @@ module cl2_io_rd #(
         end
         if (sent[k]) begin
           rb_left[k*AXI_LEN_W+:AXI_LEN_W] <= rb_left[k*AXI_LEN_W+:AXI_LEN_W] - 1'b1;
+          rb_last[k] <= rb_left[k*AXI_LEN_W+:AXI_LEN_W] == {{(AXI_LEN_W - 1) {1'b0}}, 1'b1};
         end
         if (retire[k]) begin
           rb_valid[k] <= 1'b0;
         end
-      end
-      if (go) begin
-        sel_q <= sel;
-      end
-      for (k = 0; k < BURSTS; k = k + 1) begin
+        if (link[k]) begin
+          rb_head2_valid[k] <= 1'b1;
+        end else if (sent[k] && advance[k]) begin
+          rb_head2_valid[k] <= 1'b0;
+        end else if (refresh_q && refresh_onehot_q[k]) begin
+          rb_head2_valid[k] <= refresh_valid;
+        end
         if (sp_alloc && sp_first && sp_burst_onehot[k]) begin
-          rb_head_valid[k] <= 1'b1;
+          rb_head_valid[k]  <= 1'b1;
+          rb_head2_valid[k] <= 1'b0;
         end
         if (ar_take && new_onehot[k]) begin
           rb_valid[k]                     <= 1'b1;
           rb_err[k]                       <= ar_err;
           rb_tail[k]                      <= 1'b1;
-          rb_pred_valid[k]                <= pred_found;
+          rb_pred_valid[k]                <= pred_found && !pred_retires;
           rb_head_valid[k]                <= 1'b0;
+          rb_head2_valid[k]               <= 1'b0;
           rb_left[k*AXI_LEN_W+:AXI_LEN_W] <= ar_len;
+          rb_last[k]                      <= ar_len == {AXI_LEN_W{1'b0}};
         end
+      end
+      if (go) begin
+        sel_q <= sel_onehot;
       end
     end
   end
@@ -751,19 +864,39 @@ module cl2_io_rd #(
 
     for (k = 0; k < BURSTS; k = k + 1) begin
       if (sent[k]) begin
-        rb_cur[k*OFFSET_W+:OFFSET_W]  <= rb_next[k*OFFSET_W+:OFFSET_W];
+        rb_half[k] <= rb_next[k*OFFSET_W+HALF_LSB];
+        rb_line_end[k] <= rb_next[k*OFFSET_W+CL2_OFFSET_W+:LINE_IDX_W]
+            != rb_step[k*OFFSET_W+CL2_OFFSET_W+:LINE_IDX_W];
         rb_next[k*OFFSET_W+:OFFSET_W] <= rb_step[k*OFFSET_W+:OFFSET_W];
-        if (beat_frees[k] && !beat_last[k]) begin
-          rb_head[k*GID_W+:GID_W] <= sel_next_head;
-        end
       end
+
+      // head slot and its arrivals
       if (sp_alloc && sp_first && sp_burst_onehot[k]) begin
         rb_head[k*GID_W+:GID_W] <= sp_gid;
+        rb_arrived[k*2+:2] <= 2'b00;
+      end else if (sent[k] && advance[k]) begin
+        rb_head[k*GID_W+:GID_W] <= rb_head2[k*GID_W+:GID_W];
+        rb_arrived[k*2+:2] <= rb_arrived2[k*2+:2] | head2_in[k*2+:2];
+      end else begin
+        rb_arrived[k*2+:2] <= rb_arrived[k*2+:2] | head_in[k*2+:2];
       end
+
+      // line after the head
+      if (link[k]) begin
+        rb_head2[k*GID_W+:GID_W] <= sp_gid;
+        rb_arrived2[k*2+:2] <= 2'b00;
+      end else if (refresh_q && refresh_onehot_q[k]) begin
+        rb_head2[k*GID_W+:GID_W] <= refresh_slot;
+        rb_arrived2[k*2+:2] <= refresh_arrived;
+      end else begin
+        rb_arrived2[k*2+:2] <= rb_arrived2[k*2+:2] | head2_in[k*2+:2];
+      end
+
       if (ar_take && new_onehot[k]) begin
         rb_id[k*CL2_IO_ID_W+:CL2_IO_ID_W] <= ar_id;
         rb_pred[k*BURST_W+:BURST_W]       <= pred_idx;
-        rb_cur[k*OFFSET_W+:OFFSET_W]      <= ar_addr[OFFSET_W-1:0];
+        rb_half[k]                        <= ar_addr[HALF_LSB];
+        rb_line_end[k] <= ar_addr[OFFSET_W-1:CL2_OFFSET_W] != ar_next[OFFSET_W-1:CL2_OFFSET_W];
         rb_next[k*OFFSET_W+:OFFSET_W]     <= ar_next;
         rb_mask[k*OFFSET_W+:OFFSET_W]     <= ar_mask;
         rb_size[k*AXI_SIZE_W+:AXI_SIZE_W] <= ar_size_clamped;
@@ -772,8 +905,10 @@ module cl2_io_rd #(
   end
 
   // R PIPELINE
-  // Selection in S0, buffer read in S1, data in S2. Beats are started only
-  // while the R queue has room for every beat in flight.
+  // Selection in S0, buffer read and status lookup in S1, data in S2. Beats
+  // are started only while the R queue has room for every beat in flight.
+  // The slot read in S1 may have been freed in S0, but its status is only
+  // rewritten when a new line arrives for it, long after.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_s1 <= 1'b0;
@@ -784,20 +919,31 @@ module cl2_io_rd #(
     end
   end
 
+  always @(*) begin : slot_status
+    integer g;
+
+    beat_status_s1 = {CL2_STATUS_W{1'b0}};
+    for (g = 0; g < 2 * SLOTS; g = g + 1) begin
+      beat_status_s1 = beat_status_s1 | (rs_status[g*CL2_STATUS_W+:CL2_STATUS_W]
+          & {CL2_STATUS_W{{beat_slot_s1, beat_half_s1} == g[GID_W:0]}});
+    end
+  end
+
   always @(posedge clk) begin
     if (go) begin
       beat_err_s1  <= sel_err;
-      beat_last_s1 <= beat_last[sel];
+      beat_last_s1 <= sel_last;
       beat_bank_s1 <= sel_bank;
       beat_id_s1   <= sel_id;
-      beat_resp_s1 <= sel_resp;
+      beat_slot_s1 <= sel_head;
+      beat_half_s1 <= sel_half;
     end
     if (beat_valid_s1) begin
       beat_err_s2  <= beat_err_s1;
       beat_last_s2 <= beat_last_s1;
       beat_bank_s2 <= beat_bank_s1;
       beat_id_s2   <= beat_id_s1;
-      beat_resp_s2 <= beat_resp_s1;
+      beat_resp_s2 <= beat_err_s1 ? CL2_AXI_SLVERR : resp_of(beat_status_s1);
     end
   end
 
