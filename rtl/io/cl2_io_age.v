@@ -28,45 +28,45 @@ module cl2_io_age #(
 
   reg [SLOTS*SLOTS-1:0] older;  // [i*SLOTS+j] slot i was allocated before slot j
   reg [SLOTS-1:0] alloc_onehot;
-  reg oldest;
+  reg [SLOTS-1:0] free_before;  // a lower slot is free
+  reg [SLOTS-1:0] free_onehot;
+  reg [SLOTS-1:0] oldest;
 
   // LOWEST FREE SLOT
   always @(*) begin : lowest_free
     integer i;
+    integer span;
 
-    free_any  = 1'b0;
+    free_before = ~slot_busy << 1;
+    for (span = 1; span < SLOTS; span = span * 2) begin
+      free_before = free_before | (free_before << span);
+    end
+    free_onehot = ~slot_busy & ~free_before;
+    free_any = slot_busy != {SLOTS{1'b1}};
     free_slot = {SLOT_W{1'b0}};
-    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-      if (!slot_busy[i]) begin
-        free_any  = 1'b1;
-        free_slot = i[SLOT_W-1:0];
-      end
-    end
     for (i = 0; i < SLOTS; i = i + 1) begin
-      alloc_onehot[i] = alloc_valid && free_slot == i[SLOT_W-1:0];
+      free_slot = free_slot | (i[SLOT_W-1:0] & {SLOT_W{free_onehot[i]}});
     end
+    alloc_onehot = free_onehot & {SLOTS{alloc_valid}};
   end
 
   // OLDEST ELIGIBLE SLOT
+  // Busy slots are in a total order, so at most one slot is oldest.
   always @(*) begin : oldest_pick
     integer i;
     integer j;
 
-    pick_valid = 1'b0;
-    pick_slot  = {SLOT_W{1'b0}};
-    oldest     = 1'b0;
+    pick_slot = {SLOT_W{1'b0}};
     for (i = 0; i < SLOTS; i = i + 1) begin
-      oldest = eligible[i];
+      oldest[i] = eligible[i];
       for (j = 0; j < SLOTS; j = j + 1) begin
         if (i != j && eligible[j] && !older[i*SLOTS+j]) begin
-          oldest = 1'b0;
+          oldest[i] = 1'b0;
         end
       end
-      if (oldest) begin
-        pick_valid = 1'b1;
-        pick_slot  = i[SLOT_W-1:0];
-      end
+      pick_slot = pick_slot | (i[SLOT_W-1:0] & {SLOT_W{oldest[i]}});
     end
+    pick_valid = oldest != {SLOTS{1'b0}};
   end
 
   // STATE

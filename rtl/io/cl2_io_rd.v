@@ -18,6 +18,7 @@ module cl2_io_rd #(
     ar_burst,
     ar_pop,
     head_slot,
+    rd_head,
     rd_issue,
     rd_cand_valid,
     rd_cand_slot,
@@ -85,6 +86,7 @@ module cl2_io_rd #(
 
   // HEADS
   input wire [BANKS*SLOT_W-1:0] head_slot;
+  input wire [BANKS-1:0] rd_head;  // the head of the bank is a read
   input wire [BANKS-1:0] rd_issue;  // the read head of the bank is granted
   output wire [BANKS-1:0] rd_cand_valid;
   output wire [BANKS*SLOT_W-1:0] rd_cand_slot;
@@ -229,6 +231,7 @@ module cl2_io_rd #(
   wire [LINES_W-1:0] ar_lines;
   wire [OFFSET_W-1:0] ar_next;
   reg rb_any_free;
+  reg [BURSTS-1:0] free_before;  // a lower burst entry is free
   reg [BURST_W-1:0] rb_new;
   reg [BURSTS-1:0] pred_match;
   reg pred_found;
@@ -323,28 +326,26 @@ module cl2_io_rd #(
   // BURST ALLOCATION AND ID ORDER
   // The youngest burst of an ID is its tail, and a new burst of that ID
   // waits for it. A tail that sends its last beat in this cycle is no longer
-  // waited for.
+  // waited for. An ID has at most one tail, so the match is one-hot.
   always @(*) begin : burst_alloc
     integer k;
+    integer span;
 
-    rb_any_free = 1'b0;
-    rb_new      = {BURST_W{1'b0}};
-    for (k = BURSTS - 1; k >= 0; k = k - 1) begin
-      if (!rb_valid[k]) begin
-        rb_any_free = 1'b1;
-        rb_new      = k[BURST_W-1:0];
-      end
+    free_before = ~rb_valid << 1;
+    for (span = 1; span < BURSTS; span = span * 2) begin
+      free_before = free_before | (free_before << span);
     end
+    new_onehot  = ~rb_valid & ~free_before;
+    rb_any_free = rb_valid != {BURSTS{1'b1}};
 
-    pred_found = 1'b0;
-    pred_idx   = {BURST_W{1'b0}};
+    rb_new   = {BURST_W{1'b0}};
+    pred_idx = {BURST_W{1'b0}};
     for (k = 0; k < BURSTS; k = k + 1) begin
       pred_match[k] = rb_valid[k] && rb_tail[k] && rb_id[k*CL2_IO_ID_W+:CL2_IO_ID_W] == ar_id;
-      if (pred_match[k]) begin
-        pred_found = 1'b1;
-        pred_idx   = k[BURST_W-1:0];
-      end
+      rb_new = rb_new | (k[BURST_W-1:0] & {BURST_W{new_onehot[k]}});
+      pred_idx = pred_idx | (k[BURST_W-1:0] & {BURST_W{pred_match[k]}});
     end
+    pred_found = pred_match != {BURSTS{1'b0}};
   end
 
   assign ar_take = ar_valid && rb_any_free && (!sp_active || sp_done);
@@ -471,6 +472,9 @@ module cl2_io_rd #(
   end
 
   // SLOT POOLS
+  // The head slot is left out of the pick whether or not it is granted,
+  // which keeps xbar_req_grant off the age matrices. The pick is only
+  // loaded when the head is granted or empty.
   always @(*) begin : pool_masks
     integer b;
     integer s;
@@ -479,7 +483,7 @@ module cl2_io_rd #(
       for (s = 0; s < SLOTS_PER_BANK; s = s + 1) begin
         pool_eligible[b*SLOTS_PER_BANK+s] = rs_busy[b*SLOTS_PER_BANK+s]
             && !rs_issued[b*SLOTS_PER_BANK+s]
-            && !(rd_issue[b] && head_slot[b*SLOT_W+:SLOT_W] == s[SLOT_W-1:0]);
+            && !(rd_head[b] && head_slot[b*SLOT_W+:SLOT_W] == s[SLOT_W-1:0]);
       end
     end
   end
@@ -693,7 +697,6 @@ module cl2_io_rd #(
     sel_frees   = 1'b0;
     sel_advance = 1'b0;
     for (k = 0; k < BURSTS; k = k + 1) begin
-      new_onehot[k] = rb_new == k[BURST_W-1:0];
       sel_head = sel_head | (rb_head[k*GID_W+:GID_W] & {GID_W{sel_onehot[k]}});
       sel_head2 = sel_head2 | (rb_head2[k*GID_W+:GID_W] & {GID_W{sel_onehot[k]}});
       sel_id = sel_id | (rb_id[k*CL2_IO_ID_W+:CL2_IO_ID_W] & {CL2_IO_ID_W{sel_onehot[k]}});
@@ -705,7 +708,7 @@ module cl2_io_rd #(
     end
   end
 
-  assign pred_retires = go && sel_last && sel == pred_idx;
+  assign pred_retires = (pred_match & retire) != {BURSTS{1'b0}};
   assign sel_bank = bank_of_gid(sel_head);
   assign ram_raddr = {sel_head[SLOT_W-1:0], sel_half};
 

@@ -17,6 +17,7 @@ module cl2_io_wr #(
     w_strb,
     w_pop,
     head_slot,
+    wr_head,
     wr_issue,
     wr_cand_valid,
     wr_cand_slot,
@@ -81,6 +82,7 @@ module cl2_io_wr #(
 
   // HEADS
   input wire [BANKS*SLOT_W-1:0] head_slot;
+  input wire [BANKS-1:0] wr_head;  // the head of the bank is a write
   input wire [BANKS-1:0] wr_issue;  // the write head of the bank is granted
   output wire [BANKS-1:0] wr_cand_valid;
   output wire [BANKS*SLOT_W-1:0] wr_cand_slot;
@@ -367,6 +369,8 @@ module cl2_io_wr #(
   end
 
   // SLOT POOLS
+  // The head slot is left out of the pick whether or not it is granted,
+  // which keeps xbar_req_grant off the age matrices.
   always @(*) begin : pool_masks
     integer b;
     integer s;
@@ -376,7 +380,7 @@ module cl2_io_wr #(
       for (s = 0; s < SLOTS_PER_BANK; s = s + 1) begin
         g = b * SLOTS_PER_BANK + s;
         pool_eligible[g] = ws_ready[g] && !wb_pred_valid[ws_burst[g*BURST_W+:BURST_W]]
-            && !(wr_issue[b] && head_slot[b*SLOT_W+:SLOT_W] == s[SLOT_W-1:0]);
+            && !(wr_head[b] && head_slot[b*SLOT_W+:SLOT_W] == s[SLOT_W-1:0]);
         pool_free[g] = wr_issue[b] && head_slot[b*SLOT_W+:SLOT_W] == s[SLOT_W-1:0];
       end
     end
