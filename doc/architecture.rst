@@ -1568,18 +1568,26 @@ AXI order rules in the port, so the banks may answer in any order.
 - The port counts, per bank, the read lines it has accepted and the bank
   has not yet granted. The first line of a burst counts from its AR
   handshake and a later line from the cycle the splitter reaches it.
-  ARREADY is held low while any bank has two such lines after the grants
+  ARREADY is held low while any bank has two such lines before the grants
   of the cycle, so a master that keeps ARVALID high has at most two reads
   waiting in front of a loaded bank and waits at ARVALID for the rest.
   Granted lines, which may wait for memory for a long time, do not count.
-  A line reaches its bank 4 cycles after its handshake when the bank is
-  idle, and a grant reopens ARREADY in its own cycle, so two lines keep
-  even a single bank busy at one grant every two cycles.
+  ARREADY depends on no input of the cycle, and a grant reopens it in the
+  next cycle. A line whose bank has no older line waiting is offered as
+  the head in the cycle it takes its slot, a cycle before the age pick
+  could offer it, so two lines still keep a single bank busy at one grant
+  every two cycles.
 - The R sequencer sends a beat of a burst whose beat is in the buffer and
   that has no older burst of its ARID still sending. It picks in S0, reads
-  the array in S1 and queues the beat in S2 into a four-entry R queue, and
-  it starts a beat only when the queue has room for every beat in flight.
-  A slot is freed with the last beat taken from it.
+  the array and the slot's status in S1 and queues the beat in S2 into a
+  four-entry R queue, and it starts a beat only when the queue has room for
+  every beat in flight. A slot is freed with the last beat taken from it.
+- Every read burst holds its head slot, the slot of its next line and the
+  arrival bits of both halves of each, and compares them with the four
+  banks' answering slots. The pick in S0 therefore reads only burst flops.
+  The last beat of a line waits until the next line has a slot. When the
+  head moves on, the burst takes the link after its new head from the slot
+  table in the next cycle, or from the splitter when it links that line.
 - The write assembler takes W beats in AW order and writes the strobed bytes
   of each beat straight into the write slot of its line. A line takes a slot
   in its bank at its first strobed byte and is closed by its last beat. The

@@ -1112,8 +1112,8 @@ lines of one burst are served in parallel.
   bank has not yet taken, so a master that keeps ARVALID high has at most
   two reads waiting for a loaded bank. The first line of a burst counts from
   its AR handshake and a later line from the cycle the port reaches it in
-  its burst. A line stops counting in the cycle its bank takes it, also
-  when it then waits for memory. The port keeps up to 64 read bursts and 32 read lines per bank
+  its burst. A line stops counting in the cycle after its bank takes it,
+  also when it then waits for memory. The port keeps up to 64 read bursts and 32 read lines per bank
   (64 with ``BANKS`` = 1) open. Once those are in use, further reads wait
   in a two-entry AR queue and then at ARREADY.
 - Writes keep AW order within an AWID, both for their B and for when their
