@@ -85,6 +85,15 @@ export MACRO_PLACE_HALO = 2 2
 ifeq ($(UNIT),cl2_xbar)
 export CORE_UTILIZATION = 22
 export PLACE_DENSITY = 0.40
+endif
+
+# Several bank sub-units are bound by their pins in the same way. At 45%,
+# cl2_bank_match (3,782 pins) got 2,232 pin slots on M4 and M5 and stopped
+# in pin placement. These units take the crossbar's pin layers and spacing
+# and keep the common utilization.
+PIN_BOUND_UNITS = cl2_xbar cl2_bank_match cl2_bank_lbuf cl2_bank_rsp \
+                  cl2_bank_srsp cl2_bank_mnt cl2_bank_dcmd
+ifneq ($(filter $(UNIT),$(PIN_BOUND_UNITS)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
