@@ -11,7 +11,8 @@ counterexamples of the protocol models, each replayed by a directed test. TR
 rows are faults found by the tests of the feature units after they joined
 the banks. RV rows come from a review of the later changes for timing, the
 response and WbAck slots and the I/O read hold, by reviewers who had no
-part in them, and FV rows from the formal checks. RV-04 and RV-06 concern
+part in them, FV rows from the formal checks, and ST rows from the timing
+runs of ``make synth`` and ``make pnr``. RV-04 and RV-06 concern
 the bank timing change, which is in this release with the fix of TR-10.
 Tests are named as ``bench.test`` (``dv/bank``, ``dv/top`` and ``dv/unit``)
 and run under ``make test``. The results are those of the last ``make test``
@@ -472,3 +473,40 @@ run.
      - The reference model accepts exactly that data for the first write
        under a clean.
      - ``top.spec_mnt_meet``: pass.
+   * - ST-01
+     - The error log added its four per-kind event counts and then took one
+       off for the logged event, all behind the 40% input budget of
+       ``bank_err_type`` (-79 ps at the full geometry, 21 levels).
+     - timing miss
+     - The event total is counted from the inputs beside the kinds, and
+       both overflow sums are formed before the log's take picks one.
+       Register timing seen by software is unchanged.
+     - ``make synth`` of ``cl2_regs``: +196 ps at 4 banks and 512 sets,
+       +261 ps at 2 banks and 128 sets. ``unit_regs`` with
+       ``a_overflow_adds_unlogged``: pass.
+   * - ST-02
+     - The writeback slots' offer hold used ``xbar_req_valid``, which put
+       the crossbar's request in front of ``bank_req_open`` (an input to
+       output path) and of the slot counters and ``bank_src_ok`` (-390 ps
+       at 4 banks and 32 sets, 28 levels).
+     - timing miss
+     - The hold is decided without the request input, because the crossbar
+       never grants in the cycle after a request. The MSHR requester is
+       kept decoded in flops, and the snoop pick is worked out per core.
+     - ``make synth`` of ``cl2_bank`` at 32 sets: -130 ps, the rest listed
+       in the README. ``bank`` bench, ``bank_arb_gap``, ``req_wait_prove``
+       and ``bank_hit_prove``: pass.
+   * - ST-03
+     - The I/O port's read sequencer looked up the slot tables to find the
+       head line of the burst it picked (-607 ps, 37 levels), and
+       ``xbar_req_grant`` reached ``io_axi_arready`` in the same cycle
+       (-71 ps).
+     - timing miss
+     - Each read burst keeps its own head state, ARREADY's hold is decided
+       before the cycle's grants, and the age pick leaves out the head
+       slot whether or not it is granted. A grant reopens ARREADY one cycle
+       later, so a new line is offered in its allocation cycle to keep the
+       line rate.
+     - ``make synth`` of ``cl2_io_port``: -28 ps, listed in the README.
+       ``unit_io_port`` (``b1_line_stream`` at 0.500 lines per cycle) and
+       the top-level I/O tests: pass.
