@@ -99,6 +99,13 @@ export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The prefetch-use bits are one 128 x 64 register file macro (8.4 x 33.6
+# um) and little logic, so a core sized by utilization is shorter than the
+# macro.
+ifeq ($(UNIT),cl2_bank_pfuse)
+export CORE_UTILIZATION = 20
+endif
+
 # TIMING REPAIR
 # Hold is repaired to 10 ps rather than 0, because output paths repaired
 # to exactly zero after global routing come out a fraction of a
