@@ -640,6 +640,8 @@
     line_data_t end_versions[line_t][$];
     bit end_io_written[line_t];
     bit end_amo_open[line_t];
+    bit end_victims[line_t];  // victims of the set at the snapshot
+    bit end_victim_claimed[line_t];
     int end_ops;
     int end_lines_taken;  // lines holding their data at the take
     int end_lines_later;  // lines holding later data
@@ -679,6 +681,8 @@
       end_versions.delete();
       end_io_written.delete();
       end_amo_open.delete();
+      end_victims.delete();
+      end_victim_claimed.delete();
       end_row_valid = 0;
       end_row_state = 0;
     endfunction
@@ -703,12 +707,26 @@
           if (end_row_valid) end_cover(end_row_line);
 
           // Victims of the set chosen before the take
+          if (victim_ram == null) model.error("no back door to the victim entries for the by-way end check");
+
+          // A line of the set can be out of the tags without being a victim,
+          // because a miss writes its tag only at the install while the
+          // requester may already hold and store to the data. Only a line in
+          // a victim entry that no miss has claimed is therefore taken.
           foreach (model.lines[la])
             if (end_covers(la) && !end_versions.exists(la) && ecc.way_of(la) == -1 &&
-                model.lines[la].latest != env.memory_at_b.value(la))
+                victim_ram != null && victim_ram.writes(geom.bank_of(la), longint'(la)) &&
+                model.lines[la].latest != env.memory_at_b.value(la)) begin
               end_cover(la);
+              end_victims[la] = 1;
+            end
         end
       end
+
+      // A victim handed back to a miss after the take is never written
+      foreach (end_victims[la])
+        if (victim_ram != null && victim_ram.claimed(geom.bank_of(la), longint'(la))) end_victim_claimed[la] = 1;
+
       foreach (end_versions[la]) begin
         if (model.amo_lines.exists(la))
           foreach (model.amo_lines[la].open[i])
@@ -802,7 +820,7 @@
       foreach (end_versions[la]) begin
         line_data_t held = env.memory_at_b.value(la, end_at);
         bit later = 0;
-        if (end_amo_open.exists(la)) begin
+        if (end_amo_open.exists(la) || end_victim_claimed.exists(la)) begin
           end_lines_skipped++;
           continue;
         end

@@ -37,6 +37,8 @@ package cl2_top_tests_pkg;
   virtual class cl2_victim_ram;
     pure virtual function bit [575:0] row(int bank, int copy, int entry);
     pure virtual function void flip(int bank, int copy, int entry, int bit_index);
+    pure virtual function bit writes(int bank, longint unsigned la);  // a live entry not handed to a miss
+    pure virtual function bit claimed(int bank, longint unsigned la);  // a live entry handed to a miss
   endclass
 
   class cl2_top_tests;

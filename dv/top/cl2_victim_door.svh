@@ -13,12 +13,24 @@
         if (copy == 0) dut.g_bank[b].u_bank.u_victim.u_array_copy.mem[entry][bit_index] ^= 1'b1;
         else dut.g_bank[b].u_bank.u_victim.u_l1_copy.mem[entry][bit_index] ^= 1'b1;
       endfunction
+
+      function automatic bit holds(longint unsigned la, bit claim);
+        for (int entry = 0; entry < 8; entry++)
+          if (dut.g_bank[b].u_bank.u_victim.valid_q[entry] && dut.g_bank[b].u_bank.u_victim.claim_q[entry] == claim &&
+              longint'(dut.g_bank[b].u_bank.u_victim.line_q[entry]) == la)
+            return 1;
+        return 0;
+      endfunction
     end else begin : g_door
       function automatic bit [575:0] row(int copy, int entry);
         return '0;
       endfunction
 
       function automatic void flip(int copy, int entry, int bit_index);
+      endfunction
+
+      function automatic bit holds(longint unsigned la, bit claim);
+        return 0;
       endfunction
     end
   end
@@ -40,5 +52,22 @@
         2: g_victim_bank[2].g_door.flip(copy, entry, bit_index);
         default: g_victim_bank[3].g_door.flip(copy, entry, bit_index);
       endcase
+    endfunction
+
+    function bit holds(int bank, longint unsigned la, bit claim);
+      case (bank)
+        0: return g_victim_bank[0].g_door.holds(la, claim);
+        1: return g_victim_bank[1].g_door.holds(la, claim);
+        2: return g_victim_bank[2].g_door.holds(la, claim);
+        default: return g_victim_bank[3].g_door.holds(la, claim);
+      endcase
+    endfunction
+
+    virtual function bit writes(int bank, longint unsigned la);
+      return holds(bank, la, 0);
+    endfunction
+
+    virtual function bit claimed(int bank, longint unsigned la);
+      return holds(bank, la, 1);
     endfunction
   endclass

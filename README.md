@@ -234,12 +234,6 @@ overwritten before any training.
   stores to and writes back shared lines every 20 cycles, a hit without a
   snoop of its line takes up to 107 cycles against 96. This case has not
   been traced.
-- `top.mnt_end_random_s2007` (b4s4, seed 2007) fails: a clean by way ends
-  while memory, as updated by the writes that have their B, still holds the
-  old data of a line of its set that was out of the tags with a core's
-  store in it in the cycle after the command. Seeds 2002, 2003 and 2006
-  fail the same way for clean and invalidate by way. It has not been traced
-  whether that victim was chosen before the command or in its cycle.
 - When both banks of a port miss in one cycle the second ARVALID comes 9
   cycles after its request, one over the target, since ARVALID, ARID and
   ARADDR leave a port register (`top.dr13_two_bank_misses` checks the
