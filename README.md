@@ -118,7 +118,7 @@ test that measured it; every test runs under `make test`.
 | two banks of one port missing in one cycle, first and second ARVALID | at most 8 | 8 and 9, listed below | `top.dr13_two_bank_misses` |
 | first R beat to first core data beat (forwarded fill) | at most 3 | 3 | `top.targets` |
 | loaded hit, eight cores saturating one bank with read hits, worst | at most 96 | 55 | `top.loaded_hit` |
-| loaded hit, eight cores and an I/O master keeping ARVALID high with reads to the same bank (16, 8 and 1 ARIDs), worst | at most 96 | 61 (cores), 65 (I/O reads from their first ARVALID cycle) | `top.loaded_hit_io`, `_eight`, `_one_id` |
+| loaded hit, eight cores and an I/O master keeping ARVALID high with reads to the same bank (16, 8 and 1 ARIDs), worst | at most 96 | 61 (cores), 64 (I/O reads from their first ARVALID cycle) | `top.loaded_hit_io`, `_eight`, `_one_id` |
 | the same with the I/O master writing lines of the bank | at most 96 | 1185, listed below | `top.loaded_hit_io_write` |
 | loaded hit of the cores while a full flush walks the banks | at most 96 | 151, listed below | `top.loaded_hit_flush` |
 | loaded hit of the cores with the scrubber at an interval of 16 cycles, four sets per bank | at most 96 | 163, listed below | `top.spec_loaded_hit_scrub` |
@@ -167,15 +167,16 @@ the details and the assumptions.
 `make synth` (slow corner, before placement, ideal clock) gives the
 following per instance at the full geometry (4 banks, 512 sets), each unit
 synthesized and timed alone with `syn/cl2.sdc`. The bank ran on rtl/ tree
-`aa84d2c` (`make synth UNITS=cl2_bank`), `cl2_regs` on rtl/ tree `63e2a2a`
-and the other units on rtl/ tree `ca1da2c`. The bank of this tree was
+`aa84d2c` (`make synth UNITS=cl2_bank`), `cl2_regs` on rtl/ tree `63e2a2a`,
+`cl2_io_port` on rtl/ tree `8acc373` (each holding this release's version
+of the unit) and the other units on rtl/ tree `ca1da2c`. The bank of this tree was
 timed only at 32 sets, as given under Known issues. The units were not
 joined and timed as one design. Timing is under Known issues.
 
 | module | instances | cells | flops | macros | worst setup slack |
 | --- | ---: | ---: | ---: | ---: | ---: |
 | `cl2_bank` | 4 | 783,444 | 107,424 | 636 | -105 ps |
-| `cl2_io_port` | 1 | 187,322 | 28,685 | 16 | -607 ps |
+| `cl2_io_port` | 1 | 148,278 | 29,267 | 16 | -28 ps |
 | `cl2_axi_master` | 2 | 52,368 | 4,657 | 0 | +110 ps |
 | `cl2_prefetch` | 1 | 47,198 | 7,780 | 0 | +146 ps |
 | `cl2_regs` | 1 | 43,782 | 5,193 | 0 | +196 ps |
@@ -200,7 +201,8 @@ The mutant table holds 33 rows that CI runs, and `make mutants` killed 32
 of them on this tree. Rows M02, M04, M06, M08, M12, M19, M23, M25, M27 and
 M30 left it because their lines are gone. M32 is marked gone as well,
 because the scrubber's take now follows its registered offer, and M44
-puts the same fault on the new line. M38 (the reset value of the prefetcher's table
+puts the same fault on the new line. M36 is marked gone with the R
+sequencer's `beat_last`, and M45 puts the same fault on `rb_last`. M38 (the reset value of the prefetcher's table
 valid bits) is waived: the prefetcher clears those bits in every cycle its
 core is disabled, and `PF_CTRL.ENABLE` resets to 0, so the reset value is
 overwritten before any training.
@@ -311,18 +313,9 @@ overwritten before any training.
   maintenance take was registered.
 - Timing is not met (`make synth`, slow corner, before placement, ideal
   clock, every port given 40% of the cycle by `syn/cl2.sdc`). The full-size
-  bank alone (`make synth UNITS=cl2_bank`, 4 banks, 512 sets) on rtl/ tree
-  `aa84d2c`, which holds this release's bank timing change (the MSHR table
-  written into its free entry every cycle, `bank_req_open` and
-  `bank_mnt_take` registered, the crossbar grant only selecting between
-  precomputed slot counts, the hit way's directory entry registered at P3),
-  has 783,444 cells, 107,424 flops and 636 macros and a worst setup slack
-  of -105 ps (TNS -3.0 ns), against -513 ps before. The worst paths run from
-  the MSHR join state through the per-entry sources to the arbiter's slot
-  counters and `bank_src_ok` (-105 ps, 35 levels), from the victim valid
-  bits to `rsp_busy` (-103 ps), the early read at P3 and `valid_c0` (-59
-  and -56 ps), from `xbar_snp_ready` to the snoop pick (-59 ps) and from
-  `xbar_req_valid` to the tag RAM address (-40 ps). The full-size run needs
+  bank alone (`make synth UNITS=cl2_bank`, 4 banks, 512 sets) was last
+  timed on rtl/ tree `aa84d2c`: 783,444 cells, 107,424 flops, 636 macros
+  and a worst setup slack of -105 ps (TNS -3.0 ns). The full-size run needs
   more time and memory than a shared machine gives, so the bank of the later
   trees was timed at 4 banks and 32 sets (`BANKS=4 SETS=32 bash
   syn/flow.sh synth cl2_bank`). Only the tag RAM address paths depend on the
@@ -343,23 +336,23 @@ overwritten before any training.
   endpoints, 12 levels) because `pipe_p0_alloc` was mapped to one INVx1
   with 23 loads (520 ps), where the run before drove the same logic with a
   BUFx2 and met it. `xbar_req_valid` to `mnt_ecc_q` misses by 31 ps. No
-  path into the arbiter, the data array command or `rsp_busy` fails. The
-  other units on
-  rtl/ tree `ca1da2c` (full geometry, each alone): `cl2_io_port` misses by
-  607 ps (TNS -284 ns, 828 endpoints, from `u_rd.rb_cur` to `u_rd.rb_head`,
-  37 levels, and -71 ps on the `xbar_req_grant` to `io_axi_arready`
-  feed-through). `cl2_axi_master` (+110 ps), `cl2_prefetch` (+146 ps),
-  `cl2_xbar` (+222 ps) and `cl2_core_adapter` (+29 ps) meet it.
-  `cl2_regs` missed by 79 ps on that tree and on the released tree (TNS
-  -349 ps, `bank_err_type` to the error log's `event_extra_q`, 21 levels).
-  On rtl/ tree `63e2a2a`, where the error log counts its event total beside
-  the kinds, it meets the clock by 196 ps at the full geometry (TNS 0,
-  `bank_err_type` to `event_count_q`, 17 levels) and by 261 ps at BANKS 2,
-  SETS 128 (`rst_n` to `apb_pslverr`). The units have not been joined and
-  timed as one design on a current tree, and `make place` was not run. `axm_r_valid`,
-  `axm_r_err` and `axm_r_mshr` reach `bank_rspd_valid` in the same cycle
-  (the second beat of a forwarded fill), which keeps the first R beat 3
-  cycles from the core.
+  path into the arbiter, the data array command or `rsp_busy` fails.
+- `cl2_io_port` alone at the full geometry (rtl/ tree `8acc373`, which
+  holds this release's I/O port) has 148,278 cells, 29,267 flops and 16
+  macros and misses by 28 ps (TNS -341 ps, 20 endpoints), against 607 ps
+  before. All 20 endpoints are reached from the R sequencer's pick through
+  the chosen head slot to the read pools' `slot_busy` (19 levels), mostly
+  through one unbuffered net before placement. The tree before the age-pick
+  change met the clock by 39 ps. No input reaches an output in the same
+  cycle.
+- The units have not been joined and timed as one design on a current
+  tree, and `make place` was not run. `cl2_axi_master` (+110 ps),
+  `cl2_prefetch` (+146 ps), `cl2_xbar` (+222 ps) and `cl2_core_adapter`
+  (+29 ps) were last timed on rtl/ tree `ca1da2c`, and `cl2_regs` meets
+  the clock by 196 ps on this release (ST-01 in
+  `doc/design_review.rst`). `axm_r_valid`, `axm_r_err` and `axm_r_mshr`
+  reach `bank_rspd_valid` in the same cycle (the second beat of a
+  forwarded fill), which keeps the first R beat 3 cycles from the core.
 - `make pnr` has no passing unit. At 30% utilization the detailed router's
   memory grew with the die: `cl2_regs` (BANKS 2, SETS 128, rtl/ tree
   `ca1da2c`, 32,102 instances, global routing without overflow, +5 ps setup
