@@ -183,6 +183,27 @@ joined and timed as one design. Timing is under Known issues.
 | `cl2_xbar` | 1 | 32,094 | 1,800 | 0 | +222 ps |
 | `cl2_core_adapter` | 8 | 31,661 | 5,679 | 24 | +29 ps |
 
+`make pnr` takes each entry of the layout list in `syn/flow.sh` through
+the stock flow to the end of detailed routing, extracts the routed nets
+and times them at WC and BC with the clock tree built. The entries that
+have run are below (two-bank build, cells without taps and fillers).
+The core adapter, the scrubber and the FIFO of `io_addr_queue` are
+unchanged in this release. The error log inside `cl2_regs` has changed
+since its run. The other units are listed under Known issues.
+
+| unit | parameters | rtl/ tree | cells | macros | area/um^2 | utilization/% | setup WC/ps | hold WC/ps | setup BC/ps | hold BC/ps | DRC | result |
+| --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `cl2_regs` | BANKS 2 SETS 128 | `1c2847a` | 30,447 | 0 | 3,683 | 49.0 | 68.6 | 66.2 | 229.6 | 0.9 | 0 | pass |
+| `cl2_core_adapter` | BANKS 2 SETS 128 | `1c2847a` | 26,085 | 12 | 4,709 | 50.3 | 38.4 | 70.5 | 549.4 | 8.0 | 0 | pass |
+| `cl2_bank_mnt` | BANKS 2 SETS 128 | `db6f3ca` | 356 | 0 | 37 | 64.2 | 20.2 | 47.2 | 199.0 | 9.3 | 0 | pass |
+| `cl2_scrub` | SETS 128 INTERVAL_W 24 PASS_W 16 | `1c2847a` | 711 | 0 | 77 | 56.4 | 104.4 | 39.8 | 239.2 | 6.8 | 0 | pass |
+| `io_addr_queue` | DEPTH 2 WIDTH 63 | `1c2847a` | 927 | 0 | 117 | 58.8 | 615.6 | 63.3 | 852.3 | 6.7 | 0 | pass |
+| `cl2_bank_dcmd` | BANKS 2 SETS 128 | `db6f3ca` | 1,978 | 0 | 178 | 71.5 | -131.0 | 64.8 | 117.5 | 13.6 | 0 | fail |
+| `cl2_bank_pfuse` | SETS 128 | `db6f3ca` | 544 | 1 | 347 | 21.1 | -133.4 | 69.2 | 123.9 | 17.3 | 0 | fail |
+| `cl2_plru` |  | `db6f3ca` | 247 | 0 | 23 | 75.3 | -40.7 | 67.1 | 172.4 | 33.2 | 0 | fail |
+| `cl2_bank_decide` | HAS_ATOMICS 1 | `db6f3ca` | 419 | 0 | 39 | 72.1 | -20.2 | 40.2 | 174.4 | 20.4 | 0 | fail |
+| `cl2_bank_fix` | BANKS 2 SETS 128 | `db6f3ca` | | | | | | | | | | flow stopped after 4_1_cts |
+
 `.ci/run` on a fresh clone of this release's tree (rtl/ tree `1c2847a`)
 passed lint, elab, `make mutants` (33 of 33 rows killed or waived), `make
 test` (416 passed, counting the 4 known failures listed below) and `make
@@ -353,25 +374,48 @@ overwritten before any training.
   `doc/design_review.rst`). `axm_r_valid`, `axm_r_err` and `axm_r_mshr`
   reach `bank_rspd_valid` in the same cycle (the second beat of a
   forwarded fill), which keeps the first R beat 3 cycles from the core.
-- `make pnr` has no passing unit. At 30% utilization the detailed router's
-  memory grew with the die: `cl2_regs` (BANKS 2, SETS 128, rtl/ tree
-  `ca1da2c`, 32,102 instances, global routing without overflow, +5 ps setup
-  and +10 ps hold there) was killed at 8.9 GB halfway through its first
-  pass, and `cl2_prefetch` (40,763 instances, +66 ps after global routing)
-  was stopped at 6.2 GB at 10% of it. The crossbar's 8,338 port bits did
-  not fit its first die, and at 3% utilization its router passed 10 GiB.
-  `syn/config.mk` now packs the core to 45% without cell padding and
-  places the crossbar's pins on M4 to M7 in a narrower die. With these
-  settings and the flow capped at 8 GiB a job, `cl2_regs` (31,573
-  instances, 49% utilization, no overflow in global routing, +44 ps setup
-  and +10 ps hold there) reached 70% of the first detailed-routing
-  iteration with 3,737 violations before its router ran out of memory at
-  the cap after 22 minutes, and `cl2_xbar` did so after 5 minutes. No unit
-  has a result. The router needs more than 8 GiB for these units, so the
-  next runs need the machine to themselves. `cl2_axi_master`,
-  `cl2_core_adapter`, `cl2_io_port` and `cl2_bank` were not run, and the
-  layout list still names `cl2_io_port` and `cl2_bank` whole although both
-  are past 40,000 cells and must be laid out by their sub-units.
+- `make pnr` does not pass: of the 36 entries of the layout list, 5 have
+  passed and the others have failed or not run (table under Measured
+  results). The router needs 8.5 to 9.4 GB and about 1.5 hours for
+  `cl2_regs` and `cl2_core_adapter` on a loaded 8-core machine, so one or
+  two such units fit a working day. `cl2_regs` passed on rtl/ tree
+  `1c2847a` and its error log has changed since (ST-01), so it must be run
+  again. The other units not yet run are `cl2_prefetch`, `cl2_xbar`,
+  `cl2_axi_master`, the I/O port's `cl2_io_rd` and `cl2_io_wr`, and the
+  bank's `cl2_bank_rows`, `cl2_bank_lbuf`, `cl2_bank_srsp`, the five MSHR
+  sub-units, `cl2_data_array`, `cl2_victim`, `cl2_bank_mrg`, `cl2_bank_arb`,
+  `cl2_ctrack`, `bank_lba` and `bank_lbb`. `cl2_snoop`, `cl2_bank_match`,
+  `cl2_wbslot`, `cl2_bank_rsp` and `cl2_bank_events` were started and had
+  not finished when this release was made.
+- Bank sub-units whose outputs are decided from their inputs in the same
+  cycle fail setup at WC in their first layout: `cl2_bank_dcmd` by 131 ps
+  (`pipe_dcmd_valid`, `early_go_p2`), `cl2_bank_pfuse` by 133 ps
+  (`pfu_first_hit_p4`, after its register file), `cl2_plru` by 41 ps and
+  `cl2_bank_decide` by 20 ps. The SDC gives every unit port 40% of the
+  cycle outside, as for a registered boundary, which leaves such a path 20%
+  of the cycle. These units sit between other bank units, so their port
+  budgets must come from the bank's own paths, or they must be laid out
+  with their neighbours. `cl2_bank_fix` stopped in clock tree synthesis
+  when the resizer reached its buffer limit (RSZ-0060).
+- The bank and the I/O port are laid out by their sub-units, and the
+  bank's pipeline (40,310 cells whole) and MSHR file (57,694) are split
+  once more by theirs. The logic these parents hold between their
+  sub-units is not laid out: in `cl2_bank` the configuration registers,
+  request opcode mapping and AMO checks, line-buffer port selection and
+  read registers, error and event selection, the scrubber's share of the
+  maintenance port and the maintenance status; in `cl2_bank_pipe` the P0
+  to P4 stage registers, tag initialization, lines waiting for a directory
+  repair, row write data and the outcomes sent to the other bank units; in
+  `cl2_mshr` the entry state and its update, free-entry choice, requester
+  kinds, retirement and the work offered to the arbiter; in `cl2_io_port`
+  the queue control, per-bank request heads and response slot counters.
+  `cl2_io_rd` is listed at 16 read bursts instead of 64. `cl2_io_wr`
+  (45,165 cells) is past 40,000 cells, because its 16 line-wide write
+  slots are flops inside the module and in none of its sub-units. The sizes
+  of the five MSHR sub-units and of `cl2_io_rd` at 16 bursts were not
+  measured by `syn/flow.sh size`.
+  The crossbar's floorplan (pins on every track of M4 to M7, 22%
+  utilization) has been checked through global placement only.
 - `make gatesim` runs on the one-bank, four-set build (`BANKS 1 SETS 4`,
   every option in). Each unit is synthesized to ASAP7 cells on its own by
   the stock flow from `syn/config.mk`, the netlists are joined under the
