@@ -100,7 +100,7 @@ failure on either side fails the run.
 | `make model` | rumur on `model/` (outside CI, installs rumur) |
 | `make synth` | OpenROAD flow synthesis of the full design, each distinct unit once, the netlists joined and timed at the slow corner, with a per-module cell table; `UNITS` names units to synthesize and time alone (outside CI) |
 | `make place` | the full-size bank netlist of `make synth`, placed and buffered, timed with placement parasitics (outside CI) |
-| `make pnr` | the stock layout flow unit by unit at reduced sizes (the two-bank build is past what one 24 GiB machine routes); a unit passes with every net routed, no router DRC violation and no negative setup or hold slack at either corner, on the current `rtl/` tree, and a unit not run fails (outside CI) |
+| `make pnr` | the stock layout flow entry by entry over the two-bank build's units, the bank and the I/O port by their sub-units (the whole build is past what one 24 GiB machine routes); `bash syn/flow.sh signoff` rereads finished layouts; a unit passes with every net routed, no router DRC violation and no negative setup or hold slack at either corner, on the current `rtl/` tree, and a unit not run fails (outside CI) |
 | `make gatesim` | the flow's ASAP7 netlist of the one-bank, four-set build, simulated in Icarus from X through reset with the control outputs checked, then a short directed run (outside CI) |
 
 A single bench or test runs with `python3 scripts/run_tests.py dv/bank` or
