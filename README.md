@@ -421,11 +421,13 @@ overwritten before any training.
   the stock flow from `syn/config.mk`, the netlists are joined under the
   flow's netlist of the top-level glue, and Icarus runs `syn/gate_tb.v` on
   them with the platform's RVT cell models and behavioural models of the
-  macros the netlist uses. On rtl/ tree `ca1da2c` the build is 569,706
-  cells, 97,625 flops and 135 macros (bank 210,030 cells, I/O port
-  136,035), and from X it passes all 591 checks in 122 cycles. The
-  syntheses took 80 minutes on a loaded machine, the Icarus compile 104 s
-  at 5.8 GB and the run 147 s at 2.2 GB. It refuses builds with more than
+  macros the netlist uses. On rtl/ tree `1c2847a` (the tree before this
+  release's bank, I/O port and error log changes, which have not been run
+  at gate level) the build is 573,451 cells, 98,274 flops and 135 macros
+  (bank 215,860 cells, I/O port 136,035), and from X it passes all 591
+  checks in 122 cycles. The syntheses took about three hours on a loaded
+  machine, the Icarus compile 97 s at 5.9 GB and the run 107 s at 2.2 GB.
+  It refuses builds with more than
   one bank, because it uses one AXI master netlist for every port. The
   Verilator testbench reaches into internal signals and cannot run on a
   netlist.
