@@ -2179,6 +2179,127 @@
       env.finish();
     endtask
 
+    // A dirty line of the set goes to a victim entry whose write memory
+    // holds back at AWREADY or at B. A clean or clean and invalidate by way
+    // of a clean line in another way of that set must stay busy until the
+    // victim's B. The command comes after the write is offered or a few
+    // cycles after the victim entry is taken.
+    task test_mnt_set_victim();
+      int hold = arg("hold", 150);
+      set_latency(4, 30);
+      env.knobs.drop_on_shared_pct = 0;
+      bring_up();
+      if (victim_ram == null) fail("no back door to the victim entries");
+      env.apb.write(REG_INT_ENABLE, INT_MNT_DONE);
+      end_watch = 1;
+      for (int round = 0; round < 16; round++) begin
+        bit [2:0] op = round % 2 ? MNT_CLEAN_INV_WAY : MNT_CLEAN_WAY;
+        bit hold_b = (round / 2) % 2;
+        bit early = (round / 4) % 2;
+        int lag = round % 4;
+        int bank = round % geom.banks;
+        int set = (round + round / geom.banks) % geom.sets;
+        line_t victim = fresh_line(bank, set);
+        line_t kept = fresh_line(bank, set);
+        line_t incoming = fresh_line(bank, set);
+        int port = geom.port_of(victim);
+        int core = round % 7;
+        int victim_way, kept_way, guard = 0, reads = 0, ops;
+        bit [31:0] row = 0, value;
+        bit [1:0] status;
+        longint answered;
+        string what = $sformatf("round %0d, %s in bank %0d set %0d", round, mnt_name(op), bank, set);
+
+        // Dirty victim and clean line in the set, neither held by an L1
+        uncached_line(victim, 1, core);
+        uncached_line(kept, 0, core);
+        victim_way = find_way(victim);
+        kept_way = find_way(kept);
+        if (kept_way == victim_way) fail({what, ": both lines in one way"});
+        what = $sformatf("round %0d, %s of way %0d (%h) in bank %0d set %0d, victim %h from way %0d held at %s, command %s",
+                         round, mnt_name(op), kept_way, kept, bank, set, victim, victim_way, hold_b ? "B" : "AWREADY",
+                         early ? $sformatf("%0d cycles after the victim entry", lag) : "after the write is offered");
+        row[3:0] = 4'(kept_way);
+        row[19:4] = 16'(set);
+        row[25:24] = 2'(bank);
+        env.apb.write(REG_MNT_ROW, row);
+        cmd_line = kept;
+        cmd_way = kept_way;
+
+        // Core 7 misses into the victim's way
+        if (hold_b) env.memory_at_b.b_delay[port] = hold;
+        else env.mems[port].aw_ready_pct = 0;
+        env.apb.write(REG_PART_MASK_CORE + 12'(4 * 7), 32'(1) << victim_way);
+        load(7, incoming);
+        if (early) begin
+          while (!victim_ram.writes(bank, longint'(victim)) && guard++ < 400) env.wait_cycles(1);
+          if (guard >= 400) fail({what, ": the victim never reached a victim entry"});
+          env.wait_cycles(lag);
+        end else if (hold_b) begin
+          while (!written_not_answered(port, victim) && guard++ < 400) env.wait_cycles(1);
+          if (guard >= 400) fail({what, ": the victim's W beats never went out"});
+        end else begin
+          while (!(env.mems[port].vif.awvalid && line_t'(env.mems[port].vif.awaddr >> 6) == victim) && guard++ < 400)
+            env.wait_cycles(1);
+          if (guard >= 400) fail({what, ": the victim's write was never offered"});
+        end
+        if (env.memory_at_b.last_b(victim) >= 0) fail({what, ": the victim's B came before the command"});
+
+        // BUSY stays high while the write is held
+        irq_rise = -1;
+        ops = end_ops;
+        env.apb.write(REG_MNT_CMD, {29'h0, op});
+        if (hold_b) begin
+          guard = 0;
+          while (env.memory_at_b.last_b(victim) < 0 && guard++ < 4 * hold) begin
+            env.apb.read(REG_MNT_STATUS, value);
+            if (!value[0] && env.memory_at_b.last_b(victim) < 0)
+              fail($sformatf("%s: MNT_STATUS %h at %0d while the victim's B is held", what, value, env.cycle));
+            reads++;
+          end
+          if (guard >= 4 * hold) fail({what, ": the victim's B never came"});
+        end else begin
+          longint release_at = env.cycle + hold;
+          while (env.cycle < release_at) begin
+            env.apb.read(REG_MNT_STATUS, value);
+            if (!value[0]) fail($sformatf("%s: MNT_STATUS %h at %0d while AWREADY is held", what, value, env.cycle));
+            reads++;
+          end
+          env.mems[port].aw_ready_pct = 100;
+        end
+        if (irq_rise >= 0) fail($sformatf("%s: irq at %0d before the victim's B", what, irq_rise));
+        mnt_wait(status, what);
+        if (end_ops != ops + 1) fail({what, ": no rising irq at the end"});
+        env.wait_idle();
+        env.memory_at_b.b_delay[port] = 0;
+        env.apb.write(REG_PART_MASK_CORE + 12'(4 * 7), 0);
+
+        // Victim written and answered before the end
+        answered = env.memory_at_b.last_b(victim);
+        $display("%s: BUSY read high %0d times, victim's B at %0d, end at %0d", what, reads, answered, end_cycle);
+        if (reads < 5) fail({what, ": too few status reads while the write was held"});
+        if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
+        if (answered < 0) fail({what, ": the victim was never written"});
+        if (end_cycle <= answered) fail($sformatf("%s: ended at %0d, the victim's B at %0d", what, end_cycle, answered));
+        if (env.memory_at_b.value(victim, end_cycle) != model.latest(victim))
+          fail($sformatf("%s: memory as of B holds %h for the victim at the end, %h expected", what,
+                         env.memory_at_b.value(victim, end_cycle), model.latest(victim)));
+        if (model.memory_value(victim) != model.latest(victim)) fail({what, ": memory does not hold the victim"});
+
+        // The named line and the miss
+        if (op[0] && ecc.way_of(kept) != -1) fail({what, ": the invalidated line is still in the L2"});
+        if (!op[0] && ecc.way_of(kept) != kept_way) fail({what, ": the cleaned line left its way"});
+        if (env.memory_at_b.value(kept) != model.latest(kept)) fail({what, ": memory does not hold the named line"});
+        if (ecc.way_of(victim) != -1) fail({what, ": the victim is back in the L2"});
+        if (ecc.way_of(incoming) != victim_way) fail({what, ": the miss did not install in the victim's way"});
+        if (last(7, incoming).rsp_status != CL2_STATUS_OKAY) fail({what, ": the miss was not answered OKAY"});
+        evict_all();
+      end
+      end_watch = 0;
+      end_report("by-way operations behind a held victim write of their set");
+      env.finish();
+    endtask
+
     // ERRORS IN AN ARRAY COPY THE OWNER REPLACES
     // A line held M by one core with a corrected or uncorrectable word in the
     // L2 copy. A load of another core is answered OKAY with the owner's data,
