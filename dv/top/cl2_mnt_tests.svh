@@ -2180,10 +2180,16 @@
     endtask
 
     // A dirty line of the set goes to a victim entry whose write memory
-    // holds back at AWREADY or at B. A clean or clean and invalidate by way
-    // of a clean line in another way of that set must stay busy until the
-    // victim's B. The command comes after the write is offered or a few
-    // cycles after the victim entry is taken.
+    // holds back at AWREADY or at B, or which waits for the delayed
+    // back-invalidation of the core holding it modified. A clean or clean
+    // and invalidate by way of a clean line in another way of that set must
+    // stay busy until the victim's B. The command comes after the write is
+    // offered or the snoop reaches the core, or a few cycles after the
+    // victim entry is taken.
+    //
+    // Only the snooped rounds reach the victim entries at the command. In
+    // the others the write is already in the AXI master, whose write fence
+    // covers it.
     task test_mnt_set_victim();
       int hold = arg("hold", 150);
       set_latency(4, 30);
@@ -2192,13 +2198,15 @@
       if (victim_ram == null) fail("no back door to the victim entries");
       env.apb.write(REG_INT_ENABLE, INT_MNT_DONE);
       end_watch = 1;
-      for (int round = 0; round < 16; round++) begin
+      for (int round = 0; round < 24; round++) begin
         bit [2:0] op = round % 2 ? MNT_CLEAN_INV_WAY : MNT_CLEAN_WAY;
-        bit hold_b = (round / 2) % 2;
+        bit snooped = round >= 16;
+        bit hold_b = (round / 2) % 2 && !snooped;
         bit early = (round / 4) % 2;
         int lag = round % 4;
         int bank = round % geom.banks;
         int set = (round + round / geom.banks) % geom.sets;
+        string held;
         line_t victim = fresh_line(bank, set);
         line_t kept = fresh_line(bank, set);
         line_t incoming = fresh_line(bank, set);
@@ -2210,15 +2218,20 @@
         longint answered;
         string what = $sformatf("round %0d, %s in bank %0d set %0d", round, mnt_name(op), bank, set);
 
-        // Dirty victim and clean line in the set, neither held by an L1
-        uncached_line(victim, 1, core);
+        // Dirty victim, in the L2 only or modified in an L1, and a clean
+        // line of the set that no L1 holds
+        if (snooped) begin
+          store(core, victim, $urandom_range(WORDS - 1));
+          env.wait_idle();
+        end else uncached_line(victim, 1, core);
         uncached_line(kept, 0, core);
         victim_way = find_way(victim);
         kept_way = find_way(kept);
         if (kept_way == victim_way) fail({what, ": both lines in one way"});
+        held = snooped ? $sformatf("snoop of core %0d", core) : hold_b ? "B" : "AWREADY";
         what = $sformatf("round %0d, %s of way %0d (%h) in bank %0d set %0d, victim %h from way %0d held at %s, command %s",
-                         round, mnt_name(op), kept_way, kept, bank, set, victim, victim_way, hold_b ? "B" : "AWREADY",
-                         early ? $sformatf("%0d cycles after the victim entry", lag) : "after the write is offered");
+                         round, mnt_name(op), kept_way, kept, bank, set, victim, victim_way, held,
+                         early ? $sformatf("%0d cycles after the victim entry", lag) : "after the hold begins");
         row[3:0] = 4'(kept_way);
         row[19:4] = 16'(set);
         row[25:24] = 2'(bank);
@@ -2227,7 +2240,8 @@
         cmd_way = kept_way;
 
         // Core 7 misses into the victim's way
-        if (hold_b) env.memory_at_b.b_delay[port] = hold;
+        if (snooped) env.knobs.snoop_delay = hold;
+        else if (hold_b) env.memory_at_b.b_delay[port] = hold;
         else env.mems[port].aw_ready_pct = 0;
         env.apb.write(REG_PART_MASK_CORE + 12'(4 * 7), 32'(1) << victim_way);
         load(7, incoming);
@@ -2235,6 +2249,9 @@
           while (!victim_ram.writes(bank, longint'(victim)) && guard++ < 400) env.wait_cycles(1);
           if (guard >= 400) fail({what, ": the victim never reached a victim entry"});
           env.wait_cycles(lag);
+        end else if (snooped) begin
+          while (env.agents[core].snoops.size() == 0 && guard++ < 400) env.wait_cycles(1);
+          if (guard >= 400) fail({what, ": the back-invalidation never reached the core"});
         end else if (hold_b) begin
           while (!written_not_answered(port, victim) && guard++ < 400) env.wait_cycles(1);
           if (guard >= 400) fail({what, ": the victim's W beats never went out"});
@@ -2249,7 +2266,7 @@
         irq_rise = -1;
         ops = end_ops;
         env.apb.write(REG_MNT_CMD, {29'h0, op});
-        if (hold_b) begin
+        if (hold_b || snooped) begin
           guard = 0;
           while (env.memory_at_b.last_b(victim) < 0 && guard++ < 4 * hold) begin
             env.apb.read(REG_MNT_STATUS, value);
@@ -2272,6 +2289,7 @@
         if (end_ops != ops + 1) fail({what, ": no rising irq at the end"});
         env.wait_idle();
         env.memory_at_b.b_delay[port] = 0;
+        env.knobs.snoop_delay = 0;
         env.apb.write(REG_PART_MASK_CORE + 12'(4 * 7), 0);
 
         // Victim written and answered before the end
