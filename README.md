@@ -234,13 +234,6 @@ overwritten before any training.
   stores to and writes back shared lines every 20 cycles, a hit without a
   snoop of its line takes up to 107 cycles against 96. This case has not
   been traced.
-- No top-level test fails when a by-way operation stops waiting for the
-  victim entries of its set. This was checked with `cl2_bank_mnt` changed
-  to ignore them, at `top.mnt_corner_by_way` and at seeds 141, 2002, 2003
-  and 2007 of `top.mnt_end_random`. That test spreads 64 lines at random
-  over 16 sets of 16 ways, so a set hardly ever overflows. At those seeds no
-  line of the set was in a victim entry when a command was written, and the
-  victim part of its end check was never reached.
 - When both banks of a port miss in one cycle the second ARVALID comes 9
   cycles after its request, one over the target, since ARVALID, ARID and
   ARADDR leave a port register (`top.dr13_two_bank_misses` checks the
