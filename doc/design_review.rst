@@ -338,7 +338,10 @@ run.
        ``top.mnt_end_random``, ``top.mnt_write_error``,
        ``top.mnt_way_miss``, ``top.flush_random_b4``,
        ``top.flush_io_writes``, ``top.flush_write_error``,
-       ``unit_axi_master.fence``: pass.
+       ``unit_axi_master.fence``, ``top.mnt_set_victim`` (the set's victim
+       entries matter only while a victim waits for its back-invalidation,
+       because a write already in the AXI master is held by the fence):
+       pass.
    * - TR-06
      - Found by ``top.perf_counts``: the cache-to-cache forward event (bank
        event 5) is never counted.
