@@ -270,8 +270,8 @@ when its corner is seen fewer times than the test sets:
 Bins not hit
 ~~~~~~~~~~~~
 
-The complete ``make coverage`` run of the released tree hit 710 of the 714
-bins that are neither ignore nor illegal bins. The four others are listed
+The complete ``make coverage`` run of the released tree hit 711 of the 714
+bins that are neither ignore nor illegal bins. The three others are listed
 here, and ``coverage.py`` accepts a bin whose name matches a pattern of the
 first column. The 23 bins listed before the directed ``spec_*`` tests were
 added are all hit.
@@ -282,10 +282,6 @@ added are all hit.
 
    * - bin
      - reason
-   * - ``cg_bank_collide.x_op_meet.clean_unique_x_fill``
-     - A CleanUnique meeting a fill of its line in flight. Random traffic
-       reached it before the maintenance take and idle-window rules changed
-       and did not in the run of the released tree. No test directs it.
    * - ``cg_pf_reset.cp_jobs.busy``
      - No test of the coverage selection resets the L2 while a prefetcher
        job is open. The reset tests with the prefetcher on reached reset
@@ -296,7 +292,7 @@ added are all hit.
      - As above, for a generator in training.
 
 The CI selection is every unit and bank test and the top-level tests of the
-small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 380 tests in
+small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 394 tests in
 53 builds. Patterns in the selection file match ``bench.test@build``. The
 512-set top-level builds add no RTL coverage over the other benches. The
 last complete run, by ``make coverage`` in ``.ci/run`` on an idle 8-core

@@ -123,7 +123,7 @@ test that measured it; every test runs under `make test`.
 | loaded hit of the cores while a full flush walks the banks | at most 96 | 151, listed below | `top.loaded_hit_flush` |
 | loaded hit of the cores with the scrubber at an interval of 16 cycles, four sets per bank | at most 96 | 163, listed below | `top.spec_loaded_hit_scrub` |
 | loaded hit without a snoop of the line while one core stores to and writes back shared lines every 20 cycles | at most 96 | 107 (182 for hits that meet a snoop), listed below | `top.spec_loaded_hit_shared` |
-| data-array bandwidth on uniform random hits across four banks | at least 90% | 92.3%, none snooped | `top.throughput` |
+| data-array bandwidth on uniform random hits across four banks | at least 90% | 92.7%, none snooped | `top.throughput` |
 | the same with every line evicted after its grant | at least 90% | 92.3% | `top.throughput_evict` |
 | reads in flight per AXI port, streaming misses with dirty victims, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 43.3 and 42.9 | `top.dr11_dirty_stream` |
 | the same with clean victims | 43, checked at 90% | 42.6 and 42.7 | `top.dr11_clean_stream` |
@@ -133,11 +133,11 @@ test that measured it; every test runs under `make test`.
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
 
 Every figure above comes from the `make test` run of this release's tree
-(rtl/ tree `1c2847a`).
+(rtl/ tree `db6f3ca`).
 
 `make coverage` counts Verilator's line and branch points over `rtl/` for
 every unit and bank test and the top-level tests on the small geometries
-(380 tests in 53 builds). On this release's tree it measured 100% of lines
+(394 tests in 53 builds). On this release's tree it measured 100% of lines
 and branches after the excluded lines of
 `dv/tests/cases/coverage_exclusions.tsv`, each with its reason, and hit
 every cover point of the test plan. Verilator places no point on a
@@ -146,7 +146,7 @@ toggles, so these figures say which blocks and arms ran, not which
 conditions were seen both ways. `make coverage` also counts the bins of the
 protocol covergroups of the test plan and fails on any bin that is neither
 hit nor listed there with its reason (Functional coverage in
-`doc/verification.rst`). It hit 710 of 714 bins, and the four others are
+`doc/verification.rst`). It hit 711 of 714 bins, and the three others are
 listed below and in the test plan.
 `make formal` proves exclusive directory ownership by k-induction (depth 3)
 and the bank hit latency by PDR at one bank, two cores and four MSHRs, and
@@ -204,13 +204,17 @@ since its run. The other units are listed under Known issues.
 | `cl2_bank_decide` | HAS_ATOMICS 1 | `db6f3ca` | 419 | 0 | 39 | 72.1 | -20.2 | 40.2 | 174.4 | 20.4 | 0 | fail |
 | `cl2_bank_fix` | BANKS 2 SETS 128 | `db6f3ca` | | | | | | | | | | flow stopped after 4_1_cts |
 
-`.ci/run` on a fresh clone of this release's tree (rtl/ tree `1c2847a`)
-passed lint, elab, `make mutants` (33 of 33 rows killed or waived), `make
-test` (416 passed, counting the 4 known failures listed below) and `make
-formal` (11 of 11 CI checks, beside the other targets) in 35 min 36 s, and
-stopped in `make coverage` on an exclusion row whose line had moved. The
-coverage result after that fix is given above. The test plan
-(`doc/verification.rst`) has the times and disk use per target.
+`.ci/run` on a fresh clone of this release's tree before its last
+testbench changes (rtl/ tree `db6f3ca`, the same RTL) passed with an empty
+HOME in 79 min 34 s on a machine shared with layout runs: lint, elab, `make
+mutants` (33 of 33 rows killed or waived), `make test` (431 passed,
+counting the 4 known failures listed below), `make formal` (12 of 12
+checks as expected) and `make coverage` (100% of lines and branches, 8 of
+8 cover points, 711 of 714 bins). The later changes are the by-way
+end check of `top.mnt_end_random`, which now passes at seeds 2002, 2003,
+2006 and 2007, the test `top.mnt_set_victim` and its mutant M46, run
+alone with the `mnt_` tests. The test plan (`doc/verification.rst`) has
+the times and disk use per target.
 
 `make model` (outside CI) explores the whole state space of every run: the
 message model at two cores and two lines (206,833 states), at three cores and
@@ -296,10 +300,9 @@ overwritten before any training.
 - A dirty victim entry whose memory write has started does not hand its data
   over. The miss reads memory after the write completes.
 - A core cannot be reset alone while the L2 runs.
-- Four covergroup bins are not hit by `make coverage` and are listed with
-  their reasons under Bins not hit in `doc/verification.rst`: a CleanUnique
-  meeting a fill of its line, and a reset while a prefetcher job, request
-  or training is busy.
+- Three covergroup bins are not hit by `make coverage` and are listed with
+  their reasons under Bins not hit in `doc/verification.rst`: a reset while
+  a prefetcher job, request or training is busy.
 - A random test's stimulus can change when local variables are added to
   its task, so a listed seed may stop reproducing its case after an
   unrelated testbench edit. `top.loaded_hit` gives the same figures for
