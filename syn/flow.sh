@@ -566,6 +566,11 @@ foreach net [$block getNets] {
 }
 result unrouted_nets $unrouted
 
+# ELECTRICAL RULES
+# Slew and capacitance limits of the library, on the extracted nets. The
+# platform sets no fanout limit, and the fanout count crashes without one.
+result electrical [expr {[sta::max_slew_violation_count] + [sta::max_capacitance_violation_count]}]
+
 # CONSTRAINTS AND SLACK
 result constraints_ok [constraints_ok]
 foreach corner $::env(CORNERS) {
@@ -628,8 +633,8 @@ corners = ("WC", "BC")
 checks = [f"{check}_{corner}" for corner in corners for check in ("setup", "hold")]
 sizes = ["cells", "macros", "area", "utilization"]
 print("| unit | parameters | rtl/ | cells | macros | area/um^2 | utilization/% | "
-      + " | ".join(f"{c.replace('_', ' ')}/ps" for c in checks) + " | DRC | unrouted | result |")
-print("| --- | --- | --- |" + " ---: |" * (len(sizes) + len(checks) + 2) + " --- |")
+      + " | ".join(f"{c.replace('_', ' ')}/ps" for c in checks) + " | DRC | unrouted | slew, cap | result |")
+print("| --- | --- | --- |" + " ---: |" * (len(sizes) + len(checks) + 3) + " --- |")
 passed = True
 for entry in entries:
     name, _, params = entry.partition(" ")
@@ -658,11 +663,13 @@ for entry in entries:
                 reasons.append(f"DRC {result.get('drc', 'missing')}")
             if number(result.get("unrouted_nets")) != 0:
                 reasons.append(f"unrouted nets {result.get('unrouted_nets', 'missing')}")
+            if number(result.get("electrical")) != 0:
+                reasons.append(f"slew or cap violations {result.get('electrical', 'missing')}")
             if result.get("constraints_ok") != "1":
                 reasons.append("constraints incomplete")
     passed = passed and not reasons
     row = [f"`{name}`", params, result.get("rtl", "")]
-    row += [result.get(key, "") for key in sizes + checks + ["drc", "unrouted_nets"]]
+    row += [result.get(key, "") for key in sizes + checks + ["drc", "unrouted_nets", "electrical"]]
     row.append("pass" if not reasons else "FAIL: " + ", ".join(reasons))
     print("| " + " | ".join(row) + " |")
 sys.exit(0 if passed else 1)
