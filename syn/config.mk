@@ -112,6 +112,20 @@ endif
 # picosecond negative after extraction.
 export HOLD_SLACK_MARGIN = 10
 
+# The resizer stops at a buffer count of 20% of the instances. A unit whose
+# outputs come straight from its registers needs hold buffers per output
+# instead, because a flop and the port buffer give 60 ps at BC against the
+# 87 ps that the SDC asks of every output. cl2_bank_fix (197 such outputs
+# in 1,218 instances) stopped in CTS at 271 buffers with 7.7 ps of hold
+# slack, short of the 10 ps margin, so these units may add buffers up to
+# half their instance count.
+HOLD_BOUND_UNITS = cl2_bank_fix
+ifneq ($(filter $(UNIT),$(HOLD_BOUND_UNITS)),)
+export HOLD_BUFFER_PERCENT = 50
+export PRE_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
+endif
+
 # PLACEMENT ONLY
 # The full-size bank is mostly macro area, so its core is sized from the
 # macros and leaves room for their halos and the buffer trees that feed
