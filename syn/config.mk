@@ -117,13 +117,15 @@ export HOLD_SLACK_MARGIN = 10
 # instead, because a flop and the port buffer give 60 ps at BC against the
 # 87 ps that the SDC asks of every output. cl2_bank_fix (197 such outputs
 # in 1,218 instances) stopped in CTS at 271 buffers with 7.7 ps of hold
-# slack, short of the 10 ps margin, so these units may add buffers up to
-# half their instance count.
-HOLD_BOUND_UNITS = cl2_bank_fix
+# slack, short of the 10 ps margin, and cl2_bank_events (237 in 1,450) at
+# 290 buffers with -3.5 ps. These units may add buffers up to half their
+# instance count, through the repair hook that syn/flow.sh writes beside
+# each layout.
+HOLD_BOUND_UNITS = cl2_bank_fix cl2_bank_events
 ifneq ($(filter $(UNIT),$(HOLD_BOUND_UNITS)),)
 export HOLD_BUFFER_PERCENT = 50
-export PRE_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
+export PRE_CTS_TCL = $(WORK_HOME)/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(WORK_HOME)/hold_buffers.tcl
 endif
 
 # PLACEMENT ONLY

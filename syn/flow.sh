@@ -498,6 +498,14 @@ layout_unit() {
     echo "params $params"
   } >"$work/signoff.txt.new"
 
+  # Hook of the units that config.mk lets add more hold buffers
+  cat >"$work/hold_buffers.tcl" <<'EOF'
+rename repair_timing_helper repair_timing_helper_stock
+proc repair_timing_helper {args} {
+  repair_timing_helper_stock {*}$args -max_buffer_percent $::env(HOLD_BUFFER_PERCENT)
+}
+EOF
+
   # The GDS merge adds nothing to the checks, so the flow stops at the
   # final report.
   # shellcheck disable=SC2046
