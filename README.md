@@ -242,9 +242,16 @@ overwritten before any training.
   response slots and the stream of I/O writes keeps one of the port's two
   slots promised. The core requests chained on its line wait with it.
   Holding a source out of new requests while one of its MSHRs wants to
-  read brought the worst hit to 339 cycles, but with that change
-  `top.mnt_random_b4` (seed 116) found a directory entry naming a core
-  whose L1 had the line invalid, so it is not in this tree.
+  read gives 339 cycles on this tree (189 without a snoop of the line, 76.7
+  on average), and `top.targets`, `top.loaded_hit`, the three
+  `top.loaded_hit_io` tests and `top.mnt_random_b4` pass with it. It is not
+  in this tree because `top.throughput` falls to 92.3% and
+  `top.throughput_evict` to 91.6%. The directory error that the hold met
+  at `top.mnt_random_b4` (seed 116) on an earlier tree was an Evict from a
+  sharer meeting the victim entry of a clean of its line, which left the
+  core in the tag directory. The Evict now takes its core out of the
+  directory in that case, and the hold only changed the timing. A hold that
+  starts after a read has waited 15 cycles has not been built or run.
 - `top.loaded_hit_flush` (full, seed 154) fails. Before maintenance was
   limited to its slot on a busy bank a core hit took up to 344 cycles
   against 96. With the slot rule the flush of the loaded bank takes 249,126
