@@ -244,9 +244,11 @@ overwritten before any training.
   Holding a source out of new requests while one of its MSHRs wants to
   read gives 339 cycles on this tree (189 without a snoop of the line, 76.7
   on average), and `top.targets`, `top.loaded_hit`, the three
-  `top.loaded_hit_io` tests and `top.mnt_random_b4` pass with it. It is not
-  in this tree because `top.throughput` falls to 92.3% and
-  `top.throughput_evict` to 91.6%. The directory error that the hold met
+  `top.loaded_hit_io` tests and `top.mnt_random_b4` pass with it, and
+  `top.throughput` and `top.throughput_evict` gave 92.3% and 91.6%. It is
+  not in this tree because the whole test set has not been run with it,
+  `top.loaded_hit_flush` did not finish in 30 minutes with it on a loaded
+  machine, and no throughput baseline was taken beside it. The directory error that the hold met
   at `top.mnt_random_b4` (seed 116) on an earlier tree was an Evict from a
   sharer meeting the victim entry of a clean of its line, which left the
   core in the tag directory. The Evict now takes its core out of the
