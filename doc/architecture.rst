@@ -1577,6 +1577,13 @@ of the crossbar. A read half (``cl2_io_rd``) and a write half
 lines of one burst, travel through the four banks in parallel. We keep the
 AXI order rules in the port, so the banks may answer in any order.
 
+The write half is made of units that ``cl2_io_wr`` only connects.
+``cl2_io_wctl`` holds the assembler, the burst entries, the slot state and
+the B queue. One ``cl2_io_wbuf`` per bank holds the data and strobes of that
+bank's write slots and reads the line of the bank's head. The layout flow
+takes the control and the slot buffer as separate entries, because the
+buffers are most of the write half.
+
 - AR, AW and W enter two-entry queues. A ready is high while its queue has
   room and the port is open after ``ctl_init_done``. An AR that finds its
   queue empty is offered to the splitter in its handshake cycle.
@@ -1612,8 +1619,10 @@ AXI order rules in the port, so the banks may answer in any order.
 - The write assembler takes W beats in AW order and writes the strobed bytes
   of each beat straight into the write slot of its line. A line takes a slot
   in its bank at its first strobed byte and is closed by its last beat. The
-  16 write slots are split evenly over the banks, 4 each with four banks,
-  and hold a line of data and its 64 strobes in flops.
+  16 write slots are split evenly over the banks, 4 each with four banks.
+  The slot buffer holds a line of data and its 64 strobes per slot in flops
+  with a write enable per byte, because the head presents its line in the
+  cycle it is chosen and a RAM read would take a cycle more.
 - A write burst takes one of 8 write burst entries when its first beat is
   assembled. The entry counts the burst's operations in flight. The burst is
   complete when its last beat is in, every operation is done and the older
@@ -1779,6 +1788,41 @@ them to 0.492 lines per cycle.
      - BANKS
      - registered pulse, a response slot of bank *b* for destination 8 is
        free
+
+A slot buffer has one write port with byte enables, a port that closes a
+line, and one read port. The control numbers the write slots 0 to 15, and
+slot *g* is slot *g* mod (16 / BANKS) in the buffer of bank *g* / (16 /
+BANKS). Both writes take effect at the clock edge, and the read is
+combinational.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 14 48
+
+   * - ``cl2_io_wbuf`` port
+     - dir
+     - width
+     - meaning
+   * - ``write_valid``, ``write_slot``, ``write_half``
+     - in
+     - 1, log2(SLOTS), 1
+     - write the strobed bytes of a beat into one half of a slot
+   * - ``write_strb``, ``write_data``
+     - in
+     - 32, 256
+     - byte enables and data of the beat
+   * - ``close_valid``, ``close_slot``, ``close_strb``
+     - in
+     - 1, log2(SLOTS), 64
+     - store the strobes of a finished line and whether all 64 are set
+   * - ``read_slot``
+     - in
+     - log2(SLOTS)
+     - slot of the bank's write head
+   * - ``read_full``, ``read_data``, ``read_strb``
+     - out
+     - 1, 512, 64
+     - all strobes set, line data and strobes of that slot
 
 Prefetcher
 ~~~~~~~~~~

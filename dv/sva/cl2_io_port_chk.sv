@@ -405,7 +405,7 @@ bind cl2_io_rd cl2_io_rd_chk #(
     .sp_burst       (sp_burst)
 );
 
-bind cl2_io_wr cl2_io_wr_chk #(
+bind cl2_io_wctl cl2_io_wr_chk #(
     .BANKS  (BANKS),
     .SLOTS  (SLOTS),
     .GID_W  (GID_W),
