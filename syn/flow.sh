@@ -419,9 +419,11 @@ EOF
 # with the parameters its parent passes in that build. An entry should
 # stay under about 40,000 cells, which the size stage checks. The bank and
 # the I/O port are laid out by their sub-units, and so are the bank's
-# pipeline (40,310 cells whole) and MSHR file (57,694). The line buffers
-# u_lbb_lo and u_lbb_hi share the bank_lbb entry, and the address queues
-# u_ar_queue and u_aw_queue share io_addr_queue.
+# pipeline (40,310 cells whole), MSHR file (57,694) and the I/O port's
+# write half (45,165). The line buffers u_lbb_lo and u_lbb_hi share the
+# bank_lbb entry, the address queues u_ar_queue and u_aw_queue share
+# io_addr_queue, and the write slot buffers of the two banks share
+# cl2_io_wbuf.
 #
 # The logic that a split parent holds between its sub-units is not laid
 # out:
@@ -439,10 +441,10 @@ EOF
 #
 # cl2_io_rd is laid out with 16 read bursts instead of the 64 the I/O port
 # gives it, because every burst looks up its head slot in parallel and the
-# full size did not finish synthesis in 37 minutes. cl2_io_wr is past the
-# limit (45,165 cells) and laid out whole. Its size is the sixteen write
-# slots of a line, held in flops with a write enable per byte, which are
-# fixed inside the module and belong to none of its sub-units.
+# full size did not finish synthesis in 37 minutes. cl2_io_wr holds only
+# the wires between its control cl2_io_wctl (6,280 cells) and one slot
+# buffer cl2_io_wbuf per bank (21,247 cells for the 8 slots of a bank).
+# A single buffer for all 16 slots was 43,362 cells.
 pnr_units=(
   "cl2_regs BANKS 2 SETS 128"
   "cl2_prefetch BANKS 2 SETS 128"
@@ -480,8 +482,10 @@ pnr_units=(
   "bank_lbb=cl2_ram_1r1w DEPTH 32 WIDTH 256"
 
   # I/O PORT
+  # The write half is laid out as its control and its two slot buffers.
   "cl2_io_rd BANKS 2 SETS 128 SLOTS 64 BURSTS 16"
-  "cl2_io_wr BANKS 2 SETS 128"
+  "cl2_io_wctl BANKS 2 SETS 128"
+  "cl2_io_wbuf SLOTS 8"
   "io_addr_queue=cl2_fifo DEPTH 2 WIDTH 63"
   "io_w_queue=cl2_fifo DEPTH 2 WIDTH 288"
 )
