@@ -30,14 +30,29 @@ module cl2_plru (
   endgenerate
 
   // VICTIM WALK
-  reg [3:0] walk_way;
+  // Each way bit is muxed from the decisions of its own level by the levels
+  // above, so the four levels settle in parallel rather than in turn.
+  wire [3:0] walk_way;
+  wire [3:0] low_bit_of_quarter;  // way bit 0 for each value of way bits 3:2
+  wire [1:0] low_bit_of_half;  // way bit 0 for each value of way bit 3
+  wire [1:0] mid_bit_of_half;  // way bit 1 for each value of way bit 3
 
-  always @(*) begin
-    walk_way[3] = go_upper[0];
-    walk_way[2] = go_upper[4'd1+{3'd0, walk_way[3]}];
-    walk_way[1] = go_upper[4'd3+{2'd0, walk_way[3:2]}];
-    walk_way[0] = go_upper[4'd7+{1'd0, walk_way[3:1]}];
-  end
+  genvar q;
+  generate
+    for (q = 0; q < 4; q = q + 1) begin : g_quarter
+      assign low_bit_of_quarter[q] = go_upper[3+q] ? go_upper[8+2*q] : go_upper[7+2*q];
+    end
+    for (q = 0; q < 2; q = q + 1) begin : g_half
+      assign low_bit_of_half[q] = go_upper[1+q] ? low_bit_of_quarter[2*q+1] :
+          low_bit_of_quarter[2*q];
+      assign mid_bit_of_half[q] = go_upper[1+q] ? go_upper[4+2*q] : go_upper[3+2*q];
+    end
+  endgenerate
+
+  assign walk_way[3] = go_upper[0];
+  assign walk_way[2] = go_upper[0] ? go_upper[2] : go_upper[1];
+  assign walk_way[1] = go_upper[0] ? mid_bit_of_half[1] : mid_bit_of_half[0];
+  assign walk_way[0] = go_upper[0] ? low_bit_of_half[1] : low_bit_of_half[0];
 
   // INVALID WAYS FIRST
   wire    [15:0] free_ways = plru_allowed & plru_invalid;
