@@ -6,6 +6,7 @@ module cl2_bank_pfuse #(
     rst_n,
     pfu_read_p2,
     pfu_set_p2,
+    pfu_set_p3,
     pfu_set_p4,
     pfu_install,
     pfu_inst_way,
@@ -27,6 +28,7 @@ module cl2_bank_pfuse #(
   input wire rst_n;
   input wire pfu_read_p2;
   input wire [SET_W-1:0] pfu_set_p2;
+  input wire [SET_W-1:0] pfu_set_p3;  // the set at P4 in the next cycle
   input wire [SET_W-1:0] pfu_set_p4;
   input wire pfu_install;  // an install writes its way at P4
   input wire [CL2_WAY_W-1:0] pfu_inst_way;
@@ -39,19 +41,21 @@ module cl2_bank_pfuse #(
   // ROW READ AT P2, IN THE READ REGISTER AT P4
   // The row is read two cycles ahead and the RAM writes a row at the end of
   // the cycle after its request, so the rows written by the two operations
-  // ahead are forwarded.
+  // ahead are forwarded. Their set compares are made a cycle early against
+  // the set at P3, so the forward select at P4 comes from flops.
   wire [CL2_WAYS-1:0] row_ram_p4;
   reg [CL2_WAYS-1:0] row_p4;
   reg [1:0] wr_v_q;
   reg [SET_W-1:0] wr_set_q[0:1];
   reg [CL2_WAYS-1:0] wr_row_q[0:1];
+  reg [1:0] wr_set_eq_q;  // wr_set_q[i] equals pfu_set_p4
 
   always @(*) begin
     row_p4 = row_ram_p4;
-    if (wr_v_q[1] && (wr_set_q[1] == pfu_set_p4)) begin
+    if (wr_v_q[1] && wr_set_eq_q[1]) begin
       row_p4 = wr_row_q[1];
     end
-    if (wr_v_q[0] && (wr_set_q[0] == pfu_set_p4)) begin
+    if (wr_v_q[0] && wr_set_eq_q[0]) begin
       row_p4 = wr_row_q[0];
     end
   end
@@ -90,6 +94,7 @@ module cl2_bank_pfuse #(
     wr_row_q[0] <= wr_row;
     wr_set_q[1] <= wr_set_q[0];
     wr_row_q[1] <= wr_row_q[0];
+    wr_set_eq_q <= {wr_set_q[0] == pfu_set_p3, pfu_set_p4 == pfu_set_p3};
   end
 
   // Rows start unknown after reset. A bit is only used on a hit, and every

@@ -1699,6 +1699,7 @@ module cl2_bank_pipe #(
       .rst_n           (rst_n),
       .pfu_read_p2     (v_p2),
       .pfu_set_p2      (set_p2),
+      .pfu_set_p3      (set_p3),
       .pfu_set_p4      (set_p4),
       .pfu_install     (in_p4 && !ferr_p4),
       .pfu_inst_way    (way_p4),
