@@ -29,6 +29,38 @@ set_input_delay -clock clk {*}$clock_source -min $min_input_delay $inputs
 set_output_delay -clock clk {*}$clock_source -max $max_port_delay $outputs
 set_output_delay -clock clk {*}$clock_source -min $min_output_delay $outputs
 
+# UNIT PORT BUDGETS
+# A bank sub-unit port that its neighbour drives straight from flops, or
+# that reaches the neighbour's flops through a gate or two, is given the
+# neighbour's share of the cycle (max delay only) in place of 40%. Each
+# line gives the neighbour's logic on that path.
+proc port_budget {direction share ports} {
+  global clock_period clock_source
+  set_${direction}_delay -clock clk {*}$clock_source -max [expr {$share * $clock_period}] \
+    [get_ports $ports]
+}
+
+switch [current_design] {
+  cl2_bank_dcmd {
+    # cl2_data_array registers it in valid_c0, and in read_c0 after one AND
+    port_budget output 0.15 pipe_dcmd_valid
+    # one OR in cl2_bank_pipe, then the busy_now update of cl2_bank_rsp before busy_q
+    port_budget output 0.20 early_go_p2
+  }
+  cl2_bank_decide {
+    # P4 stage flops of cl2_bank_pipe, cl2_bank_dcmd and cl2_bank_match
+    port_budget input 0.15 {req_new_p4 req_opcode_p4 req_src_p4 req_early_p4 req_early_way_p4
+      req_ar_p4 req_lbhit_p4 req_unsupp_p4 req_misalign_p4 req_hold_p4 req_hold_miss_p4
+      hit_way_p4 hdir_p4 vfix_p4 vfound_p4}
+    # an AND, a source compare or an OR of P4 flops in cl2_bank_pipe and cl2_bank_match
+    port_budget input 0.20 {req_v_p4 req_io_p4 req_pf_p4 hit_p4 pins_p4}
+  }
+  cl2_bank_pfuse {
+    # one OR in cl2_bank_events before bank_miss_valid
+    port_budget output 0.15 pfu_first_hit_p4
+  }
+}
+
 # INPUT TO OUTPUT PATHS
 # Not an exception, but the list of start and end buses that the timing of
 # the whole design accepts. Any other path from an input port to an output
