@@ -43,9 +43,9 @@ proc port_budget {direction share ports} {
 switch [current_design] {
   cl2_bank_dcmd {
     # cl2_data_array registers it in valid_c0, and in read_c0 after one AND
-    port_budget output 0.15 pipe_dcmd_valid
+    port_budget output 0.20 pipe_dcmd_valid
     # one OR in cl2_bank_pipe, then the busy_now update of cl2_bank_rsp before busy_q
-    port_budget output 0.20 early_go_p2
+    port_budget output 0.25 early_go_p2
   }
   cl2_bank_decide {
     # P4 stage flops of cl2_bank_pipe, cl2_bank_dcmd and cl2_bank_match
