@@ -59,6 +59,10 @@ switch [current_design] {
     # one OR in cl2_bank_events before bank_miss_valid
     port_budget output 0.15 pfu_first_hit_p4
   }
+  cl2_bank_lbuf {
+    # P4 stage flops of cl2_bank_pipe, in_p4 after one AND
+    port_budget input 0.20 {in_p4 vsrc_p4 lbsel_p4}
+  }
 }
 
 # INPUT TO OUTPUT PATHS
