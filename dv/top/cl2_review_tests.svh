@@ -193,6 +193,7 @@
       set_latency(2, 10);
       streams.stream_knobs();
       streams.start_monitor();
+      streams.trail_on = 1;
       bring_up();
       for (int i = 0; i < arg("lines", 128); i++) pool.push_back(fresh_line(0, (i * 5) % geom.sets));
       streams.warm_up(pool);
@@ -203,7 +204,7 @@
       cl2_l1_request grants[$];
       int grant_core[$];
       int worst = 0, worst_plain = 0, worst_snooped = 0;
-      int worst_index = -1;
+      int worst_index = -1, worst_plain_index = -1;
       int plain = 0, snooped = 0, misses = 0;
       longint sum = 0;
       streams.stream_grants(from, to, grants, grant_core);
@@ -219,7 +220,10 @@
           if (latency > worst_snooped) worst_snooped = latency;
         end else begin
           plain++;
-          if (latency > worst_plain) worst_plain = latency;
+          if (latency > worst_plain) begin
+            worst_plain = latency;
+            worst_plain_index = i;
+          end
         end
         sum += latency;
         if (latency > worst) begin
@@ -237,6 +241,9 @@
                worst_snooped);
       $display("TARGET %s max=%0d (limit 96) average=%0.1f hits=%0d", tag, worst,
                plain + snooped == 0 ? 0.0 : real'(sum) / (plain + snooped), plain + snooped);
+      if (worst > 96) streams.print_trail(tag, grants[worst_index], grant_core[worst_index]);
+      if (worst_plain > 96 && worst_plain_index != worst_index)
+        streams.print_trail({tag, " without a snoop"}, grants[worst_plain_index], grant_core[worst_plain_index]);
       if (plain + snooped == 0) fail("no hits in the window");
       if (worst > 96)
         fail($sformatf("loaded hit took %0d cycles: core %0d %h REQ at %0d", worst, grant_core[worst_index],

@@ -278,6 +278,7 @@
       $display("SPEC_LOADED_HIT_SHARED %0d stores, %0d hits without a snoop, %0d with one, %0d misses", stores, plain,
                snooped, misses);
       $display("TARGET spec_loaded_hit_shared max=%0d (limit 96) snooped max=%0d", worst_plain, worst_snooped);
+      if (worst_plain > 96) streams.print_trail("spec_loaded_hit_shared", grants[worst_index], grant_core[worst_index]);
       if (snooped == 0) fail("no hit met a snoop of its line");
       if (plain == 0) fail("no hit without a snoop in the window");
       if (worst_plain > 96)

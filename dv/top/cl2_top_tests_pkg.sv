@@ -63,6 +63,41 @@ package cl2_top_tests_pkg;
     longint starve_to = -1;
     int credit_idle[CL2_NCORE];
 
+    // HIT TRAIL
+    typedef enum {
+      TR_REQ,
+      TR_GRANT,
+      TR_SNP,
+      TR_SRSP,
+      TR_IO_AR,
+      TR_IO_R,
+      TR_IO_AW,
+      TR_IO_B,
+      TR_MEM_AR,
+      TR_MEM_R,
+      TR_MEM_AW,
+      TR_MEM_B,
+      TR_APB,
+      TR_IRQ
+    } trail_kind_t;
+    typedef struct {
+      longint cycle;
+      trail_kind_t kind;
+      int who;  // core, AXI ID or memory port
+      int code;  // opcode, response or register
+      line_t first;
+      line_t last;
+      bit [31:0] value;
+    } trail_event_t;
+    bit trail_on;
+    trail_event_t trail[$];
+    int trail_io_reads[int][$];  // address events per ID, in handshake order
+    int trail_io_writes[int][$];
+    int trail_mem_reads[int][$];  // per port and ID
+    int trail_mem_writes[int][$];
+    bit trail_r_open[int];
+    bit trail_irq;
+
     function new(cl2_env env);
       this.env = env;
       geom = env.geom;
@@ -178,8 +213,189 @@ package cl2_top_tests_pkg;
               env.agents[c].req_queue.size() == 0)
             credit_idle[c]++;
         end
+        if (trail_on) record_trail();
       end
     endtask
+
+    function void trail_push(trail_kind_t kind, int who, int code, line_t first, line_t last, bit [31:0] value = 0);
+      trail.push_back('{env.cycle, kind, who, code, first, last, value});
+    endfunction
+
+    // R and B events take the line and the address cycle of their burst
+    function void trail_end(trail_kind_t kind, int who, int code, int opened);
+      trail_push(kind, who, code, trail[opened].first, trail[opened].last, 32'(trail[opened].cycle));
+    endfunction
+
+    function line_t burst_last(bit [43:0] addr, bit [7:0] len, bit [2:0] size);
+      return line_t'((addr + ((longint'(len) + 1) << size) - 1) >> 6);
+    endfunction
+
+    // Handshakes are seen here before the clock edge that takes them. R and
+    // B find their line by ID, in the order of the address handshakes.
+    function void record_trail();
+      virtual cl2_axi_if io_vif = env.io.vif;
+      foreach (env.agents[c]) begin
+        virtual cl2_core_if vif = env.agents[c].vif;
+        line_t la = line_t'(vif.req_addr >> 6);
+        if (vif.req_valid) trail_push(TR_REQ, c, int'(vif.req_opcode), la, la);
+        if (vif.snp_valid) trail_push(TR_SNP, c, int'(vif.snp_opcode), line_t'(vif.snp_addr), line_t'(vif.snp_addr));
+        if (vif.srsp_valid && (!vif.srsp_last || !(vif.srsp_opcode inside {CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA,
+                                                                          CL2_SRSP_WRITEBACK})))
+          trail_push(TR_SRSP, c, int'(vif.srsp_opcode), line_t'(vif.srsp_addr), line_t'(vif.srsp_addr));
+      end
+
+      foreach (env.mems[p]) begin
+        virtual cl2_axi_if vif = env.mems[p].vif;
+        if (vif.arvalid && vif.arready) begin
+          line_t la = line_t'(vif.araddr >> 6);
+          trail_mem_reads[p * 64 + int'(vif.arid)].push_back(trail.size());
+          trail_push(TR_MEM_AR, p, int'(vif.arid), la, la);
+        end
+        if (vif.rvalid && vif.rready) begin
+          int key = p * 64 + int'(vif.rid);
+          if (trail_mem_reads.exists(key) && trail_mem_reads[key].size() > 0) begin
+            if (!trail_r_open.exists(key)) trail_end(TR_MEM_R, p, int'(vif.rresp), trail_mem_reads[key][0]);
+            trail_r_open[key] = 1;
+            if (vif.rlast) begin
+              void'(trail_mem_reads[key].pop_front());
+              trail_r_open.delete(key);
+            end
+          end
+        end
+        if (vif.awvalid && vif.awready) begin
+          line_t la = line_t'(vif.awaddr >> 6);
+          trail_mem_writes[p * 64 + int'(vif.awid)].push_back(trail.size());
+          trail_push(TR_MEM_AW, p, int'(vif.awid), la, la);
+        end
+        if (vif.bvalid && vif.bready) begin
+          int key = p * 64 + int'(vif.bid);
+          if (trail_mem_writes.exists(key) && trail_mem_writes[key].size() > 0)
+            trail_end(TR_MEM_B, p, int'(vif.bresp), trail_mem_writes[key].pop_front());
+        end
+      end
+
+      if (io_vif.arvalid && io_vif.arready) begin
+        line_t la = line_t'(io_vif.araddr >> 6);
+        trail_io_reads[int'(io_vif.arid)].push_back(trail.size());
+        trail_push(TR_IO_AR, int'(io_vif.arid), 0, la, burst_last(io_vif.araddr, io_vif.arlen, io_vif.arsize));
+      end
+      if (io_vif.rvalid && io_vif.rready && io_vif.rlast) begin
+        int key = int'(io_vif.rid);
+        if (trail_io_reads.exists(key) && trail_io_reads[key].size() > 0)
+          trail_end(TR_IO_R, key, int'(io_vif.rresp), trail_io_reads[key].pop_front());
+      end
+      if (io_vif.awvalid && io_vif.awready) begin
+        line_t la = line_t'(io_vif.awaddr >> 6);
+        trail_io_writes[int'(io_vif.awid)].push_back(trail.size());
+        trail_push(TR_IO_AW, int'(io_vif.awid), int'(io_vif.awlen), la,
+                   burst_last(io_vif.awaddr, io_vif.awlen, io_vif.awsize));
+      end
+      if (io_vif.bvalid && io_vif.bready) begin
+        int key = int'(io_vif.bid);
+        if (trail_io_writes.exists(key) && trail_io_writes[key].size() > 0)
+          trail_end(TR_IO_B, key, int'(io_vif.bresp), trail_io_writes[key].pop_front());
+      end
+
+      if (env.apb.vif.psel && env.apb.vif.penable && env.apb.vif.pready && env.apb.vif.pwrite)
+        trail_push(TR_APB, 0, int'(env.apb.vif.paddr), 0, 0, env.apb.vif.pwdata);
+      if (env.sys.irq != trail_irq) trail_push(TR_IRQ, 0, int'(env.sys.irq), 0, 0);
+      trail_irq = env.sys.irq;
+    endfunction
+
+    function bit trail_in_set(line_t first, line_t last, line_t la);
+      return (geom.bank_of(first) == geom.bank_of(la) && geom.set_of(first) == geom.set_of(la)) ||
+             (geom.bank_of(last) == geom.bank_of(la) && geom.set_of(last) == geom.set_of(la));
+    endfunction
+
+    function string trail_text(trail_event_t e);
+      case (e.kind)
+        TR_REQ: return $sformatf("REQ   core %0d %s", e.who, cl2_ref_model::req_name(2'(e.code)));
+        TR_GRANT: return $sformatf("RSP   core %0d first beat, REQ at %0d", e.who, e.value);
+        TR_SNP:
+        if (e.code == CL2_SNP_INVALIDATE) return $sformatf("SNP   core %0d SnpInvalidate", e.who);
+        else return $sformatf("SNP   core %0d SnpShared", e.who);
+        TR_SRSP: begin
+          string names[6] = '{"Inv", "Shared", "InvData", "SharedData", "WriteBack", "Evict"};
+          return $sformatf("SRSP  core %0d %s", e.who, e.code < 6 ? names[e.code] : "?");
+        end
+        TR_IO_AR: return $sformatf("IO AR id %0d", e.who);
+        TR_IO_R: return $sformatf("IO R  id %0d last beat, resp %0d, AR at %0d", e.who, e.code, e.value);
+        TR_IO_AW: return $sformatf("IO AW id %0d, %0d beats", e.who, e.code + 1);
+        TR_IO_B: return $sformatf("IO B  id %0d resp %0d, AW at %0d", e.who, e.code, e.value);
+        TR_MEM_AR: return $sformatf("AR    port %0d id %0d", e.who, e.code);
+        TR_MEM_R: return $sformatf("R     port %0d first beat, resp %0d, AR at %0d", e.who, e.code, e.value);
+        TR_MEM_AW: return $sformatf("AW    port %0d id %0d", e.who, e.code);
+        TR_MEM_B: return $sformatf("B     port %0d resp %0d, AW at %0d", e.who, e.code, e.value);
+        TR_APB: return $sformatf("APB   write %h data %h", 12'(e.code), e.value);
+        default: return $sformatf("IRQ   %0d", e.code);
+      endcase
+    endfunction
+
+    // Port events of a hit's line and set from a little before its REQ to
+    // its first beat, line events ahead of set events when over the cap
+    function void print_trail(string tag, cl2_l1_request hit, int core);
+      line_t la = hit.req.line;
+      int bank = geom.bank_of(la);
+      longint from = hit.req_cycle - arg("trail_lead", 32);
+      longint to = hit.first_beat_cycle;
+      int cap = arg("trail_events", 40);
+      trail_event_t shown[$];
+      trail_event_t set_events[$];
+      trail_event_t last_apb[$];
+      int per_core[CL2_NCORE];
+      int bank_grants = 0;
+      int low = 0, high = trail.size();
+      string counts = "";
+
+      if (!trail_on) return;
+      while (low < high) begin
+        int middle = (low + high) / 2;
+        if (trail[middle].cycle < from) low = middle + 1;
+        else high = middle;
+      end
+      for (int i = low - 1; i >= 0 && last_apb.size() == 0; i--) if (trail[i].kind == TR_APB) last_apb.push_back(trail[i]);
+      for (int i = low; i < trail.size() && trail[i].cycle <= to; i++) begin
+        trail_event_t e = trail[i];
+        if (e.kind == TR_REQ && e.who == core && e.cycle == hit.req_cycle && e.first == la) continue;
+        if (e.kind inside {TR_APB, TR_IRQ} || (e.first <= la && la <= e.last)) shown.push_back(e);
+        else if (trail_in_set(e.first, e.last, la)) set_events.push_back(e);
+      end
+
+      foreach (env.agents[c])
+        for (int i = stream_base[c]; i < env.agents[c].done.size(); i++) begin
+          cl2_l1_request entry = env.agents[c].done[i];
+          trail_event_t e;
+          if (entry.first_beat_cycle < from || entry.first_beat_cycle > to || entry == hit) continue;
+          if (geom.bank_of(entry.req.line) == bank && entry.first_beat_cycle > hit.req_cycle) begin
+            bank_grants++;
+            per_core[c]++;
+          end
+          e = '{entry.first_beat_cycle, TR_GRANT, c, 0, entry.req.line, entry.req.line, 32'(entry.req_cycle)};
+          if (entry.req.line == la) shown.push_back(e);
+          else if (trail_in_set(la, la, entry.req.line)) set_events.push_back(e);
+        end
+
+      foreach (per_core[c]) counts = {counts, $sformatf(" %0d", per_core[c])};
+      $display("%s trail: core %0d line %h (bank %0d set %0d), REQ at %0d, first beat at %0d, %0d cycles", tag, core, la,
+               bank, geom.set_of(la), hit.req_cycle, to, to - hit.req_cycle);
+      $display("%s trail: bank %0d gave %0d other grants after the REQ, by core:%s", tag, bank, bank_grants, counts);
+      if (last_apb.size() > 0)
+        $display("%s trail: last register write before, at %0d: %s", tag, last_apb[0].cycle, trail_text(last_apb[0]));
+
+      set_events.sort(e) with (e.cycle);
+      if (shown.size() > cap) shown = shown[0:cap-1];
+      while (shown.size() < cap && set_events.size() > 0) shown.push_back(set_events.pop_front());
+      shown.sort(e) with (e.cycle);
+      foreach (shown[i]) begin
+        string where = "";
+        if (!(shown[i].kind inside {TR_APB, TR_IRQ})) begin
+          where = $sformatf(" %h", shown[i].first);
+          if (!(shown[i].first <= la && la <= shown[i].last)) where = {where, " (set)"};
+        end
+        $display("%s trail %5d %s%s", tag, shown[i].cycle - hit.req_cycle, trail_text(shown[i]), where);
+      end
+      if (set_events.size() > 0) $display("%s trail: %0d more set events left out", tag, set_events.size());
+    endfunction
 
     function void start_monitor();
       if (monitor_on) return;
@@ -1159,6 +1375,7 @@ package cl2_top_tests_pkg;
       set_latency(2, 10);
       stream_knobs();
       start_monitor();
+      trail_on = 1;
       bring_up();
       for (int i = 0; i < lines; i++) pool.push_back(fresh_line(0, (i * 5) % geom.sets));
       warm_up(pool);
@@ -1226,6 +1443,7 @@ package cl2_top_tests_pkg;
         $display("TARGET loaded_hit_io max=%0d (limit 96) average=%0.1f reads=%0d ids=%0d", io_worst,
                  io_latencies.size() == 0 ? 0.0 : real'(io_latency_sum) / io_latencies.size(), io_latencies.size(),
                  io_ids);
+      if (worst > 96) print_trail("LOADED_HIT", grants[worst_index], grant_core[worst_index]);
       if (grants.size() == 0) env.fail("no hits in the window");
       if (with_io && io_latencies.size() == 0) env.fail("no I/O reads in the window");
       if (fills_in_window != 0) env.fail($sformatf("%0d misses in a stream of hits", fills_in_window));
