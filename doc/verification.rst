@@ -267,6 +267,50 @@ when its corner is seen fewer times than the test sets:
   have a request open while the line's memory write is open or while it is
   read from memory again.
 
+The I/O write-slot tests run on ``b1s4`` and ``b4s4`` (labels ending in
+``_b1`` and ``_b4``). They keep lines in the port's write slots in two
+ways. Either an older burst of the same AWID waits for a fill that memory
+does not answer (ARREADY held low), or core misses take every MSHR of
+bank 0 with AR, AW and W of both master ports held. Every line is checked
+against an image built from its earlier value and the strobed bytes, by an
+I/O read and a core load, besides the model. BVALID and RVALID must keep
+their payload until taken. With ``+io_trace=<file>`` the port's outputs
+are written out every cycle, so that two builds can be compared.
+
+- ``io_slots_full`` fills all 16 slots through the AWID wait, and the four
+  slots of bank 0 (all 16 on ``b1s4``) through the loaded bank. The data of
+  every waiting line must be taken. The next burst must then stall W with
+  at most two of its beats taken, the AW queue must take one or two more
+  bursts and no further one, and no B may come. L2 hits of cores 6 and 7
+  and I/O reads of lines in the L2 outside the loaded bank must be
+  answered meanwhile. After the release, bursts of one AWID must answer
+  in AW order.
+- ``io_strobe_shapes`` writes lines absent, clean in the L2, modified in an
+  L1 or shared by two, with a full line in 32-byte beats and in 8-byte
+  beats, a line short of one byte whose lane is strobed in another beat
+  that does not carry it, one byte, alternating bytes, a 16-byte beat with
+  no strobes, a first beat partial by address and a last one by strobes,
+  narrow INCR bursts of every size and WRAP bursts. A written line must be
+  in no L1 at the B. A line strobed nowhere must see no snoop, no memory
+  read and no change of state.
+- ``io_same_line_ids`` sends write A, held by its AWID, and then write B of
+  another AWID to one line. B must answer while A waits, a read after A's
+  data must return the line unchanged, reads after B's B must return B
+  without A, and at the end A lies over B. In the other rounds A and B meet
+  at the bank on a line being filled, with a read between them, and every
+  byte must end as one of the two orders gives it (disjoint strobes in
+  every other such round). Memory must hold the final line after a clean
+  and invalidate.
+- ``io_w_timing`` sends bursts of eight AWIDs (two of them used twice)
+  whose W beats come up to 44 cycles before their AW, with it, 100 to 400
+  cycles after it or with gaps of up to 5 cycles, with BREADY low for the
+  first 800 cycles of every other round. A W-first burst on an idle port
+  must have a beat taken before its AW.
+- ``io_slot_owned`` holds a partial or full-line write in its slot while
+  cores store to the line, load it or write it back. Those requests must
+  be answered from the L2 while the write waits. At its B no L1 may hold
+  the line, and the line must hold the write over the cores' data.
+
 Bins not hit
 ~~~~~~~~~~~~
 

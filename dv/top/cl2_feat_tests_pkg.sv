@@ -133,6 +133,7 @@ package cl2_feat_tests_pkg;
         "probe_mshr_full", "probe_pinned_mshr", "probe_wb_race", "probe_rsp_pressure", "probe_mnt_mix",
             "probe_chain_evict":
         return 1;
+        "io_slots_full", "io_strobe_shapes", "io_same_line_ids", "io_w_timing", "io_slot_owned": return 1;
         default: return 0;
       endcase
     endfunction
@@ -224,6 +225,11 @@ package cl2_feat_tests_pkg;
         "probe_mshr_full", "probe_pinned_mshr", "probe_wb_race", "probe_rsp_pressure", "probe_mnt_mix":
         run_probe(name);
         "probe_chain_evict": test_probe_chain_evict();
+        "io_slots_full": test_io_slots_full();
+        "io_strobe_shapes": test_io_strobe_shapes();
+        "io_same_line_ids": test_io_same_line_ids();
+        "io_w_timing": test_io_w_timing();
+        "io_slot_owned": test_io_slot_owned();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -2032,6 +2038,7 @@ package cl2_feat_tests_pkg;
     `include "dv/top/cl2_spec_tests.svh"
     `include "dv/top/cl2_io_regs_tests.svh"
     `include "dv/top/cl2_bank_probe_tests.svh"
+    `include "dv/top/cl2_io_slot_tests.svh"
   endclass
 
 endpackage

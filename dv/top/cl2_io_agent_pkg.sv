@@ -40,6 +40,11 @@ package cl2_io_agent_pkg;
     bit [63:0] run_strobes;
     bit w_queued;  // its W beats may go out
     bit wlast_random;  // WLAST on random beats, for a port that counts beats by AWLEN
+    int aw_lag = -1;  // W first, AWVALID this many cycles after the burst's W may start
+    int w_lag;  // first WVALID no earlier than this many cycles after the AW handshake
+    int w_gap;  // WVALID low for this many cycles after each beat
+    longint w_from;  // next W beat not before this cycle
+    int w_before_aw;  // W beats taken before the AW handshake
     bit failure_known;  // an error B means that every line was left unchanged
     int fill_errors_at[line_t];  // failed fills of each line before the burst could reach it
 
@@ -260,15 +265,17 @@ package cl2_io_agent_pkg;
       for (; writes_to_issue > 0; writes_to_issue--) push(gen.make(1, any_line(), 6'(32 + $urandom_range(7))));
 
       // AW and AR, held until taken
-      if (aw_now == null && aw_queue.size() > 0 && writes_open.size() < max_writes && $urandom_range(99) >= valid_gap_pct) begin
+      if (aw_now == null && aw_queue.size() > 0 && writes_open.size() < max_writes &&
+          (aw_queue[0].aw_lag < 0 || w_order.size() == 0) && $urandom_range(99) >= valid_gap_pct) begin
         aw_now = aw_queue.pop_front();
         aw_now.offered = cycle;
-        if ($urandom_range(99) < w_early_pct) begin
+        if (aw_now.aw_lag >= 0 || $urandom_range(99) < w_early_pct) begin
           aw_now.w_queued = 1;
+          aw_now.w_from = cycle;
           w_order.push_back(aw_now);
         end
       end
-      vif.awvalid = (aw_now != null);
+      vif.awvalid = (aw_now != null) && (aw_now.aw_lag < 0 || cycle >= aw_now.offered + aw_now.aw_lag);
       if (aw_now != null) begin
         vif.awid = aw_now.id;
         vif.awaddr = aw_now.addr;
@@ -296,7 +303,7 @@ package cl2_io_agent_pkg;
       end
 
       // W in AW order, a beat once offered stays until taken
-      if (!w_valid_now && w_order.size() > 0 && $urandom_range(99) >= valid_gap_pct) begin
+      if (!w_valid_now && w_order.size() > 0 && cycle >= w_order[0].w_from && $urandom_range(99) >= valid_gap_pct) begin
         w_valid_now = 1;
         w_last_now = w_order[0].wlast_random ? 1'($urandom_range(1)) : (w_order[0].beats == w_order[0].len);
       end
@@ -324,7 +331,10 @@ package cl2_io_agent_pkg;
       if (first_ready_cycle < 0) first_ready_cycle = first_ready;
 
       if (vif.awvalid && vif.awready) begin
-        if (!aw_now.w_queued) w_order.push_back(aw_now);
+        if (!aw_now.w_queued) begin
+          aw_now.w_from = cycle + aw_now.w_lag;
+          w_order.push_back(aw_now);
+        end
         aw_now.w_queued = 1;
         aw_now.addressed = cycle;
         writes_open.push_back(aw_now);
@@ -340,6 +350,8 @@ package cl2_io_agent_pkg;
         cl2_io_xfer xfer = w_order[0];
         io_write_beat(xfer, xfer.beats);
         xfer.beats++;
+        if (xfer.addressed < 0) xfer.w_before_aw++;
+        xfer.w_from = cycle + 1 + xfer.w_gap;
         w_valid_now = 0;
         if (xfer.beats == xfer.count()) void'(w_order.pop_front());
       end
