@@ -275,7 +275,8 @@ bank 0 with AR, AW and W of both master ports held. Every line is checked
 against an image built from its earlier value and the strobed bytes, by an
 I/O read and a core load, besides the model. BVALID and RVALID must keep
 their payload until taken. With ``+io_trace=<file>`` the port's outputs
-are written out every cycle, so that two builds can be compared.
+are written out every cycle, so that two builds can be compared (BID,
+BRESP and the R fields only matter while their valid is high).
 
 - ``io_slots_full`` fills all 16 slots through the AWID wait, and the four
   slots of bank 0 (all 16 on ``b1s4``) through the loaded bank. The data of
@@ -292,7 +293,9 @@ are written out every cycle, so that two builds can be compared.
   no strobes, a first beat partial by address and a last one by strobes,
   narrow INCR bursts of every size and WRAP bursts. A written line must be
   in no L1 at the B. A line strobed nowhere must see no snoop, no memory
-  read and no change of state.
+  read and no change of state. At the end each bank gets single writes of a
+  full line and of a line with one byte or one half strobed in turn, so
+  that a slot freed by a full line is taken by a partial one.
 - ``io_same_line_ids`` sends write A, held by its AWID, and then write B of
   another AWID to one line. B must answer while A waits, a read after A's
   data must return the line unchanged, reads after B's B must return B

@@ -476,6 +476,32 @@
         end
         evict_all();
       end
+
+      // Slot reuse: in each bank a full line, then a line with one byte or
+      // one half strobed, one write at a time, so that a slot freed by a
+      // full line is taken next by a partial one
+      for (int b = 0; b < geom.banks; b++)
+        for (int k = 0; k < 2 * 16 / geom.banks; k++) begin
+          line_t la = new_run(b, k % geom.sets);
+          cl2_io_xfer xfer = io_burst(1, {la, 6'b0}, 2, 5, AXI_INCR, 6'(k % 4));
+          line_data_t expected;
+          string what = $sformatf("slot reuse bank %0d write %0d", b, k);
+          uncached_line(la, k % 4 == 1, k % CL2_NCORE);
+          if (k % 2 == 0) foreach (xfer.strb[n]) xfer.strb[n] = '1;
+          else if (k % 4 == 1) begin
+            xfer.strb[0] = 32'(1) << $urandom_range(31);
+            xfer.strb[1] = 0;
+          end else begin
+            xfer.strb[0] = 0;
+            xfer.strb[1] = '1;
+          end
+          expected = io_overlay(model.latest(la), xfer, la);
+          io_run(xfer);
+          if (xfer.resp[0] != AXI_OKAY) fail($sformatf("%s: BRESP %0d", what, xfer.resp[0]));
+          io_read_check(la, expected, 6'(k % 8), what);
+          if (k % 2 == 0) full_lines++;
+          else merged_lines++;
+        end
       $display("full lines %0d, merged lines %0d, lines strobed nowhere %0d", full_lines, merged_lines,
                untouched_lines);
       if (full_lines == 0 || merged_lines == 0 || untouched_lines == 0) fail("a kind of line was never written");
