@@ -100,7 +100,7 @@ failure on either side fails the run.
 | `make model` | rumur on `model/` (outside CI, installs rumur) |
 | `make synth` | OpenROAD flow synthesis of the full design, each distinct unit once, the netlists joined and timed at the slow corner, with a per-module cell table; `UNITS` names units to synthesize and time alone (outside CI) |
 | `make place` | the full-size bank netlist of `make synth`, placed and buffered, timed with placement parasitics (outside CI) |
-| `make pnr` | the stock layout flow entry by entry over the two-bank build's units, the bank and the I/O port by their sub-units (the whole build is past what one 24 GiB machine routes); `bash syn/flow.sh signoff` rereads finished layouts; a unit passes with every net routed, no router DRC violation and no negative setup or hold slack at either corner, on the current `rtl/` tree, and a unit not run fails (outside CI) |
+| `make pnr` | the stock layout flow entry by entry over the two-bank build's units, the bank and the I/O port by their sub-units (the whole build is past what one 24 GiB machine routes); `bash syn/flow.sh signoff` rereads finished layouts; a unit passes with every net routed, no router DRC violation, no slew or capacitance violation and no negative setup or hold slack at either corner, on the current `rtl/` tree, and a unit not run fails (outside CI) |
 | `make gatesim` | the flow's ASAP7 netlist of the one-bank, four-set build, simulated in Icarus from X through reset with the control outputs checked, then a short directed run (outside CI) |
 
 A single bench or test runs with `python3 scripts/run_tests.py dv/bank` or
@@ -241,7 +241,13 @@ overwritten before any training.
   replay, because an MSHR read of an eligible source needs two free
   response slots and the stream of I/O writes keeps one of the port's two
   slots promised. The core requests chained on its line wait with it.
-  Holding a source out of new requests while one of its MSHRs wants to
+  Seeds 1153 and 2153 give 863 and 821 cycles. The worst-hit trail that the
+  test prints shows the hit waiting for an I/O write of its own line whose
+  AW came 275 cycles before the request and whose B came 813 cycles after
+  it, and the readers of the line then served one at a time, each snooping
+  the one before. At seed 1153 a later I/O write of the same line on
+  another AWID completed first, which AXI allows, while the core reads
+  still waited for the parked one. Holding a source out of new requests while one of its MSHRs wants to
   read gives 339 cycles on this tree (189 without a snoop of the line, 76.7
   on average), and `top.targets`, `top.loaded_hit`, the three
   `top.loaded_hit_io` tests and `top.mnt_random_b4` pass with it, and
@@ -268,8 +274,15 @@ overwritten before any training.
   Intervals other than 16 have not been measured on this tree.
 - `top.spec_loaded_hit_shared` (b4s4, seed 166) fails: while one core
   stores to and writes back shared lines every 20 cycles, a hit without a
-  snoop of its line takes up to 107 cycles against 96. This case has not
-  been traced.
+  snoop of its line takes up to 107 cycles against 96. On the full build
+  it fails too (seeds 166, 1166 and 2166 give 140, 147 and 124 cycles
+  without a snoop). At the ports, concurrent ReadShareds of a line that the
+  writer has just written back get their first beats one at a time, about
+  41 cycles apart, each followed by that reader's Evict, so the fourth
+  reader waits about 140 cycles. The chained reads replay as MSHR work of
+  their cores, which needs two of the core's three response slots free
+  while its own stream of hits keeps them in use. Not traced inside the
+  bank.
 - When both banks of a port miss in one cycle the second ARVALID comes 9
   cycles after its request, one over the target, since ARVALID, ARID and
   ARADDR leave a port register (`top.dr13_two_bank_misses` checks the
