@@ -90,9 +90,11 @@ endif
 # Several bank sub-units are bound by their pins in the same way. At 45%,
 # cl2_bank_match (3,782 pins) got 2,232 pin slots on M4 and M5 and stopped
 # in pin placement. These units take the crossbar's pin layers and spacing
-# and keep the common utilization.
+# and keep the common utilization. So do the MSHR sub-units that read the
+# state of every entry (cl2_mshr_fwd, 3,341 pins, stopped with 1,732 slots).
 PIN_BOUND_UNITS = cl2_xbar cl2_bank_match cl2_bank_lbuf cl2_bank_rsp \
-                  cl2_bank_srsp cl2_bank_mnt cl2_bank_dcmd
+                  cl2_bank_srsp cl2_bank_mnt cl2_bank_dcmd \
+                  cl2_mshr_table cl2_mshr_fwd cl2_mshr_ar cl2_mshr_wake
 ifneq ($(filter $(UNIT),$(PIN_BOUND_UNITS)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
