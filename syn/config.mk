@@ -101,6 +101,13 @@ export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The data array command unit is pin-bound on a die of 18 um at 45%, and
+# its router kept one M7 spacing violation among the pins through 25
+# iterations, so its die is grown for more room between them.
+ifeq ($(UNIT),cl2_bank_dcmd)
+export CORE_UTILIZATION = 30
+endif
+
 # The prefetch-use bits are one 128 x 64 register file macro (8.4 x 33.6
 # um) and little logic, so a core sized by utilization is shorter than the
 # macro.
