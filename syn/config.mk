@@ -102,8 +102,8 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
 # The data array command unit is pin-bound on a die of 18 um at 45%, and
-# its router kept one M7 spacing violation among the pins through 25
-# iterations, so its die is grown for more room between them.
+# its router kept one M7 spacing violation through 25 iterations, so its
+# die is grown to leave more room around the pins on every track.
 ifeq ($(UNIT),cl2_bank_dcmd)
 export CORE_UTILIZATION = 30
 endif
