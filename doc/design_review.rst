@@ -513,3 +513,42 @@ run.
      - ``make synth`` of ``cl2_io_port``: -28 ps, listed in the README.
        ``unit_io_port`` (``b1_line_stream`` at 0.500 lines per cycle) and
        the top-level I/O tests: pass.
+   * - ST-04
+     - Bank sub-units that decide outputs from inputs in the same cycle
+       failed WC setup in layout, because every port had 40% of the cycle
+       outside as for a registered boundary: ``cl2_bank_dcmd`` -131 ps,
+       ``cl2_bank_pfuse`` -133 ps, ``cl2_plru`` -41 ps,
+       ``cl2_bank_decide`` -20 ps, ``cl2_bank_lbuf`` -24 ps and
+       ``cl2_bank_srsp`` -210 ps.
+     - timing miss
+     - The pLRU walk muxes each way bit from its own level in parallel. The
+       prefetch-use unit compares the forwarded write sets with the set at
+       P3, so its P4 row select comes from flops. Ports driven from a
+       neighbour's stage flops, or feeding its flops through a gate or two,
+       take the neighbour's share of the cycle (UNIT PORT BUDGETS in
+       ``syn/cl2.sdc``, one reason per line).
+     - ``make pnr`` of each unit, results in the README. ``bank`` bench
+       (s4 build) and a Yosys equivalence check of the pLRU walk.
+   * - ST-05
+     - Units whose outputs come straight from registers need a hold buffer
+       per output at BC, because a flop and the port buffer give about
+       60 ps against the 87 ps output hold of the SDC. The resizer's limit
+       of 20% of the instances stopped clock tree synthesis of
+       ``cl2_bank_fix`` and ``cl2_bank_events``.
+     - layout stop
+     - These units may add buffers up to half their instance count
+       (``HOLD_BOUND_UNITS`` in ``syn/config.mk``).
+     - ``make pnr`` of ``cl2_bank_fix``: pass. ``cl2_bank_events``: in the
+       README.
+   * - ST-06
+     - The I/O port's write half was 45,165 cells at two banks, past what
+       one layout run routes, because its 16 line-wide write slots were
+       flops inside it.
+     - layout size
+     - The write half is its control (``cl2_io_wctl``) and one slot buffer
+       per bank (``cl2_io_wbuf``), and ``cl2_io_wr`` only joins them. No
+       cycle of the port changed.
+     - ``syn/flow.sh size``: 6,280 and 21,247 cells. ``unit_io_port``, the
+       top-level I/O tests and the write-slot tests
+       (``top.io_slots_full_b4`` and the others of
+       ``dv/top/cl2_io_slot_tests.svh``): pass.

@@ -93,7 +93,7 @@ endif
 # and keep the common utilization. So do the MSHR sub-units that read the
 # state of every entry (cl2_mshr_fwd, 3,341 pins, stopped with 1,732 slots).
 PIN_BOUND_UNITS = cl2_xbar cl2_bank_match cl2_bank_lbuf cl2_bank_rsp \
-                  cl2_bank_srsp cl2_bank_mnt cl2_bank_dcmd \
+                  cl2_bank_srsp cl2_bank_mnt \
                   cl2_mshr_table cl2_mshr_fwd cl2_mshr_ar cl2_mshr_wake
 ifneq ($(filter $(UNIT),$(PIN_BOUND_UNITS)),)
 export IO_PLACER_H = M4 M6
@@ -101,9 +101,10 @@ export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
-# The data array command unit is pin-bound on a die of 18 um at 45%, and
-# its router kept one M7 spacing violation through 25 iterations, so its
-# die is grown to leave more room around the pins on every track.
+# The data array command unit (630 pins) is given a die large enough for
+# its pins on M4 and M5 at the common spacing. With its pins on every
+# track of M4 to M7, at 45% and at 30%, the router kept one M7 spacing
+# violation through every late iteration.
 ifeq ($(UNIT),cl2_bank_dcmd)
 export CORE_UTILIZATION = 30
 endif
