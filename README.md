@@ -310,7 +310,7 @@ overwritten before any training.
 - One-line I/O writes that all use one AWID reach 0.083 lines per cycle,
   because each waits for the completion of the one before (0.492 with
   eight AWIDs). The 16 write-slot lines (8,192 bits) are in flops with a
-  write enable per byte, because the head presents its line in the cycle
+  write enable per byte, in one `cl2_io_wbuf` per bank, because the head presents its line in the cycle
   it is chosen while the RAM wrapper answers two cycles after its address
   and has no byte mask. The read side keeps 64 bursts and 128 read lines,
   whose addresses, links and age matrices are in flops (about 14,000
@@ -392,48 +392,58 @@ overwritten before any training.
   `doc/design_review.rst`). `axm_r_valid`, `axm_r_err` and `axm_r_mshr`
   reach `bank_rspd_valid` in the same cycle (the second beat of a
   forwarded fill), which keeps the first R beat 3 cycles from the core.
-- `make pnr` does not pass: of the 36 entries of the layout list, 5 have
-  passed and the others have failed or not run (table under Measured
-  results). The router needs 8.5 to 9.4 GB and about 1.5 hours for
-  `cl2_regs` and `cl2_core_adapter` on a loaded 8-core machine, so one or
-  two such units fit a working day. `cl2_regs` passed on rtl/ tree
-  `1c2847a` and its error log has changed since (ST-01), so it must be run
-  again. The other units not yet run are `cl2_prefetch`, `cl2_xbar`,
-  `cl2_axi_master`, the I/O port's `cl2_io_rd` and `cl2_io_wr`, and the
-  bank's `cl2_bank_rows`, `cl2_bank_lbuf`, `cl2_bank_srsp`, the five MSHR
-  sub-units, `cl2_data_array`, `cl2_victim`, `cl2_bank_mrg`, `cl2_bank_arb`,
-  `cl2_ctrack`, `bank_lba` and `bank_lbb`. `cl2_snoop`, `cl2_bank_match`,
-  `cl2_wbslot`, `cl2_bank_rsp` and `cl2_bank_events` were started and had
-  not finished when this release was made.
+- `make pnr` does not pass: of the 37 entries of the layout list, 11 have
+  passed, `cl2_bank_srsp` and `cl2_bank_lbuf` fail on their second attempt
+  (table under Measured results), and the others have not been run to the
+  end. The router needs 8.5 to 11.6 GB and 1.5 to 3 hours for a unit of
+  about 30,000 cells on a loaded 8-core machine, so one or two such units
+  fit a working day. `cl2_axi_master` and `cl2_bank_match` were stopped in
+  their first iteration of detailed routing when the machine ran out of
+  memory. Not yet run to the end: `cl2_prefetch`, `cl2_xbar`,
+  `cl2_axi_master`, `cl2_io_rd`, `cl2_io_wctl`, `cl2_io_wbuf`,
+  `io_w_queue`, and the bank's `cl2_bank_rows`, `cl2_bank_match`, the five
+  MSHR sub-units, `cl2_snoop`, `cl2_data_array`, `cl2_victim`,
+  `cl2_wbslot`, `cl2_bank_mrg`, `cl2_bank_arb`, `cl2_bank_rsp`,
+  `cl2_ctrack`, `bank_lba` and `bank_lbb`.
 - Bank sub-units whose outputs are decided from their inputs in the same
-  cycle fail setup at WC in their first layout: `cl2_bank_dcmd` by 131 ps
-  (`pipe_dcmd_valid`, `early_go_p2`), `cl2_bank_pfuse` by 133 ps
-  (`pfu_first_hit_p4`, after its register file), `cl2_plru` by 41 ps and
-  `cl2_bank_decide` by 20 ps. The SDC gives every unit port 40% of the
-  cycle outside, as for a registered boundary, which leaves such a path 20%
-  of the cycle. These units sit between other bank units, so their port
-  budgets must come from the bank's own paths, or they must be laid out
-  with their neighbours. `cl2_bank_fix` stopped in clock tree synthesis
-  when the resizer reached its buffer limit (RSZ-0060).
+  cycle failed WC setup in their first layout, because every port had 40%
+  of the cycle outside, as for a registered boundary (ST-04 in
+  `doc/design_review.rst`). Their second attempts use a parallel pLRU walk,
+  the prefetch-use row select from P3, and port budgets taken from the
+  neighbouring logic (UNIT PORT BUDGETS in `syn/cl2.sdc`, a reason on each
+  line). `cl2_plru`, `cl2_bank_decide`, `cl2_bank_pfuse` and
+  `cl2_bank_dcmd` pass. `cl2_bank_srsp` still misses by 157 ps, from the
+  snoop engine's busy lines through the WriteBack decision to
+  `srp_wback_p4`, and `cl2_bank_lbuf` by the figure in the table. These
+  budgets hold only while the neighbours keep the logic named in the SDC,
+  and the bank has not been laid out or timed as one design with them.
+  `cl2_plru` meets WC setup by 9.8 ps only.
+- Units whose outputs come straight from registers need a hold buffer per
+  output at BC (ST-05), so `cl2_bank_fix` and `cl2_bank_events` may add
+  buffers up to half their instance count. The MSHR sub-units that read
+  every entry have more pins than a die sized by utilization has places
+  on M4 and M5 (`cl2_mshr_fwd` 3,341 pins, `cl2_mshr_ar` 2,011), so they
+  take the crossbar's pins on every track of M4 to M7.
+  `cl2_bank_dcmd` kept one M7 spacing violation with that pin placement
+  and passes with its pins on M4 and M5 at 30% utilization.
 - The bank and the I/O port are laid out by their sub-units, and the
-  bank's pipeline (40,310 cells whole) and MSHR file (57,694) are split
-  once more by theirs. The logic these parents hold between their
-  sub-units is not laid out: in `cl2_bank` the configuration registers,
-  request opcode mapping and AMO checks, line-buffer port selection and
-  read registers, error and event selection, the scrubber's share of the
-  maintenance port and the maintenance status; in `cl2_bank_pipe` the P0
-  to P4 stage registers, tag initialization, lines waiting for a directory
-  repair, row write data and the outcomes sent to the other bank units; in
-  `cl2_mshr` the entry state and its update, free-entry choice, requester
-  kinds, retirement and the work offered to the arbiter; in `cl2_io_port`
-  the queue control, per-bank request heads and response slot counters.
-  `cl2_io_rd` is listed at 16 read bursts instead of 64. `cl2_io_wr`
-  (45,165 cells) is past 40,000 cells, because its 16 line-wide write
-  slots are flops inside the module and in none of its sub-units. The sizes
-  of the five MSHR sub-units and of `cl2_io_rd` at 16 bursts were not
-  measured by `syn/flow.sh size`.
-  The crossbar's floorplan (pins on every track of M4 to M7, 22%
-  utilization) has been checked through global placement only.
+  bank's pipeline (40,310 cells whole), MSHR file (57,694) and the I/O
+  port's write half (45,165) are split once more by theirs. The write half
+  is its control `cl2_io_wctl` (6,280 cells) and one slot buffer
+  `cl2_io_wbuf` per bank (21,247 cells), and `cl2_io_wr` only joins them
+  (ST-06). The logic these parents hold between their sub-units is not
+  laid out: in `cl2_bank` the configuration registers, request opcode
+  mapping and AMO checks, line-buffer port selection and read registers,
+  error and event selection, the scrubber's share of the maintenance port
+  and the maintenance status; in `cl2_bank_pipe` the P0 to P4 stage
+  registers, tag initialization, lines waiting for a directory repair, row
+  write data and the outcomes sent to the other bank units; in `cl2_mshr`
+  the entry state and its update, free-entry choice, requester kinds,
+  retirement and the work offered to the arbiter; in `cl2_io_port` the
+  queue control, per-bank request heads and response slot counters.
+  `cl2_io_rd` is listed at 16 read bursts instead of 64 (38,081 cells).
+  The sizes of the other entries are from `syn/flow.sh size` and all are
+  under 40,000 cells (`cl2_prefetch` 39,578).
 - `make gatesim` runs on the one-bank, four-set build (`BANKS 1 SETS 4`,
   every option in). Each unit is synthesized to ASAP7 cells on its own by
   the stock flow from `syn/config.mk`, the netlists are joined under the
@@ -445,7 +455,10 @@ overwritten before any training.
   (bank 215,860 cells, I/O port 136,035), and from X it passes all 591
   checks in 122 cycles. The syntheses took about three hours on a loaded
   machine, the Icarus compile 97 s at 5.9 GB and the run 107 s at 2.2 GB.
-  It refuses builds with more than
+  A run on this release's tree was stopped for memory during the bank's
+  synthesis, so the later bank, I/O port, error log, pLRU, prefetch-use and
+  I/O write-half changes have not been simulated at gate level. The RTL
+  run of `syn/gate_tb.v` on this tree passes. It refuses builds with more than
   one bank, because it uses one AXI master netlist for every port. The
   Verilator testbench reaches into internal signals and cannot run on a
   netlist.
