@@ -123,7 +123,7 @@ test that measured it; every test runs under `make test`.
 | loaded hit of the cores while a full flush walks the banks | at most 96 | 151, listed below | `top.loaded_hit_flush` |
 | loaded hit of the cores with the scrubber at an interval of 16 cycles, four sets per bank | at most 96 | 163, listed below | `top.spec_loaded_hit_scrub` |
 | loaded hit without a snoop of the line while one core stores to and writes back shared lines every 20 cycles | at most 96 | 107 (182 for hits that meet a snoop), listed below | `top.spec_loaded_hit_shared` |
-| data-array bandwidth on uniform random hits across four banks | at least 90% | 92.7%, none snooped | `top.throughput` |
+| data-array bandwidth on uniform random hits across four banks | at least 90% | 92.3%, none snooped | `top.throughput` |
 | the same with every line evicted after its grant | at least 90% | 92.3% | `top.throughput_evict` |
 | reads in flight per AXI port, streaming misses with dirty victims, 86-cycle memory | 43 (requirements' sizing), checked at 90% | 43.3 and 42.9 | `top.dr11_dirty_stream` |
 | the same with clean victims | 43, checked at 90% | 42.6 and 42.7 | `top.dr11_clean_stream` |
@@ -133,11 +133,11 @@ test that measured it; every test runs under `make test`.
 | hit latency at the bank, P0 to first beat | 8 | 7 predicted, 8 otherwise | `bank.hit_latency` |
 
 Every figure above comes from the `make test` run of this release's tree
-(rtl/ tree `db6f3ca`).
+(rtl/ tree `ce028dc`).
 
 `make coverage` counts Verilator's line and branch points over `rtl/` for
 every unit and bank test and the top-level tests on the small geometries
-(394 tests in 53 builds). On this release's tree it measured 100% of lines
+(409 tests in 53 builds). On this release's tree it measured 100% of lines
 and branches after the excluded lines of
 `dv/tests/cases/coverage_exclusions.tsv`, each with its reason, and hit
 every cover point of the test plan. Verilator places no point on a
@@ -168,9 +168,13 @@ the details and the assumptions.
 following per instance at the full geometry (4 banks, 512 sets), each unit
 synthesized and timed alone with `syn/cl2.sdc`. The bank ran on rtl/ tree
 `aa84d2c` (`make synth UNITS=cl2_bank`), `cl2_regs` on rtl/ tree `63e2a2a`,
-`cl2_io_port` on rtl/ tree `8acc373` (each holding this release's version
-of the unit) and the other units on rtl/ tree `ca1da2c`. The bank of this tree was
-timed only at 32 sets, as given under Known issues. The units were not
+`cl2_io_port` on rtl/ tree `8acc373` and the other units on rtl/ tree
+`ca1da2c`. `cl2_regs` is this release's version. The I/O port of this
+release has its write half split into a control and two slot buffers with
+the same logic, and the bank has a parallel pLRU walk and the prefetch-use
+row select from P3, none of them synthesized at the full geometry. The
+bank of the tree before those two bank changes was timed only at 32 sets,
+as given under Known issues. The units were not
 joined and timed as one design. Timing is under Known issues.
 
 | module | instances | cells | flops | macros | worst setup slack |
@@ -204,16 +208,14 @@ since its run. The other units are listed under Known issues.
 | `cl2_bank_decide` | HAS_ATOMICS 1 | `db6f3ca` | 419 | 0 | 39 | 72.1 | -20.2 | 40.2 | 174.4 | 20.4 | 0 | fail |
 | `cl2_bank_fix` | BANKS 2 SETS 128 | `db6f3ca` | | | | | | | | | | flow stopped after 4_1_cts |
 
-`.ci/run` on a fresh clone of this release's tree before its last
-testbench changes (rtl/ tree `db6f3ca`, the same RTL) passed with an empty
-HOME in 79 min 34 s on a machine shared with layout runs: lint, elab, `make
-mutants` (33 of 33 rows killed or waived), `make test` (431 passed,
-counting the 4 known failures listed below), `make formal` (12 of 12
-checks as expected) and `make coverage` (100% of lines and branches, 8 of
-8 cover points, 711 of 714 bins). The later changes are the by-way
-end check of `top.mnt_end_random`, which now passes at seeds 2002, 2003,
-2006 and 2007, the test `top.mnt_set_victim` and its mutant M46, run
-alone with the `mnt_` tests. The test plan (`doc/verification.rst`) has
+`.ci/run` on a fresh clone of this release's tree before its last layout
+settings (rtl/ tree `ce028dc`, the same RTL and testbench) passed with an
+empty HOME in 89 min 24 s on a machine shared with layout runs: lint,
+elab, `make mutants` (34 of 34 rows killed or waived), `make test` (445
+passed, counting the 4 known failures listed below), `make formal` (12 of
+12 checks as expected, 1,639 s) and `make coverage` (100% of lines and
+branches, 8 of 8 cover points, 711 of 714 bins). The later changes are in
+`syn/config.mk`, `syn/cl2.sdc` and the documents. The test plan (`doc/verification.rst`) has
 the times and disk use per target.
 
 `make model` (outside CI) explores the whole state space of every run: the
@@ -222,7 +224,7 @@ two lines with two requesters active (2,292,167 states, 199 s), and at two
 cores with the I/O port and maintenance (3,037,497 states, 245 s), and the
 pipeline model. What the cuts leave out is in `doc/protocol_model.rst`.
 
-The mutant table holds 33 rows that CI runs, and `make mutants` killed 32
+The mutant table holds 34 rows that CI runs, and `make mutants` killed 33
 of them on this tree. Rows M02, M04, M06, M08, M12, M19, M23, M25, M27 and
 M30 left it because their lines are gone. M32 is marked gone as well,
 because the scrubber's take now follows its registered offer, and M44
