@@ -69,8 +69,8 @@ switch [current_design] {
       merge_hit_p4 merge_mshr_p4 snooper_hit_p4 snooper_p4}
     # an OR of P4 flops in cl2_bank_match
     port_budget input 0.20 {hit_p4 vic_hit_p4}
-    # busy cores and their lines, flops of cl2_snoop
-    port_budget input 0.15 {snp_core_busy snp_busy_line_flat}
+    # busy cores and their lines, flops of cl2_snoop, and the MSHRs in the pipeline (inpipe_q)
+    port_budget input 0.15 {snp_core_busy snp_busy_line_flat mshr_inpipe}
   }
 }
 
