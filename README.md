@@ -190,23 +190,46 @@ joined and timed as one design. Timing is under Known issues.
 `make pnr` takes each entry of the layout list in `syn/flow.sh` through
 the stock flow to the end of detailed routing, extracts the routed nets
 and times them at WC and BC with the clock tree built. The entries that
-have run are below (two-bank build, cells without taps and fillers).
-The core adapter, the scrubber and the FIFO of `io_addr_queue` are
-unchanged in this release. The error log inside `cl2_regs` has changed
-since its run. The other units are listed under Known issues.
+have run are below (two-bank build, cells without taps and fillers), one
+row per attempt, each with the rtl/ tree it ran on. From `db6f3ca` to this
+release's `ce028dc` only `cl2_plru`, `cl2_bank_pfuse`, `cl2_bank_pipe` and
+the I/O write half changed (`60f153a` has the first three), and
+`cl2_core_adapter` has not changed since `1c2847a`, so a passing row holds
+for this release's version of its unit. The port budgets and floorplan
+settings that the later attempts use are ST-04 and ST-05 in
+`doc/design_review.rst`. The slew and capacitance count joined the
+sign-off after the first rows ran and is blank for them. A row without
+figures says where its run stopped. Entries without a row have not been
+run to the end and are listed under Known issues.
 
-| unit | parameters | rtl/ tree | cells | macros | area/um^2 | utilization/% | setup WC/ps | hold WC/ps | setup BC/ps | hold BC/ps | DRC | result |
-| --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `cl2_regs` | BANKS 2 SETS 128 | `1c2847a` | 30,447 | 0 | 3,683 | 49.0 | 68.6 | 66.2 | 229.6 | 0.9 | 0 | pass |
-| `cl2_core_adapter` | BANKS 2 SETS 128 | `1c2847a` | 26,085 | 12 | 4,709 | 50.3 | 38.4 | 70.5 | 549.4 | 8.0 | 0 | pass |
-| `cl2_bank_mnt` | BANKS 2 SETS 128 | `db6f3ca` | 356 | 0 | 37 | 64.2 | 20.2 | 47.2 | 199.0 | 9.3 | 0 | pass |
-| `cl2_scrub` | SETS 128 INTERVAL_W 24 PASS_W 16 | `1c2847a` | 711 | 0 | 77 | 56.4 | 104.4 | 39.8 | 239.2 | 6.8 | 0 | pass |
-| `io_addr_queue` | DEPTH 2 WIDTH 63 | `1c2847a` | 927 | 0 | 117 | 58.8 | 615.6 | 63.3 | 852.3 | 6.7 | 0 | pass |
-| `cl2_bank_dcmd` | BANKS 2 SETS 128 | `db6f3ca` | 1,978 | 0 | 178 | 71.5 | -131.0 | 64.8 | 117.5 | 13.6 | 0 | fail |
-| `cl2_bank_pfuse` | SETS 128 | `db6f3ca` | 544 | 1 | 347 | 21.1 | -133.4 | 69.2 | 123.9 | 17.3 | 0 | fail |
-| `cl2_plru` |  | `db6f3ca` | 247 | 0 | 23 | 75.3 | -40.7 | 67.1 | 172.4 | 33.2 | 0 | fail |
-| `cl2_bank_decide` | HAS_ATOMICS 1 | `db6f3ca` | 419 | 0 | 39 | 72.1 | -20.2 | 40.2 | 174.4 | 20.4 | 0 | fail |
-| `cl2_bank_fix` | BANKS 2 SETS 128 | `db6f3ca` | | | | | | | | | | flow stopped after 4_1_cts |
+| unit | attempt | parameters | rtl/ tree | cells | macros | area/um^2 | utilization/% | setup WC/ps | hold WC/ps | setup BC/ps | hold BC/ps | DRC | slew, cap | result |
+| --- | ---: | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `cl2_regs` | 1 | BANKS 2 SETS 128 | `db6f3ca` | 30,687 | 0 | 3,714 | 49.1 | 112.9 | 63.3 | 228.4 | 6.3 | 0 | 0 | pass |
+| `cl2_axi_master` | 1 | NBANK 1 BANK_BASE 0 | `db6f3ca` | | | | | | | | | | | stopped for memory in the first iteration of detailed routing |
+| `cl2_core_adapter` | 1 | BANKS 2 SETS 128 | `1c2847a` | 26,085 | 12 | 4,709 | 50.3 | 38.4 | 70.5 | 549.4 | 8.0 | 0 | 0 | pass |
+| `cl2_bank_match` | 1 | BANKS 2 SETS 128 | `db6f3ca` | | | | | | | | | | | stopped for memory in the first iteration of detailed routing |
+| `cl2_bank_dcmd` | 1 | BANKS 2 SETS 128 | `db6f3ca` | 1,978 | 0 | 178 | 71.5 | -131.0 | 64.8 | 117.5 | 13.6 | 0 |  | fail |
+| `cl2_bank_dcmd` | 2 | BANKS 2 SETS 128 | `ce028dc` | | | | | | | | | | | stopped in detailed routing with one M7 spacing violation left after 25 iterations, pins on every track of M4 to M7 (at 45%, and again at 30%) |
+| `cl2_bank_dcmd` | 3 | BANKS 2 SETS 128 | `ce028dc` | 1,826 | 0 | 157 | 41.3 | 30.1 | 63.9 | 211.1 | 13.2 | 0 | 0 | pass |
+| `cl2_bank_decide` | 1 | HAS_ATOMICS 1 | `db6f3ca` | 419 | 0 | 39 | 72.1 | -20.2 | 40.2 | 174.4 | 20.4 | 0 |  | fail |
+| `cl2_bank_decide` | 2 | HAS_ATOMICS 1 | `60f153a` | 341 | 0 | 30 | 56.8 | 39.4 | 40.2 | 203.0 | 20.4 | 0 | 0 | pass |
+| `cl2_bank_lbuf` | 1 |  | `db6f3ca` | 12,324 | 0 | 1,367 | 59.7 | -24.3 | 40.1 | 121.1 | 7.3 | 0 | 0 | fail |
+| `cl2_bank_mnt` | 1 | BANKS 2 SETS 128 | `db6f3ca` | 356 | 0 | 37 | 64.2 | 20.2 | 47.2 | 199.0 | 9.3 | 0 | 0 | pass |
+| `cl2_bank_srsp` | 1 |  | `db6f3ca` | 2,066 | 0 | 203 | 65.7 | -209.9 | 59.3 | 88.6 | 8.0 | 0 | 0 | fail |
+| `cl2_bank_srsp` | 2 |  | `ce028dc` | 1,939 | 0 | 191 | 61.7 | -156.8 | 60.7 | 120.9 | 8.2 | 0 | 0 | fail |
+| `cl2_bank_srsp` | 3 |  | `ce028dc` | 1,893 | 0 | 188 | 60.8 | -74.7 | 60.0 | 151.9 | 8.1 | 0 | 0 | fail |
+| `cl2_plru` | 1 |  | `db6f3ca` | 247 | 0 | 23 | 75.3 | -40.7 | 67.1 | 172.4 | 33.2 | 0 |  | fail |
+| `cl2_plru` | 2 |  | `60f153a` | 221 | 0 | 19 | 64.1 | 9.8 | 66.5 | 191.9 | 33.3 | 0 | 0 | pass |
+| `cl2_bank_pfuse` | 1 | SETS 128 | `db6f3ca` | 544 | 1 | 347 | 21.1 | -133.4 | 69.2 | 123.9 | 17.3 | 0 |  | fail |
+| `cl2_bank_pfuse` | 2 | SETS 128 | `ce028dc` | 498 | 1 | 342 | 20.8 | 354.1 | 65.7 | 591.8 | 18.9 | 0 | 0 | pass |
+| `cl2_mshr_fwd` | 1 | BANKS 2 SETS 128 MSHRS 32 | `ce028dc` | | | | | | | | | | | flow stopped in pin placement (3,341 pins, 1,732 places) |
+| `cl2_mshr_ar` | 1 | BANKS 2 SETS 128 MSHRS 32 | `ce028dc` | | | | | | | | | | | flow stopped in pin placement (2,011 pins, 1,220 places) |
+| `cl2_bank_fix` | 1 | BANKS 2 SETS 128 | `db6f3ca` | | | | | | | | | | | flow stopped after 4_1_cts |
+| `cl2_bank_fix` | 2 | BANKS 2 SETS 128 | `db6f3ca` | 1,967 | 0 | 221 | 67.4 | 578.1 | 65.4 | 833.2 | 8.0 | 0 | 0 | pass |
+| `cl2_bank_events` | 1 | HAS_ECC 1 | `db6f3ca` | | | | | | | | | | | flow stopped after 4_1_cts |
+| `cl2_bank_events` | 2 | HAS_ECC 1 | `ce028dc` | 2,261 | 0 | 256 | 82.4 | 259.8 | 76.4 | 681.0 | 10.6 | 0 | 0 | pass |
+| `cl2_scrub` | 1 | SETS 128 INTERVAL_W 24 PASS_W 16 | `db6f3ca` | 711 | 0 | 77 | 56.4 | 104.4 | 39.8 | 239.2 | 6.8 | 0 | 0 | pass |
+| `io_addr_queue` | 1 | DEPTH 2 WIDTH 63 | `db6f3ca` | 927 | 0 | 117 | 58.8 | 615.6 | 63.3 | 852.3 | 6.7 | 0 | 0 | pass |
 
 `.ci/run` on a fresh clone of this release's tree before its last layout
 settings (rtl/ tree `ce028dc`, the same RTL and testbench) passed with an
