@@ -527,8 +527,10 @@ run.
        neighbour's stage flops, or feeding its flops through a gate or two,
        take the neighbour's share of the cycle (UNIT PORT BUDGETS in
        ``syn/cl2.sdc``, one reason per line).
-     - ``make pnr`` of each unit, results in the README. ``bank`` bench
-       (s4 build) and a Yosys equivalence check of the pLRU walk.
+     - ``make pnr``: ``cl2_plru``, ``cl2_bank_decide``,
+       ``cl2_bank_pfuse``, ``cl2_bank_dcmd`` and ``cl2_bank_lbuf`` pass,
+       ``cl2_bank_srsp`` misses by 26 ps (README). ``make test`` and a
+       Yosys equivalence check of the pLRU walk: pass.
    * - ST-05
      - Units whose outputs come straight from registers need a hold buffer
        per output at BC, because a flop and the port buffer give about
@@ -538,8 +540,7 @@ run.
      - layout stop
      - These units may add buffers up to half their instance count
        (``HOLD_BOUND_UNITS`` in ``syn/config.mk``).
-     - ``make pnr`` of ``cl2_bank_fix``: pass. ``cl2_bank_events``: in the
-       README.
+     - ``make pnr`` of ``cl2_bank_fix`` and ``cl2_bank_events``: pass.
    * - ST-06
      - The I/O port's write half was 45,165 cells at two banks, past what
        one layout run routes, because its 16 line-wide write slots were

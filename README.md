@@ -214,10 +214,12 @@ run to the end and are listed under Known issues.
 | `cl2_bank_decide` | 1 | HAS_ATOMICS 1 | `db6f3ca` | 419 | 0 | 39 | 72.1 | -20.2 | 40.2 | 174.4 | 20.4 | 0 |  | fail |
 | `cl2_bank_decide` | 2 | HAS_ATOMICS 1 | `60f153a` | 341 | 0 | 30 | 56.8 | 39.4 | 40.2 | 203.0 | 20.4 | 0 | 0 | pass |
 | `cl2_bank_lbuf` | 1 |  | `db6f3ca` | 12,324 | 0 | 1,367 | 59.7 | -24.3 | 40.1 | 121.1 | 7.3 | 0 | 0 | fail |
+| `cl2_bank_lbuf` | 2 |  | `ce028dc` | 12,378 | 0 | 1,361 | 59.4 | 10.0 | 40.2 | 171.6 | 6.7 | 0 | 0 | pass |
 | `cl2_bank_mnt` | 1 | BANKS 2 SETS 128 | `db6f3ca` | 356 | 0 | 37 | 64.2 | 20.2 | 47.2 | 199.0 | 9.3 | 0 | 0 | pass |
 | `cl2_bank_srsp` | 1 |  | `db6f3ca` | 2,066 | 0 | 203 | 65.7 | -209.9 | 59.3 | 88.6 | 8.0 | 0 | 0 | fail |
 | `cl2_bank_srsp` | 2 |  | `ce028dc` | 1,939 | 0 | 191 | 61.7 | -156.8 | 60.7 | 120.9 | 8.2 | 0 | 0 | fail |
 | `cl2_bank_srsp` | 3 |  | `ce028dc` | 1,893 | 0 | 188 | 60.8 | -74.7 | 60.0 | 151.9 | 8.1 | 0 | 0 | fail |
+| `cl2_bank_srsp` | 4 |  | `ce028dc` | 1,893 | 0 | 186 | 60.3 | -26.3 | 59.3 | 171.9 | 7.4 | 0 | 0 | fail |
 | `cl2_plru` | 1 |  | `db6f3ca` | 247 | 0 | 23 | 75.3 | -40.7 | 67.1 | 172.4 | 33.2 | 0 |  | fail |
 | `cl2_plru` | 2 |  | `60f153a` | 221 | 0 | 19 | 64.1 | 9.8 | 66.5 | 191.9 | 33.3 | 0 | 0 | pass |
 | `cl2_bank_pfuse` | 1 | SETS 128 | `db6f3ca` | 544 | 1 | 347 | 21.1 | -133.4 | 69.2 | 123.9 | 17.3 | 0 |  | fail |
@@ -417,10 +419,9 @@ overwritten before any training.
   `doc/design_review.rst`). `axm_r_valid`, `axm_r_err` and `axm_r_mshr`
   reach `bank_rspd_valid` in the same cycle (the second beat of a
   forwarded fill), which keeps the first R beat 3 cycles from the core.
-- `make pnr` does not pass: of the 37 entries of the layout list, 11 have
-  passed, `cl2_bank_srsp` and `cl2_bank_lbuf` fail on their second attempt
-  (table under Measured results), and the others have not been run to the
-  end. The router needs 8.5 to 11.6 GB and 1.5 to 3 hours for a unit of
+- `make pnr` does not pass: of the 37 entries of the layout list, 12 have
+  passed, `cl2_bank_srsp` fails after four attempts (table under
+  Measured results), and the others have not been run to the end. The router needs 8.5 to 11.6 GB and 1.5 to 3 hours for a unit of
   about 30,000 cells on a loaded 8-core machine, so one or two such units
   fit a working day. `cl2_axi_master` and `cl2_bank_match` were stopped in
   their first iteration of detailed routing when the machine ran out of
@@ -437,9 +438,14 @@ overwritten before any training.
   the prefetch-use row select from P3, and port budgets taken from the
   neighbouring logic (UNIT PORT BUDGETS in `syn/cl2.sdc`, a reason on each
   line). `cl2_plru`, `cl2_bank_decide`, `cl2_bank_pfuse` and
-  `cl2_bank_dcmd` pass. `cl2_bank_srsp` still misses by 157 ps, from the
-  snoop engine's busy lines through the WriteBack decision to
-  `srp_wback_p4`, and `cl2_bank_lbuf` by the figure in the table. These
+  `cl2_bank_dcmd` pass, and so does `cl2_bank_lbuf` with its P4 selects
+  budgeted, by 10.0 ps at WC. `cl2_bank_srsp`
+  still misses WC setup by 26.3 ps after four attempts, from its core
+  number input `core_p4` through the snoop response's directory value to
+  `srp_dir_p4`, which keeps its 40% because the pipeline muxes it into the
+  tag RAM's write data. Its attempts added budgets for the P4 stage inputs,
+  then the snoop engine's busy flops, then the MSHR file's in-pipeline
+  flops (-210, -157, -75 and -26 ps). These
   budgets hold only while the neighbours keep the logic named in the SDC,
   and the bank has not been laid out or timed as one design with them.
   `cl2_plru` meets WC setup by 9.8 ps only.
