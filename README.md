@@ -226,6 +226,7 @@ run to the end and are listed under Known issues.
 | `cl2_bank_pfuse` | 2 | SETS 128 | `ce028dc` | 498 | 1 | 342 | 20.8 | 354.1 | 65.7 | 591.8 | 18.9 | 0 | 0 | pass |
 | `cl2_mshr_fwd` | 1 | BANKS 2 SETS 128 MSHRS 32 | `ce028dc` | | | | | | | | | | | flow stopped in pin placement (3,341 pins, 1,732 places) |
 | `cl2_mshr_ar` | 1 | BANKS 2 SETS 128 MSHRS 32 | `ce028dc` | | | | | | | | | | | flow stopped in pin placement (2,011 pins, 1,220 places) |
+| `cl2_wbslot` | 1 | BANKS 2 SETS 128 | `db6f3ca` | 9,442 | 12 | 2,462 | 50.6 | -165.3 | 64.6 | 85.0 | 2.4 | 0 |  | fail |
 | `cl2_bank_fix` | 1 | BANKS 2 SETS 128 | `db6f3ca` | | | | | | | | | | | flow stopped after 4_1_cts |
 | `cl2_bank_fix` | 2 | BANKS 2 SETS 128 | `db6f3ca` | 1,967 | 0 | 221 | 67.4 | 578.1 | 65.4 | 833.2 | 8.0 | 0 | 0 | pass |
 | `cl2_bank_events` | 1 | HAS_ECC 1 | `db6f3ca` | | | | | | | | | | | flow stopped after 4_1_cts |
@@ -420,8 +421,11 @@ overwritten before any training.
   reach `bank_rspd_valid` in the same cycle (the second beat of a
   forwarded fill), which keeps the first R beat 3 cycles from the core.
 - `make pnr` does not pass: of the 37 entries of the layout list, 12 have
-  passed, `cl2_bank_srsp` fails after four attempts (table under
-  Measured results), and the others have not been run to the end. The router needs 8.5 to 11.6 GB and 1.5 to 3 hours for a unit of
+  passed, `cl2_bank_srsp` fails after four attempts, `cl2_wbslot` fails
+  its first attempt by 165 ps at WC setup on its read-port outputs
+  (`wb_rd_stag`, `wb_rd_line`, `wb_rd_txn`, the same kind of in-cycle path
+  as ST-04), the table under Measured results gives each run, and the
+  others have not been run to the end. The router needs 8.5 to 11.6 GB and 1.5 to 3 hours for a unit of
   about 30,000 cells on a loaded 8-core machine, so one or two such units
   fit a working day. `cl2_axi_master` and `cl2_bank_match` were stopped in
   their first iteration of detailed routing when the machine ran out of
@@ -429,7 +433,7 @@ overwritten before any training.
   `cl2_axi_master`, `cl2_io_rd`, `cl2_io_wctl`, `cl2_io_wbuf`,
   `io_w_queue`, and the bank's `cl2_bank_rows`, `cl2_bank_match`, the five
   MSHR sub-units, `cl2_snoop`, `cl2_data_array`, `cl2_victim`,
-  `cl2_wbslot`, `cl2_bank_mrg`, `cl2_bank_arb`, `cl2_bank_rsp`,
+  `cl2_bank_mrg`, `cl2_bank_arb`, `cl2_bank_rsp`,
   `cl2_ctrack`, `bank_lba` and `bank_lbb`.
 - Bank sub-units whose outputs are decided from their inputs in the same
   cycle failed WC setup in their first layout, because every port had 40%
