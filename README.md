@@ -423,8 +423,8 @@ overwritten before any training.
 - `make pnr` does not pass: of the 37 entries of the layout list, 12 have
   passed, `cl2_bank_srsp` fails after four attempts, `cl2_wbslot` fails
   its first attempt by 165 ps at WC setup on its read-port outputs
-  (`wb_rd_stag`, `wb_rd_line`, `wb_rd_txn`, the same kind of in-cycle path
-  as ST-04), the table under Measured results gives each run, and the
+  (`wb_rd_stag`, `wb_rd_line`, `wb_rd_txn`; the path was not traced), the
+  table under Measured results gives each run, and the
   others have not been run to the end. The router needs 8.5 to 11.6 GB and 1.5 to 3 hours for a unit of
   about 30,000 cells on a loaded 8-core machine, so one or two such units
   fit a working day. `cl2_axi_master` and `cl2_bank_match` were stopped in
