@@ -160,6 +160,7 @@ synth_glue() {
 # output paths, because a unit alone has 20% of the cycle for them.
 write_sta_tcl() {
   cat >"$1" <<'EOF'
+suppress_msg 1212
 foreach lib $env(LIB_FILES) { read_liberty $lib }
 if {[info exists env(ODB_FILE)]} {
   read_db $env(ODB_FILE)
