@@ -1,11 +1,13 @@
-Coverage and formal checks
-==========================
+Coverage, formal checks and sign-off
+====================================
 
 Two targets measure how much of the RTL the testbenches reach and prove a
 few properties that random simulation misses most easily. ``make coverage``
 runs ``scripts/coverage.py`` and ``make formal`` runs ``scripts/formal.py``.
 Both fail on anything they cannot decide: a missing tool, a build or test
-failure, a line they cannot parse, a time-out or an undecided proof.
+failure, a line they cannot parse, a time-out or an undecided proof. The
+synthesis, layout and gate-level runs of a release are recorded under
+Sign-off.
 
 Coverage
 --------
@@ -31,6 +33,11 @@ log. ``make coverage`` takes the data of a test only when
 Every other selected test is built and run again, so the target also runs
 alone from a clean tree. A run that fails, or leaves no complete data file,
 fails the target. ``coverage.py --rerun`` ignores earlier data.
+``coverage.py --filter`` runs only the selected tests whose label contains
+one of its comma-separated words. Such a run prints the same figures for
+its part, but it fails, because the files, cover points and covergroups it
+does not reach have no data. The uncovered lines and branches are written to
+``build/sim/coverage/uncovered.txt``.
 
 Both scripts delete the generated sources, objects and binary of a build once
 its last test has run, and keep the logs, stamps, results and data files. A
@@ -317,11 +324,10 @@ BRESP and the R fields only matter while their valid is high).
 Bins not hit
 ~~~~~~~~~~~~
 
-The complete ``make coverage`` run of the released tree hit 711 of the 714
-bins that are neither ignore nor illegal bins. The three others are listed
-here, and ``coverage.py`` accepts a bin whose name matches a pattern of the
-first column. The 23 bins listed before the directed ``spec_*`` tests were
-added are all hit.
+The ``make coverage`` run of rtl/ tree ``ce028dc`` hit 711 of the 714 bins
+that are neither ignore nor illegal bins. The three others are listed here,
+and ``coverage.py`` accepts a bin whose name matches a pattern of the first
+column.
 
 .. list-table::
    :header-rows: 1
@@ -339,16 +345,13 @@ added are all hit.
      - As above, for a generator in training.
 
 The CI selection is every unit and bank test and the top-level tests of the
-small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 394 tests in
+small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 409 tests in
 53 builds. Patterns in the selection file match ``bench.test@build``. The
 512-set top-level builds add no RTL coverage over the other benches. The
-last complete run, by ``make coverage`` in ``.ci/run`` on an idle 8-core
-machine before the error event, prefetcher and scrubber covergroups and the
-four top-level tests ending in ``_b4`` and ``_small_pool`` were added,
-measured 4295 of 4295 lines and 1616 of 1616 branches (100%) with the 26
-lines of ``dv/tests/cases/coverage_exclusions.tsv`` excluded, and hit every
-cover point. It took 450 s with eight jobs. The figures without exclusions
-were not measured for this release.
+``make coverage`` run of rtl/ tree ``ce028dc`` in ``.ci/run`` measured 100%
+of lines and branches with the 26 lines of
+``dv/tests/cases/coverage_exclusions.tsv`` excluded, and hit all 8 cover
+points. The figures without exclusions were not measured for this release.
 
 Note that Verilator measures blocks and branch arms only, with no expression
 or toggle coverage, so a full score does not mean that every condition of a
@@ -703,98 +706,22 @@ Results
      - proved by PDR, 9 min 13 s
      - bank harness with ``MSHRS`` = 32
 
-The CI rows were run together with ``--jobs 2`` on a shared 8-core machine
-under heavy load (a load average between 17 and 24), and took 29 min 11 s.
-The times are wall-clock. About 1.5 min of CPU of every bank check goes
-into building the gate-level model. On the released tree, with the
-maintenance take registered and the new idle-window rule,
-``bank_load_prove`` did not close within its 30 minutes in CI (PDR at
-frame 12 when stopped), so it left CI and the hit latency from P0 under
-free maintenance traffic is not proved on this tree. ``bank_hit_prove``
-(maintenance port tied off) and ``bank_hit_prove_m32`` were run alone on
-the released tree and proved, and ``bank_hit_prove`` is back in CI.
-``python3 scripts/formal.py --all`` also runs the rows left out of CI.
+The twelve CI rows gave these results in the ``.ci/run`` of rtl/ tree
+``ce028dc`` (1,639 s on three slots). The times in the table are wall-clock
+times of an earlier run of the same rows with ``--jobs 2`` on a loaded
+8-core machine. About 1.5 min of CPU of every bank check goes into building
+the gate-level model. ``arb_open_gap`` fails with a limit of 33, so 34 is
+the exact figure.
 
-After the bank timing changes (decoded MSHR requester, writeback offer hold
-without the request input, P3 tag compare with the install forward only,
-prefix-OR snoop pick), each check was run alone on that tree:
-``bank_arb_gap`` proved (114 s), ``bank_arb_reach`` reached a closed run of
-33 cycles (step 42, 28 s), ``req_wait_prove`` proved (8 s),
-``dir_exclusive`` proved (2 s), ``bank_hit_prove`` proved (379 s),
-``bank_short`` passed to depth 25 (644 s), ``bank_load_reach`` reached its
-target in step 20 (215 s) and ``bank_hit_reach`` in step 23 (205 s). The
-arbiter bounds of 34 and 105 cycles and the 8-cycle hit are unchanged. The
-per-core snoop pick that replaced the prefix-OR pick gives the same pick,
-which a bound assertion checks in every bank and top-level test, and the
-bank checks were not run again on it.
+The four rows outside CI were not run on ``ce028dc``, and their results come
+from earlier trees. ``bank_load_prove`` stopped at PDR frame 12 after the
+maintenance take was registered, so the hit latency from P0 under free
+maintenance traffic is not proved on this tree. ``python3 scripts/formal.py
+--all`` also runs these rows.
 
-``bank_arb_gap``, ``bank_arb_reach`` and ``req_wait_prove`` were run again
-after the maintenance take rule changed and the take was registered, with
-the limits of 34 and 105 cycles. The same proof fails with 33, so 34 is
-the exact figure. The twin figures below were taken
-before that change, when the twin checked a bound of 790 cycles (45 closed
-cycles). The twin now checks 603 cycles.
-
-.. list-table:: ``cl2_hit_wait_chk`` in top-level tests
-   :header-rows: 1
-   :widths: 30 14 18 38
-
-   * - test
-     - build
-     - followed hits
-     - longest, view to first beat
-   * - ``random_b1``
-     - b1s4
-     - 5287
-     - 44
-   * - ``amo_random_b1``
-     - b1s4
-     - 2225
-     - 32
-   * - ``ecc_random_b1``
-     - b1s4
-     - 2210
-     - 34
-   * - ``flush_random_b1``
-     - b1s4
-     - 1801
-     - 39
-   * - ``mnt_random_b1``
-     - b1s4
-     - 1710
-     - 37
-   * - ``io_random_b1``
-     - b1s4
-     - 276
-     - 53
-   * - ``pf_random_b1``
-     - b1s4
-     - 114
-     - 63
-   * - ``random_full``
-     - full
-     - 7965 (four banks)
-     - 30
-   * - ``loaded_hit``
-     - full
-     - 2549
-     - 25
-   * - ``loaded_hit_io``, ``loaded_hit_io_eight``, ``loaded_hit_io_one_id``
-     - full
-     - 2450
-     - 26
-   * - ``snooped_hit``
-     - full
-     - 40 (four banks)
-     - 11
-
-Every test in the table passed against the bound of 790 cycles then in
-force. In the two known failures ``loaded_hit_io_write`` and
-``loaded_hit_flush`` the twin did not fire before the test stopped on its
-own latency check. The figures stay far below the bound and below the
-loaded-hit figures of the same tests, which count from the core's REQ and
-so include the wait in the adapter's pool and any cycles without
-eligibility. The twin counts neither.
+Every top-level test runs the twin ``cl2_hit_wait_chk`` with its bound of 603
+cycles, and the ``make test`` run of ``ce028dc`` passed every top-level test
+with it apart from the four listed known failures.
 
 Open points:
 
@@ -818,14 +745,263 @@ Open points:
   on this harness within 10 minutes, so it stays on ``smtbmc``.
 - The crossbar has no formal check yet.
 
-CI run time and disk
---------------------
+Sign-off
+--------
+
+A release is signed off on one rtl/ tree. This section gives what was run
+on which tree. A figure from an earlier tree is marked with its tree, and a
+run that was not made is named as such. The make targets below run outside
+CI and need the OpenROAD flow scripts (``FLOW_HOME``) with the ASAP7
+platform.
+
+Synthesis
+~~~~~~~~~
+
+``make synth`` synthesizes each distinct unit once with the stock flow,
+joins the netlists under the top-level glue and times the result at the
+slow corner before placement, with an ideal clock and ``syn/cl2.sdc``
+(every port given 40% of the cycle). ``UNITS`` names units to synthesize and
+time alone. The units have not been joined and timed as one design on a
+current tree. The table gives each unit alone at the full geometry (4 banks,
+512 sets), per instance.
+
+=====================  =========  =========  =======  ======  ===========  ==========
+module                 instances  cells      flops    macros  worst setup  rtl/ tree
+=====================  =========  =========  =======  ======  ===========  ==========
+``cl2_bank``           4          783,444    107,424  636     -105 ps      ``aa84d2c``
+``cl2_io_port``        1          148,278    29,267   16      -28 ps       ``8acc373``
+``cl2_axi_master``     2          52,368     4,657    0       +110 ps      ``ca1da2c``
+``cl2_prefetch``       1          47,198     7,780    0       +146 ps      ``ca1da2c``
+``cl2_regs``           1          43,782     5,193    0       +196 ps      ``63e2a2a``
+``cl2_xbar``           1          32,094     1,800    0       +222 ps      ``ca1da2c``
+``cl2_core_adapter``   8          31,661     5,679    24      +29 ps       ``ca1da2c``
+=====================  =========  =========  =======  ======  ===========  ==========
+
+``cl2_regs`` is this release's version. The full-size bank needs more time
+and memory than a shared machine gives, so later bank trees were timed at 4
+banks and 32 sets (``BANKS=4 SETS=32 bash syn/flow.sh synth cl2_bank``).
+Only the tag RAM address paths depend on the set count. On rtl/ tree
+``ce1639b`` the bank has 812,236 cells and a worst slack of -130 ps (TNS
+-39.5 ns):
+
+- The snoop pick from its own pointer misses by 50 ps (32 levels).
+- ``xbar_req_valid`` misses the MSHR state by up to 130 ps (658 endpoints,
+  12 levels), because ``pipe_p0_alloc`` was mapped to one INVx1 with 23
+  loads (520 ps). An earlier run drove the same logic with a BUFx2 and met
+  the clock.
+- ``xbar_req_valid`` misses ``mnt_ecc_q`` by 31 ps.
+- No path into the arbiter, the data array command or ``rsp_busy`` fails.
+
+The bank of this release adds the parallel pLRU walk and the prefetch-use
+row select from P3, and the I/O port splits its write half into a control
+and two slot buffers. Neither has been synthesized at the full geometry.
+All 20 failing endpoints of ``cl2_io_port`` (TNS -341 ps) are reached from
+the R sequencer's pick through the chosen head slot to the read pools'
+``slot_busy`` (19 levels), mostly through one net that is not buffered
+before placement. No input of the I/O port reaches an output in the same
+cycle. ``axm_r_valid``, ``axm_r_err`` and ``axm_r_mshr`` of the AXI master
+reach ``bank_rspd_valid`` in the same cycle (the second beat of a forwarded
+fill), which keeps the first R beat 3 cycles from the core.
+
+``make place`` (the full-size bank placed and timed with placement
+parasitics) has not been run.
+
+Layout
+~~~~~~
+
+The two-bank build (``BANKS`` = 2, ``SETS`` = 128) is about 628,000 cells,
+far past what one 24 GiB machine routes. ``make pnr`` therefore lays it out
+entry by entry from the list in ``syn/flow.sh``, each entry with the
+parameters its parent passes in that build, and from one ``syn/config.mk``
+and ``syn/cl2.sdc``. Each entry is taken through the stock flow to the end
+of detailed routing, the routed nets are extracted, and the design is timed
+at WC and BC with the clock tree built. An entry passes with
+
+- every net routed,
+- no router DRC violation,
+- no slew or capacitance violation on the extracted nets,
+- no negative setup or hold slack at WC or BC,
+- complete constraints (every port delayed and every endpoint clocked),
+- the run made on the current rtl/ tree.
+
+The summary covers the whole list, so an entry that was not run fails.
+``bash syn/flow.sh signoff`` reads finished layouts again, and ``bash
+syn/flow.sh size`` synthesizes entries at their layout parameters and
+fails on one past 40,000 cells.
+
+We split the build as follows:
+
+- The bank and the I/O port are laid out by their sub-units. The bank's
+  pipeline (40,310 cells whole), MSHR file (57,694) and the I/O port's
+  write half (45,165) are split once more by theirs.
+- ``cl2_io_wr`` holds only the wires between its control ``cl2_io_wctl``
+  (6,280 cells) and one slot buffer ``cl2_io_wbuf`` per bank (21,247 cells
+  for 8 slots). One buffer for all 16 slots was 43,362 cells.
+- ``cl2_io_rd`` is laid out with 16 read bursts instead of 64 (38,081
+  cells). Every burst looks up its head slot in parallel, and the full size
+  did not finish synthesis in 37 minutes.
+- The line buffers ``u_lbb_lo`` and ``u_lbb_hi`` share the ``bank_lbb``
+  entry, the address queues ``u_ar_queue`` and ``u_aw_queue`` share
+  ``io_addr_queue``, and the slot buffers of the two banks share
+  ``cl2_io_wbuf``.
+- The other entries are laid out whole at their sizes from ``syn/flow.sh
+  size``, all under 40,000 cells (the largest is ``cl2_prefetch`` with
+  39,578).
+- Floorplan and repair settings of single entries (pin-bound units, the
+  data array command die, the prefetch-use macro, hold-bound units) are in
+  ``syn/config.mk``, each with its reason.
+
+The logic that a split parent holds between its sub-units is not laid out:
+
+- in ``cl2_bank``, the configuration registers, request opcode mapping and
+  AMO checks, line-buffer port selection and read registers, error and
+  event selection, the scrubber's share of the maintenance port and the
+  maintenance status,
+- in ``cl2_bank_pipe``, the P0 to P4 stage registers, tag initialization,
+  lines waiting for a directory repair, row write data and the outcomes
+  sent to the other bank units,
+- in ``cl2_mshr``, the entry state and its update, free-entry choice,
+  requester kinds, retirement and the work offered to the arbiter,
+- in ``cl2_io_port``, the queue control, per-bank request heads and
+  response slot counters.
+
+The table has one row per entry with its latest attempt. Cells leave out
+taps and fillers, and slack is in ps. From ``db6f3ca`` to this release's
+``ce028dc`` only ``cl2_plru``, ``cl2_bank_pfuse``, ``cl2_bank_pipe`` and
+the I/O write half changed (``60f153a`` has the first three), and
+``cl2_core_adapter`` has not changed since ``1c2847a``. A passing row
+therefore holds for this release's version of its unit, but ``make pnr``
+counts it only after a run on the current tree. ``io_addr_queue`` was run
+again on ``ce028dc`` with the current script and gave the same figures as
+on ``db6f3ca``. The slew and capacitance count joined the sign-off after
+the first ``cl2_wbslot`` run, which has none.
+
+====================  ========  =========  ======  ======  =====  =====  ======  ====  =====  ====  ===  =========  =======
+entry                 attempts  rtl/ tree  cells   macros  area   util.  setup   hold  setup  hold  DRC  slew, cap  result
+                                                           /um^2  /%     WC      WC    BC     BC
+====================  ========  =========  ======  ======  =====  =====  ======  ====  =====  ====  ===  =========  =======
+``cl2_regs``          1         db6f3ca    30,687  0       3,714  49.1   112.9   63.3  228.4  6.3   0    0          pass
+``cl2_prefetch``      0                                                                                             not run
+``cl2_xbar``          0                                                                                             not run
+``cl2_axi_master``    1         db6f3ca                                                                             stopped
+``cl2_core_adapter``  1         1c2847a    26,085  12      4,709  50.3   38.4    70.5  549.4  8.0   0    0          pass
+``cl2_bank_rows``     0                                                                                             not run
+``cl2_bank_match``    1         db6f3ca                                                                             stopped
+``cl2_bank_dcmd``     3         ce028dc    1,826   0       157    41.3   30.1    63.9  211.1  13.2  0    0          pass
+``cl2_bank_decide``   2         60f153a    341     0       30     56.8   39.4    40.2  203.0  20.4  0    0          pass
+``cl2_bank_lbuf``     2         ce028dc    12,378  0       1,361  59.4   10.0    40.2  171.6  6.7   0    0          pass
+``cl2_bank_mnt``      1         db6f3ca    356     0       37     64.2   20.2    47.2  199.0  9.3   0    0          pass
+``cl2_bank_srsp``     4         ce028dc    1,893   0       186    60.3   -26.3   59.3  171.9  7.4   0    0          fail
+``cl2_plru``          2         60f153a    221     0       19     64.1   9.8     66.5  191.9  33.3  0    0          pass
+``cl2_bank_pfuse``    2         ce028dc    498     1       342    20.8   354.1   65.7  591.8  18.9  0    0          pass
+``cl2_mshr_table``    0                                                                                             not run
+``cl2_mshr_join``     0                                                                                             not run
+``cl2_mshr_fwd``      1         ce028dc                                                                             stopped
+``cl2_mshr_ar``       1         ce028dc                                                                             stopped
+``cl2_mshr_wake``     0                                                                                             not run
+``cl2_snoop``         0                                                                                             not run
+``cl2_data_array``    0                                                                                             not run
+``cl2_victim``        0                                                                                             not run
+``cl2_wbslot``        1         db6f3ca    9,442   12      2,462  50.6   -165.3  64.6  85.0   2.4   0               fail
+``cl2_bank_mrg``      0                                                                                             not run
+``cl2_bank_arb``      0                                                                                             not run
+``cl2_bank_fix``      2         db6f3ca    1,967   0       221    67.4   578.1   65.4  833.2  8.0   0    0          pass
+``cl2_bank_rsp``      0                                                                                             not run
+``cl2_ctrack``        0                                                                                             not run
+``cl2_bank_events``   2         ce028dc    2,261   0       256    82.4   259.8   76.4  681.0  10.6  0    0          pass
+``cl2_scrub``         1         db6f3ca    711     0       77     56.4   104.4   39.8  239.2  6.8   0    0          pass
+``bank_lba``          0                                                                                             not run
+``bank_lbb``          0                                                                                             not run
+``cl2_io_rd``         0                                                                                             not run
+``cl2_io_wctl``       0                                                                                             not run
+``cl2_io_wbuf``       0                                                                                             not run
+``io_addr_queue``     2         ce028dc    927     0       117    58.8   615.7   63.3  852.3  6.7   0    0          pass
+``io_w_queue``        0                                                                                             not run
+====================  ========  =========  ======  ======  =====  =====  ======  ====  =====  ====  ===  =========  =======
+
+Of the 37 entries, 12 pass, 2 fail, 4 stopped and 19 have not been run. The
+router needs 8.5 to 11.6 GB and 1.5 to 3 hours for an entry of about 30,000
+cells on a loaded 8-core machine, so one or two such entries fit a working
+day. The entries that did not pass:
+
+- ``cl2_axi_master`` and ``cl2_bank_match`` stopped in their first
+  iteration of detailed routing when the machine ran out of memory.
+- ``cl2_mshr_fwd`` (3,341 pins for 1,732 places) and ``cl2_mshr_ar`` (2,011
+  pins for 1,220 places) stopped in pin placement on a die sized by
+  utilization. They now take the crossbar's pins on every track of M4 to
+  M7 and have not been run again.
+- ``cl2_bank_srsp`` misses WC setup by 26.3 ps, from its core number input
+  ``core_p4`` through the snoop response's directory value to
+  ``srp_dir_p4``. That output keeps its 40% budget, because the pipeline
+  muxes it into the tag RAM's write data. Its four attempts added input
+  budgets for the P4 stage, then the snoop engine's busy flops, then the
+  MSHR file's in-pipeline flops (-210, -157, -75 and -26 ps).
+- ``cl2_wbslot`` misses WC setup by 165 ps on its read-port outputs
+  (``wb_rd_stag``, ``wb_rd_line``, ``wb_rd_txn``). The path has not been
+  traced.
+
+Bank sub-units that decide outputs from inputs in the same cycle take port
+budgets from the neighbouring logic (UNIT PORT BUDGETS in ``syn/cl2.sdc``,
+ST-04 in the design review). These budgets hold only while the neighbours
+keep the logic that the SDC names, and the bank has not been laid out or
+timed as one design with them. ``cl2_plru`` meets WC setup by 9.8 ps and
+``cl2_bank_lbuf`` by 10.0 ps only.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gatesim`` synthesizes each unit of the one-bank, four-set build
+(``BANKS`` = 1, ``SETS`` = 4, every option built) to ASAP7 cells with the
+stock flow, joins the netlists under the flow's netlist of the top-level
+glue and runs ``syn/gate_tb.v`` on them in Icarus, with the platform's RVT
+cell models and behavioural models of the macros. The testbench starts from
+X, checks that every control output is known after reset and then runs a
+short directed test. It runs on the RTL first. It refuses builds with more
+than one bank, because one AXI master netlist serves every port. The
+Verilator testbenches reach into internal signals and cannot run on a
+netlist.
+
+=========================  ===========================================
+rtl/ tree                  ``1c2847a``
+cells                      573,451 (bank 215,860, I/O port 136,035)
+flops                      98,274
+macros                     135
+result                     all 591 checks passed, 122 cycles
+synthesis                  about 3 hours on a loaded machine
+Icarus compile             97 s, 5.9 GB
+Icarus run                 107 s, 2.2 GB
+=========================  ===========================================
+
+A run on ``ce028dc`` was stopped for memory during the bank's synthesis.
+The bank, I/O port, error log, pLRU, prefetch-use and I/O write-half changes
+of this release have therefore not been simulated at gate level. The RTL
+run of ``syn/gate_tb.v`` on ``ce028dc`` passes.
+
+CI run
+~~~~~~
 
 ``.ci/run`` runs ``make lint elab`` first. ``make formal`` then starts in
 the background on three slots (``FORMAL_JOBS=3``), because its solver runs
 are single-threaded and would otherwise add their whole wall time to the
 run, while ``make mutants test coverage`` use one slot per core. The formal
 log is printed at the end, and a failure on either side fails the run.
+
+We ran ``.ci/run`` on a fresh clone of rtl/ tree ``ce028dc`` with an empty
+home directory, on an 8-core machine shared with layout runs. It passed in
+89 min 24 s. Later changes of that release touch only ``syn/config.mk``,
+``syn/cl2.sdc``, the scripts and the documents.
+
+==================  ======================================================
+target              result
+==================  ======================================================
+``make lint``       pass
+``make elab``       pass
+``make mutants``    34 of 34 rows killed or waived
+``make test``       445 tests as expected, the 4 known failures among them
+``make formal``     12 of 12 CI checks as expected, 1,639 s
+``make coverage``   100% of lines and branches, 8 of 8 cover points,
+                    711 of 714 bins
+==================  ======================================================
 
 Disk use is bounded in three ways:
 
@@ -838,50 +1014,3 @@ Disk use is bounded in three ways:
 - A mutant run stops at the first failing test of its mutant
   (``run_tests.py --stop-on-failure``), because further failures cannot
   change the verdict. A surviving mutant still runs every test of its row.
-
-We measured the targets one after the other on a fresh clone of this tree,
-with an empty home directory and no ``CCACHE_DIR``, on the shared 8-core
-machine while other work kept the load average between 15 and 25. The peak
-is the largest size of ``build/`` in samples taken every 10 seconds.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 8 36 36
-
-   * - target
-     - jobs
-     - wall time
-     - peak of ``build/``
-   * - ``make lint``
-     - 1
-     - 71 s
-     - under 5 MB
-   * - ``make elab``
-     - 1
-     - 185 s
-     - under 5 MB
-   * - ``make mutants``
-     - 2
-     - 37 min 42 s, 33 of 33 rows killed or waived
-     - 0.7 GB, of which 0.4 GB compiler cache at the end
-   * - ``make test``
-     - 4
-     - stopped after 49 minutes with 68 of 400 tests done and all five
-       top-level builds made
-     - 1.8 GB up to then, of which 0.2 GB compiler cache
-   * - ``make coverage``
-     - 4
-     - not run
-     - not measured
-
-A whole ``.ci/run`` on a fresh clone of the released tree, with an empty
-home directory and no ``CCACHE_DIR``, on the same 8-core machine with two
-solver runs of other work beside it, took 35 min 36 s up to the end of
-``make coverage``. Lint and elaboration took about 4 minutes, ``make
-mutants`` about 12 minutes (33 of 33 rows killed or waived) and ``make
-test`` with the coverage builds about 20 minutes (416 passed, 4 known
-failures). ``make formal`` ran beside them on three slots and passed its 11
-CI checks in 13 min 11 s. The largest size of ``build/`` in samples taken
-every 30 seconds was 3.8 GB. That run stopped in ``make coverage`` on a
-stale exclusion row, and ``make coverage`` was then run again alone after
-the row was fixed (see Coverage above).
