@@ -398,8 +398,14 @@ run.
        P4, so only core AMOs keep the two-window gap. The test then showed
        a second cause: an I/O write parked for snoops waits to replay while
        the stream of I/O writes keeps the port's response slots promised,
-       and the core requests chained on its line wait with it. Not fixed,
-       listed as a known issue.
+       and the core requests chained on its line wait with it. In the
+       worst case the hit waits for an I/O write of its own line whose AW
+       came 275 cycles before the request and whose B came 813 cycles after
+       it, and the readers of the line are then served one at a time. Not
+       fixed, listed as a known issue. Holding a source out of new requests
+       while one of its MSHRs wants to read gave 339 cycles in a trial. It
+       is not in this release, because the whole test set has not been run
+       with it.
      - ``top.loaded_hit_io_write``: 1185 cycles, known failure.
    * - RV-03
      - A waiting maintenance operation may take every second read window
