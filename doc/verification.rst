@@ -481,10 +481,9 @@ Its property ``arb_open_gap`` is that ``bank_req_open`` is low for at most
 k-induction at depth 50 without helper invariants. A path of 50 cycles on
 which the run counter passes 34 has to hold the cycle the run started, so
 the induction step never starts from a counter value that the arbiter state
-cannot explain. ``bank_arb_reach`` reaches a closed run of 33 cycles, so the bound of 34
-is at most one cycle above what the arbiter can do. Under the earlier
-maintenance rule (an idle window after any read window, five closed cycles
-per operation) the exact figure was 44. No constant that ``cl2_bank_arb``
+cannot explain. ``bank_arb_reach`` reaches a closed run of 33 cycles, so the
+bound of 34 is at most one cycle above what the arbiter can do. No constant
+that ``cl2_bank_arb``
 uses depends on ``BANKS``, ``SETS`` or the bank's ``MSHRS``, so the
 property holds for every geometry. The depth has to exceed the longest
 closed run, so an arbiter change that lengthens the runs needs a larger
@@ -713,7 +712,7 @@ times of an earlier run of the same rows with ``--jobs 2`` on a loaded
 the gate-level model. ``arb_open_gap`` fails with a limit of 33, so 34 is
 the exact figure.
 
-The four rows outside CI were not run on ``ce028dc``, and their results come
+The four rows outside CI are not part of that run, and their results come
 from earlier trees. ``bank_load_prove`` stopped at PDR frame 12 after the
 maintenance take was registered, so the hit latency from P0 under free
 maintenance traffic is not proved on this tree. ``python3 scripts/formal.py
