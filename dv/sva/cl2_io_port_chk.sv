@@ -81,9 +81,12 @@ module cl2_io_port_chk #(
     ))
     else $error("cl2_io_port: head of bank %0d dropped or changed before its grant", b);
 
+    // Write data comes from the slot arrays one cycle after the head, which
+    // is the first cycle a grant can take it.
     a_head_data_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      iop_req_valid[b] && !xbar_req_grant[b] && opcode != BOP_IO_READ |=> $stable(
+      iop_req_valid[b] && !xbar_req_grant[b] && opcode != BOP_IO_READ
+        && $past(iop_req_valid[b] && !xbar_req_grant[b]) |=> $stable(
         iop_req_wdata[b*512+:512]
     ))
     else $error("cl2_io_port: write data of the head of bank %0d changed before its grant", b);
@@ -109,6 +112,11 @@ module cl2_io_port_chk #(
     a_grant_on_head :
     assert property (@(posedge clk) disable iff (!rst_n) xbar_req_grant[b] |-> iop_req_valid[b])
     else $error("cl2_io_port: bank %0d granted no head", b);
+
+    a_grant_after_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      xbar_req_grant[b] |-> $past(iop_req_valid[b] && !xbar_req_grant[b]))
+    else $error("cl2_io_port: bank %0d granted a head in its first cycle", b);
 
     a_grant_spaced :
     assert property (@(posedge clk) disable iff (!rst_n) xbar_req_grant[b] |=> !xbar_req_grant[b])

@@ -287,6 +287,10 @@ module cl2_io_port #(
   wire [BANKS*CL2_PA_W-1:0] wr_head_addr;
   wire [BANKS*BURST_W-1:0] wr_head_burst;
   wire [BANKS*CL2_STRB_W-1:0] wr_head_strb;
+  reg [BANKS-1:0] prefer_write;
+  reg [BANKS-1:0] pick_write;
+  reg [BANKS-1:0] pick_any;
+  reg [BANKS-1:0] head_load;
 
   assign rd_issue = xbar_req_grant & iop_req_valid & ~head_write;
   assign wr_issue = xbar_req_grant & iop_req_valid & head_write;
@@ -347,6 +351,7 @@ module cl2_io_port #(
       .w_pop           (w_pop),
       .head_slot       (head_wr_slot),
       .wr_head         (iop_req_valid & head_write),
+      .wr_load         (head_load & pick_write),
       .wr_issue        (wr_issue),
       .wr_cand_valid   (wr_cand_valid),
       .wr_cand_slot    (wr_cand_slot),
@@ -367,9 +372,6 @@ module cl2_io_port #(
   // HEAD PER BANK
   // A head stays until it is granted. A new head alternates between reads
   // and writes when both wait.
-  reg [BANKS-1:0] prefer_write;
-  reg [BANKS-1:0] pick_write;
-  reg [BANKS-1:0] pick_any;
 
   always @(*) begin : head_pick
     integer b;
@@ -377,6 +379,7 @@ module cl2_io_port #(
     for (b = 0; b < BANKS; b = b + 1) begin
       pick_write[b] = wr_cand_valid[b] && (!rd_cand_valid[b] || prefer_write[b]);
       pick_any[b]   = wr_cand_valid[b] || rd_cand_valid[b];
+      head_load[b]  = !iop_req_valid[b] || xbar_req_grant[b];
     end
   end
 
@@ -391,7 +394,7 @@ module cl2_io_port #(
       prefer_write  <= {BANKS{1'b0}};
     end else begin
       for (b = 0; b < BANKS; b = b + 1) begin
-        if (!iop_req_valid[b] || xbar_req_grant[b]) begin
+        if (head_load[b]) begin
           iop_req_valid[b] <= pick_any[b];
           head_write[b] <= pick_write[b];
           head_rd_slot[b*RD_SLOT_W+:RD_SLOT_W] <= rd_cand_slot[b*RD_SLOT_W+:RD_SLOT_W];

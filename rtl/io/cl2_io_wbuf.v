@@ -6,12 +6,13 @@ module cl2_io_wbuf #(
     write_valid,
     write_slot,
     write_half,
-    write_strb,
     write_data,
     close_valid,
     close_slot,
     close_strb,
-    read_slot,
+    load_valid,
+    load_slot,
+    head_slot,
     read_full,
     read_data,
     read_strb
@@ -22,15 +23,13 @@ module cl2_io_wbuf #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SLOT_W = $clog2(SLOTS);
-  localparam integer LANES = CL2_BEAT_BYTES;
 
   input wire clk;
 
-  // BYTE WRITE
+  // WORD WRITE
   input wire write_valid;
   input wire [SLOT_W-1:0] write_slot;
-  input wire write_half;  // line half of the beat
-  input wire [LANES-1:0] write_strb;
+  input wire write_half;  // line half of the word
   input wire [CL2_BEAT_W-1:0] write_data;
 
   // LINE CLOSE
@@ -38,48 +37,42 @@ module cl2_io_wbuf #(
   input wire [SLOT_W-1:0] close_slot;
   input wire [CL2_STRB_W-1:0] close_strb;  // every strobe of the line
 
-  // READ
-  input wire [SLOT_W-1:0] read_slot;
+  // HEAD LOAD AND READ
+  input wire load_valid;  // a write slot becomes the head
+  input wire [SLOT_W-1:0] load_slot;
+  input wire [SLOT_W-1:0] head_slot;
   output reg read_full;
-  output reg [CL2_LINE_W-1:0] read_data;
+  output wire [CL2_LINE_W-1:0] read_data;
   output reg [CL2_STRB_W-1:0] read_strb;
 
-  reg [SLOTS*CL2_LINE_W-1:0] line_data;
   reg [SLOTS*CL2_STRB_W-1:0] line_strb;
   reg [SLOTS-1:0] line_full;
-  reg [SLOTS*CL2_STRB_W-1:0] byte_write;  // [slot*64+byte]
 
-  // BYTE ENABLES
-  always @(*) begin : byte_decode
-    integer s;
-    integer h;
-    integer i;
-
-    for (s = 0; s < SLOTS; s = s + 1) begin
-      for (h = 0; h < 2; h = h + 1) begin
-        for (i = 0; i < LANES; i = i + 1) begin
-          byte_write[s*CL2_STRB_W+h*LANES+i] = write_valid && write_slot == s[SLOT_W-1:0]
-              && write_half == h[0] && write_strb[i];
-        end
-      end
-    end
-  end
+  genvar gh;
 
   // LINE DATA
-  // Kept in flops with a write enable per byte. The head reads its line in
-  // the cycle it is presented, which a registered RAM read cannot meet.
-  always @(posedge clk) begin : data_write
-    integer n;
-    integer i;
+  // One array per half, row = slot, so the head reads its whole line at once.
+  // The line is read when its slot is loaded into the head. Its data is in
+  // the read registers two cycles later, which is the first cycle the
+  // registered grant can take the head, and stays there until the next load.
+  generate
+    for (gh = 0; gh < 2; gh = gh + 1) begin : g_half
+      wire half_write = write_valid && (gh == 1 ? write_half : !write_half);
 
-    for (n = 0; n < 2 * SLOTS; n = n + 1) begin
-      for (i = 0; i < LANES; i = i + 1) begin
-        if (byte_write[n*LANES+i]) begin
-          line_data[(n*LANES+i)*8+:8] <= write_data[i*8+:8];
-        end
-      end
+      cl2_ram_1r1w #(
+          .DEPTH(SLOTS),
+          .WIDTH(CL2_BEAT_W)
+      ) u_data (
+          .clk  (clk),
+          .re   (load_valid),
+          .raddr(load_slot),
+          .rdata(read_data[gh*CL2_BEAT_W+:CL2_BEAT_W]),
+          .we   (half_write),
+          .waddr(write_slot),
+          .wdata(write_data)
+      );
     end
-  end
+  endgenerate
 
   // LINE STROBES
   always @(posedge clk) begin : strb_write
@@ -93,18 +86,15 @@ module cl2_io_wbuf #(
     end
   end
 
-  // READ PORT
-  always @(*) begin : read_mux
+  always @(*) begin : strb_read
     integer s;
     reg hit;
 
     read_full = 1'b0;
-    read_data = {CL2_LINE_W{1'b0}};
     read_strb = {CL2_STRB_W{1'b0}};
     for (s = 0; s < SLOTS; s = s + 1) begin
-      hit = read_slot == s[SLOT_W-1:0];
+      hit = head_slot == s[SLOT_W-1:0];
       read_full = read_full | (line_full[s] & hit);
-      read_data = read_data | (line_data[s*CL2_LINE_W+:CL2_LINE_W] & {CL2_LINE_W{hit}});
       read_strb = read_strb | (line_strb[s*CL2_STRB_W+:CL2_STRB_W] & {CL2_STRB_W{hit}});
     end
   end

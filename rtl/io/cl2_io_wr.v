@@ -18,6 +18,7 @@ module cl2_io_wr #(
     w_pop,
     head_slot,
     wr_head,
+    wr_load,
     wr_issue,
     wr_cand_valid,
     wr_cand_slot,
@@ -71,6 +72,7 @@ module cl2_io_wr #(
   // HEADS
   input wire [BANKS*SLOT_W-1:0] head_slot;
   input wire [BANKS-1:0] wr_head;  // the head of the bank is a write
+  input wire [BANKS-1:0] wr_load;  // the write candidate becomes the head
   input wire [BANKS-1:0] wr_issue;  // the write head of the bank is granted
   output wire [BANKS-1:0] wr_cand_valid;
   output wire [BANKS*SLOT_W-1:0] wr_cand_slot;
@@ -97,6 +99,7 @@ module cl2_io_wr #(
   wire [LANES-1:0] buf_strb;
   wire buf_close;
   wire [CL2_STRB_W-1:0] buf_line_strb;
+  wire [CL2_BEAT_W-1:0] buf_word;
 
   genvar gb;
 
@@ -140,6 +143,16 @@ module cl2_io_wr #(
       .io_axi_bresp    (io_axi_bresp)
   );
 
+  // WORD COLLECTOR
+  cl2_io_collect u_collect (
+      .clk       (clk),
+      .beat_valid(buf_write),
+      .beat_half (buf_half),
+      .beat_strb (buf_strb),
+      .beat_data (w_data),
+      .word_data (buf_word)
+  );
+
   // SLOT BUFFERS
   // One per bank. Slot g of the control is slot g mod SLOTS_PER_BANK of
   // bank g / SLOTS_PER_BANK.
@@ -154,12 +167,13 @@ module cl2_io_wr #(
           .write_valid(buf_write && in_bank),
           .write_slot (buf_slot[SLOT_W-1:0]),
           .write_half (buf_half),
-          .write_strb (buf_strb),
-          .write_data (w_data),
+          .write_data (buf_word),
           .close_valid(buf_close && in_bank),
           .close_slot (buf_slot[SLOT_W-1:0]),
           .close_strb (buf_line_strb),
-          .read_slot  (head_slot[gb*SLOT_W+:SLOT_W]),
+          .load_valid (wr_load[gb]),
+          .load_slot  (wr_cand_slot[gb*SLOT_W+:SLOT_W]),
+          .head_slot  (head_slot[gb*SLOT_W+:SLOT_W]),
           .read_full  (wr_head_full[gb]),
           .read_data  (wr_head_data[gb*CL2_LINE_W+:CL2_LINE_W]),
           .read_strb  (wr_head_strb[gb*CL2_STRB_W+:CL2_STRB_W])

@@ -7,6 +7,7 @@ rtl/io/cl2_io_step.v
 rtl/io/cl2_io_age.v
 rtl/io/cl2_io_rd.v
 rtl/io/cl2_io_wctl.v
+rtl/io/cl2_io_collect.v
 rtl/io/cl2_io_wbuf.v
 rtl/io/cl2_io_wr.v
 rtl/io/cl2_io_port.v
