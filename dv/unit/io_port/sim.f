@@ -5,6 +5,9 @@ rtl/lib/cl2_ram_1r1w.v
 rtl/io/cl2_io_decode.v
 rtl/io/cl2_io_step.v
 rtl/io/cl2_io_age.v
+rtl/io/cl2_io_rslot.v
+rtl/io/cl2_io_rseq.v
+rtl/io/cl2_io_rdata.v
 rtl/io/cl2_io_rd.v
 rtl/io/cl2_io_wctl.v
 rtl/io/cl2_io_collect.v
