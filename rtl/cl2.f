@@ -61,6 +61,9 @@ rtl/io/cl2_io_wctl.v
 rtl/io/cl2_io_collect.v
 rtl/io/cl2_io_wbuf.v
 rtl/io/cl2_io_wr.v
+rtl/io/cl2_io_queue.v
+rtl/io/cl2_io_head.v
+rtl/io/cl2_io_free.v
 rtl/io/cl2_io_port.v
 rtl/pf/cl2_pf_train.v
 rtl/pf/cl2_pf_gen.v

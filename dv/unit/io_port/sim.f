@@ -13,6 +13,9 @@ rtl/io/cl2_io_wctl.v
 rtl/io/cl2_io_collect.v
 rtl/io/cl2_io_wbuf.v
 rtl/io/cl2_io_wr.v
+rtl/io/cl2_io_queue.v
+rtl/io/cl2_io_head.v
+rtl/io/cl2_io_free.v
 rtl/io/cl2_io_port.v
 dv/sva/cl2_fifo_chk.sv
 dv/sva/cl2_ram_1r1w_chk.sv
