@@ -7,6 +7,8 @@ module cl2_io_age #(
     rst_n,
     alloc_valid,
     free_mask,
+    reuse_valid,
+    reuse_slot,
     eligible,
     slot_busy,
     free_any,
@@ -19,6 +21,8 @@ module cl2_io_age #(
   input wire rst_n;
   input wire alloc_valid;  // free_slot is taken in this cycle
   input wire [SLOTS-1:0] free_mask;  // slots released in this cycle
+  input wire reuse_valid;  // reuse_slot is in free_mask and may be taken again
+  input wire [SLOT_W-1:0] reuse_slot;
   input wire [SLOTS-1:0] eligible;  // slots that may be picked, all busy
   output reg [SLOTS-1:0] slot_busy;
   output reg free_any;
@@ -31,8 +35,12 @@ module cl2_io_age #(
   reg [SLOTS-1:0] free_before;  // a lower slot is free
   reg [SLOTS-1:0] free_onehot;
   reg [SLOTS-1:0] oldest;
+  reg [SLOTS-1:0] reuse_onehot;
+  reg idle_any;  // a slot is free before this cycle's release
 
   // LOWEST FREE SLOT
+  // A slot released in this cycle is handed out only when no other slot is
+  // free. Its release comes late in the cycle, so it is kept off the search.
   always @(*) begin : lowest_free
     integer i;
     integer span;
@@ -42,12 +50,17 @@ module cl2_io_age #(
       free_before = free_before | (free_before << span);
     end
     free_onehot = ~slot_busy & ~free_before;
-    free_any = slot_busy != {SLOTS{1'b1}};
+    idle_any = slot_busy != {SLOTS{1'b1}};
+    free_any = idle_any || reuse_valid;
     free_slot = {SLOT_W{1'b0}};
     for (i = 0; i < SLOTS; i = i + 1) begin
       free_slot = free_slot | (i[SLOT_W-1:0] & {SLOT_W{free_onehot[i]}});
+      reuse_onehot[i] = reuse_slot == i[SLOT_W-1:0];
     end
-    alloc_onehot = free_onehot & {SLOTS{alloc_valid}};
+    if (!idle_any) begin
+      free_slot = reuse_slot;
+    end
+    alloc_onehot = (idle_any ? free_onehot : reuse_onehot) & {SLOTS{alloc_valid}};
   end
 
   // OLDEST ELIGIBLE SLOT

@@ -119,7 +119,8 @@ module cl2_io_rd #(
   wire [BANKS*GID_W-1:0] rsp_gid;
 
   // SEQUENCER TO SLOTS AND DATA
-  wire [SLOTS-1:0] pool_free;
+  wire release_valid;
+  wire [GID_W-1:0] release_slot;
   wire go;
   wire sel_err;
   wire sel_last;
@@ -164,7 +165,8 @@ module cl2_io_rd #(
       .rd_cand_valid  (rd_cand_valid),
       .rd_cand_slot   (rd_cand_slot),
       .rd_head_addr   (rd_head_addr),
-      .pool_free      (pool_free),
+      .release_valid  (release_valid),
+      .release_slot   (release_slot),
       .rs_next_valid  (rs_next_valid),
       .rs_next        (rs_next),
       .rs_arrived     (rs_arrived),
@@ -219,7 +221,8 @@ module cl2_io_rd #(
       .sel_half       (sel_half),
       .ram_re         (ram_re),
       .ram_raddr      (ram_raddr),
-      .pool_free      (pool_free)
+      .release_valid  (release_valid),
+      .release_slot   (release_slot)
   );
 
   // R DATA PATH

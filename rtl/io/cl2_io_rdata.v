@@ -161,8 +161,8 @@ module cl2_io_rdata #(
   // R PIPELINE
   // Selection in S0, buffer read and status lookup in S1, data in S2. Beats
   // are started only while the R queue has room for every beat in flight.
-  // The slot read in S1 may have been freed in S0, but its status is only
-  // rewritten when a new line arrives for it, long after.
+  // The slot read in S1 may be given to a new line in S1, but its status
+  // is only rewritten when a new line arrives for it, long after.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_s1 <= 1'b0;

@@ -43,7 +43,8 @@ module cl2_io_rseq #(
     sel_half,
     ram_re,
     ram_raddr,
-    pool_free
+    release_valid,
+    release_slot
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, each unit uses a few
@@ -120,7 +121,8 @@ module cl2_io_rseq #(
   output reg sel_half;
   output reg [BANKS-1:0] ram_re;
   output wire [ROW_W-1:0] ram_raddr;
-  output reg [SLOTS-1:0] pool_free;
+  output reg release_valid;  // a beat in S1 is the last one of its slot
+  output reg [GID_W-1:0] release_slot;
 
   // BANK OF A SLOT NUMBER
   /* verilator lint_off UNUSEDSIGNAL */  // with one bank the bank bit is dropped
@@ -342,13 +344,27 @@ module cl2_io_rseq #(
 
   always @(*) begin : read_enables
     integer b;
-    integer g;
 
     for (b = 0; b < BANKS; b = b + 1) begin
       ram_re[b] = go && !sel_err && sel_bank == b[BANK_IDX_W-1:0];
     end
-    for (g = 0; g < SLOTS; g = g + 1) begin
-      pool_free[g] = go && sel_frees && sel_head == g[GID_W-1:0];
+  end
+
+  // SLOT RELEASE
+  // The slot of a line's last beat is handed to the pools from S1, which
+  // keeps the pick off the pools' busy flags. The pools can still give the
+  // slot out again in S1, as they could after a release in S0.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid <= 1'b0;
+    end else begin
+      release_valid <= go && sel_frees;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (go) begin
+      release_slot <= sel_head;
     end
   end
 

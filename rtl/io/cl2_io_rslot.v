@@ -29,7 +29,8 @@ module cl2_io_rslot #(
     rd_cand_valid,
     rd_cand_slot,
     rd_head_addr,
-    pool_free,
+    release_valid,
+    release_slot,
     rs_next_valid,
     rs_next,
     rs_arrived,
@@ -96,7 +97,8 @@ module cl2_io_rslot #(
   output reg [BANKS*CL2_PA_W-1:0] rd_head_addr;
 
   // SLOT TABLE
-  input wire [SLOTS-1:0] pool_free;  // released by the sequencer
+  input wire release_valid;  // the sequencer releases a slot
+  input wire [GID_W-1:0] release_slot;
   output reg [SLOTS-1:0] rs_next_valid;  // the next line of the burst has a slot
   output reg [SLOTS*GID_W-1:0] rs_next;
   output reg [2*SLOTS-1:0] rs_arrived;  // [slot*2+half]
@@ -166,6 +168,11 @@ module cl2_io_rslot #(
   wire [BANKS-1:0] pool_free_any;
   wire [BANKS*SLOT_W-1:0] pool_free_slot;
   reg [SLOTS-1:0] pool_eligible;
+  reg [SLOTS-1:0] pool_free;
+  /* verilator lint_off UNUSEDSIGNAL */  // with one bank the bank bit is dropped
+  reg [BANK_IDX_W+SLOT_W-1:0] release_number;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BANK_IDX_W-1:0] release_bank;
   wire [BANKS-1:0] pool_pick_valid;
   wire [BANKS*SLOT_W-1:0] pool_pick_slot;
 
@@ -304,6 +311,18 @@ module cl2_io_rslot #(
     end
   end
 
+  always @(*) begin : release_decode
+    integer g;
+
+    for (g = 0; g < SLOTS; g = g + 1) begin
+      pool_free[g] = release_valid && release_slot == g[GID_W-1:0];
+    end
+    release_number = {(BANK_IDX_W + SLOT_W) {1'b0}};
+    release_number[GID_W-1:0] = release_slot;
+  end
+
+  assign release_bank = release_number[BANK_IDX_W+SLOT_W-1:SLOT_W];
+
   generate
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_pool
       cl2_io_age #(
@@ -314,6 +333,8 @@ module cl2_io_rslot #(
           .rst_n      (rst_n),
           .alloc_valid(sp_alloc && sp_bank == gb),
           .free_mask  (pool_free[gb*SLOTS_PER_BANK+:SLOTS_PER_BANK]),
+          .reuse_valid(release_valid && release_bank == gb),
+          .reuse_slot (release_slot[SLOT_W-1:0]),
           .eligible   (pool_eligible[gb*SLOTS_PER_BANK+:SLOTS_PER_BANK]),
           .slot_busy  (rs_busy[gb*SLOTS_PER_BANK+:SLOTS_PER_BANK]),
           .free_any   (pool_free_any[gb]),
@@ -353,9 +374,9 @@ module cl2_io_rslot #(
   end
 
   // SLOT STATE
-  // A slot freed by the sequencer can be allocated again in the next cycle.
-  // Its old row is read in the cycle after the free, long before a new line
-  // can come back from a bank.
+  // A slot released by the sequencer can be allocated again in the cycle
+  // of its release. Its old row is read in that cycle, long before a new
+  // line can come back from a bank.
   always @(posedge clk or negedge rst_n) begin : slot_control
     integer b;
     integer s;

@@ -398,6 +398,8 @@ module cl2_io_wctl #(
           .rst_n      (rst_n),
           .alloc_valid(w_take && need_slot && as_bank == gb),
           .free_mask  (pool_free[gb*SLOTS_PER_BANK+:SLOTS_PER_BANK]),
+          .reuse_valid(1'b0),
+          .reuse_slot ({SLOT_W{1'b0}}),
           .eligible   (pool_eligible[gb*SLOTS_PER_BANK+:SLOTS_PER_BANK]),
           .slot_busy  (ws_busy[gb*SLOTS_PER_BANK+:SLOTS_PER_BANK]),
           .free_any   (pool_free_any[gb]),
