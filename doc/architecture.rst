@@ -1577,12 +1577,37 @@ of the crossbar. A read half (``cl2_io_rd``) and a write half
 lines of one burst, travel through the four banks in parallel. We keep the
 AXI order rules in the port, so the banks may answer in any order.
 
-The write half is made of units that ``cl2_io_wr`` only connects.
-``cl2_io_wctl`` holds the assembler, the burst entries, the slot state and
-the B queue. One ``cl2_io_wbuf`` per bank holds the data and strobes of that
-bank's write slots and reads the line of the bank's head. The layout flow
-takes the control and the slot buffer as separate entries, because the
-buffers are most of the write half.
+``cl2_io_port`` holds only instances and the wires between them. The two
+halves are in turn made of units that ``cl2_io_rd`` and ``cl2_io_wr`` only
+connect, so each unit can be synthesized and laid out on its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - unit
+     - contents
+   * - ``cl2_io_queue``
+     - AR, AW and W queues, the open flag after ``ctl_init_done`` and the
+       direct AR path
+   * - ``cl2_io_head``
+     - request head per bank, read and write alternation, head payload
+   * - ``cl2_io_free``
+     - response slots owed to each bank
+   * - ``cl2_io_rslot``
+     - splitter, lines waiting per bank and the ARREADY hold, read slot
+       pools, slot table and head address
+   * - ``cl2_io_rseq``
+     - read burst entries, ID order, per-burst head links and the R
+       sequencer's pick
+   * - ``cl2_io_rdata``
+     - read buffer arrays, slot status, S1 and S2 beat registers, R queue
+   * - ``cl2_io_wctl``
+     - write assembler, write burst entries, write slot state, B queue
+   * - ``cl2_io_collect``
+     - merge of narrow W beats into whole 256-bit words
+   * - ``cl2_io_wbuf``
+     - line data and strobes of the write slots of one bank
 
 - AR, AW and W enter two-entry queues. A ready is high while its queue has
   room and the port is open after ``ctl_init_done``. An AR that finds its
@@ -1609,7 +1634,11 @@ buffers are most of the write half.
   that has no older burst of its ARID still sending. It picks in S0, reads
   the array and the slot's status in S1 and queues the beat in S2 into a
   four-entry R queue, and it starts a beat only when the queue has room for
-  every beat in flight. A slot is freed with the last beat taken from it.
+  every beat in flight. The slot of a line's last beat is handed to its
+  pool from S1, so that the pick and the slot decode do not reach the
+  pools' busy flags in one cycle. The slot can take a new line in S1 when
+  its bank has no other free slot, so a slot is free again in the same
+  cycle as with a release in S0.
 - Every read burst holds its head slot, the slot of its next line and the
   arrival bits of both halves of each, and compares them with the four
   banks' answering slots. The pick in S0 therefore reads only burst flops.
@@ -1620,9 +1649,23 @@ buffers are most of the write half.
   of each beat straight into the write slot of its line. A line takes a slot
   in its bank at its first strobed byte and is closed by its last beat. The
   16 write slots are split evenly over the banks, 4 each with four banks.
-  The slot buffer holds a line of data and its 64 strobes per slot in flops
-  with a write enable per byte, because the head presents its line in the
-  cycle it is chosen and a RAM read would take a cycle more.
+- The collector merges the strobed bytes of each beat into a register that
+  holds one word per line half, and the whole 256-bit word is written into
+  the slot buffer. Each buffer has one ``cl2_ram_1r1w`` per line half with
+  one row per slot, because the wrapper has no byte mask. Only the 64
+  strobes of each slot are in flops. We keep a word for each half because
+  a WRAP burst can leave a half and come back to it within one line, and
+  the rewrite must carry the bytes written before. At full size a bank has
+  4 slots, and the synthesis wrapper keeps a 4 x 256 array in flops by its
+  area rule. In the two-bank layout build (8 slots) each half maps onto
+  six 32 x 46 register-file macros.
+- The line of a write head is read from the arrays in the cycle its slot is
+  loaded into the head. It reaches the read registers one cycle after the
+  head is presented, which is the first cycle the registered grant can take
+  it, and stays there until the next load. ``iop_req_wdata`` is therefore
+  valid from the second cycle of a write head. A line is closed at least
+  one cycle before its slot can be picked, so its last word is in the array
+  before the read.
 - A write burst takes one of 8 write burst entries when its first beat is
   assembled. The entry counts the burst's operations in flight. The burst is
   complete when its last beat is in, every operation is done and the older
@@ -1663,9 +1706,9 @@ the others. The port sends:
 The port relies on the crossbar and the bank for the following:
 
 - ``xbar_req_grant`` is a registered one-hot grant, high only while the head
-  is valid and never in two consecutive cycles for one bank. The crossbar
-  takes the payload in the grant cycle, and the head changes in the next
-  cycle.
+  is valid, never in the first cycle of a head and never in two
+  consecutive cycles for one bank. The crossbar takes the payload in the
+  grant cycle, and the head changes in the next cycle.
 - The bank makes source 8 eligible (``bank_src_ok``) when it has a response
   slot for destination 8 and a free MSHR. I/O operations take no
   completion-tracker entry and get no CompAck.
@@ -1760,7 +1803,8 @@ them to 0.492 lines per cycle.
    * - ``iop_req_wdata``, ``iop_req_wstrb``
      - out
      - BANKS x 512, 64
-     - line data and byte strobes of a write head
+     - line data and byte strobes of a write head, the data valid from the
+       head's second cycle
    * - ``xbar_req_grant``
      - in
      - BANKS
@@ -1789,11 +1833,13 @@ them to 0.492 lines per cycle.
      - registered pulse, a response slot of bank *b* for destination 8 is
        free
 
-A slot buffer has one write port with byte enables, a port that closes a
-line, and one read port. The control numbers the write slots 0 to 15, and
-slot *g* is slot *g* mod (16 / BANKS) in the buffer of bank *g* / (16 /
-BANKS). Both writes take effect at the clock edge, and the read is
-combinational.
+A slot buffer has a word write port, a port that closes a line, a load
+port that starts the read of a slot's line, and the strobe lookup of the
+head's slot. The control numbers the write slots 0 to 15, and slot *g* is
+slot *g* mod (16 / BANKS) in the buffer of bank *g* / (16 / BANKS). Writes
+and closes take effect at the clock edge. The line data is valid two cycles
+after a load and held until the next load, and the strobes are read
+combinationally.
 
 .. list-table::
    :header-rows: 1
@@ -1806,23 +1852,31 @@ combinational.
    * - ``write_valid``, ``write_slot``, ``write_half``
      - in
      - 1, log2(SLOTS), 1
-     - write the strobed bytes of a beat into one half of a slot
-   * - ``write_strb``, ``write_data``
+     - write a whole word into one half of a slot
+   * - ``write_data``
      - in
-     - 32, 256
-     - byte enables and data of the beat
+     - 256
+     - the word, with the beat's strobed bytes merged by the collector
    * - ``close_valid``, ``close_slot``, ``close_strb``
      - in
      - 1, log2(SLOTS), 64
      - store the strobes of a finished line and whether all 64 are set
-   * - ``read_slot``
+   * - ``load_valid``, ``load_slot``
+     - in
+     - 1, log2(SLOTS)
+     - the slot becomes the bank's write head, read its line
+   * - ``head_slot``
      - in
      - log2(SLOTS)
      - slot of the bank's write head
-   * - ``read_full``, ``read_data``, ``read_strb``
+   * - ``read_data``
      - out
-     - 1, 512, 64
-     - all strobes set, line data and strobes of that slot
+     - 512
+     - line of the last loaded slot
+   * - ``read_full``, ``read_strb``
+     - out
+     - 1, 64
+     - all strobes set, and the strobes of the head's slot
 
 Prefetcher
 ~~~~~~~~~~
