@@ -53,10 +53,17 @@ rtl/io/cl2_io_decerr.v
 rtl/io/cl2_io_decode.v
 rtl/io/cl2_io_step.v
 rtl/io/cl2_io_age.v
+rtl/io/cl2_io_rslot.v
+rtl/io/cl2_io_rseq.v
+rtl/io/cl2_io_rdata.v
 rtl/io/cl2_io_rd.v
 rtl/io/cl2_io_wctl.v
+rtl/io/cl2_io_collect.v
 rtl/io/cl2_io_wbuf.v
 rtl/io/cl2_io_wr.v
+rtl/io/cl2_io_queue.v
+rtl/io/cl2_io_head.v
+rtl/io/cl2_io_free.v
 rtl/io/cl2_io_port.v
 rtl/pf/cl2_pf_train.v
 rtl/pf/cl2_pf_gen.v

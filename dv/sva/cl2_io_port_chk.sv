@@ -81,9 +81,12 @@ module cl2_io_port_chk #(
     ))
     else $error("cl2_io_port: head of bank %0d dropped or changed before its grant", b);
 
+    // Write data comes from the slot arrays one cycle after the head, which
+    // is the first cycle a grant can take it.
     a_head_data_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      iop_req_valid[b] && !xbar_req_grant[b] && opcode != BOP_IO_READ |=> $stable(
+      iop_req_valid[b] && !xbar_req_grant[b] && opcode != BOP_IO_READ
+        && $past(iop_req_valid[b] && !xbar_req_grant[b]) |=> $stable(
         iop_req_wdata[b*512+:512]
     ))
     else $error("cl2_io_port: write data of the head of bank %0d changed before its grant", b);
@@ -109,6 +112,11 @@ module cl2_io_port_chk #(
     a_grant_on_head :
     assert property (@(posedge clk) disable iff (!rst_n) xbar_req_grant[b] |-> iop_req_valid[b])
     else $error("cl2_io_port: bank %0d granted no head", b);
+
+    a_grant_after_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      xbar_req_grant[b] |-> $past(iop_req_valid[b] && !xbar_req_grant[b]))
+    else $error("cl2_io_port: bank %0d granted a head in its first cycle", b);
 
     a_grant_spaced :
     assert property (@(posedge clk) disable iff (!rst_n) xbar_req_grant[b] |=> !xbar_req_grant[b])
@@ -384,23 +392,23 @@ bind cl2_io_rd cl2_io_rd_chk #(
     .rst_n          (rst_n),
     .ar_in_take     (ar_in_take),
     .ar_hold        (ar_hold),
-    .wait_count     (wait_count),
-    .wait_kept      (wait_kept),
+    .wait_count     (u_slot.wait_count),
+    .wait_kept      (u_slot.wait_kept),
     .beat_valid_s2  (beat_valid_s2),
-    .r_fifo_ready   (r_fifo_ready),
-    .rs_busy        (rs_busy),
-    .rs_issued      (rs_issued),
+    .r_fifo_ready   (u_data.r_fifo_ready),
+    .rs_busy        (u_slot.rs_busy),
+    .rs_issued      (u_slot.rs_issued),
     .rs_arrived     (rs_arrived),
     .rd_issue       (rd_issue),
-    .head_gid       (head_gid),
+    .head_gid       (u_slot.head_gid),
     .xbar_rspd_valid(xbar_rspd_valid),
     .rsp_gid        (rsp_gid),
     .bank_rspd_half (bank_rspd_half),
-    .rb_valid       (rb_valid),
-    .rb_tail        (rb_tail),
-    .rb_pred_valid  (rb_pred_valid),
-    .rb_pred        (rb_pred),
-    .rb_id          (rb_id),
+    .rb_valid       (u_seq.rb_valid),
+    .rb_tail        (u_seq.rb_tail),
+    .rb_pred_valid  (u_seq.rb_pred_valid),
+    .rb_pred        (u_seq.rb_pred),
+    .rb_id          (u_seq.rb_id),
     .sp_active      (sp_active),
     .sp_burst       (sp_burst)
 );

@@ -5,10 +5,17 @@ rtl/lib/cl2_ram_1r1w.v
 rtl/io/cl2_io_decode.v
 rtl/io/cl2_io_step.v
 rtl/io/cl2_io_age.v
+rtl/io/cl2_io_rslot.v
+rtl/io/cl2_io_rseq.v
+rtl/io/cl2_io_rdata.v
 rtl/io/cl2_io_rd.v
 rtl/io/cl2_io_wctl.v
+rtl/io/cl2_io_collect.v
 rtl/io/cl2_io_wbuf.v
 rtl/io/cl2_io_wr.v
+rtl/io/cl2_io_queue.v
+rtl/io/cl2_io_head.v
+rtl/io/cl2_io_free.v
 rtl/io/cl2_io_port.v
 dv/sva/cl2_fifo_chk.sv
 dv/sva/cl2_ram_1r1w_chk.sv
