@@ -677,8 +677,9 @@ access.
    * - ReadShared
      - Uncached
      - none
-     - DataUnique
-     - owner *r*
+     - DataUnique, or DataShared while another reader waits (see Readers
+       waiting together)
+     - owner *r*, or *r* a sharer with DataShared
    * - ReadShared
      - Shared, *r* not a sharer
      - none
@@ -895,6 +896,14 @@ testbench follow them alike.
   first grant. A fill with more than one requester grants DataShared to all of
   them, and all become sharers. ReadUnique, CleanUnique and AMO never merge.
   Once any grant has gone out, later requests wait in the chain.
+- **Readers waiting together.** A ReadShared that is granted while another
+  ReadShared of its line, from another core or the I/O port, waits in the
+  line's chain gets DataShared, also when no L1 holds the line. Its core
+  becomes a sharer and not the owner, so the waiting reader is later served
+  without a snoop. This holds for a grant from the L2 copy, including the
+  grant after the requester's own snoops. A ReadShared that misses and has no
+  merged requester is still answered by its fill as in the Requests table,
+  and a reader chained behind it snoops it after the grant.
 - **Eviction.** A miss allocates a way, and the victim's L1 copies are
   back-invalidated with SnpInvalidate from a victim entry. A dirty victim is
   written to memory.
@@ -910,6 +919,21 @@ testbench follow them alike.
   requester is answered from the line buffer at install. A beat sent to a core
   is therefore never followed by an error on the same grant.
 
+At the ports a test sees the rule as follows:
+
+- The reader gets DataShared with OKAY, two beats and a completion tag, and
+  sends its CompAck as for any grant.
+- From then on the core is a sharer. A ReadShared of another core is answered
+  DataShared with no snoop to it, a ReadUnique of another core sends it
+  SnpInvalidate, its own CleanUnique is answered UpgradeAck, and its Evict is
+  accepted without a protocol error.
+- Whether a reader waited in the chain depends on the timing inside the bank.
+  A reference model therefore accepts DataShared or DataUnique for a
+  ReadShared of a line that no L1 holds while another ReadShared of that line
+  (a core's ReadShared sent on REQ, or an I/O read) is outstanding and has not
+  yet been answered. Without such a reader, DataShared to a ReadShared of a
+  line that no L1 holds is an error.
+
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
@@ -923,7 +947,8 @@ Where requests meet
      - The order in which they reach the bank is free. The first takes the
        MSHR. A ReadShared behind a ReadShared miss merges before the first
        grant. Every other request waits in the chain and replays in arrival
-       order.
+       order. A ReadShared granted while another ReadShared waits gets
+       DataShared (Readers waiting together).
    * - One core, two transactions on one line
      - Not allowed (L1 obligation 6).
    * - Request and a WriteBack or Evict of another core's copy
