@@ -35,7 +35,13 @@ module cl2_mshr_chk (
     input logic [   4:0] fwd_mshr_q,
     input logic          fwd_q,
     input logic          pipe_p4_sfwd,
-    input logic          mshr_fwd_port_go
+    input logic          mshr_fwd_port_go,
+    input logic [  31:0] behind_q,
+    input logic [  31:0] reader_vec,
+    input logic [  31:0] quiet,
+    input logic [  31:0] amo_vec,
+    input logic [  31:0] mnt_vec,
+    input logic          pipe_p4_join
 );
 
   // ALLOCATION AND RETIREMENT
@@ -143,6 +149,72 @@ module cl2_mshr_chk (
   a_take_no_read :
   assert property (@(posedge clk) disable iff (!rst_n) (vsrc_q & ar_done) == 0);
 
+  // ORDER AT ONE LINE
+  // Each entry is stamped when it links. An entry that retires leaves no
+  // older linked entry of its line behind, so no operation passes one that
+  // parked before it. A join, a dropped prefetch and an AMO refused at its
+  // first pass retire unlinked without touching the line, and maintenance
+  // keeps its own order.
+  longint cycle;
+  longint link_stamp[32];
+  logic [31:0] linked_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      linked_prev <= '0;
+    end else begin
+      cycle <= cycle + 1;
+      linked_prev <= linked_q;
+      for (int i = 0; i < 32; i++) begin
+        if (linked_q[i] && !linked_prev[i]) link_stamp[i] <= cycle;
+      end
+    end
+  end
+
+  // An entry linked in the last cycle has its stamp only from the next one.
+  function automatic longint stamp(int i);
+    return (linked_q[i] && !linked_prev[i]) ? cycle : link_stamp[i];
+  endfunction
+
+  function automatic bit same_line(int i, int j);
+    return mshr_line_flat[i*38+:38] == mshr_line_flat[j*38+:38];
+  endfunction
+
+  function automatic bit passed_older(int i);
+    if (!linked_q[i] && (pipe_p4_join || quiet[i] || amo_vec[i])) return 0;
+    if (mnt_vec[i]) return 0;
+    for (int j = 0; j < 32; j++) begin
+      bit older = !linked_q[i] || (stamp(j) < stamp(i));
+      bit ahead = valid_q[j] && linked_q[j] && !mnt_vec[j] && same_line(i, j);
+      if (j != i && ahead && older) return 1;
+    end
+    return 0;
+  endfunction
+
+  a_line_order :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> !passed_older(retire_idx));
+
+  // Every entry with a ReadShared waiting behind it in its line's chain
+  // carries the mark that makes its own ReadShared grant DataShared.
+  function automatic bit reader_unmarked();
+    for (int j = 0; j < 32; j++) begin
+      if (valid_q[j] && wait_m_q[j] && reader_vec[j]) begin
+        for (int i = 0; i < 32; i++) begin
+          bit older = stamp(i) < stamp(j);
+          bit ahead = valid_q[i] && linked_q[i] && same_line(i, j);
+          if (i != j && ahead && older && !behind_q[i]) return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  a_reader_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) !reader_unmarked());
+  a_behind_linked :
+  assert property (@(posedge clk) disable iff (!rst_n) (behind_q & ~linked_q) == 0);
+
 endmodule
 
 bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
@@ -181,7 +253,13 @@ bind cl2_mshr cl2_mshr_chk u_cl2_mshr_chk (
     .fwd_mshr_q        (u_fwd.fwd_mshr_q),
     .fwd_q             (u_fwd.fwd_q),
     .pipe_p4_sfwd      (pipe_p4_sfwd),
-    .mshr_fwd_port_go  (mshr_fwd_port_go)
+    .mshr_fwd_port_go  (mshr_fwd_port_go),
+    .behind_q          (behind_q),
+    .reader_vec        (reader_vec),
+    .quiet             (quiet),
+    .amo_vec           (amo_vec),
+    .mnt_vec           (mnt_vec),
+    .pipe_p4_join      (pipe_p4_join)
 );
 
 // The checkers of the victim buffer and the writeback slots come in with

@@ -22,6 +22,7 @@ module cl2_bank_decide #(
     pins_p4,
     busy_p4,
     tail_join_ok_p4,
+    reader_wait_p4,
     vic_hit_p4,
     vfix_p4,
     vic_takeable_p4,
@@ -88,6 +89,7 @@ module cl2_bank_decide #(
   // CHAIN AND VICTIM BUFFER
   input wire busy_p4;
   input wire tail_join_ok_p4;
+  input wire reader_wait_p4;  // another ReadShared of the line waits behind this request
   input wire vic_hit_p4;
   input wire vfix_p4;
   input wire vic_takeable_p4;
@@ -159,7 +161,10 @@ module cl2_bank_decide #(
   // the AMO is answered at its first P4 with no snoop and no fill.
   wire amo_now_p4 = (HAS_ATOMICS == 0) || req_unsupp_p4 || req_misalign_p4;
 
-  assign dec_shared = op_rs_p4 && |others_p4;
+  // A reader granted while another reader waits in the chain is made a
+  // sharer, so the next one is served without snooping it. An owner that
+  // asks again keeps its line unchanged.
+  assign dec_shared = op_rs_p4 && (|others_p4 || (reader_wait_p4 && !owner_v_p4));
 
   // GRANT DIRECTORY ENTRY
   wire [CL2_DIR_W-1:0] owner_dir;

@@ -94,6 +94,7 @@ module cl2_mshr #(
     mrg_done_mshr,
     mrg_done_write,
     mshr_join_ok,
+    mshr_reader_wait,
     snp_done_v,
     snp_done_idx,
     vic_valid,
@@ -265,6 +266,7 @@ module cl2_mshr #(
   input wire [CL2_MSHR_W-1:0] mrg_done_mshr;
   input wire mrg_done_write;
   output wire [CL2_MSHRS-1:0] mshr_join_ok;
+  output wire [CL2_MSHRS-1:0] mshr_reader_wait;  // a ReadShared of the line waits behind the entry
 
   // WAKE-UP SOURCES
   input wire snp_done_v;
@@ -366,6 +368,7 @@ module cl2_mshr #(
   reg  [              MSHRS-1:0] rmw_wait_q;  // line in the merge path
   reg  [              MSHRS-1:0] rmw_ready_q;  // merge result waits for its write slot
   reg  [              MSHRS-1:0] rmw_nowr_q;
+  reg  [              MSHRS-1:0] behind_q;  // a ReadShared waits behind the entry
 
   wire [              MSHRS-1:0] fill_done = got0_q & got1_q;
 
@@ -463,6 +466,7 @@ module cl2_mshr #(
   reg [MSHRS-1:0] from_core;
   reg [MSHRS-1:0] mnt_vec;
   reg [MSHRS-1:0] amo_vec;
+  reg [MSHRS-1:0] reader_vec;  // ReadShared of a core or the I/O port
   reg [CL2_SRC_W-1:0] src;
   reg [CL2_REQ_OP_W-1:0] opcode;
 
@@ -476,6 +480,7 @@ module cl2_mshr #(
       from_core[i] = (src < CL2_SRC_IO);
       mnt_vec[i] = valid_q[i] && (src == SRC_MNT);
       amo_vec[i] = (opcode == CL2_REQ_AMO);
+      reader_vec[i] = (opcode == CL2_REQ_READ_SHARED) && (src <= CL2_SRC_IO);
     end
   end
 
@@ -591,6 +596,7 @@ module cl2_mshr #(
       .line_flat          (line_flat),
       .opcode_flat        (opcode_flat),
       .fill_ready         (fill_ready),
+      .sfwd_hold          (behind_q & reader_vec),
       .axm_r_valid        (axm_r_valid),
       .axm_r_mshr         (axm_r_mshr),
       .axm_r_bit          (r_bit),
@@ -739,6 +745,19 @@ module cl2_mshr #(
       .wake_pred       (wake_pred)
   );
 
+  // READERS WAITING IN THE CHAIN
+  // A ReadShared that chains marks every entry ahead of it in its line's
+  // chain. It stays behind them until they retire, so a mark is only
+  // cleared with its entry.
+  wire reader_chains = pipe_p4_mshr_v && pipe_p4_wait_mshr && reader_vec[pipe_p4_mshr];
+  reg [MSHRS-1:0] ahead;
+
+  always @(*) begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      ahead[i] = linked_q[i] && (line_flat[i*CL2_LA_W+:CL2_LA_W] == pipe_p4_line);
+    end
+  end
+
   // ENTRY UPDATE
   // Level rules come first and event updates after them, so an event in the
   // same cycle wins. Retirement and allocation clear the whole entry last.
@@ -746,7 +765,7 @@ module cl2_mshr #(
   reg [MSHRS-1:0] replay_d, miss_d, pin_d, ar_need_d, ar_done_d, got0_d, got1_d;
   reg [MSHRS-1:0] ferr_d, lbsel_d, installed_d, sent_d, wait_t_d, vsrc_d;
   reg [MSHRS-1:0] lbhit_d, fdec_d;
-  reg [MSHRS-1:0] rmw_wait_d, rmw_ready_d, rmw_nowr_d;
+  reg [MSHRS-1:0] rmw_wait_d, rmw_ready_d, rmw_nowr_d, behind_d;
 
   wire [MSHRS-1:0] retire_bit = retire ?
       ({{(MSHRS - 1) {1'b0}}, 1'b1} << retire_idx) : {MSHRS{1'b0}};
@@ -781,6 +800,7 @@ module cl2_mshr #(
     rmw_wait_d  = rmw_wait_q;
     rmw_ready_d = rmw_ready_q;
     rmw_nowr_d  = rmw_nowr_q;
+    behind_d    = behind_q | (ahead & {MSHRS{reader_chains}});
 
     // snoops finished
     if (snp_done_v && !snp_done_idx[CL2_MSHR_W]) begin
@@ -923,6 +943,7 @@ module cl2_mshr #(
     rmw_wait_d  = rmw_wait_d & keep;
     rmw_ready_d = rmw_ready_d & keep;
     rmw_nowr_d  = rmw_nowr_d & keep;
+    behind_d    = behind_d & keep;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -953,6 +974,7 @@ module cl2_mshr #(
       rmw_wait_q  <= {MSHRS{1'b0}};
       rmw_ready_q <= {MSHRS{1'b0}};
       rmw_nowr_q  <= {MSHRS{1'b0}};
+      behind_q    <= {MSHRS{1'b0}};
     end else begin
       valid_q     <= valid_d;
       inpipe_q    <= inpipe_d;
@@ -980,6 +1002,7 @@ module cl2_mshr #(
       rmw_wait_q  <= rmw_wait_d;
       rmw_ready_q <= rmw_ready_d;
       rmw_nowr_q  <= rmw_nowr_d;
+      behind_q    <= behind_d;
     end
   end
 
@@ -1015,8 +1038,9 @@ module cl2_mshr #(
   // STATE OUT
   // Entries from MSHRS up to CL2_MSHRS do not exist and read as zero.
   localparam integer SPARE = CL2_MSHRS - MSHRS;
-  localparam integer VECTORS = 16;
+  localparam integer VECTORS = 17;
   wire [VECTORS*MSHRS-1:0] vectors = {
+    behind_q,
     mnt_vec,
     (rmw_vec & valid_q) | mnt_vec,
     want_replay,
@@ -1055,8 +1079,9 @@ module cl2_mshr #(
     end
   endgenerate
 
-  assign {mshr_mnt, mshr_mrg, mshr_want_replay, mshr_want_send, mshr_want_install, mshr_lbsel,
-          mshr_valid, mshr_linked, mshr_tail, mshr_pin_v, mshr_miss, mshr_sent, mshr_installed,
-          mshr_inpipe, mshr_ar_done, mshr_join_ok} = vectors_out;
+  assign {mshr_reader_wait, mshr_mnt, mshr_mrg, mshr_want_replay, mshr_want_send,
+          mshr_want_install, mshr_lbsel, mshr_valid, mshr_linked, mshr_tail, mshr_pin_v,
+          mshr_miss, mshr_sent, mshr_installed, mshr_inpipe, mshr_ar_done,
+          mshr_join_ok} = vectors_out;
 
 endmodule

@@ -13,6 +13,7 @@ module cl2_mshr_fwd #(
     line_flat,
     opcode_flat,
     fill_ready,
+    sfwd_hold,
     axm_r_valid,
     axm_r_mshr,
     axm_r_bit,
@@ -73,6 +74,7 @@ module cl2_mshr_fwd #(
   input wire [MSHRS*CL2_LA_W-1:0] line_flat;
   input wire [MSHRS*CL2_REQ_OP_W-1:0] opcode_flat;
   input wire [MSHRS-1:0] fill_ready;  // the entry may forward its critical beat
+  input wire [MSHRS-1:0] sfwd_hold;  // a reader waits behind the entry
 
   // FILL BEATS
   input wire axm_r_valid;
@@ -196,7 +198,11 @@ module cl2_mshr_fwd #(
   wire sfwd_slot_ok = !xbar_req_valid ? sfwd_ok_idle :
       (xbar_req_src == sfwd_src) ? sfwd_ok_own : sfwd_ok_other;
   wire fwd_arm = fill_cand && rsp_fwd_ok && fill_slot_ok;
-  wire sfwd_ok = !fill_cand && !fwd_q && rsp_sfwd_ok && sfwd_slot_ok;
+  // A ReadShared with another reader behind it takes no snoop forward. It
+  // replays from line buffer B instead, so its grant is decided at P4 with
+  // the waiting reader counted.
+  wire sfwd_held = (p3_bit & sfwd_hold) != {MSHRS{1'b0}};
+  wire sfwd_ok = !fill_cand && !fwd_q && rsp_sfwd_ok && sfwd_slot_ok && !sfwd_held;
   wire fwd_go = fwd_q && (fwd_snoop_q || (axm_r_valid && (axm_r_mshr == fwd_mshr_q) && !axm_r_err));
   wire [CL2_MSHR_W-1:0] arm_mshr = pipe_p4_sfwd ? pipe_p4_sfwd_idx : axm_r_mshr;
   wire sfwd_crit = crit_vec[pipe_p4_sfwd_idx];
