@@ -191,6 +191,7 @@ module cl2_bank #(
   wire pipe_p4_join;
   wire [CL2_MSHR_W-1:0] pipe_p4_join_mshr;
   wire [CL2_MSHRS-1:0] mshr_join_ok;
+  wire [CL2_MSHRS-1:0] mshr_reader_wait;
   wire mshr_rd_vsrc;
   wire [CL2_VICTIM_W-1:0] mshr_rd_victim;
   wire [CL2_VICTIMS-1:0] vic_takeable;
@@ -720,6 +721,7 @@ module cl2_bank #(
       .pipe_p4_join         (pipe_p4_join),
       .pipe_p4_join_mshr    (pipe_p4_join_mshr),
       .mshr_join_ok         (mshr_join_ok),
+      .mshr_reader_wait     (mshr_reader_wait),
       .mshr_rd_vsrc         (mshr_rd_vsrc),
       .mshr_rd_victim       (mshr_rd_victim),
       .mshr_rd_lbhit        (mshr_rd_lbhit),
@@ -928,6 +930,7 @@ module cl2_bank #(
       .mrg_done_mshr        (mrg_done_mshr),
       .mrg_done_write       (mrg_done_write),
       .mshr_join_ok         (mshr_join_ok),
+      .mshr_reader_wait     (mshr_reader_wait),
       .snp_done_v           (snp_done_v),
       .snp_done_idx         (snp_done_idx),
       .vic_valid            (vic_valid),

@@ -125,6 +125,7 @@ module cl2_bank_pipe #(
     pipe_p4_join,
     pipe_p4_join_mshr,
     mshr_join_ok,
+    mshr_reader_wait,
     mshr_rd_vsrc,
     mshr_rd_victim,
     mshr_rd_lbhit,
@@ -345,6 +346,7 @@ module cl2_bank_pipe #(
   input wire [CL2_MSHRS-1:0] mshr_inpipe;
   input wire [CL2_MSHRS-1:0] mshr_ar_done;
   input wire [CL2_MSHRS-1:0] mshr_join_ok;
+  input wire [CL2_MSHRS-1:0] mshr_reader_wait;
   input wire mshr_rd_vsrc;
   input wire [CL2_VICTIM_W-1:0] mshr_rd_victim;
   input wire mshr_rd_lbhit;
@@ -1253,6 +1255,7 @@ module cl2_bank_pipe #(
       .pins_p4         (pins_p4),
       .busy_p4         (busy_p4),
       .tail_join_ok_p4 (mshr_join_ok[tail_p4]),
+      .reader_wait_p4  (mshr_reader_wait[mshr_p4]),
       .vic_hit_p4      (vic_hit_p4),
       .vfix_p4         (vfix_p4),
       .vic_takeable_p4 (vic_takeable[vic_hit_idx_p4]),
