@@ -919,7 +919,7 @@ testbench follow them alike.
   requester is answered from the line buffer at install. A beat sent to a core
   is therefore never followed by an error on the same grant.
 
-At the ports a test sees the rule as follows:
+At the ports a test sees the rule for readers waiting together as follows:
 
 - The reader gets DataShared with OKAY, two beats and a completion tag, and
   sends its CompAck as for any grant.
@@ -933,6 +933,33 @@ At the ports a test sees the rule as follows:
   (a core's ReadShared sent on REQ, or an I/O read) is outstanding and has not
   yet been answered. Without such a reader, DataShared to a ReadShared of a
   line that no L1 holds is an error.
+
+Order at one line
+~~~~~~~~~~~~~~~~~
+
+Operations of one line take effect in the order in which the bank takes them.
+An operation that parks (for snoops, a fill, a way, a victim entry or its
+merge result) stays the home of its line, and every later operation of the
+line waits in the chain behind it and replays in arrival order. A parked
+operation is therefore never passed by a later operation of its line. The
+exceptions are these:
+
+- A ReadShared that merges onto a ReadShared miss is answered with its fill.
+- WriteBack, Evict and snoop responses never wait in a chain (see Transient
+  states and race rules).
+- An AMO refused at its first pass and a prefetch of a line that is present
+  or on its way are answered or dropped at once.
+- A by-way maintenance operation joins the chain of its line only once it
+  has found the line in the tags. Its order against operations of that line
+  that reach the bank while it looks is free.
+
+The order in which operations of different sources reach the bank is free.
+An I/O write line waits in the I/O port until every earlier burst of its
+AWID has completed, so two writes of one line with different AWIDs can reach
+the bank in either order, whatever their AW order. The line then holds the
+data of the one that reached the bank last. Core requests that reached the
+bank behind a parked I/O write wait for it even when a later I/O write of
+the same line completes first.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -951,6 +978,12 @@ Where requests meet
        DataShared (Readers waiting together).
    * - One core, two transactions on one line
      - Not allowed (L1 obligation 6).
+   * - Two I/O writes of one line with different AWIDs
+     - Order free. They are written in the order in which they reach the
+       bank, which can differ from AW order (Order at one line).
+   * - I/O write and a core request of one line
+     - Order free between the ports. The bank serves them in arrival order,
+       and a request behind a parked I/O write waits for it.
    * - Request and a WriteBack or Evict of another core's copy
      - Order free. If the WriteBack is processed first the line is dirty in
        the L2 and no snoop is sent. Otherwise the snoop crosses the WriteBack,
