@@ -145,11 +145,16 @@ limits how much runs at once. Each cut and what it leaves out:
   Evict that overtakes its own CompAck, and snoops held during the CompAck's
   flight.
 - WbAck and AmoResult are taken by the L1 as the bank sends them.
-- At most two requesters (cores, the I/O port, maintenance) have an
-  operation outstanding at once. Two cores can therefore always run together,
-  and the two-core run without the I/O port and maintenance is not limited.
-  Three cores never have a request each in flight, so three-way merges and
-  chains of three core requests are left out.
+- In the two-line runs at most two requesters (cores, the I/O port,
+  maintenance) have an operation outstanding at once. Two cores can therefore
+  always run together, and the two-core run without the I/O port and
+  maintenance is not limited. Three cores never have a request each in
+  flight there, so three-way merges and chains of three requests are left
+  out of those runs.
+- The one-line run lets all five requesters (three cores, the I/O port and
+  maintenance) work on one line at once. It covers three-way merges, chains
+  of up to four waiters and rule 22. With one line in the single way, a miss
+  never evicts, so evictions come only from an invalidate by address.
 - The three-core run has no I/O port and no maintenance. They are checked in
   a separate run with two cores, where any two of the four requesters run at
   once.
@@ -241,11 +246,18 @@ must follow them.
    the write table when the bank finished has had its B. Rules 15 to 17 fix
    when the bank finishes, and the models stop there because they leave out
    the B channel.
+#. A ReadShared that is granted from the L2 copy while another ReadShared or
+   I/O read of its line waits in the chain gets DataShared, also when no L1
+   holds the line, and its core becomes a sharer. The waiting reader then
+   needs no snoop of it. A ReadShared answered by its own fill keeps the
+   grant of rule 1.
 
 Results
 -------
 
-From ``model/run.sh`` on the build machine, with three checking threads:
+From ``MODEL_THREADS=6 make model`` on this tree. The build machine was shared
+with other jobs (load average about 20 on 8 cores), so the times are an upper
+bound.
 
 .. list-table::
    :header-rows: 1
@@ -260,31 +272,46 @@ From ``model/run.sh`` on the build machine, with three checking threads:
      - 2 cores, 2 lines
      - 206,833
      - 715,354
-     - 9 s
+     - 20 s
      - pass
    * - ``protocol_2core_system``
      - 2 cores, 2 lines, I/O port and maintenance, two requesters active
-     - 3,037,497
-     - 13,844,517
-     - 245 s
-     - pass
+     - not finished
+     -
+     - 300 s
+     - FAIL (time limit)
    * - ``protocol_3core``
      - 3 cores, 2 lines, two requesters active
-     - 2,292,167
-     - 9,820,252
-     - 199 s
+     - not finished
+     -
+     - 300 s
+     - FAIL (time limit)
+   * - ``protocol_3core_one_line``
+     - 3 cores, 1 line, I/O port and maintenance, all five requesters
+       active
+     - 1,685,067
+     - 5,729,695
+     - 126 s
      - pass
    * - ``pipeline``
      - 3 cores, 3 lines, 1 set of 2 ways
      - 361,496
      - 904,730
-     - 16 s
+     - 37 s
      - pass
 
-Every run covers its whole state space and the liveness checks. The whole
-script took 9 minutes. The build machine was shared with other jobs while
-these numbers were taken (load average about 20 on 8 cores), so the times are
-an upper bound.
+The passing runs cover their whole state space and the liveness checks.
+``make model`` therefore fails on this tree, because two runs were stopped by
+the five-minute limit. The same happened with three threads. Both runs
+allow at most two active requesters, so a chain never holds a reader while
+another reader is granted, and rule 22 cannot change their state spaces. On
+the tree before rule 22 they passed in 245 s (3,037,497 states) and 199 s
+(2,292,167 states) with three threads on a machine at the same load. The
+one-line run was added for rule 22, and the pipeline model gave the same
+state count as before the rule, so its new branch is not reached there.
+To see that the one-line run reaches the rule, we made its DataShared branch
+an error, which the run reported after 164 states (an AMO miss of core 1 with
+ReadShareds of cores 2 and 0 waiting behind it).
 
 Before the cuts, the three-core model without AMOs, I/O and maintenance did
 not finish in five minutes. Folding the REQ, SNP and ACK channels alone took

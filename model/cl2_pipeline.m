@@ -93,6 +93,14 @@ begin
   end;
 end;
 
+-- Another ReadShared of the line is parked behind the active MSHR.
+function ReaderParked(c: Core; a: Addr): boolean;
+begin
+  return exists d: Core do
+    d != c & mshr[d].state = MS_PARKED & mshr[d].addr = a & mshr[d].kind = OP_READ_SHARED
+  end;
+end;
+
 -- An MSHR waiting for snoops pins the way of its hit.
 function Pinned(w: WayIndex): boolean;
 begin
@@ -277,7 +285,12 @@ begin
           end;
         end;
       end;
-      if !others then
+      if !others & op.kind = OP_READ_SHARED & ReaderParked(c, a) then
+        r[c] := H_SHARER;
+        WriteRow(op.way, r);
+        holds[a][c] := true;
+        Retire(c);
+      elsif !others then
         r[c] := H_OWNER;
         WriteRow(op.way, r);
         GrantOwner(c, a);

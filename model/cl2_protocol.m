@@ -536,6 +536,15 @@ begin
   return true;
 end;
 
+-- A ReadShared or I/O read of the line waits in its chain.
+function ReaderWaits(a: Addr): boolean;
+begin
+  return exists i: ChainIndex do
+    i < chain[a].count
+    & (chain[a].entry[i].op = READ_SHARED | chain[a].entry[i].op = IO_READ)
+  end;
+end;
+
 -- BANK DIRECTORY DECISION
 procedure DispatchCore(c: Core; a: Addr; opIn: ReqOp);
 var op: ReqOp;
@@ -586,6 +595,11 @@ begin
       end;
       mshr[a].role[c] := RQ_WAIT;
     end;
+
+  elsif !others & op = READ_SHARED & ReaderWaits(a) then
+    -- a reader waits behind, so this one becomes a sharer
+    Grant(c, a, DATA_SHARED, way.data);
+    way.holder[c] := H_SHARER;
 
   elsif !others then
     -- no snoop needed

@@ -64,6 +64,7 @@ protocol="$here/cl2_protocol.m"
 check protocol_2core "$protocol" CORES=2 ACTIVE=2 IO_PORT=false MAINTENANCE=false
 check protocol_2core_system "$protocol" CORES=2 ACTIVE=2 IO_PORT=true MAINTENANCE=true
 check protocol_3core "$protocol" CORES=3 ACTIVE=2 IO_PORT=false MAINTENANCE=false
+check protocol_3core_one_line "$protocol" CORES=3 ACTIVE=5 ADDRS=1 IO_PORT=true MAINTENANCE=true
 check pipeline "$here/cl2_pipeline.m" -- --deadlock-detection stuck
 
 exit $status
