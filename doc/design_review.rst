@@ -12,7 +12,9 @@ rows are faults found by the tests of the feature units after they joined
 the banks. RV rows come from a review of the later changes for timing, the
 response and WbAck slots and the I/O read hold, by reviewers who had no
 part in them, FV rows from the formal checks, and ST rows from the timing
-runs of ``make synth`` and ``make pnr``. RV-04 and RV-06 concern
+runs of ``make synth`` and ``make pnr``. LH rows are faults traced in the
+loaded-hit tests, and their results come from runs of the named tests alone,
+not from ``make test``. RV-04 and RV-06 concern
 the bank timing change, which is in this release with the fix of TR-10.
 Tests are named as ``bench.test`` (``dv/bank``, ``dv/top`` and ``dv/unit``)
 and run under ``make test``. The results are those of the last ``make test``
@@ -553,3 +555,34 @@ run.
        top-level I/O tests and the write-slot tests
        (``top.io_slots_full_b4`` and the others of
        ``dv/top/cl2_io_slot_tests.svh``): pass.
+   * - LH-01
+     - Eight cores and the I/O port load one bank
+       (``top.loaded_hit_io_write``, seed 153). Core ReadShareds of a line
+       wait in its chain behind an I/O write parked for snoops. Once woken
+       they replay one at a time, and each finds no copy, takes DataUnique
+       and is snooped by the next reader. A core hit takes 1185 cycles.
+     - target miss (loaded hit)
+     - A ReadShared granted while another ReadShared or I/O read of its line
+       waits in the chain gets DataShared and its core becomes a sharer. The
+       MSHR file marks every entry ahead of a reader that chains, and a
+       marked reader takes no snoop forward, so its grant is decided at P4.
+       A ReadShared answered by its own fill keeps DataUnique.
+     - ``top.loaded_hit_io_write``: 577 cycles (seeds 1153 and 2153: 602
+       and 812), known failure, the rest being the parked write's wait to
+       replay (RV-02). ``top.spec_loaded_hit_shared``: 109 cycles, known
+       failure. ``a_reader_marked`` in ``cl2_mshr_chk``, and the
+       ``protocol_3core_one_line`` model run.
+   * - LH-02
+     - ``top.loaded_hit_io_write``, seed 1153. An I/O write of a line with
+       AWID 36 (AW at cycle 4229) gets its B at 4332, while core ReadShareds
+       wait in the chain of an AWID 41 write of the same line (AW at 3912, B
+       at 4931).
+     - none (writes with different AWIDs are not ordered)
+     - None in the bank. A trace of the P4 outcomes shows that the bank took
+       the AWID 36 write 18 cycles before the AWID 41 write, which the I/O
+       port held until the older burst of AWID 41 had completed. The
+       interface document now gives the order at one line and says where it
+       is free. The MSHR checker asserts that no entry retires while an
+       older linked entry of its line waits.
+     - ``a_line_order`` in ``cl2_mshr_chk``, over ``dv/bank`` and the
+       top-level tests run: no failure.
