@@ -301,13 +301,17 @@ bound.
      - pass
 
 The passing runs cover their whole state space and the liveness checks.
-``make model`` therefore fails on this tree, because two runs were stopped by
-the five-minute limit. The same happened with three threads. Both runs
-allow at most two active requesters, so a chain never holds a reader while
-another reader is granted, and rule 22 cannot change their state spaces. On
-the tree before rule 22 they passed in 245 s (3,037,497 states) and 199 s
-(2,292,167 states) with three threads on a machine at the same load. The
-one-line run was added for rule 22, and the pipeline model gave the same
+``make model`` fails on this tree, because two runs were stopped by the
+five-minute limit, also in a second try with three threads. The same two
+binaries were then run alone without the limit, and both found no error:
+
+- ``protocol_2core_system``: 3,037,961 states, 13,847,277 rules fired, 463 s.
+  Before rule 22 it had 3,037,497 states and passed in 245 s on a machine at
+  the same load. The 464 new states come from rule 22.
+- ``protocol_3core``: 2,292,167 states, 9,820,252 rules fired, 383 s, the
+  same state count as before rule 22 (199 s then).
+
+The one-line run was added for rule 22. The pipeline model gave the same
 state count as before the rule, so its new branch is not reached there.
 To see that the one-line run reaches the rule, we made its DataShared branch
 an error, which the run reported after 164 states (an AMO miss of core 1 with
