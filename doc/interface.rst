@@ -903,7 +903,7 @@ testbench follow them alike.
   without a snoop. This holds for a grant from the L2 copy, including the
   grant after the requester's own snoops. A ReadShared that misses and has no
   merged requester is still answered by its fill as in the Requests table,
-  and a reader chained behind it snoops it after the grant.
+  and a reader chained behind it snoops it if it still holds the line.
 - **Eviction.** A miss allocates a way, and the victim's L1 copies are
   back-invalidated with SnpInvalidate from a victim entry. A dirty victim is
   written to memory.
@@ -931,8 +931,8 @@ At the ports a test sees the rule for readers waiting together as follows:
   A reference model therefore accepts DataShared or DataUnique for a
   ReadShared of a line that no L1 holds while another ReadShared of that line
   (a core's ReadShared sent on REQ, or an I/O read) is outstanding and has not
-  yet been answered. Without such a reader, DataShared to a ReadShared of a
-  line that no L1 holds is an error.
+  yet been answered. Otherwise DataShared is given only as the Requests table
+  says.
 
 Order at one line
 ~~~~~~~~~~~~~~~~~
