@@ -677,8 +677,9 @@ access.
    * - ReadShared
      - Uncached
      - none
-     - DataUnique
-     - owner *r*
+     - DataUnique, or DataShared while another reader waits (see Readers
+       waiting together)
+     - owner *r*, or *r* a sharer with DataShared
    * - ReadShared
      - Shared, *r* not a sharer
      - none
@@ -895,6 +896,14 @@ testbench follow them alike.
   first grant. A fill with more than one requester grants DataShared to all of
   them, and all become sharers. ReadUnique, CleanUnique and AMO never merge.
   Once any grant has gone out, later requests wait in the chain.
+- **Readers waiting together.** A ReadShared that is granted while another
+  ReadShared of its line, from another core or the I/O port, waits in the
+  line's chain gets DataShared, also when no L1 holds the line. Its core
+  becomes a sharer and not the owner, so the waiting reader is later served
+  without a snoop. This holds for a grant from the L2 copy, including the
+  grant after the requester's own snoops. A ReadShared that misses and has no
+  merged requester is still answered by its fill as in the Requests table,
+  and a reader chained behind it snoops it if it still holds the line.
 - **Eviction.** A miss allocates a way, and the victim's L1 copies are
   back-invalidated with SnpInvalidate from a victim entry. A dirty victim is
   written to memory.
@@ -910,6 +919,48 @@ testbench follow them alike.
   requester is answered from the line buffer at install. A beat sent to a core
   is therefore never followed by an error on the same grant.
 
+At the ports a test sees the rule for readers waiting together as follows:
+
+- The reader gets DataShared with OKAY, two beats and a completion tag, and
+  sends its CompAck as for any grant.
+- From then on the core is a sharer. A ReadShared of another core is answered
+  DataShared with no snoop to it, a ReadUnique of another core sends it
+  SnpInvalidate, its own CleanUnique is answered UpgradeAck, and its Evict is
+  accepted without a protocol error.
+- Whether a reader waited in the chain depends on the timing inside the bank.
+  A reference model therefore accepts DataShared or DataUnique for a
+  ReadShared of a line that no L1 holds while another ReadShared of that line
+  (a core's ReadShared sent on REQ, or an I/O read) is outstanding and has not
+  yet been answered. Otherwise DataShared is given only as the Requests table
+  says.
+
+Order at one line
+~~~~~~~~~~~~~~~~~
+
+Operations of one line take effect in the order in which the bank takes them.
+An operation that parks (for snoops, a fill, a way, a victim entry or its
+merge result) stays the home of its line, and every later operation of the
+line waits in the chain behind it and replays in arrival order. A parked
+operation is therefore never passed by a later operation of its line. The
+exceptions are these:
+
+- A ReadShared that merges onto a ReadShared miss is answered with its fill.
+- WriteBack, Evict and snoop responses never wait in a chain (see Transient
+  states and race rules).
+- An AMO refused at its first pass and a prefetch of a line that is present
+  or on its way are answered or dropped at once.
+- A by-way maintenance operation joins the chain of its line only once it
+  has found the line in the tags. Its order against operations of that line
+  that reach the bank while it looks is free.
+
+The order in which operations of different sources reach the bank is free.
+An I/O write line waits in the I/O port until every earlier burst of its
+AWID has completed, so two writes of one line with different AWIDs can reach
+the bank in either order, whatever their AW order. The line then holds the
+data of the one that reached the bank last. Core requests that reached the
+bank behind a parked I/O write wait for it even when a later I/O write of
+the same line completes first.
+
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
@@ -923,9 +974,16 @@ Where requests meet
      - The order in which they reach the bank is free. The first takes the
        MSHR. A ReadShared behind a ReadShared miss merges before the first
        grant. Every other request waits in the chain and replays in arrival
-       order.
+       order. A ReadShared granted while another ReadShared waits gets
+       DataShared (Readers waiting together).
    * - One core, two transactions on one line
      - Not allowed (L1 obligation 6).
+   * - Two I/O writes of one line with different AWIDs
+     - Order free. They are written in the order in which they reach the
+       bank, which can differ from AW order (Order at one line).
+   * - I/O write and a core request of one line
+     - Order free between the ports. The bank serves them in arrival order,
+       and a request behind a parked I/O write waits for it.
    * - Request and a WriteBack or Evict of another core's copy
      - Order free. If the WriteBack is processed first the line is dirty in
        the L2 and no snoop is sent. Otherwise the snoop crosses the WriteBack,
