@@ -82,11 +82,15 @@ pnr_units=(
   "bank_lbb=cl2_ram_1r1w DEPTH 32 WIDTH 256"
 
   # I/O PORT
-  "cl2_io_rd BANKS 2 SETS 128 SLOTS 64 BURSTS 16"
+  "cl2_io_queue"
+  "cl2_io_head BANKS 2 RD_SLOT_W 5 WR_SLOT_W 3"
+  "cl2_io_free BANKS 2"
+  "cl2_io_rslot BANKS 2 SETS 128 SLOTS 64 BURSTS 16"
+  "cl2_io_rseq BANKS 2 SLOTS 64 BURSTS 16"
+  "cl2_io_rdata BANKS 2 SLOTS 64"
   "cl2_io_wctl BANKS 2 SETS 128"
+  "cl2_io_collect"
   "cl2_io_wbuf SLOTS 8"
-  "io_addr_queue=cl2_fifo DEPTH 2 WIDTH 63"
-  "io_w_queue=cl2_fifo DEPTH 2 WIDTH 288"
 )
 
 # SYNTHESIS OF ONE UNIT
