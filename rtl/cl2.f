@@ -34,6 +34,11 @@ rtl/bank/cl2_bank_rmw.v
 rtl/bank/cl2_scrub.v
 rtl/bank/cl2_bank_mrg.v
 rtl/bank/cl2_bank_events.v
+rtl/bank/cl2_bank_config.v
+rtl/bank/cl2_bank_request.v
+rtl/bank/cl2_bank_buffer.v
+rtl/bank/cl2_bank_collect.v
+rtl/bank/cl2_bank_status.v
 rtl/bank/cl2_bank.v
 rtl/port/cl2_credit_return.v
 rtl/port/cl2_req_pool.v

@@ -128,27 +128,23 @@ module cl2_bank #(
   /* verilator lint_on UNUSEDPARAM */
 
   // CONFIGURATION INPUTS
-  // Static settings are registered here before they reach deep logic. The
-  // mask write strobe is delayed with the masks, so a woken miss replays
-  // with the new mask.
-  reg [CL2_BANK_ID_W-1:0] bank_id_q;
-  reg [9*16-1:0] part_mask_q;
-  reg mask_write_q;
-  reg [23:0] scrub_interval_q;
+  wire [CL2_BANK_ID_W-1:0] bank_id_q;
+  wire [9*16-1:0] part_mask_q;
+  wire mask_write_q;
+  wire [23:0] scrub_interval_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_id_q        <= {CL2_BANK_ID_W{1'b0}};
-      part_mask_q      <= {(9 * 16) {1'b0}};
-      mask_write_q     <= 1'b0;
-      scrub_interval_q <= 24'd0;
-    end else begin
-      bank_id_q        <= cfg_bank_id;
-      part_mask_q      <= ctl_part_mask;
-      mask_write_q     <= ctl_mask_write;
-      scrub_interval_q <= ctl_scrub_interval;
-    end
-  end
+  cl2_bank_config u_config (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_bank_id       (cfg_bank_id),
+      .ctl_part_mask     (ctl_part_mask),
+      .ctl_mask_write    (ctl_mask_write),
+      .ctl_scrub_interval(ctl_scrub_interval),
+      .bank_id_q         (bank_id_q),
+      .part_mask_q       (part_mask_q),
+      .mask_write_q      (mask_write_q),
+      .scrub_interval_q  (scrub_interval_q)
+  );
 
   // PIPELINE TO TABLES
   wire init_done;
@@ -297,25 +293,13 @@ module cl2_bank #(
   wire pipe_pf_useful;
   wire pipe_pf_first_hit;
 
-  // REQUEST OPCODE IN THE PIPELINE
-  // I/O and prefetch operations are told apart by their source. An I/O read
-  // and a prefetch run as a ReadShared, and I/O writes keep distinct codes.
-  wire req_mrg = (xbar_req_opcode == CL2_BOP_AMO) || (xbar_req_opcode == CL2_BOP_IO_WRITE) ||
-      (xbar_req_opcode == CL2_BOP_IO_MERGE);
-  reg [CL2_REQ_OP_W-1:0] req_opcode;
-
-  always @(*) begin
-    case (xbar_req_opcode)
-      CL2_BOP_IO_READ:  req_opcode = CL2_REQ_READ_SHARED;
-      CL2_BOP_IO_WRITE: req_opcode = CL2_REQ_READ_UNIQUE;
-      CL2_BOP_IO_MERGE: req_opcode = CL2_REQ_CLEAN_UNIQUE;
-      CL2_BOP_PREFETCH: req_opcode = CL2_REQ_READ_SHARED;
-      default:          req_opcode = xbar_req_opcode[CL2_REQ_OP_W-1:0];
-    endcase
-  end
-
-  // Only a core takes the owner's data straight from a snoop response.
-  wire [CL2_SRC_W-1:0] sfwd_src = mshr_src_flat[pipe_p3_sfwd_idx*CL2_SRC_W+:CL2_SRC_W];
+  // REQUEST QUALIFIERS
+  wire req_mrg;
+  wire [CL2_REQ_OP_W-1:0] req_opcode;
+  wire amo_unsupp;
+  wire amo_misaligned;
+  wire [CL2_SRC_W-1:0] sfwd_src;
+  wire fwd_resv_any;
 
   // ARBITER
   wire arb_next_mshr_v;
@@ -474,7 +458,7 @@ module cl2_bank #(
   wire [CL2_SET_W-1:0] mnt_set;
   wire [CL2_WAY_W-1:0] mnt_way;
   wire arb_pick_mnt;
-  wire mnt_take = arb_pick_valid && arb_pick_mnt;
+  wire mnt_take;
   wire [CL2_MOP_W-1:0] pipe_p0_mop;
   wire [CL2_WAY_W-1:0] pipe_p0_mway;
   wire [CL2_WAY_W-1:0] mshr_rd_mway;
@@ -527,13 +511,23 @@ module cl2_bank #(
 
   assign bank_init_done = init_done;
 
-  // A fill or a snoop response takes a response slot.
-  wire fwd_resv_any = mshr_fwd_resv || mshr_sfwd_resv;
-
-  // AMO CHECKS AT P0
-  wire amo_unsupp = xbar_req_amo_op > CL2_AMO_MAXU;
-  wire amo_misaligned = xbar_req_amo_size ? (xbar_req_addr[2:0] != 3'd0) :
-      (xbar_req_addr[1:0] != 2'd0);
+  // REQUEST QUALIFIERS
+  cl2_bank_request u_request (
+      .xbar_req_opcode  (xbar_req_opcode),
+      .xbar_req_offset  (xbar_req_addr[2:0]),
+      .xbar_req_amo_op  (xbar_req_amo_op),
+      .xbar_req_amo_size(xbar_req_amo_size),
+      .req_mrg          (req_mrg),
+      .req_opcode       (req_opcode),
+      .amo_unsupp       (amo_unsupp),
+      .amo_misaligned   (amo_misaligned),
+      .mshr_src_flat    (mshr_src_flat),
+      .pipe_p3_sfwd_idx (pipe_p3_sfwd_idx),
+      .sfwd_src         (sfwd_src),
+      .mshr_fwd_resv    (mshr_fwd_resv),
+      .mshr_sfwd_resv   (mshr_sfwd_resv),
+      .fwd_resv_any     (fwd_resv_any)
+  );
 
   // ARBITER
   cl2_bank_arb #(
@@ -1302,11 +1296,47 @@ module cl2_bank #(
       .mrg_ecc_line      (mrg_ecc_line)
   );
 
+  // LINE BUFFER PORTS
+  wire lba_re_pipe;
+  wire lba_re_rsp;
+  wire lbb_re;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CL2_MSHR_W:0] lbb_raddr;  // the half in bit 0 is kept in u_buffer
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire lbb_we;
+  wire [CL2_MSHR_W-1:0] lbb_waddr;
+  wire [CL2_LINE_W-1:0] lbb_wdata;
+  wire [CL2_BEAT_W-1:0] lbb_lo_rdata;
+  wire [CL2_BEAT_W-1:0] lbb_hi_rdata;
+
+  cl2_bank_buffer u_buffer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pipe_lb_re    (pipe_lb_re),
+      .pipe_lb_rsel  (pipe_lb_rsel),
+      .pipe_lb_raddr (pipe_lb_raddr),
+      .rsp_lb_re     (rsp_lb_re),
+      .rsp_lb_rsel   (rsp_lb_rsel),
+      .rsp_lb_raddr  (rsp_lb_raddr),
+      .lba_re_pipe   (lba_re_pipe),
+      .lba_re_rsp    (lba_re_rsp),
+      .pipe_lbb_we   (pipe_lbb_we),
+      .pipe_lbb_waddr(pipe_lbb_waddr),
+      .pipe_lbb_wdata(pipe_lbb_wdata),
+      .mrg_lbb_we    (mrg_lbb_we),
+      .mrg_lbb_waddr (mrg_lbb_waddr),
+      .mrg_lbb_wdata (mrg_lbb_wdata),
+      .lbb_re        (lbb_re),
+      .lbb_raddr     (lbb_raddr),
+      .lbb_we        (lbb_we),
+      .lbb_waddr     (lbb_waddr),
+      .lbb_wdata     (lbb_wdata),
+      .lbb_lo_rdata  (lbb_lo_rdata),
+      .lbb_hi_rdata  (lbb_hi_rdata),
+      .lbb_rdata     (lbb_rdata)
+  );
+
   // LINE BUFFER A, FILL BEATS
-  wire lba_re_pipe = pipe_lb_re && !pipe_lb_rsel;
-  wire lba_re_rsp = rsp_lb_re && !rsp_lb_rsel;
-  wire lbb_re_pipe = pipe_lb_re && pipe_lb_rsel;
-  wire lbb_re_rsp = rsp_lb_re && rsp_lb_rsel;
 
   cl2_ram_1r1w #(
       .DEPTH(CL2_MSHRS * 2),
@@ -1322,40 +1352,8 @@ module cl2_bank #(
   );
 
   // LINE BUFFER B, MERGED AND SNOOPED LINES AND MERGE RESULTS
-  // Written a full line at a time, one row per MSHR in two halves, and read
-  // a half at a time. The half of a read is kept until its data is out. An
-  // SRSP message with data retries while the merge path writes, so the two
-  // never meet on the write port.
-  wire lbb_re = lbb_re_pipe || lbb_re_rsp;
-  wire [CL2_MSHR_W:0] lbb_raddr = lbb_re_pipe ? pipe_lb_raddr : rsp_lb_raddr;
-  wire [CL2_BEAT_W-1:0] lbb_lo_rdata;
-  wire [CL2_BEAT_W-1:0] lbb_hi_rdata;
-  wire lbb_we = pipe_lbb_we || mrg_lbb_we;
-  wire [CL2_MSHR_W-1:0] lbb_waddr = mrg_lbb_we ? mrg_lbb_waddr : pipe_lbb_waddr;
-  wire [CL2_LINE_W-1:0] lbb_wdata = mrg_lbb_we ? mrg_lbb_wdata : pipe_lbb_wdata;
-  reg lbb_re_q;
-  reg lbb_half_q1;
-  reg lbb_half_q2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lbb_re_q <= 1'b0;
-    end else begin
-      lbb_re_q <= lbb_re;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (lbb_re) begin
-      lbb_half_q1 <= lbb_raddr[0];
-    end
-    if (lbb_re_q) begin
-      lbb_half_q2 <= lbb_half_q1;
-    end
-  end
-
-  assign lbb_rdata = lbb_half_q2 ? lbb_hi_rdata : lbb_lo_rdata;
-
+  // One row per MSHR in two halves, written a whole line at a time and read
+  // a half at a time.
   cl2_ram_1r1w #(
       .DEPTH(CL2_MSHRS),
       .WIDTH(CL2_BEAT_W)
@@ -1383,20 +1381,49 @@ module cl2_bank #(
   );
 
   // ERROR PORTS, PERFORMANCE EVENTS AND DEMAND MISSES
-  // One array read per cycle, so at most one of the four is valid.
-  wire array_evt_v = rsp_ecc_v || vic_ecc_v || pipe_cap_ecc_v || mrg_ecc_v;
-  wire array_evt_uncorr = rsp_ecc_v ? rsp_ecc_uncorr : vic_ecc_v ? vic_ecc_uncorr :
-      pipe_cap_ecc_v ? pipe_cap_ecc_uncorr : mrg_ecc_uncorr;
-  wire [CL2_SYNDROME_W-1:0] array_evt_syndrome = rsp_ecc_v ? rsp_ecc_syndrome :
-      vic_ecc_v ? vic_ecc_syndrome : pipe_cap_ecc_v ? pipe_cap_ecc_syndrome : mrg_ecc_syndrome;
-  wire [CL2_LA_W-1:0] array_evt_line = rsp_ecc_v ? rsp_ecc_line : vic_ecc_v ? vic_ecc_line :
-      pipe_cap_ecc_v ? pipe_cap_ecc_line : mrg_ecc_line;
-  wire aw_evt = bank_aw_valid && axm_aw_ready;
-  wire snp_evt = bank_snp_valid && xbar_snp_ready[bank_snp_core];
+  wire array_evt_v;
+  wire array_evt_uncorr;
+  wire [CL2_SYNDROME_W-1:0] array_evt_syndrome;
+  wire [CL2_LA_W-1:0] array_evt_line;
+  wire aw_evt;
+  wire snp_evt;
   wire grant_evt = pipe_p4_rspd;
   wire [CL2_MSHR_W-1:0] snp_data_mshr = pipe_p4_snp_close_idx[CL2_MSHR_W-1:0];
-  wire snp_data_evt = pipe_p4_snp_close && pipe_p4_vic_upd_data &&
-      !pipe_p4_snp_close_idx[CL2_MSHR_W];
+  wire snp_data_evt;
+
+  cl2_bank_collect u_collect (
+      .rsp_ecc_v            (rsp_ecc_v),
+      .rsp_ecc_uncorr       (rsp_ecc_uncorr),
+      .rsp_ecc_syndrome     (rsp_ecc_syndrome),
+      .rsp_ecc_line         (rsp_ecc_line),
+      .vic_ecc_v            (vic_ecc_v),
+      .vic_ecc_uncorr       (vic_ecc_uncorr),
+      .vic_ecc_syndrome     (vic_ecc_syndrome),
+      .vic_ecc_line         (vic_ecc_line),
+      .pipe_cap_ecc_v       (pipe_cap_ecc_v),
+      .pipe_cap_ecc_uncorr  (pipe_cap_ecc_uncorr),
+      .pipe_cap_ecc_syndrome(pipe_cap_ecc_syndrome),
+      .pipe_cap_ecc_line    (pipe_cap_ecc_line),
+      .mrg_ecc_v            (mrg_ecc_v),
+      .mrg_ecc_uncorr       (mrg_ecc_uncorr),
+      .mrg_ecc_syndrome     (mrg_ecc_syndrome),
+      .mrg_ecc_line         (mrg_ecc_line),
+      .array_evt_v          (array_evt_v),
+      .array_evt_uncorr     (array_evt_uncorr),
+      .array_evt_syndrome   (array_evt_syndrome),
+      .array_evt_line       (array_evt_line),
+      .bank_aw_valid        (bank_aw_valid),
+      .axm_aw_ready         (axm_aw_ready),
+      .bank_snp_valid       (bank_snp_valid),
+      .bank_snp_core        (bank_snp_core),
+      .xbar_snp_ready       (xbar_snp_ready),
+      .pipe_p4_snp_close    (pipe_p4_snp_close),
+      .pipe_p4_vic_upd_data (pipe_p4_vic_upd_data),
+      .pipe_p4_snp_close_idx(pipe_p4_snp_close_idx),
+      .aw_evt               (aw_evt),
+      .snp_evt              (snp_evt),
+      .snp_data_evt         (snp_data_evt)
+  );
 
   cl2_bank_events #(
       .HAS_ECC(HAS_ECC)
@@ -1450,13 +1477,13 @@ module cl2_bank #(
   // The scrubber shares the port behind the sequencer. Without ECC there is
   // nothing to scrub, and the sequencer drives the port alone.
   wire scrub_take;
-  reg  scrub_pass_q;
-  reg  mnt_done_q;
+  wire [15:0] scrub_pass_count;
 
   generate
     if (HAS_ECC != 0) begin : g_scrub
       wire [15:0] pass_count;
-      reg  [15:0] pass_seen_q;
+
+      assign scrub_pass_count = pass_count;
 
       cl2_scrub #(
           .SETS      (SETS),
@@ -1481,17 +1508,9 @@ module cl2_bank #(
           .bank_mnt_take     (mnt_take),
           .scr_pass_count    (pass_count)
       );
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          pass_seen_q  <= 16'd0;
-          scrub_pass_q <= 1'b0;
-        end else begin
-          pass_seen_q  <= pass_count;
-          scrub_pass_q <= pass_count != pass_seen_q;
-        end
-      end
     end else begin : g_no_scrub
+      assign scrub_pass_count = 16'd0;
+
       /* verilator lint_off UNUSEDSIGNAL */
       wire [23:0] interval_unused = scrub_interval_q;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -1502,61 +1521,35 @@ module cl2_bank #(
       assign mnt_set    = mnt_req_set;
       assign mnt_way    = mnt_req_way;
       assign scrub_take = mnt_take;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          scrub_pass_q <= 1'b0;
-        end else begin
-          scrub_pass_q <= 1'b0;
-        end
-      end
     end
   endgenerate
 
-  // A maintenance operation ends when its MSHR retires. Memory writes it
-  // needed were handed to a victim entry that has sent its last W beat.
-  // An uncorrectable word found when that entry read the line is kept for
-  // the operation's status.
-  reg [CL2_MSHR_W-1:0] vic_owner_q[0:CL2_VICTIMS-1];
-  reg [CL2_VICTIMS-1:0] vic_mnt_q;
-  reg [CL2_MSHRS-1:0] mnt_ecc_q;
-  reg [CL2_STATUS_W-1:0] mnt_status_q;
-  wire vic_bad = vic_ecc_v && vic_ecc_uncorr && vic_mnt_q[pipe_vic_rd_idx];
-  wire vic_ram_bad = vic_ram_ecc_v && vic_ram_ecc_uncorr && vic_mnt_q[vic_ram_ecc_idx];
+  // MAINTENANCE TAKE AND STATUS
+  cl2_bank_status u_status (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .arb_pick_valid    (arb_pick_valid),
+      .arb_pick_mnt      (arb_pick_mnt),
+      .mnt_take          (mnt_take),
+      .scrub_pass_count  (scrub_pass_count),
+      .bank_scrub_pass   (bank_scrub_pass),
+      .pipe_p0_alloc     (pipe_p0_alloc),
+      .pipe_p0_alloc_mshr(pipe_p0_alloc_mshr),
+      .pipe_p4_vic_alloc (pipe_p4_vic_alloc),
+      .pipe_p4_vic_idx   (pipe_p4_vic_idx),
+      .pipe_p4_mnt_vic   (pipe_p4_mnt_vic),
+      .pipe_p4_mshr      (pipe_p4_mshr),
+      .pipe_p4_mnt_done  (pipe_p4_mnt_done),
+      .pipe_vic_rd_idx   (pipe_vic_rd_idx),
+      .vic_ecc_v         (vic_ecc_v),
+      .vic_ecc_uncorr    (vic_ecc_uncorr),
+      .vic_ram_ecc_v     (vic_ram_ecc_v),
+      .vic_ram_ecc_uncorr(vic_ram_ecc_uncorr),
+      .vic_ram_ecc_idx   (vic_ram_ecc_idx),
+      .bank_mnt_done     (bank_mnt_done),
+      .bank_mnt_status   (bank_mnt_status)
+  );
 
-  always @(posedge clk) begin
-    if (pipe_p4_vic_alloc) begin
-      vic_owner_q[pipe_p4_vic_idx] <= pipe_p4_mshr;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vic_mnt_q    <= {CL2_VICTIMS{1'b0}};
-      mnt_ecc_q    <= {CL2_MSHRS{1'b0}};
-      mnt_done_q   <= 1'b0;
-      mnt_status_q <= CL2_STATUS_OKAY;
-    end else begin
-      if (pipe_p4_vic_alloc) begin
-        vic_mnt_q[pipe_p4_vic_idx] <= pipe_p4_mnt_vic;
-      end
-      if (pipe_p0_alloc) begin
-        mnt_ecc_q[pipe_p0_alloc_mshr] <= 1'b0;
-      end
-      if (vic_bad) begin
-        mnt_ecc_q[vic_owner_q[pipe_vic_rd_idx]] <= 1'b1;
-      end
-      if (vic_ram_bad) begin
-        mnt_ecc_q[vic_owner_q[vic_ram_ecc_idx]] <= 1'b1;
-      end
-      mnt_done_q   <= pipe_p4_mnt_done;
-      mnt_status_q <= mnt_ecc_q[pipe_p4_mshr] ? CL2_STATUS_ECC_ERR : CL2_STATUS_OKAY;
-    end
-  end
-
-  assign bank_scrub_pass = scrub_pass_q;
-  assign bank_mnt_take   = scrub_take;
-  assign bank_mnt_done   = mnt_done_q;
-  assign bank_mnt_status = mnt_status_q;
+  assign bank_mnt_take = scrub_take;
 
 endmodule
