@@ -298,8 +298,9 @@ module cl2_bank #(
   wire [CL2_REQ_OP_W-1:0] req_opcode;
   wire amo_unsupp;
   wire amo_misaligned;
-  wire [CL2_SRC_W-1:0] sfwd_src;
+  wire sfwd_core_ok;
   wire fwd_resv_any;
+  wire merge_lbb;
 
   // ARBITER
   wire arb_next_mshr_v;
@@ -513,20 +514,24 @@ module cl2_bank #(
 
   // REQUEST QUALIFIERS
   cl2_bank_request u_request (
-      .xbar_req_opcode  (xbar_req_opcode),
-      .xbar_req_offset  (xbar_req_addr[2:0]),
-      .xbar_req_amo_op  (xbar_req_amo_op),
-      .xbar_req_amo_size(xbar_req_amo_size),
-      .req_mrg          (req_mrg),
-      .req_opcode       (req_opcode),
-      .amo_unsupp       (amo_unsupp),
-      .amo_misaligned   (amo_misaligned),
-      .mshr_src_flat    (mshr_src_flat),
-      .pipe_p3_sfwd_idx (pipe_p3_sfwd_idx),
-      .sfwd_src         (sfwd_src),
-      .mshr_fwd_resv    (mshr_fwd_resv),
-      .mshr_sfwd_resv   (mshr_sfwd_resv),
-      .fwd_resv_any     (fwd_resv_any)
+      .xbar_req_opcode   (xbar_req_opcode),
+      .xbar_req_offset   (xbar_req_addr[2:0]),
+      .xbar_req_amo_op   (xbar_req_amo_op),
+      .xbar_req_amo_size (xbar_req_amo_size),
+      .req_mrg           (req_mrg),
+      .req_opcode        (req_opcode),
+      .amo_unsupp        (amo_unsupp),
+      .amo_misaligned    (amo_misaligned),
+      .mshr_src_flat     (mshr_src_flat),
+      .pipe_p3_sfwd_idx  (pipe_p3_sfwd_idx),
+      .mshr_sfwd_ok      (mshr_sfwd_ok),
+      .sfwd_core_ok      (sfwd_core_ok),
+      .mshr_fwd_resv     (mshr_fwd_resv),
+      .mshr_sfwd_resv    (mshr_sfwd_resv),
+      .fwd_resv_any      (fwd_resv_any),
+      .pipe_p4_merge     (pipe_p4_merge),
+      .pipe_p4_merge_data(pipe_p4_merge_data),
+      .merge_lbb         (merge_lbb)
   );
 
   // ARBITER
@@ -550,7 +555,7 @@ module cl2_bank #(
       .mshr_want_send      (mshr_want_send),
       .mshr_want_install   (mshr_want_install),
       .mshr_lbsel          (mshr_lbsel),
-      .pipe_p4_merge_lbb   (pipe_p4_merge && pipe_p4_merge_data),
+      .pipe_p4_merge_lbb   (merge_lbb),
       .pipe_p4_merge_mshr  (pipe_p4_merge_mshr),
       .mshr_mrg            (mshr_mrg),
       .mshr_mnt            (mshr_mnt),
@@ -719,7 +724,7 @@ module cl2_bank #(
       .mshr_rd_lbhit        (mshr_rd_lbhit),
       .mshr_src_flat        (mshr_src_flat),
       .mshr_sfwd_opcode     (mshr_sfwd_opcode),
-      .mshr_sfwd_ok         (mshr_sfwd_ok && (sfwd_src < CL2_SRC_IO)),
+      .mshr_sfwd_ok         (sfwd_core_ok),
       .snp_last_p3          (snp_last_p3),
       .pipe_p3_sfwd         (pipe_p3_sfwd),
       .pipe_p3_sfwd_idx     (pipe_p3_sfwd_idx),
@@ -1297,8 +1302,8 @@ module cl2_bank #(
   );
 
   // LINE BUFFER PORTS
-  wire lba_re_pipe;
-  wire lba_re_rsp;
+  wire lba_re;
+  wire [CL2_MSHR_W:0] lba_raddr;
   wire lbb_re;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CL2_MSHR_W:0] lbb_raddr;  // the half in bit 0 is kept in u_buffer
@@ -1318,8 +1323,8 @@ module cl2_bank #(
       .rsp_lb_re     (rsp_lb_re),
       .rsp_lb_rsel   (rsp_lb_rsel),
       .rsp_lb_raddr  (rsp_lb_raddr),
-      .lba_re_pipe   (lba_re_pipe),
-      .lba_re_rsp    (lba_re_rsp),
+      .lba_re        (lba_re),
+      .lba_raddr     (lba_raddr),
       .pipe_lbb_we   (pipe_lbb_we),
       .pipe_lbb_waddr(pipe_lbb_waddr),
       .pipe_lbb_wdata(pipe_lbb_wdata),
@@ -1343,8 +1348,8 @@ module cl2_bank #(
       .WIDTH(CL2_BEAT_W)
   ) u_lba (
       .clk  (clk),
-      .re   (lba_re_pipe || lba_re_rsp),
-      .raddr(lba_re_pipe ? pipe_lb_raddr : rsp_lb_raddr),
+      .re   (lba_re),
+      .raddr(lba_raddr),
       .rdata(lba_rdata),
       .we   (mshr_lba_we),
       .waddr(mshr_lba_waddr),

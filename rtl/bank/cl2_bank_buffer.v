@@ -8,8 +8,8 @@ module cl2_bank_buffer (
     rsp_lb_re,
     rsp_lb_rsel,
     rsp_lb_raddr,
-    lba_re_pipe,
-    lba_re_rsp,
+    lba_re,
+    lba_raddr,
     pipe_lbb_we,
     pipe_lbb_waddr,
     pipe_lbb_wdata,
@@ -42,9 +42,9 @@ module cl2_bank_buffer (
   input wire rsp_lb_rsel;
   input wire [CL2_MSHR_W:0] rsp_lb_raddr;
 
-  // LINE BUFFER A READ
-  output wire lba_re_pipe;
-  output wire lba_re_rsp;
+  // LINE BUFFER A READ PORT
+  output wire lba_re;
+  output wire [CL2_MSHR_W:0] lba_raddr;
 
   // LINE BUFFER B WRITE REQUESTS
   input wire pipe_lbb_we;
@@ -68,11 +68,13 @@ module cl2_bank_buffer (
   // The pipeline and the response unit never read one buffer in the same
   // cycle (a_lba_read_alone and a_lbb_read_alone), so the pipeline's address
   // is simply taken first.
+  wire lba_re_pipe = pipe_lb_re && !pipe_lb_rsel;
+  wire lba_re_rsp = rsp_lb_re && !rsp_lb_rsel;
   wire lbb_re_pipe = pipe_lb_re && pipe_lb_rsel;
   wire lbb_re_rsp = rsp_lb_re && rsp_lb_rsel;
 
-  assign lba_re_pipe = pipe_lb_re && !pipe_lb_rsel;
-  assign lba_re_rsp = rsp_lb_re && !rsp_lb_rsel;
+  assign lba_re = lba_re_pipe || lba_re_rsp;
+  assign lba_raddr = lba_re_pipe ? pipe_lb_raddr : rsp_lb_raddr;
   assign lbb_re = lbb_re_pipe || lbb_re_rsp;
   assign lbb_raddr = lbb_re_pipe ? pipe_lb_raddr : rsp_lb_raddr;
 

@@ -10,10 +10,14 @@ module cl2_bank_request (
     amo_misaligned,
     mshr_src_flat,
     pipe_p3_sfwd_idx,
-    sfwd_src,
+    mshr_sfwd_ok,
+    sfwd_core_ok,
     mshr_fwd_resv,
     mshr_sfwd_resv,
-    fwd_resv_any
+    fwd_resv_any,
+    pipe_p4_merge,
+    pipe_p4_merge_data,
+    merge_lbb
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, most unused here
@@ -30,15 +34,21 @@ module cl2_bank_request (
   output wire amo_unsupp;
   output wire amo_misaligned;
 
-  // SNOOP FORWARD SOURCE
+  // SNOOP FORWARD AT P3
   input wire [CL2_MSHRS*CL2_SRC_W-1:0] mshr_src_flat;
   input wire [CL2_MSHR_W-1:0] pipe_p3_sfwd_idx;
-  output wire [CL2_SRC_W-1:0] sfwd_src;
+  input wire mshr_sfwd_ok;
+  output wire sfwd_core_ok;
 
   // RESPONSE SLOT RESERVATIONS
   input wire mshr_fwd_resv;
   input wire mshr_sfwd_resv;
   output wire fwd_resv_any;
+
+  // MERGE INTO LINE BUFFER B AT P4
+  input wire pipe_p4_merge;
+  input wire pipe_p4_merge_data;
+  output wire merge_lbb;
 
   // OPCODE MAPPING
   // The pipeline sees only the four core opcodes. An I/O read and a
@@ -61,13 +71,17 @@ module cl2_bank_request (
   assign amo_misaligned = xbar_req_amo_size ? (xbar_req_offset != 3'd0) :
       (xbar_req_offset[1:0] != 2'd0);
 
-  // FORWARD SOURCE
-  // Only a core takes the owner's data straight from a snoop response, so
-  // the pipeline compares this source against the I/O port.
-  assign sfwd_src = mshr_src_flat[pipe_p3_sfwd_idx*CL2_SRC_W+:CL2_SRC_W];
+  // SNOOP FORWARD
+  // Only a core takes the owner's data straight from a snoop response.
+  wire [CL2_SRC_W-1:0] sfwd_src = mshr_src_flat[pipe_p3_sfwd_idx*CL2_SRC_W+:CL2_SRC_W];
+
+  assign sfwd_core_ok = mshr_sfwd_ok && (sfwd_src < CL2_SRC_IO);
 
   // SLOT RESERVATION
-  // A fill or a snoop response each take a response slot.
+  // A fill and a snoop response each take a response slot.
   assign fwd_resv_any = mshr_fwd_resv || mshr_sfwd_resv;
+
+  // MERGE WITH DATA
+  assign merge_lbb = pipe_p4_merge && pipe_p4_merge_data;
 
 endmodule
