@@ -293,7 +293,7 @@ module cl2_bank #(
   wire pipe_pf_useful;
   wire pipe_pf_first_hit;
 
-  // REQUEST QUALIFIERS
+  // OPCODE, AMO AND FORWARD QUALIFIERS
   wire req_mrg;
   wire [CL2_REQ_OP_W-1:0] req_opcode;
   wire amo_unsupp;
