@@ -53,6 +53,11 @@ pnr_units=(
   "cl2_core_adapter BANKS 2 SETS 128"
 
   # BANK
+  "cl2_bank_config"
+  "cl2_bank_request"
+  "cl2_bank_buffer"
+  "cl2_bank_collect"
+  "cl2_bank_status"
   "cl2_bank_rows BANKS 2 SETS 128"
   "cl2_bank_match BANKS 2 SETS 128"
   "cl2_bank_dcmd BANKS 2 SETS 128"
