@@ -17,6 +17,13 @@ rtl/bank/cl2_bank_fix.v
 rtl/bank/cl2_bank_srsp.v
 rtl/bank/cl2_bank_dcmd.v
 rtl/bank/cl2_bank_lbuf.v
+rtl/bank/cl2_pipe_init.v
+rtl/bank/cl2_pipe_issue.v
+rtl/bank/cl2_pipe_lookup.v
+rtl/bank/cl2_pipe_repair.v
+rtl/bank/cl2_pipe_write.v
+rtl/bank/cl2_pipe_outcome.v
+rtl/bank/cl2_pipe_respond.v
 rtl/bank/cl2_bank_pipe.v
 rtl/bank/cl2_mshr_table.v
 rtl/bank/cl2_mshr_join.v

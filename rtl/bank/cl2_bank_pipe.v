@@ -537,303 +537,256 @@ module cl2_bank_pipe #(
   localparam integer TROW_W = CL2_WAYS * TAGE_W;
   localparam integer DROW_W = CL2_WAYS * CL2_DIR_W;
   localparam integer HROW_W = CL2_WAY_W + CL2_PLRU_W;
-  localparam [CL2_STAG_IDX_W-1:0] VIC_BASE = CL2_MSHRS[CL2_STAG_IDX_W-1:0];
-  localparam integer LAST_SET_I = SETS - 1;
-  localparam [CL2_SET_W-1:0] LAST_SET = LAST_SET_I[CL2_SET_W-1:0];
 
   // TAG INITIALIZATION
-  reg                 init_done_q;
-  reg [CL2_SET_W-1:0] init_set_q;
+  wire init_done_q;
+  wire [CL2_SET_W-1:0] init_set_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_done_q <= 1'b0;
-      init_set_q  <= {CL2_SET_W{1'b0}};
-    end else if (!init_done_q) begin
-      init_set_q <= init_set_q + 1'b1;
-      if (init_set_q == LAST_SET) begin
-        init_done_q <= 1'b1;
-      end
-    end
-  end
+  cl2_pipe_init #(
+      .BANKS(BANKS),
+      .SETS (SETS)
+  ) u_init (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(init_done_q),
+      .init_set (init_set_q)
+  );
 
   assign pipe_init_done = init_done_q;
 
-  // P0 OPERATION SELECT
-  // A maintenance operation is never taken in a request slot, so it is a pick
-  // that allocates an MSHR like a new request.
-  localparam [CL2_SRC_W-1:0] SRC_MNT = CL2_NSRC[CL2_SRC_W-1:0];
-  localparam [CL2_TAG_W-1:0] NO_TAG = {CL2_TAG_W{1'b0}};
-  wire is_new_p0 = xbar_req_valid;
-  wire is_pick_p0 = arb_pick_valid && !xbar_req_valid;
-  wire take_p0 = is_pick_p0 && arb_pick_mnt;
-  wire fix_p0 = is_pick_p0 && arb_pick_fix;
-  assign pipe_p0_drop = arb_pick_valid && xbar_req_valid;
-
-  wire v_p0 = is_new_p0 || is_pick_p0;
-  // A snooping hit whose line waits in its line buffer is picked as a send
-  // and runs as a replay that answers from the line buffer.
-  wire lbhit_p0 = is_pick_p0 && arb_pick_send && mshr_rd_lbhit;
-  wire mntq_p0 = take_p0 || (is_pick_p0 && !arb_pick_fix && mshr_rd_mnt);
-  wire mnt_p0 = take_p0 || (is_pick_p0 && arb_pick_replay && mshr_rd_mnt);
-  wire req_p0 = is_new_p0 || (is_pick_p0 && arb_pick_replay && !mshr_rd_mnt) || lbhit_p0;
-  wire send_p0 = is_pick_p0 && arb_pick_send && !mshr_rd_lbhit;
-  wire inst_p0 = is_pick_p0 && arb_pick_install;
-  wire srsp_p0 = is_pick_p0 && arb_pick_srsp;
-  wire [CL2_MSHR_W-1:0] mshr_p0 = (is_new_p0 || take_p0) ? mshr_free_idx : arb_pick_mshr;
-  wire way_op_p0 = (mnt_op == CL2_MOP_CLEAN_WAY) || (mnt_op == CL2_MOP_CLEAN_INV_WAY) ||
-      (mnt_op == CL2_MOP_SCRUB_WAY);
-  wire [CL2_LA_W-1:0] mnt_line_p0 = way_op_p0 ? cl2_line_of(
-      cfg_bank_id, mnt_set, NO_TAG
-  ) : mnt_line;
+  // P0 TO P2
+  wire v_p0;
+  wire fix_p0;
   wire [CL2_LA_W-1:0] line_p0;
-  wire crit_p0;
-  wire [CL2_REQ_OP_W-1:0] opcode_p0;
-  wire [CL2_SRC_W-1:0] src_p0;
-  wire [CL2_TXN_W-1:0] txn_p0;
-  wire [CL2_TRACKER_W-1:0] trk_p0;
+  wire v_p1;
+  wire fix_p1;
+  wire inst_p1;
+  wire lbsel_p1;
+  wire [CL2_MSHR_W-1:0] mshr_p1;
+  wire [CL2_LA_W-1:0] line_p1;
+  wire v_p2;
+  wire mnt_p2;
+  wire req_p2;
+  wire fix_p2;
+  wire new_p2;
+  wire send_p2;
+  wire inst_p2;
+  wire srsp_p2;
+  wire mayw_p2;
+  wire lbhit_p2;
+  wire [CL2_MSHR_W-1:0] mshr_p2;
+  wire [CL2_LA_W-1:0] line_p2;
+  wire crit_p2;
+  wire [CL2_REQ_OP_W-1:0] opcode_p2;
+  wire [CL2_SRC_W-1:0] src_p2;
+  wire [CL2_TXN_W-1:0] txn_p2;
+  wire [CL2_TRACKER_W-1:0] trk_p2;
+  wire [CL2_WAY_W-1:0] way_p2;
+  wire lbsel_p2;
+  wire ferr_p2;
+  wire fdec_p2;
+  wire [CL2_DIR_W-1:0] dfin_p2;
+  wire vsrc_p2;
+  wire [CL2_VICTIM_W-1:0] vidx_p2;
+  wire [CL2_SRSP_OP_W-1:0] sop_p2;
+  wire [CL2_STAG_IDX_W-1:0] stag_p2;
+  wire aun_p2;
+  wire amis_p2;
+  wire nwr_p2;
+  wire rmwi_p2;
+  wire mntq_p2;
+  wire [CL2_MOP_W-1:0] mop_p2;
+  wire [CL2_WAY_W-1:0] mway_p2;
+  wire io_write_p2;
+  wire [CL2_SRC_W-1:0] part_p2;
 
-  assign line_p0 = is_new_p0 ? xbar_req_addr[CL2_PA_W-1:CL2_OFFSET_W] : take_p0 ? mnt_line_p0 :
-      fix_p0 ? fix_pick_line : srsp_p0 ? wb_rd_line : mshr_rd_line;
-  assign crit_p0 = is_new_p0 ? xbar_req_addr[CL2_OFFSET_W-1] : mshr_rd_crit;
-  assign opcode_p0 = is_new_p0 ? xbar_req_opcode : take_p0 ? CL2_REQ_READ_SHARED : mshr_rd_opcode;
-  assign src_p0 = is_new_p0 ? xbar_req_src : take_p0 ? SRC_MNT : fix_p0 ? {1'b0, fix_pick_core} :
-      srsp_p0 ? {1'b0, arb_pick_slot} : mshr_rd_src;
+  cl2_pipe_issue #(
+      .BANKS(BANKS),
+      .SETS (SETS)
+  ) u_issue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_bank_id      (cfg_bank_id),
+      .xbar_req_valid   (xbar_req_valid),
+      .xbar_req_src     (xbar_req_src),
+      .xbar_req_opcode  (xbar_req_opcode),
+      .xbar_req_addr    (xbar_req_addr),
+      .xbar_req_txn     (xbar_req_txn),
+      .xbar_amo_unsupp  (xbar_amo_unsupp),
+      .xbar_amo_misalign(xbar_amo_misalign),
+      .arb_pick_valid   (arb_pick_valid),
+      .arb_pick_replay  (arb_pick_replay),
+      .arb_pick_send    (arb_pick_send),
+      .arb_pick_install (arb_pick_install),
+      .arb_pick_srsp    (arb_pick_srsp),
+      .arb_pick_mshr    (arb_pick_mshr),
+      .arb_pick_slot    (arb_pick_slot),
+      .arb_pick_fix     (arb_pick_fix),
+      .fix_pick_line    (fix_pick_line),
+      .fix_pick_core    (fix_pick_core),
+      .arb_pick_mnt     (arb_pick_mnt),
+      .mnt_op           (mnt_op),
+      .mnt_line         (mnt_line),
+      .mnt_set          (mnt_set),
+      .mnt_way          (mnt_way),
+      .mshr_free_idx    (mshr_free_idx),
+      .trk_free_idx     (trk_free_idx),
+      .mshr_rd_line     (mshr_rd_line),
+      .mshr_rd_crit     (mshr_rd_crit),
+      .mshr_rd_opcode   (mshr_rd_opcode),
+      .mshr_rd_src      (mshr_rd_src),
+      .mshr_rd_txn      (mshr_rd_txn),
+      .mshr_rd_tracker  (mshr_rd_tracker),
+      .mshr_rd_way      (mshr_rd_way),
+      .mshr_rd_lbsel    (mshr_rd_lbsel),
+      .mshr_rd_fill_err (mshr_rd_fill_err),
+      .mshr_rd_fill_dec (mshr_rd_fill_dec),
+      .mshr_rd_dir      (mshr_rd_dir),
+      .mshr_rd_nowrite  (mshr_rd_nowrite),
+      .mshr_rd_rmw      (mshr_rd_rmw),
+      .mshr_rd_mnt      (mshr_rd_mnt),
+      .mshr_rd_mop      (mshr_rd_mop),
+      .mshr_rd_mway     (mshr_rd_mway),
+      .mshr_rd_linked   (mshr_rd_linked),
+      .mshr_rd_vsrc     (mshr_rd_vsrc),
+      .mshr_rd_victim   (mshr_rd_victim),
+      .mshr_rd_lbhit    (mshr_rd_lbhit),
+      .wb_rd_opcode     (wb_rd_opcode),
+      .wb_rd_line       (wb_rd_line),
+      .wb_rd_stag       (wb_rd_stag),
+      .wb_rd_txn        (wb_rd_txn),
+      .pick_drop        (pipe_p0_drop),
+      .alloc_p0         (pipe_p0_alloc),
+      .alloc_trk_p0     (pipe_p0_alloc_trk),
+      .v_p0             (v_p0),
+      .fix_p0           (fix_p0),
+      .line_p0          (line_p0),
+      .crit_p0          (pipe_p0_crit),
+      .opcode_p0        (pipe_p0_opcode),
+      .src_p0           (pipe_p0_src),
+      .txn_p0           (pipe_p0_txn),
+      .v_p1             (v_p1),
+      .fix_p1           (fix_p1),
+      .inst_p1          (inst_p1),
+      .lbsel_p1         (lbsel_p1),
+      .mshr_p1          (mshr_p1),
+      .line_p1          (line_p1),
+      .v_p2             (v_p2),
+      .mnt_p2           (mnt_p2),
+      .req_p2           (req_p2),
+      .fix_p2           (fix_p2),
+      .new_p2           (new_p2),
+      .send_p2          (send_p2),
+      .inst_p2          (inst_p2),
+      .srsp_p2          (srsp_p2),
+      .mayw_p2          (mayw_p2),
+      .lbhit_p2         (lbhit_p2),
+      .mshr_p2          (mshr_p2),
+      .line_p2          (line_p2),
+      .crit_p2          (crit_p2),
+      .opcode_p2        (opcode_p2),
+      .src_p2           (src_p2),
+      .txn_p2           (txn_p2),
+      .trk_p2           (trk_p2),
+      .way_p2           (way_p2),
+      .lbsel_p2         (lbsel_p2),
+      .ferr_p2          (ferr_p2),
+      .fdec_p2          (fdec_p2),
+      .dfin_p2          (dfin_p2),
+      .vsrc_p2          (vsrc_p2),
+      .vidx_p2          (vidx_p2),
+      .sop_p2           (sop_p2),
+      .stag_p2          (stag_p2),
+      .aun_p2           (aun_p2),
+      .amis_p2          (amis_p2),
+      .nwr_p2           (nwr_p2),
+      .rmwi_p2          (rmwi_p2),
+      .mntq_p2          (mntq_p2),
+      .mop_p2           (mop_p2),
+      .mway_p2          (mway_p2),
+      .io_write_p2      (io_write_p2),
+      .part_p2          (part_p2)
+  );
 
-  wire [CL2_MOP_W-1:0] mop_p0 = take_p0 ? mnt_op : mshr_rd_mop;
-  assign txn_p0 = is_new_p0 ? xbar_req_txn : srsp_p0 ? wb_rd_txn : mshr_rd_txn;
-  assign trk_p0 = is_new_p0 ? trk_free_idx : mshr_rd_tracker;
-
-  wire [CL2_SET_W-1:0] set_p0 = cl2_set_of(line_p0);
-  wire srsp_data_p0 = (wb_rd_opcode == CL2_SRSP_WRITEBACK) ||
-      (wb_rd_opcode == CL2_SRSP_INV_DATA) || (wb_rd_opcode == CL2_SRSP_SHARED_DATA);
-  wire may_write_p0 = (inst_p0 && !mshr_rd_fill_err) || (srsp_p0 && srsp_data_p0);
-
-  assign pipe_p0_alloc         = is_new_p0 || take_p0;
   assign pipe_p0_mop           = mnt_op;
   assign pipe_p0_mway          = mnt_way;
   assign pipe_p0_alloc_mshr    = mshr_free_idx;
-  assign pipe_p0_alloc_trk     = is_new_p0 && (xbar_req_src < CL2_SRC_IO);
   assign pipe_p0_alloc_trk_idx = trk_free_idx;
   assign pipe_p0_line          = line_p0;
-  assign pipe_p0_crit          = crit_p0;
-  assign pipe_p0_opcode        = opcode_p0;
-  assign pipe_p0_src           = src_p0;
-  assign pipe_p0_txn           = txn_p0;
 
-  // STAGE REGISTERS
-  reg v_p1, v_p2, v_p3, v_p4;
-  reg req_p1, req_p2, req_p3, req_p4;
-  reg new_p1, new_p2, new_p3, new_p4;
-  reg send_p1, send_p2, send_p3, send_p4;
-  reg inst_p1, inst_p2, inst_p3, inst_p4;
-  reg srsp_p1, srsp_p2, srsp_p3, srsp_p4;
-  reg mayw_p1, mayw_p2, mayw_p3;
-  reg lbhit_p1, lbhit_p2, lbhit_p3, lbhit_p4;
-  reg [CL2_MSHR_W-1:0] mshr_p1, mshr_p2, mshr_p3, mshr_p4;
-  reg [CL2_LA_W-1:0] line_p1, line_p2, line_p3, line_p4;
-  reg crit_p1, crit_p2, crit_p3, crit_p4;
-  reg [CL2_REQ_OP_W-1:0] opcode_p1, opcode_p2, opcode_p3, opcode_p4;
-  reg [CL2_SRC_W-1:0] src_p1, src_p2, src_p3, src_p4;
-  reg [CL2_TXN_W-1:0] txn_p1, txn_p2, txn_p3, txn_p4;
-  reg [CL2_TRACKER_W-1:0] trk_p1, trk_p2, trk_p3, trk_p4;
-  reg [CL2_WAY_W-1:0] way_p1, way_p2, way_p3, way_p4;
-  reg lbsel_p1, lbsel_p2, lbsel_p3, lbsel_p4;
-  reg ferr_p1, ferr_p2, ferr_p3, ferr_p4;
-  reg fdec_p1, fdec_p2, fdec_p3, fdec_p4;
-  reg [CL2_DIR_W-1:0] dfin_p1, dfin_p2, dfin_p3, dfin_p4;
-  reg vsrc_p1, vsrc_p2, vsrc_p3, vsrc_p4;
-  reg [CL2_VICTIM_W-1:0] vidx_p1, vidx_p2, vidx_p3, vidx_p4;
-  reg [CL2_SRSP_OP_W-1:0] sop_p1, sop_p2, sop_p3, sop_p4;
-  reg [CL2_STAG_IDX_W-1:0] stag_p1, stag_p2, stag_p3, stag_p4;  // bank field dropped
-  reg aun_p1, aun_p2, aun_p3, aun_p4;  // AMO operation unsupported
-  reg amis_p1, amis_p2, amis_p3, amis_p4;  // AMO address misaligned
-  reg nwr_p1, nwr_p2, nwr_p3, nwr_p4;  // merge result without a data write
-  reg rmwi_p1, rmwi_p2, rmwi_p3, rmwi_p4;  // install of a merge result
-  reg mnt_p1, mnt_p2, mnt_p3, mnt_p4;  // maintenance operation to decide
-  reg fix_p1, fix_p2, fix_p3, fix_p4;  // directory repair
-  reg mntq_p1, mntq_p2, mntq_p3, mntq_p4;  // any operation of a maintenance MSHR
-  reg [CL2_MOP_W-1:0] mop_p1, mop_p2, mop_p3, mop_p4;
-  reg [CL2_WAY_W-1:0] mway_p1, mway_p2, mway_p3;
+  // P3 AND P4
+  wire v_p3;
+  wire mnt_p3;
+  wire req_p3;
+  wire send_p3;
+  wire inst_p3;
+  wire srsp_p3;
+  wire mayw_p3;
+  wire lbhit_p3;
+  wire [CL2_MSHR_W-1:0] mshr_p3;
+  wire [CL2_LA_W-1:0] line_p3;
+  wire crit_p3;
+  wire [CL2_CORE_W-1:0] core_p3;
+  wire [CL2_WAY_W-1:0] way_p3;
+  wire lbsel_p3;
+  wire ferr_p3;
+  wire [CL2_VICTIM_W-1:0] vidx_p3;
+  wire [CL2_SRSP_OP_W-1:0] sop_p3;
+  wire [CL2_STAG_IDX_W-1:0] stag_p3;
+  wire nwr_p3;
+  wire set_eq_p3;
+  wire way_op_p3;
+  wire first_way_p3;
   wire [CL2_LA_W-1:0] cmp_line_p3;  // line_p3, or the line of a by-way operation's way
+  wire amo_refused_p3;
+  wire v_p4;
+  wire mnt_p4;
+  wire req_p4;
+  wire fix_p4;
+  wire new_p4;
+  wire send_p4;
+  wire inst_p4;
+  wire srsp_p4;
+  wire lbhit_p4;
+  wire [CL2_MSHR_W-1:0] mshr_p4;
+  wire [CL2_LA_W-1:0] line_p4;
+  wire crit_p4;
+  wire [CL2_REQ_OP_W-1:0] opcode_p4;
+  wire [CL2_SRC_W-1:0] src_p4;
+  wire [CL2_TXN_W-1:0] txn_p4;
+  wire [CL2_TRACKER_W-1:0] trk_p4;
+  wire [CL2_WAY_W-1:0] way_p4;
+  wire lbsel_p4;
+  wire ferr_p4;
+  wire fdec_p4;
+  wire [CL2_DIR_W-1:0] dfin_p4;
+  wire vsrc_p4;
+  wire [CL2_VICTIM_W-1:0] vidx_p4;
+  wire [CL2_SRSP_OP_W-1:0] sop_p4;
+  wire [CL2_STAG_IDX_W-1:0] stag_p4;
+  wire aun_p4;
+  wire amis_p4;
+  wire nwr_p4;
+  wire rmwi_p4;
+  wire mntq_p4;
+  wire [CL2_MOP_W-1:0] mop_p4;
+  wire in_p4;
+  wire io_p4;
+  wire pf_p4;
+  wire core_src_p4;
+  wire [CL2_SRC_W-1:0] part_p4;
+  wire ar_p4;
+  wire mask_write_p4;
+  wire hold_set_p3;
+  wire hold_line_p4;
+  wire hold_set_p4;
 
+  wire [CL2_SET_W-1:0] set_p0 = cl2_set_of(line_p0);
   wire [CL2_SET_W-1:0] set_p1 = cl2_set_of(line_p1);
   wire [CL2_SET_W-1:0] set_p2 = cl2_set_of(line_p2);
   wire [CL2_SET_W-1:0] set_p3 = cl2_set_of(line_p3);
   wire [CL2_SET_W-1:0] set_p4 = cl2_set_of(line_p4);
-  wire [CL2_CORE_W-1:0] core_p3 = src_p3[CL2_CORE_W-1:0];
   wire [CL2_CORE_W-1:0] core_p4 = src_p4[CL2_CORE_W-1:0];
-
-  // The set compare of the operations at P3 and P4 is made a cycle early, so
-  // the row forwarding at P3 starts from a flop.
-  reg set_eq_p3;
-
-  always @(posedge clk) begin
-    set_eq_p3 <= (set_p2 == set_p3);
-  end
-
-  // I/O AND PREFETCH OPERATIONS
-  // A prefetch allocates under the partition mask of the core in its
-  // transaction ID, and the I/O port under mask 8.
-  wire io_p2 = (src_p2 == CL2_SRC_IO);
-  wire io_p3 = (src_p3 == CL2_SRC_IO);
-  wire io_p4 = (src_p4 == CL2_SRC_IO);
-  wire pf_p4 = (src_p4 == CL2_SRC_PF);
-  wire core_src_p4 = (src_p4 < CL2_SRC_IO);
-  wire io_write_p2 = io_p2 && (opcode_p2 != CL2_REQ_READ_SHARED);
-  wire io_write_p3 = io_p3 && (opcode_p3 != CL2_REQ_READ_SHARED);
-  wire [CL2_SRC_W-1:0] part_p2 = (src_p2 == CL2_SRC_PF) ? {1'b0, txn_p2[CL2_CORE_W-1:0]} : src_p2;
-  wire [CL2_SRC_W-1:0] part_p4 = pf_p4 ? {1'b0, txn_p4[CL2_CORE_W-1:0]} : src_p4;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      v_p1   <= 1'b0;
-      v_p2   <= 1'b0;
-      v_p3   <= 1'b0;
-      v_p4   <= 1'b0;
-      mnt_p1 <= 1'b0;
-      mnt_p2 <= 1'b0;
-      mnt_p3 <= 1'b0;
-      mnt_p4 <= 1'b0;
-    end else begin
-      v_p1   <= v_p0;
-      v_p2   <= v_p1;
-      v_p3   <= v_p2;
-      v_p4   <= v_p3;
-      mnt_p1 <= v_p0 && mnt_p0;
-      mnt_p2 <= mnt_p1;
-      mnt_p3 <= mnt_p2;
-      mnt_p4 <= mnt_p3;
-    end
-  end
-
-  always @(posedge clk) begin
-    req_p1    <= req_p0;
-    fix_p1    <= fix_p0;
-    new_p1    <= is_new_p0 || take_p0 || (mnt_p0 && !mshr_rd_linked);
-    send_p1   <= send_p0;
-    inst_p1   <= inst_p0;
-    srsp_p1   <= srsp_p0;
-    mayw_p1   <= v_p0 && may_write_p0;
-    lbhit_p1  <= lbhit_p0;
-    mshr_p1   <= mshr_p0;
-    line_p1   <= line_p0;
-    crit_p1   <= crit_p0;
-    opcode_p1 <= opcode_p0;
-    src_p1    <= src_p0;
-    txn_p1    <= txn_p0;
-    trk_p1    <= trk_p0;
-    way_p1    <= mshr_rd_way;
-    lbsel_p1  <= mshr_rd_lbsel;
-    ferr_p1   <= mshr_rd_fill_err;
-    fdec_p1   <= mshr_rd_fill_dec;
-    dfin_p1   <= mshr_rd_dir;
-    vsrc_p1   <= mshr_rd_vsrc;
-    vidx_p1   <= mshr_rd_victim;
-    sop_p1    <= wb_rd_opcode;
-    stag_p1   <= wb_rd_stag[CL2_STAG_IDX_W-1:0];
-    aun_p1    <= is_new_p0 && xbar_amo_unsupp;
-    amis_p1   <= is_new_p0 && xbar_amo_misalign;
-    nwr_p1    <= mshr_rd_nowrite;
-    rmwi_p1   <= mshr_rd_rmw;
-    mntq_p1   <= mntq_p0;
-    mop_p1    <= mop_p0;
-    mway_p1   <= take_p0 ? mnt_way : mshr_rd_mway;
-
-    req_p2    <= req_p1;
-    fix_p2    <= fix_p1;
-    new_p2    <= new_p1;
-    send_p2   <= send_p1;
-    inst_p2   <= inst_p1;
-    srsp_p2   <= srsp_p1;
-    mayw_p2   <= mayw_p1;
-    lbhit_p2  <= lbhit_p1;
-    mshr_p2   <= mshr_p1;
-    line_p2   <= line_p1;
-    crit_p2   <= crit_p1;
-    opcode_p2 <= opcode_p1;
-    src_p2    <= src_p1;
-    txn_p2    <= txn_p1;
-    trk_p2    <= trk_p1;
-    way_p2    <= way_p1;
-    lbsel_p2  <= lbsel_p1;
-    ferr_p2   <= ferr_p1;
-    fdec_p2   <= fdec_p1;
-    dfin_p2   <= dfin_p1;
-    vsrc_p2   <= vsrc_p1;
-    vidx_p2   <= vidx_p1;
-    sop_p2    <= sop_p1;
-    stag_p2   <= stag_p1;
-    aun_p2    <= aun_p1;
-    amis_p2   <= amis_p1;
-    nwr_p2    <= nwr_p1;
-    rmwi_p2   <= rmwi_p1;
-    mntq_p2   <= mntq_p1;
-    mop_p2    <= mop_p1;
-    mway_p2   <= mway_p1;
-
-    req_p3    <= req_p2;
-    fix_p3    <= fix_p2;
-    new_p3    <= new_p2;
-    send_p3   <= send_p2;
-    inst_p3   <= inst_p2;
-    srsp_p3   <= srsp_p2;
-    mayw_p3   <= mayw_p2;
-    lbhit_p3  <= lbhit_p2;
-    mshr_p3   <= mshr_p2;
-    line_p3   <= line_p2;
-    crit_p3   <= crit_p2;
-    opcode_p3 <= opcode_p2;
-    src_p3    <= src_p2;
-    txn_p3    <= txn_p2;
-    trk_p3    <= trk_p2;
-    way_p3    <= way_p2;
-    lbsel_p3  <= lbsel_p2;
-    ferr_p3   <= ferr_p2;
-    fdec_p3   <= fdec_p2;
-    dfin_p3   <= dfin_p2;
-    vsrc_p3   <= vsrc_p2;
-    vidx_p3   <= vidx_p2;
-    sop_p3    <= sop_p2;
-    stag_p3   <= stag_p2;
-    aun_p3    <= aun_p2;
-    amis_p3   <= amis_p2;
-    nwr_p3    <= nwr_p2;
-    rmwi_p3   <= rmwi_p2;
-    mntq_p3   <= mntq_p2;
-    mop_p3    <= mop_p2;
-    mway_p3   <= mway_p2;
-
-    req_p4    <= req_p3;
-    fix_p4    <= fix_p3;
-    new_p4    <= new_p3;
-    send_p4   <= send_p3;
-    inst_p4   <= inst_p3;
-    srsp_p4   <= srsp_p3;
-    lbhit_p4  <= lbhit_p3;
-    mshr_p4   <= mshr_p3;
-    line_p4   <= cmp_line_p3;
-    crit_p4   <= crit_p3;
-    opcode_p4 <= opcode_p3;
-    src_p4    <= src_p3;
-    txn_p4    <= txn_p3;
-    trk_p4    <= trk_p3;
-    way_p4    <= way_p3;
-    lbsel_p4  <= lbsel_p3;
-    ferr_p4   <= ferr_p3;
-    fdec_p4   <= fdec_p3;
-    dfin_p4   <= dfin_p3;
-    vsrc_p4   <= vsrc_p3;
-    vidx_p4   <= vidx_p3;
-    sop_p4    <= sop_p3;
-    stag_p4   <= stag_p3;
-    aun_p4    <= aun_p3;
-    amis_p4   <= amis_p3;
-    mntq_p4   <= mntq_p3;
-    nwr_p4    <= nwr_p3;
-    rmwi_p4   <= rmwi_p3;
-    mop_p4    <= mop_p3;
-  end
 
   // ARRAY WRITES AT P4
   // Every tag, directory and hint write happens at P4, so P4 is the single
@@ -844,8 +797,7 @@ module cl2_bank_pipe #(
   wire hint_we_p4;
   wire hint_early_we_p4;
   wire [HROW_W-1:0] hint_wrow_p4;
-  wire [TAGE_W-1:0] tag_went_p4 = {!ferr_p4, cl2_tag_of(line_p4)};
-  wire in_p4 = v_p4 && inst_p4;
+  wire [TAGE_W-1:0] tag_went_p4;
   wire [CL2_WAY_W-1:0] tag_wway_p4;
   wire [TAGE_W-1:0] tag_wentry_p4;
 
@@ -911,21 +863,6 @@ module cl2_bank_pipe #(
       .prow_p4         (prow_p4)
   );
 
-  // LINE OF A BY-WAY MAINTENANCE OPERATION
-  // On its first pass the operation takes the line held in its way, and
-  // every match from P3 on uses that line.
-  wire way_op_p3 = (mop_p3 == CL2_MOP_CLEAN_WAY) || (mop_p3 == CL2_MOP_CLEAN_INV_WAY) ||
-      (mop_p3 == CL2_MOP_SCRUB_WAY);
-  wire first_way_p3 = mnt_p3 && new_p3 && way_op_p3;
-  //
-  // No maintenance operation sits at P4 behind one at P3, because read
-  // operations enter P0 at least two cycles apart. The way's tag therefore
-  // needs only the install forward, which keeps the late P4 maintenance
-  // outcome off the line compare.
-  wire [CL2_TAG_W-1:0] mway_tag_p3 = trow_ins_p3[mway_p3*TAGE_W+:CL2_TAG_W];
-  wire [CL2_LA_W-1:0] line_way_p3 = cl2_line_of(cfg_bank_id, set_p3, mway_tag_p3);
-  assign cmp_line_p3 = first_way_p3 ? line_way_p3 : line_p3;
-
   // TAG COMPARE, MATCHES AND VICTIM CHOICE
   wire [CL2_WAYS-1:0] hit_vec_p3;
   wire hit_p3;
@@ -956,12 +893,7 @@ module cl2_bank_pipe #(
   wire [CL2_DIR_W-1:0] vdir_p4;
   wire [CL2_NCORE-1:0] vholders_p4;
   wire dec_evict;
-
-  // The compare uses the row with the install at P4 only. A tag cleared by
-  // the maintenance operation at P4 in this cycle masks its way afterwards,
-  // so the late maintenance outcome does not pass through the compare.
-  wire [CL2_WAYS-1:0] clear_p3 = (mnt_inval && set_eq_p3) ?
-      ({{(CL2_WAYS - 1) {1'b0}}, 1'b1} << hit_way_p4) : {CL2_WAYS{1'b0}};
+  wire [CL2_WAYS-1:0] clear_p3;  // way cleared at P4 by a maintenance operation
 
   cl2_bank_match #(
       .BANKS(BANKS),
@@ -1041,83 +973,154 @@ module cl2_bank_pipe #(
       .vholders_p4      (vholders_p4)
   );
 
-  // LINES WAITING FOR A DIRECTORY REPAIR
-  // A grant read from the array records its requester at P4, and an
-  // uncorrectable word found at the first beat takes the requester out
-  // again in a repair pass. Until that pass is over, a request on the line,
-  // or a miss in its set that may evict it, replays. Otherwise it could
-  // snoop a core that installed nothing.
-  reg hold_line_p4;
-  reg hold_set_p4;
-  reg hold_line_p3;
-  reg hold_set_p3;
-  wire [4*CL2_SET_W-1:0] watch_set_flat;
-  wire [4*CL2_SET_W-1:0] fix_set_flat;
-  integer h;
+  // P3 AND P4 STAGE REGISTERS, AXI READ LAUNCH
+  cl2_pipe_lookup #(
+      .BANKS      (BANKS),
+      .SETS       (SETS),
+      .HAS_ATOMICS(HAS_ATOMICS)
+  ) u_lookup (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_bank_id      (cfg_bank_id),
+      .init_done        (init_done_q),
+      .v_p2             (v_p2),
+      .mnt_p2           (mnt_p2),
+      .req_p2           (req_p2),
+      .fix_p2           (fix_p2),
+      .new_p2           (new_p2),
+      .send_p2          (send_p2),
+      .inst_p2          (inst_p2),
+      .srsp_p2          (srsp_p2),
+      .mayw_p2          (mayw_p2),
+      .lbhit_p2         (lbhit_p2),
+      .mshr_p2          (mshr_p2),
+      .line_p2          (line_p2),
+      .crit_p2          (crit_p2),
+      .opcode_p2        (opcode_p2),
+      .src_p2           (src_p2),
+      .txn_p2           (txn_p2),
+      .trk_p2           (trk_p2),
+      .way_p2           (way_p2),
+      .lbsel_p2         (lbsel_p2),
+      .ferr_p2          (ferr_p2),
+      .fdec_p2          (fdec_p2),
+      .dfin_p2          (dfin_p2),
+      .vsrc_p2          (vsrc_p2),
+      .vidx_p2          (vidx_p2),
+      .sop_p2           (sop_p2),
+      .stag_p2          (stag_p2),
+      .aun_p2           (aun_p2),
+      .amis_p2          (amis_p2),
+      .nwr_p2           (nwr_p2),
+      .rmwi_p2          (rmwi_p2),
+      .mntq_p2          (mntq_p2),
+      .mop_p2           (mop_p2),
+      .mway_p2          (mway_p2),
+      .trow_ins_p3      (trow_ins_p3),
+      .hit_p3           (hit_p3),
+      .line_match_any_p3(line_match_any_p3),
+      .vic_match_any_p3 (vic_match_any_p3),
+      .hold_set_p3      (hold_set_p3),
+      .mshr_ar_done     (mshr_ar_done),
+      .mshr_ar_free     (mshr_ar_free),
+      .ctl_mask_write   (ctl_mask_write),
+      .v_p3             (v_p3),
+      .mnt_p3           (mnt_p3),
+      .req_p3           (req_p3),
+      .send_p3          (send_p3),
+      .inst_p3          (inst_p3),
+      .srsp_p3          (srsp_p3),
+      .mayw_p3          (mayw_p3),
+      .lbhit_p3         (lbhit_p3),
+      .mshr_p3          (mshr_p3),
+      .line_p3          (line_p3),
+      .crit_p3          (crit_p3),
+      .core_p3          (core_p3),
+      .way_p3           (way_p3),
+      .lbsel_p3         (lbsel_p3),
+      .ferr_p3          (ferr_p3),
+      .vidx_p3          (vidx_p3),
+      .sop_p3           (sop_p3),
+      .stag_p3          (stag_p3),
+      .nwr_p3           (nwr_p3),
+      .set_eq_p3        (set_eq_p3),
+      .way_op_p3        (way_op_p3),
+      .first_way_p3     (first_way_p3),
+      .cmp_line_p3      (cmp_line_p3),
+      .amo_refused_p3   (amo_refused_p3),
+      .ar_p3            (pipe_p3_ar),
+      .v_p4             (v_p4),
+      .mnt_p4           (mnt_p4),
+      .req_p4           (req_p4),
+      .fix_p4           (fix_p4),
+      .new_p4           (new_p4),
+      .send_p4          (send_p4),
+      .inst_p4          (inst_p4),
+      .srsp_p4          (srsp_p4),
+      .lbhit_p4         (lbhit_p4),
+      .mshr_p4          (mshr_p4),
+      .line_p4          (line_p4),
+      .crit_p4          (crit_p4),
+      .opcode_p4        (opcode_p4),
+      .src_p4           (src_p4),
+      .txn_p4           (txn_p4),
+      .trk_p4           (trk_p4),
+      .way_p4           (way_p4),
+      .lbsel_p4         (lbsel_p4),
+      .ferr_p4          (ferr_p4),
+      .fdec_p4          (fdec_p4),
+      .dfin_p4          (dfin_p4),
+      .vsrc_p4          (vsrc_p4),
+      .vidx_p4          (vidx_p4),
+      .sop_p4           (sop_p4),
+      .stag_p4          (stag_p4),
+      .aun_p4           (aun_p4),
+      .amis_p4          (amis_p4),
+      .nwr_p4           (nwr_p4),
+      .rmwi_p4          (rmwi_p4),
+      .mntq_p4          (mntq_p4),
+      .mop_p4           (mop_p4),
+      .in_p4            (in_p4),
+      .io_p4            (io_p4),
+      .pf_p4            (pf_p4),
+      .core_src_p4      (core_src_p4),
+      .part_p4          (part_p4),
+      .ar_p4            (ar_p4),
+      .mask_write_p4    (mask_write_p4)
+  );
 
-  // The sets are taken outside the process, so the set function is never
-  // called under a condition.
-  genvar gh;
-  generate
-    for (gh = 0; gh < 4; gh = gh + 1) begin : g_hold_set
-      assign watch_set_flat[gh*CL2_SET_W+:CL2_SET_W] = cl2_set_of(
-          rsp_watch_line_flat[gh*CL2_LA_W+:CL2_LA_W]
-      );
-      assign fix_set_flat[gh*CL2_SET_W+:CL2_SET_W] = cl2_set_of(
-          fix_line_flat[gh*CL2_LA_W+:CL2_LA_W]
-      );
-    end
-  endgenerate
-
-  // The grant at P4 itself is left out of the set hold that stops the AXI
-  // read at P3, because any request at P4 in the set already stops it.
-  always @(*) begin
-    hold_line_p3 = 1'b0;
-    hold_set_p3  = 1'b0;
-    for (h = 0; h < 4; h = h + 1) begin
-      if (rsp_watch_v[h]) begin
-        hold_line_p3 = hold_line_p3 || (rsp_watch_line_flat[h*CL2_LA_W+:CL2_LA_W] == cmp_line_p3);
-        hold_set_p3  = hold_set_p3 || (watch_set_flat[h*CL2_SET_W+:CL2_SET_W] == set_p3);
-      end
-      if (fix_pend_v[h]) begin
-        hold_line_p3 = hold_line_p3 || (fix_line_flat[h*CL2_LA_W+:CL2_LA_W] == cmp_line_p3);
-        hold_set_p3  = hold_set_p3 || (fix_set_flat[h*CL2_SET_W+:CL2_SET_W] == set_p3);
-      end
-    end
-    if (v_p0 && fix_p0) begin
-      hold_line_p3 = hold_line_p3 || (line_p0 == cmp_line_p3);
-      hold_set_p3  = hold_set_p3 || (set_p0 == set_p3);
-    end
-    if (v_p1 && fix_p1) begin
-      hold_line_p3 = hold_line_p3 || (line_p1 == cmp_line_p3);
-      hold_set_p3  = hold_set_p3 || (set_p1 == set_p3);
-    end
-    if (v_p2 && fix_p2) begin
-      hold_line_p3 = hold_line_p3 || (line_p2 == cmp_line_p3);
-      hold_set_p3  = hold_set_p3 || (set_p2 == set_p3);
-    end
-  end
-
-  always @(posedge clk) begin
-    hold_line_p4 <= hold_line_p3 || (pipe_p4_rspd_watch && (line_p4 == cmp_line_p3));
-    hold_set_p4  <= hold_set_p3 || (pipe_p4_rspd_watch && set_eq_p3);
-  end
-
-  // P3 AXI READ LAUNCH
-  // Launched only when nothing else can own the line. Otherwise P4 defers
-  // the read to the MSHR file, which sends it when the register frees.
-  wire p4_may_alloc = v_p4 && req_p4 && set_eq_p3;
-  wire amo_p3 = opcode_p3 == CL2_REQ_AMO;
-  wire amo_refused_p3 = amo_p3 && ((HAS_ATOMICS == 0) || aun_p3 || amis_p3);
-  wire ar_ok_p3 = v_p3 && req_p3 && !amo_refused_p3 && !io_write_p3 && !hit_p3 &&
-      !mshr_ar_done[mshr_p3] && !(new_p3 && line_match_any_p3) && !vic_match_any_p3 &&
-      !p4_may_alloc && !hold_set_p3 && init_done_q;
-  reg ar_p4;
-
-  assign pipe_p3_ar      = ar_ok_p3 && mshr_ar_free;
   assign pipe_p3_ar_mshr = mshr_p3;
   assign pipe_p3_ar_line = line_p3;
   assign pipe_p3_ar_half = crit_p3;
+
+  // LINES WAITING FOR A DIRECTORY REPAIR
+  cl2_pipe_repair #(
+      .BANKS(BANKS),
+      .SETS (SETS)
+  ) u_repair (
+      .clk                (clk),
+      .rsp_watch_v        (rsp_watch_v),
+      .rsp_watch_line_flat(rsp_watch_line_flat),
+      .fix_pend_v         (fix_pend_v),
+      .fix_line_flat      (fix_line_flat),
+      .v_p0               (v_p0),
+      .fix_p0             (fix_p0),
+      .line_p0            (line_p0),
+      .v_p1               (v_p1),
+      .fix_p1             (fix_p1),
+      .line_p1            (line_p1),
+      .v_p2               (v_p2),
+      .fix_p2             (fix_p2),
+      .line_p2            (line_p2),
+      .cmp_line_p3        (cmp_line_p3),
+      .set_p3             (set_p3),
+      .set_eq_p3          (set_eq_p3),
+      .line_p4            (line_p4),
+      .watch_p4           (pipe_p4_rspd_watch),
+      .hold_set_p3        (hold_set_p3),
+      .hold_line_p4       (hold_line_p4),
+      .hold_set_p4        (hold_set_p4)
+  );
 
   // EARLY READ AND DATA ARRAY COMMAND
   wire srp_write_p3;
@@ -1178,18 +1181,7 @@ module cl2_bank_pipe #(
       .pipe_dcmd_way(pipe_dcmd_way)
   );
 
-  assign pipe_p2_early_resv = early_go_p2 || lb_early_p2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_p4 <= 1'b0;
-    end else begin
-      ar_p4 <= pipe_p3_ar;
-    end
-  end
-
   // P4 REQUEST DECISION
-  reg mask_write_p4;
   wire dec_amo;
   wire dec_rmw_miss;
   wire dec_drop;
@@ -1215,20 +1207,6 @@ module cl2_bank_pipe #(
   wire [CL2_DIR_W-1:0] dec_grant_dir;
   wire [CL2_NCORE-1:0] dec_snp_targets;
   wire [CL2_SNP_OP_W-1:0] dec_snp_opcode;
-
-  // A mask write seen while the request was at P2 or P3 wakes it as well,
-  // because its victim choice used the mask sampled at P2.
-  reg mask_write_p3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mask_write_p3 <= 1'b0;
-      mask_write_p4 <= 1'b0;
-    end else begin
-      mask_write_p3 <= ctl_mask_write;
-      mask_write_p4 <= ctl_mask_write || mask_write_p3;
-    end
-  end
 
   cl2_bank_decide #(
       .HAS_ATOMICS(HAS_ATOMICS)
@@ -1290,15 +1268,9 @@ module cl2_bank_pipe #(
       .dec_snp_opcode  (dec_snp_opcode)
   );
 
-  wire rq_amo_p4 = dec_amo;
-  wire amo_p4 = opcode_p4 == CL2_REQ_AMO;
-  wire io_write_p4 = io_p4 && (opcode_p4 != CL2_REQ_READ_SHARED);
-  wire early_use_p4 = dec_early_use || (dec_data && lbhit_p4 && early_p4);
-
   // LINE BUFFERS, CAPTURES AND VICTIM READS
-  // An AMO or I/O write reads its line again after the snoops, into the
-  // merge path, so its snooping pass captures nothing.
-  wire cap_p4 = dec_snoop && !lbhit_p4 && !amo_p4 && !io_write_p4;
+  wire cap_p4;
+  wire early_use_p4;
   wire lbb_busy_p3;
   wire lb_uncorr_hit_p4;
   wire srp_lbb_we_p4;
@@ -1494,43 +1466,56 @@ module cl2_bank_pipe #(
   assign pipe_p3_core = core_p3;
   assign pipe_p4_sfwd_opcode = srp_sfwd_opcode_p4;
 
-  // P4 SEND
-  wire sd_p4 = v_p4 && send_p4;
-
   // TAG, DIRECTORY AND HINT WRITE DATA
-  function [DROW_W-1:0] put_dir;
-    input [DROW_W-1:0] row;
-    input [CL2_WAY_W-1:0] way;
-    input [CL2_DIR_W-1:0] entry;
-    reg [DROW_W-1:0] result;
-    begin
-      result                           = row;
-      result[way*CL2_DIR_W+:CL2_DIR_W] = entry;
-      put_dir                          = result;
-    end
-  endfunction
-
-  function [CL2_DIR_W-1:0] drop_holder;
-    input [CL2_DIR_W-1:0] entry;
-    input [CL2_CORE_W-1:0] core;
-    reg [CL2_DIR_W-1:0] result;
-    begin
-      result = entry;
-      result[CL2_DIR_SHARER_LSB+:CL2_NCORE] = entry[CL2_DIR_SHARER_LSB+:CL2_NCORE] &
-          ~({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << core);
-      if (entry[CL2_DIR_OWNER_LSB+:CL2_CORE_W] == core) begin
-        result[CL2_DIR_OWNER_V] = 1'b0;
-      end
-      drop_holder = result;
-    end
-  endfunction
-
-  wire [CL2_WAY_W-1:0] touch_way_p4 = in_p4 ? way_p4 : hit_way_p4;
+  wire [CL2_WAY_W-1:0] touch_way_p4;
   wire [CL2_PLRU_W-1:0] plru_touched_p4;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CL2_WAY_W-1:0] plru_victim_unused;  // the victim walk runs at P3
   wire plru_found_unused;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  cl2_pipe_write #(
+      .BANKS(BANKS),
+      .SETS (SETS)
+  ) u_write (
+      .v_p4            (v_p4),
+      .in_p4           (in_p4),
+      .fix_p4          (fix_p4),
+      .mntq_p4         (mntq_p4),
+      .ferr_p4         (ferr_p4),
+      .lbhit_p4        (lbhit_p4),
+      .line_p4         (line_p4),
+      .way_p4          (way_p4),
+      .src_p4          (src_p4),
+      .dfin_p4         (dfin_p4),
+      .set_eq_p3       (set_eq_p3),
+      .hit_p4          (hit_p4),
+      .hit_way_p4      (hit_way_p4),
+      .hdir_p4         (hdir_p4),
+      .drow_p4         (drow_p4),
+      .lb_uncorr_hit_p4(lb_uncorr_hit_p4),
+      .dec_grant       (dec_grant),
+      .dec_grant_dir   (dec_grant_dir),
+      .mnt_inval       (mnt_inval),
+      .mnt_dir_we      (mnt_dir_we),
+      .mnt_dir         (mnt_dir),
+      .srp_go_p4       (srp_go_p4),
+      .srp_dir_we_p4   (srp_dir_we_p4),
+      .srp_dir_p4      (srp_dir_p4),
+      .srp_sfwd_p4     (srp_sfwd_p4),
+      .plru_touched_p4 (plru_touched_p4),
+      .clear_p3        (clear_p3),
+      .touch_way_p4    (touch_way_p4),
+      .tag_we_p4       (tag_we_p4),
+      .tag_way_p4      (tag_wway_p4),
+      .tag_entry_p4    (tag_wentry_p4),
+      .tag_ins_entry_p4(tag_went_p4),
+      .dir_we_p4       (dir_we_p4),
+      .dir_wrow_p4     (dir_wrow_p4),
+      .hint_we_p4      (hint_we_p4),
+      .hint_early_we_p4(hint_early_we_p4),
+      .hint_wrow_p4    (hint_wrow_p4)
+  );
 
   cl2_plru u_plru_touch (
       .plru_bits     (prow_p4),
@@ -1542,71 +1527,104 @@ module cl2_bank_pipe #(
       .plru_updated  (plru_touched_p4)
   );
 
-  // The install of a scrub result writes data only, because the directory
-  // may have changed since the scrub read it.
-  assign tag_we_p4 = in_p4 || mnt_inval;
-  assign tag_wway_p4 = mnt_inval ? hit_way_p4 : way_p4;
-  assign tag_wentry_p4 = mnt_inval ? {TAGE_W{1'b0}} : tag_went_p4;
-  // A grant answered from line buffer B already knows its ECC result, so a
-  // requester answered ECC_ERR is never recorded.
-  wire fix_we_p4 = v_p4 && fix_p4 && hit_p4;
-  wire lb_uncorr_p4 = lbhit_p4 && lb_uncorr_hit_p4 && core_src_p4;
-  wire [CL2_DIR_W-1:0] grant_dir_p4 = lb_uncorr_p4 ? drop_holder(
-      dec_grant_dir, core_p4
-  ) : dec_grant_dir;
-
-  assign dir_we_p4 = (in_p4 && !mntq_p4) || dec_grant || mnt_dir_we || fix_we_p4 ||
-      (srp_go_p4 && srp_dir_we_p4);
-  assign dir_wrow_p4 = in_p4 ? put_dir(
-      drow_p4, way_p4, ferr_p4 ? {CL2_DIR_W{1'b0}} : dfin_p4
-  ) : dec_grant ? put_dir(
-      drow_p4, hit_way_p4, grant_dir_p4
-  ) : fix_we_p4 ? put_dir(
-      drow_p4, hit_way_p4, drop_holder(hdir_p4, core_p4)
-  ) : mnt_dir_we ? put_dir(
-      drow_p4, hit_way_p4, mnt_dir
-  ) : put_dir(
-      drow_p4, hit_way_p4, srp_dir_p4
+  // OUTCOMES TO THE MSHR FILE, TRACKER, SNOOP ENGINE AND VICTIM BUFFER
+  cl2_pipe_outcome u_outcome (
+      .v_p4                 (v_p4),
+      .req_p4               (req_p4),
+      .new_p4               (new_p4),
+      .send_p4              (send_p4),
+      .inst_p4              (inst_p4),
+      .mnt_p4               (mnt_p4),
+      .in_p4                (in_p4),
+      .vsrc_p4              (vsrc_p4),
+      .mshr_p4              (mshr_p4),
+      .stag_p4              (stag_p4),
+      .src_p4               (src_p4),
+      .opcode_p4            (opcode_p4),
+      .sop_p4               (sop_p4),
+      .line_p4              (line_p4),
+      .hdir_p4              (hdir_p4),
+      .hit_way_p4           (hit_way_p4),
+      .vway_p4              (vway_p4),
+      .vline_p4             (vline_p4),
+      .vdirty_p4            (vdir_p4[CL2_DIR_DIRTY]),
+      .vholders_p4          (vholders_p4),
+      .vic_hit_idx_p4       (vic_hit_idx_p4),
+      .vic_free_idx         (vic_free_idx),
+      .vset_idx_p4          (vset_idx_p4),
+      .snooper_p4           (snooper_p4),
+      .dec_amo              (dec_amo),
+      .dec_drop             (dec_drop),
+      .dec_grant            (dec_grant),
+      .dec_join             (dec_join),
+      .dec_chain            (dec_chain),
+      .dec_wait_victim      (dec_wait_victim),
+      .dec_wait_take        (dec_wait_take),
+      .dec_wait_way         (dec_wait_way),
+      .dec_replay           (dec_replay),
+      .dec_snoop            (dec_snoop),
+      .dec_alloc            (dec_alloc),
+      .dec_rmw              (dec_rmw),
+      .dec_noway            (dec_noway),
+      .dec_take             (dec_take),
+      .dec_evict            (dec_evict),
+      .dec_snp_targets      (dec_snp_targets),
+      .dec_snp_opcode       (dec_snp_opcode),
+      .mnt_done             (mnt_done),
+      .mnt_chain            (mnt_chain),
+      .mnt_wait_victim      (mnt_wait_victim),
+      .mnt_wait_set         (mnt_wait_set),
+      .mnt_wait_way         (mnt_wait_way),
+      .mnt_replay           (mnt_replay),
+      .mnt_snoop            (mnt_snoop),
+      .mnt_snp_targets      (mnt_snp_targets),
+      .mnt_snp_opcode       (mnt_snp_opcode),
+      .mnt_scrub            (mnt_scrub),
+      .mnt_vic              (mnt_vic),
+      .mnt_vic_dirty        (mnt_vic_dirty),
+      .srp_sfwd_p4          (srp_sfwd_p4),
+      .srp_snp_p4           (srp_snp_p4),
+      .srp_vsnp_p4          (srp_vsnp_p4),
+      .srp_wb_vic_p4        (srp_wb_vic_p4),
+      .pipe_p4_mshr_v       (pipe_p4_mshr_v),
+      .pipe_p4_mshr         (pipe_p4_mshr),
+      .pipe_p4_retire       (pipe_p4_retire),
+      .pipe_p4_wait_mshr    (pipe_p4_wait_mshr),
+      .pipe_p4_wait_victim  (pipe_p4_wait_victim),
+      .pipe_p4_victim       (pipe_p4_victim),
+      .pipe_p4_wait_way     (pipe_p4_wait_way),
+      .pipe_p4_replay       (pipe_p4_replay),
+      .pipe_p4_pin          (pipe_p4_pin),
+      .pipe_p4_miss         (pipe_p4_miss),
+      .pipe_p4_way          (pipe_p4_way),
+      .pipe_p4_dir_final    (pipe_p4_dir_final),
+      .pipe_p4_wait_take    (pipe_p4_wait_take),
+      .pipe_p4_sent         (pipe_p4_sent),
+      .pipe_p4_merge_data   (pipe_p4_merge_data),
+      .pipe_p4_trk_act      (pipe_p4_trk_act),
+      .pipe_p4_trk_free     (pipe_p4_trk_free),
+      .pipe_p4_snp_new      (pipe_p4_snp_new),
+      .pipe_p4_snp_idx      (pipe_p4_snp_idx),
+      .pipe_p4_snp_targets  (pipe_p4_snp_targets),
+      .pipe_p4_snp_opcode   (pipe_p4_snp_opcode),
+      .pipe_p4_snp_line     (pipe_p4_snp_line),
+      .pipe_p4_snp_close_idx(pipe_p4_snp_close_idx),
+      .pipe_p4_vic_alloc    (pipe_p4_vic_alloc),
+      .pipe_p4_vic_line     (pipe_p4_vic_line),
+      .pipe_p4_vic_holders  (pipe_p4_vic_holders),
+      .pipe_p4_vic_dirty    (pipe_p4_vic_dirty),
+      .pipe_p4_vic_upd      (pipe_p4_vic_upd),
+      .pipe_p4_vic_upd_idx  (pipe_p4_vic_upd_idx),
+      .pipe_p4_vic_drop     (pipe_p4_vic_drop)
   );
-  assign hint_early_we_p4 = in_p4 && !ferr_p4 && !mntq_p4;
-  assign hint_we_p4 = hint_early_we_p4 || dec_grant || srp_sfwd_p4;
-  assign hint_wrow_p4 = {touch_way_p4, plru_touched_p4};
 
-  // OUTCOMES TO THE MSHR FILE
-  // A line taken from a victim entry installs dirty with no L1 copy.
-  wire [CL2_DIR_W-1:0] taken_dir = {{(CL2_DIR_W - 1) {1'b0}}, 1'b1} << CL2_DIR_DIRTY;
-  wire [CL2_DIR_W-1:0] owner_clean_dir;
-
-  assign owner_clean_dir[CL2_DIR_OWNER_LSB+:CL2_CORE_W] = core_p4;
-  assign owner_clean_dir[CL2_DIR_OWNER_V] = core_src_p4;
-  assign owner_clean_dir[CL2_DIR_SHARER_LSB+:CL2_NCORE] = {CL2_NCORE{1'b0}};
-  assign owner_clean_dir[CL2_DIR_DIRTY] = 1'b0;
-
-  // A forwarding snoop response retires the snooping MSHR.
-  assign pipe_p4_mshr_v = (v_p4 && (req_p4 || send_p4 || inst_p4 || mnt_p4)) || srp_sfwd_p4;
-  assign pipe_p4_mshr = srp_sfwd_p4 ? sidx_p4 : mshr_p4;
   assign pipe_p4_new = new_p4;
-  assign pipe_p4_retire = dec_amo || dec_drop || dec_grant || dec_join || srp_sfwd_p4 || mnt_done;
-  assign pipe_p4_wait_mshr = dec_chain || mnt_chain;
   assign pipe_p4_pred = tail_p4;
-  assign pipe_p4_wait_victim = dec_wait_victim || mnt_wait_victim;
-  assign pipe_p4_victim = !mnt_p4 ? vic_hit_idx_p4 : mnt_vic ? vic_free_idx :
-      mnt_wait_set ? vset_idx_p4 : vic_hit_idx_p4;
-  assign pipe_p4_wait_way = dec_wait_way || mnt_wait_way;
-  assign pipe_p4_replay = dec_replay || mnt_replay;
-  assign pipe_p4_pin = dec_snoop || dec_alloc || dec_rmw || mnt_snoop || mnt_scrub;
-  assign pipe_p4_miss = dec_alloc || dec_noway;
-  assign pipe_p4_way = dec_alloc ? vway_p4 : hit_way_p4;
-  assign pipe_p4_dir_final = dec_take ? taken_dir : (dec_rmw || mnt_scrub) ? hdir_p4 :
-      !amo_p4 ? owner_clean_dir : {CL2_DIR_W{1'b0}};
   assign pipe_p4_ar_defer = dec_ar_defer;
-  assign pipe_p4_wait_take = dec_wait_take && !mnt_p4;
   assign pipe_p4_take = dec_take;
   assign pipe_p4_installed = in_p4;
-  assign pipe_p4_sent = sd_p4;
   assign pipe_p4_merge = srp_merge_p4;
   assign pipe_p4_merge_mshr = merge_mshr_p4;
-  assign pipe_p4_merge_data = (sop_p4 == CL2_SRSP_WRITEBACK);
   assign pipe_p4_core = core_p4;
   assign pipe_p4_join = dec_join;
   assign pipe_p4_join_mshr = tail_p4;
@@ -1616,80 +1634,107 @@ module cl2_bank_pipe #(
   assign pipe_p3_slot = core_p3;
   assign pipe_p4_slot = core_p4;
 
-  // OUTCOMES TO THE TRACKER
-  assign pipe_p4_trk_act = (dec_grant || (sd_p4 && !amo_p4)) && core_src_p4;
   assign pipe_p4_trk_idx = trk_p4;
   assign pipe_p4_line = line_p4;
   assign pipe_p4_trk_core = core_p4;
-  assign pipe_p4_trk_free = v_p4 && req_p4 && new_p4 && amo_p4 && (src_p4 < CL2_SRC_IO);
 
-  // OUTCOMES TO THE SNOOP ENGINE
-  wire msnp_p4 = dec_snoop || mnt_snoop;
-
-  assign pipe_p4_snp_new = msnp_p4 || (dec_evict && |vholders_p4);
-  assign pipe_p4_snp_idx = msnp_p4 ? {1'b0, mshr_p4} : (VIC_BASE | {3'd0, vic_free_idx});
-  assign pipe_p4_snp_targets = dec_snoop ? dec_snp_targets : mnt_snoop ? mnt_snp_targets :
-      vholders_p4;
-  assign pipe_p4_snp_opcode = dec_snoop ? dec_snp_opcode : mnt_snoop ? mnt_snp_opcode :
-      CL2_SNP_INVALIDATE;
-  assign pipe_p4_snp_line = msnp_p4 ? line_p4 : vline_p4;
   assign pipe_p4_snp_close = srp_snp_p4;
   assign pipe_p4_snp_finish = srp_sfwd_p4;
   assign pipe_p4_snp_unsend = srp_unsend_p4;
-  assign pipe_p4_snp_close_idx = srp_snp_p4 ? stag_p4 : srp_wb_vic_p4 ?
-      (VIC_BASE | {3'd0, vic_hit_idx_p4}) : {1'b0, snooper_p4};
 
-  // OUTCOMES TO THE VICTIM BUFFER
-  assign pipe_p4_vic_alloc = dec_evict || mnt_vic;
   assign pipe_p4_vic_idx = vic_free_idx;
-  assign pipe_p4_vic_line = mnt_vic ? line_p4 : vline_p4;
-  assign pipe_p4_vic_holders = mnt_vic ? {CL2_NCORE{1'b0}} : vholders_p4;
-  assign pipe_p4_vic_dirty = mnt_vic ? mnt_vic_dirty : vdir_p4[CL2_DIR_DIRTY];
-  assign pipe_p4_vic_upd = srp_vsnp_p4 || srp_wb_vic_p4;
-  assign pipe_p4_vic_upd_idx = srp_vsnp_p4 ? stag_p4[CL2_VICTIM_W-1:0] : vic_hit_idx_p4;
   assign pipe_p4_vic_upd_data = srp_data_p4;
-
   assign pipe_p4_vic_claim = dec_take;
   assign pipe_p4_vic_claim_idx = vic_hit_idx_p4;
-  assign pipe_p4_vic_drop = in_p4 && vsrc_p4;
   assign pipe_p4_vic_drop_idx = vidx_p4;
   assign pipe_p3_take_idx = vidx_p3;
 
-  // OUTCOMES TO THE RESPONSE UNIT
-  // An AMO or I/O merge whose fill failed is answered from its send on the
-  // control port. An I/O write or merge is answered at the install of its
-  // merge result, once the line is in the array.
-  wire amo_send_p4 = sd_p4 && amo_p4;
-  wire io_send_p4 = sd_p4 && io_write_p4;
-  wire io_done_p4 = in_p4 && rmwi_p4 && io_write_p4;
+  // OUTCOMES TO THE RESPONSE UNIT, MERGE PATH AND EVENTS
+  cl2_pipe_respond u_respond (
+      .cfg_bank_id         (cfg_bank_id),
+      .early_go_p2         (early_go_p2),
+      .lb_early_p2         (lb_early_p2),
+      .v_p4                (v_p4),
+      .req_p4              (req_p4),
+      .send_p4             (send_p4),
+      .new_p4              (new_p4),
+      .in_p4               (in_p4),
+      .srsp_p4             (srsp_p4),
+      .mnt_p4              (mnt_p4),
+      .lbhit_p4            (lbhit_p4),
+      .line_p4             (line_p4),
+      .src_p4              (src_p4),
+      .opcode_p4           (opcode_p4),
+      .trk_p4              (trk_p4),
+      .ferr_p4             (ferr_p4),
+      .fdec_p4             (fdec_p4),
+      .owner_v_p4          (dfin_p4[CL2_DIR_OWNER_V]),
+      .nwr_p4              (nwr_p4),
+      .rmwi_p4             (rmwi_p4),
+      .mop_p4              (mop_p4),
+      .early_p4            (early_p4),
+      .lb_uncorr_hit_p4    (lb_uncorr_hit_p4),
+      .vvalid_p4           (vvalid_p4),
+      .dec_data            (dec_data),
+      .dec_early_use       (dec_early_use),
+      .dec_snoop           (dec_snoop),
+      .dec_upgrade         (dec_upgrade),
+      .dec_amo             (dec_amo),
+      .dec_amo_status      (dec_amo_status),
+      .dec_shared          (dec_shared),
+      .dec_rmw             (dec_rmw),
+      .dec_rmw_miss        (dec_rmw_miss),
+      .dec_alloc           (dec_alloc),
+      .mnt_done            (mnt_done),
+      .mnt_scrub           (mnt_scrub),
+      .first_way_p4        (first_way_p4),
+      .mnt_abort_p4        (mnt_abort_p4),
+      .srp_wback_p4        (srp_wback_p4),
+      .srp_retry_p4        (srp_retry_p4),
+      .srp_retry_release_p4(srp_retry_release_p4),
+      .srp_wback_hold_p4   (srp_wback_hold_p4),
+      .srp_proto_err_p4    (srp_proto_err_p4),
+      .early_resv_p2       (pipe_p2_early_resv),
+      .cap_p4              (cap_p4),
+      .early_use_p4        (early_use_p4),
+      .pipe_p4_rspd        (pipe_p4_rspd),
+      .pipe_p4_rspd_watch  (pipe_p4_rspd_watch),
+      .pipe_p4_rspd_lb     (pipe_p4_rspd_lb),
+      .pipe_p4_rspd_err    (pipe_p4_rspd_err),
+      .pipe_p4_rspd_dec    (pipe_p4_rspd_dec),
+      .pipe_p4_rspd_ecc    (pipe_p4_rspd_ecc),
+      .pipe_p4_rsp_opcode  (pipe_p4_rsp_opcode),
+      .pipe_p4_rsp_ctag    (pipe_p4_rsp_ctag),
+      .pipe_p4_rspc        (pipe_p4_rspc),
+      .pipe_p4_rspc_status (pipe_p4_rspc_status),
+      .pipe_p4_return_wback(pipe_p4_return_wback),
+      .pipe_waypred_miss   (pipe_waypred_miss),
+      .pipe_proto_err      (pipe_proto_err),
+      .pipe_proto_err_line (pipe_proto_err_line),
+      .pipe_p4_lookup      (pipe_p4_lookup),
+      .pipe_pf_issue       (pipe_pf_issue),
+      .pipe_p4_rmw         (pipe_p4_rmw),
+      .pipe_p4_rmw_kind    (pipe_p4_rmw_kind),
+      .pipe_p4_rmw_nodata  (pipe_p4_rmw_nodata),
+      .pipe_p4_amo_resv    (pipe_p4_amo_resv),
+      .pipe_p4_relink      (pipe_p4_relink),
+      .pipe_p4_nolink      (pipe_p4_nolink),
+      .pipe_p4_mnt_done    (pipe_p4_mnt_done)
+  );
 
-  assign pipe_p4_rspd = dec_data || (sd_p4 && !pf_p4 && !amo_p4 && !io_write_p4);
-  assign pipe_p4_rspd_early = early_use_p4;
-  assign pipe_p4_rspd_watch = dec_data && !lbhit_p4 && core_src_p4;
-  assign pipe_p4_rspd_lb = sd_p4 || lbhit_p4;
-  assign pipe_p4_rspd_lbsel = lbsel_p4;
-  assign pipe_p4_rspd_err = sd_p4 && ferr_p4;
-  assign pipe_p4_rspd_dec = io_p4 && fdec_p4;
-  assign pipe_p4_rspd_ecc = lbhit_p4 && lb_uncorr_hit_p4;
-  assign pipe_p4_rsp_opcode = io_write_p4 ? CL2_RSP_IO_DONE : io_p4 ? CL2_RSP_IO_DATA :
-      dec_upgrade ? CL2_RSP_UPGRADE_ACK :
-      (rq_amo_p4 || amo_send_p4) ? CL2_RSP_AMO_RESULT : srsp_p4 ? CL2_RSP_WB_ACK :
-      ((dec_data && dec_shared) || (sd_p4 && !dfin_p4[CL2_DIR_OWNER_V])) ?
-      CL2_RSP_DATA_SHARED : CL2_RSP_DATA_UNIQUE;
-  assign pipe_p4_rsp_txn = srp_wback_txn_p4;
-  assign pipe_p4_rsp_ctag = (amo_p4 || srsp_p4 || !core_src_p4) ? {CL2_CTAG_W{1'b0}} :
-      {cfg_bank_id, trk_p4};
-  assign pipe_p4_rsp_dest = src_p4;
-  assign pipe_p4_rsp_crit = crit_p4;
-  assign pipe_p4_rspc = dec_upgrade || rq_amo_p4 || amo_send_p4 || io_send_p4 || io_done_p4 ||
-      srp_wback_p4;
-  assign pipe_p4_rspc_status = rq_amo_p4 ? dec_amo_status :
-      (io_send_p4 && fdec_p4) ? CL2_STATUS_DEC_ERR :
-      (amo_send_p4 || io_send_p4) ? CL2_STATUS_BUS_ERR : (io_done_p4 && nwr_p4) ?
-      CL2_STATUS_ECC_ERR : CL2_STATUS_OKAY;
+  assign pipe_p4_rspd_early   = early_use_p4;
+  assign pipe_p4_rspd_lbsel   = lbsel_p4;
+  assign pipe_p4_rsp_txn      = srp_wback_txn_p4;
+  assign pipe_p4_rsp_dest     = src_p4;
+  assign pipe_p4_rsp_crit     = crit_p4;
   assign pipe_p4_release_slot = dec_release;
-  assign pipe_p4_return_wback = srp_retry_release_p4 || srp_wback_hold_p4;
   assign pipe_p4_release_dest = src_p4;
+  assign pipe_waypred_hit     = dec_early_use;
+  assign pipe_p4_lookup_hit   = hit_p4;
+  assign pipe_p4_src          = src_p4;
+  assign pipe_p4_rmw_full     = dec_rmw_miss;
+  assign pipe_p4_mnt_vic      = mnt_vic;
+  assign pipe_p4_evict        = dec_evict;
 
   // PREFETCH FIRST DEMAND HIT
   cl2_bank_pfuse #(
@@ -1709,36 +1754,5 @@ module cl2_bank_pipe #(
       .pfu_useful      (pipe_pf_useful),
       .pfu_first_hit_p4(pipe_pf_first_hit)
   );
-
-  // WAY PREDICTOR EVENTS
-  assign pipe_waypred_hit    = dec_early_use;
-  assign pipe_waypred_miss   = early_p4 && !early_use_p4;
-
-  // PROTOCOL ERROR
-  assign pipe_proto_err      = srp_proto_err_p4 && !srp_retry_p4;
-  assign pipe_proto_err_line = line_p4;
-
-  // FIRST LOOKUP
-  assign pipe_p4_lookup      = v_p4 && req_p4 && new_p4;
-  assign pipe_p4_lookup_hit  = hit_p4;
-  assign pipe_p4_src         = src_p4;
-
-  // MERGE PATH
-  assign pipe_p4_rmw         = dec_rmw || dec_rmw_miss || mnt_scrub;
-  assign pipe_p4_rmw_kind    = mnt_p4 ? CL2_RMW_SCRUB : io_p4 ? CL2_RMW_MERGE : CL2_RMW_AMO;
-  assign pipe_p4_rmw_full    = dec_rmw_miss;
-  assign pipe_p4_rmw_nodata  = dec_rmw_miss && !vvalid_p4;
-
-  // MAINTENANCE
-  // A by-way operation that gave way takes its first pass again, unlinked.
-  assign pipe_p4_relink      = mnt_p4 && first_way_p4 && !mnt_abort_p4;
-  assign pipe_p4_nolink      = mnt_p4 && mnt_abort_p4;
-  assign pipe_p4_mnt_done    = mnt_done && (mop_p4 != CL2_MOP_SCRUB_WAY);
-  assign pipe_p4_mnt_vic     = mnt_vic;
-  assign pipe_p4_evict       = dec_evict;
-  assign pipe_p4_amo_resv    = dec_rmw && amo_p4;
-
-  // PREFETCH ISSUE
-  assign pipe_pf_issue       = dec_alloc && pf_p4;
 
 endmodule
