@@ -360,8 +360,7 @@ module cl2_pipe_lookup #(
   // needs only the install forward, which keeps the late P4 maintenance
   // outcome off the line compare.
   wire [CL2_TAG_W-1:0] mway_tag_p3 = trow_ins_p3[mway_p3*TAGE_W+:CL2_TAG_W];
-  wire [CL2_LA_W-1:0] line_way_p3 = cl2_line_of(cfg_bank_id, set_p3, mway_tag_p3);
-
+  wire [ CL2_LA_W-1:0] line_way_p3 = cl2_line_of(cfg_bank_id, set_p3, mway_tag_p3);
   assign cmp_line_p3 = first_way_p3 ? line_way_p3 : line_p3;
 
   // AXI READ LAUNCH

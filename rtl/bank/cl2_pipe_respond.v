@@ -158,6 +158,12 @@ module cl2_pipe_respond (
   output wire pipe_p4_nolink;
   output wire pipe_p4_mnt_done;
 
+  // EVENTS
+  assign pipe_waypred_miss   = early_p4 && !early_use_p4;
+  assign pipe_proto_err      = srp_proto_err_p4 && !srp_retry_p4;
+  assign pipe_proto_err_line = line_p4;
+
+  // SOURCE AND OPCODE
   wire io_p4 = (src_p4 == CL2_SRC_IO);
   wire pf_p4 = (src_p4 == CL2_SRC_PF);
   wire core_src_p4 = (src_p4 < CL2_SRC_IO);
@@ -165,6 +171,7 @@ module cl2_pipe_respond (
   wire io_write_p4 = io_p4 && (opcode_p4 != CL2_REQ_READ_SHARED);
   wire sd_p4 = v_p4 && send_p4;
 
+  // EARLY DATA PORT USE
   assign early_resv_p2 = early_go_p2 || lb_early_p2;
   assign early_use_p4 = dec_early_use || (dec_data && lbhit_p4 && early_p4);
 
@@ -202,12 +209,9 @@ module cl2_pipe_respond (
       CL2_STATUS_ECC_ERR : CL2_STATUS_OKAY;
   assign pipe_p4_return_wback = srp_retry_release_p4 || srp_wback_hold_p4;
 
-  // EVENTS
-  assign pipe_waypred_miss   = early_p4 && !early_use_p4;
-  assign pipe_proto_err      = srp_proto_err_p4 && !srp_retry_p4;
-  assign pipe_proto_err_line = line_p4;
-  assign pipe_p4_lookup      = v_p4 && req_p4 && new_p4;
-  assign pipe_pf_issue       = dec_alloc && pf_p4;
+  // FIRST LOOKUP AND PREFETCH ISSUE
+  assign pipe_p4_lookup = v_p4 && req_p4 && new_p4;
+  assign pipe_pf_issue = dec_alloc && pf_p4;
 
   // MERGE PATH
   assign pipe_p4_rmw = dec_rmw || dec_rmw_miss || mnt_scrub;
