@@ -96,6 +96,8 @@ package cl2_ref_pkg;
     bit grant_open[CL2_NCORE];  // grant received, CompAck not yet sent
     bit backinv_due[CL2_NCORE];  // memory write seen while this core held the line
     longint backinv_since[CL2_NCORE];
+    longint gave_up[CL2_NCORE];  // last release, WbAck or SnpRespI of a copy
+    longint snooped[CL2_NCORE];  // last snoop of the line
     int fill_errors;
     int writes_outstanding;  // AXI writes between AW and B
   endclass
@@ -197,7 +199,9 @@ package cl2_ref_pkg;
     int stat_unsupp;
     int stat_snoop_crossing;  // snoop met the core's own WriteBack or Evict
     int stat_upgrade_lost;  // CleanUnique answered with DataUnique
-    int stat_shared_uncached;  // DataShared with no other holder (merged fill or owner answered I)
+    int stat_shared_uncached;  // DataShared with no other holder
+    int stat_shared_chain;  // of those, another ReadShared of the line open
+    int stat_shared_lost;  // of those, another copy given up or snooped since the REQ
 
     function new(cl2_geometry geom);
       this.geom = geom;
@@ -234,7 +238,11 @@ package cl2_ref_pkg;
       if (!lines.exists(la)) begin
         cl2_line_record record = new();
         record.latest = memory_value(la);
-        foreach (record.holder[c]) record.holder[c] = MESI_I;
+        foreach (record.holder[c]) begin
+          record.holder[c] = MESI_I;
+          record.gave_up[c] = -1;
+          record.snooped[c] = -1;
+        end
         lines[la] = record;
       end
       return lines[la];
@@ -380,7 +388,7 @@ package cl2_ref_pkg;
       if (record.backinv_due[rsp.core])
         error({where, " (line was written to memory while held and never back-invalidated)"});
 
-      if (rsp.opcode == CL2_RSP_DATA_SHARED && holders(req.line, rsp.core) == 0) stat_shared_uncached++;
+      if (rsp.opcode == CL2_RSP_DATA_SHARED && holders(req.line, rsp.core) == 0) shared_alone(req, where);
 
       // Data
       if (rsp.opcode != CL2_RSP_UPGRADE_ACK) amo_observe(req.line, rsp.data, req, where);
@@ -392,6 +400,36 @@ package cl2_ref_pkg;
       record.released[rsp.core] = 0;
       check_line(req.line);
       return record.holder[rsp.core];
+    endfunction
+
+    // DataShared to a ReadShared that finds no other copy. The bank grants
+    // it when another ReadShared of the line waits in its chain or merged on
+    // its fill, or when the copy it saw went away before the grant (an owner
+    // that answered SnpRespI, a WriteBack or Evict processed after the
+    // request). The ports show the first as another core's ReadShared sent
+    // and not yet answered, the second as a release, WbAck, snoop or
+    // SnpRespI of another core since this REQ.
+    function bit read_shared_open(line_t la, int except);
+      foreach (outstanding[c])
+        if (c != except)
+          foreach (outstanding[c][t])
+            if (outstanding[c][t].opcode == CL2_REQ_READ_SHARED && outstanding[c][t].line == la) return 1;
+      return 0;
+    endfunction
+
+    function bit copy_left_since(line_t la, int except, longint since);
+      cl2_line_record record = line(la);
+      foreach (record.holder[c])
+        if (c != except && (record.release_pending[c] || record.gave_up[c] >= since || record.snooped[c] >= since))
+          return 1;
+      return 0;
+    endfunction
+
+    function void shared_alone(cl2_request req, string where);
+      stat_shared_uncached++;
+      if (read_shared_open(req.line, req.core)) stat_shared_chain++;
+      else if (copy_left_since(req.line, req.core, req.cycle)) stat_shared_lost++;
+      else error({where, " (no other copy, no other ReadShared of the line open, no copy given up since the REQ)"});
     endfunction
 
     function void comp_ack(int core, line_t la);
@@ -432,6 +470,7 @@ package cl2_ref_pkg;
       if (opcode == CL2_SNP_SHARED && record.holder[core] == MESI_S)
         error({where, " to a sharer (only an owner gets SnpShared)"});
       if (opcode == CL2_SNP_INVALIDATE) record.backinv_due[core] = 0;
+      record.snooped[core] = cycle;
     endfunction
 
     // Snoop response sent by a core, with the state it moves to
@@ -442,8 +481,11 @@ package cl2_ref_pkg;
         if (data != record.latest) error($sformatf("core %0d snoop data for %h is stale", core, la));
       end
       record.holder[core] = (opcode inside {CL2_SRSP_SHARED, CL2_SRSP_SHARED_DATA}) ? MESI_S : MESI_I;
-      if (record.holder[core] == MESI_I) record.backinv_due[core] = 0;
-      if (record.holder[core] == MESI_I) amo_lost(core, la);
+      if (record.holder[core] == MESI_I) begin
+        record.backinv_due[core] = 0;
+        record.gave_up[core] = cycle;
+        amo_lost(core, la);
+      end
     endfunction
 
     // WriteBack (dirty) or Evict (clean) sent by a core
@@ -461,6 +503,7 @@ package cl2_ref_pkg;
       record.release_pending[core] = 1;
       record.released[core] = 1;
       record.backinv_due[core] = 0;
+      record.gave_up[core] = cycle;
       releases[core][int'(txn)] = la;
       amo_lost(core, la);
     endfunction
@@ -483,6 +526,7 @@ package cl2_ref_pkg;
       la = releases[core][int'(txn)];
       releases[core].delete(int'(txn));
       line(la).release_pending[core] = 0;
+      line(la).gave_up[core] = cycle;
       if (status != CL2_STATUS_OKAY) error($sformatf("core %0d WbAck %h status %0d", core, la, status));
     endfunction
 
@@ -618,8 +662,8 @@ package cl2_ref_pkg;
       $display("MODEL snoops=%0d snoopdata=%0d writebacks=%0d evicts=%0d fills=%0d memwrites=%0d loads=%0d stores=%0d",
                stat_snoops, stat_snoop_data, stat_writebacks, stat_evicts, stat_fills, stat_mem_writes, stat_loads,
                stat_stores);
-      $display("MODEL races: snoop_crossing_release=%0d upgrade_lost=%0d shared_without_holder=%0d",
-               stat_snoop_crossing, stat_upgrade_lost, stat_shared_uncached);
+      $display("MODEL races: snoop_crossing_release=%0d upgrade_lost=%0d shared_without_holder=%0d (chain %0d, copy gone %0d)",
+               stat_snoop_crossing, stat_upgrade_lost, stat_shared_uncached, stat_shared_chain, stat_shared_lost);
     endfunction
 
     // FAR ATOMICS
