@@ -170,13 +170,13 @@
       env.finish();
     endtask
 
-    // LOADED HIT WITH I/O WRITES OR A FLUSH
+    // LOADED HIT WITH I/O TRAFFIC OR A FLUSH
     // The loaded-hit stream of eight cores on bank 0, with either the I/O
-    // master writing to the stream's lines or a full flush walking the
-    // banks. A grant counts as a hit when no fill of its line was in flight
-    // between its REQ and its first beat. Every hit must take at most 96
-    // cycles, and hits that met a snoop of their line are listed apart.
+    // master reading and writing the stream's lines or a full flush walking
+    // the banks. A grant counts as a hit when no fill of its line was in
+    // flight between its REQ and its first beat.
     cl2_top_tests_pkg::cl2_top_tests streams;
+    longint memory_writes_of[line_t][$];  // AW cycles on the memory ports
 
     function bit filled_between(line_t la, longint from, longint to);
       cl2_axi_memory mem = env.mems[geom.port_of(la)];
@@ -199,14 +199,35 @@
       streams.warm_up(pool);
     endtask
 
-    // Hits in [from, to), checked against the 96-cycle budget
-    function void check_hits(string tag, longint from, longint to);
+    // Work on a hit's line seen at the ports from its REQ to its first beat
+    function void index_memory_writes();
+      memory_writes_of.delete();
+      foreach (streams.trail[i])
+        if (streams.trail[i].kind == cl2_top_tests_pkg::cl2_top_tests::TR_MEM_AW)
+          memory_writes_of[streams.trail[i].first].push_back(streams.trail[i].cycle);
+    endfunction
+
+    function bit met_line_work(line_t la, longint from, longint to);
+      if (streams.snooped_between(la, from, to)) return 1;
+      if (memory_writes_of.exists(la))
+        foreach (memory_writes_of[la][i]) if (memory_writes_of[la][i] >= from && memory_writes_of[la][i] <= to) return 1;
+      return 0;
+    endfunction
+
+    // Hits in [from, to). With split set, hits that met a snoop or memory
+    // write of their line are held to +met_bound (96 unless told) and the
+    // others to 96. Otherwise every hit is held to 96.
+    function void check_hits(string tag, longint from, longint to, bit split, output int plain, output int met);
       cl2_l1_request grants[$];
       int grant_core[$];
-      int worst = 0, worst_plain = 0, worst_snooped = 0;
-      int worst_index = -1, worst_plain_index = -1;
-      int plain = 0, snooped = 0, misses = 0;
+      int met_bound = split ? arg("met_bound", 96) : 96;
+      int worst_plain = 0, worst_met = 0;
+      int worst_plain_index = -1, worst_met_index = -1;
+      int misses = 0;
       longint sum = 0;
+      plain = 0;
+      met = 0;
+      index_memory_writes();
       streams.stream_grants(from, to, grants, grant_core);
       foreach (grants[i]) begin
         int latency = int'(grants[i].first_beat_cycle - grants[i].req_cycle);
@@ -215,9 +236,13 @@
           misses++;
           continue;
         end
-        if (streams.snooped_between(la, grants[i].req_cycle, grants[i].first_beat_cycle)) begin
-          snooped++;
-          if (latency > worst_snooped) worst_snooped = latency;
+        sum += latency;
+        if (split && met_line_work(la, grants[i].req_cycle, grants[i].first_beat_cycle)) begin
+          met++;
+          if (latency > worst_met) begin
+            worst_met = latency;
+            worst_met_index = i;
+          end
         end else begin
           plain++;
           if (latency > worst_plain) begin
@@ -225,35 +250,52 @@
             worst_plain_index = i;
           end
         end
-        sum += latency;
-        if (latency > worst) begin
-          worst = latency;
-          worst_index = i;
-        end
       end
-      $display("%s %0d hits (%0d without a snoop, %0d with one), %0d misses, in %0d cycles", tag, plain + snooped, plain,
-               snooped, misses, to - from);
-      if (worst_index >= 0)
-        $display("%s worst core hit: core %0d %h REQ at %0d, first beat at %0d (%0d cycles)", tag,
-                 grant_core[worst_index], grants[worst_index].req.line, grants[worst_index].req_cycle,
-                 grants[worst_index].first_beat_cycle, worst);
-      $display("%s maximum core hit %0d cycles, %0d without a snoop of the line, %0d with one", tag, worst, worst_plain,
-               worst_snooped);
-      $display("TARGET %s max=%0d (limit 96) average=%0.1f hits=%0d", tag, worst,
-               plain + snooped == 0 ? 0.0 : real'(sum) / (plain + snooped), plain + snooped);
-      if (worst > 96) streams.print_trail(tag, grants[worst_index], grant_core[worst_index]);
-      if (worst_plain > 96 && worst_plain_index != worst_index)
-        streams.print_trail({tag, " without a snoop"}, grants[worst_plain_index], grant_core[worst_plain_index]);
-      if (plain + snooped == 0) fail("no hits in the window");
-      if (worst > 96)
-        fail($sformatf("loaded hit took %0d cycles: core %0d %h REQ at %0d", worst, grant_core[worst_index],
-                       grants[worst_index].req.line, grants[worst_index].req_cycle));
+
+      $display("%s %0d hits, %0d misses, in %0d cycles", tag, plain + met, misses, to - from);
+      if (split) begin
+        $display("%s %0d hits met no snoop or memory write of their line, %0d met one", tag, plain, met);
+        $display("%s maximum core hit %0d cycles without line work (limit 96), %0d with it (limit %0d)", tag,
+                 worst_plain, worst_met, met_bound);
+        $display("TARGET %s max=%0d (limit 96) met_max=%0d (limit %0d) average=%0.1f hits=%0d met=%0d", tag, worst_plain,
+                 worst_met, met_bound, plain + met == 0 ? 0.0 : real'(sum) / (plain + met), plain + met, met);
+      end else begin
+        $display("%s maximum core hit %0d cycles (limit 96)", tag, worst_plain);
+        $display("TARGET %s max=%0d (limit 96) average=%0.1f hits=%0d", tag, worst_plain,
+                 plain == 0 ? 0.0 : real'(sum) / plain, plain);
+      end
+      if (worst_plain_index >= 0)
+        $display("%s worst core hit%s: core %0d %h REQ at %0d, first beat at %0d (%0d cycles)", tag,
+                 split ? " without line work" : "", grant_core[worst_plain_index], grants[worst_plain_index].req.line,
+                 grants[worst_plain_index].req_cycle, grants[worst_plain_index].first_beat_cycle, worst_plain);
+      if (worst_met_index >= 0)
+        $display("%s worst core hit with line work: core %0d %h REQ at %0d, first beat at %0d (%0d cycles)", tag,
+                 grant_core[worst_met_index], grants[worst_met_index].req.line, grants[worst_met_index].req_cycle,
+                 grants[worst_met_index].first_beat_cycle, worst_met);
+      if (worst_plain > 96)
+        streams.print_trail(tag, grants[worst_plain_index], grant_core[worst_plain_index]);
+      if (worst_met > met_bound)
+        streams.print_trail({tag, " with line work"}, grants[worst_met_index], grant_core[worst_met_index]);
+
+      if (plain + met == 0) fail("no hits in the window");
+      if (worst_plain > 96)
+        fail($sformatf("loaded hit took %0d cycles: core %0d %h REQ at %0d", worst_plain,
+                       grant_core[worst_plain_index], grants[worst_plain_index].req.line,
+                       grants[worst_plain_index].req_cycle));
+      if (worst_met > met_bound)
+        fail($sformatf("loaded hit with line work took %0d cycles, bound %0d: core %0d %h REQ at %0d", worst_met,
+                       met_bound, grant_core[worst_met_index], grants[worst_met_index].req.line,
+                       grants[worst_met_index].req_cycle));
     endfunction
 
-    // Full-line and partial one-line writes to pool lines over ids AWIDs,
-    // AWVALID held high and as many writes open as the port accepts
-    task automatic io_write_stream(line_t pool[$], longint stop, int ids, ref cl2_io_xfer sent[$]);
+    // I/O reads and writes of pool lines, ARVALID and AWVALID held high and
+    // as many bursts open as the port accepts. Reads are one line from
+    // either half, and writes alternate full and partial lines.
+    task automatic io_mixed_stream(line_t pool[$], longint stop, int ids, bit reads, ref cl2_io_xfer sent[$]);
+      int writes_sent = 0;
+      int reads_sent = 0;
       io.max_writes = 1 << 30;
+      io.max_reads = 1 << 30;
       io.valid_gap_pct = 0;
       io.b_ready_pct = 100;
       io.r_ready_pct = 100;
@@ -261,9 +303,9 @@
       while (env.cycle < stop) begin
         while (io.aw_queue.size() < 4) begin
           line_t la = pool[$urandom_range(pool.size() - 1)];
-          bit [5:0] id = 6'(32 + sent.size() % ids);
+          bit [5:0] id = 6'(32 + writes_sent % ids);
           cl2_io_xfer xfer;
-          if (sent.size() % 2 == 0) begin
+          if (writes_sent % 2 == 0) begin
             xfer = io_burst(1, {la, 6'b0}, 2, 5, AXI_INCR, id);
             foreach (xfer.strb[n]) xfer.strb[n] = '1;
           end else begin
@@ -275,18 +317,53 @@
           end
           io.push(xfer);
           sent.push_back(xfer);
+          writes_sent++;
+        end
+        while (reads && io.ar_queue.size() < 4) begin
+          line_t la = pool[$urandom_range(pool.size() - 1)];
+          bit half = $urandom_range(1);
+          cl2_io_xfer xfer = io_burst(0, {la, half, 5'b0}, 2, 5, half ? AXI_WRAP : AXI_INCR, 6'(reads_sent % ids));
+          io.push(xfer);
+          sent.push_back(xfer);
+          reads_sent++;
         end
         env.wait_cycles(1);
       end
     endtask
 
+    // First cycle of ARVALID or AWVALID to the first R beat or the B
+    function int io_latency(cl2_io_xfer xfer);
+      longint answer = xfer.write ? xfer.finished : xfer.first_beat;
+      if (answer < 0) return 1 << 30;
+      return int'(answer - xfer.offered);
+    endfunction
+
+    function string io_times(cl2_io_xfer xfer);
+      return $sformatf("%s id %0d %h, %s first high at %0d, taken at %0d, %s at %0d (%0d cycles)",
+                       xfer.write ? "write" : "read", xfer.id, xfer.addr, xfer.write ? "AWVALID" : "ARVALID",
+                       xfer.offered, xfer.addressed, xfer.write ? "B" : "first R beat",
+                       xfer.write ? xfer.finished : xfer.first_beat, io_latency(xfer));
+    endfunction
+
+    function cl2_l1_request io_as_hit(cl2_io_xfer xfer);
+      cl2_l1_request entry = new();
+      entry.req = new();
+      entry.req.line = line_t'(xfer.addr >> 6);
+      entry.req_cycle = xfer.offered;
+      entry.first_beat_cycle = xfer.offered + io_latency(xfer);
+      return entry;
+    endfunction
+
     task test_loaded_hit_io_write();
       line_t pool[$];
       cl2_io_xfer sent[$];
+      cl2_io_xfer worst_xfer[2];
       longint ramp = arg("ramp", 400);
       longint window = arg("window", 4000);
       longint t0, t1, fills_before, fills_in_window;
-      int full = 0, partial = 0, in_window = 0, io_worst = 0;
+      int counts[2], worst[2], full = 0, partial = 0, plain, met;
+      longint sums[2];
+      string kinds[2] = '{"read", "write"};
       io_setup();
       if (!env.build.has_io) fail("the build has no I/O-coherent port");
       stream_setup(pool);
@@ -294,7 +371,7 @@
       t1 = t0 + window;
       fork
         streams.hit_stream(pool, ramp + window + 200, 1);
-        io_write_stream(pool, t1 + 200, arg("io_ids", 16), sent);
+        io_mixed_stream(pool, t1 + 200, arg("io_ids", 16), arg("io_reads", 1), sent);
         begin
           env.wait_cycles(int'(t0 - env.cycle));
           fills_before = fills();
@@ -305,19 +382,37 @@
       env.wait_idle();
 
       foreach (sent[i]) begin
+        int latency;
         if (sent[i].offered < t0 || sent[i].offered >= t1) continue;
-        in_window++;
-        if (sent[i].len == 1) full++;
-        else partial++;
-        if (sent[i].finished - sent[i].offered > io_worst) io_worst = int'(sent[i].finished - sent[i].offered);
+        latency = io_latency(sent[i]);
+        counts[sent[i].write]++;
+        sums[sent[i].write] += latency;
+        if (sent[i].write && sent[i].len == 1) full++;
+        else if (sent[i].write) partial++;
+        if (worst_xfer[sent[i].write] == null || latency > worst[sent[i].write]) begin
+          worst[sent[i].write] = latency;
+          worst_xfer[sent[i].write] = sent[i];
+        end
       end
-      $display("LOADED_HIT_IO_WRITE %0d I/O writes offered in the window (%0d full-line, %0d partial), longest %0d cycles to B",
-               in_window, full, partial, io_worst);
-      if (full == 0 || partial == 0) fail("the window holds no full-line or no partial I/O write");
+      $display("LOADED_HIT_IO_WRITE I/O bursts first offered in the window: %0d reads, %0d writes (%0d full-line, %0d partial)",
+               counts[0], counts[1], full, partial);
       if (fills_in_window != 0) fail($sformatf("%0d fills in a stream of hits", fills_in_window));
-      check_hits("loaded_hit_io_write", t0, t1);
+      check_hits("loaded_hit_io_write", t0, t1, 0, plain, met);
+      foreach (kinds[k])
+        if (worst_xfer[k] != null) begin
+          $display("LOADED_HIT_IO_WRITE maximum I/O %s %0d cycles (limit 96), average %0.1f over %0d", kinds[k], worst[k],
+                   real'(sums[k]) / counts[k], counts[k]);
+          $display("LOADED_HIT_IO_WRITE worst I/O %s: %s", kinds[k], io_times(worst_xfer[k]));
+          $display("TARGET loaded_hit_io_write_%0ss max=%0d (limit 96) count=%0d", kinds[k], worst[k], counts[k]);
+          if (worst[k] > 96) streams.print_trail($sformatf("loaded_hit_io_write I/O %s", kinds[k]),
+                                                 io_as_hit(worst_xfer[k]), -1);
+        end
       io.report();
       model.io_report();
+      if (full == 0 || partial == 0) fail("the window holds no full-line or no partial I/O write");
+      if (arg("io_reads", 1) && counts[0] == 0) fail("no I/O read in the window");
+      foreach (kinds[k])
+        if (worst_xfer[k] != null && worst[k] > 96) fail({"loaded I/O ", kinds[k], ": ", io_times(worst_xfer[k])});
       env.finish();
     endtask
 
@@ -325,7 +420,7 @@
       line_t pool[$];
       longint ramp = arg("ramp", 400);
       longint flush_from, flush_to;
-      bit flush_done = 0;
+      int plain, met;
       stream_setup(pool);
       env.apb.write(REG_INT_ENABLE, INT_FLUSH_DONE);
       flush_watch = 1;
@@ -351,6 +446,6 @@
       $display("LOADED_HIT_FLUSH flush from %0d to %0d, %0d lines checked against memory", flush_from, flush_to,
                flush_lines_checked);
       end_report("flush");
-      check_hits("loaded_hit_flush", flush_from, flush_to);
+      check_hits("loaded_hit_flush", flush_from, flush_to, 1, plain, met);
       env.finish();
     endtask

@@ -126,7 +126,7 @@
       longint ramp = arg("ramp", 400);
       longint window = arg("window", 4000);
       longint t0, t1;
-      int passes_before, passes;
+      int passes_before, passes, plain, met;
       stream_setup(pool);
       need_ecc();
       env.apb.write(REG_SCRUB_INTERVAL, 32'(interval));
@@ -144,7 +144,7 @@
       scrub_stop();
       $display("SPEC_LOADED_HIT_SCRUB interval %0d, %0d scrub passes in the window", interval, passes - passes_before);
       if (passes == passes_before) fail("no scrub pass finished in the window");
-      check_hits("spec_loaded_hit_scrub", t0, t1);
+      check_hits("spec_loaded_hit_scrub", t0, t1, 1, plain, met);
       env.finish();
     endtask
 
@@ -184,6 +184,7 @@
       longint t0, t1;
       int trained = 0;
       int trainers_done = 0;
+      int plain, met;
       bit [31:0] issued_before[4], issued[4];
       int elsewhere = 0;
       stream_setup(pool);
@@ -216,15 +217,15 @@
       $display("SPEC_LOADED_HIT_PREFETCH %0d training misses, prefetches taken in the window: %0d by bank 0, %0d by the others",
                trained, issued[0] - issued_before[0], elsewhere);
       if (elsewhere == 0) fail("no bank took a prefetch in the window");
-      check_hits("spec_loaded_hit_prefetch", t0, t1);
+      check_hits("spec_loaded_hit_prefetch", t0, t1, 0, plain, met);
       env.finish();
     endtask
 
     // LOADED HIT WITH SHARED LINES BEING WRITTEN
     // The loaded-hit stream, with one core at a time storing to a stream
     // line and writing it back, so that reads of that line snoop the
-    // writer. The budget assumes hits that need no snoop, so only those are
-    // held to 96 cycles. The snooped ones are printed.
+    // writer. Hits that meet no snoop or memory write of their line are
+    // held to 96 cycles and the others to +met_bound.
     task automatic share_writer(line_t pool[$], longint stop, int gap, ref int stores);
       while (env.cycle < stop) begin
         line_t la = pool[$urandom_range(pool.size() - 1)];
@@ -246,10 +247,7 @@
       int gap = arg("store_gap", 20);
       longint t0, t1;
       int stores = 0;
-      cl2_l1_request grants[$];
-      int grant_core[$];
-      int worst_plain = 0, worst_snooped = 0, plain = 0, snooped = 0, misses = 0;
-      int worst_index = -1;
+      int plain, met;
       stream_setup(pool);
       t0 = env.cycle + ramp;
       t1 = t0 + window;
@@ -259,31 +257,10 @@
       join
       env.wait_idle();
 
-      streams.stream_grants(t0, t1, grants, grant_core);
-      foreach (grants[i]) begin
-        int latency = int'(grants[i].first_beat_cycle - grants[i].req_cycle);
-        line_t la = grants[i].req.line;
-        if (filled_between(la, grants[i].req_cycle, grants[i].first_beat_cycle)) misses++;
-        else if (streams.snooped_between(la, grants[i].req_cycle, grants[i].first_beat_cycle)) begin
-          snooped++;
-          if (latency > worst_snooped) worst_snooped = latency;
-        end else begin
-          plain++;
-          if (latency > worst_plain) begin
-            worst_plain = latency;
-            worst_index = i;
-          end
-        end
-      end
-      $display("SPEC_LOADED_HIT_SHARED %0d stores, %0d hits without a snoop, %0d with one, %0d misses", stores, plain,
-               snooped, misses);
-      $display("TARGET spec_loaded_hit_shared max=%0d (limit 96) snooped max=%0d", worst_plain, worst_snooped);
-      if (worst_plain > 96) streams.print_trail("spec_loaded_hit_shared", grants[worst_index], grant_core[worst_index]);
-      if (snooped == 0) fail("no hit met a snoop of its line");
+      $display("SPEC_LOADED_HIT_SHARED %0d stores", stores);
+      check_hits("spec_loaded_hit_shared", t0, t1, 1, plain, met);
+      if (met == 0) fail("no hit met a snoop of its line");
       if (plain == 0) fail("no hit without a snoop in the window");
-      if (worst_plain > 96)
-        fail($sformatf("loaded hit took %0d cycles: core %0d %h REQ at %0d", worst_plain, grant_core[worst_index],
-                       grants[worst_index].req.line, grants[worst_index].req_cycle));
       env.finish();
     endtask
 

@@ -376,8 +376,13 @@ package cl2_top_tests_pkg;
         end
 
       foreach (per_core[c]) counts = {counts, $sformatf(" %0d", per_core[c])};
-      $display("%s trail: core %0d line %h (bank %0d set %0d), REQ at %0d, first beat at %0d, %0d cycles", tag, core, la,
-               bank, geom.set_of(la), hit.req_cycle, to, to - hit.req_cycle);
+      // an I/O burst comes in with core -1, from its first AxVALID to its first R beat or B
+      if (core < 0)
+        $display("%s trail: I/O line %h (bank %0d set %0d), valid at %0d, answered at %0d, %0d cycles", tag, la, bank,
+                 geom.set_of(la), hit.req_cycle, to, to - hit.req_cycle);
+      else
+        $display("%s trail: core %0d line %h (bank %0d set %0d), REQ at %0d, first beat at %0d, %0d cycles", tag, core,
+                 la, bank, geom.set_of(la), hit.req_cycle, to, to - hit.req_cycle);
       $display("%s trail: bank %0d gave %0d other grants after the REQ, by core:%s", tag, bank, bank_grants, counts);
       if (last_apb.size() > 0)
         $display("%s trail: last register write before, at %0d: %s", tag, last_apb[0].cycle, trail_text(last_apb[0]));
