@@ -118,7 +118,7 @@ package cl2_feat_tests_pkg;
         "pf_stride", "pf_backoff", "pf_random":
         return 1;
         "ecc_victim_ram", "ecc_victim_take", "ecc_victim_ram_single", "ecc_victim_ram_mnt": return 1;
-        "amo_unsupp_race", "mask_fill_error", "loaded_hit_io_write", "loaded_hit_flush": return 1;
+        "amo_unsupp_race", "mask_fill_error", "loaded_hit_io_write", "loaded_hit_flush", "hot_line": return 1;
         "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
             "stress_ecc_victim":
         return 1;
@@ -197,6 +197,7 @@ package cl2_feat_tests_pkg;
         "mask_fill_error": test_mask_fill_error();
         "loaded_hit_io_write": test_loaded_hit_io_write();
         "loaded_hit_flush": test_loaded_hit_flush();
+        "hot_line": test_hot_line();
         "stress_wb_snoop", "stress_upgrade_backinv", "stress_io_partial", "stress_amo_owned", "stress_pinned_set",
             "stress_ecc_victim":
         run_stress(name);
@@ -2035,6 +2036,7 @@ package cl2_feat_tests_pkg;
     `include "dv/top/cl2_victim_ram_tests.svh"
     `include "dv/top/cl2_cov_tests.svh"
     `include "dv/top/cl2_review_tests.svh"
+    `include "dv/top/cl2_hot_line_tests.svh"
     `include "dv/top/cl2_spec_tests.svh"
     `include "dv/top/cl2_io_regs_tests.svh"
     `include "dv/top/cl2_bank_probe_tests.svh"
