@@ -225,6 +225,8 @@
       int worst_plain_index = -1, worst_met_index = -1;
       int misses = 0;
       longint sum = 0;
+      string plain_name = "";
+      if (split) plain_name = " without line work";
       plain = 0;
       met = 0;
       index_memory_writes();
@@ -265,8 +267,8 @@
                  plain == 0 ? 0.0 : real'(sum) / plain, plain);
       end
       if (worst_plain_index >= 0)
-        $display("%s worst core hit%s: core %0d %h REQ at %0d, first beat at %0d (%0d cycles)", tag,
-                 split ? " without line work" : "", grant_core[worst_plain_index], grants[worst_plain_index].req.line,
+        $display("%s worst core hit%s: core %0d %h REQ at %0d, first beat at %0d (%0d cycles)", tag, plain_name,
+                 grant_core[worst_plain_index], grants[worst_plain_index].req.line,
                  grants[worst_plain_index].req_cycle, grants[worst_plain_index].first_beat_cycle, worst_plain);
       if (worst_met_index >= 0)
         $display("%s worst core hit with line work: core %0d %h REQ at %0d, first beat at %0d (%0d cycles)", tag,
@@ -339,10 +341,11 @@
     endfunction
 
     function string io_times(cl2_io_xfer xfer);
-      return $sformatf("%s id %0d %h, %s first high at %0d, taken at %0d, %s at %0d (%0d cycles)",
-                       xfer.write ? "write" : "read", xfer.id, xfer.addr, xfer.write ? "AWVALID" : "ARVALID",
-                       xfer.offered, xfer.addressed, xfer.write ? "B" : "first R beat",
-                       xfer.write ? xfer.finished : xfer.first_beat, io_latency(xfer));
+      if (xfer.write)
+        return $sformatf("write id %0d %h, AWVALID first high at %0d, AW taken at %0d, B at %0d (%0d cycles)", xfer.id,
+                         xfer.addr, xfer.offered, xfer.addressed, xfer.finished, io_latency(xfer));
+      return $sformatf("read id %0d %h, ARVALID first high at %0d, AR taken at %0d, first R beat at %0d (%0d cycles)",
+                       xfer.id, xfer.addr, xfer.offered, xfer.addressed, xfer.first_beat, io_latency(xfer));
     endfunction
 
     function cl2_l1_request io_as_hit(cl2_io_xfer xfer);
@@ -396,8 +399,6 @@
       end
       $display("LOADED_HIT_IO_WRITE I/O bursts first offered in the window: %0d reads, %0d writes (%0d full-line, %0d partial)",
                counts[0], counts[1], full, partial);
-      if (fills_in_window != 0) fail($sformatf("%0d fills in a stream of hits", fills_in_window));
-      check_hits("loaded_hit_io_write", t0, t1, 0, plain, met);
       foreach (kinds[k])
         if (worst_xfer[k] != null) begin
           $display("LOADED_HIT_IO_WRITE maximum I/O %s %0d cycles (limit 96), average %0.1f over %0d", kinds[k], worst[k],
@@ -409,8 +410,12 @@
         end
       io.report();
       model.io_report();
+
+      // Core hits last, so that the I/O figures are printed on a failure
       if (full == 0 || partial == 0) fail("the window holds no full-line or no partial I/O write");
       if (arg("io_reads", 1) && counts[0] == 0) fail("no I/O read in the window");
+      if (fills_in_window != 0) fail($sformatf("%0d fills in a stream of hits", fills_in_window));
+      check_hits("loaded_hit_io_write", t0, t1, 0, plain, met);
       foreach (kinds[k])
         if (worst_xfer[k] != null && worst[k] > 96) fail({"loaded I/O ", kinds[k], ": ", io_times(worst_xfer[k])});
       env.finish();
@@ -433,7 +438,12 @@
             begin
               env.wait_cycles(int'(ramp));
               flush_from = env.cycle;
-              run_flush("flush under loaded hits", arg("flush_limit", 400000));
+              for (int round = 0; round < arg("flushes", 1); round++) begin
+                flush_started = 0;
+                flush_checked = 0;
+                run_flush($sformatf("flush %0d under loaded hits", round), arg("flush_limit", 400000));
+                if (!flush_checked) fail($sformatf("irq did not rise at the end of flush %0d", round));
+              end
               flush_to = env.cycle;
             end
           join_any
@@ -442,9 +452,8 @@
       join
       env.wait_idle();
       flush_watch = 0;
-      if (!flush_checked) fail("irq did not rise at the end of the flush");
-      $display("LOADED_HIT_FLUSH flush from %0d to %0d, %0d lines checked against memory", flush_from, flush_to,
-               flush_lines_checked);
+      $display("LOADED_HIT_FLUSH %0d flushes from %0d to %0d, %0d lines checked against memory", arg("flushes", 1),
+               flush_from, flush_to, flush_lines_checked);
       end_report("flush");
       check_hits("loaded_hit_flush", flush_from, flush_to, 1, plain, met);
       env.finish();
