@@ -376,7 +376,7 @@ package cl2_top_tests_pkg;
         end
 
       foreach (per_core[c]) counts = {counts, $sformatf(" %0d", per_core[c])};
-      // an I/O burst comes in with core -1, from its first AxVALID to its first R beat or B
+      // I/O bursts come with core -1, timed from the first AxVALID to the first R beat or B
       if (core < 0)
         $display("%s trail: I/O line %h (bank %0d set %0d), valid at %0d, answered at %0d, %0d cycles", tag, la, bank,
                  geom.set_of(la), hit.req_cycle, to, to - hit.req_cycle);
