@@ -818,6 +818,254 @@ Open points:
   on this harness within 10 minutes, so it stays on ``smtbmc``.
 - The crossbar has no formal check yet.
 
+Test plan
+---------
+
+The loaded-hit tests below run the stream of ``loaded_hit``. Eight cores
+read lines of bank 0 that an anchor core holds in S, each keeping requests
+queued while it holds a REQ credit, and every line is evicted after its
+grant. A grant counts as a hit when no fill of its line is in flight between
+its REQ and its first beat. Each test runs on three fixed seeds (three rows
+of ``dv/top/tests.txt``), prints its maxima and fails above its bound. Rows
+that fail on the current RTL are listed known failures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - test
+     - build
+     - load and checks
+   * - ``loaded_hit_io_write``
+     - full
+     - The I/O master keeps ARVALID and AWVALID high, with one-line reads and
+       with full-line and one-beat partial writes of the stream's lines,
+       over 16 IDs each. Every core hit, I/O read and I/O write is held to
+       96 cycles, and hits that meet an I/O write of their line are not set
+       apart. An I/O read counts from its first ARVALID cycle to its first
+       R beat, and a write from its first AWVALID cycle to its B. The three
+       maxima are printed apart, each with the address and port times of
+       its worst case, and a worst case over 96 cycles also prints its
+       trail.
+   * - ``loaded_hit_flush``
+     - b4s4
+     - Three full flushes walk the banks one after the other, and the hits
+       from the first command to the end of the last flush are checked in
+       two classes (below). One flush of the 512-set build takes about
+       250,000 cycles, about ten minutes of simulation, so the rows run on
+       ``b4s4`` with 48 stream lines.
+   * - ``spec_loaded_hit_scrub``
+     - b4s4
+     - The scrubber runs with ``SCRUB_INTERVAL`` at 16, hits in two
+       classes.
+   * - ``spec_loaded_hit_shared``
+     - b4s4
+     - Every 20 cycles one core stores to a stream line and writes it back,
+       hits in two classes. Each class must hold at least one hit.
+   * - ``hot_line``
+     - b4s4
+     - Nine sources on four lines of one bank (below).
+
+On the current RTL every row of these four tests fails and is listed as a
+known failure. The figures are the longest latency in cycles of each class
+(``run_tests.py --jobs 1 --filter top.loaded_hit`` and ``--filter
+top.spec_loaded_hit``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 16 16 16 16
+
+   * - test
+     - seed
+     - core hits without line work
+     - core hits with line work
+     - I/O reads
+     - I/O writes
+   * - ``loaded_hit_io_write``
+     - 153
+     - 147 (all hits)
+     - counted in the first column
+     - 266
+     - 436
+   * - ``loaded_hit_io_write``
+     - 1153
+     - 142 (all hits)
+     - counted in the first column
+     - 278
+     - 451
+   * - ``loaded_hit_io_write``
+     - 2153
+     - 171 (all hits)
+     - counted in the first column
+     - 181
+     - 435
+   * - ``loaded_hit_flush``
+     - 154
+     - 1145
+     - 736
+     - none
+     - none
+   * - ``loaded_hit_flush``
+     - 1154
+     - 904
+     - 705
+     - none
+     - none
+   * - ``loaded_hit_flush``
+     - 2154
+     - 789
+     - 710
+     - none
+     - none
+   * - ``spec_loaded_hit_scrub``
+     - 162
+     - 163
+     - no such hit
+     - none
+     - none
+   * - ``spec_loaded_hit_scrub``
+     - 1162
+     - 138
+     - no such hit
+     - none
+     - none
+   * - ``spec_loaded_hit_scrub``
+     - 2162
+     - 112
+     - no such hit
+     - none
+     - none
+   * - ``spec_loaded_hit_shared``
+     - 166
+     - 107
+     - 182
+     - none
+     - none
+   * - ``spec_loaded_hit_shared``
+     - 1166
+     - 235
+     - 271
+     - none
+     - none
+   * - ``spec_loaded_hit_shared``
+     - 2166
+     - 124
+     - 175
+     - none
+     - none
+
+In the trail of the longest flush hit (seed 154), five ReadShared of the
+same line from other cores are granted ahead of it one after another, 60 to
+140 cycles apart, each followed by its core's Evict, and no snoop or memory
+write of the line is seen. One flush of the 512-set build (seed 154, before
+the rows moved to ``b4s4``) gave 115 and 151 cycles.
+
+Hits that meet work on their line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``loaded_hit_flush``, ``spec_loaded_hit_scrub`` and
+``spec_loaded_hit_shared`` a hit is classed from the ports alone. It meets a
+snoop or a maintenance operation of its line when, from its REQ to its first
+beat, the line is snooped at any core port or its AW is taken on a memory
+port. A flush or a clean reaches a line that an L1 holds with a
+back-invalidation, and a dirty line with a memory write, so both are seen.
+
+- Hits that meet neither are held to 96 cycles.
+- The others are held to ``+met_bound`` (96 unless given), which is set to
+  the figure that the architecture document derives for a hit that meets a
+  snoop or maintenance operation of its line.
+
+Note that a scrub with no error, and a flush step on a clean line that no
+L1 holds, leave nothing at the ports. A hit that such an operation delays
+is therefore held to 96 cycles, as the loaded-hit budget requires. In the
+scrub test the anchors hold every stream line in S and readers need no
+snoop, so nearly all hits fall in the first class.
+
+Hot lines
+~~~~~~~~~
+
+``hot_line`` puts the eight cores and the I/O master on four lines of bank
+0, two in each of sets 0 and 1, so requests meet both in the line's chain
+and in the set. Cores load, store (ReadUnique, or CleanUnique from S),
+write back or evict, and send AMOs. They answer a fifth of their SnpShared
+with SnpRespI. The I/O master sends one-line reads, full-line writes and
+one-beat partial writes, with up to four bursts queued. We run it on
+``b4s4``, because four lines use two sets and the 512-set build would add
+only build and run time.
+
+The model checks every answer and ``cl2_hit_wait_chk`` every followed wait.
+The test prints the latency of every core request and I/O burst and the
+longest of each kind, and fails when a kind of operation is missing
+(ReadShared, ReadUnique, CleanUnique, AMO, WriteBack, Evict, I/O read, full
+or partial I/O write). Nearly every request on these lines meets a snoop, so
+the latencies are not held to the loaded-hit target.
+
+The three rows pass on the current RTL (``run_tests.py --jobs 1 --filter
+top.hot_line``). Each takes about 12,000 cycles. The longest latencies in
+cycles were:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 12 12 10 12 16 16
+
+   * - seed
+     - ReadShared
+     - ReadUnique
+     - CleanUnique
+     - AMO
+     - I/O read
+     - I/O full-line write
+     - I/O partial write
+   * - 211
+     - 389
+     - 382
+     - 398
+     - 365
+     - 444
+     - 1524
+     - 1373
+   * - 212
+     - 384
+     - 371
+     - 366
+     - 400
+     - 368
+     - 1611
+     - 1508
+   * - 213
+     - 469
+     - 434
+     - 383
+     - 444
+     - 424
+     - 1329
+     - 1605
+
+Run with ``+hit_wait_report`` on the same seeds, the twin of bank 0
+followed 25, 14 and 21 hits, the longest 15 cycles from view to first
+beat. The rows leave the option out, because its report is printed after
+the pass line, which the test runner reads as the last line of the log.
+
+ReadShared answered DataShared without another copy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ReadShared granted while another ReadShared of its line waits in the
+line's chain at the bank gets DataShared even when no L1 holds the line, and
+its core becomes a sharer. The model cannot see the chain, so it accepts a
+DataShared to a ReadShared that finds no other copy when, at the grant,
+either of these holds:
+
+- Another core has a ReadShared of the line sent and not yet answered. This
+  also covers the first grant of a merged fill.
+- Another core gave up a copy since the REQ (WriteBack or Evict sent, WbAck,
+  SnpRespI), still waits for a WbAck, or was snooped for the line since the
+  REQ. This covers an owner that answers SnpShared with SnpRespI and a
+  release that the bank takes after the request.
+
+Any other such DataShared is a model error. Every other check of a grant is
+unchanged. The ``MODEL races`` line prints how many grants fell under each
+case.
+
 CI run time and disk
 --------------------
 
