@@ -402,13 +402,12 @@ package cl2_ref_pkg;
       return record.holder[rsp.core];
     endfunction
 
-    // DataShared to a ReadShared that finds no other copy. The bank grants
-    // it when another ReadShared of the line waits in its chain or merged on
-    // its fill, or when the copy it saw went away before the grant (an owner
-    // that answered SnpRespI, a WriteBack or Evict processed after the
-    // request). The ports show the first as another core's ReadShared sent
-    // and not yet answered, the second as a release, WbAck, snoop or
-    // SnpRespI of another core since this REQ.
+    // LONE DATASHARED
+    // A ReadShared that finds no other copy may get DataShared when another
+    // ReadShared of the line waits in its chain, or when the copy the bank
+    // saw went away before the grant. The ports show these as another core's
+    // ReadShared still open, or a release, WbAck, snoop or SnpRespI of
+    // another core since the REQ.
     function bit read_shared_open(line_t la, int except);
       foreach (outstanding[c])
         if (c != except)
