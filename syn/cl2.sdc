@@ -65,7 +65,7 @@ switch [current_design] {
   }
   cl2_bank_srsp {
     # P4 stage flops of cl2_bank_pipe and cl2_bank_match
-    port_budget input 0.15 {v_p4 srsp_p4 sop_p4 stag_p4 core_p4 line_p4 txn_p4 hdir_p4
+    port_budget input 0.15 {v_p4 srsp_p4 sop_p4 stag_p4 core_p4 line_p4 txn_p4
       merge_hit_p4 merge_mshr_p4 snooper_hit_p4 snooper_p4}
     # an OR of P4 flops in cl2_bank_match
     port_budget input 0.20 {hit_p4 vic_hit_p4}

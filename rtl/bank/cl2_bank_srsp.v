@@ -21,7 +21,6 @@ module cl2_bank_srsp (
     line_p4,
     txn_p4,
     hit_p4,
-    hdir_p4,
     vic_hit_p4,
     merge_hit_p4,
     merge_mshr_p4,
@@ -34,7 +33,7 @@ module cl2_bank_srsp (
     snp_last_p3,
     req_opcode_p3,
     mshr_sfwd_ok,
-    req_core_p4,
+    req_core_p3,
     srp_write_p3,
     srp_sfwd_p3,
     srp_go_p4,
@@ -92,7 +91,6 @@ module cl2_bank_srsp (
   input wire [CL2_LA_W-1:0] line_p4;
   input wire [CL2_TXN_W-1:0] txn_p4;
   input wire hit_p4;
-  input wire [CL2_DIR_W-1:0] hdir_p4;
   input wire vic_hit_p4;
   input wire merge_hit_p4;
   input wire [CL2_MSHR_W-1:0] merge_mshr_p4;
@@ -107,7 +105,7 @@ module cl2_bank_srsp (
   input wire snp_last_p3;
   input wire [CL2_REQ_OP_W-1:0] req_opcode_p3;
   input wire mshr_sfwd_ok;
-  input wire [CL2_CORE_W-1:0] req_core_p4;
+  input wire [CL2_CORE_W-1:0] req_core_p3;
 
   // DATA ARRAY WRITE AND FORWARD, DECIDED AT P3
   output wire srp_write_p3;
@@ -204,7 +202,6 @@ module cl2_bank_srsp (
   wire sr_p4 = sr_any_p4 && !retry_q;
   wire sr_snp_p4 = sr_p4 && (sop_p4 < CL2_SRSP_WRITEBACK);
   wire sr_wbe_p4 = sr_p4 && !(sop_p4 < CL2_SRSP_WRITEBACK);
-  wire sr_to_s_p4 = (sop_p4 == CL2_SRSP_SHARED) || (sop_p4 == CL2_SRSP_SHARED_DATA);
   wire sr_msnp_p4 = sr_snp_p4 && (stag_p4 < VIC_BASE);
   wire sr_wb_merge_p4 = sr_wbe_p4 && !vic_hit_p4 && merge_hit_p4;
   wire sr_wb_tag_p4 = sr_wbe_p4 && !vic_hit_p4 && !merge_hit_p4;
@@ -224,23 +221,62 @@ module cl2_bank_srsp (
   assign srp_merge_p4 = sr_wb_merge_p4 && !merge_retry_p4;
 
   // DIRECTORY AFTER A HOLDER LEAVES OR DROPS TO SHARED
-  wire [CL2_NCORE-1:0] self_bit_p4 = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << core_p4;
-  wire [CL2_NCORE-1:0] sharers_p4 = hdir_p4[CL2_DIR_SHARER_LSB+:CL2_NCORE];
-  wire owner_v_p4 = hdir_p4[CL2_DIR_OWNER_V];
-  wire [CL2_CORE_W-1:0] owner_p4 = hdir_p4[CL2_DIR_OWNER_LSB+:CL2_CORE_W];
-  wire [CL2_NCORE-1:0] owner_bit_p4 = owner_v_p4 ?
-      ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << owner_p4) : {CL2_NCORE{1'b0}};
-  wire self_owner_p4 = owner_v_p4 && (owner_p4 == core_p4);
-  wire self_holds_p4 = |((sharers_p4 | owner_bit_p4) & self_bit_p4);
+  // The new entry is decided at P3 from the row entry that the match unit
+  // registers as hdir_p4, so srp_dir_p4 leaves a flop. The pipeline muxes it
+  // into the directory row write and its P3 forward, which left no time for
+  // the decision at P4.
+  wire [CL2_NCORE-1:0] self_bit_p3 = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << core_p3;
+  wire [CL2_NCORE-1:0] sharers_p3 = hdir_p3[CL2_DIR_SHARER_LSB+:CL2_NCORE];
+  wire owner_v_p3 = hdir_p3[CL2_DIR_OWNER_V];
+  wire [CL2_CORE_W-1:0] owner_p3 = hdir_p3[CL2_DIR_OWNER_LSB+:CL2_CORE_W];
+  wire [CL2_NCORE-1:0] owner_bit_p3 = owner_v_p3 ?
+      ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << owner_p3) : {CL2_NCORE{1'b0}};
+  wire self_holds_p3 = |((sharers_p3 | owner_bit_p3) & self_bit_p3);
+  wire sr_snp_p3 = v_p3 && srsp_p3 && !retry_p3 && (sop_p3 < CL2_SRSP_WRITEBACK);
+  wire sr_to_s_p3 = (sop_p3 == CL2_SRSP_SHARED) || (sop_p3 == CL2_SRSP_SHARED_DATA);
+  wire [CL2_DIR_W-1:0] leave_dir_p3;
+
+  assign leave_dir_p3[CL2_DIR_SHARER_LSB+:CL2_NCORE] = (sharers_p3 & ~self_bit_p3) |
+      ((sr_snp_p3 && sr_to_s_p3 && self_holds_p3) ? self_bit_p3 : {CL2_NCORE{1'b0}});
+  assign leave_dir_p3[CL2_DIR_OWNER_V] = owner_v_p3 && !owner_self_p3;
+  assign leave_dir_p3[CL2_DIR_OWNER_LSB+:CL2_CORE_W] = owner_p3;
+  assign leave_dir_p3[CL2_DIR_DIRTY] = hdir_p3[CL2_DIR_DIRTY] ||
+      ((wb_write_p3 || msnp_write_p3) && !retry_p3);
+
+  // DIRECTORY OF A FORWARDING RESPONSE
+  // The requester's grant goes on top of the owner's change, as a replay
+  // would make it.
+  wire [CL2_NCORE-1:0] req_bit_p3 = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << req_core_p3;
+  wire [CL2_NCORE-1:0] left_owner_bit_p3 = leave_dir_p3[CL2_DIR_OWNER_V] ?
+      ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << owner_p3) : {CL2_NCORE{1'b0}};
+  wire [CL2_NCORE-1:0] left_others_p3 = (leave_dir_p3[CL2_DIR_SHARER_LSB+:CL2_NCORE] |
+      left_owner_bit_p3) & ~req_bit_p3;
+  wire fwd_shared_p3 = req_rs_p3 && |left_others_p3;
+  wire [CL2_DIR_W-1:0] fwd_dir_p3;
+
+  assign fwd_dir_p3[CL2_DIR_SHARER_LSB+:CL2_NCORE] = fwd_shared_p3 ?
+      (leave_dir_p3[CL2_DIR_SHARER_LSB+:CL2_NCORE] | req_bit_p3) : {CL2_NCORE{1'b0}};
+  assign fwd_dir_p3[CL2_DIR_OWNER_V] = fwd_shared_p3 ? leave_dir_p3[CL2_DIR_OWNER_V] : 1'b1;
+  assign fwd_dir_p3[CL2_DIR_OWNER_LSB+:CL2_CORE_W] = fwd_shared_p3 ? owner_p3 : req_core_p3;
+  assign fwd_dir_p3[CL2_DIR_DIRTY] = leave_dir_p3[CL2_DIR_DIRTY];
+
+  // DIRECTORY OUTCOME REGISTERS
+  reg [CL2_DIR_W-1:0] dir_p4;
+  reg others_p4;  // a holder other than the requester stays
+  reg self_holds_p4;
+  reg self_owner_p4;
+
+  always @(posedge clk) begin
+    dir_p4        <= srp_sfwd_p3 ? fwd_dir_p3 : leave_dir_p3;
+    others_p4     <= |left_others_p3;
+    self_holds_p4 <= self_holds_p3;
+    self_owner_p4 <= owner_self_p3;
+  end
+
+  // DIRECTORY WRITE AT P4
   wire sr_holder_p4 = hit_p4 && self_holds_p4;
   wire sr_msnp_write_p4 = sr_msnp_p4 && hit_p4 && srp_data_p4;
-  wire [CL2_DIR_W-1:0] leave_dir_p4;
 
-  assign leave_dir_p4[CL2_DIR_SHARER_LSB+:CL2_NCORE] = (sharers_p4 & ~self_bit_p4) |
-      ((sr_snp_p4 && sr_to_s_p4 && self_holds_p4) ? self_bit_p4 : {CL2_NCORE{1'b0}});
-  assign leave_dir_p4[CL2_DIR_OWNER_V] = owner_v_p4 && !self_owner_p4;
-  assign leave_dir_p4[CL2_DIR_OWNER_LSB+:CL2_CORE_W] = owner_p4;
-  assign leave_dir_p4[CL2_DIR_DIRTY] = hdir_p4[CL2_DIR_DIRTY] || wb_write_p4 || sr_msnp_write_p4;
   // A clean leaves its line in the tags, sharers included, while its victim
   // entry writes the data. An Evict from such a sharer meets that entry and
   // must still take its core out of the tag directory. No WriteBack can meet
@@ -249,27 +285,9 @@ module cl2_bank_srsp (
 
   assign srp_dir_we_p4 = (sr_msnp_p4 && hit_p4) || (sr_wb_tag_p4 && sr_holder_p4) ||
       sr_evict_copy_p4;
-
-  // DIRECTORY OF A FORWARDING RESPONSE
-  // The requester's grant goes on top of the owner's change, as a replay
-  // would make it.
-  wire [CL2_NCORE-1:0] req_bit_p4 = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << req_core_p4;
-  wire [CL2_NCORE-1:0] left_owner_bit_p4 = leave_dir_p4[CL2_DIR_OWNER_V] ?
-      ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << owner_p4) : {CL2_NCORE{1'b0}};
-  wire [CL2_NCORE-1:0] left_others_p4 = (leave_dir_p4[CL2_DIR_SHARER_LSB+:CL2_NCORE] |
-      left_owner_bit_p4) & ~req_bit_p4;
-  wire fwd_shared_p4 = req_rs_q && |left_others_p4;
-  wire [CL2_DIR_W-1:0] fwd_dir_p4;
-
-  assign fwd_dir_p4[CL2_DIR_SHARER_LSB+:CL2_NCORE] = fwd_shared_p4 ?
-      (leave_dir_p4[CL2_DIR_SHARER_LSB+:CL2_NCORE] | req_bit_p4) : {CL2_NCORE{1'b0}};
-  assign fwd_dir_p4[CL2_DIR_OWNER_V] = fwd_shared_p4 ? leave_dir_p4[CL2_DIR_OWNER_V] : 1'b1;
-  assign fwd_dir_p4[CL2_DIR_OWNER_LSB+:CL2_CORE_W] = fwd_shared_p4 ? owner_p4 : req_core_p4;
-  assign fwd_dir_p4[CL2_DIR_DIRTY] = leave_dir_p4[CL2_DIR_DIRTY];
-
+  assign srp_dir_p4 = dir_p4;
   assign srp_sfwd_p4 = sfwd_q;
-  assign srp_sfwd_opcode_p4 = fwd_shared_p4 ? CL2_RSP_DATA_SHARED : CL2_RSP_DATA_UNIQUE;
-  assign srp_dir_p4 = srp_sfwd_p4 ? fwd_dir_p4 : leave_dir_p4;
+  assign srp_sfwd_opcode_p4 = (req_rs_q && others_p4) ? CL2_RSP_DATA_SHARED : CL2_RSP_DATA_UNIQUE;
 
   // LINE BUFFER B
   // Data for a line that a snooping hit holds in its line buffer goes there
