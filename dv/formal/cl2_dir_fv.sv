@@ -73,7 +73,7 @@ module cl2_dir_fv (
     input wire         snp_last_p3,
     input wire [  1:0] req_opcode_p3,
     input wire         mshr_sfwd_ok,
-    input wire [  2:0] req_core_p4
+    input wire [  2:0] req_core_p3
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -245,7 +245,6 @@ module cl2_dir_fv (
       .line_p4             (line_p4),
       .txn_p4              (txn_p4),
       .hit_p4              (hit_p4),
-      .hdir_p4             (hdir_p4),
       .vic_hit_p4          (vic_hit_p4),
       .merge_hit_p4        (merge_hit_p4),
       .merge_mshr_p4       (merge_mshr_p4),
@@ -258,7 +257,7 @@ module cl2_dir_fv (
       .snp_last_p3         (snp_last_p3),
       .req_opcode_p3       (req_opcode_p3),
       .mshr_sfwd_ok        (mshr_sfwd_ok),
-      .req_core_p4         (req_core_p4),
+      .req_core_p3         (req_core_p3),
       .srp_write_p3        (srp_write_p3),
       .srp_sfwd_p3         (srp_sfwd_p3),
       .srp_go_p4           (srp_go_p4),
@@ -284,7 +283,7 @@ module cl2_dir_fv (
   );
 
   // ENVIRONMENT
-  // The entry read at P4 is exclusive, and the response that forwards data
+  // The entries read at P3 and P4 are exclusive, and the response that forwards data
   // to a ReadShared comes from the line's owner, because a ReadShared snoops
   // only the owner.
   reg started = 1'b0;
@@ -296,6 +295,7 @@ module cl2_dir_fv (
   always @(*) begin
     assume (rst_n == started);
     assume (exclusive(hdir_p4));
+    assume (exclusive(drow_cmp_p3[hit_way_p3*CL2_DIR_W+:CL2_DIR_W]));
     if (srp_sfwd_p4 && u_srsp.req_rs_q) begin
       assume (u_srsp.self_owner_p4);
     end
