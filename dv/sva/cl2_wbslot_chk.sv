@@ -34,6 +34,13 @@ module cl2_wbslot_chk (
       xbar_srsp_valid |-> !(inpipe_q[xbar_srsp_core] &&
       tail_q[xbar_srsp_core] == head_q[xbar_srsp_core]));
 
+  // The head payload moves to the other slot's at P4, so no beat may land in
+  // the head slot that leaves.
+  a_no_beat_leaving_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pipe_p4_srsp_done && xbar_srsp_valid && xbar_srsp_core == pipe_p4_slot) |->
+      tail_q[pipe_p4_slot] != head_q[pipe_p4_slot]);
+
   // A beat never lands in a slot holding a whole message.
   a_beat_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -99,10 +99,6 @@ module cl2_wbslot #(
   reg [CL2_NCORE-1:0] tail_q;
   reg [CL2_NCORE-1:0] inpipe_q;
   reg [CL2_NCORE-1:0] ready_q;
-  reg [CL2_SRSP_OP_W-1:0] opcode_q[0:NSLOT-1];
-  reg [CL2_LA_W-1:0] line_q[0:NSLOT-1];
-  reg [CL2_STAG_W-1:0] stag_q[0:NSLOT-1];
-  reg [CL2_TXN_W-1:0] txn_q[0:NSLOT-1];
 
   wire [SLOT_W-1:0] in_slot = {xbar_srsp_core, tail_q[xbar_srsp_core]};
   wire [SLOT_W-1:0] done_slot = {pipe_p4_slot, head_q[pipe_p4_slot]};
@@ -151,25 +147,49 @@ module cl2_wbslot #(
   end
 
   // PAYLOAD
+  // Each core keeps the payload of its head slot and of its other slot in
+  // flops, so a read needs only the core select. When the head message
+  // leaves at P4 the other slot's payload, or the beat landing there in the
+  // same cycle, becomes the head's. No beat lands in a head slot that is in
+  // the pipeline.
+  localparam integer PAY_W = CL2_SRSP_OP_W + CL2_LA_W + CL2_STAG_W + CL2_TXN_W;
+
+  wire [PAY_W-1:0] in_pay = {xbar_srsp_opcode, xbar_srsp_addr, xbar_srsp_stag, xbar_srsp_txn};
+  reg [PAY_W-1:0] head_pay_q[0:CL2_NCORE-1];
+  reg [PAY_W-1:0] other_pay_q[0:CL2_NCORE-1];
+  wire [CL2_NCORE-1:0] beat_head;
+  wire [CL2_NCORE-1:0] beat_other;
+
+  genvar g;
+  generate
+    for (g = 0; g < CL2_NCORE; g = g + 1) begin : g_payload
+      wire beat_core = xbar_srsp_valid && (xbar_srsp_core == g);
+
+      assign beat_head[g]  = beat_core && (tail_q[g] == head_q[g]);
+      assign beat_other[g] = beat_core && (tail_q[g] != head_q[g]);
+
+      always @(posedge clk) begin
+        if (done_core[g]) begin
+          head_pay_q[g] <= beat_other[g] ? in_pay : other_pay_q[g];
+        end else if (beat_head[g]) begin
+          head_pay_q[g] <= in_pay;
+        end
+        if (beat_other[g]) begin
+          other_pay_q[g] <= in_pay;
+        end
+      end
+    end
+  endgenerate
+
   // The first data beat is half 0, the last beat of a data message half 1.
   wire first_beat = !xbar_srsp_last;
-
-  always @(posedge clk) begin
-    if (xbar_srsp_valid) begin
-      opcode_q[in_slot] <= xbar_srsp_opcode;
-      line_q[in_slot]   <= xbar_srsp_addr;
-      stag_q[in_slot]   <= xbar_srsp_stag;
-      txn_q[in_slot]    <= xbar_srsp_txn;
-    end
-  end
 
   // WORK OFFERED
   // While a WbAck of the core is held, its next message may be the snoop
   // response that releases it, so every message then takes a response slot.
-  genvar g;
   generate
     for (g = 0; g < CL2_NCORE; g = g + 1) begin : g_need
-      wire [CL2_SRSP_OP_W-1:0] head_opcode = opcode_q[g*DEPTH+head_q[g]];
+      wire [CL2_SRSP_OP_W-1:0] head_opcode = head_pay_q[g][PAY_W-1-:CL2_SRSP_OP_W];
 
       assign wb_need_ack[g] = (head_opcode == CL2_SRSP_WRITEBACK) ||
           (head_opcode == CL2_SRSP_EVICT) || pipe_wback_held[g];
@@ -201,12 +221,7 @@ module cl2_wbslot #(
   assign bank_srsp_ready = ready_q;
 
   // READS
-  wire [SLOT_W-1:0] pick_slot = {arb_pick_slot, head_q[arb_pick_slot]};
-
-  assign wb_rd_opcode = opcode_q[pick_slot];
-  assign wb_rd_line   = line_q[pick_slot];
-  assign wb_rd_stag   = stag_q[pick_slot];
-  assign wb_rd_txn    = txn_q[pick_slot];
+  assign {wb_rd_opcode, wb_rd_line, wb_rd_stag, wb_rd_txn} = head_pay_q[arb_pick_slot];
 
   // LINE DATA
   // Each half of the line has its own RAM, written by its beat. A picked
