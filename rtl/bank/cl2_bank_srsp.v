@@ -146,9 +146,21 @@ module cl2_bank_srsp (
   // into its own line is decided here from the directory row with the P4
   // write of this cycle applied. A snoop response with data to an MSHR snoop
   // writes whenever its line hits.
+  //
+  // The owner is compared in every way before the way select, so hit_way_p3
+  // reaches srp_write_p3 through a one-bit mux only.
   wire [CL2_DIR_W-1:0] hdir_p3 = drow_cmp_p3[hit_way_p3*CL2_DIR_W+:CL2_DIR_W];
-  wire owner_self_p3 = hdir_p3[CL2_DIR_OWNER_V] &&
-      (hdir_p3[CL2_DIR_OWNER_LSB+:CL2_CORE_W] == core_p3);
+  reg [CL2_WAYS-1:0] owner_self_way_p3;
+  integer w;
+
+  always @(*) begin
+    for (w = 0; w < CL2_WAYS; w = w + 1) begin
+      owner_self_way_p3[w] = drow_cmp_p3[w*CL2_DIR_W+CL2_DIR_OWNER_V] &&
+          (drow_cmp_p3[w*CL2_DIR_W+CL2_DIR_OWNER_LSB+:CL2_CORE_W] == core_p3);
+    end
+  end
+
+  wire owner_self_p3 = owner_self_way_p3[hit_way_p3];
   wire wb_write_p3 = v_p3 && srsp_p3 && (sop_p3 == CL2_SRSP_WRITEBACK) && hit_p3 &&
       owner_self_p3 && !vic_match_any_p3 && !vfix_p3;
   wire msnp_write_p3 = v_p3 && srsp_p3 && (sop_p3 < CL2_SRSP_WRITEBACK) &&
