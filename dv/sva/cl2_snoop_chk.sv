@@ -16,7 +16,10 @@ module cl2_snoop_chk (
     input logic [ 2:0] pipe_p4_core,
     input logic        pipe_p4_snp_new,
     input logic [ 5:0] pipe_p4_snp_idx,
-    input logic [39:0] valid_q
+    input logic [39:0] valid_q,
+    input logic        pick_v,
+    input logic [ 5:0] pick,
+    input logic [39:0] after_q
 );
 
   // SNOOP OUTPUT HANDSHAKE
@@ -48,6 +51,13 @@ module cl2_snoop_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       pipe_p4_snp_new |-> !valid_q[pipe_p4_snp_idx]);
 
+  // The pointer mask holds the entries above the last pick.
+  a_after_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_v |=> after_q == ({40{1'b1}} << (7'($past(pick)) + 7'd1)));
+  a_after_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !pick_v |=> $stable(after_q));
+
 endmodule
 
 bind cl2_snoop cl2_snoop_chk u_cl2_snoop_chk (
@@ -67,5 +77,8 @@ bind cl2_snoop cl2_snoop_chk u_cl2_snoop_chk (
     .pipe_p4_core     (pipe_p4_core),
     .pipe_p4_snp_new  (pipe_p4_snp_new),
     .pipe_p4_snp_idx  (pipe_p4_snp_idx),
-    .valid_q          (valid_q)
+    .valid_q          (valid_q),
+    .pick_v           (pick_v),
+    .pick             (pick),
+    .after_q          (after_q)
 );

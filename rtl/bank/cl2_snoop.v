@@ -81,8 +81,6 @@ module cl2_snoop #(
   output wire [CL2_NCORE*CL2_LA_W-1:0] snp_busy_line_flat;
 
   localparam integer ENTRIES = CL2_MSHRS + CL2_VICTIMS;
-  localparam integer LAST_ENTRY_I = ENTRIES - 1;
-  localparam [CL2_STAG_IDX_W-1:0] LAST_ENTRY = LAST_ENTRY_I[CL2_STAG_IDX_W-1:0];
 
   // TABLE
   reg     [       ENTRIES-1:0] valid_q;
@@ -94,9 +92,10 @@ module cl2_snoop #(
   // An entry with work for a core that is free and ready reads its line and
   // opcode from the table RAM, and its tracker hold is checked when they
   // arrive two cycles later.
-  reg     [CL2_STAG_IDX_W-1:0] last_pick_q;
+  reg     [       ENTRIES-1:0] after_q;  // entries after the last pick
   reg                          pick_v;
   reg     [CL2_STAG_IDX_W-1:0] pick;
+  reg     [       ENTRIES-1:0] after_next;
   reg                          read_q;
   reg     [CL2_STAG_IDX_W-1:0] read_idx_q;
   reg                          cand_q;
@@ -110,62 +109,70 @@ module cl2_snoop #(
   // first entry in that order and the order between any two cores' firsts
   // are found from flops, and ready only chooses among the cores. The first
   // entry over all ready cores is the earliest of their own firsts.
-  reg [ENTRIES-1:0] after_last;
+  //
+  // The last pick is kept as a mask of the entries after it, and the prefix
+  // ORs of a core's entries after the pick and of all its entries are built
+  // side by side. Both keep the index compare and the pool select off the
+  // long path through the pick.
   reg [ENTRIES-1:0] cand[0:CL2_NCORE-1];  // entries with work for the core
   reg [ENTRIES-1:0] upper;
-  reg [ENTRIES-1:0] pool;
-  reg [ENTRIES-1:0] below;
-  reg [ENTRIES-1:0] first_hot[0:CL2_NCORE-1];
+  reg [ENTRIES-1:0] upper_reach;
+  reg [ENTRIES-1:0] cand_reach;
+  reg [ENTRIES-1:0] pool[0:CL2_NCORE-1];
   reg [ENTRIES-1:0] from_first[0:CL2_NCORE-1];  // entries at or above the first
+  reg [ENTRIES-1:0] past_first[0:CL2_NCORE-1];  // entries above the first
+  reg [ENTRIES-1:0] first_hot;
   reg [CL2_STAG_IDX_W-1:0] first_idx[0:CL2_NCORE-1];
   reg [CL2_NCORE-1:0] has_cand;
   reg [CL2_NCORE-1:0] in_upper;  // the core's first lies after the last pick
-  reg [CL2_NCORE-1:0] not_after[0:CL2_NCORE-1];  // bit o: the first of o is not later
+  reg [CL2_NCORE-1:0] not_after[0:CL2_NCORE-1];  // bit o: the first of o is not earlier
   reg [CL2_NCORE-1:0] offered;
   reg [CL2_NCORE-1:0] winner;
   integer step;
 
   always @(*) begin
-    for (e = 0; e < ENTRIES; e = e + 1) begin
-      after_last[e] = e[CL2_STAG_IDX_W-1:0] > last_pick_q;
-    end
     for (c = 0; c < CL2_NCORE; c = c + 1) begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
         cand[c][e] = valid_q[e] && pending_q[e][c] && !busy_q[c];
       end
-      upper = cand[c] & after_last;
+      upper = cand[c] & after_q;
       in_upper[c] = upper != {ENTRIES{1'b0}};
       has_cand[c] = cand[c] != {ENTRIES{1'b0}};
-      pool = in_upper[c] ? upper : cand[c];
-      below = pool << 1;
+      upper_reach = upper;
+      cand_reach = cand[c];
       for (step = 1; step < ENTRIES; step = step * 2) begin
-        below = below | (below << step);
+        upper_reach = upper_reach | (upper_reach << step);
+        cand_reach  = cand_reach | (cand_reach << step);
       end
-      first_hot[c] = pool & ~below;
-      from_first[c] = below | first_hot[c];
+      pool[c] = in_upper[c] ? upper : cand[c];
+      from_first[c] = in_upper[c] ? upper_reach : cand_reach;
+      past_first[c] = from_first[c] << 1;
+      first_hot = from_first[c] & ~past_first[c];
       first_idx[c] = {CL2_STAG_IDX_W{1'b0}};
       for (e = 0; e < ENTRIES; e = e + 1) begin
         first_idx[c] = first_idx[c] |
-            (first_hot[c][e] ? e[CL2_STAG_IDX_W-1:0] : {CL2_STAG_IDX_W{1'b0}});
+            (first_hot[e] ? e[CL2_STAG_IDX_W-1:0] : {CL2_STAG_IDX_W{1'b0}});
       end
     end
 
     // Core c's first comes no later than core o's when it lies after the
-    // last pick and o's does not, or both lie on the same side and o's is at
-    // or above c's. Two cores with the same first may both win.
+    // last pick and o's does not, or both lie on the same side and o has no
+    // entry below c's first. Two cores with the same first may both win.
     for (c = 0; c < CL2_NCORE; c = c + 1) begin
       for (o = 0; o < CL2_NCORE; o = o + 1) begin
         not_after[c][o] = (in_upper[c] && !in_upper[o]) || ((in_upper[c] == in_upper[o]) &&
-            ((first_hot[o] & from_first[c]) != {ENTRIES{1'b0}}));
+            ((pool[o] & ~from_first[c]) == {ENTRIES{1'b0}}));
       end
     end
 
     offered = has_cand & xbar_snp_ready;
-    pick_v  = offered != {CL2_NCORE{1'b0}};
-    pick    = {CL2_STAG_IDX_W{1'b0}};
+    pick_v = offered != {CL2_NCORE{1'b0}};
+    pick = {CL2_STAG_IDX_W{1'b0}};
+    after_next = {ENTRIES{1'b0}};
     for (c = 0; c < CL2_NCORE; c = c + 1) begin
       winner[c] = offered[c] && ((offered & ~not_after[c]) == {CL2_NCORE{1'b0}});
       pick = pick | (winner[c] ? first_idx[c] : {CL2_STAG_IDX_W{1'b0}});
+      after_next = after_next | (winner[c] ? past_first[c] : {ENTRIES{1'b0}});
     end
   end
 
@@ -173,19 +180,17 @@ module cl2_snoop #(
   // the old line, so that candidate is dropped.
   wire reread = pipe_p4_snp_new && (pipe_p4_snp_idx == read_idx_q);
 
-  // The pointer keeps the last pick itself and is compared with a strict
-  // greater-than, so no increment sits between xbar_snp_ready and the flop.
-  // Reset to the last entry serves entry 0 first, as a pointer of zero would.
+  // An empty mask after reset serves entry 0 first.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_q      <= 1'b0;
-      cand_q      <= 1'b0;
-      last_pick_q <= LAST_ENTRY;
+      read_q  <= 1'b0;
+      cand_q  <= 1'b0;
+      after_q <= {ENTRIES{1'b0}};
     end else begin
       read_q <= pick_v;
       cand_q <= read_q && !reread;
       if (pick_v) begin
-        last_pick_q <= pick;
+        after_q <= after_next;
       end
     end
   end
