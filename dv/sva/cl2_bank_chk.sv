@@ -251,7 +251,7 @@ module cl2_bank_chk #(
     end
     for (int e = 39; e >= 0; e--) begin
       if (u_snoop.valid_q[e] && ((u_snoop.pending_q[e] & ~u_snoop.busy_q & xbar_snp_ready) != 0) &&
-          (e > int'(u_snoop.last_pick_q)))
+          u_snoop.after_q[e])
         found = e;
     end
     return (found < 0) ? 7'd0 : {1'b1, 6'(found)};
