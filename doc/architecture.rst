@@ -440,6 +440,12 @@ the entry, stay in flops.
      - 40 x (1 + 38) bits, opcode and line
      - issued when the entry is picked, data two cycles later
 
+The message fields of the writeback slots (opcode, line, snoop tag and
+transaction ID) are kept per core as the head slot's and the other slot's,
+so the read at P0 is a core select by the arbiter's pick register. When the
+head message leaves at P4, the other slot's fields become the head's. No
+beat lands in a head slot that is in the pipeline.
+
 The line of an SRSP message is read at P2 because the RAM read takes two
 cycles. The pipeline carries the slot number only from P3 on, so
 ``cl2_wbslot`` tracks the slot of P1 and P2 from the arbiter pick. A slot
@@ -477,7 +483,10 @@ pick is the first eligible entry after the last one picked, or else the
 first eligible entry. The cores' ready inputs arrive late in the cycle, so
 each core's own first entry in that order, and which of any two cores'
 firsts comes earlier, are found from flops. Ready then only chooses the
-earliest first among the ready cores. The pending and outstanding core
+earliest first among the ready cores. The last pick is kept as a mask of
+the entries after it, and each core's first entry after the pick and its
+first entry overall are found side by side, so no index compare lies on the
+path from the flops to the pick. The pending and outstanding core
 masks stay in flops because every entry is searched each cycle. A candidate
 whose entry is set up again while its old line is being read is dropped.
 
@@ -2363,8 +2372,8 @@ replayed later.
      - patrol walk and the maintenance port mux, built with ``HAS_ECC``
    * - SRSP handling
      - ``cl2_bank_srsp``
-     - P3 write decision and P4 outcome of snoop responses, WriteBacks and
-       Evicts, held WbAcks
+     - P3 write and directory decisions and P4 outcome of snoop responses,
+       WriteBacks and Evicts, held WbAcks
    * - pLRU
      - ``cl2_plru``
      - masked tree walk and touch update
@@ -2551,6 +2560,13 @@ after its P4. An SRSP message with data is retried at P3 if that write falls
 in its own P4 slot, or if a capture of its line is still to come, so line
 buffer B never takes two writes in a cycle and never loses newer data to an
 older capture.
+
+The directory entry that a snoop response, WriteBack or Evict writes at P4
+is decided at P3 and registered, with the requester's grant already applied
+for the forward path. It starts from the hit way's entry of the P3 row,
+which has the P4 write of that cycle applied and so equals the entry P4
+sees, and the requester's core is read from its MSHR at P3. P4 decides only
+whether the entry is written, so the directory write data leaves a flop.
 
 Directory repair after ECC_ERR
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
