@@ -2565,8 +2565,9 @@ The directory entry that a snoop response, WriteBack or Evict writes at P4
 is decided at P3 and registered, with the requester's grant already applied
 for the forward path. It starts from the hit way's entry of the P3 row,
 which has the P4 write of that cycle applied and so equals the entry P4
-sees, and the requester's core is read from its MSHR at P3. P4 decides only
-whether the entry is written, so the directory write data leaves a flop.
+sees, and the requester's core is read from its MSHR at P3. Both entries,
+with and without the grant, are registered, and P4 only selects one by the
+registered forward reservation and decides whether it is written.
 
 Directory repair after ECC_ERR
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

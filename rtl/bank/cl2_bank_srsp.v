@@ -234,9 +234,9 @@ module cl2_bank_srsp (
 
   // DIRECTORY AFTER A HOLDER LEAVES OR DROPS TO SHARED
   // The new entry is decided at P3 from the row entry that the match unit
-  // registers as hdir_p4, so srp_dir_p4 leaves a flop. The pipeline muxes it
-  // into the directory row write and its P3 forward, which left no time for
-  // the decision at P4.
+  // registers as hdir_p4, so srp_dir_p4 is one mux after flops. The pipeline
+  // muxes it into the directory row write and its P3 forward, which left no
+  // time for the decision at P4.
   wire [CL2_NCORE-1:0] self_bit_p3 = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << core_p3;
   wire [CL2_NCORE-1:0] sharers_p3 = hdir_p3[CL2_DIR_SHARER_LSB+:CL2_NCORE];
   wire owner_v_p3 = hdir_p3[CL2_DIR_OWNER_V];
@@ -273,13 +273,15 @@ module cl2_bank_srsp (
   assign fwd_dir_p3[CL2_DIR_DIRTY] = leave_dir_p3[CL2_DIR_DIRTY];
 
   // DIRECTORY OUTCOME REGISTERS
-  reg [CL2_DIR_W-1:0] dir_p4;
+  reg [CL2_DIR_W-1:0] leave_dir_p4;
+  reg [CL2_DIR_W-1:0] fwd_dir_p4;
   reg others_p4;  // a holder other than the requester stays
   reg self_holds_p4;
   reg self_owner_p4;
 
   always @(posedge clk) begin
-    dir_p4        <= srp_sfwd_p3 ? fwd_dir_p3 : leave_dir_p3;
+    leave_dir_p4  <= leave_dir_p3;
+    fwd_dir_p4    <= fwd_dir_p3;
     others_p4     <= |left_others_p3;
     self_holds_p4 <= self_holds_p3;
     self_owner_p4 <= owner_self_p3;
@@ -297,8 +299,8 @@ module cl2_bank_srsp (
 
   assign srp_dir_we_p4 = (sr_msnp_p4 && hit_p4) || (sr_wb_tag_p4 && sr_holder_p4) ||
       sr_evict_copy_p4;
-  assign srp_dir_p4 = dir_p4;
   assign srp_sfwd_p4 = sfwd_q;
+  assign srp_dir_p4 = srp_sfwd_p4 ? fwd_dir_p4 : leave_dir_p4;
   assign srp_sfwd_opcode_p4 = (req_rs_q && others_p4) ? CL2_RSP_DATA_SHARED : CL2_RSP_DATA_UNIQUE;
 
   // LINE BUFFER B
