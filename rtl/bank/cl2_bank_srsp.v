@@ -161,8 +161,9 @@ module cl2_bank_srsp (
   end
 
   wire owner_self_p3 = owner_self_way_p3[hit_way_p3];
-  wire wb_write_p3 = v_p3 && srsp_p3 && (sop_p3 == CL2_SRSP_WRITEBACK) && hit_p3 &&
-      owner_self_p3 && !vic_match_any_p3 && !vfix_p3;
+  wire wb_cand_p3 = v_p3 && srsp_p3 && (sop_p3 == CL2_SRSP_WRITEBACK) && hit_p3 &&
+      !vic_match_any_p3 && !vfix_p3;
+  wire wb_write_p3 = wb_cand_p3 && owner_self_p3;
   wire msnp_write_p3 = v_p3 && srsp_p3 && (sop_p3 < CL2_SRSP_WRITEBACK) &&
       (stag_p3 < VIC_BASE) && hit_p3 && carries_data(
       sop_p3
@@ -176,7 +177,11 @@ module cl2_bank_srsp (
   reg wb_write_p4;
   reg retry_q;
 
-  assign srp_write_p3 = (wb_write_p3 || msnp_write_p3) && !retry_p3;
+  // The owner compare is taken last, one AND and one OR from the output.
+  wire wb_go_p3 = wb_cand_p3 && !retry_p3;
+  wire msnp_go_p3 = msnp_write_p3 && !retry_p3;
+
+  assign srp_write_p3 = (wb_go_p3 && owner_self_p3) || msnp_go_p3;
 
   // The last response to a snooping ReadShared or ReadUnique that brings the
   // owner's data answers the requester through the forward path. The path is
@@ -186,7 +191,7 @@ module cl2_bank_srsp (
   reg  sfwd_q;
   reg  req_rs_q;
 
-  assign srp_sfwd_p3 = msnp_write_p3 && !retry_p3 && snp_last_p3 && (req_rs_p3 || req_ru_p3) &&
+  assign srp_sfwd_p3 = msnp_go_p3 && snp_last_p3 && (req_rs_p3 || req_ru_p3) &&
       mshr_sfwd_ok;
 
   always @(posedge clk or negedge rst_n) begin
@@ -252,8 +257,7 @@ module cl2_bank_srsp (
       ((sr_snp_p3 && sr_to_s_p3 && self_holds_p3) ? self_bit_p3 : {CL2_NCORE{1'b0}});
   assign leave_dir_p3[CL2_DIR_OWNER_V] = owner_v_p3 && !owner_self_p3;
   assign leave_dir_p3[CL2_DIR_OWNER_LSB+:CL2_CORE_W] = owner_p3;
-  assign leave_dir_p3[CL2_DIR_DIRTY] = hdir_p3[CL2_DIR_DIRTY] ||
-      ((wb_write_p3 || msnp_write_p3) && !retry_p3);
+  assign leave_dir_p3[CL2_DIR_DIRTY] = hdir_p3[CL2_DIR_DIRTY] || srp_write_p3;
 
   // DIRECTORY OF A FORWARDING RESPONSE
   // The requester's grant goes on top of the owner's change, as a replay
