@@ -122,6 +122,13 @@ endif
 # picosecond negative after extraction.
 export HOLD_SLACK_MARGIN = 10
 
+# cl2_wbslot drives wb_want, wb_need_ack and wb_p4_data from its registers
+# through a gate or none. Repaired to 10 ps after global routing, wb_want[2]
+# came out at -1.6 ps at BC after extraction, so this unit repairs to 25 ps.
+ifeq ($(UNIT),cl2_wbslot)
+export HOLD_SLACK_MARGIN = 25
+endif
+
 # The resizer stops at a buffer count of 20% of the instances. A unit whose
 # outputs come straight from its registers needs hold buffers per output
 # instead, because a flop and the port buffer give 60 ps at BC against the
