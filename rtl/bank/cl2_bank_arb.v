@@ -465,14 +465,29 @@ module cl2_bank_arb #(
   // ELIGIBILITY
   // A core needs a response slot and a tracker entry, the I/O port a
   // response slot, and a prefetch only its MSHR.
+  //
+  // A destination whose MSHR wants a replay or send and lacks its slot is
+  // held out of new requests until none of its MSHRs wants a read. An
+  // eligible destination keeps one slot promised to its next request, so
+  // without the hold a stream of requests could keep the entry waiting.
   reg [CL2_NSRC-1:0] src_ok_next;
+  reg [CL2_NSRC-1:0] read_hold_q;
+  reg [CL2_NSRC-1:0] read_hold_next;
+  reg [CL2_NSRC-1:0] read_wanted;  // an MSHR of the destination wants a read
+  reg [CL2_NSRC-1:0] read_starved;  // one of them lacks its slot
+  wire [CL2_MSHRS-1:0] want_rs = (mshr_want_replay | mshr_want_send) & ~mshr_mnt;
 
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
+      read_wanted[d]    = (want_rs & src_is[d]) != {CL2_MSHRS{1'b0}};
+      read_starved[d]   = (want_rs & ~mshr_slot_ok & src_is[d]) != {CL2_MSHRS{1'b0}};
+      read_hold_next[d] = (d[CL2_SRC_W-1:0] != CL2_SRC_PF) && read_wanted[d] &&
+          (read_hold_q[d] || read_starved[d]);
       if (d < CL2_NCORE) begin
-        src_ok_next[d] = init_done && mshr_free_ok && trk_free_ok && one_next[d];
+        src_ok_next[d] = init_done && mshr_free_ok && trk_free_ok && one_next[d] &&
+            !read_hold_next[d];
       end else if (d[CL2_SRC_W-1:0] == CL2_SRC_IO) begin
-        src_ok_next[d] = init_done && mshr_free_ok && one_next[d];
+        src_ok_next[d] = init_done && mshr_free_ok && one_next[d] && !read_hold_next[d];
       end else begin
         src_ok_next[d] = init_done && mshr_free_ok;
       end
@@ -482,8 +497,10 @@ module cl2_bank_arb #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_src_ok <= {CL2_NSRC{1'b0}};
+      read_hold_q <= {CL2_NSRC{1'b0}};
     end else begin
       bank_src_ok <= src_ok_next;
+      read_hold_q <= read_hold_next;
     end
   end
 
