@@ -137,6 +137,7 @@ module cl2_bank_arb #(
   localparam [2:0] IO_SLOTS = 3'd2;  // the I/O port keeps two
   localparam [1:0] WBACK_SLOTS = CL2_WBACK_SLOTS[1:0];
   localparam [1:0] TURN_LIMIT = 2'd3;
+  localparam [1:0] WAIT_LIMIT = 2'd3;  // requests that pass an MSHR read before it is due
 
   // CYCLE KIND AT P0
   // A read window may follow any cycle whose P0 holds no read operation, so a
@@ -536,18 +537,54 @@ module cl2_bank_arb #(
   wire send_on_a = |(send_hist_q & ~send_sel_q & 6'b111110);
   wire send_on_b = |(send_hist_q & send_sel_q & 6'b111110);
 
+  // MSHR READ AGES
+  // An entry counts the requests that enter P0 while it waits with its
+  // slot. After WAIT_LIMIT of them it is due, and due entries take the next
+  // read windows ahead of requests and of entries not yet due. MSHR picks
+  // do not age an entry, so due entries cannot keep requests out for good.
+  // The age clears when the entry's read enters P0 and is not dropped,
+  // because a pick that loses its window to a request has not been served.
+  reg [1:0] read_age_q[0:CL2_MSHRS-1];
+  reg [CL2_MSHRS-1:0] read_due;
+  reg [CL2_MSHRS-1:0] read_served;
+  wire [CL2_MSHRS-1:0] want_read = (mshr_want_replay | mshr_want_send) & mshr_slot_ok;
+  wire read_due_any = read_due != {CL2_MSHRS{1'b0}};
+  wire read_p0_kept = arb_pick_valid && (arb_pick_replay || arb_pick_send) && !pipe_p0_drop;
+
+  always @(*) begin
+    for (k = 0; k < CL2_MSHRS; k = k + 1) begin
+      read_due[k]    = want_read[k] && (read_age_q[k] == WAIT_LIMIT);
+      read_served[k] = read_p0_kept && (arb_pick_mshr == k[CL2_MSHR_W-1:0]);
+    end
+  end
+
   // READ WINDOW PICK
   reg [CL2_MSHR_W-1:0] rptr_q;
   reg [CL2_MSHR_W-1:0] wptr_q;
   reg [CL2_CORE_W-1:0] sptr_q;
   reg [1:0] turn_q;
   reg [1:0] wturn_q;
-  wire [CL2_MSHRS-1:0] want_read = (mshr_want_replay | mshr_want_send) & mshr_slot_ok;
-  wire [CL2_MSHRS-1:0] rpick_onehot = first32(want_read, rptr_q);
+  wire [CL2_MSHRS-1:0] rpick_pool = read_due_any ? read_due : want_read;
+  wire [CL2_MSHRS-1:0] rpick_onehot = first32(rpick_pool, rptr_q);
   wire [CL2_MSHR_W-1:0] rpick = index32(rpick_onehot);
   wire rpick_replay = (rpick_onehot & mshr_want_replay) != {CL2_MSHRS{1'b0}};
   wire read_work = want_read != {CL2_MSHRS{1'b0}};
-  wire req_turn = !read_work || (turn_q != TURN_LIMIT);
+  wire req_turn = !read_due_any && (!read_work || (turn_q != TURN_LIMIT));
+
+  genvar ga;
+  generate
+    for (ga = 0; ga < CL2_MSHRS; ga = ga + 1) begin : g_age
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_age_q[ga] <= 2'd0;
+        end else if (!(mshr_want_replay[ga] || mshr_want_send[ga]) || read_served[ga]) begin
+          read_age_q[ga] <= 2'd0;
+        end else if (want_read[ga] && xbar_req_valid && (read_age_q[ga] != WAIT_LIMIT)) begin
+          read_age_q[ga] <= read_age_q[ga] + 2'd1;
+        end
+      end
+    end
+  endgenerate
 
 
   // NON-READ PICK
