@@ -622,7 +622,11 @@ module cl2_bank_arb #(
   // it. This keeps xbar_req_valid off bank_req_open.
   wire window_idle = !read_work && (bank_src_ok == {CL2_NSRC{1'b0}});
   wire nonread_again = window_idle && arb_pick_valid && (arb_pick_srsp || arb_pick_install);
-  wire open_ok = init_done && !pick_read_p0 && !amo_p1_q && !amo_p2_q && !tag_blocked;
+  // No read enters while the repair queue holds an entry, so the queue
+  // cannot overflow. The reads already in flight push at most four more
+  // entries, and the repair takes every free non-read cycle meanwhile.
+  wire open_ok = init_done && !pick_read_p0 && !amo_p1_q && !amo_p2_q && !tag_blocked &&
+      !fix_valid;
   wire read_ok = open_ok && !xbar_req_valid;
   wire open_free = open_ok && !(w_work_idle && (!nonread_p0 || nonread_again));
   wire read_slot_free = open_free && !xbar_req_valid;
