@@ -539,9 +539,10 @@ module cl2_bank_arb #(
 
   // MSHR READ AGES
   // An entry counts the requests that enter P0 while it waits with its
-  // slot. After WAIT_LIMIT of them it is due, and due entries take the next
-  // read windows ahead of requests and of entries not yet due. MSHR picks
-  // do not age an entry, so due entries cannot keep requests out for good.
+  // slot. After WAIT_LIMIT of them it is due, and a due entry takes the next
+  // read window ahead of requests and of entries not yet due. After an MSHR
+  // read the next window is offered to requests again, so several due
+  // entries take every other window and the request gap stays short.
   // The age clears when the entry's read enters P0 and is not dropped,
   // because a pick that loses its window to a request has not been served.
   reg [1:0] read_age_q[0:CL2_MSHRS-1];
@@ -550,6 +551,7 @@ module cl2_bank_arb #(
   wire [CL2_MSHRS-1:0] want_read = (mshr_want_replay | mshr_want_send) & mshr_slot_ok;
   wire read_due_any = read_due != {CL2_MSHRS{1'b0}};
   wire read_p0_kept = arb_pick_valid && (arb_pick_replay || arb_pick_send) && !pipe_p0_drop;
+  reg after_mshr_q;  // the last read was an MSHR read and no request window opened since
 
   always @(*) begin
     for (k = 0; k < CL2_MSHRS; k = k + 1) begin
@@ -569,7 +571,17 @@ module cl2_bank_arb #(
   wire [CL2_MSHR_W-1:0] rpick = index32(rpick_onehot);
   wire rpick_replay = (rpick_onehot & mshr_want_replay) != {CL2_MSHRS{1'b0}};
   wire read_work = want_read != {CL2_MSHRS{1'b0}};
-  wire req_turn = !read_due_any && (!read_work || (turn_q != TURN_LIMIT));
+  wire req_turn = (!read_due_any || after_mshr_q) && (!read_work || (turn_q != TURN_LIMIT));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      after_mshr_q <= 1'b0;
+    end else if (read_p0_kept) begin
+      after_mshr_q <= 1'b1;
+    end else if (bank_req_open) begin
+      after_mshr_q <= 1'b0;
+    end
+  end
 
   genvar ga;
   generate
