@@ -6,7 +6,8 @@ module cl2_bank_arb_fv #(
     input wire       init_done,
     input wire       grant_valid,
     input wire [3:0] grant_src,
-    input wire       grant_mrg     // the request may end in the merge path (an AMO)
+    input wire       grant_mrg,    // the request may end in the merge path (an AMO)
+    input wire       fix_push      // a grant's first beat is uncorrectable
 );
 
   // RESET
@@ -30,18 +31,24 @@ module cl2_bank_arb_fv #(
   end
 
   // BANK ARBITER
-  // Only the ports that the crossbar and the pipeline tie together are
-  // connected. Every other input is left open, and the script turns it into
-  // a free input in every cycle: MSHR work, installs, SRSP messages, repairs,
-  // response and WbAck slots returned, forwarded fills, free MSHRs and
-  // tracker entries, and the maintenance offer.
+  // Only the ports that the crossbar, the pipeline and the repair queue tie
+  // together are connected. Every other input is left open, and the script
+  // turns it into a free input in every cycle: MSHR work, installs, SRSP
+  // messages, response and WbAck slots returned, forwarded fills, free MSHRs
+  // and tracker entries, and the maintenance offer.
   wire       bank_req_open;
   wire [9:0] bank_src_ok;
   wire       xbar_req_valid;
   wire [3:0] xbar_req_src;
   wire       xbar_req_mrg;
   wire       arb_pick_valid;
+  wire       arb_pick_replay;
+  wire       arb_pick_send;
+  wire       arb_pick_mnt;
   wire       pipe_p0_drop = arb_pick_valid && xbar_req_valid;
+  wire       fix_valid;
+  wire       arb_fix_take;
+  wire       fix_full;
 
   cl2_bank_arb #(
       .BANKS(1),
@@ -56,8 +63,56 @@ module cl2_bank_arb_fv #(
       .xbar_req_src  (xbar_req_src),
       .xbar_req_mrg  (xbar_req_mrg),
       .pipe_p0_drop  (pipe_p0_drop),
-      .arb_pick_valid(arb_pick_valid)
+      .fix_valid     (fix_valid),
+      .arb_fix_take  (arb_fix_take),
+      .arb_pick_valid(arb_pick_valid),
+      .arb_pick_replay(arb_pick_replay),
+      .arb_pick_send (arb_pick_send),
+      .arb_pick_mnt  (arb_pick_mnt)
   );
+
+  // REPAIR QUEUE
+  // Any read may come back uncorrectable. Its first beat, and with it the
+  // push, comes 7 or 8 cycles after it entered P0, and first beats are at
+  // least two cycles apart on the one data port.
+  wire       read_p0 = xbar_req_valid ||
+      (arb_pick_valid && (arb_pick_replay || arb_pick_send || arb_pick_mnt) && !pipe_p0_drop);
+  reg  [8:1] read_hist_q;
+  reg        push_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_hist_q <= 8'd0;
+      push_q      <= 1'b0;
+    end else begin
+      read_hist_q <= {read_hist_q[7:1], read_p0};
+      push_q      <= fix_push;
+    end
+  end
+
+  always @(*) begin
+    if (fix_push) begin
+      assume ((read_hist_q[7] || read_hist_q[8]) && !push_q);
+    end
+  end
+
+  cl2_bank_fix #(
+      .BANKS(1),
+      .SETS (2)
+  ) u_bank_fix (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rsp_fix_v   (fix_push),
+      .arb_fix_take(arb_fix_take),
+      .fix_valid   (fix_valid),
+      .fix_full    (fix_full)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      fix_room : assert (!(fix_push && fix_full && !arb_fix_take));
+    end
+  end
 
   // CROSSBAR
   // A grant enters P0 in the cycle after an open request slot, for a source
