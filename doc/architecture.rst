@@ -222,6 +222,16 @@ every other cycle. The cycles between are non-read cycles.
 - In a read window it issues an operation that sends data: a new request, a
   replay, or an MSHR completion sending from its line buffer. When requests
   and completions both wait, requests get three of every four read windows.
+- An MSHR entry that wants a replay or send and has its response slot
+  counts the requests that enter P0 ahead of it. After three
+  (``WAIT_LIMIT``) it is due. A due entry closes the next read window to
+  requests and takes it, ahead of entries that are not due, and due entries
+  are picked in rotation among themselves. After any MSHR read the next
+  window is offered to requests again, so due entries take at most every
+  other window. The age clears only when the entry's read enters P0 and is
+  not dropped for a request.
+- No read window opens while the directory repair queue holds an entry
+  (see Directory repair after ECC_ERR).
 - In a non-read cycle it issues SRSP messages, MSHR installs and other
   non-read work, then prefetches. When MSHR work waits it gets at least one of
   every four non-read cycles, oldest first. SRSP messages take the rest.
@@ -246,6 +256,31 @@ every other cycle. The cycles between are non-read cycles.
 - A read window that no source is eligible for and no MSHR wants goes to an
   SRSP message or an install, even right behind a non-read operation, but
   an install never goes right behind an install.
+
+An MSHR read therefore waits at most three request grants and then one
+window for each due entry picked before it. The entries that can be due at
+the same time are those that want a read with their slot, so the wait
+depends on the bank's own MSHR work and never on how many requests the
+sources offer.
+
+The repair queue holds four entries and cannot overflow:
+
+- A read reaches its first beat 7 or 8 cycles after P0, and first beats are
+  at least two cycles apart, so at most four reads are in flight behind the
+  read whose grant makes the first push.
+- From the cycle after that push no read enters P0, and the repair is taken
+  in every cycle that no tag write of an install and no AMO gap blocks.
+  Installs and AMOs issued before the push block at most three of the
+  first four cycles, so a repair leaves by the fourth and one leaves in
+  every cycle after it.
+- At most two more pushes come before that, so the queue holds at most three
+  entries.
+
+``bank_arb.sby`` checks that a push never meets a full queue without a
+repair leaving, with every read allowed to come back uncorrectable. The
+last read in flight pushes 9 cycles after the first push and leaves one
+cycle later, so uncorrectable grants close the read windows for up to 10
+cycles. The loaded-hit budget assumes none.
 
 The writeback slots offer no message in a cycle whose P0 is empty right
 behind a request. Such a cycle follows a non-read cycle that nothing used,
@@ -307,6 +342,18 @@ The slots cannot deadlock:
   already on their way. The writeback slots and the SRSP FIFO always drain,
   every snoop response reaches its bank, and every snooping request and
   completion can go ahead.
+
+An eligible destination keeps one slot promised to its next request, so
+an MSHR read of that destination needs two free slots. A destination with
+an MSHR that wants a replay or send and finds too few slots is therefore
+held out of new requests (``read_hold_q``) until none of its MSHRs wants a
+read. The entry then needs only one slot, which the destination's earlier
+answers free within their fixed time, and no new request can take it.
+Without the hold an I/O write parked for snoops waited up to about 950
+cycles for its replay at ``top.loaded_hit_io_write``, because the port has
+two slots and its stream of writes kept one promised. The hold is decided
+from registered state and the MSHR want bits, so ``xbar_req_valid`` stays
+off ``bank_src_ok``, ``bank_req_open`` and the slot counters.
 
 The second rule keeps a miss from holding a response slot of its core for
 the whole memory latency, where that core's hits need it. WbAcks have slots
@@ -2156,10 +2203,12 @@ Budgets
        response input register 1 = 12. The early predicted read gives 11.
    * - loaded hit
      - 96
-     - Requests get 3 of every 4 read windows, and a read window comes every
-       2 cycles, so a grant costs 8/3 cycles. With the eight cores and the
-       I/O port waiting, a rotation is 9 grants, 24 cycles, and each source
-       is served once in it.
+     - A read window comes every 2 cycles. With the eight cores and the I/O
+       port waiting, a rotation is 9 grants, one per source, plus the MSHR
+       reads issued at the bank in it. We charge 3 MSHR reads per rotation,
+       the share that the turn rule leaves them, so a grant costs 8/3 cycles
+       and a rotation 24. The due rule changes when an MSHR read is taken,
+       not how many there are.
 
        Core: its newest request has two of its own ahead in the pool and
        arrives at least 1 cycle after the grant that returned its credit.
@@ -2225,13 +2274,30 @@ Budgets
        cycles. A fill that cannot be forwarded adds a send from the line
        buffer and its read window.
 
-The loaded-hit sum assumes read hits that need no snoop, L1s that return
-RSP credits in the cycle after each message and one-line I/O reads. I/O
-writes to the loaded bank, and reads of several lines, share the port's one
-grant per rotation and lengthen the I/O figure, but never the cores'. Store hits that cause dirty
-writebacks use non-read cycles, but their data writes can hold a read window
-through the set interlock. The loaded-hit test runs that mix as well and
-prints its maximum.
+The loaded-hit sum assumes:
+
+- L1s that return RSP credits in the cycle after each message, and an I/O
+  master that takes R and B beats at once.
+- Hits that meet no snoop, maintenance operation or I/O write of their own
+  line. Hits that do are treated under Worst hit at one bank.
+- At most 3 MSHR reads at the loaded bank per rotation. Under the loaded
+  traffic they are the replays of I/O writes parked for snoops, at most one
+  per rotation because the port is granted once in it, and the replays of
+  requests that met an operation of their line.
+- One-line I/O reads. I/O writes to the loaded bank, and reads of several
+  lines, share the port's one grant per rotation and lengthen the I/O
+  figure, but never the cores'.
+- No uncorrectable grant at the bank (see Arbitration).
+
+Store hits that cause dirty writebacks use non-read cycles, but their data
+writes can hold a read window through the set interlock. The loaded-hit
+test runs that mix as well and prints its maximum.
+
+A destination held for its MSHR read (see Response slots) loses its place
+in the rotation until the read is picked. A core is held only while it has
+an MSHR read of its own, which a hit that meets no operation of its line
+never has. The I/O port is held while a parked write of its own lacks its
+slot, which delays the port's next request and not the cores.
 
 Worst hit at one bank
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2253,9 +2319,11 @@ A request slot can stay closed for several reasons:
 - A maintenance operation takes a read window, and its tag write slot
   closes one more cycle.
 - One read window in four goes to MSHR work once three requests have been
-  granted since the last one.
+  granted since the last one, and a due MSHR entry takes the window after
+  a request window.
 - Non-read work takes the cycle after a P0 that held no non-read operation,
   and the tag write slots of installs fall between.
+- No read window opens while the repair queue holds an entry.
 
 An idle window goes to maintenance only after a request window that no
 request took, and the 32-cycle period adds due operations on top. With
@@ -2265,7 +2333,15 @@ than 34 (44 under the earlier rules, which gave an idle window after any
 read window and closed five cycles per maintenance operation). The take is
 decided from the offer of the cycle before, which adds to the run. We take
 34 as the bound, so a request slot opens at least once in every 35 cycles
-(see Hit latency under contention in the verification document).
+(see Hit latency under contention in the verification document). The due
+rule and the hold leave the figures unchanged, because a due entry takes
+only the window after a request window and MSHR picks never age an entry.
+
+The bound assumes no uncorrectable grant. The solver proves it with the
+repair queue empty, and proves separately (``bank_arb_fix_room``) that the
+queue has room for every push when every request, replay and send may come
+back uncorrectable. Each such grant can close the read windows for up to
+10 cycles (see Arbitration).
 
 The head is a candidate in every request slot from the cycle it comes into
 view, so each of those slots is granted to one of the two cores. Within two
@@ -2298,6 +2374,76 @@ use, so it adds nothing. The loaded-hit sum above charges 4 cycles per
 maintenance operation and counts only the slot. An idle window follows a
 request window that no request took, which cannot happen while an eligible
 request waits at the crossbar.
+
+Worst hits under load
+^^^^^^^^^^^^^^^^^^^^^
+
+The loaded-hit budget covers a hit that meets no snoop, maintenance
+operation or I/O write of its own line. A hit that does meet one parks at
+P4 behind it, and its figure is the time to its P4 in the loaded rotation
+plus the time the operation holds the line plus its own replay. We use
+these terms:
+
+- A core request reaches P4 at most 89 cycles after its valid (the 93 of
+  the budget less P4 to the first beat).
+- A replay waits at most three request grants and one window, 8 cycles, and
+  one maintenance slot, 4 cycles, so 12 cycles from its wake to its P0, and
+  8 more to its first beat.
+- A snoop round trip is at most *S* = 23 + 44 + *D* cycles from the P4 of
+  the snooping operation until its replay wants a read. 23 cycles is the
+  difference between the snooped hit of ``top.snooped_hit`` and the
+  unloaded hit, 44 cycles is the SRSP drain bound and *D* is the time the
+  L1 takes to answer.
+- Each reader chained ahead on the line takes one window and leaves the
+  next to requests, 4 cycles. This assumes that a ReadShared granted while
+  another ReadShared of its line waits in the chain gets DataShared, so
+  chained readers never snoop each other. *r* is the number of readers
+  ahead (at most 7).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - case
+     - worst, cycles
+     - sum
+   * - core hit or I/O read, eight cores and the I/O port reading and
+       writing, no operation of its line
+     - 93 and 95
+     - loaded-hit budget, with at most one I/O write replay per rotation
+   * - core hit that meets an I/O write of its own line
+     - 193 + *D* + 4 *r*
+     - 89 + *S* + 12 for the write's replay + 5 to its P4 and the wake +
+       4 *r* + 12 + 8
+   * - hit under a full flush, no operation of its line
+     - 93
+     - loaded-hit budget, flush operations only in their slot
+   * - hit that meets a flush operation of its line
+     - 194 + *D* + *L*
+     - 89 + *S* + 12 + 5, then the replay misses: 12 + 6 to ARVALID, the
+       memory latency *L* and 3 from the first R beat
+   * - hit with the scrubber at 16 cycles, no scrub of its set
+     - 93
+     - loaded-hit budget, one scrub per 32-cycle slot
+   * - hit that meets a scrub of its set
+     - 134
+     - 89 + 24 for the scrub's merge and install under the set interlock +
+       1 + 12 + 8
+   * - hit while a core stores to shared lines, no snoop of its line
+     - 93
+     - loaded-hit budget, the store's replay counted among the 3 MSHR
+       reads of a rotation
+   * - hit that meets a snoop of its line
+     - 176 + *D* + 4 *r*
+     - 89 + *S* + 12 + 4 *r* + 8
+
+Every case that meets an operation of its own line is above 96 cycles even
+with *D* = 0 and *r* = 0, because the hit reaches P4 late in the loaded
+rotation and then waits for a snoop round trip or a write. These cases
+stay on the known-issues list. The 24 cycles of a scrub are the merge
+path's write to line buffer B 6 cycles after P4, the install's wait for a
+non-read cycle (at most 8 cycles while SRSP messages wait) and its P0 to
+P4, with the scrub's own P0 to P4 before them.
 
 Bank internals
 --------------
