@@ -44,7 +44,6 @@ module cl2_bank_arb_fv #(
   wire       arb_pick_valid;
   wire       arb_pick_replay;
   wire       arb_pick_send;
-  wire       arb_pick_mnt;
   wire       pipe_p0_drop = arb_pick_valid && xbar_req_valid;
   wire       fix_valid;
   wire       arb_fix_take;
@@ -67,16 +66,16 @@ module cl2_bank_arb_fv #(
       .arb_fix_take  (arb_fix_take),
       .arb_pick_valid(arb_pick_valid),
       .arb_pick_replay(arb_pick_replay),
-      .arb_pick_send (arb_pick_send),
-      .arb_pick_mnt  (arb_pick_mnt)
+      .arb_pick_send (arb_pick_send)
   );
 
   // REPAIR QUEUE
-  // Any read may come back uncorrectable. Its first beat, and with it the
-  // push, comes 7 or 8 cycles after it entered P0, and first beats are at
-  // least two cycles apart on the one data port.
+  // Any request, replay or send may come back uncorrectable. Its first
+  // beat, and with it the push, comes 7 or 8 cycles after it entered P0,
+  // and first beats are at least two cycles apart on the one data port.
+  // A maintenance operation answers no core and never pushes.
   wire       read_p0 = xbar_req_valid ||
-      (arb_pick_valid && (arb_pick_replay || arb_pick_send || arb_pick_mnt) && !pipe_p0_drop);
+      (arb_pick_valid && (arb_pick_replay || arb_pick_send) && !pipe_p0_drop);
   reg  [8:1] read_hist_q;
   reg        push_q;
 
@@ -96,6 +95,14 @@ module cl2_bank_arb_fv #(
     end
   end
 
+  // The request-slot bound is proved without uncorrectable grants, and the
+  // queue's room with them (CL2_FV_ERRORS).
+`ifndef CL2_FV_ERRORS
+  always @(*) begin
+    assume (!fix_push);
+  end
+`endif
+
   cl2_bank_fix #(
       .BANKS(1),
       .SETS (2)
@@ -108,11 +115,16 @@ module cl2_bank_arb_fv #(
       .fix_full    (fix_full)
   );
 
+`ifdef CL2_FV_ERRORS
   always @(posedge clk) begin
     if (rst_n) begin
       fix_room : assert (!(fix_push && fix_full && !arb_fix_take));
+      fix_packed : assert (!(u_bank_fix.valid_q[3] && !u_bank_fix.valid_q[2]) &&
+          !(u_bank_fix.valid_q[2] && !u_bank_fix.valid_q[1]) &&
+          !(u_bank_fix.valid_q[1] && !u_bank_fix.valid_q[0]));
     end
   end
+`endif
 
   // CROSSBAR
   // A grant enters P0 in the cycle after an open request slot, for a source
@@ -148,11 +160,13 @@ module cl2_bank_arb_fv #(
     end
   end
 
+`ifndef CL2_FV_ERRORS
   always @(posedge clk) begin
     if (rst_n) begin
       arb_open_gap : assert (gap_q <= GAP_MAX);
     end
   end
+`endif
 
 `ifdef CL2_FV_REACH
   always @(posedge clk) begin
