@@ -265,3 +265,69 @@ bind cl2_top cl2_hit_wait_top_chk #(
     .bank_rspd_txn   (bank_rspd_txn),
     .bank_rspd_last  (bank_rspd_last)
 );
+
+// MSHR read wait at one bank, counted in requests that pass the entry.
+module cl2_mshr_wait_chk #(
+    parameter int MSHRS      = 32,
+    parameter int WAIT_LIMIT = 3
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             xbar_req_valid,
+    input logic [MSHRS-1:0] mshr_want_replay,
+    input logic [MSHRS-1:0] mshr_want_send,
+    input logic [MSHRS-1:0] want_read,
+    input logic [MSHRS-1:0] read_served
+);
+
+  // An entry that wants a read with its slot is passed by at most
+  // WAIT_LIMIT requests before it is due, then by one request after each
+  // MSHR read picked ahead of it, at most one per other entry, and by one
+  // request granted before it became due.
+  localparam int PASS_MAX = WAIT_LIMIT + MSHRS;
+
+  int passed_q[MSHRS];
+  int worst_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < MSHRS; k++) passed_q[k] <= 0;
+      worst_q <= 0;
+    end else begin
+      for (int k = 0; k < MSHRS; k++) begin
+        if (!(mshr_want_replay[k] || mshr_want_send[k]) || read_served[k]) begin
+          passed_q[k] <= 0;
+        end else if (want_read[k] && xbar_req_valid) begin
+          passed_q[k] <= passed_q[k] + 1;
+          if (passed_q[k] + 1 > worst_q) worst_q <= passed_q[k] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar gk = 0; gk < MSHRS; gk++) begin : g_entry
+    a_mshr_read_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) passed_q[gk] <= PASS_MAX);
+  end
+
+  final begin
+    if ($test$plusargs("hit_wait_report")) begin
+      $display("cl2_mshr_wait_chk %m: at most %0d requests passed an MSHR read, bound %0d",
+               worst_q, PASS_MAX);
+    end
+  end
+
+endmodule
+
+bind cl2_bank_arb cl2_mshr_wait_chk #(
+    .MSHRS     (CL2_MSHRS),
+    .WAIT_LIMIT(WAIT_LIMIT)
+) u_cl2_mshr_wait_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .xbar_req_valid  (xbar_req_valid),
+    .mshr_want_replay(mshr_want_replay),
+    .mshr_want_send  (mshr_want_send),
+    .want_read       (want_read),
+    .read_served     (read_served)
+);
