@@ -261,7 +261,10 @@ An MSHR read therefore waits at most three request grants and then one
 window for each due entry picked before it. The entries that can be due at
 the same time are those that want a read with their slot, so the wait
 depends on the bank's own MSHR work and never on how many requests the
-sources offer.
+sources offer. Counted in requests, at most 35 pass an entry that wants a
+read with its slot: three before it is due, one granted before it became
+due, and one after each of the other 31 entries. ``cl2_mshr_wait_chk``
+checks this in every top-level test.
 
 The repair queue holds four entries and cannot overflow:
 
@@ -2407,10 +2410,19 @@ these terms:
    * - case
      - worst, cycles
      - sum
-   * - core hit or I/O read, eight cores and the I/O port reading and
-       writing, no operation of its line
-     - 93 and 95
+   * - core hit, eight cores and the I/O port reading and writing, no
+       operation of its line
+     - 93
      - loaded-hit budget, with at most one I/O write replay per rotation
+   * - I/O read with *w* I/O writes to the bank ahead of it at the port
+     - 95 + 24 *w* + *H*
+     - each request ahead at the port costs one more rotation, and *H* is
+       the time the port is held for a parked write of its own
+   * - I/O write
+     - granted within 83
+     - the same rotation as an I/O read less the 12 cycles to the R beat.
+       Its time from the grant to B is set by the I/O port and is not
+       derived here
    * - core hit that meets an I/O write of its own line
      - 193 + *D* + 4 *r*
      - 89 + *S* + 12 for the write's replay + 5 to its P4 and the wake +
@@ -2437,10 +2449,13 @@ these terms:
      - 176 + *D* + 4 *r*
      - 89 + *S* + 12 + 4 *r* + 8
 
-Every case that meets an operation of its own line is above 96 cycles even
-with *D* = 0 and *r* = 0, because the hit reaches P4 late in the loaded
-rotation and then waits for a snoop round trip or a write. These cases
-stay on the known-issues list. The 24 cycles of a scrub are the merge
+*H* is at most the time the port's oldest answer at the bank takes to
+leave (its grant to the adapter's drain) plus 12 cycles for the write's
+pick, because the held port takes no new slot. Every case that meets an
+operation of its own line is above 96 cycles even with *D* = 0 and
+*r* = 0, because the hit reaches P4 late in the loaded rotation and then
+waits for a snoop round trip or a write. These cases stay on the
+known-issues list. The 24 cycles of a scrub are the merge
 path's write to line buffer B 6 cycles after P4, the install's wait for a
 non-read cycle (at most 8 cycles while SRSP messages wait) and its P0 to
 P4, with the scrub's own P0 to P4 before them.
