@@ -15,6 +15,7 @@ module cl2_bank_arb #(
     xbar_wback_free,
     mshr_free_ok,
     trk_free_ok,
+    mshr_valid,
     mshr_want_replay,
     mshr_want_send,
     mshr_want_install,
@@ -78,6 +79,7 @@ module cl2_bank_arb #(
   input wire [CL2_NCORE-1:0] xbar_wback_free;
   input wire mshr_free_ok;
   input wire trk_free_ok;
+  input wire [CL2_MSHRS-1:0] mshr_valid;
 
   // WORK OFFERED
   input wire [CL2_MSHRS-1:0] mshr_want_replay;
@@ -137,7 +139,8 @@ module cl2_bank_arb #(
   localparam [2:0] IO_SLOTS = 3'd2;  // the I/O port keeps two
   localparam [1:0] WBACK_SLOTS = CL2_WBACK_SLOTS[1:0];
   localparam [1:0] TURN_LIMIT = 2'd3;
-  localparam [1:0] WAIT_LIMIT = 2'd3;  // requests that pass an MSHR read before it is due
+  localparam [1:0] WAIT_LIMIT = 2'd3;  // reads that pass an MSHR read before it is due
+  localparam integer IO_MSHR_LIMIT = 16;  // MSHRs the I/O port may hold before it is held out
 
   // CYCLE KIND AT P0
   // A read window may follow any cycle whose P0 holds no read operation, so a
@@ -465,7 +468,8 @@ module cl2_bank_arb #(
 
   // ELIGIBILITY
   // A core needs a response slot and a tracker entry, the I/O port a
-  // response slot, and a prefetch only its MSHR.
+  // response slot and fewer than IO_MSHR_LIMIT MSHRs of its own, and a
+  // prefetch only its MSHR.
   //
   // A destination whose MSHR wants a replay or send and lacks its slot is
   // held out of new requests until none of its MSHRs wants a read. An
@@ -478,6 +482,27 @@ module cl2_bank_arb #(
   reg [CL2_NSRC-1:0] read_starved;  // one of them lacks its slot
   wire [CL2_MSHRS-1:0] want_rs = (mshr_want_replay | mshr_want_send) & ~mshr_mnt;
 
+  // The I/O count lags by two cycles and a grant may already be on its
+  // way, so the port can hold up to IO_MSHR_LIMIT + 2 entries.
+  wire [CL2_MSHRS-1:0] io_held = mshr_valid & src_is[CL2_SRC_IO];
+  reg [CL2_MSHR_W:0] io_held_count;
+  reg io_full_q;
+
+  always @(*) begin
+    io_held_count = {(CL2_MSHR_W + 1) {1'b0}};
+    for (k = 0; k < CL2_MSHRS; k = k + 1) begin
+      io_held_count = io_held_count + {{CL2_MSHR_W{1'b0}}, io_held[k]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      io_full_q <= 1'b0;
+    end else begin
+      io_full_q <= io_held_count >= IO_MSHR_LIMIT[CL2_MSHR_W:0];
+    end
+  end
+
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
       read_wanted[d]    = (want_rs & src_is[d]) != {CL2_MSHRS{1'b0}};
@@ -488,7 +513,8 @@ module cl2_bank_arb #(
         src_ok_next[d] = init_done && mshr_free_ok && trk_free_ok && one_next[d] &&
             !read_hold_next[d];
       end else if (d[CL2_SRC_W-1:0] == CL2_SRC_IO) begin
-        src_ok_next[d] = init_done && mshr_free_ok && one_next[d] && !read_hold_next[d];
+        src_ok_next[d] = init_done && mshr_free_ok && one_next[d] && !read_hold_next[d] &&
+            !io_full_q;
       end else begin
         src_ok_next[d] = init_done && mshr_free_ok;
       end
@@ -538,11 +564,12 @@ module cl2_bank_arb #(
   wire send_on_b = |(send_hist_q & send_sel_q & 6'b111110);
 
   // MSHR READ AGES
-  // An entry counts the requests that enter P0 while it waits with its
-  // slot. After WAIT_LIMIT of them it is due, and a due entry takes the next
-  // read window ahead of requests and of entries not yet due. After an MSHR
-  // read the next window is offered to requests again, so several due
-  // entries take every other window and the request gap stays short.
+  // An entry counts the requests and the MSHR reads of other entries that
+  // enter P0 while it waits with its slot. After WAIT_LIMIT of them it is
+  // due, and due entries are picked in rotation ahead of entries not yet
+  // due. Being due only orders the MSHR reads. How many windows they get is
+  // left to the turn count, so no MSHR read closes a window to requests
+  // outside its turn.
   // The age clears when the entry's read enters P0 and is not dropped,
   // because a pick that loses its window to a request has not been served.
   reg [1:0] read_age_q[0:CL2_MSHRS-1];
@@ -551,7 +578,6 @@ module cl2_bank_arb #(
   wire [CL2_MSHRS-1:0] want_read = (mshr_want_replay | mshr_want_send) & mshr_slot_ok;
   wire read_due_any = read_due != {CL2_MSHRS{1'b0}};
   wire read_p0_kept = arb_pick_valid && (arb_pick_replay || arb_pick_send) && !pipe_p0_drop;
-  reg after_mshr_q;  // the last read was an MSHR read and no request window opened since
 
   always @(*) begin
     for (k = 0; k < CL2_MSHRS; k = k + 1) begin
@@ -571,17 +597,7 @@ module cl2_bank_arb #(
   wire [CL2_MSHR_W-1:0] rpick = index32(rpick_onehot);
   wire rpick_replay = (rpick_onehot & mshr_want_replay) != {CL2_MSHRS{1'b0}};
   wire read_work = want_read != {CL2_MSHRS{1'b0}};
-  wire req_turn = (!read_due_any || after_mshr_q) && (!read_work || (turn_q != TURN_LIMIT));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      after_mshr_q <= 1'b0;
-    end else if (read_p0_kept) begin
-      after_mshr_q <= 1'b1;
-    end else if (bank_req_open) begin
-      after_mshr_q <= 1'b0;
-    end
-  end
+  wire req_turn = !read_work || (turn_q != TURN_LIMIT);
 
   genvar ga;
   generate
@@ -591,7 +607,8 @@ module cl2_bank_arb #(
           read_age_q[ga] <= 2'd0;
         end else if (!(mshr_want_replay[ga] || mshr_want_send[ga]) || read_served[ga]) begin
           read_age_q[ga] <= 2'd0;
-        end else if (want_read[ga] && xbar_req_valid && (read_age_q[ga] != WAIT_LIMIT)) begin
+        end else if (want_read[ga] && (xbar_req_valid || read_p0_kept) &&
+            (read_age_q[ga] != WAIT_LIMIT)) begin
           read_age_q[ga] <= read_age_q[ga] + 2'd1;
         end
       end
