@@ -552,6 +552,7 @@ module cl2_bank #(
       .xbar_wback_free     (xbar_wback_free),
       .mshr_free_ok        (mshr_free_ok),
       .trk_free_ok         (trk_free_ok),
+      .mshr_valid          (mshr_valid),
       .mshr_want_replay    (mshr_want_replay),
       .mshr_want_send      (mshr_want_send),
       .mshr_want_install   (mshr_want_install),
