@@ -759,8 +759,10 @@ module cl2_bank_arb #(
       arb_pick_send    <= r_take && !rpick_replay;
       arb_pick_install <= i_take;
       arb_pick_srsp    <= s_take;
-      if (r_take) begin
-        rptr_q <= rpick + 1'b1;
+      // The read pointer moves only for a read that was kept. A pick that a
+      // request drops would otherwise move the rotation past its entry.
+      if (read_p0_kept) begin
+        rptr_q <= arb_pick_mshr + 1'b1;
       end
       if (i_take) begin
         wptr_q <= ipick + 1'b1;
