@@ -220,21 +220,28 @@ as two beats over two cycles. The bank arbiter therefore opens a read window
 every other cycle. The cycles between are non-read cycles.
 
 - In a read window it issues an operation that sends data: a new request, a
-  replay, or an MSHR completion sending from its line buffer. When requests
-  and completions both wait, requests get three of every four read windows.
-- An MSHR entry that wants a replay or send and has its response slot
-  counts the requests that enter P0 ahead of it. After three
-  (``WAIT_LIMIT``) it is due. A due entry closes the next read window to
-  requests and takes it, ahead of entries that are not due, and due entries
-  are picked in rotation among themselves. After any MSHR read the next
-  window is offered to requests again, so due entries take at most every
-  other window. The age clears only when the entry's read enters P0 and is
-  not dropped for a request.
+  replay, or an MSHR completion sending from its line buffer. While MSHR
+  reads wait, a window is closed to requests after three request grants
+  (``TURN_LIMIT``) and goes to an MSHR read, so MSHR reads get at most one
+  window in four while requests wait. They also take any window that no
+  request uses.
+- The due rule only chooses which MSHR entry takes an MSHR read window. An
+  entry that wants a replay or send and has its response slot counts the
+  reads that enter P0 ahead of it, requests and other MSHR reads alike.
+  After three (``WAIT_LIMIT``) it is due. Due entries are picked in
+  rotation ahead of entries that are not due, and a due entry never closes
+  a window to requests. The age clears only when the entry's read enters P0
+  and is not dropped for a request.
+- The read pointer moves only when an MSHR read enters P0 and is kept. A
+  pick made in a window that a request then takes is dropped and leaves the
+  pointer where it was.
 - No read window opens while the directory repair queue holds an entry
   (see Directory repair after ECC_ERR).
-- In a non-read cycle it issues SRSP messages, MSHR installs and other
-  non-read work, then prefetches. When MSHR work waits it gets at least one of
-  every four non-read cycles, oldest first. SRSP messages take the rest.
+- In a non-read cycle it issues a directory repair first. Other non-read
+  work follows: SRSP messages and MSHR installs, then prefetches. While
+  both SRSP messages and installs wait, installs get exactly one of every
+  four non-read cycles that no repair takes, in rotation, and SRSP messages
+  the other three.
 - One cycle in every 32 (``CL2_MAINT_PERIOD``) is a maintenance slot for
   maintenance, flush and scrub operations. A waiting operation is also
   taken in an idle read window, which no MSHR work or non-read work wants,
@@ -257,20 +264,47 @@ every other cycle. The cycles between are non-read cycles.
   SRSP message or an install, even right behind a non-read operation, but
   an install never goes right behind an install.
 
-An MSHR read therefore waits at most three request grants and then one
-window for each due entry picked before it. The entries that can be due at
-the same time are those that want a read with their slot, so the wait
-depends on the bank's own MSHR work and never on how many requests the
-sources offer. Counted in requests, at most 35 pass an entry that wants a
-read with its slot: three before it is due, one granted before it became
-due, and one after each of the other 31 entries. ``cl2_mshr_wait_chk``
-checks this in every top-level test.
+At most three requests go between two MSHR reads while MSHR reads wait,
+so an MSHR read waits at most 4(*k* + 1) read windows, where *k* is the
+number of MSHR reads picked ahead of it. We bound *k* for an entry that
+keeps its slot:
+
+- Before the entry is due, at most three reads pass it, so at most three
+  MSHR reads go ahead of it.
+- Once it is due, only due entries are picked, in rotation, and the pointer
+  moves only on a kept read. Each of the other 31 entries is therefore
+  picked at most once before it.
+
+So *k* is at most 3 + 31 = 34. Counted exactly, the entry waits at most
+3 + 31 + 3 x 32 + 1 = 131 read windows including its own, of which at most
+3 + 3 x 32 = 99 go to requests. Both depend only on the bank's own MSHR
+work and never on how many requests the sources offer. Maintenance slots
+and repairs come on top, as for requests. An entry that loses its slot
+waits for its destination's earlier answers (see Response slots) and then
+starts again.
+
+For example, when entries A, B and C are due together and requests keep
+waiting, the windows go to up to three requests, A, three requests, B,
+three requests and C. C waits 12 windows, which is 4(*k* + 1) with
+*k* = 2.
+
+``cl2_mshr_wait_chk`` checks in every top-level test that at
+most 99 requests and 130 reads pass an entry while it keeps its slot.
+
+A read normally sends its first beat 8 cycles after P0, and the early read
+of the predicted way 7 cycles after. The early read is started at P2 only
+when P4 holds no request or send and the response port is free in both
+cycles its beats would use (``rsp_early_ok``). A read two cycles ahead is
+at P4 in that cycle, and if it missed its predicted way its beats come 8
+and 9 cycles after its own P0, one of which an early read behind it would
+also use. The P4 condition keeps the two apart, so first beats on
+``bank_rspd`` are always at least two cycles apart.
 
 The repair queue holds four entries and cannot overflow:
 
 - A read reaches its first beat 7 or 8 cycles after P0, and first beats are
-  at least two cycles apart, so at most four reads are in flight behind the
-  read whose grant makes the first push.
+  at least two cycles apart, so at most four
+  reads are in flight behind the read whose grant makes the first push.
 - From the cycle after that push no read enters P0, and the repair is taken
   in every cycle that no tag write of an install and no AMO gap blocks.
   Installs and AMOs issued before the push block at most three of the
@@ -300,7 +334,15 @@ slot counters.
 A new request is eligible when the bank has a free MSHR, a response slot for
 its destination and, for a core, a free completion-tracker entry. Eligibility
 (``bank_src_ok``) is registered, and an MSHR freed at P3 counts from the next
-cycle. The crossbar registers its one-hot grant at the end of cycle 2 and the
+cycle.
+
+The I/O port is not eligible at a bank while it holds 16 or more of the
+bank's MSHRs (``IO_MSHR_LIMIT``). The count is taken from the MSHR valid and
+source bits and registered, so it lags by two cycles and one more grant can
+be on its way. The port therefore holds at most 18 of the 32 entries, and at
+least 14 stay for the cores and the prefetcher. Without the limit the port's
+32 open read lines per bank could fill every MSHR, and a core hit would not
+be eligible until a miss retired. The crossbar registers its one-hot grant at the end of cycle 2 and the
 payload is muxed in P0.
 
 Each core holds three REQ credits. The crossbar arbiter is oldest first with
@@ -2208,10 +2250,11 @@ Budgets
      - 96
      - A read window comes every 2 cycles. With the eight cores and the I/O
        port waiting, a rotation is 9 grants, one per source, plus the MSHR
-       reads issued at the bank in it. We charge 3 MSHR reads per rotation,
-       the share that the turn rule leaves them, so a grant costs 8/3 cycles
-       and a rotation 24. The due rule changes when an MSHR read is taken,
-       not how many there are.
+       reads issued at the bank in it. While requests wait, the turn rule
+       gives MSHR reads at most one window per three request grants, whatever
+       their ages and whatever the other sources do. We charge that quota,
+       3 MSHR reads per rotation, so a grant costs 8/3 cycles and a rotation
+       24. The due rule only chooses which entry takes an MSHR window.
 
        Core: its newest request has two of its own ahead in the pool and
        arrives at least 1 cycle after the grant that returned its credit.
@@ -2228,6 +2271,12 @@ Budgets
        one more cycle, and its replay after snoops closes one more cycle in
        an MSHR window, 4 cycles per operation. A span of 96 cycles holds at
        most 3 slots, so 81 + 12 = 93 and 83 + 12 = 95, at or under 96.
+
+       An I/O write granted in a rotation installs its line, and the
+       install's tag write closes one more cycle. The port is granted once
+       per rotation, so this adds at most 3 cycles to the core figure,
+       93 + 3 = 96. An I/O write takes the port's grant, so it never adds to
+       an I/O read of the same rotations.
    * - throughput
      - 90%
      - Four banks give one line each every 2 cycles, 2 lines per cycle, which
@@ -2253,9 +2302,13 @@ Budgets
      - R input register 1 + ``bank_rspd`` 1 + response input register 1 = 3
    * - SRSP drain
      - bound
-     - At most 16 messages wait (two slots per core). They get 3 of every 4
-       non-read cycles, so the last is issued within 16 x 4/3 = 22 non-read
-       cycles, which is 44 cycles, plus the maintenance slots.
+     - At most 16 messages wait (two slots per core). Installs get exactly
+       one of every four non-read cycles that no repair takes, so SRSP
+       messages get the other three, and the last is issued within
+       16 x 4/3 = 22 non-read cycles, which is 44 cycles, plus the
+       maintenance slots. A directory repair goes ahead of all of them and
+       adds 2 cycles, one per uncorrectable grant at the bank. The 44
+       cycles assume none, as the loaded-hit sum does.
    * - SRSP transfer
      - none
      - A head offered in cycle *A* reaches the writeback slot in *A*\ +2.
@@ -2283,10 +2336,10 @@ The loaded-hit sum assumes:
   master that takes R and B beats at once.
 - Hits that meet no snoop, maintenance operation or I/O write of their own
   line. Hits that do are treated under Worst hit at one bank.
-- At most 3 MSHR reads at the loaded bank per rotation. Under the loaded
-  traffic they are the replays of I/O writes parked for snoops, at most one
-  per rotation because the port is granted once in it, and the replays of
-  requests that met an operation of their line.
+- At most 3 MSHR reads at the loaded bank per rotation, which the turn rule
+  enforces however many entries want a read. Stores of other cores to
+  shared lines and I/O write replays can only make MSHR reads wait longer
+  (see Arbitration), never take more windows from the hit.
 - One-line I/O reads. I/O writes to the loaded bank, and reads of several
   lines, share the port's one grant per rotation and lengthen the I/O
   figure, but never the cores'.
@@ -2322,14 +2375,13 @@ A request slot can stay closed for several reasons:
 - A maintenance operation takes a read window, and its tag write slot
   closes one more cycle.
 - One read window in four goes to MSHR work once three requests have been
-  granted since the last one, and a due MSHR entry takes the window after
-  a request window.
+  granted since the last one.
 - Non-read work takes the cycle after a P0 that held no non-read operation,
   and the tag write slots of installs fall between.
 - No read window opens while the repair queue holds an entry.
 
 An idle window goes to maintenance only after a request window that no
-request took, and the 32-cycle period adds due operations on top. With
+request took, and the 32-cycle period adds maintenance operations on top. With
 every other input of ``cl2_bank_arb`` free, the solver reaches closed runs
 of 33 cycles while some source is eligible and proves that none is longer
 than 34 (44 under the earlier rules, which gave an idle window after any
@@ -2337,8 +2389,9 @@ read window and closed five cycles per maintenance operation). The take is
 decided from the offer of the cycle before, which adds to the run. We take
 34 as the bound, so a request slot opens at least once in every 35 cycles
 (see Hit latency under contention in the verification document). The due
-rule and the hold leave the figures unchanged, because a due entry takes
-only the window after a request window and MSHR picks never age an entry.
+rule, the hold and the I/O MSHR limit leave the figures unchanged, because
+MSHR reads take windows only under the turn rule and the other two change
+only eligibility.
 
 The bound assumes no uncorrectable grant. The solver proves it with the
 repair queue empty, and proves separately (``bank_arb_fix_room``) that the
@@ -2389,9 +2442,11 @@ these terms:
 
 - A core request reaches P4 at most 89 cycles after its valid (the 93 of
   the budget less P4 to the first beat).
-- A replay waits at most three request grants and one window, 8 cycles, and
-  one maintenance slot, 4 cycles, so 12 cycles from its wake to its P0, and
-  8 more to its first beat.
+- A replay that is alone at the bank waits at most three request grants and
+  one window, 8 cycles, and one maintenance slot, 4 cycles, so 12 cycles
+  from its wake to its P0, and 8 more to its first beat. With *k* MSHR
+  reads picked ahead of it, its wait is 4(*k* + 1) windows (see
+  Arbitration).
 - A snoop round trip is at most *S* = 23 + 44 + *D* cycles from the P4 of
   the snooping operation until its replay wants a read. 23 cycles is the
   difference between the snooped hit of ``top.snooped_hit`` and the
@@ -2412,17 +2467,19 @@ these terms:
      - sum
    * - core hit, eight cores and the I/O port reading and writing, no
        operation of its line
-     - 93
-     - loaded-hit budget, with at most one I/O write replay per rotation
+     - 96
+     - loaded-hit budget with the tag writes of the I/O writes, MSHR reads
+       within the turn quota
    * - I/O read with *w* I/O writes to the bank ahead of it at the port
      - 95 + 24 *w* + *H*
      - each request ahead at the port costs one more rotation, and *H* is
        the time the port is held for a parked write of its own
-   * - I/O write
-     - granted within 83
-     - the same rotation as an I/O read less the 12 cycles to the R beat.
-       Its time from the grant to B is set by the I/O port and is not
-       derived here
+   * - I/O write, to its grant
+     - 83 + 24 *w* + *H*
+     - the same rotation as an I/O read less the 12 cycles to the R beat
+   * - I/O write, to its B
+     - no closed figure
+     - see below
    * - core hit that meets an I/O write of its own line
      - 193 + *D* + 4 *r*
      - 89 + *S* + 12 for the write's replay + 5 to its P4 and the wake +
@@ -2451,7 +2508,24 @@ these terms:
 
 *H* is at most the time the port's oldest answer at the bank takes to
 leave (its grant to the adapter's drain) plus 12 cycles for the write's
-pick, because the held port takes no new slot. Every case that meets an
+pick, because the held port takes no new slot.
+
+An I/O write cannot be given a bound to its B in cycles of the L2 alone:
+
+- A line held by a core is snooped first, which adds the round trip *S*
+  and with it the L1's answer time *D*.
+- A line that misses is read from memory first, which adds the memory
+  latency *L*.
+- The B waits until every line of the burst is done and the older burst of
+  its AWID is complete, so it also carries the whole chain of earlier
+  bursts of that ID, each with its own *S* and *L*.
+
+For one line that hits with no snoop and no older burst of its ID, the
+bank's work is the grant (83 + 24 *w* + *H*), then 24 cycles for its P0 to
+P4, the merge into line buffer B and the install, as for a scrub. The
+IO_DONE answer and the B queue of the port follow. A snoop adds
+*S* + 12 for the write's replay, and a miss adds the 8 cycles to ARVALID,
+*L* and the install after the fill. Every case that meets an
 operation of its own line is above 96 cycles even with *D* = 0 and
 *r* = 0, because the hit reaches P4 late in the loaded rotation and then
 waits for a snoop round trip or a write. These cases stay on the
