@@ -554,9 +554,10 @@ Each bank serves the requests offered to it in rotations. Within a rotation
 the oldest eligible request among the sources not yet served in that rotation
 is taken, and a new rotation starts when every waiting source has been served.
 Requests of two cores that reach the L2 port in the same cycle count the lower
-core as older. A request that stays eligible therefore waits for at most 19
-requests of other sources (two rotations over the ten sources) before it is
-taken. A request is eligible when the bank has a free MSHR, a response slot
+core as older. A request that stays eligible therefore waits for at most 16
+requests of other sources (two rotations over the eight cores and the I/O
+port, because a prefetch is taken only in a slot that no other source can
+use) before it is taken. A request is eligible when the bank has a free MSHR, a response slot
 for the requester and, for a core, a free completion-tracker entry.
 
 L1 obligations
@@ -1114,7 +1115,9 @@ lines of one burst are served in parallel.
   its AR handshake and a later line from the cycle the port reaches it in
   its burst. A line stops counting in the cycle after its bank takes it,
   also when it then waits for memory. The port keeps up to 64 read bursts and 32 read lines per bank
-  (64 with ``BANKS`` = 1) open. Once those are in use, further reads wait
+  (64 with ``BANKS`` = 1) open. A bank takes no line of the port while the
+  port holds 16 of the bank's MSHRs, so at most 18 lines of one bank wait
+  for memory at once and the others wait untaken. Once those are in use, further reads wait
   in a two-entry AR queue and then at ARREADY.
 - Writes keep AW order within an AWID, both for their B and for when their
   data becomes visible. No line of a write burst is written before every
