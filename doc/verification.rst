@@ -459,10 +459,11 @@ assume-guarantee reasoning. The boundaries are the ports of
 ``cl2_bank_arb`` and of the bank's request arbiter (``cl2_req_arb``, as the
 crossbar instantiates it for each bank).
 
-``cl2_bank_arb_fv`` holds ``cl2_bank_arb`` alone. Only the ports that the
-crossbar and the pipeline tie together are connected. Every other input is
-left open, and the script turns it into a free input in every cycle: MSHR
-work, installs, SRSP messages, directory repairs, response and WbAck slots
+``cl2_bank_arb_fv`` holds ``cl2_bank_arb`` and a directory repair queue
+(``cl2_bank_fix``). Only the ports that the crossbar, the pipeline and the
+repair queue tie together are connected. Every other input is left open,
+and the script turns it into a free input in every cycle: MSHR work and
+MSHR valid bits, installs, SRSP messages, response and WbAck slots
 returned, forwarded fills, free MSHRs and tracker entries, and the
 maintenance offer. Three rules are taken from the bank:
 
@@ -472,6 +473,11 @@ maintenance offer. Three rules are taken from the bank:
 - ``pipe_p0_drop`` is ``arb_pick_valid`` and ``xbar_req_valid``, as in
   ``cl2_bank_pipe``.
 - ``init_done`` rises once and stays high.
+
+The repair queue is fed from the reads that entered P0. A push
+(``fix_push``, free) may come only 7 or 8 cycles after a request, replay or
+send entered P0 and never in two cycles in a row, as the first beats on the
+data port do. A maintenance operation never pushes.
 
 Its property ``arb_open_gap`` is that ``bank_req_open`` is low for at most
 34 cycles in a row while some source is eligible. It is proved by
@@ -486,6 +492,11 @@ uses depends on ``BANKS``, ``SETS`` or the bank's ``MSHRS``, so the
 property holds for every geometry. The depth has to exceed the longest
 closed run, so an arbiter change that lengthens the runs needs a larger
 depth, and until it gets one the check fails rather than passes.
+``arb_open_gap`` assumes no push, because an uncorrectable grant closes the
+read windows on purpose. ``bank_arb_fix_room`` proves by k-induction at
+depth 30 that, with every read allowed to push, a push never meets a full
+queue unless a repair leaves in that cycle, and that the queue entries stay
+packed.
 
 ``cl2_req_wait_fv`` holds ``cl2_req_arb`` with two cores presenting one head
 each at its ``req_valid`` input, and sources 2 to 9 idle. A head stays in
@@ -512,7 +523,8 @@ held until ``bank_mnt_take``. ``HAS_ECC`` is 0, so the scrubber is not
 built, and its operations arrive on the maintenance port as
 ``CL2_MOP_SCRUB_WAY`` instead. The crossbar and the environment are those
 of the bank harness above, and its properties are the hit-latency
-properties listed there, from P0 to both beats. ``bank_load_reach`` shows
+properties listed there, from P0 to both beats. PDR proves them in every
+reachable state (``bank_load_prove``, run in CI). ``bank_load_reach`` shows
 a maintenance operation taken while a hit waits for its first beat, so the
 free port does meet hits in flight.
 
