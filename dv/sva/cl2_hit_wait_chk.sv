@@ -26,6 +26,7 @@ module cl2_hit_wait_chk #(
   localparam int NROT = NSRC - FILL;
   localparam int WAIT_MAX = (2 * (NROT - 1) + 1) * (GAP_MAX + 1);
   localparam int HIT_MAX = WAIT_MAX + BEAT_MAX;
+  localparam int OTHERS_MAX = 2 * (NROT - 1);  // grants to other sources while a head waits
 
   longint cycle_q;
   logic [NSRC-1:0] grant;
@@ -33,6 +34,8 @@ module cl2_hit_wait_chk #(
   logic [NSRC-1:0] grant_q;
   logic [NROT-1:0] follow_q;
   longint start_q[NROT];
+  int others_q[NROT];
+  int others_worst_q;
 
   // P0 TO P4
   logic [3:0] p_follow_q;
@@ -119,6 +122,8 @@ module cl2_hit_wait_chk #(
       pend_v_q   <= '0;
       hits_seen  <= 0;
       worst_seen <= 0;
+      others_worst_q <= 0;
+      for (int s = 0; s < NROT; s++) others_q[s] <= 0;
     end else begin
       cycle_q <= cycle_q + 1;
       valid_q <= req_valid;
@@ -127,9 +132,14 @@ module cl2_hit_wait_chk #(
       for (int s = 0; s < NROT; s++) begin
         if (follow_q[s]) begin
           if (grant[s] || !src_ok[s] || !req_valid[s]) follow_q[s] <= 1'b0;
+          if (xbar_req_valid && (xbar_req_src != s[3:0])) begin
+            others_q[s] <= others_q[s] + 1;
+            if (others_q[s] + 1 > others_worst_q) others_worst_q <= others_q[s] + 1;
+          end
         end else if (req_valid[s] && (!valid_q[s] || grant_q[s]) && src_ok[s]) begin
           follow_q[s] <= 1'b1;
           start_q[s]  <= cycle_q;
+          others_q[s] <= 0;
         end
       end
 
@@ -170,6 +180,8 @@ module cl2_hit_wait_chk #(
     a_hit_wait_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
         follow_q[gs] |-> (cycle_q - start_q[gs] <= WAIT_MAX));
+    a_hit_wait_others :
+    assert property (@(posedge clk) disable iff (!rst_n) others_q[gs] <= OTHERS_MAX);
   end
 
   for (genvar gi = 0; gi < PENDING; gi++) begin : g_pend
@@ -187,6 +199,8 @@ module cl2_hit_wait_chk #(
     if ($test$plusargs("hit_wait_report")) begin
       $display("cl2_hit_wait_chk %m: %0d followed hits, longest %0d cycles from view to first beat, bound %0d",
                hits_seen, worst_seen, HIT_MAX);
+      $display("cl2_hit_wait_chk %m: at most %0d grants to other sources while a head waited, bound %0d",
+               others_worst_q, OTHERS_MAX);
     end
   end
 
