@@ -553,3 +553,85 @@ run.
        top-level I/O tests and the write-slot tests
        (``top.io_slots_full_b4`` and the others of
        ``dv/top/cl2_io_slot_tests.svh``): pass.
+   * - RV-07
+     - Due MSHR entries closed the next read window to requests and took
+       every other window, so MSHR reads could take up to half the windows.
+       Three cores storing to shared lines (one CleanUnique replay each per
+       rotation) and the I/O write replay give 4 MSHR reads per rotation, a
+       rotation of 26 cycles and a core hit of 3 x 26 - 1 + 10 + 12 = 99
+       cycles, 123 with seven storing cores.
+     - target miss (loaded hit)
+     - MSHR reads keep the turn quota of one window per three request
+       grants while requests wait, and the due rule only orders them. An
+       entry ages on every read that passes it. The read pointer moves only
+       on a kept MSHR read, because a pick dropped for a request moved it
+       past its entry and let one entry lose every turn to another that was
+       due again in time for each MSHR window.
+     - ``bank_arb_gap``, ``bank_arb_reach``, ``bank_arb_fix_room``,
+       ``bank_hit_prove``, ``bank_load_prove``: pass. ``top.loaded_hit``
+       (55 cycles) and the three ``top.loaded_hit_io`` tests: pass, with
+       ``cl2_mshr_wait_chk`` bound to every bank arbiter.
+   * - RV-08
+     - The I/O write row gave no time from the grant to the B, and the
+       loaded-hit sum did not charge the tag write of an I/O write's
+       install.
+     - gap
+     - The tag write adds at most 3 cycles to the core figure, 96. No
+       figure to the B is given, because the write waits for the L1s'
+       snoop answers, for memory on a miss and for every older burst of its
+       AWID. Its terms are listed under Worst hits under load.
+     - ``top.loaded_hit_io_write``: known failure, 436, 333 and 321
+       cycles at seeds 153, 1153 and 2153, every worst case a hit that
+       meets a snoop of its own line. The worst hits without a snoop of
+       their line are 202, 181 and 162 cycles.
+   * - RV-09
+     - With the old due rule, entries A, B and C due together take A, a
+       request, B, a request, C, so C waits 3 + 2 x 2 + 1 = 8 windows, not
+       the 6 written.
+     - gap
+     - The wait is restated for the turn quota as 4(*k* + 1) windows with
+       *k* at most 34 for an entry that keeps its slot, 131 windows of
+       which 99 go to requests. In the example C waits 12 windows.
+     - ``cl2_mshr_wait_chk`` in every top-level test. ``top.loaded_hit``
+       reports at most 10 requests and 15 reads passing an entry.
+   * - RV-10
+     - A read that misses its predicted way sends 8 and 9 cycles after P0,
+       and an early read of the next window 7 and 8 cycles after its own P0
+       two cycles later, so both would drive ``bank_rspd`` in one cycle. The
+       documents did not say what prevents it.
+     - gap (possible data corruption)
+     - None needed in the RTL. The early read starts at P2 only when P4
+       holds no request or send and the response port is free for both of
+       its beats, and the read two cycles ahead is at P4 then. The rule is
+       written under Arbitration.
+     - ``bank_short`` (one user per data-port cycle, depth 25) and
+       ``bank_hit_prove``: pass.
+   * - RV-11
+     - The interface gave 19 requests of other sources over ten sources,
+       the architecture 16 over nine, with the prefetcher outside the
+       rotation.
+     - gap
+     - Both give 16, because a prefetch takes only a slot that no other
+       source can use. ``cl2_hit_wait_chk`` also checks that a waiting head
+       sees at most 16 grants to other sources, besides the 603 cycles.
+     - ``top.loaded_hit`` (at most 7 grants to others) and the
+       ``top.loaded_hit_io`` tests: pass.
+   * - RV-12
+     - The I/O port may keep 32 read lines per bank open, as many as the
+       bank has MSHRs, so it could fill every MSHR of a bank and a core hit
+       would not be eligible until a miss retired.
+     - target miss (unbounded wait)
+     - The I/O port is not eligible at a bank while it holds 16
+       (``IO_MSHR_LIMIT``) of its MSHRs, from a registered count. It holds
+       at most 18.
+     - ``top.io_read_stream``: pass, 49.0 reads in flight on average
+       against 38.7. The ``top.loaded_hit_io`` tests: pass.
+   * - RV-13
+     - The SRSP drain bound did not count directory repairs, which go ahead
+       of all non-read work, and said installs get at least one of four
+       non-read cycles, which does not leave SRSP messages three of four.
+     - gap
+     - Installs get exactly one of four non-read cycles that no repair
+       takes. Each repair adds 2 cycles to the drain, and the 44 cycles
+       assume no uncorrectable grant, as the loaded-hit sum does.
+     - none, text only

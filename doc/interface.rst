@@ -1116,8 +1116,8 @@ lines of one burst are served in parallel.
   its burst. A line stops counting in the cycle after its bank takes it,
   also when it then waits for memory. The port keeps up to 64 read bursts and 32 read lines per bank
   (64 with ``BANKS`` = 1) open. A bank takes no line of the port while the
-  port holds 16 of the bank's MSHRs, so at most 18 lines of one bank wait
-  for memory at once and the others wait untaken. Once those are in use, further reads wait
+  port holds 16 of the bank's MSHRs, so at most 18 lines of one bank are
+  taken at once and the others wait untaken. Once those are in use, further reads wait
   in a two-entry AR queue and then at ARREADY.
 - Writes keep AW order within an AWID, both for their B and for when their
   data becomes visible. No line of a write burst is written before every
