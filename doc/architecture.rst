@@ -303,8 +303,8 @@ also use. The P4 condition keeps the two apart, so first beats on
 The repair queue holds four entries and cannot overflow:
 
 - A read reaches its first beat 7 or 8 cycles after P0, and first beats are
-  at least two cycles apart, so at most four
-  reads are in flight behind the read whose grant makes the first push.
+  at least two cycles apart, so at most four reads are in flight behind the
+  read whose grant makes the first push.
 - From the cycle after that push no read enters P0, and the repair is taken
   in every cycle that no tag write of an install and no AMO gap blocks.
   Installs and AMOs issued before the push block at most three of the
@@ -334,7 +334,8 @@ slot counters.
 A new request is eligible when the bank has a free MSHR, a response slot for
 its destination and, for a core, a free completion-tracker entry. Eligibility
 (``bank_src_ok``) is registered, and an MSHR freed at P3 counts from the next
-cycle.
+cycle. The crossbar registers its one-hot grant at the end of cycle 2 and the
+payload is muxed in P0.
 
 The I/O port is not eligible at a bank while it holds 16 or more of the
 bank's MSHRs (``IO_MSHR_LIMIT``). The count is taken from the MSHR valid and
@@ -342,8 +343,7 @@ source bits and registered, so it lags by two cycles and one more grant can
 be on its way. The port therefore holds at most 18 of the 32 entries, and at
 least 14 stay for the cores and the prefetcher. Without the limit the port's
 32 open read lines per bank could fill every MSHR, and a core hit would not
-be eligible until a miss retired. The crossbar registers its one-hot grant at the end of cycle 2 and the
-payload is muxed in P0.
+be eligible until a miss retired.
 
 Each core holds three REQ credits. The crossbar arbiter is oldest first with
 a guaranteed slot per source, so every source is granted once per rotation
