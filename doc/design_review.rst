@@ -625,7 +625,8 @@ run.
        (``IO_MSHR_LIMIT``) of its MSHRs, from a registered count. It holds
        at most 18.
      - ``top.io_read_stream``: pass, 49.0 reads in flight on average
-       against 38.7. The ``top.loaded_hit_io`` tests: pass.
+       against 38.7. The other ``top.io_`` tests in all four builds and
+       the ``top.loaded_hit_io`` tests: pass.
    * - RV-13
      - The SRSP drain bound did not count directory repairs, which go ahead
        of all non-read work, and said installs get at least one of four
