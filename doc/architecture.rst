@@ -220,11 +220,28 @@ as two beats over two cycles. The bank arbiter therefore opens a read window
 every other cycle. The cycles between are non-read cycles.
 
 - In a read window it issues an operation that sends data: a new request, a
-  replay, or an MSHR completion sending from its line buffer. When requests
-  and completions both wait, requests get three of every four read windows.
-- In a non-read cycle it issues SRSP messages, MSHR installs and other
-  non-read work, then prefetches. When MSHR work waits it gets at least one of
-  every four non-read cycles, oldest first. SRSP messages take the rest.
+  replay, or an MSHR completion sending from its line buffer. While MSHR
+  reads wait, a window is closed to requests after three request grants
+  (``TURN_LIMIT``) and goes to an MSHR read, so MSHR reads get at most one
+  window in four while requests wait. They also take any window that no
+  request uses.
+- The due rule only chooses which MSHR entry takes an MSHR read window. An
+  entry that wants a replay or send and has its response slot counts the
+  reads that enter P0 ahead of it, requests and other MSHR reads alike.
+  After three (``WAIT_LIMIT``) it is due. Due entries are picked in
+  rotation ahead of entries that are not due, and a due entry never closes
+  a window to requests. The age clears only when the entry's read enters P0
+  and is not dropped for a request.
+- The read pointer moves only when an MSHR read enters P0 and is kept. A
+  pick made in a window that a request then takes is dropped and leaves the
+  pointer where it was.
+- No read window opens while the directory repair queue holds an entry
+  (see Directory repair after ECC_ERR).
+- In a non-read cycle it issues a directory repair first. Other non-read
+  work follows: SRSP messages and MSHR installs, then prefetches. While
+  both SRSP messages and installs wait, installs get exactly one of every
+  four non-read cycles that no repair takes, in rotation, and SRSP messages
+  the other three.
 - One cycle in every 32 (``CL2_MAINT_PERIOD``) is a maintenance slot for
   maintenance, flush and scrub operations. A waiting operation is also
   taken in an idle read window, which no MSHR work or non-read work wants,
@@ -247,6 +264,61 @@ every other cycle. The cycles between are non-read cycles.
   SRSP message or an install, even right behind a non-read operation, but
   an install never goes right behind an install.
 
+At most three requests go between two MSHR reads while MSHR reads wait,
+so an MSHR read waits at most 4(*k* + 1) read windows, where *k* is the
+number of MSHR reads picked ahead of it. We bound *k* for an entry that
+keeps its slot:
+
+- Before the entry is due, at most three reads pass it, so at most three
+  MSHR reads go ahead of it.
+- Once it is due, only due entries are picked, in rotation, and the pointer
+  moves only on a kept read. Each of the other 31 entries is therefore
+  picked at most once before it.
+
+So *k* is at most 3 + 31 = 34. Counted exactly, the entry waits at most
+3 + 31 + 3 x 32 + 1 = 131 read windows including its own, of which at most
+3 + 3 x 32 = 99 go to requests. Both depend only on the bank's own MSHR
+work and never on how many requests the sources offer. Maintenance slots
+and repairs come on top, as for requests. An entry that loses its slot
+waits for its destination's earlier answers (see Response slots) and then
+starts again.
+
+For example, when entries A, B and C are due together and requests keep
+waiting, the windows go to up to three requests, A, three requests, B,
+three requests and C. C waits 12 windows, which is 4(*k* + 1) with
+*k* = 2.
+
+``cl2_mshr_wait_chk`` checks in every top-level test that at
+most 99 requests and 130 reads pass an entry while it keeps its slot.
+
+A read normally sends its first beat 8 cycles after P0, and the early read
+of the predicted way 7 cycles after. The early read is started at P2 only
+when P4 holds no request or send and the response port is free in both
+cycles its beats would use (``rsp_early_ok``). A read two cycles ahead is
+at P4 in that cycle, and if it missed its predicted way its beats come 8
+and 9 cycles after its own P0, one of which an early read behind it would
+also use. The P4 condition keeps the two apart, so first beats on
+``bank_rspd`` are always at least two cycles apart.
+
+The repair queue holds four entries and cannot overflow:
+
+- A read reaches its first beat 7 or 8 cycles after P0, and first beats are
+  at least two cycles apart, so at most four reads are in flight behind the
+  read whose grant makes the first push.
+- From the cycle after that push no read enters P0, and the repair is taken
+  in every cycle that no tag write of an install and no AMO gap blocks.
+  Installs and AMOs issued before the push block at most three of the
+  first four cycles, so a repair leaves by the fourth and one leaves in
+  every cycle after it.
+- At most two more pushes come before that, so the queue holds at most three
+  entries.
+
+``bank_arb.sby`` checks that a push never meets a full queue without a
+repair leaving, with every read allowed to come back uncorrectable. The
+last read in flight pushes 9 cycles after the first push and leaves one
+cycle later, so uncorrectable grants close the read windows for up to 10
+cycles. The loaded-hit budget assumes none.
+
 The writeback slots offer no message in a cycle whose P0 is empty right
 behind a request. Such a cycle follows a non-read cycle that nothing used,
 and a message offered then would take the read window. Held for one cycle,
@@ -264,6 +336,14 @@ its destination and, for a core, a free completion-tracker entry. Eligibility
 (``bank_src_ok``) is registered, and an MSHR freed at P3 counts from the next
 cycle. The crossbar registers its one-hot grant at the end of cycle 2 and the
 payload is muxed in P0.
+
+The I/O port is not eligible at a bank while it holds 16 or more of the
+bank's MSHRs (``IO_MSHR_LIMIT``). The count is taken from the MSHR valid and
+source bits and registered, so it lags by two cycles and one more grant can
+be on its way. The port therefore holds at most 18 of the 32 entries, and at
+least 14 stay for the cores and the prefetcher. Without the limit the port's
+32 open read lines per bank could fill every MSHR, and a core hit would not
+be eligible until a miss retired.
 
 Each core holds three REQ credits. The crossbar arbiter is oldest first with
 a guaranteed slot per source, so every source is granted once per rotation
@@ -307,6 +387,18 @@ The slots cannot deadlock:
   already on their way. The writeback slots and the SRSP FIFO always drain,
   every snoop response reaches its bank, and every snooping request and
   completion can go ahead.
+
+An eligible destination keeps one slot promised to its next request, so
+an MSHR read of that destination needs two free slots. A destination with
+an MSHR that wants a replay or send and finds too few slots is therefore
+held out of new requests (``read_hold_q``) until none of its MSHRs wants a
+read. The entry then needs only one slot, which the destination's earlier
+answers free within their fixed time, and no new request can take it.
+Without the hold an I/O write parked for snoops waited up to about 950
+cycles for its replay at ``top.loaded_hit_io_write``, because the port has
+two slots and its stream of writes kept one promised. The hold is decided
+from registered state and the MSHR want bits, so ``xbar_req_valid`` stays
+off ``bank_src_ok``, ``bank_req_open`` and the slot counters.
 
 The second rule keeps a miss from holding a response slot of its core for
 the whole memory latency, where that core's hits need it. WbAcks have slots
@@ -2219,10 +2311,13 @@ Budgets
        response input register 1 = 12. The early predicted read gives 11.
    * - loaded hit
      - 96
-     - Requests get 3 of every 4 read windows, and a read window comes every
-       2 cycles, so a grant costs 8/3 cycles. With the eight cores and the
-       I/O port waiting, a rotation is 9 grants, 24 cycles, and each source
-       is served once in it.
+     - A read window comes every 2 cycles. With the eight cores and the I/O
+       port waiting, a rotation is 9 grants, one per source, plus the MSHR
+       reads issued at the bank in it. While requests wait, the turn rule
+       gives MSHR reads at most one window per three request grants, whatever
+       their ages and whatever the other sources do. We charge that quota,
+       3 MSHR reads per rotation, so a grant costs 8/3 cycles and a rotation
+       24. The due rule only chooses which entry takes an MSHR window.
 
        Core: its newest request has two of its own ahead in the pool and
        arrives at least 1 cycle after the grant that returned its credit.
@@ -2239,6 +2334,12 @@ Budgets
        one more cycle, and its replay after snoops closes one more cycle in
        an MSHR window, 4 cycles per operation. A span of 96 cycles holds at
        most 3 slots, so 81 + 12 = 93 and 83 + 12 = 95, at or under 96.
+
+       An I/O write granted in a rotation installs its line, and the
+       install's tag write closes one more cycle. The port is granted once
+       per rotation, so this adds at most 3 cycles to the core figure,
+       93 + 3 = 96. An I/O write takes the port's grant, so it never adds to
+       an I/O read of the same rotations.
    * - throughput
      - 90%
      - Four banks give one line each every 2 cycles, 2 lines per cycle, which
@@ -2264,9 +2365,13 @@ Budgets
      - R input register 1 + ``bank_rspd`` 1 + response input register 1 = 3
    * - SRSP drain
      - bound
-     - At most 16 messages wait (two slots per core). They get 3 of every 4
-       non-read cycles, so the last is issued within 16 x 4/3 = 22 non-read
-       cycles, which is 44 cycles, plus the maintenance slots.
+     - At most 16 messages wait (two slots per core). Installs get exactly
+       one of every four non-read cycles that no repair takes, so SRSP
+       messages get the other three, and the last is issued within
+       16 x 4/3 = 22 non-read cycles, which is 44 cycles, plus the
+       maintenance slots. A directory repair goes ahead of all of them and
+       adds 2 cycles, one per uncorrectable grant at the bank. The 44
+       cycles assume none, as the loaded-hit sum does.
    * - SRSP transfer
      - none
      - A head offered in cycle *A* reaches the writeback slot in *A*\ +2.
@@ -2288,13 +2393,30 @@ Budgets
        cycles. A fill that cannot be forwarded adds a send from the line
        buffer and its read window.
 
-The loaded-hit sum assumes read hits that need no snoop, L1s that return
-RSP credits in the cycle after each message and one-line I/O reads. I/O
-writes to the loaded bank, and reads of several lines, share the port's one
-grant per rotation and lengthen the I/O figure, but never the cores'. Store hits that cause dirty
-writebacks use non-read cycles, but their data writes can hold a read window
-through the set interlock. The loaded-hit test runs that mix as well and
-prints its maximum.
+The loaded-hit sum assumes:
+
+- L1s that return RSP credits in the cycle after each message, and an I/O
+  master that takes R and B beats at once.
+- Hits that meet no snoop, maintenance operation or I/O write of their own
+  line. Hits that do are treated under Worst hit at one bank.
+- At most 3 MSHR reads at the loaded bank per rotation, which the turn rule
+  enforces however many entries want a read. Stores of other cores to
+  shared lines and I/O write replays can only make MSHR reads wait longer
+  (see Arbitration), never take more windows from the hit.
+- One-line I/O reads. I/O writes to the loaded bank, and reads of several
+  lines, share the port's one grant per rotation and lengthen the I/O
+  figure, but never the cores'.
+- No uncorrectable grant at the bank (see Arbitration).
+
+Store hits that cause dirty writebacks use non-read cycles, but their data
+writes can hold a read window through the set interlock. The loaded-hit
+test runs that mix as well and prints its maximum.
+
+A destination held for its MSHR read (see Response slots) loses its place
+in the rotation until the read is picked. A core is held only while it has
+an MSHR read of its own, which a hit that meets no operation of its line
+never has. The I/O port is held while a parked write of its own lacks its
+slot, which delays the port's next request and not the cores.
 
 Worst hit at one bank
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2319,16 +2441,26 @@ A request slot can stay closed for several reasons:
   granted since the last one.
 - Non-read work takes the cycle after a P0 that held no non-read operation,
   and the tag write slots of installs fall between.
+- No read window opens while the repair queue holds an entry.
 
 An idle window goes to maintenance only after a request window that no
-request took, and the 32-cycle period adds due operations on top. With
+request took, and the 32-cycle period adds maintenance operations on top. With
 every other input of ``cl2_bank_arb`` free, the solver reaches closed runs
 of 33 cycles while some source is eligible and proves that none is longer
 than 34 (44 under the earlier rules, which gave an idle window after any
 read window and closed five cycles per maintenance operation). The take is
 decided from the offer of the cycle before, which adds to the run. We take
 34 as the bound, so a request slot opens at least once in every 35 cycles
-(see Hit latency under contention in the verification document).
+(see Hit latency under contention in the verification document). The due
+rule, the hold and the I/O MSHR limit leave the figures unchanged, because
+MSHR reads take windows only under the turn rule and the other two change
+only eligibility.
+
+The bound assumes no uncorrectable grant. The solver proves it with the
+repair queue empty, and proves separately (``bank_arb_fix_room``) that the
+queue has room for every push when every request, replay and send may come
+back uncorrectable. Each such grant can close the read windows for up to
+10 cycles (see Arbitration).
 
 The head is a candidate in every request slot from the cycle it comes into
 view, so each of those slots is granted to one of the two cores. Within two
@@ -2361,6 +2493,109 @@ use, so it adds nothing. The loaded-hit sum above charges 4 cycles per
 maintenance operation and counts only the slot. An idle window follows a
 request window that no request took, which cannot happen while an eligible
 request waits at the crossbar.
+
+Worst hits under load
+^^^^^^^^^^^^^^^^^^^^^
+
+The loaded-hit budget covers a hit that meets no snoop, maintenance
+operation or I/O write of its own line. A hit that does meet one parks at
+P4 behind it, and its figure is the time to its P4 in the loaded rotation
+plus the time the operation holds the line plus its own replay. We use
+these terms:
+
+- A core request reaches P4 at most 89 cycles after its valid (the 93 of
+  the budget less P4 to the first beat).
+- A replay that is alone at the bank waits at most three request grants and
+  one window, 8 cycles, and one maintenance slot, 4 cycles, so 12 cycles
+  from its wake to its P0, and 8 more to its first beat. With *k* MSHR
+  reads picked ahead of it, its wait is 4(*k* + 1) windows (see
+  Arbitration).
+- A snoop round trip is at most *S* = 23 + 44 + *D* cycles from the P4 of
+  the snooping operation until its replay wants a read. 23 cycles is the
+  difference between the snooped hit of ``top.snooped_hit`` and the
+  unloaded hit, 44 cycles is the SRSP drain bound and *D* is the time the
+  L1 takes to answer.
+- Each reader chained ahead on the line takes one window and leaves the
+  next to requests, 4 cycles. This assumes that a ReadShared granted while
+  another ReadShared of its line waits in the chain gets DataShared, so
+  chained readers never snoop each other. *r* is the number of readers
+  ahead (at most 7).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - case
+     - worst, cycles
+     - sum
+   * - core hit, eight cores and the I/O port reading and writing, no
+       operation of its line
+     - 96
+     - loaded-hit budget with the tag writes of the I/O writes, MSHR reads
+       within the turn quota
+   * - I/O read with *w* I/O writes to the bank ahead of it at the port
+     - 95 + 24 *w* + *H*
+     - each request ahead at the port costs one more rotation, and *H* is
+       the time the port is held for a parked write of its own
+   * - I/O write, to its grant
+     - 83 + 24 *w* + *H*
+     - the same rotation as an I/O read less the 12 cycles to the R beat
+   * - I/O write, to its B
+     - no closed figure
+     - see below
+   * - core hit that meets an I/O write of its own line
+     - 193 + *D* + 4 *r*
+     - 89 + *S* + 12 for the write's replay + 5 to its P4 and the wake +
+       4 *r* + 12 + 8
+   * - hit under a full flush, no operation of its line
+     - 93
+     - loaded-hit budget, flush operations only in their slot
+   * - hit that meets a flush operation of its line
+     - 194 + *D* + *L*
+     - 89 + *S* + 12 + 5, then the replay misses: 12 + 6 to ARVALID, the
+       memory latency *L* and 3 from the first R beat
+   * - hit with the scrubber at 16 cycles, no scrub of its set
+     - 93
+     - loaded-hit budget, one scrub per 32-cycle slot
+   * - hit that meets a scrub of its set
+     - 134
+     - 89 + 24 for the scrub's merge and install under the set interlock +
+       1 + 12 + 8
+   * - hit while a core stores to shared lines, no snoop of its line
+     - 93
+     - loaded-hit budget, the store's replay counted among the 3 MSHR
+       reads of a rotation
+   * - hit that meets a snoop of its line
+     - 176 + *D* + 4 *r*
+     - 89 + *S* + 12 + 4 *r* + 8
+
+*H* is at most the time the port's oldest answer at the bank takes to
+leave (its grant to the adapter's drain) plus 12 cycles for the write's
+pick, because the held port takes no new slot.
+
+An I/O write cannot be given a bound to its B in cycles of the L2 alone:
+
+- A line held by a core is snooped first, which adds the round trip *S*
+  and with it the L1's answer time *D*.
+- A line that misses is read from memory first, which adds the memory
+  latency *L*.
+- The B waits until every line of the burst is done and the older burst of
+  its AWID is complete, so it also carries the whole chain of earlier
+  bursts of that ID, each with its own *S* and *L*.
+
+For one line that hits with no snoop and no older burst of its ID, the
+bank's work is the grant (83 + 24 *w* + *H*), then 24 cycles for its P0 to
+P4, the merge into line buffer B and the install, as for a scrub. The
+IO_DONE answer and the B queue of the port follow. A snoop adds
+*S* + 12 for the write's replay, and a miss adds the 8 cycles to ARVALID,
+*L* and the install after the fill. Every case that meets an
+operation of its own line is above 96 cycles even with *D* = 0 and
+*r* = 0, because the hit reaches P4 late in the loaded rotation and then
+waits for a snoop round trip or a write. These cases stay on the
+known-issues list. The 24 cycles of a scrub are the merge
+path's write to line buffer B 6 cycles after P4, the install's wait for a
+non-read cycle (at most 8 cycles while SRSP messages wait) and its P0 to
+P4, with the scrub's own P0 to P4 before them.
 
 Bank internals
 --------------

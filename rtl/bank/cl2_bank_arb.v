@@ -15,6 +15,7 @@ module cl2_bank_arb #(
     xbar_wback_free,
     mshr_free_ok,
     trk_free_ok,
+    mshr_valid,
     mshr_want_replay,
     mshr_want_send,
     mshr_want_install,
@@ -78,6 +79,7 @@ module cl2_bank_arb #(
   input wire [CL2_NCORE-1:0] xbar_wback_free;
   input wire mshr_free_ok;
   input wire trk_free_ok;
+  input wire [CL2_MSHRS-1:0] mshr_valid;
 
   // WORK OFFERED
   input wire [CL2_MSHRS-1:0] mshr_want_replay;
@@ -137,6 +139,8 @@ module cl2_bank_arb #(
   localparam [2:0] IO_SLOTS = 3'd2;  // the I/O port keeps two
   localparam [1:0] WBACK_SLOTS = CL2_WBACK_SLOTS[1:0];
   localparam [1:0] TURN_LIMIT = 2'd3;
+  localparam [1:0] WAIT_LIMIT = 2'd3;  // reads that pass an MSHR read before it is due
+  localparam integer IO_MSHR_LIMIT = 16;  // MSHRs the I/O port may hold before it is held out
 
   // CYCLE KIND AT P0
   // A read window may follow any cycle whose P0 holds no read operation, so a
@@ -464,15 +468,53 @@ module cl2_bank_arb #(
 
   // ELIGIBILITY
   // A core needs a response slot and a tracker entry, the I/O port a
-  // response slot, and a prefetch only its MSHR.
+  // response slot and fewer than IO_MSHR_LIMIT MSHRs of its own, and a
+  // prefetch only its MSHR.
+  //
+  // A destination whose MSHR wants a replay or send and lacks its slot is
+  // held out of new requests until none of its MSHRs wants a read. An
+  // eligible destination keeps one slot promised to its next request, so
+  // without the hold a stream of requests could keep the entry waiting.
   reg [CL2_NSRC-1:0] src_ok_next;
+  reg [CL2_NSRC-1:0] read_hold_q;
+  reg [CL2_NSRC-1:0] read_hold_next;
+  reg [CL2_NSRC-1:0] read_wanted;  // an MSHR of the destination wants a read
+  reg [CL2_NSRC-1:0] read_starved;  // one of them lacks its slot
+  wire [CL2_MSHRS-1:0] want_rs = (mshr_want_replay | mshr_want_send) & ~mshr_mnt;
+
+  // The I/O count lags by two cycles and a grant may already be on its
+  // way, so the port can hold up to IO_MSHR_LIMIT + 2 entries.
+  wire [CL2_MSHRS-1:0] io_held = mshr_valid & src_is[CL2_SRC_IO];
+  reg [CL2_MSHR_W:0] io_held_count;
+  reg io_full_q;
+
+  always @(*) begin
+    io_held_count = {(CL2_MSHR_W + 1) {1'b0}};
+    for (k = 0; k < CL2_MSHRS; k = k + 1) begin
+      io_held_count = io_held_count + {{CL2_MSHR_W{1'b0}}, io_held[k]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      io_full_q <= 1'b0;
+    end else begin
+      io_full_q <= io_held_count >= IO_MSHR_LIMIT[CL2_MSHR_W:0];
+    end
+  end
 
   always @(*) begin
     for (d = 0; d < CL2_NSRC; d = d + 1) begin
+      read_wanted[d]    = (want_rs & src_is[d]) != {CL2_MSHRS{1'b0}};
+      read_starved[d]   = (want_rs & ~mshr_slot_ok & src_is[d]) != {CL2_MSHRS{1'b0}};
+      read_hold_next[d] = (d[CL2_SRC_W-1:0] != CL2_SRC_PF) && read_wanted[d] &&
+          (read_hold_q[d] || read_starved[d]);
       if (d < CL2_NCORE) begin
-        src_ok_next[d] = init_done && mshr_free_ok && trk_free_ok && one_next[d];
+        src_ok_next[d] = init_done && mshr_free_ok && trk_free_ok && one_next[d] &&
+            !read_hold_next[d];
       end else if (d[CL2_SRC_W-1:0] == CL2_SRC_IO) begin
-        src_ok_next[d] = init_done && mshr_free_ok && one_next[d];
+        src_ok_next[d] = init_done && mshr_free_ok && one_next[d] && !read_hold_next[d] &&
+            !io_full_q;
       end else begin
         src_ok_next[d] = init_done && mshr_free_ok;
       end
@@ -482,8 +524,10 @@ module cl2_bank_arb #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_src_ok <= {CL2_NSRC{1'b0}};
+      read_hold_q <= {CL2_NSRC{1'b0}};
     end else begin
       bank_src_ok <= src_ok_next;
+      read_hold_q <= read_hold_next;
     end
   end
 
@@ -519,18 +563,57 @@ module cl2_bank_arb #(
   wire send_on_a = |(send_hist_q & ~send_sel_q & 6'b111110);
   wire send_on_b = |(send_hist_q & send_sel_q & 6'b111110);
 
+  // MSHR READ AGES
+  // An entry counts the requests and the MSHR reads of other entries that
+  // enter P0 while it waits with its slot. After WAIT_LIMIT of them it is
+  // due, and due entries are picked in rotation ahead of entries not yet
+  // due. Being due only orders the MSHR reads. How many windows they get is
+  // left to the turn count, so no MSHR read closes a window to requests
+  // outside its turn.
+  // The age clears when the entry's read enters P0 and is not dropped,
+  // because a pick that loses its window to a request has not been served.
+  reg [1:0] read_age_q[0:CL2_MSHRS-1];
+  reg [CL2_MSHRS-1:0] read_due;
+  reg [CL2_MSHRS-1:0] read_served;
+  wire [CL2_MSHRS-1:0] want_read = (mshr_want_replay | mshr_want_send) & mshr_slot_ok;
+  wire read_due_any = read_due != {CL2_MSHRS{1'b0}};
+  wire read_p0_kept = arb_pick_valid && (arb_pick_replay || arb_pick_send) && !pipe_p0_drop;
+
+  always @(*) begin
+    for (k = 0; k < CL2_MSHRS; k = k + 1) begin
+      read_due[k]    = want_read[k] && (read_age_q[k] == WAIT_LIMIT);
+      read_served[k] = read_p0_kept && (arb_pick_mshr == k[CL2_MSHR_W-1:0]);
+    end
+  end
+
   // READ WINDOW PICK
   reg [CL2_MSHR_W-1:0] rptr_q;
   reg [CL2_MSHR_W-1:0] wptr_q;
   reg [CL2_CORE_W-1:0] sptr_q;
   reg [1:0] turn_q;
   reg [1:0] wturn_q;
-  wire [CL2_MSHRS-1:0] want_read = (mshr_want_replay | mshr_want_send) & mshr_slot_ok;
-  wire [CL2_MSHRS-1:0] rpick_onehot = first32(want_read, rptr_q);
+  wire [CL2_MSHRS-1:0] rpick_pool = read_due_any ? read_due : want_read;
+  wire [CL2_MSHRS-1:0] rpick_onehot = first32(rpick_pool, rptr_q);
   wire [CL2_MSHR_W-1:0] rpick = index32(rpick_onehot);
   wire rpick_replay = (rpick_onehot & mshr_want_replay) != {CL2_MSHRS{1'b0}};
   wire read_work = want_read != {CL2_MSHRS{1'b0}};
   wire req_turn = !read_work || (turn_q != TURN_LIMIT);
+
+  genvar ga;
+  generate
+    for (ga = 0; ga < CL2_MSHRS; ga = ga + 1) begin : g_age
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_age_q[ga] <= 2'd0;
+        end else if (!(mshr_want_replay[ga] || mshr_want_send[ga]) || read_served[ga]) begin
+          read_age_q[ga] <= 2'd0;
+        end else if (want_read[ga] && (xbar_req_valid || read_p0_kept) &&
+            (read_age_q[ga] != WAIT_LIMIT)) begin
+          read_age_q[ga] <= read_age_q[ga] + 2'd1;
+        end
+      end
+    end
+  endgenerate
 
 
   // NON-READ PICK
@@ -568,7 +651,11 @@ module cl2_bank_arb #(
   // it. This keeps xbar_req_valid off bank_req_open.
   wire window_idle = !read_work && (bank_src_ok == {CL2_NSRC{1'b0}});
   wire nonread_again = window_idle && arb_pick_valid && (arb_pick_srsp || arb_pick_install);
-  wire open_ok = init_done && !pick_read_p0 && !amo_p1_q && !amo_p2_q && !tag_blocked;
+  // No read enters while the repair queue holds an entry, so the queue
+  // cannot overflow. The reads already in flight push at most four more
+  // entries, and the repair takes every free non-read cycle meanwhile.
+  wire open_ok = init_done && !pick_read_p0 && !amo_p1_q && !amo_p2_q && !tag_blocked &&
+      !fix_valid;
   wire read_ok = open_ok && !xbar_req_valid;
   wire open_free = open_ok && !(w_work_idle && (!nonread_p0 || nonread_again));
   wire read_slot_free = open_free && !xbar_req_valid;
@@ -672,8 +759,10 @@ module cl2_bank_arb #(
       arb_pick_send    <= r_take && !rpick_replay;
       arb_pick_install <= i_take;
       arb_pick_srsp    <= s_take;
-      if (r_take) begin
-        rptr_q <= rpick + 1'b1;
+      // The read pointer moves only for a read that was kept. A pick that a
+      // request drops would otherwise move the rotation past its entry.
+      if (read_p0_kept) begin
+        rptr_q <= arb_pick_mshr + 1'b1;
       end
       if (i_take) begin
         wptr_q <= ipick + 1'b1;
