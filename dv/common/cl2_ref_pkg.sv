@@ -406,14 +406,14 @@ package cl2_ref_pkg;
     // A ReadShared that finds no other copy may get DataShared when another
     // ReadShared of the line waits in its chain, or when the copy the bank
     // saw went away before the grant. The ports show these as another core's
-    // ReadShared still open, or a release, WbAck, snoop or SnpRespI of
+    // ReadShared or an I/O read of the line still open, or a release, WbAck, snoop or SnpRespI of
     // another core since the REQ.
     function bit read_shared_open(line_t la, int except);
       foreach (outstanding[c])
         if (c != except)
           foreach (outstanding[c][t])
             if (outstanding[c][t].opcode == CL2_REQ_READ_SHARED && outstanding[c][t].line == la) return 1;
-      return 0;
+      return io_reads_open.exists(la);
     endfunction
 
     function bit copy_left_since(line_t la, int except, longint since);
@@ -652,6 +652,7 @@ package cl2_ref_pkg;
       ecc_bad.delete();
       io_open.delete();
       io_versions.delete();
+      io_reads_open.delete();
       cleaning.delete();
     endfunction
 
@@ -1066,6 +1067,7 @@ package cl2_ref_pkg;
       word_t value;
     endclass
     cl2_io_version io_versions[line_t][WORDS][$];
+    int io_reads_open[line_t];  // I/O reads past their AR and not yet done
 
     function bit io_ready(cl2_amo_line state, cl2_amo_guess node, cl2_amo amo);
       if (!amo.io) return 1;

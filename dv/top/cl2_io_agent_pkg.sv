@@ -224,6 +224,7 @@ package cl2_io_agent_pkg;
       w_valid_now = 0;
       first_ready = -1;
       reads_on_line.delete();
+      model.io_reads_open.delete();
     endfunction
 
     virtual function bit idle();
@@ -439,6 +440,7 @@ package cl2_io_agent_pkg;
         line_t la = line_t'(xfer.beat_addr(n) >> 6);
         if (n > 0 && la == line_t'(xfer.beat_addr(n - 1) >> 6)) continue;
         reads_on_line[la]++;
+        model.io_reads_open[la]++;
         model.io_record(la);
         if (!xfer.fill_errors_at.exists(la)) xfer.fill_errors_at[la] = model.line(la).fill_errors;
       end
@@ -458,6 +460,7 @@ package cl2_io_agent_pkg;
       for (int n = 0; n < xfer.count(); n++) begin
         line_t la = line_t'(xfer.beat_addr(n) >> 6);
         if (n > 0 && la == line_t'(xfer.beat_addr(n - 1) >> 6)) continue;
+        if (--model.io_reads_open[la] == 0) model.io_reads_open.delete(la);
         if (--reads_on_line[la] == 0) begin
           reads_on_line.delete(la);
           model.io_versions.delete(la);
