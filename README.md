@@ -101,15 +101,15 @@ are in `doc/verification.rst`.
 | first R beat to first core data beat | at most 3 | 3 | `top.targets` | `ce028dc` |
 | loaded hit, eight cores saturating one bank with read hits | at most 96 | 55 | `top.loaded_hit` | `ce028dc` |
 | loaded hit with an I/O master reading the bank (16, 8 and 1 ARIDs) | at most 96 | 61 (cores), 64 (I/O reads) | `top.loaded_hit_io`, `_eight`, `_one_id` | `ce028dc` |
-| loaded hit with an I/O master writing lines of the bank | at most 96 | 1185 | `top.loaded_hit_io_write` | `ce028dc` |
-| loaded hit while a full flush walks the banks | at most 96 | 151 | `top.loaded_hit_flush` | `ce028dc` |
-| loaded hit with the scrubber at an interval of 16 cycles | at most 96 | 163 | `top.spec_loaded_hit_scrub` | `ce028dc` |
-| loaded hit without a snoop while one core writes back shared lines | at most 96 | 107 (182 with a snoop) | `top.spec_loaded_hit_shared` | `ce028dc` |
+| loaded hit with an I/O master reading and writing lines of the bank (seeds 153, 1153, 2153) | at most 96 | 137, 126, 128 (cores), 218 (I/O reads), 449 (I/O writes to B) | `top.loaded_hit_io_write` | this tree |
+| loaded hit while flushes walk the banks, four sets | at most 96 | 907, 890, 1032 | `top.loaded_hit_flush` | `ce028dc` |
+| loaded hit with the scrubber at an interval of 16 cycles | at most 96 | 120, 106, 171 | `top.spec_loaded_hit_scrub` | `ce028dc` |
+| loaded hit while one core writes back shared lines | at most 96 | 110, 146, 107 | `top.spec_loaded_hit_shared` | `ce028dc` |
 | loaded hit at one bank, and share of the data-array bandwidth | at most 96 | 59 and 100% | `bank.loaded_hit` | `ce028dc` |
 | hit at the bank, P0 to first beat | 8 | 8 (7 predicted) | `bank.hit_latency` | `ce028dc` |
 | data-array bandwidth, uniform random hits across four banks | at least 90% | 92.3% (also with every line evicted) | `top.throughput`, `top.throughput_evict` | `ce028dc` |
 | reads in flight per AXI port, streaming misses with dirty or clean victims | 43, checked at 90% | 43.3 and 42.9 (dirty), 42.6 and 42.7 (clean) | `top.dr11_dirty_stream`, `top.dr11_clean_stream` | `ce028dc` |
-| one-line I/O reads in flight at the I/O port | 43, checked at 90% | 66.3 | `top.io_read_stream` | `ce028dc` |
+| one-line I/O reads in flight at the I/O port | 43, checked at 90% | 49.0 | `top.io_read_stream` | `ce028dc` |
 | snooped hit, owner answering at once | none | 35 without data, 28 with data | `top.snooped_hit` | `ce028dc` |
 | lines and branches covered, after 26 excluded lines | at least 90% | 100% | `make coverage` | `ce028dc` |
 | cover points and covergroup bins hit | all, or listed with a reason | 8 of 8, 711 of 714 bins | `make coverage` | `ce028dc` |
@@ -122,18 +122,24 @@ are in `doc/verification.rst`.
 
 ## Known issues
 
-- `top.loaded_hit_io_write` (seed 153) fails with 1185 cycles against 96, because an I/O write parked for snoops waits up to about 950 cycles to replay while the stream of I/O writes keeps a response slot of the port promised (RV-02 in `doc/design_review.rst`).
-- `top.loaded_hit_flush` (seed 154) fails with 151 cycles against 96, because the worst hits under a flush meet snoops, which the loaded-hit budget does not count (RV-03).
-- `top.spec_loaded_hit_scrub` (seed 162) fails with 163 cycles against 96, because a hit that meets a scrub of its own line waits for the scrub, which the budget does not count (RV-03). Other scrub intervals than 16 have not been measured.
-- `top.spec_loaded_hit_shared` (seed 166, and 140, 147 and 124 cycles on the full build at seeds 166, 1166 and 2166) fails, because readers of a line that was just written back are served one at a time about 41 cycles apart, each replaying as MSHR work that needs two of its core's three response slots. It has not been traced inside the bank.
+- `top.loaded_hit_io_write`, `top.loaded_hit_flush`, `top.spec_loaded_hit_scrub` and `top.spec_loaded_hit_shared` (three seeds each, listed failures) still exceed 96 cycles, because hits that meet an operation of their own line wait for it (bounds under Worst hits under load in `doc/architecture.rst`) and chained readers replay one at a time.
+- `top.hot_line_s212` failed on this tree's first run with a lone DataShared that the reference model did not allow while an I/O read of the line was open; the model now counts open I/O reads, and the fixed model has not been rerun before this release.
+- `make model` fails its five-minute limit for `protocol_2core_system` and `protocol_3core` on a loaded machine, because both need 6 to 8 minutes there (each passes without the limit).
+- The MSHR read wait (at most 4(k + 1) windows, k at most 34) is checked only in simulation by `cl2_mshr_wait_chk`, because no proof of it was made.
+- `cl2_xbar` was laid out on `ce028dc` (unchanged since) with DRC 0 and every net routed, and misses WC setup by 3.5 ps on its first attempt.
+- `cl2_bank_srsp` misses WC setup by 85.2 ps on its fifth attempt on the path to `srp_write_p3` (40% in plus 40% out leave 20% for the owner compare), and its last RTL change is not laid out.
+- `cl2_wbslot` meets WC setup by 149.4 ps after its read-port change but misses BC hold by 1.6 ps, and its third attempt with a 25 ps hold margin did not finish.
+- Five `cl2_bank_match` outputs (`merge_hit_p4`, `merge_mshr_p4`, `snooper_hit_p4`, `snooper_p4`, `vic_hit_p4`) must be registered before match can meet its neighbours' budgets in `syn/cl2.sdc`.
+- `cl2_mshr` still holds logic between its sub-units and is over the house limit, because its split was not done on this tree.
+- The new pipeline, bank, I/O and arbiter leaves and the reader marks have not been synthesized or laid out, and `syn/flow.sh` is 550 lines against the 300 asked for.
+- At full size the I/O write-slot arrays (4 x 256 bits a bank) stay in flops under the synthesis RAM wrapper, because they are below its macro break-even.
 - The second ARVALID of two banks of one port missing in one cycle comes 9 cycles after its request, one over the target, because ARVALID, ARID and ARADDR leave a port register.
 - A by-way maintenance operation can report BUS_ERR, and a flush can set `FLUSH_ERR`, for a failed write of another line, because the write fence takes errors over the whole time it is open.
 - A flush waits per bank only for the writes that the bank handed over before its own walk ended, and a by-way operation on a way that a miss has taken ends OKAY without cleaning the line the miss installs, as the Maintenance and Flush sections of `doc/interface.rst` allow.
 - A core's prefetch line can wait up to 128 cycles for its bank, and windows may be dropped under heavy load, because a full prefetch queue holds lines in their generators for up to 15 cycles before dropping them.
-- After a grant answered ECC_ERR, misses and maintenance operations in the line's set replay until the directory repair is done, so a stream of hits in one set could delay a miss, and only an assertion checks that the four-entry repair queue never overflows.
+- After a grant answered ECC_ERR, misses and maintenance operations in the line's set replay until the directory repair is done, so a stream of hits in one set could delay a miss.
 - For about 10 cycles after an ECC_ERR grant, a hit that needs no snoop can still see the core in the directory and be answered DataShared.
 - One-line I/O writes that all use one AWID reach 0.083 lines per cycle (0.492 with eight AWIDs), because each waits for the completion of the one before (I/O port in `doc/architecture.rst`).
-- The 16 I/O write-slot lines are flops with a byte write enable, because the head presents its line in the cycle it is chosen, while the RAM wrapper answers two cycles after its address and has no byte mask.
 - The I/O read side keeps the addresses, links and age matrices of 64 bursts and 128 lines in flops (about 14,000 by estimate), which have not been synthesized at the full size.
 - The MSHR tables stay in flops, because they are read at P0 with an index known one cycle before, and a RAM needs it two cycles before.
 - Only a new ReadShared merges, and only onto the chain tail, so a ReadShared behind a chained waiter, or a replayed one, waits in the chain.
@@ -143,17 +149,13 @@ are in `doc/verification.rst`.
 - A listed seed can stop reproducing its case after an unrelated testbench edit, because local variables added to a task can change the stimulus.
 - With atomics built, the bank's first beat is checked to depth 40 only (`bank_load_amo_short`, outside CI), because PDR left `hit_first_beat` open after 2 h 10 min.
 - The bank's data-port, directory and snoop checks are bounded at depth 25, the MSHR chains at 22 and the AXI master checks at 11, because their unbounded proofs did not close in the time tried.
-- `bank_load_prove`, the hit latency from P0 with the maintenance port free, did not close within 30 minutes and is outside CI, so only the tied-off port is proved (`bank_hit_prove`).
 - The worst hit from the bank's request input (113 cycles) is proved only at two cores with ECC off, its nine-source figure of 603 cycles is checked only in simulation, and the wait for eligibility is not bounded.
 - The loaded-hit budget of 96 cycles is not bounded formally, and its maintenance charge was derived before the maintenance take was registered.
 - Timing is not met at the full geometry (bank -105 ps, I/O port -28 ps) on the paths listed under Synthesis in `doc/verification.rst`, and this release's bank and I/O port have not been synthesized at the full size, because that run needs more time and memory than a shared machine gives.
 - The units have not been joined and timed as one design on a current tree, and `make place` has not been run.
 - `make pnr` does not pass, because 19 of its 37 entries have not been run and 6 have failed or stopped, and an entry of about 30,000 cells needs 8.5 to 11.6 GB and up to 3 hours to route (Layout in `doc/verification.rst`).
-- `cl2_bank_srsp` misses WC setup by 26.3 ps after four attempts, because its output `srp_dir_p4` feeds the tag RAM's write data and keeps the full 40% budget.
-- `cl2_wbslot` misses WC setup by 165 ps on its read-port outputs, and the path has not been traced.
 - `cl2_axi_master` and `cl2_bank_match` stopped for memory in detailed routing, and `cl2_mshr_fwd` and `cl2_mshr_ar` stopped in pin placement and have not been run with their new pin settings.
 - The sub-unit port budgets of `syn/cl2.sdc` hold only while the neighbours keep the logic that the SDC names, because the bank has not been laid out or timed as one design, and `cl2_plru` meets WC setup by 9.8 ps only.
-- The logic that the bank, its pipeline, its MSHR file and the I/O port hold between their sub-units is not laid out, because only the sub-units are layout entries.
 - `cl2_bank_fix` and `cl2_bank_events` may add hold buffers up to half their instance count, because their outputs come straight from registers (ST-05).
 - `make gatesim` has not been run on this release, because the run was stopped for memory in the bank's synthesis, so the later bank, I/O port, error log, pLRU, prefetch-use and I/O write-half changes are not simulated at gate level.
 - `make gatesim` refuses builds with more than one bank, because one AXI master netlist serves every port.
