@@ -123,7 +123,6 @@ are in `doc/verification.rst`.
 ## Known issues
 
 - `top.loaded_hit_io_write`, `top.loaded_hit_flush`, `top.spec_loaded_hit_scrub` and `top.spec_loaded_hit_shared` (three seeds each, listed failures) still exceed 96 cycles, because hits that meet an operation of their own line wait for it (bounds under Worst hits under load in `doc/architecture.rst`) and chained readers replay one at a time.
-- `top.hot_line_s212` failed on this tree's first run with a lone DataShared that the reference model did not allow while an I/O read of the line was open; the model now counts open I/O reads, and the fixed model has not been rerun before this release.
 - `make model` fails its five-minute limit for `protocol_2core_system` and `protocol_3core` on a loaded machine, because both need 6 to 8 minutes there (each passes without the limit).
 - The MSHR read wait (at most 4(k + 1) windows, k at most 34) is checked only in simulation by `cl2_mshr_wait_chk`, because no proof of it was made.
 - `cl2_xbar` was laid out on `ce028dc` (unchanged since) with DRC 0 and every net routed, and misses WC setup by 3.5 ps on its first attempt.
