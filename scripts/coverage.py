@@ -359,10 +359,11 @@ def main():
     # LINES AND BRANCHES
     # Verilator places no point on a continuous assignment without a
     # conditional operator, so only a file with procedural code or a
-    # conditional must have points.
+    # conditional outside its parameters must have points.
     for path in sorted((ROOT / "rtl").rglob("*.v")):
         name = str(path.relative_to(ROOT))
         code = re.sub(r"//.*", "", path.read_text())
+        code = re.sub(r"\b(localparam|parameter)\b[^;]*;", "", code)
         if name not in lines and ("always" in code or "?" in code):
             problems.append(f"no points from {name}")
     report = []
