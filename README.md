@@ -145,6 +145,7 @@ are in `doc/verification.rst`.
 - A dirty victim entry whose memory write has started does not hand its data over, so the miss reads memory after the write completes.
 - A core cannot be reset alone while the L2 runs.
 - Three covergroup bins (a reset while a prefetcher job, request or training is busy) are not hit, because no reset test of the coverage selection catches the prefetcher busy (Bins not hit in `doc/verification.rst`).
+- Two bank covergroup bins (an AMO from the core that owns the line dirty, an I/O write that needs a victim) are not hit on this tree, because the random traffic no longer makes them and no directed test does (Bins not hit in `doc/verification.rst`).
 - A listed seed can stop reproducing its case after an unrelated testbench edit, because local variables added to a task can change the stimulus.
 - With atomics built, the bank's first beat is checked to depth 40 only (`bank_load_amo_short`, outside CI), because PDR left `hit_first_beat` open after 2 h 10 min.
 - The bank's data-port, directory and snoop checks are bounded at depth 25, the MSHR chains at 22 and the AXI master checks at 11, because their unbounded proofs did not close in the time tried.
