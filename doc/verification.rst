@@ -1186,6 +1186,47 @@ entry                 attempts  rtl/ tree  cells   macros  area   util.  setup  
 ``io_w_queue``        0                                                                                             not run
 ====================  ========  =========  ======  ======  =====  =====  ======  ====  =====  ====  ===  =========  =======
 
+Entries laid out on rtl/ tree ``6f9bf55``
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These rows replace the matching rows above. ``cl2_wbslot`` (third
+attempt) now passes and ``cl2_bank_srsp`` (sixth) misses WC setup by
+43.1 ps, against 85.2 ps on its fifth. ``cl2_xbar`` (first attempt, on
+``ce028dc``, unchanged since) routed 27,287 cells with DRC 0 and missed WC
+setup by 3.5 ps (WC hold 21.4, BC setup 179.5, BC hold 9.2). The entries
+that stopped were given their floorplan settings in ``syn/config.mk``
+(pin-bound, hold-bound or spread to 30%) after their first attempt, and
+have not been run again.
+
+====================  ========  ======  =====  ======  ======  ======  ======  =====  =========================
+entry                 attempts  cells   area   setup   hold    setup   hold    DRC    result
+                                        /um^2  WC      WC      BC      BC
+====================  ========  ======  =====  ======  ======  ======  ======  =====  =========================
+``cl2_bank_request``  1         132     11     40.1    62.8    205.8   31.9    0      pass
+``cl2_bank_collect``  1         571     48     50.6    61.9    212.9   31.0    0      pass
+``cl2_bank_status``   1         729     94     270.8   65.6    312.5   11.7    0      pass
+``cl2_pipe_init``     1         73      8      799.7   79.5    934.8   7.2     0      pass
+``cl2_pipe_repair``   1         1,268   147    9.1     122.6   192.8   16.2    0      pass
+``cl2_pipe_outcome``  1         665     54     56.4    60.6    211.2   30.5    0      pass
+``cl2_wbslot``        3         9,408   2,457  110.5   65.8    234.8   14.9    0      pass
+``cl2_bank_rsp``      1         8,470   890    8.8     40.1    170.9   6.4     0      pass
+``cl2_io_queue``      1         5,369   705    135.3   72.4    250.8   5.9     0      pass
+``cl2_io_free``       1         62      7      817.7   77.9    940.6   12.4    0      pass
+``cl2_io_collect``    1         3,685   464    26.9    91.0    184.6   6.4     0      pass
+``cl2_bank_srsp``     6         2,274   229    -43.1   78.7    160.1   7.6     0      fail
+``cl2_ctrack``        1         11,473  1,542  -342.7  82.7    20.0    5.0     0      fail
+``cl2_bank_config``   1                                                               stopped in CTS (hold)
+``cl2_pipe_issue``    1                                                               stopped in CTS (hold)
+``cl2_pipe_respond``  1                                                               stopped in CTS (placement)
+``cl2_bank_buffer``   1                                                               stopped in pin placement
+``cl2_pipe_write``    1                                                               stopped in pin placement
+``cl2_io_head``       1                                                               stopped in pin placement
+``cl2_bank_arb``      1                                                               stopped in global routing
+====================  ========  ======  =====  ======  ======  ======  ======  =====  =========================
+
+Every row has zero slew and capacitance violations and every net routed.
+Macros are 12 for ``cl2_wbslot`` and none elsewhere.
+
 Of the 37 entries, 12 pass, 2 fail, 4 stopped and 19 have not been run. The
 router needs 8.5 to 11.6 GB and 1.5 to 3 hours for an entry of about 30,000
 cells on a loaded 8-core machine, so one or two such entries fit a working

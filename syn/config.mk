@@ -94,11 +94,26 @@ endif
 # state of every entry (cl2_mshr_fwd, 3,341 pins, stopped with 1,732 slots).
 PIN_BOUND_UNITS = cl2_xbar cl2_bank_match cl2_bank_lbuf cl2_bank_rsp \
                   cl2_bank_srsp cl2_bank_mnt \
-                  cl2_mshr_table cl2_mshr_fwd cl2_mshr_ar cl2_mshr_wake
+                  cl2_mshr_table cl2_mshr_fwd cl2_mshr_ar cl2_mshr_wake \
+                  cl2_bank_buffer cl2_pipe_write
 ifneq ($(filter $(UNIT),$(PIN_BOUND_UNITS)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# The line-buffer port selection (2,354 pins, 132 um^2 of cells at 45%)
+# needed a 226 um perimeter at the common pin spacing against 82 um. With
+# pins on every track it needs half of that, so its core is packed to 20%.
+ifeq ($(UNIT),cl2_bank_buffer)
+export CORE_UTILIZATION = 20
+endif
+
+# The arbiter left global routing congested at 45%, and the P4 response
+# stage failed detailed placement, so both are spread to 30%.
+ifneq ($(filter $(UNIT),cl2_bank_arb cl2_pipe_respond),)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
 endif
 
 # The data array command unit (630 pins) is given a die large enough for
@@ -138,7 +153,7 @@ endif
 # 290 buffers with -3.5 ps. These units may add buffers up to half their
 # instance count, through the repair hook that syn/flow.sh writes beside
 # each layout.
-HOLD_BOUND_UNITS = cl2_bank_fix cl2_bank_events
+HOLD_BOUND_UNITS = cl2_bank_fix cl2_bank_events cl2_bank_config cl2_pipe_issue
 ifneq ($(filter $(UNIT),$(HOLD_BOUND_UNITS)),)
 export HOLD_BUFFER_PERCENT = 50
 export PRE_CTS_TCL = $(WORK_HOME)/hold_buffers.tcl

@@ -122,12 +122,13 @@ are in `doc/verification.rst`.
 
 ## Known issues
 
+- Under `top.loaded_hit_flush` (seed 154, line 000004e22a) readers parked behind a snoop of their line are replayed one at a time, and the first waits about 413 cycles for its read window while new hits keep the bank busy, which breaks the 131-window bound; the arbiter rule behind it is not yet found.
 - `top.loaded_hit_io_write`, `top.loaded_hit_flush`, `top.spec_loaded_hit_scrub` and `top.spec_loaded_hit_shared` (three seeds each, listed failures) still exceed 96 cycles, because hits that meet an operation of their own line wait for it (bounds under Worst hits under load in `doc/architecture.rst`) and chained readers replay one at a time.
 - `make model` fails its five-minute limit for `protocol_2core_system` and `protocol_3core` on a loaded machine, because both need 6 to 8 minutes there (each passes without the limit).
 - The MSHR read wait (at most 4(k + 1) windows, k at most 34) is checked only in simulation by `cl2_mshr_wait_chk`, because no proof of it was made.
 - `cl2_xbar` was laid out on `ce028dc` (unchanged since) with DRC 0 and every net routed, and misses WC setup by 3.5 ps on its first attempt.
-- `cl2_bank_srsp` misses WC setup by 85.2 ps on its fifth attempt on the path to `srp_write_p3` (40% in plus 40% out leave 20% for the owner compare), and its last RTL change is not laid out.
-- `cl2_wbslot` meets WC setup by 149.4 ps after its read-port change but misses BC hold by 1.6 ps, and its third attempt with a 25 ps hold margin did not finish.
+- `cl2_bank_srsp` misses WC setup by 43.1 ps on its sixth attempt (rtl/ tree `6f9bf55`), and `cl2_ctrack` by 342.7 ps on its first, because their paths were not yet cut (Layout in `doc/verification.rst`).
+- Seven new leaves (`cl2_bank_config`, `cl2_pipe_issue`, `cl2_pipe_respond`, `cl2_bank_buffer`, `cl2_pipe_write`, `cl2_io_head`, `cl2_bank_arb`) stopped in their first layout attempt, and their floorplan settings have not been run yet.
 - Five `cl2_bank_match` outputs (`merge_hit_p4`, `merge_mshr_p4`, `snooper_hit_p4`, `snooper_p4`, `vic_hit_p4`) must be registered before match can meet its neighbours' budgets in `syn/cl2.sdc`.
 - `cl2_mshr` still holds logic between its sub-units and is over the house limit, because its split was not done on this tree.
 - The new pipeline, bank, I/O and arbiter leaves and the reader marks have not been synthesized or laid out, and `syn/flow.sh` is 550 lines against the 300 asked for.
