@@ -455,15 +455,15 @@ A credit pulse in cycle *N* can be used for a send in cycle *N*\ +1.
    * - ACK
      - core
      - 4
-     - in the cycle after the CompAck is taken
+     - two cycles after the CompAck's valid cycle
 
 A credit stands for one message. A data message takes one credit for both of
 its beats.
 
 Credits start flowing at link-up:
 
-- ``core_link_l2_ready`` is low while the L2 is in reset and high from the
-  first cycle after it.
+- ``core_link_l2_ready`` is low while the L2 is in reset and high from cycle
+  R + 1.
 - A side returns credits only while it is out of reset and sees the other
   side's level high. After both levels are high each receiver hands out its
   full count, one credit per cycle.
@@ -1172,11 +1172,13 @@ lines of one burst are served in parallel.
   two reads waiting for a loaded bank. The first line of a burst counts from
   its AR handshake and a later line from the cycle the port reaches it in
   its burst. A line stops counting in the cycle after its bank takes it,
-  also when it then waits for memory. The port keeps up to 64 read bursts and 32 read lines per bank
-  (64 with ``BANKS`` = 1) open. A bank takes no line of the port while the
-  port holds 16 of the bank's MSHRs, so at most 18 lines of one bank are
-  taken at once and the others wait untaken. Once those are in use, further reads wait
-  in a two-entry AR queue and then at ARREADY.
+  also when it then waits for memory. The port keeps up to 64 read bursts and
+  32 read lines per bank (64 with ``BANKS`` = 1) open. A burst stops counting
+  when the port picks its last beat for the R channel. A bank takes no line
+  of the port while the port holds 16 of the bank's MSHRs, so at most 18
+  lines of one bank are taken at once and the others wait untaken. Once
+  those are in use, further reads wait in a two-entry AR queue and then at
+  ARREADY.
 - Writes keep AW order within an AWID, both for their B and for when their
   data becomes visible. No line of a write burst is written before every
   earlier write burst with the same AWID has been completed, in every bank.
@@ -1242,7 +1244,9 @@ by a read in the next transfer.
 An access to an offset from 0x400 to 0x7FF (``PERF_CTRL``, the performance
 counters and the unmapped offsets between them) has one wait state, in which
 the counters are read from the address registered in the setup phase. Every
-other offset answers in the first cycle of the access phase.
+other offset answers in the first cycle of the access phase. A read of an
+offset outside 0x400 to 0x7FF returns the register as it stands in its setup
+phase.
 
 The registers of a unit left out of the build stay mapped. They read zero and
 ignore writes, and they never answer PSLVERR. This covers ``SCRUB_INTERVAL``
@@ -1358,8 +1362,8 @@ does not depend on ``HAS_COUNTERS``.
      - ``SCRUB_INTERVAL``
      - RW
      - 0
-     - [23:0] cycles between two scrub operations of a bank, 0 stops the
-       scrubber
+     - [23:0] cycles from the bank's take of one scrub operation to the offer
+       of the next, 0 stops the scrubber
    * - 0x0C4
      - ``SCRUB_PASSES``
      - RW
@@ -1486,6 +1490,9 @@ A read of the high half that directly follows it, with no other register read
 in between, returns the kept bits, so the two reads give the count of a single
 cycle. A read of the high half at any other time returns the current bits
 47:32.
+
+``PERF_AXI_RD`` and ``PERF_AXI_WR`` count a handshake two cycles after it,
+and the rules above refer to that cycle.
 
 While ``PERF_CTRL.FREEZE`` is 1 no performance counter counts. Counting stops
 with the write that sets FREEZE and resumes with the write that clears it.
@@ -1665,9 +1672,8 @@ Reset
 
 The block has one clock domain and one reset, and a reset always covers the
 whole block. ``rst_n`` is asserted asynchronously and released through a
-two-flop synchronizer, so the block leaves reset on the second rising edge of
-``clk`` after ``rst_n`` is seen high. We call the first cycle out of reset
-cycle R.
+two-flop synchronizer. We call the first cycle out of reset cycle R. Cycle R
+begins with the second rising edge of ``clk`` at which ``rst_n`` is high.
 
 While in reset, every output is at its reset value:
 ``core_link_l2_ready``, all valid and credit outputs, all AXI valid and ready
@@ -1683,15 +1689,15 @@ tag and directory arrays invalid, one set per cycle, which takes ``SETS``
 cycles (512 at full size). ``STATUS.INIT_DONE`` reads 1 no later than cycle
 R + ``SETS`` + 3.
 
-- ``core_link_l2_ready`` is high from cycle R. SRSP and ACK credits are handed
-  out once ``core_link_core_ready`` is high too. REQ credits follow
+- ``core_link_l2_ready`` is high from cycle R + 1. SRSP and ACK credits are
+  handed out once ``core_link_core_ready`` is high too. REQ credits follow
   ``STATUS.INIT_DONE``.
 - A core that wants to send a request in cycle R holds no credit, so the
   request waits for its credits.
 - An access phase in cycle R or later completes, with ``apb_pready`` driven
-  from reset state and the registered setup phase. An access phase whose setup phase fell before cycle R gets one
-  more wait state (``apb_pready`` low for one more cycle) while its read data
-  is registered. The registers hold their reset values.
+  from reset state and the registered setup phase. An access whose setup
+  phase fell before cycle R is registered in cycle R. It completes in cycle
+  R + 1, or R + 2 from 0x400 to 0x7FF. The registers hold their reset values.
 - RREADY and BREADY are high from cycle R. The I/O port's ready signals stay
   low until ``STATUS.INIT_DONE``.
 - Cores, memory and the I/O master must be reset with the block. A reset in
@@ -1727,7 +1733,8 @@ no backpressure for the miss figures.
    * - throughput
      - at least 90%
      - lines delivered on uniform random hits across four banks, against one
-       line per bank every two cycles. The snooped fraction is printed.
+       line per bank every two cycles, in a window of 4000 cycles after a
+       ramp of 400. The snooped fraction is printed.
      - ``make test``
    * - miss to AR
      - at most 8 cycles
