@@ -907,8 +907,9 @@ Sources 0 to 7 are the cores, 8 the I/O port and 9 the prefetcher.
    * - ``bank_miss_valid``, ``_core``, ``_line``
      - out
      - 1, 3, 38
-     - registered, a core request that missed the tags at its first P4.
-       Replays, prefetches and I/O operations are not reported.
+     - registered, a core request that missed the tags at its first P4 (not
+       on replays), or the first core hit on a line installed by a prefetch.
+       Prefetch and I/O operations are not reported.
    * - ``bank_mshr_used``
      - out
      - 6
@@ -1127,7 +1128,8 @@ Bank and registers
    * - ``ctl_scrub_interval``
      - in
      - 24
-     - cycles between two scrub operations, 0 stops the scrubber
+     - cycles from a take of a scrub operation to the next offer, 0 stops
+       the scrubber
    * - ``bank_init_done``
      - out
      - 1
@@ -1595,9 +1597,10 @@ exactly ``ctl_scrub_interval`` cycles after the previous one was taken (the
 first one that long after ``bank_init_done`` rises), provided the port is
 free. An offer is held until the bank takes it. Writing 0 to the interval
 stops new offers, but an operation already offered stays on the port until
-it is taken. A full pass over the 8192 rows of a full-size bank takes
-8192 x ``ctl_scrub_interval`` cycles, so an interval of 65536 gives a pass
-in 0.93 s at 575 MHz.
+it is taken. A full pass over the 8192 rows of a full-size bank takes at
+least 8192 x ``ctl_scrub_interval`` cycles, because each offer also waits for
+the bank to take it. An interval of 65536 gives a pass of at least 0.93 s at
+575 MHz.
 
 The port mux sits in the scrubber. The sequencer's operation goes to the
 bank whenever no scrub is already on the port, so the sequencer waits for
@@ -1626,7 +1629,7 @@ scrub.
    * - ``ctl_scrub_interval``
      - in
      - ``INTERVAL_W``
-     - cycles between operations, 0 stops new offers
+     - cycles from a take to the next offer, 0 stops new offers
    * - ``seq_req_valid``, ``_op``, ``_line``, ``_set``, ``_way``
      - in
      - 1, 3, 38, SET_W, 4
@@ -1665,9 +1668,10 @@ data and byte strobes (512 and 64 bits), which the bank stores with the
 operation at P0. I/O operations are answered to destination 8 with
 ``CL2_RSP_IO_DATA`` (two beats on the data port, critical half first) or
 ``CL2_RSP_IO_DONE`` (control port). A prefetch gets no response. The
-prefetcher trains on demand misses (``bank_miss_valid``, ``_core``,
-``_line``, from P4) and sends to a bank only while that bank's MSHR count
-(``bank_mshr_used``, registered) is below its programmed threshold.
+prefetcher trains on demand misses and first hits on prefetched lines
+(``bank_miss_valid``, ``_core``, ``_line``, from P4) and sends to a bank
+only while that bank's MSHR count (``bank_mshr_used``, registered) is below
+its programmed threshold.
 
 I/O port
 ~~~~~~~~
@@ -2023,7 +2027,8 @@ crossbar as source 9.
    * - ``bank_miss_valid``, ``_core``, ``_line``
      - in
      - BANKS x (1, 3, 38)
-     - demand miss of a core, a pulse from P4
+     - demand miss of a core, or its first hit on a line installed by a
+       prefetch, a pulse from P4
    * - ``bank_mshr_used``
      - in
      - BANKS x 6
@@ -2054,7 +2059,9 @@ Training
 
 A stride is a constant distance in lines between consecutive misses of one
 core inside one 4 KiB page (64 lines), from -63 to 63. A stream is a stride
-of one line up or down. We train on misses only, one page per region entry:
+of one line up or down. A disabled core trains nothing. We train on demand
+misses, and on the first demand hit on a line installed by a prefetch, which
+counts as a miss, with one page per region entry:
 
 - Misses of a core enter its training queue of four, in bank order when
   several arrive in one cycle. The queue gives one miss per cycle to the
@@ -2066,6 +2073,8 @@ of one line up or down. We train on misses only, one page per region entry:
   with no entry takes the lowest invalid entry, else the least recently used
   one, with stride and confidence 0. It requests nothing.
 - A miss at the same offset as the last one changes nothing.
+- Every miss to a page makes its entry the most recently used, also one that
+  changes nothing.
 - While an entry holds a stream with a confidence of at least 1, a miss up
   to four lines ahead in its direction advances it, and a miss up to three
   lines behind is a late miss of the stream and is ignored. Misses of a
@@ -2162,16 +2171,11 @@ slot from a waiting demand request, and the loaded-hit budget counts no
 prefetches. Prefetches lose little by waiting, because a full queue holds
 back new lines for at most ``CL2_PF_STALL`` cycles before it drops them.
 
-The banks must raise ``bank_miss_valid`` once for each core request that
-misses the tags, at its first P4 and not on replays, with the requesting
-core. Prefetch and I/O operations are not reported. Source 9 needs a free
-MSHR to be eligible and no response slot.
-
-Because only misses train, the demand accesses of a stream that its windows
-cover hit and train nothing, and the stream has to train again after its
-last prefetched line. A bank that also reports the first demand hit on a line
-installed by a prefetch, on the same port, keeps such a stream trained with
-no change to the prefetcher.
+The banks raise ``bank_miss_valid`` for each core request that misses the
+tags and for the first demand hit on a line installed by a prefetch, with
+the requesting core. A miss is reported at its first P4 and not on replays.
+Prefetch and I/O operations are not reported. Source 9 needs a free MSHR to
+be eligible and no response slot.
 
 Performance events
 ~~~~~~~~~~~~~~~~~~
