@@ -1133,15 +1133,17 @@ The logic that a split parent holds between its sub-units is not laid out:
   response slot counters.
 
 The table has one row per entry with its latest attempt. Cells leave out
-taps and fillers, and slack is in ps. From ``db6f3ca`` to this release's
-``ce028dc`` only ``cl2_plru``, ``cl2_bank_pfuse``, ``cl2_bank_pipe`` and
-the I/O write half changed (``60f153a`` has the first three), and
-``cl2_core_adapter`` has not changed since ``1c2847a``. A passing row
-therefore holds for this release's version of its unit, but ``make pnr``
-counts it only after a run on the current tree. ``io_addr_queue`` was run
-again on ``ce028dc`` with the current script and gave the same figures as
-on ``db6f3ca``. The slew and capacitance count joined the sign-off after
-the first ``cl2_wbslot`` run, which has none.
+taps and fillers, and slack is in ps. From ``db6f3ca`` to ``ce028dc`` only
+``cl2_plru``, ``cl2_bank_pfuse``, ``cl2_bank_pipe`` and the I/O write half
+changed (``60f153a`` has the first three), and ``cl2_core_adapter`` has not
+changed since ``1c2847a``. Of the units with a passing row in the table
+below, only ``cl2_bank_decide`` changed from ``ce028dc`` to the current rtl/
+tree ``6f9bf55``. ``make pnr`` counts a row only after a run on the current
+tree. ``io_addr_queue`` was run again on ``ce028dc`` with the current script
+and gave the same figures as on ``db6f3ca``. The slew and capacitance count
+joined the sign-off after the first ``cl2_wbslot`` run, which has none.
+``cl2_io_rd``, ``io_addr_queue`` and ``io_w_queue`` are no longer in the
+list.
 
 ====================  ========  =========  ======  ======  =====  =====  ======  ====  =====  ====  ===  =========  =======
 entry                 attempts  rtl/ tree  cells   macros  area   util.  setup   hold  setup  hold  DRC  slew, cap  result
@@ -1227,10 +1229,12 @@ entry                 attempts  cells   area   setup   hold    setup   hold    D
 Every row has zero slew and capacitance violations and every net routed.
 Macros are 12 for ``cl2_wbslot`` and none elsewhere.
 
-Of the 37 entries, 12 pass, 2 fail, 4 stopped and 19 have not been run. The
-router needs 8.5 to 11.6 GB and 1.5 to 3 hours for an entry of about 30,000
-cells on a loaded 8-core machine, so one or two such entries fit a working
-day. The entries that did not pass:
+Of the 53 entries of the list, 11 pass on rtl/ tree ``6f9bf55``, 2 fail, 7
+stopped and 33 have not been run on it. Ten of these 33 passed on an earlier
+tree and their units have not changed since. The router needs 8.5 to 11.6 GB
+and 1.5 to 3 hours for an entry of about 30,000 cells on a loaded 8-core
+machine, so one or two such entries fit a working day. The entries that did
+not pass:
 
 - ``cl2_axi_master`` and ``cl2_bank_match`` stopped in their first
   iteration of detailed routing when the machine ran out of memory.
@@ -1238,15 +1242,12 @@ day. The entries that did not pass:
   pins for 1,220 places) stopped in pin placement on a die sized by
   utilization. They now take the crossbar's pins on every track of M4 to
   M7 and have not been run again.
-- ``cl2_bank_srsp`` misses WC setup by 26.3 ps, from its core number input
-  ``core_p4`` through the snoop response's directory value to
-  ``srp_dir_p4``. That output keeps its 40% budget, because the pipeline
-  muxes it into the tag RAM's write data. Its four attempts added input
-  budgets for the P4 stage, then the snoop engine's busy flops, then the
-  MSHR file's in-pipeline flops (-210, -157, -75 and -26 ps).
-- ``cl2_wbslot`` misses WC setup by 165 ps on its read-port outputs
-  (``wb_rd_stag``, ``wb_rd_line``, ``wb_rd_txn``). The path has not been
-  traced.
+- ``cl2_bank_srsp`` missed WC setup by 26.3 ps on its fourth attempt, from
+  its core number input ``core_p4`` through the snoop response's directory
+  value to ``srp_dir_p4``. That output keeps its 40% budget, because the
+  pipeline muxes it into the tag RAM's write data. Its four attempts added
+  input budgets for the P4 stage, then the snoop engine's busy flops, then
+  the MSHR file's in-pipeline flops (-210, -157, -75 and -26 ps).
 
 Bank sub-units that decide outputs from inputs in the same cycle take port
 budgets from the neighbouring logic (UNIT PORT BUDGETS in ``syn/cl2.sdc``,

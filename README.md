@@ -117,7 +117,7 @@ are in `doc/verification.rst`.
 | formal checks in CI | all as expected | 12 of 12 | `make formal` | `ce028dc` |
 | protocol model, three cores and two lines | no error | whole state space, 2,292,167 states | `make model` | none, model only |
 | setup slack at the full geometry, slow corner, before placement | at least 0 | bank -105 ps, I/O port -28 ps, other units met | `make synth` | `aa84d2c`, `8acc373` |
-| layout entries signed off | 37 of 37 | 12 | `make pnr` | as listed |
+| layout entries signed off | 53 of 53 | 11 (10 more passed on earlier trees, units unchanged) | `make pnr` | `6f9bf55` |
 | control outputs known after reset from X, and one test on the netlist | pass | 591 of 591 checks | `make gatesim` | `1c2847a` |
 
 ## Known issues
@@ -154,7 +154,7 @@ are in `doc/verification.rst`.
 - The loaded-hit budget of 96 cycles is not bounded formally, and its maintenance charge was derived before the maintenance take was registered.
 - Timing is not met at the full geometry (bank -105 ps, I/O port -28 ps) on the paths listed under Synthesis in `doc/verification.rst`, and this release's bank and I/O port have not been synthesized at the full size, because that run needs more time and memory than a shared machine gives.
 - The units have not been joined and timed as one design on a current tree, and `make place` has not been run.
-- `make pnr` does not pass, because 19 of its 37 entries have not been run and 6 have failed or stopped, and an entry of about 30,000 cells needs 8.5 to 11.6 GB and up to 3 hours to route (Layout in `doc/verification.rst`).
+- `make pnr` does not pass, because on rtl/ tree `6f9bf55` only 11 of its 53 entries pass, 2 fail, 7 stopped and 33 have not been run, and an entry of about 30,000 cells needs 8.5 to 11.6 GB and up to 3 hours to route (Layout in `doc/verification.rst`).
 - `cl2_axi_master` and `cl2_bank_match` stopped for memory in detailed routing, and `cl2_mshr_fwd` and `cl2_mshr_ar` stopped in pin placement and have not been run with their new pin settings.
 - The sub-unit port budgets of `syn/cl2.sdc` hold only while the neighbours keep the logic that the SDC names, because the bank has not been laid out or timed as one design, and `cl2_plru` meets WC setup by 9.8 ps only.
 - `cl2_bank_fix` and `cl2_bank_events` may add hold buffers up to half their instance count, because their outputs come straight from registers (ST-05).
