@@ -404,7 +404,7 @@ module cl2_pf_train #(
       : {COVER_W{1'b0}};
   assign first_t4 = (shifted_t4 + 1'b1 > distance_t4) ? shifted_t4 + 1'b1 : distance_t4;
   assign count_t4 = (end_step_t4 >= first_t4) ? end_step_t4 - first_t4 + 1'b1 : {COVER_W{1'b0}};
-  assign cover_new_t4 = (trigger_t4 && end_step_t4 > shifted_t4) ? end_step_t4 : shifted_t4;
+  assign cover_new_t4 = trigger_t4 ? end_step_t4 : shifted_t4;
   assign contig_t4 = cover_t4 != {COVER_W{1'b0}} && covered_t4;
 
   always @(posedge clk or negedge rst_n) begin

@@ -123,7 +123,7 @@ package pf_tb_pkg;
         if (offset < 0 || offset >= PAGE_LINES) break;
         lines.push_back(r.page * PAGE_LINES + line_t'(offset));
       end
-      if (x + d - 1 > r.ahead) r.ahead = x + d - 1;
+      r.ahead = x + d - 1;
       triggers++;
     endfunction
 

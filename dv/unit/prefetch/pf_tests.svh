@@ -305,6 +305,28 @@ task automatic t_page_edge();
   check_page("stream down", 1, down / PAGE_LINES, expect_down);
 endtask
 
+// COVER AFTER A LOWER DISTANCE
+// A trigger sets the cover to distance + degree - 1 even when the cover left
+// by a longer window is higher, so the lines past the new window are
+// requested again from the next miss on.
+task automatic t_cover_lower();
+  int gap = knob("gap", 12);
+  line_t page = page_line(90);
+  line_t_q expected;
+  mark_lossless();
+
+  set_core(0, 1, 8);
+  void'(plan_run(0, page + 4, 1, 3, gap, 1));
+  finish_phase("cover_lower, distance 8");
+  set_core(0, 1, 1);
+  void'(plan_run(0, page + 7, 1, 7, gap, 1));
+  finish_phase("cover_lower, distance 1");
+
+  expected.push_back(page + 14);
+  for (int i = 9; i <= 14; i++) expected.push_back(page + line_t'(i));
+  check_page("cover_lower", 0, page / PAGE_LINES, expected);
+endtask
+
 task automatic check_page(string what, int core, line_t page, line_t_q expected);
   line_t seen[$];
   foreach (history[core][i])
@@ -613,6 +635,7 @@ task automatic run_test(string name);
     "no_trigger": t_no_trigger();
     "page_edge": t_page_edge();
     "degree_distance": t_degree_distance();
+    "cover_lower": t_cover_lower();
     "throttle": t_throttle();
     "grant_delay": t_grant_delay();
     "queue_full": t_queue_full();
