@@ -8,6 +8,7 @@ module cl2_core_adapter_chk #(
     input logic                ctl_init_done,
     input logic                link_up,
     input logic                core_link_l2_ready,
+    input logic                core_link_core_ready,
     input logic                core_req_valid,
     input logic                core_req_credit,
     input logic                core_srsp_valid,
@@ -75,6 +76,9 @@ module cl2_core_adapter_chk #(
   wire  srsp_first = core_srsp_valid && !srsp_in_msg;
   wire  rsp_first = core_rsp_valid && !rsp_in_msg;
 
+  // the core returns RSP and SNP credits while both levels are high
+  wire  credit_open = core_link_l2_ready && core_link_core_ready;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_held <= 0;
@@ -88,8 +92,8 @@ module cl2_core_adapter_chk #(
       req_held  <= req_held + int'(core_req_credit) - int'(core_req_valid);
       srsp_held <= srsp_held + int'(core_srsp_credit) - int'(srsp_first);
       ack_held  <= ack_held + int'(core_ack_credit) - int'(core_ack_valid);
-      rsp_held  <= link_up ? rsp_held + int'(core_rsp_credit) - int'(rsp_first) : 0;
-      snp_held  <= link_up ? snp_held + int'(core_snp_credit) - int'(core_snp_valid) : 0;
+      rsp_held  <= credit_open ? rsp_held + int'(core_rsp_credit) - int'(rsp_first) : 0;
+      snp_held  <= credit_open ? snp_held + int'(core_snp_credit) - int'(core_snp_valid) : 0;
       if (core_srsp_valid) srsp_in_msg <= !core_srsp_last;
       if (core_rsp_valid) rsp_in_msg <= !core_rsp_last;
     end
@@ -251,6 +255,7 @@ bind cl2_core_adapter cl2_core_adapter_chk #(
     .ctl_init_done     (ctl_init_done),
     .link_up           (link_up),
     .core_link_l2_ready(core_link_l2_ready),
+    .core_link_core_ready(core_link_core_ready),
     .core_req_valid    (core_req_valid),
     .core_req_credit   (core_req_credit),
     .core_srsp_valid   (core_srsp_valid),

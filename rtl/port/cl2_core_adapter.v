@@ -212,6 +212,7 @@ module cl2_core_adapter #(
   reg rsp_credit_c1;
 
   wire link_up;
+  wire credit_open;
   wire [POOL_W-1:0] pool_release;
   wire srsp_release;
 
@@ -219,6 +220,10 @@ module cl2_core_adapter #(
   // Transfers are taken only while both ready levels are high, so a core
   // still in reset cannot load the queues.
   assign link_up = core_link_l2_ready && core_ready_c1;
+
+  // A core may return its first credit in the cycle its level rises, so the
+  // credit inputs are gated with the levels of the same cycle, not link_up.
+  assign credit_open = core_link_l2_ready && core_link_core_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,8 +247,8 @@ module cl2_core_adapter #(
       req_valid_c1  <= core_req_valid && link_up;
       srsp_valid_c1 <= core_srsp_valid && link_up;
       adp_ack_valid <= core_ack_valid && link_up;
-      snp_credit_c1 <= core_snp_credit && link_up;
-      rsp_credit_c1 <= core_rsp_credit && link_up;
+      snp_credit_c1 <= core_snp_credit && credit_open;
+      rsp_credit_c1 <= core_rsp_credit && credit_open;
     end
   end
 

@@ -39,6 +39,8 @@ module cl2_srsp_fifo #(
   localparam integer TXN_W = CL2_TXN_W;
   localparam integer BEAT_W = CL2_BEAT_W;
   localparam integer BANK_ID_W = CL2_BANK_ID_W;
+  localparam integer LAST_BANK_INT = BANKS - 1;
+  localparam [BANK_ID_W:0] LAST_BANK = LAST_BANK_INT[BANK_ID_W:0];
 
   input wire clk;
   input wire rst_n;
@@ -69,6 +71,7 @@ module cl2_srsp_fifo #(
 
   reg [DEPTH-1:0] entry_done;  // every beat of the message is stored
   reg [DEPTH-1:0] entry_two_beat;
+  reg [DEPTH-1:0] entry_drop;  // snoop response to a bank that is not built
   reg [DEPTH*BANK_ID_W-1:0] entry_bank;
   reg [DEPTH*OP_W-1:0] entry_opcode;
   reg [DEPTH*LA_W-1:0] entry_addr;
@@ -81,6 +84,9 @@ module cl2_srsp_fifo #(
   reg read_on;
 
   wire [BANK_ID_W-1:0] dest_bank_c1;
+  wire [BANK_ID_W:0] dest_wide_c1;
+  wire drop_c1;
+  wire drop_head;
   wire head_last;
   wire pop;
   wire read_ptr_next;
@@ -96,10 +102,16 @@ module cl2_srsp_fifo #(
       srsp_addr_c1
   ) : srsp_stag_c1[STAG_W-1-:BANK_ID_W];
 
+  // A snoop tag that names a bank past BANKS matches no snoop. Its message
+  // is taken whole and then dropped at the head, so its credit returns.
+  assign dest_wide_c1 = {1'b0, dest_bank_c1};
+  assign drop_c1 = dest_wide_c1 > LAST_BANK;
+
   // HEAD
+  assign drop_head = entry_done[read_ptr] && entry_drop[read_ptr];
   assign head_last = !entry_two_beat[read_ptr] || read_beat;
-  assign pop = xbar_srsp_take && head_last;
-  assign adp_srsp_valid = entry_done[read_ptr];
+  assign pop = (xbar_srsp_take && head_last) || drop_head;
+  assign adp_srsp_valid = entry_done[read_ptr] && !entry_drop[read_ptr];
   assign adp_srsp_bank = entry_bank[read_ptr*BANK_ID_W+:BANK_ID_W];
   assign adp_srsp_opcode = entry_opcode[read_ptr*OP_W+:OP_W];
   assign adp_srsp_addr = entry_addr[read_ptr*LA_W+:LA_W];
@@ -150,6 +162,7 @@ module cl2_srsp_fifo #(
     if (!rst_n) begin
       entry_done     <= {DEPTH{1'b0}};
       entry_two_beat <= {DEPTH{1'b0}};
+      entry_drop     <= {DEPTH{1'b0}};
       write_ptr      <= 1'b0;
       write_beat     <= 1'b0;
       read_ptr       <= 1'b0;
@@ -160,6 +173,7 @@ module cl2_srsp_fifo #(
       if (srsp_valid_c1) begin
         if (!write_beat) begin
           entry_two_beat[write_ptr] <= !srsp_last_c1;
+          entry_drop[write_ptr]     <= drop_c1;
         end
         if (srsp_last_c1) begin
           entry_done[write_ptr] <= 1'b1;
