@@ -28,9 +28,16 @@ module cl2_regs_chk (
 
   a_access_stable :
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> $stable(
-      {paddr, pwrite, pwdata, pstrb}
+      {paddr, pwrite}
   ))
-  else $error("cl2_regs: address or data changed between setup and access");
+  else $error("cl2_regs: address or direction changed between setup and access");
+
+  // PWDATA and PSTRB carry nothing in a read
+  a_write_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable && pwrite |=> $stable(
+      {pwdata, pstrb}
+  ))
+  else $error("cl2_regs: write data or strobes changed between setup and access");
 
   a_access_ends :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |=> !penable)
