@@ -1027,10 +1027,12 @@ Synthesis
 ``make synth`` synthesizes each distinct unit once with the stock flow,
 joins the netlists under the top-level glue and times the result at the
 slow corner before placement, with an ideal clock and ``syn/cl2.sdc``
-(every port given 40% of the cycle). ``UNITS`` names units to synthesize and
-time alone. The units have not been joined and timed as one design on a
-current tree. The table gives each unit alone at the full geometry (4 banks,
-512 sets), per instance.
+(every port given 40% of the cycle). Every path from an input to an output
+of ``cl2_top`` fails the run unless the SDC lists it. The list is empty,
+because every APB output is a flop or a gate of flops and the synchronized
+reset. ``UNITS`` names units to synthesize and time alone. The units have
+not been joined and timed as one design on a current tree. The table gives
+each unit alone at the full geometry (4 banks, 512 sets), per instance.
 
 =====================  =========  =========  =======  ======  ===========  ==========
 module                 instances  cells      flops    macros  worst setup  rtl/ tree

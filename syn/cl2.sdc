@@ -122,15 +122,7 @@ switch [current_design] {
 # INPUT TO OUTPUT PATHS
 # Not an exception, but the list of start and end buses that the timing of
 # the whole design accepts. Any other path from an input port to an output
-# port of cl2_top fails make synth.
-#
-# APB PREADY is low in the access phase only when its setup phase fell
-# inside reset, so it is decoded from PSEL and PENABLE in the same cycle.
-# PSLVERR is gated with PREADY. Both paths are two gates long and meet the
-# 20% of the cycle that the port budget leaves them.
-set cl2_feedthroughs {
-  {apb_psel apb_pready}
-  {apb_penable apb_pready}
-  {apb_psel apb_pslverr}
-  {apb_penable apb_pslverr}
-}
+# port of cl2_top fails make synth. The list is empty. PRDATA leaves a flop,
+# PREADY and PSLVERR are gates of flops and the synchronized reset, and
+# RREADY and BREADY of the memory ports are the synchronized reset.
+set cl2_feedthroughs {}
