@@ -1027,12 +1027,14 @@ Synthesis
 ``make synth`` synthesizes each distinct unit once with the stock flow,
 joins the netlists under the top-level glue and times the result at the
 slow corner before placement, with an ideal clock and ``syn/cl2.sdc``
-(every port given 40% of the cycle). Every path from an input to an output
-of ``cl2_top`` fails the run unless the SDC lists it. The list is empty,
-because every APB output is a flop or a gate of flops and the synchronized
-reset. ``UNITS`` names units to synthesize and time alone. The units have
-not been joined and timed as one design on a current tree. The table gives
-each unit alone at the full geometry (4 banks, 512 sets), per instance.
+(every port given 40% of the cycle). The reset synchronizer is disabled
+there, and its release is timed by ``bash syn/flow.sh reset`` (see Layout).
+Every path from an input to an output of ``cl2_top`` fails the run unless
+the SDC lists it. The list is empty, because every APB output is a flop
+or a gate of flops and the synchronized reset. ``UNITS`` names units to
+synthesize and time alone. The units have not been joined and timed as one
+design on a current tree. The table gives each unit alone at the full
+geometry (4 banks, 512 sets), per instance.
 
 =====================  =========  =========  =======  ======  ===========  ==========
 module                 instances  cells      flops    macros  worst setup  rtl/ tree
@@ -1256,6 +1258,54 @@ ST-04 in the design review). These budgets hold only while the neighbours
 keep the logic that the SDC names, and the bank has not been laid out or
 timed as one design with them. ``cl2_plru`` meets WC setup by 9.8 ps and
 ``cl2_bank_lbuf`` by 10.0 ps only.
+
+Reset release
+^^^^^^^^^^^^^
+
+The entries time recovery and removal from their own ``rst_n`` pin, which
+the SDC lets see the release between 5% and 40% of the cycle after the
+clock. No entry holds the synchronizer or the net from it, so ``bash
+syn/flow.sh reset`` times that part for the two-bank build. It synthesizes
+the glue that no entry holds (``cl2_top`` and the split parents), cuts each
+entry down to a BUFx2 on its ``rst_n`` pin, and times the release from
+``u_rst_sync`` at WC and BC with recovery and removal on. The net has
+1,766 sinks: 1,694 reset flops of the glue and the pins of 72 entry
+instances. The run fails on a negative slack, on an entry pin outside its
+budget, or on an entry pin or asynchronous pin of the glue that is neither
+tied off nor on the net.
+
+The net is not buffered before the joined layout, so the SDC puts in its
+place the tree that layout must build. We assume
+
+- a trunk of 600 um, the Manhattan distance from the middle to a corner of
+  a 560 um die (the two-bank cells at 45% utilization and the data, tag and
+  buffer macros),
+- BUFx12f repeaters every 150 um on M6 and M7, which gave 478 ps per mm at
+  WC and 322 ps at BC,
+- then two levels of BUFx4 with up to 16 loads each and 50 um per net,
+- every sink behind the whole trunk.
+
+On rtl/ tree ``6f9bf55`` the run passes in 2 min 15 s with 290 MB. Slack is
+in ps, and an entry pin's slack is taken against its budget.
+
+=========================================  ========  ========
+check                                      WC        BC
+=========================================  ========  ========
+recovery at the glue flops                 1,152.8   1,396.2
+removal at the glue flops                  517.1     312.0
+latest release at an entry pin (40%)       117.0     356.3
+earliest release at an entry pin (5%)      457.5     237.8
+synchronizer, setup                        1,609.8   1,682.3
+synchronizer, hold                         67.2      30.8
+=========================================  ========  ========
+
+The latest release reaches an entry pin 579 ps after the clock at WC. A
+sink beside the synchronizer, behind one repeater and the fanout levels,
+sees it 132 ps after the clock at BC, so the earliest release holds without
+a balanced tree. The estimate is for the two-bank die only. The default
+build is about 2.5 mm^2 (a 1,600 um square). With a 1,600 um trunk the same
+glue misses the 40% at WC by 360 ps, so at that size the port budget of
+``rst_n`` does not hold under this estimate.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

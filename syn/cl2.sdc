@@ -126,3 +126,146 @@ switch [current_design] {
 # PREADY and PSLVERR are gates of flops and the synchronized reset, and
 # RREADY and BREADY of the memory ports are the synchronized reset.
 set cl2_feedthroughs {}
+
+# RESET TREE
+# The synchronized reset is one net from u_rst_sync to the rst_n pin of
+# every layout entry and to every reset flop of the glue around them. The
+# entries time recovery and removal behind their rst_n pin, which is given
+# the port budget above, so the glue must deliver the release between 5%
+# and 40% of the cycle. Before the joined layout the net is not buffered,
+# and reset_tree puts in its place the tree that layout must build:
+#
+# - a trunk of BUFx12f repeaters every 150 um on M6 and M7 (12.2 ohm and
+#   0.162 fF per um, the mean of the two layers in the platform's setRC),
+#   the spacing that gave this buffer its least delay per mm (478 ps at WC
+#   and 322 ps at BC),
+# - then a fanout tree of BUFx4 with 16 loads per buffer and 50 um of the
+#   same wire per net.
+#
+# The trunk is 600 um, the Manhattan distance from the middle to a corner
+# of the two-bank die. Its 628,000 cells take 0.121 um^2 each as laid out
+# in cl2_regs, 170,000 um^2 at 45% utilization, and the 2.6 Mbit of data
+# with ECC and the tag and buffer macros about 140,000 um^2 more, a square
+# of 560 um. Every sink is given the whole trunk. A sink beside the
+# synchronizer, behind one repeater and the fanout tree, sees the release
+# 132 ps after the clock at BC, still later than the 5% that the entries
+# assume.
+set reset_trunk_length 600
+set reset_segment 150
+set reset_fanout 16
+set reset_branch 50
+set reset_wire_r 0.0122
+set reset_wire_c 0.162
+
+proc reset_loads {net} {
+  get_pins -quiet -of_objects $net -filter "direction == input"
+}
+
+proc reset_wire {net length} {
+  global reset_wire_r reset_wire_c
+  set driver [get_pins -of_objects $net -filter "direction == output"]
+  set_load [expr {$reset_wire_c * $length}] $net
+  foreach load [reset_loads $net] {
+    set port [get_lib_pins [get_property [get_cells -of_objects $load] ref_name]/[get_property $load lib_pin_name]]
+    set delay [expr {$reset_wire_r * $length * ($reset_wire_c * $length / 2 + [get_property $port capacitance])}]
+    set_assigned_delay -net -from $driver -to $load $delay
+  }
+}
+
+proc reset_buffer {name cell net} {
+  make_instance $name $cell
+  make_net $name.y
+  connect_pin $net $name/A
+  connect_pin $name.y $name/Y
+  return [get_nets $name.y]
+}
+
+# Rebuilds the widest net behind the synchronizer's flops and returns its
+# sinks
+proc reset_tree {} {
+  global reset_trunk_length reset_segment reset_fanout reset_branch
+  set net {}
+  foreach pin [get_pins -of_objects [get_cells u_rst_sync*] -filter "direction == output"] {
+    foreach load [reset_loads [get_nets -of_objects $pin]] {
+      foreach output [list $pin {*}[get_pins -of_objects [get_cells -of_objects $load] -filter "direction == output"]] {
+        set candidate [get_nets -of_objects $output]
+        if {$net eq "" || [llength [reset_loads $candidate]] > [llength [reset_loads $net]]} { set net $candidate }
+      }
+    }
+  }
+  set sinks [reset_loads $net]
+  foreach sink $sinks { disconnect_pin $net $sink }
+
+  # TRUNK
+  set stages [expr {int(ceil(double($reset_trunk_length) / $reset_segment))}]
+  for {set stage 0} {$stage < $stages} {incr stage} {
+    set next [reset_buffer reset_trunk$stage BUFx12f_ASAP7_75t_R $net]
+    if {$stage > 0} { reset_wire $net [expr {$reset_trunk_length / $stages}] }
+    set net $next
+  }
+
+  # FANOUT
+  set loads $sinks
+  for {set depth 0} {[llength $loads] > $reset_fanout} {incr depth} {
+    set inputs {}
+    for {set first 0} {$first < [llength $loads]} {incr first $reset_fanout} {
+      set buffer reset_fan$depth.[expr {$first / $reset_fanout}]
+      make_instance $buffer BUFx4_ASAP7_75t_R
+      make_net $buffer.y
+      connect_pin $buffer.y $buffer/Y
+      foreach pin [lrange $loads $first [expr {$first + $reset_fanout - 1}]] {
+        connect_pin $buffer.y $pin
+      }
+      reset_wire [get_nets $buffer.y] $reset_branch
+      lappend inputs [get_pins $buffer/A]
+    }
+    set loads $inputs
+  }
+  foreach pin $loads { connect_pin $net $pin }
+  reset_wire $net [expr {$reset_trunk_length / $stages + $reset_branch}]
+  return $sinks
+}
+
+# Entry pins and asynchronous pins of the glue that are neither tied off
+# nor on the tree
+proc reset_missed {sinks} {
+  set names [lmap pin $sinks { get_full_name $pin }]
+  set missed 0
+  foreach pin [get_pins -quiet {*/RESETN */SETN *.reset_port/A}] {
+    if {[string match u_rst_sync* [get_full_name $pin]] || [get_full_name $pin] in $names} continue
+    set source [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"]
+    if {$source eq "" || ![string match TIE* [get_property [get_cells -of_objects $source] ref_name]]} { incr missed }
+  }
+  puts "reset sinks [llength $sinks], pins off the tree $missed"
+  return $missed
+}
+
+# An entry pin is held to the port budget of rst_n in the entry's layout.
+proc reset_port_slacks {sinks delay} {
+  global max_port_delay min_input_delay
+  set slacks {}
+  foreach pin $sinks {
+    if {![string match *.reset_port/A [get_full_name $pin]]} continue
+    set arrival [get_property $pin arrival_${delay}_rise]
+    lappend slacks [expr {$delay eq "max" ? $max_port_delay - $arrival : $arrival - $min_input_delay}]
+  }
+  puts [format "entry pins %d, worst %s slack %.1f" [llength $slacks] $delay [tcl::mathfunc::min {*}$slacks]]
+  return $slacks
+}
+
+# Run in place of the other timing reports, after read_sdc
+proc reset_check {} {
+  set sync [get_pins u_rst_sync*/CLK]
+  set sinks [reset_tree]
+  puts "constraints_ok [expr {[reset_missed $sinks] == 0}]"
+  sta::set_recovery_removal_checks_enabled 1
+  foreach delay {max min} {
+    set ends [find_timing_paths -from $sync -path_delay $delay -group_path_count 100000]
+    set worst [tcl::mathfunc::min {*}[lmap end $ends { sta::time_sta_ui [$end slack] }] \
+      {*}[reset_port_slacks $sinks $delay]]
+    puts [format "worst slack %s %.1f" $delay $worst]
+    if {$worst < 0} { puts "error: negative $delay slack on the reset tree" }
+    report_checks -from $sync -path_delay $delay -fields {fanout cap slew} -digits 1
+  }
+  exit
+}

@@ -3,7 +3,7 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 : "${FLOW_HOME:?set FLOW_HOME to the OpenROAD flow scripts}"
 
-usage="usage: syn/flow.sh synth|place|pnr|signoff|size|gatesim [unit ...]"
+usage="usage: syn/flow.sh synth|reset|place|pnr|signoff|size|gatesim [unit ...]"
 stage="${1:?$usage}"
 shift
 selected=("$@")
@@ -111,13 +111,8 @@ unit_flow() {
   echo WORK_HOME="$2/$label" DESIGN_NICKNAME="$label" UNIT="${1#*=}"
 }
 
-netlist_of() {
-  echo "$1/$2/results/asap7/$2/base/1_2_yosys.v"
-}
-
-stat_of() {
-  echo "$1/$2/reports/asap7/$2/base/synth_stat.txt"
-}
+netlist_of() { echo "$1/$2/results/asap7/$2/base/1_2_yosys.v"; }
+stat_of() { echo "$1/$2/reports/asap7/$2/base/synth_stat.txt"; }
 
 synth_unit() {
   local work=$1 name=$2 params=$3
@@ -157,6 +152,8 @@ cell_table() {
 # The top level keeps only its own glue, with every unit a black box. The
 # parameter lists of the black-box instances are dropped, because neither
 # STA nor a simulator can apply them to a netlist.
+glue_of() { echo "$1/cl2_top/results/asap7/cl2_top/base/1_2_yosys_glue.v"; }
+
 synth_glue() {
   local work=$1 params=$2
   shift 2
@@ -166,14 +163,14 @@ synth_glue() {
   flow WORK_HOME="$work/cl2_top" UNIT=cl2_top UNIT_PARAMS="$params" SYNTH_BLACKBOXES="$*" \
     "$netlist" >"$work/cl2_top.log" 2>&1 ||
     { echo "synthesis of the top level failed, see $work/cl2_top.log" >&2; return 1; }
-  perl -0777 -pe 's/(\n\s*cl2_\w+) #\(.*?\n\s*\) (\S+\s+\()/$1 $2/gs' "$netlist" >"${netlist%.v}_glue.v"
+  perl -0777 -pe 's/(\n\s*cl2_\w+) #\(.*?\n\s*\) (\S+\s+\()/$1 $2/gs' "$netlist" >"$(glue_of "$work")"
 }
 
 # STATIC TIMING
-# The reset synchronizer drives every flop through one net that is not
-# buffered before placement, so it is disabled and recovery and removal
-# wait for the layout. Only cl2_top is held to the SDC's list of input to
-# output paths, because a unit alone has 20% of the cycle for them.
+# The synchronized reset is not buffered before layout, so the synchronizer
+# is disabled here and its release is timed by the reset stage. Only cl2_top
+# is held to the SDC's list of input to output paths, because a unit alone
+# has 20% of the cycle for them.
 write_sta_tcl() {
   cat >"$1" <<'EOF'
 suppress_msg 1212
@@ -185,11 +182,11 @@ if {[info exists env(ODB_FILE)]} {
   link_design $env(TOP)
 }
 read_sdc $env(SDC_FILE)
+if {[info exists env(RESET_TREE)]} { reset_check }
 sta::set_recovery_removal_checks_enabled 0
 puts "constraints_ok [check_setup -verbose -no_input_delay -no_output_delay -no_clock \
   -unconstrained_endpoints -loops]"
-set reset_cells [get_cells -quiet u_rst_sync*]
-if {[llength $reset_cells] > 0} { set_disable_timing $reset_cells }
+foreach cell [get_cells -quiet u_rst_sync*] { set_disable_timing $cell }
 if {[info exists env(ODB_FILE)]} {
   source $env(FLOW_HOME)/platforms/asap7/setRC.tcl
   estimate_parasitics -placement
@@ -212,10 +209,11 @@ foreach key [dict keys $unlisted] { puts "error: input to output path not in the
 EOF
 }
 
-# TOOL LOG VARIABLE=VALUE ...
+# TOOL LOG VARIABLE=VALUE ..., at the CORNER of the caller
 time_unit() {
-  local tool=$1 log=$2
+  local tool=$1 log=$2 lib_files
   shift 2
+  lib_files=$(flow --no-print-directory CORNER="${CORNER:-WC}" print-LIB_FILES | sed 's/^[A-Z_]*: //')
   env "$@" SDC_FILE=syn/cl2.sdc LIB_FILES="$lib_files" \
     "$tool" -no_init -no_splash -exit "$sta_tcl" >"$log" 2>&1 || true
   grep -E "^(worst slack|tns)" "$log" | sed "s/^/${log##*/}: /"
@@ -244,26 +242,38 @@ run_synth() {
   # A failed unit stays an empty black box, so the rest is still timed.
   if [ ${#selected[@]} -eq 0 ]; then
     synth_glue "$root" "BANKS $banks SETS $sets" "${blackboxes[@]}"
-    local glue
-    glue=$(netlist_of "$root" cl2_top)
-    netlists=("${glue%.v}_glue.v" "${netlists[@]}")
+    netlists=("$(glue_of "$root")" "${netlists[@]}")
     rows=("cl2_top:1:$(stat_of "$root" cl2_top)" "${rows[@]}")
     timed=(cl2_top)
   fi
   cell_table "${rows[@]}" | tee "$root/cells.md"
 
-  local sta_tcl="$root/sta.tcl" lib_files top netlist status=0
+  local sta_tcl="$root/sta.tcl" top netlist status=0
   write_sta_tcl "$sta_tcl"
-  lib_files=$(flow --no-print-directory print-LIB_FILES | sed 's/^[A-Z_]*: //')
   for top in "${timed[@]}"; do
     netlist=$(netlist_of "$root" "$top")
     [ "$top" != cl2_top ] || netlist="${netlists[*]}"
     time_unit sta "$root/sta_$top.log" TOP="$top" NETLIST="$netlist" || status=1
   done
-  if [ ${#failed[@]} -gt 0 ]; then
-    echo "not synthesized and not timed: ${failed[*]}" >&2
-    status=1
-  fi
+  [ ${#failed[@]} -eq 0 ] || { echo "not synthesized and not timed: ${failed[*]}" >&2; status=1; }
+  return $status
+}
+
+# RESET RELEASE
+# The glue that no layout entry holds in the two-bank build, each entry cut
+# down to the input buffer that its layout puts on rst_n, and the reset tree
+# of syn/cl2.sdc, timed from the synchronizer at WC and BC.
+run_reset() {
+  local root=build/syn/reset sta_tcl=build/syn/reset/sta.tcl CORNER status=0
+  # shellcheck disable=SC2046
+  synth_glue "$root" "BANKS 2 SETS 128" $(printf '%s\n' "${pnr_units[@]}" | sed 's/^[^=]*=//; s/ .*//')
+  perl -0777 -pe 's{^  cl2_\w+ \\?(\S+) +\((.*?)\n  \);}{my ($inst, $body) = ($1, $2);
+    $body =~ /\.rst_n\(([^()]*)\)/ ? "  BUFx2_ASAP7_75t_R \\$inst.reset_port (.A($1));" : ""}gmse' \
+    "$(glue_of "$root")" >"$root/glue.v"
+  write_sta_tcl "$sta_tcl"
+  for CORNER in WC BC; do
+    time_unit sta "$root/reset_$CORNER.log" TOP=cl2_top RESET_TREE=1 NETLIST="$root/glue.v" || status=1
+  done
   return $status
 }
 
@@ -273,7 +283,7 @@ run_synth() {
 run_place() {
   local root=build/syn/cl2_b4s512 unit=cl2_bank params="BANKS 4 SETS 512"
   local work=build/syn/cl2_bank_place
-  local sta_tcl="$work/sta.tcl" lib_files
+  local sta_tcl="$work/sta.tcl"
   synth_unit "$root" "$unit" "$params"
   local place=(WORK_HOME="$work" UNIT="$unit" UNIT_PARAMS="$params" STAGE=place
     SYNTH_NETLIST_FILES="$(netlist_of "$root" "$unit")")
@@ -281,7 +291,6 @@ run_place() {
   flow "${place[@]}" 3_4_place_resized
 
   write_sta_tcl "$sta_tcl"
-  lib_files=$(flow --no-print-directory "${place[@]}" print-LIB_FILES | sed 's/^[A-Z_]*: //')
   time_unit openroad "$work/place_sta.log" TOP="$unit" FLOW_HOME="$FLOW_HOME" \
     ODB_FILE="$work/results/asap7/$unit/base/3_4_place_resized.odb"
 }
@@ -396,7 +405,7 @@ signoff_unit() {
 # The summary covers the whole list, so an entry that was not run fails.
 summary() {
   python3 - "$rtl" "$1" "${pnr_units[@]}" <<'EOF' | tee "$1/summary.md"
-import os, sys
+import os, re, sys
 
 rtl, root, entries = sys.argv[1], sys.argv[2], sys.argv[3:]
 checks = ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]
@@ -406,21 +415,12 @@ print("| unit | parameters | rtl/ | cells | macros | area/um^2 | utilization/% |
       "| hold WC/ps | setup BC/ps | hold BC/ps | DRC | unrouted | slew, cap | result |")
 print("| --- | --- | --- |" + " ---: |" * 11 + " --- |")
 
-def number(text):
-    try:
-        return float(text)
-    except (TypeError, ValueError):
-        return None
-
+number = lambda text: float(text) if re.fullmatch(r"-?\d+(\.\d*)?", text or "") else None
 passed = True
 for entry in entries:
     name, _, params = entry.partition(" ")
     path = os.path.join(root, name.partition("=")[0], "signoff.txt")
-    result = {}
-    if os.path.exists(path):
-        for line in open(path):
-            key, _, value = line.rstrip("\n").partition(" ")
-            result[key] = value
+    result = dict(line.rstrip("\n").partition(" ")[::2] for line in open(path)) if os.path.exists(path) else {}
     reasons = []
     if not result:
         reasons.append("stopped before sign-off" if os.path.exists(path + ".new") else "not run")
@@ -521,8 +521,6 @@ run_gatesim() {
     blackboxes+=("$unit")
   done < <(unit_list "$banks" "$sets" "$has_io")
   synth_glue "$root" "BANKS $banks SETS $sets HAS_IO $has_io" "${blackboxes[@]}"
-  local glue
-  glue=$(netlist_of "$root" cl2_top)
 
   local cells="$FLOW_HOME/platforms/asap7/verilog/stdcell" macro models=()
   for macro in $(grep -ohE '^\s*fake(ram|regfile)\w+' "${netlists[@]}" | sort -u); do
@@ -531,13 +529,14 @@ run_gatesim() {
   done
 
   /usr/bin/time -f "compile: %e s, peak %M KB" "${tb[@]}" -o "$root/gates.vvp" syn/gate_tb.v \
-    "${glue%.v}_glue.v" "${netlists[@]}" "${models[@]}" "$cells"/*RVT*.v "$cells/empty.v"
+    "$(glue_of "$root")" "${netlists[@]}" "${models[@]}" "$cells"/*RVT*.v "$cells/empty.v"
   /usr/bin/time -f "simulation: %e s, peak %M KB" vvp -n "$root/gates.vvp" | tee "$root/gates.log"
   grep -qx "1 passed, 0 failed" "$root/gates.log"
 }
 
 case "$stage" in
   synth) run_synth ;;
+  reset) run_reset ;;
   place) run_place ;;
   pnr | signoff) run_pnr ;;
   size) run_size ;;
