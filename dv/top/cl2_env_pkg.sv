@@ -473,6 +473,7 @@ package cl2_env_pkg;
     bit core_ready[CL2_NCORE];
     longint init_zero_cycle = -1;  // last STATUS read with INIT_DONE low
     string test_name;
+    string late_failure = "";  // missed targets, failed after the end checks
 
     // INCLUSION CHECK STATE
     typedef enum {
@@ -513,6 +514,13 @@ package cl2_env_pkg;
     function void fail(string reason);
       $display("[%0d] TEST FAILED: %s", cycle, reason);
       $fatal(1, "%s failed", test_name);
+    endfunction
+
+    // A missed target fails the test in finish(), so that the data and
+    // inclusion checks still run after it.
+    function void fail_at_end(string reason);
+      $display("[%0d] missed target: %s", cycle, reason);
+      late_failure = late_failure == "" ? reason : {late_failure, "; ", reason};
     endfunction
 
     // CYCLE LOOP
@@ -793,6 +801,10 @@ package cl2_env_pkg;
                  mems[p].fills, mems[p].writes_done, mems[p].fill_errors_injected, mems[p].write_errors_injected,
                  mems[p].max_reads_in_flight);
       if (model.errors > 0) fail(model.first_error);
+      if (late_failure != "") begin
+        $display("[%0d] end checks passed", cycle);
+        fail(late_failure);
+      end
       // Printed from the final block, after the simulator's own $finish line
       passed_message = $sformatf("[%0d] %s: TEST PASSED", cycle, test_name);
       $finish;

@@ -216,13 +216,15 @@
 
     // Hits in [from, to). With split set, hits that met a snoop or memory
     // write of their line are held to +met_bound (96 unless told) and the
-    // others to 96. Otherwise every hit is held to 96.
+    // others to 96. Otherwise every hit is held to 96. Hits over their bound
+    // fail the test only in env.finish(), after its end checks.
     function void check_hits(string tag, longint from, longint to, bit split, output int plain, output int met);
       cl2_l1_request grants[$];
       int grant_core[$];
       int met_bound = split ? arg("met_bound", 96) : 96;
       int worst_plain = 0, worst_met = 0;
       int worst_plain_index = -1, worst_met_index = -1;
+      int over_plain = 0, over_met = 0;
       int misses = 0;
       longint sum = 0;
       string plain_name = "";
@@ -241,12 +243,14 @@
         sum += latency;
         if (split && met_line_work(la, grants[i].req_cycle, grants[i].first_beat_cycle)) begin
           met++;
+          if (latency > met_bound) over_met++;
           if (latency > worst_met) begin
             worst_met = latency;
             worst_met_index = i;
           end
         end else begin
           plain++;
+          if (latency > 96) over_plain++;
           if (latency > worst_plain) begin
             worst_plain = latency;
             worst_plain_index = i;
@@ -259,10 +263,11 @@
         $display("%s %0d hits met no snoop or memory write of their line, %0d met one", tag, plain, met);
         $display("%s maximum core hit %0d cycles without line work (limit 96), %0d with it (limit %0d)", tag,
                  worst_plain, worst_met, met_bound);
+        $display("%s hits over their limit: %0d without line work, %0d with it", tag, over_plain, over_met);
         $display("TARGET %s max=%0d (limit 96) met_max=%0d (limit %0d) average=%0.1f hits=%0d met=%0d", tag, worst_plain,
                  worst_met, met_bound, plain + met == 0 ? 0.0 : real'(sum) / (plain + met), plain + met, met);
       end else begin
-        $display("%s maximum core hit %0d cycles (limit 96)", tag, worst_plain);
+        $display("%s maximum core hit %0d cycles (limit 96), %0d hits over it", tag, worst_plain, over_plain);
         $display("TARGET %s max=%0d (limit 96) average=%0.1f hits=%0d", tag, worst_plain,
                  plain == 0 ? 0.0 : real'(sum) / plain, plain);
       end
@@ -280,14 +285,18 @@
         streams.print_trail({tag, " with line work"}, grants[worst_met_index], grant_core[worst_met_index]);
 
       if (plain + met == 0) fail("no hits in the window");
-      if (worst_plain > 96)
-        fail($sformatf("loaded hit took %0d cycles: core %0d %h REQ at %0d", worst_plain,
-                       grant_core[worst_plain_index], grants[worst_plain_index].req.line,
-                       grants[worst_plain_index].req_cycle));
-      if (worst_met > met_bound)
-        fail($sformatf("loaded hit with line work took %0d cycles, bound %0d: core %0d %h REQ at %0d", worst_met,
-                       met_bound, grant_core[worst_met_index], grants[worst_met_index].req.line,
-                       grants[worst_met_index].req_cycle));
+      if (over_plain > 0)
+        env.fail_at_end($sformatf("loaded hits over 96 cycles%s: %0d of %0d, longest %0d %s", plain_name, over_plain,
+                                  plain, worst_plain,
+                                  hit_text(grants[worst_plain_index], grant_core[worst_plain_index])));
+      if (over_met > 0)
+        env.fail_at_end($sformatf("loaded hits over %0d cycles with line work: %0d of %0d, longest %0d %s", met_bound,
+                                  over_met, met, worst_met,
+                                  hit_text(grants[worst_met_index], grant_core[worst_met_index])));
+    endfunction
+
+    function string hit_text(cl2_l1_request grant, int core);
+      return $sformatf("(core %0d %h REQ at %0d)", core, grant.req.line, grant.req_cycle);
     endfunction
 
     // I/O reads and writes of pool lines, ARVALID and AWVALID held high and
@@ -364,7 +373,7 @@
       longint ramp = arg("ramp", 400);
       longint window = arg("window", 4000);
       longint t0, t1, fills_before, fills_in_window;
-      int counts[2], worst[2], full = 0, partial = 0, plain, met;
+      int counts[2], worst[2], over[2], full = 0, partial = 0, plain, met;
       longint sums[2];
       string kinds[2] = '{"read", "write"};
       io_setup();
@@ -390,6 +399,7 @@
         latency = io_latency(sent[i]);
         counts[sent[i].write]++;
         sums[sent[i].write] += latency;
+        if (latency > 96) over[sent[i].write]++;
         if (sent[i].write && sent[i].len == 1) full++;
         else if (sent[i].write) partial++;
         if (worst_xfer[sent[i].write] == null || latency > worst[sent[i].write]) begin
@@ -401,8 +411,8 @@
                counts[0], counts[1], full, partial);
       foreach (kinds[k])
         if (worst_xfer[k] != null) begin
-          $display("LOADED_HIT_IO_WRITE maximum I/O %s %0d cycles (limit 96), average %0.1f over %0d", kinds[k], worst[k],
-                   real'(sums[k]) / counts[k], counts[k]);
+          $display("LOADED_HIT_IO_WRITE maximum I/O %s %0d cycles (limit 96), average %0.1f over %0d, %0d above 96",
+                   kinds[k], worst[k], real'(sums[k]) / counts[k], counts[k], over[k]);
           $display("LOADED_HIT_IO_WRITE worst I/O %s: %s", kinds[k], io_times(worst_xfer[k]));
           $display("TARGET loaded_hit_io_write_%0ss max=%0d (limit 96) count=%0d", kinds[k], worst[k], counts[k]);
           if (worst[k] > 96) streams.print_trail($sformatf("loaded_hit_io_write I/O %s", kinds[k]),
@@ -411,13 +421,15 @@
       io.report();
       model.io_report();
 
-      // Core hits last, so that the I/O figures are printed on a failure
+      // Window, core hits and I/O bursts
       if (full == 0 || partial == 0) fail("the window holds no full-line or no partial I/O write");
       if (arg("io_reads", 1) && counts[0] == 0) fail("no I/O read in the window");
       if (fills_in_window != 0) fail($sformatf("%0d fills in a stream of hits", fills_in_window));
       check_hits("loaded_hit_io_write", t0, t1, 0, plain, met);
       foreach (kinds[k])
-        if (worst_xfer[k] != null && worst[k] > 96) fail({"loaded I/O ", kinds[k], ": ", io_times(worst_xfer[k])});
+        if (over[k] > 0)
+          env.fail_at_end($sformatf("I/O %0ss over 96 cycles: %0d of %0d, longest %s", kinds[k], over[k], counts[k],
+                                    io_times(worst_xfer[k])));
       env.finish();
     endtask
 
