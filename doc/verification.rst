@@ -767,13 +767,24 @@ Open points:
 Test plan
 ---------
 
+Each bench lists its tests in its own ``tests.txt``, one row per test with
+the name, a build of ``builds.txt`` and the plusargs. A row that fails on
+the current RTL is listed as a known failure together with the text of the
+failure it expects, for example
+``xfail "loaded hits over 96 cycles" loaded_hit_io_write full ...``.
+``run_tests.py`` counts it as expected only when the run fails with that
+text in its ``TEST FAILED`` line. If the row passes, or fails in any other
+way (a data error, an assertion, the watchdog or its build), the run fails.
+
 The loaded-hit tests below run the stream of ``loaded_hit``. Eight cores
 read lines of bank 0 that an anchor core holds in S, each keeping requests
 queued while it holds a REQ credit, and every line is evicted after its
 grant. A grant counts as a hit when no fill of its line is in flight between
 its REQ and its first beat. Each test runs on three fixed seeds (three rows
-of ``dv/top/tests.txt``), prints its maxima and fails above its bound. Rows
-that fail on the current RTL are listed known failures.
+of ``dv/top/tests.txt``) and prints its maxima and the number of hits over
+each bound. A hit over its bound fails the test only after ``env.finish()``
+has checked inclusion, read every line back against the model and run the
+model's final check, so the listed rows still check data and inclusion.
 
 .. list-table::
    :header-rows: 1
@@ -812,10 +823,11 @@ that fail on the current RTL are listed known failures.
      - b4s4
      - Nine sources on four lines of one bank (below).
 
-On the current RTL every row of these four tests fails and is listed as a
-known failure. The figures are the longest latency in cycles of each class
-(``run_tests.py --jobs 1 --filter top.loaded_hit`` and ``--filter
-top.spec_loaded_hit``).
+On the current RTL every row of these four tests fails on its bound alone.
+Its end checks pass, and it is listed as a known failure. A cell gives the
+longest latency in cycles of its class and, in parentheses, how many of the
+class took over 96 cycles (``run_tests.py --jobs 2 --filter top.loaded_hit_``
+and ``--filter top.spec_loaded_hit``).
 
 .. list-table::
    :header-rows: 1
@@ -829,74 +841,74 @@ top.spec_loaded_hit``).
      - I/O writes
    * - ``loaded_hit_io_write``
      - 153
-     - 147 (all hits)
+     - 137 (18 of 1673)
      - counted in the first column
-     - 266
-     - 436
+     - 218 (96 of 96)
+     - 449 (96 of 96)
    * - ``loaded_hit_io_write``
      - 1153
-     - 142 (all hits)
+     - 126 (20 of 1683)
      - counted in the first column
-     - 278
-     - 451
+     - 196 (96 of 96)
+     - 428 (97 of 97)
    * - ``loaded_hit_io_write``
      - 2153
-     - 171 (all hits)
+     - 128 (20 of 1676)
      - counted in the first column
-     - 181
-     - 435
+     - 221 (96 of 96)
+     - 445 (96 of 96)
    * - ``loaded_hit_flush``
      - 154
-     - 1145
-     - 736
+     - 907 (631 of 1443)
+     - 924 (69 of 70)
      - none
      - none
    * - ``loaded_hit_flush``
      - 1154
-     - 904
-     - 705
+     - 890 (522 of 1534)
+     - 663 (78 of 83)
      - none
      - none
    * - ``loaded_hit_flush``
      - 2154
-     - 789
-     - 710
+     - 1032 (570 of 1456)
+     - 751 (69 of 73)
      - none
      - none
    * - ``spec_loaded_hit_scrub``
      - 162
-     - 163
+     - 120 (6 of 1511)
      - no such hit
      - none
      - none
    * - ``spec_loaded_hit_scrub``
      - 1162
-     - 138
+     - 106 (4 of 1495)
      - no such hit
      - none
      - none
    * - ``spec_loaded_hit_scrub``
      - 2162
-     - 112
+     - 171 (5 of 1505)
      - no such hit
      - none
      - none
    * - ``spec_loaded_hit_shared``
      - 166
-     - 107
-     - 182
+     - 110 (3 of 1496)
+     - 183 (126 of 216)
      - none
      - none
    * - ``spec_loaded_hit_shared``
      - 1166
-     - 235
-     - 271
+     - 146 (5 of 1483)
+     - 139 (109 of 226)
      - none
      - none
    * - ``spec_loaded_hit_shared``
      - 2166
-     - 124
-     - 175
+     - 107 (6 of 1433)
+     - 147 (129 of 246)
      - none
      - none
 

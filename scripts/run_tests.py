@@ -35,6 +35,35 @@ def read_lines(path):
     return lines
 
 
+# A row is NAME BUILD PLUSARGS. A known failure is written
+# xfail "TEXT" NAME BUILD PLUSARGS, and it is expected only when the run
+# fails with TEXT in its TEST FAILED line.
+def parse_test(line):
+    words = shlex.split(line)
+    expected = ""
+    if words[0] == "xfail":
+        if len(words) < 4 or not words[1].strip():
+            raise SystemExit(f"xfail row without its expected failure: {line}")
+        expected, words = words[1], words[2:]
+    if len(words) < 2:
+        raise SystemExit(f"test row without a build: {line}")
+    return words[0], words[1], words[2:], expected
+
+
+def outcome(passed, expected, detail):
+    if not expected:
+        return "PASS" if passed else "FAIL"
+    if passed:
+        return "XPASS"
+    if "TEST FAILED" in detail and expected in detail:
+        return "XFAIL"
+    return "FAIL"
+
+
+def unexpected(passed, expected, detail):
+    return outcome(passed, expected, detail) not in ("PASS", "XFAIL")
+
+
 def find_benches(paths):
     benches = []
     for path in paths:
@@ -206,10 +235,11 @@ def timed(function, *args):
 # Builds and runs share the slots. A test starts as soon as its build is
 # done, ahead of any build not yet started. A build gets one slot while
 # others wait behind it, and shares out the free slots once it is among the
-# last. Each job is (bench, variant, extra, label, plusargs, expected_fail,
-# coverage), and each result (label, passed, expected_fail, detail, log,
-# seconds). With stop set, nothing new starts after the first unexpected
-# failure, and the runs that are under way finish.
+# last. Each job is (bench, variant, extra, label, plusargs, expected,
+# coverage), and each result (label, passed, expected, detail, log,
+# seconds), where expected is the text of a known failure or empty. With
+# stop set, nothing new starts after the first unexpected result, and the
+# runs that are under way finish.
 def schedule(jobs, slots, build_times=None, stop=False):
     wanted = sorted({(job[0], job[1], job[2], job[6]) for job in jobs},
                     key=lambda key: (-build_cost(key[0]), key))
@@ -225,16 +255,16 @@ def schedule(jobs, slots, build_times=None, stop=False):
     free = slots
     with concurrent.futures.ThreadPoolExecutor(slots) as pool:
         while wanted or ready or running:
-            if stop and any(not result[1] and not result[2] for result in results):
+            if stop and any(unexpected(*result[1:4]) for result in results):
                 wanted, ready = [], []
                 if not running:
                     break
             while ready and free > 0:
-                bench, variant, _, label, plusargs, expected_fail, _ = ready.pop(0)
+                bench, variant, _, label, plusargs, expected, _ = ready.pop(0)
                 binary = builds[(bench, variant)][1]
                 log = binary.parent / f"{label}.log"
                 future = pool.submit(timed, run, binary, label, plusargs, log)
-                running[future] = ("run", label, expected_fail, log, 1,
+                running[future] = ("run", label, expected, log, 1,
                                    (bench, variant))
                 free -= 1
             while wanted and free > 0 and not ready:
@@ -247,12 +277,12 @@ def schedule(jobs, slots, build_times=None, stop=False):
             done, _ = concurrent.futures.wait(
                 running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                kind, what, expected_fail, log, taken, build_key = \
+                kind, what, expected, log, taken, build_key = \
                     running.pop(future)
                 free += taken
                 if kind == "run":
                     passed, detail, seconds = future.result()
-                    results.append((what, passed, expected_fail, detail, log,
+                    results.append((what, passed, expected, detail, log,
                                     seconds))
                     left[build_key] -= 1
                     if not left[build_key]:
@@ -302,11 +332,7 @@ def main():
             name, _, extra = line.partition(" ")
             variants[name] = extra
         for line in read_lines(bench / "tests.txt"):
-            words = shlex.split(line)
-            expected_fail = words[0] == "xfail"
-            if expected_fail:
-                words = words[1:]
-            name, variant, plusargs = words[0], words[1], words[2:]
+            name, variant, plusargs, expected = parse_test(line)
             label = f"{bench_name(bench)}.{name}"
             if args.filter and args.filter not in label:
                 continue
@@ -317,30 +343,32 @@ def main():
                 dat.unlink(missing_ok=True)
                 jobs.append((bench, variant, covered[(bench, variant)], label,
                              [*plusargs, f"+verilator+coverage+file+{dat}"],
-                             expected_fail, True))
+                             expected, True))
             else:
                 jobs.append((bench, variant, variants[variant], label, plusargs,
-                             expected_fail, False))
+                             expected, False))
 
     results = [result[:5] for result in schedule(jobs, args.jobs,
                                                  stop=args.stop_on_failure)]
 
     passed = failed = known = 0
-    for label, ok, expected_fail, detail, log in sorted(results):
-        if ok:
-            state = "XPASS" if expected_fail else "PASS"
+    for label, ok, expected, detail, log in sorted(results):
+        state = outcome(ok, expected, detail)
+        if state == "PASS":
             passed += 1
-        elif expected_fail:
-            state = "XFAIL"
+        elif state == "XFAIL":
             known += 1
         else:
-            state = "FAIL"
             failed += 1
-        print(f"{state:6} {label}" +
-              ("" if ok else f"  {detail} ({log.relative_to(ROOT)})"))
+        line = f"{state:6} {label}"
+        if not ok:
+            line += f"  {detail} ({log.relative_to(ROOT)})"
+        if state in ("FAIL", "XPASS") and expected:
+            line += f"  expected to fail with \"{expected}\""
+        print(line)
     if len(results) < len(jobs):
         print(f"stopped after a failure, {len(jobs) - len(results)} tests not run")
-    print(f"known failures (listed in README): {known}")
+    print(f"known failures: {known}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not results else 0
 
