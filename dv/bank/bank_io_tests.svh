@@ -386,6 +386,6 @@ task automatic run_io_test(string name);
     "io_merge": test_io_merge();
     "io_write_cases": test_io_write_cases();
     "io_decerr": test_io_decerr();
-    default: finish_fail({"unknown test ", name});
+    default: run_fix_test(name);
   endcase
 endtask

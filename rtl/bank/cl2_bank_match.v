@@ -293,9 +293,13 @@ module cl2_bank_match #(
     mask_p3 <= (mask_raw_p2 == {CL2_WAYS{1'b0}}) ? {CL2_WAYS{1'b1}} : mask_raw_p2;
   end
 
+  // A request at P4 that hit or found a way may pin it. One that found no
+  // way pins nothing, and its vway_p4 of 15 must not count, because waiters
+  // behind it would then see their last free way pinned and replay for ever.
   wire [CL2_WAY_W-1:0] ahead_way_p4 = hit_p4 ? hit_way_p4 : vway_p4;
-  wire ahead_pin_p4 = v_p4 && req_p4 && set_eq_p3;
-  wire ahead2_pin_p2 = v_p4 && req_p4 && (set_p4 == set_p2);
+  wire ahead_takes_p4 = hit_p4 || vfound_p4;
+  wire ahead_pin_p4 = v_p4 && req_p4 && set_eq_p3 && ahead_takes_p4;
+  wire ahead2_pin_p2 = v_p4 && req_p4 && (set_p4 == set_p2) && ahead_takes_p4;
   reg [CL2_WAYS-1:0] pins_p2;
   reg [CL2_WAYS-1:0] table_pins_p3;
   reg [CL2_WAYS-1:0] pins_p3;
