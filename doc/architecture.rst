@@ -2837,11 +2837,12 @@ A snooping hit completes in one of two ways:
   three cycles later and no fill forward starts in that cycle. At P4 the
   line is taken from the writeback slot and goes to the core in the next
   two cycles, the array takes it in the P4 write slot, the directory takes
-  the owner's change and the requester's grant together, and the MSHR
-  retires.
+  the owner's change and the requester's grant together (for a ReadShared
+  the grant type of its first P4), and the MSHR retires.
 - Otherwise the response writes its data into the array and into line buffer
   B, and when the snoops are over the MSHR is picked as a send. It then
-  decides again from the directory like a replay and answers from line
+  decides again from the directory like a replay, except that a snooped
+  ReadShared keeps the grant type of its first P4, and answers from line
   buffer B without reading the array.
 
 The array read of a snooping hit lands in line buffer B three or four cycles

@@ -32,6 +32,7 @@ package bank_tb_pkg;
     int cross_pct = 25;
     int store_on_grant_pct = 40;
     int e_data_pct = 30;
+    int snp_inv_pct = 0;  // SnpShared to E or M answered as a SnpInvalidate
     int amo_pct = 0;
     int amo_bad_op_pct = 0;  // AMO operations above maxu
     bit has_atomics = 1;
@@ -936,7 +937,10 @@ package bank_tb_pkg;
         bank_agent agent = agents[c];
         agent_line rec;
         srsp_msg msg;
+        bit give_up;
         if (!agent.snp_full || agent.snp_due > now || agent.srsp_fifo.size() >= CL2_SRSP_CREDITS) continue;
+        // no draw at zero, so the other tests keep their random streams
+        give_up = (cfg.snp_inv_pct != 0) && chance(cfg.snp_inv_pct);
         rec = agent.at(agent.snp_line);
         log($sformatf("L1   core %0d takes snoop %h in %s", c, agent.snp_line, rec.state.name()));
         if (!rec.stale_snoop) model.snoop(c, agent.snp_opcode, agent.snp_line);
@@ -946,11 +950,11 @@ package bank_tb_pkg;
         msg.data = rec.data;
         case (rec.state)
           MESI_M:
-          msg.opcode = (agent.snp_opcode == CL2_SNP_SHARED) ? CL2_SRSP_SHARED_DATA : CL2_SRSP_INV_DATA;
+          msg.opcode = (agent.snp_opcode == CL2_SNP_SHARED && !give_up) ? CL2_SRSP_SHARED_DATA : CL2_SRSP_INV_DATA;
           MESI_E:
           if (chance(cfg.e_data_pct))
-            msg.opcode = (agent.snp_opcode == CL2_SNP_SHARED) ? CL2_SRSP_SHARED_DATA : CL2_SRSP_INV_DATA;
-          else msg.opcode = (agent.snp_opcode == CL2_SNP_SHARED) ? CL2_SRSP_SHARED : CL2_SRSP_INV;
+            msg.opcode = (agent.snp_opcode == CL2_SNP_SHARED && !give_up) ? CL2_SRSP_SHARED_DATA : CL2_SRSP_INV_DATA;
+          else msg.opcode = (agent.snp_opcode == CL2_SNP_SHARED && !give_up) ? CL2_SRSP_SHARED : CL2_SRSP_INV;
           MESI_S: msg.opcode = (agent.snp_opcode == CL2_SNP_SHARED) ? CL2_SRSP_SHARED : CL2_SRSP_INV;
           default: msg.opcode = CL2_SRSP_INV;
         endcase

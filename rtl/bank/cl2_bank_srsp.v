@@ -260,14 +260,10 @@ module cl2_bank_srsp (
   assign leave_dir_p3[CL2_DIR_DIRTY] = hdir_p3[CL2_DIR_DIRTY] || srp_write_p3;
 
   // DIRECTORY OF A FORWARDING RESPONSE
-  // The requester's grant goes on top of the owner's change, as a replay
-  // would make it.
+  // The requester's grant goes on top of the owner's change. A ReadShared
+  // keeps the shared grant of its first P4, also when the owner kept no copy.
   wire [CL2_NCORE-1:0] req_bit_p3 = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << req_core_p3;
-  wire [CL2_NCORE-1:0] left_owner_bit_p3 = leave_dir_p3[CL2_DIR_OWNER_V] ?
-      ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << owner_p3) : {CL2_NCORE{1'b0}};
-  wire [CL2_NCORE-1:0] left_others_p3 = (leave_dir_p3[CL2_DIR_SHARER_LSB+:CL2_NCORE] |
-      left_owner_bit_p3) & ~req_bit_p3;
-  wire fwd_shared_p3 = req_rs_p3 && |left_others_p3;
+  wire fwd_shared_p3 = req_rs_p3;
   wire [CL2_DIR_W-1:0] fwd_dir_p3;
 
   assign fwd_dir_p3[CL2_DIR_SHARER_LSB+:CL2_NCORE] = fwd_shared_p3 ?
@@ -279,14 +275,12 @@ module cl2_bank_srsp (
   // DIRECTORY OUTCOME REGISTERS
   reg [CL2_DIR_W-1:0] leave_dir_p4;
   reg [CL2_DIR_W-1:0] fwd_dir_p4;
-  reg others_p4;  // a holder other than the requester stays
   reg self_holds_p4;
   reg self_owner_p4;
 
   always @(posedge clk) begin
     leave_dir_p4  <= leave_dir_p3;
     fwd_dir_p4    <= fwd_dir_p3;
-    others_p4     <= |left_others_p3;
     self_holds_p4 <= self_holds_p3;
     self_owner_p4 <= owner_self_p3;
   end
@@ -305,7 +299,7 @@ module cl2_bank_srsp (
       sr_evict_copy_p4;
   assign srp_sfwd_p4 = sfwd_q;
   assign srp_dir_p4 = srp_sfwd_p4 ? fwd_dir_p4 : leave_dir_p4;
-  assign srp_sfwd_opcode_p4 = (req_rs_q && others_p4) ? CL2_RSP_DATA_SHARED : CL2_RSP_DATA_UNIQUE;
+  assign srp_sfwd_opcode_p4 = req_rs_q ? CL2_RSP_DATA_SHARED : CL2_RSP_DATA_UNIQUE;
 
   // LINE BUFFER B
   // Data for a line that a snooping hit holds in its line buffer goes there
