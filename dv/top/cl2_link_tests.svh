@@ -171,3 +171,228 @@
       env.wait_idle();
       env.finish();
     endtask
+
+    // STRAY SNOOP RESPONSES
+    // A core with no snoop outstanding sends SnpRespI. Its snoop tag names a
+    // bank the build does not have, an entry of an existing bank that has
+    // no snoop outstanding, or an entry whose snoop went to another core.
+    // The L2 must drop it, return its SRSP credit and change no state, log
+    // no protocol error, and then serve a WriteBack of that core and a
+    // ReadUnique that snoops it.
+    bit [7:0] stray_stag[CL2_NCORE][line_t];  // tag of the last snoop of a line to a core
+    longint stray_sent[CL2_NCORE];  // last SnpRespI on SRSP
+    bit [7:0] stray_sent_stag[CL2_NCORE];
+    bit stray_held[CL2_NCORE][line_t];  // snoops kept unanswered
+
+    task stray_watch();
+      forever begin
+        @(negedge env.sys.clk);
+        #3;
+        if (!env.in_reset)
+          foreach (env.agents[c]) begin
+            virtual cl2_core_if vif = env.agents[c].vif;
+            if (vif.snp_valid) stray_stag[c][line_t'(vif.snp_addr)] = vif.snp_stag;
+            if (vif.srsp_valid && vif.srsp_opcode == CL2_SRSP_INV) begin
+              stray_sent[c] = env.cycle;
+              stray_sent_stag[c] = vif.srsp_stag;
+            end
+          end
+      end
+    endtask
+
+    // Keeps the held snoops unanswered. The agent takes a snoop just
+    // before the clock edge and answers it at the next negative edge, so
+    // its due cycle is moved at the edge in between.
+    task stray_hold();
+      forever begin
+        @(posedge env.sys.clk);
+        foreach (env.agents[c])
+          foreach (env.agents[c].snoops[i])
+            if (stray_held[c].exists(env.agents[c].snoops[i].line))
+              env.agents[c].snoops[i].due = env.cycle + 1000000;
+      end
+    endtask
+
+    function void stray_release();
+      foreach (env.agents[c]) begin
+        foreach (env.agents[c].snoops[i])
+          if (stray_held[c].exists(env.agents[c].snoops[i].line)) env.agents[c].snoops[i].due = env.cycle;
+        stray_held[c].delete();
+      end
+    endfunction
+
+    // A ReadUnique of the writer whose snoop to the owner is held
+    task automatic held_snoop(int owner, int writer, line_t la, int limit, output bit [7:0] stag);
+      longint start;
+      bit done;
+      store(owner, la, 0);
+      wait_line(owner, la, env.cycle + limit, done);
+      if (!done) fail($sformatf("core %0d %s by cycle %0d", owner, pending_text(owner, la), env.cycle));
+      stray_stag[owner].delete(la);
+      stray_held[owner][la] = 1;
+      store(writer, la, 1);
+      start = env.cycle;
+      while (!stray_stag[owner].exists(la) && env.cycle < start + limit) next_cycle();
+      if (!stray_stag[owner].exists(la))
+        fail($sformatf("ReadUnique of %h by core %0d sent no snoop to core %0d", la, writer, owner));
+      stag = stray_stag[owner][la];
+    endtask
+
+    function void check_granted(int owner, int writer, line_t la, int earlier, bit done, string what);
+      if (!done) issue($sformatf("%s: core %0d %s by cycle %0d", what, writer, pending_text(writer, la), env.cycle));
+      else if (snoops_to(la, owner) - earlier != 1)
+        issue($sformatf("%s: %0d snoops of %h to core %0d for one ReadUnique", what, snoops_to(la, owner) - earlier,
+                        la, owner));
+    endfunction
+
+    task automatic send_stray(int core, line_t la, bit [7:0] stag, int limit, string what);
+      cl2_l1_agent agent = env.agents[core];
+      cl2_srsp_message message = new();
+      longint start = env.cycle;
+      message.opcode = CL2_SRSP_INV;
+      message.line = la;
+      message.stag = stag;
+      if (!arg("stray_send", 1)) begin
+        $display("[%0d] %s: SnpRespI of core %0d left out", env.cycle, what, core);
+        return;
+      end
+      stray_sent[core] = -1;
+      agent.srsp_queue.push_back(message);
+      while (stray_sent[core] < 0 && env.cycle < start + limit) next_cycle();
+      if (stray_sent[core] < 0) fail($sformatf("%s: SnpRespI never left core %0d", what, core));
+      if (stray_sent_stag[core] != stag)
+        fail($sformatf("%s: SnpRespI left with tag %h, %h expected", what, stray_sent_stag[core], stag));
+      $display("[%0d] %s: core %0d sent SnpRespI %h tag %h", stray_sent[core], what, core, la, stag);
+      while (agent.srsp_credits < CL2_SRSP_CREDITS && env.cycle < stray_sent[core] + limit) next_cycle();
+      if (agent.srsp_credits < CL2_SRSP_CREDITS)
+        issue($sformatf("%s: SRSP credit of the SnpRespI of cycle %0d not returned by cycle %0d, core %0d holds %0d",
+                        what, stray_sent[core], env.cycle, core, agent.srsp_credits));
+    endtask
+
+    // Everything after the stray response
+    task automatic stray_after(int core, int other, int bank, int limit, string what);
+      line_t written = fresh_line(bank, 1 % geom.sets);
+      line_t snooped = fresh_line(bank, 2 % geom.sets);
+      bit [31:0] protocol, status;
+      bit done;
+
+      // ReadUnique, store and WriteBack
+      store(core, written, $urandom_range(WORDS - 1));
+      evict(core, written);
+      wait_line(core, written, env.cycle + limit, done);
+      if (!done) issue($sformatf("%s: core %0d %s by cycle %0d", what, core, pending_text(core, written), env.cycle));
+
+      // ReadUnique of another core that snoops this one
+      if (done) begin
+        load(core, snooped);
+        wait_line(core, snooped, env.cycle + limit, done);
+        if (!done) issue($sformatf("%s: core %0d %s by cycle %0d", what, core, pending_text(core, snooped), env.cycle));
+        else snooped_by(core, other, snooped, limit, $sformatf("after %s", what));
+      end
+
+      // No protocol error
+      env.apb.read(REG_CNT_PROTO_ERR, protocol);
+      env.apb.read(REG_INT_STATUS, status);
+      if (protocol != 0 || status[4])
+        issue($sformatf("%s: CNT_PROTO_ERR %0d, INT_STATUS %h, no protocol error expected", what, protocol, status));
+      fail_on_issues(what);
+      env.check_inclusion(what);
+      evict_all();
+    endtask
+
+    task test_stray_snp_resp();
+      string cases = "all";
+      int limit = arg("limit", 2000);
+      int round = 0;
+      line_t pool[$];
+      void'($value$plusargs("stray=%s", cases));
+      set_latency(4, 30);
+      bring_up();
+      fork
+        stray_watch();
+        stray_hold();
+      join_none
+      clear_errors();
+
+      // Tag of a bank the build does not have
+      if (cases inside {"all", "missing"})
+        for (int field = geom.banks; field < 4; field++) begin
+          int core = (3 + round) % CL2_NCORE;
+          int other = (core + 4) % CL2_NCORE;
+          line_t la = fresh_line(0, 0);
+          string what = $sformatf("tag bank field %0d in a %0d-bank build", field, geom.banks);
+          send_stray(core, la, {2'(field), 6'h3C}, limit, what);
+          stray_after(core, other, round % geom.banks, limit, what);
+          round++;
+        end
+
+      // Entry of an existing bank with no snoop outstanding, one that
+      // snooped a moment ago and one that names no entry
+      if (cases inside {"all", "idle"})
+        for (int bank = 0; bank < geom.banks; bank++) begin
+          int owner = (bank + round) % CL2_NCORE;
+          int reader = (owner + 1) % CL2_NCORE;
+          int core = (owner + 2) % CL2_NCORE;
+          line_t la = fresh_line(bank, round % geom.sets);
+          bit [7:0] stag;
+          string what;
+          store(owner, la, 0);
+          env.wait_idle();
+          stray_stag[owner].delete(la);
+          load(reader, la, 1);
+          env.wait_idle();
+          if (!stray_stag[owner].exists(la))
+            fail($sformatf("core %0d read %h without a snoop to core %0d", reader, la, owner));
+          stag = stray_stag[owner][la];
+          what = $sformatf("tag %h of the finished snoop of %h to core %0d", stag, la, owner);
+          send_stray(core, la, stag, limit, what);
+          stray_after(core, reader, bank, limit, what);
+          what = $sformatf("tag %h of bank %0d, an index with no entry", {2'(bank), 6'd60}, bank);
+          send_stray(core, la, {2'(bank), 6'd60}, limit, what);
+          stray_after(core, reader, bank, limit, what);
+          round++;
+        end
+
+      // Entry whose snoop to another core is outstanding, sent by a core
+      // that has no snoop outstanding and by one whose own snoop from
+      // another entry of the bank is held
+      if (cases inside {"all", "snooping"})
+        for (int bank = 0; bank < geom.banks; bank++)
+          for (int busy = 0; busy < 2; busy++) begin
+            int owner = (bank + round) % CL2_NCORE;
+            int writer = (owner + 3) % CL2_NCORE;
+            int core = (owner + 5) % CL2_NCORE;
+            int other = (owner + 6) % CL2_NCORE;
+            line_t la = fresh_line(bank, round % geom.sets);
+            line_t own_line = fresh_line(bank, (round + 1) % geom.sets);
+            int earlier = snoops_to(la, owner);
+            int own_earlier = snoops_to(own_line, core);
+            bit [7:0] stag, own_stag;
+            bit done;
+            string what;
+            if (busy) held_snoop(core, other, own_line, limit, own_stag);
+            held_snoop(owner, writer, la, limit, stag);
+            what = $sformatf("tag %h of the snoop of %h to core %0d, held unanswered", stag, la, owner);
+            if (busy) what = {what, $sformatf(", core %0d waiting to answer tag %h", core, own_stag)};
+            send_stray(core, la, stag, limit, what);
+            repeat (40) next_cycle();
+            if (!line_pending(writer, la))
+              issue($sformatf("%s: core %0d granted before core %0d answered", what, writer, owner));
+            if (busy && !line_pending(other, own_line))
+              issue($sformatf("%s: core %0d granted before core %0d answered", what, other, core));
+            stray_release();
+            wait_line(writer, la, env.cycle + limit, done);
+            check_granted(owner, writer, la, earlier, done, what);
+            if (busy) begin
+              wait_line(other, own_line, env.cycle + limit, done);
+              check_granted(core, other, own_line, own_earlier, done, what);
+            end
+            stray_after(core, writer, bank, limit, what);
+            round++;
+          end
+
+      env.make_pool(pool, 24, geom.sets, geom.banks, 1 << 16);
+      env.random_traffic(pool, 40);
+      env.wait_idle();
+      env.finish();
+    endtask
