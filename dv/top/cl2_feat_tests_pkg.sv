@@ -134,7 +134,7 @@ package cl2_feat_tests_pkg;
             "probe_chain_evict":
         return 1;
         "io_slots_full", "io_strobe_shapes", "io_same_line_ids", "io_w_timing", "io_slot_owned": return 1;
-        "link_first_credit", "stray_snp_resp": return 1;
+        "link_first_credit", "stray_snp_resp", "apb_read_pwdata": return 1;
         default: return 0;
       endcase
     endfunction
@@ -234,6 +234,7 @@ package cl2_feat_tests_pkg;
         "io_slot_owned": test_io_slot_owned();
         "link_first_credit": test_link_first_credit();
         "stray_snp_resp": test_stray_snp_resp();
+        "apb_read_pwdata": test_apb_read_pwdata();
         default: env.fail({"unknown test ", name});
       endcase
     endtask

@@ -396,3 +396,68 @@
       env.wait_idle();
       env.finish();
     endtask
+
+    // APB READS WITH PWDATA CHANGING
+    // PWDATA carries nothing in a read, so a read whose PWDATA differs
+    // between its setup and access phases, with PSTRB low, is legal.
+    task automatic apb_read_moving(bit [11:0] addr, bit [31:0] setup_data, bit [31:0] access_data,
+                                   output bit [31:0] rdata, output bit slverr);
+      virtual cl2_apb_if vif = env.apb.vif;
+      bit ready;
+      int waits = 0;
+      @(negedge vif.clk);
+      vif.psel = 1;
+      vif.penable = 0;
+      vif.pwrite = 0;
+      vif.paddr = addr;
+      vif.pwdata = setup_data;
+      vif.pstrb = 4'h0;
+      vif.pprot = 0;
+      @(negedge vif.clk);
+      vif.penable = 1;
+      vif.pwdata = access_data;
+      do begin
+        #4;
+        ready = vif.pready;
+        rdata = vif.prdata;
+        slverr = vif.pslverr;
+        if (!ready && ++waits > 2) fail($sformatf("APB read %h: PREADY low for %0d cycles", addr, waits));
+        @(negedge vif.clk);
+      end while (!ready);
+      vif.psel = 0;
+      vif.penable = 0;
+    endtask
+
+    task test_apb_read_pwdata();
+      bit [11:0] addr[4] = '{REG_ID, REG_VERSION, REG_BUILD, REG_STATUS};
+      bit [31:0] expected[4];
+      bit [31:0] setup_data[4] = '{32'h0000_0000, 32'hFFFF_FFFF, 32'hA5A5_A5A5, $urandom()};
+      bit [31:0] access_data[4] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'h5A5A_5A5A, $urandom()};
+      bit [31:0] value;
+      bit slverr;
+      bit same = arg("pwdata_same", 0);
+
+      expected[0] = 32'h434C3200;
+      expected[1] = 32'h00010000;
+      expected[2] = 32'(geom.banks) | 32'($clog2(geom.sets)) << 4 | 32'(env.build.has_prefetch) << 8 |
+          32'(env.build.has_atomics) << 9 | 32'(env.build.has_io) << 10 | 32'(env.build.has_ecc) << 11 |
+          32'(env.build.has_counters) << 12;
+      expected[3] = 32'h1;
+      env.start();
+      do env.apb.read(REG_STATUS, value); while (!value[0]);
+
+      foreach (addr[a])
+        foreach (setup_data[d]) begin
+          if (same) access_data[d] = setup_data[d];
+          apb_read_moving(addr[a], setup_data[d], access_data[d], value, slverr);
+          $display("[%0d] APB read %h with PWDATA %h then %h: %h, PSLVERR %0d", env.cycle, addr[a], setup_data[d],
+                   access_data[d], value, slverr);
+          if (slverr || value != expected[a])
+            fail($sformatf("APB read %h with PWDATA %h then %h returned %h PSLVERR %0d, %h expected", addr[a],
+                           setup_data[d], access_data[d], value, slverr, expected[a]));
+        end
+      env.apb.read(REG_ID, value);
+      if (value != expected[0]) fail($sformatf("ID %h after the reads", value));
+      env.wait_credits();
+      env.finish(0);
+    endtask

@@ -34,4 +34,5 @@ dv/sva/cl2_io_decerr_chk.sv
 dv/sva/cl2_amo_alu_chk.sv
 dv/sva/cl2_hit_wait_chk.sv
 dv/sva/cl2_mshr_wait_chk.sv
+dv/sva/cl2_regs_chk.sv
 --top-module tb_top
