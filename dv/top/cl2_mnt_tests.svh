@@ -641,7 +641,10 @@
     bit end_io_written[line_t];
     bit end_amo_open[line_t];
     bit end_victims[line_t];  // victims of the set at the snapshot
-    bit end_victim_claimed[line_t];
+    longint end_victim_asked[line_t];  // first request of a victim after the take and before its AW
+    bit end_victim_refetched[line_t];  // read from memory since that request
+    bit end_victim_written[line_t];  // AW since the take
+    int end_install_margin = 64;  // cycles after a request or fill closes during which its install can still be due
     int end_ops;
     int end_lines_taken;  // lines holding their data at the take
     int end_lines_later;  // lines holding later data
@@ -649,6 +652,10 @@
     int end_lines_io;  // checked lines that an I/O write reached during the operation
     int end_lines_skipped;
     int end_rows_checked;  // by-way rows whose line was checked
+    int end_victims_checked;  // victims of the set checked against memory
+    int end_victims_missed;  // lines out of the tags with a miss in flight at the take
+    int end_victims_handed;  // victims handed to a request after the take
+    int end_victims_door;  // candidates a live victim entry held at the snapshot, for the report only
     int end_writes_lost;  // covered writes answered SLVERR or DECERR
     int end_late_found;
     bit end_bus_error;  // a covered write got an error B well inside the window, BUS_ERR required
@@ -682,7 +689,9 @@
       end_io_written.delete();
       end_amo_open.delete();
       end_victims.delete();
-      end_victim_claimed.delete();
+      end_victim_asked.delete();
+      end_victim_refetched.delete();
+      end_victim_written.delete();
       end_row_valid = 0;
       end_row_state = 0;
     endfunction
@@ -707,25 +716,20 @@
           if (end_row_valid) end_cover(end_row_line);
 
           // Victims of the set chosen before the take
-          if (victim_ram == null) model.error("no back door to the victim entries for the by-way end check");
-
-          // A line of the set can be out of the tags without being a victim,
-          // because a miss writes its tag only at the install while the
-          // requester may already hold and store to the data. Only a line in
-          // a victim entry that no miss has claimed is therefore taken.
           foreach (model.lines[la])
             if (end_covers(la) && !end_versions.exists(la) && ecc.way_of(la) == -1 &&
-                victim_ram != null && victim_ram.writes(geom.bank_of(la), longint'(la)) &&
                 model.lines[la].latest != env.memory_at_b.value(la)) begin
+              if (victim_ram != null && victim_ram.writes(geom.bank_of(la), longint'(la))) end_victims_door++;
+              if (miss_in_flight(la)) begin
+                end_victims_missed++;
+                continue;
+              end
               end_cover(la);
               end_victims[la] = 1;
             end
         end
       end
-
-      // A victim handed back to a miss after the take is never written
-      foreach (end_victims[la])
-        if (victim_ram != null && victim_ram.claimed(geom.bank_of(la), longint'(la))) end_victim_claimed[la] = 1;
+      follow_victims();
 
       foreach (end_versions[la]) begin
         if (model.amo_lines.exists(la))
@@ -741,6 +745,40 @@
         if (!valid) end_row_state = 1;
         else if (now != end_row_line) end_row_state = 2;
       end
+    endfunction
+
+    // A line of the set can be out of the tags without being a victim,
+    // because a miss writes its tag only at the install while the requester
+    // may already hold and store to the data, and a miss behind an eviction
+    // takes the victim's data without a write. The ports do not show the
+    // install, so a request, I/O burst or fill of the line that closed less
+    // than end_install_margin cycles before the take still counts as open.
+    function bit miss_in_flight(line_t la);
+      return line_open.exists(la) && line_open[la] >= end_taken - end_install_margin;
+    endfunction
+
+    // A request after the take can take a victim's data before its write
+    // starts, and then no write follows. Only a request with no AW of the
+    // line ahead of it and no AR of the line behind it releases the victim
+    // from the memory check, and the model checks the data it is granted.
+    function void follow_victims();
+      foreach (end_victims[la]) begin
+        if (last_aw.exists(la) && last_aw[la] > end_taken) end_victim_written[la] = 1;
+        if (!end_victim_written.exists(la) && !end_victim_asked.exists(la) && touched.exists(la) &&
+            touched[la] > end_taken)
+          end_victim_asked[la] = touched[la];
+        if (end_victim_asked.exists(la) && last_ar.exists(la) && last_ar[la] >= end_victim_asked[la])
+          end_victim_refetched[la] = 1;
+      end
+    endfunction
+
+    // What the victim entries hold for a line, for messages only
+    function string victim_note(line_t la);
+      int bank = geom.bank_of(la);
+      if (victim_ram == null) return "";
+      if (victim_ram.writes(bank, longint'(la))) return ", a live victim entry holds it";
+      if (victim_ram.claimed(bank, longint'(la))) return ", a victim entry handed to a miss holds it";
+      return ", no victim entry holds it";
     endfunction
 
     // Every byte is a byte of some version of the line or one an I/O write
@@ -820,22 +858,28 @@
       foreach (end_versions[la]) begin
         line_data_t held = env.memory_at_b.value(la, end_at);
         bit later = 0;
-        if (end_amo_open.exists(la) || end_victim_claimed.exists(la)) begin
+        if (end_amo_open.exists(la)) begin
           end_lines_skipped++;
+          continue;
+        end
+        if (end_victims.exists(la) && end_victim_asked.exists(la) && !end_victim_refetched.exists(la)) begin
+          end_victims_handed++;
           continue;
         end
         if (write_lost(la)) begin
           end_writes_lost++;
           continue;
         end
+        if (end_victims.exists(la)) end_victims_checked++;
         foreach (end_versions[la][v]) if (v > 0 && held == end_versions[la][v]) later = 1;
         if (end_io_written.exists(la)) end_lines_io++;
         if (held == end_versions[la][0]) end_lines_taken++;
         else if (later) end_lines_later++;
         else if (end_io_written.exists(la) && io_bytes_match(la, held)) end_lines_bytes++;
         else
-          model.error($sformatf("%s ended at %0d: memory as of B holds %h for line %h, neither its data at the take (%h) nor later data",
-                                what, end_at, held, la, end_versions[la][0]));
+          model.error($sformatf("%s ended at %0d: memory as of B holds %h for line %h, neither its data at the take (%h) nor later data%s",
+                                what, end_at, held, la, end_versions[la][0],
+                                end_victims.exists(la) ? {" (a victim of the set", victim_note(la), ")"} : ""));
       end
     endfunction
 
@@ -843,6 +887,8 @@
       $display("%s: %0d ends checked, lines holding their data at the take %0d, later data %0d, I/O bytes %0d, written by I/O %0d, skipped %0d, by-way rows %0d, lost writes %0d",
                what, end_ops, end_lines_taken, end_lines_later, end_lines_bytes, end_lines_io, end_lines_skipped,
                end_rows_checked, end_writes_lost);
+      $display("%s: victims of the set checked %0d, left out with a miss in flight %0d, handed to a later request %0d, held by a live victim entry %0d",
+               what, end_victims_checked, end_victims_missed, end_victims_handed, end_victims_door);
     endfunction
 
     // PORT WATCH
@@ -858,6 +904,9 @@
     bit requested[line_t];  // lines some core has requested
     longint touched[line_t];  // last core request or I/O burst on a line
     longint first_ar[line_t];
+    longint last_ar[line_t];
+    longint last_aw[line_t];
+    longint line_open[line_t];  // last cycle with a core request, I/O burst or fill of the line open
     int ar_count[line_t];
     longint error_beat[2];  // last R beat with an error, by port
     line_t ar_line[2][int];  // open fills by port and ARID
@@ -876,6 +925,7 @@
       if (env.io.vif.awvalid && env.io.vif.awready)
         touch_burst(env.io.vif.awaddr, env.io.vif.awlen, env.io.vif.awsize, env.io.vif.awburst);
       foreach (env.mems[p]) watch_memory(p);
+      mark_open_lines();
       for (int b = 0; b < geom.banks; b++)
         if (pf_watch_threshold < 0 || fills_open[b] < pf_watch_threshold) fills_busy_since[b] = -1;
         else if (fills_busy_since[b] < 0) fills_busy_since[b] = env.cycle;
@@ -906,6 +956,7 @@
       int bank;
       if (vif.awvalid && vif.awready) begin
         la = line_t'(vif.awaddr >> 6);
+        last_aw[la] = env.cycle;
         seen_aw[port] += 1;
         seen_aw_bank[geom.bank_of(la)] += 1;
       end
@@ -914,6 +965,7 @@
         bank = geom.bank_of(la);
         seen_ar[port] += 1;
         if (!first_ar.exists(la)) first_ar[la] = env.cycle;
+        last_ar[la] = env.cycle;
         ar_count[la] = ar_count.exists(la) ? ar_count[la] + 1 : 1;
         if (!requested.exists(la)) begin
           pf_lines.push_back(la);
@@ -933,15 +985,34 @@
     endfunction
 
     // Every line an I/O burst may reach, taken wide for WRAP and FIXED
-    function void touch_burst(bit [43:0] addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst);
+    function void burst_lines(bit [43:0] addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst, output line_t first,
+                              output line_t last);
       longint bytes = (longint'(len) + 1) << size;
-      bit [43:0] first = addr;
-      bit [43:0] last = addr + 44'(bytes) - 1;
-      if (burst == AXI_WRAP) begin
-        first = addr & ~44'(bytes - 1);
-        last = first + 44'(bytes) - 1;
-      end
-      for (line_t la = line_t'(first >> 6); la <= line_t'(last >> 6); la++) touched[la] = env.cycle;
+      bit [43:0] low = addr;
+      if (burst == AXI_WRAP) low = addr & ~44'(bytes - 1);
+      first = line_t'(low >> 6);
+      last = line_t'((low + 44'(bytes) - 1) >> 6);
+    endfunction
+
+    function void touch_burst(bit [43:0] addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst);
+      line_t first, last;
+      burst_lines(addr, len, size, burst, first, last);
+      for (line_t la = first; la <= last; la++) touched[la] = env.cycle;
+    endfunction
+
+    function void mark_burst(cl2_io_xfer xfer);
+      line_t first, last;
+      burst_lines(xfer.addr, xfer.len, xfer.size, xfer.burst, first, last);
+      for (line_t la = first; la <= last; la++) line_open[la] = env.cycle;
+    endfunction
+
+    // Lines with a core request, I/O burst or fill open this cycle
+    function void mark_open_lines();
+      foreach (model.outstanding[c]) foreach (model.outstanding[c][t]) line_open[model.outstanding[c][t].line] = env.cycle;
+      foreach (ar_line[p]) foreach (ar_line[p][id]) line_open[ar_line[p][id]] = env.cycle;
+      foreach (io.reads_open[i]) mark_burst(io.reads_open[i]);
+      foreach (io.writes_open[i]) mark_burst(io.writes_open[i]);
+      foreach (io.w_order[i]) mark_burst(io.w_order[i]);
     endfunction
 
     // Lines with a request or burst open now count as touched
