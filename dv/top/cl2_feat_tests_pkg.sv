@@ -110,7 +110,7 @@ package cl2_feat_tests_pkg;
         "mnt_ops", "mnt_corner", "mnt_busy", "mnt_reset", "mnt_cex_4", "mnt_regs", "mnt_random",
         "flush_random", "flush_idle",
         "mnt_end_random", "mnt_write_error", "flush_io_writes", "mnt_way_miss", "mnt_long_b",
-        "mnt_set_victim",
+        "mnt_set_victim", "mnt_installed_victim",
         "ecc_owner_log", "io_mixed_fill_error", "counter_holes",
         "flush_write_error",
         "perf_regs", "perf_counts",
@@ -179,6 +179,7 @@ package cl2_feat_tests_pkg;
         "mnt_way_miss": test_mnt_way_miss();
         "mnt_long_b": test_mnt_long_b();
         "mnt_set_victim": test_mnt_set_victim();
+        "mnt_installed_victim": test_mnt_installed_victim();
         "ecc_owner_log": test_ecc_owner_log();
         "io_mixed_fill_error": test_io_mixed_fill_error();
         "counter_holes": test_counter_holes();

@@ -2389,6 +2389,74 @@
       env.finish();
     endtask
 
+    // A dirty line of the set leaves the tags for a miss of core 7, and
+    // memory holds back the B of its write. A clean or clean and invalidate
+    // by way of another line of the set, written once the miss has
+    // installed, must end after that B. The victim is then out of the tags
+    // with no victim entry left, and the end check must still count it
+    // among the lines it compares with memory.
+    task test_mnt_installed_victim();
+      int hold = arg("hold", 400);
+      int rounds = arg("rounds", 16);
+      set_latency(4, 30);
+      env.knobs.drop_on_shared_pct = 0;
+      bring_up();
+      env.apb.write(REG_INT_ENABLE, INT_MNT_DONE);
+      end_watch = 1;
+      for (int round = 0; round < rounds; round++) begin
+        bit [2:0] op = round % 2 ? MNT_CLEAN_INV_WAY : MNT_CLEAN_WAY;
+        int bank = round % geom.banks;
+        int set = (round / geom.banks) % geom.sets;
+        line_t victim = fresh_line(bank, set);
+        line_t kept = fresh_line(bank, set);
+        line_t incoming = fresh_line(bank, set);
+        int port = geom.port_of(victim);
+        int core = round % 7;
+        int victim_way, kept_way, guard = 0;
+        int checked = end_victims_checked;
+        bit [1:0] status;
+        longint answered;
+        string what;
+
+        // Dirty victim and a clean line of the set, neither held by an L1
+        uncached_line(victim, 1, core);
+        uncached_line(kept, 0, core);
+        victim_way = find_way(victim);
+        kept_way = find_way(kept);
+        what = $sformatf("round %0d, %s of way %0d (%h) in bank %0d set %0d, victim %h from way %0d waiting for its B",
+                         round, mnt_name(op), kept_way, kept, bank, set, victim, victim_way);
+        if (kept_way == victim_way) fail({what, ": both lines in one way"});
+
+        // Core 7 misses into the victim's way and installs
+        env.memory_at_b.b_delay[port] = hold;
+        env.apb.write(REG_PART_MASK_CORE + 12'(4 * 7), 32'(1) << victim_way);
+        load(7, incoming);
+        while (ecc.way_of(incoming) != victim_way && guard++ < hold) env.wait_cycles(1);
+        if (guard >= hold) fail({what, ": the miss did not install while the B was held"});
+
+        // The victim's own requests must be older than the install margin
+        env.wait_cycles(end_install_margin);
+        if (ecc.way_of(victim) != -1) fail({what, ": the victim is still in the tags"});
+        if (env.memory_at_b.last_b(victim) >= 0) fail({what, ": the victim's B came before the command"});
+
+        mnt_checked(op, kept, kept_way, status, what);
+        answered = env.memory_at_b.last_b(victim);
+        env.wait_idle();
+        env.memory_at_b.b_delay[port] = 0;
+        env.apb.write(REG_PART_MASK_CORE + 12'(4 * 7), 0);
+
+        if (status != CL2_STATUS_OKAY) fail($sformatf("%s: OP_STATUS %0d", what, status));
+        if (answered < 0 || end_cycle <= answered)
+          fail($sformatf("%s: ended at %0d, the victim's B at %0d", what, end_cycle, answered));
+        if (end_victims_checked != checked + 1) fail({what, ": the end check did not compare the victim with memory"});
+        if (last(7, incoming).rsp_status != CL2_STATUS_OKAY) fail({what, ": the miss was not answered OKAY"});
+        evict_all();
+      end
+      end_watch = 0;
+      end_report("by-way operations with a victim of their set out of the tags");
+      env.finish();
+    endtask
+
     // ERRORS IN AN ARRAY COPY THE OWNER REPLACES
     // A line held M by one core with a corrected or uncorrectable word in the
     // L2 copy. A load of another core is answered OKAY with the owner's data,
