@@ -2255,8 +2255,9 @@
     // back-invalidation of the core holding it modified. A clean or clean
     // and invalidate by way of a clean line in another way of that set must
     // stay busy until the victim's B. The command comes after the write is
-    // offered or the snoop reaches the core, or a few cycles after the
-    // victim entry is taken.
+    // offered or the snoop reaches the core, or a few cycles after the AR of
+    // the miss. The miss takes its victim entry at P4 and its AR reaches the
+    // port a cycle later, so that AR is the earliest sign of the entry.
     //
     // Only the snooped rounds reach the victim entries at the command. In
     // the others the write is already in the AXI master, whose write fence
@@ -2266,7 +2267,6 @@
       set_latency(4, 30);
       env.knobs.drop_on_shared_pct = 0;
       bring_up();
-      if (victim_ram == null) fail("no back door to the victim entries");
       env.apb.write(REG_INT_ENABLE, INT_MNT_DONE);
       end_watch = 1;
       for (int round = 0; round < 24; round++) begin
@@ -2302,7 +2302,7 @@
         held = snooped ? $sformatf("snoop of core %0d", core) : hold_b ? "B" : "AWREADY";
         what = $sformatf("round %0d, %s of way %0d (%h) in bank %0d set %0d, victim %h from way %0d held at %s, command %s",
                          round, mnt_name(op), kept_way, kept, bank, set, victim, victim_way, held,
-                         early ? $sformatf("%0d cycles after the victim entry", lag) : "after the hold begins");
+                         early ? $sformatf("%0d cycles after the miss's AR", lag) : "after the hold begins");
         row[3:0] = 4'(kept_way);
         row[19:4] = 16'(set);
         row[25:24] = 2'(bank);
@@ -2317,8 +2317,8 @@
         env.apb.write(REG_PART_MASK_CORE + 12'(4 * 7), 32'(1) << victim_way);
         load(7, incoming);
         if (early) begin
-          while (!victim_ram.writes(bank, longint'(victim)) && guard++ < 400) env.wait_cycles(1);
-          if (guard >= 400) fail({what, ": the victim never reached a victim entry"});
+          while (!last_ar.exists(incoming) && guard++ < 400) env.wait_cycles(1);
+          if (guard >= 400) fail({what, ": the miss sent no AR"});
           env.wait_cycles(lag);
         end else if (snooped) begin
           while (env.agents[core].snoops.size() == 0 && guard++ < 400) env.wait_cycles(1);
