@@ -906,7 +906,7 @@
     longint first_ar[line_t];
     longint last_ar[line_t];
     longint last_aw[line_t];
-    longint line_open[line_t];  // last cycle with a core request, I/O burst or fill of the line open
+    longint line_open[line_t];  // last cycle with a core request, I/O burst or fill of the line open, under the end watch
     int ar_count[line_t];
     longint error_beat[2];  // last R beat with an error, by port
     line_t ar_line[2][int];  // open fills by port and ARID
@@ -925,7 +925,7 @@
       if (env.io.vif.awvalid && env.io.vif.awready)
         touch_burst(env.io.vif.awaddr, env.io.vif.awlen, env.io.vif.awsize, env.io.vif.awburst);
       foreach (env.mems[p]) watch_memory(p);
-      mark_open_lines();
+      if (end_watch) mark_open_lines();
       for (int b = 0; b < geom.banks; b++)
         if (pf_watch_threshold < 0 || fills_open[b] < pf_watch_threshold) fills_busy_since[b] = -1;
         else if (fills_busy_since[b] < 0) fills_busy_since[b] = env.cycle;
