@@ -487,6 +487,16 @@ package cl2_ref_pkg;
       end
     endfunction
 
+    // Snoop response with the snoop it answers. An S answer to a
+    // SnpInvalidate comes from no compliant L1, and the L2 treats it as the
+    // I answer with the same data.
+    function void snoop_answer(int core, bit snoop_opcode, bit [2:0] opcode, line_t la, line_data_t data);
+      bit [2:0] taken = opcode;
+      if (snoop_opcode == CL2_SNP_INVALIDATE && opcode == CL2_SRSP_SHARED) taken = CL2_SRSP_INV;
+      if (snoop_opcode == CL2_SNP_INVALIDATE && opcode == CL2_SRSP_SHARED_DATA) taken = CL2_SRSP_INV_DATA;
+      snoop_response(core, taken, la, data);
+    endfunction
+
     // WriteBack (dirty) or Evict (clean) sent by a core
     function void release_line(int core, bit writeback, line_t la, bit [5:0] txn, line_data_t data);
       cl2_line_record record = line(la);

@@ -340,6 +340,34 @@ package cl2_l1_pkg;
       end
     endfunction
 
+    // CHOSEN SNOOP ANSWERS
+    // A test may queue the answers to the next snoops of a line, legal or
+    // not. An S answer to a SnpInvalidate still drops the copy, because the
+    // L2 takes it for an I answer.
+    bit [2:0] chosen_answers[line_t][$];
+
+    function void choose_answer(line_t la, bit [2:0] opcode);
+      chosen_answers[la].push_back(opcode);
+    endfunction
+
+    function void answer_chosen(cl2_snoop snoop);
+      cl2_srsp_message message = new();
+      bit [2:0] opcode = chosen_answers[snoop.line].pop_front();
+      bit keeps_copy = (snoop.opcode == CL2_SNP_SHARED) && (opcode inside {CL2_SRSP_SHARED, CL2_SRSP_SHARED_DATA});
+      if (chosen_answers[snoop.line].size() == 0) chosen_answers.delete(snoop.line);
+      message.line = snoop.line;
+      message.stag = snoop.stag;
+      message.opcode = opcode;
+      if (opcode inside {CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA}) message.data = contents[snoop.line];
+      note($sformatf("chosen answer %0d to snoop %0d of %h in %s", opcode, snoop.opcode, snoop.line,
+                     get_state(snoop.line).name()));
+      model.snoop_answer(id, snoop.opcode, opcode, snoop.line, message.data);
+      if (keeps_copy) set_state(snoop.line, MESI_S);
+      else if (get_state(snoop.line) != MESI_I) set_state(snoop.line, MESI_I);
+      srsp_queue.push_back(message);
+      snp_return.push_back(cycle + $urandom_range(knobs.credit_delay));
+    endfunction
+
     // SNOOPS
     function void answer_snoop(cl2_snoop snoop);
       cl2_srsp_message message = new();
@@ -348,6 +376,10 @@ package cl2_l1_pkg;
       // may go to I on a SnpShared.
       bit with_data = (current_state == MESI_M) || (current_state == MESI_E && chance(50));
       bit to_invalid = (snoop.opcode == CL2_SNP_INVALIDATE) || chance(knobs.drop_on_shared_pct);
+      if (chosen_answers.exists(snoop.line)) begin
+        answer_chosen(snoop);
+        return;
+      end
       message.line = snoop.line;
       message.stag = snoop.stag;
       if (!to_invalid) begin
