@@ -134,6 +134,7 @@ package cl2_feat_tests_pkg;
             "probe_chain_evict":
         return 1;
         "io_slots_full", "io_strobe_shapes", "io_same_line_ids", "io_w_timing", "io_slot_owned": return 1;
+        "way15_waiters", "way15_pinned": return 1;
         default: return 0;
       endcase
     endfunction
@@ -231,6 +232,8 @@ package cl2_feat_tests_pkg;
         "io_same_line_ids": test_io_same_line_ids();
         "io_w_timing": test_io_w_timing();
         "io_slot_owned": test_io_slot_owned();
+        "way15_waiters": test_way15_waiters();
+        "way15_pinned": test_way15_pinned();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
@@ -2041,6 +2044,7 @@ package cl2_feat_tests_pkg;
     `include "dv/top/cl2_io_regs_tests.svh"
     `include "dv/top/cl2_bank_probe_tests.svh"
     `include "dv/top/cl2_io_slot_tests.svh"
+    `include "dv/top/cl2_answer_tests.svh"
   endclass
 
 endpackage

@@ -1,0 +1,157 @@
+    // WAITERS ON ONE WAY
+    // Requests of the given cores not yet answered in full
+    function string unanswered(int cores[$]);
+      string text = "";
+      foreach (cores[i]) begin
+        cl2_l1_agent agent = env.agents[cores[i]];
+        if (agent.ops.size() > 0) text = {text, $sformatf(" core %0d %0d loads not sent,", cores[i], agent.ops.size())};
+        foreach (agent.busy[la])
+          if (agent.by_txn.exists(int'(agent.busy[la].req.txn)))
+            text = {text, $sformatf(" core %0d %s %h sent at %0d,", cores[i],
+                                    cl2_ref_model::req_name(agent.busy[la].req.opcode), la, agent.busy[la].req_cycle)};
+      end
+      return text;
+    endfunction
+
+    function int reads_waiting();
+      int count = 0;
+      foreach (env.mems[p]) count += env.mems[p].reads.size() + (env.mems[p].current != null);
+      return count;
+    endfunction
+
+    // Every request of the cores answered within limit cycles
+    task automatic wait_answered(int cores[$], int limit, string what);
+      longint start = env.cycle;
+      while (unanswered(cores) != "") begin
+        env.wait_cycles(1);
+        if (env.cycle - start > limit)
+          fail($sformatf("%s: not answered %0d cycles after cycle %0d:%s memory reads open %0d", what, limit, start,
+                         unanswered(cores), reads_waiting()));
+      end
+    endtask
+
+    // One ReadShared from each core, all sent in the same cycle
+    task automatic loads_together(int cores[$], line_t lines[$], string what);
+      longint sent;
+      env.wait_cycles(1);
+      #1;
+      foreach (cores[i]) load(cores[i], lines[i], $urandom_range(WORDS - 1));
+      env.wait_cycles(2);
+      sent = env.agents[cores[0]].busy[lines[0]].req_cycle;
+      foreach (cores[i])
+        if (!env.agents[cores[i]].busy.exists(lines[i]) || env.agents[cores[i]].busy[lines[i]].req_cycle != sent)
+          fail($sformatf("%s: the requests did not leave in one cycle", what));
+    endtask
+
+    // Fills of held lines stay in the memory model until released
+    bit held_fills[line_t];
+
+    task hold_line_fills();
+      forever begin
+        env.wait_cycles(1);
+        foreach (env.mems[p])
+          foreach (env.mems[p].reads[i])
+            if (held_fills.exists(env.mems[p].reads[i].line)) env.mems[p].reads[i].due = env.cycle + 100;
+      end
+    endtask
+
+    function void release_line_fills();
+      foreach (env.mems[p])
+        foreach (env.mems[p].reads[i])
+          if (held_fills.exists(env.mems[p].reads[i].line)) env.mems[p].reads[i].due = env.cycle;
+      held_fills.delete();
+    endfunction
+
+    // Every core may allocate way 15 only. Seven cores miss on seven lines
+    // of one set in one cycle, and each miss must take the way in turn.
+    task test_way15_waiters();
+      int rounds = arg("rounds", 20);
+      int limit = arg("limit", 6000);
+      int way = arg("way", 15);
+      set_latency(4, 40);
+      bring_up();
+      env.write_masks(16'(1 << way));
+      for (int round = 0; round < rounds; round++) begin
+        int bank = round % geom.banks;
+        int set = $urandom_range(geom.sets - 1);
+        int cores[$];
+        line_t lines[$];
+        string what = $sformatf("round %0d bank %0d set %0d", round, bank, set);
+        for (int k = 0; k < 7; k++) begin
+          cores.push_back((round + k) % CL2_NCORE);
+          lines.push_back(fresh_line(bank, set));
+        end
+        env.wait_idle();
+        env.wait_credits();
+        loads_together(cores, lines, what);
+        wait_answered(cores, limit, what);
+        foreach (cores[i])
+          if (last(cores[i], lines[i]).rsp_status != CL2_STATUS_OKAY)
+            fail($sformatf("%s: core %0d ReadShared %h answered with status %0d", what, cores[i], lines[i],
+                           last(cores[i], lines[i]).rsp_status));
+        $display("[%0d] WAY15 %s: seven misses answered", env.cycle, what);
+      end
+      env.wait_idle();
+      env.write_masks(16'h0000);
+      env.finish();
+    endtask
+
+    // Cores 0 to 4 may allocate every way but way 15 and pin them with 15
+    // misses whose fills are held. Cores 5 to 7 may allocate any way, so way
+    // 15 is the only one free for their nine misses of the set, which must
+    // take it in turn before the held fills return.
+    task test_way15_pinned();
+      int rounds = arg("rounds", 12);
+      int limit = arg("limit", 6000);
+      int way = arg("way", 15);
+      int waiting[$] = '{5, 6, 7};
+      set_latency(4, 40);
+      bring_up();
+      fork
+        hold_line_fills();
+      join_none
+      for (int c = 0; c < CL2_NCORE; c++)
+        env.apb.write(REG_PART_MASK_CORE + 12'(4 * c), c < 5 ? 32'(16'hFFFF & ~(16'h1 << way)) : 32'hFFFF);
+      for (int round = 0; round < rounds; round++) begin
+        int bank = round % geom.banks;
+        int set = (round / geom.banks) % geom.sets;
+        int pinning[$];
+        line_t pins[$];
+        longint start;
+        string what = $sformatf("round %0d bank %0d set %0d, every way but %0d pinned by held fills", round, bank,
+                                set, way);
+
+        // Every other way pinned
+        for (int c = 0; c < 5; c++)
+          for (int k = 0; k < 3; k++) begin
+            line_t la = fresh_line(bank, set);
+            held_fills[la] = 1;
+            pins.push_back(la);
+            pinning.push_back(c);
+            load(c, la, $urandom_range(WORDS - 1));
+          end
+        start = env.cycle;
+        foreach (pins[i])
+          while (!ar_count.exists(pins[i])) begin
+            env.wait_cycles(1);
+            if (env.cycle - start > limit) fail($sformatf("%s: no fill read of the pinning miss %h", what, pins[i]));
+          end
+
+        // Nine misses for the free way
+        env.wait_cycles(1);
+        #1;
+        for (int k = 0; k < 9; k++) load(waiting[k % 3], fresh_line(bank, set), $urandom_range(WORDS - 1));
+        wait_answered(waiting, limit, what);
+        foreach (pins[i])
+          if (!env.agents[pinning[i]].busy.exists(pins[i]) ||
+              env.agents[pinning[i]].busy[pins[i]].first_beat_cycle >= 0)
+            fail($sformatf("%s: pinning miss %h answered while its fill was held", what, pins[i]));
+        $display("[%0d] WAY15 %s: nine misses answered", env.cycle, what);
+
+        release_line_fills();
+        env.wait_idle();
+        evict_all();
+      end
+      env.write_masks(16'h0000);
+      env.finish();
+    endtask
