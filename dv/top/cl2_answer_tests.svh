@@ -155,3 +155,94 @@
       env.write_masks(16'h0000);
       env.finish();
     endtask
+
+    // S ANSWER TO A SNPINVALIDATE
+    // The snooped core answers S, or SData from M, and the L2 must take it
+    // for the I answer: the core leaves the directory at that answer and is
+    // not snooped again for the same request. In the fourth kind of round
+    // hits of two other cores on the bank and a random snoop delay move the
+    // SData answer against the data port.
+    task test_snoop_s_to_invalidate();
+      int rounds = arg("rounds", 24);
+      int first_kind = arg("kind", 0);
+      int kinds = arg("kinds", 4);
+      bit legal = arg("legal", 0);  // compliant I answers instead
+      set_latency(4, 30);
+      env.knobs.drop_on_shared_pct = 0;
+      bring_up();
+      for (int round = 0; round < rounds; round++) begin
+        int kind = (first_kind + round % kinds) % 4;
+        int bank = round % geom.banks;
+        line_t la = fresh_line(bank, $urandom_range(geom.sets - 1));
+        int owner = 1 + round % 3;
+        int other = 1 + (round + 1) % 3;
+        int requester = 4 + round % 4;
+        int busy_cores[2] = '{0, 4 + (round + 1) % 4};
+        line_t busy_lines[2][2];
+        cl2_l1_request entry;
+        string what;
+
+        // Lines of the bank in the L2 only, for the hits
+        if (kind == 3) begin
+          foreach (busy_lines[c, k]) begin
+            busy_lines[c][k] = fresh_line(bank, $urandom_range(geom.sets - 1));
+            load(busy_cores[c], busy_lines[c][k]);
+          end
+          env.wait_idle();
+          evict_all();
+          env.knobs.snoop_delay = $urandom_range(6);
+        end
+
+        // o and x sharers, or o owner of a dirty copy
+        if (kind >= 2) store(owner, la, $urandom_range(WORDS - 1));
+        else begin
+          load(owner, la);
+          env.wait_idle();
+          load(other, la);
+        end
+        env.wait_idle();
+        snoops.delete();
+        if (legal) env.agents[owner].choose_answer(la, kind >= 2 ? CL2_SRSP_INV_DATA : CL2_SRSP_INV);
+        else env.agents[owner].choose_answer(la, kind >= 2 ? CL2_SRSP_SHARED_DATA : CL2_SRSP_SHARED);
+
+        // ReadUnique from r, or CleanUnique from the sharer x
+        if (kind == 1) begin
+          what = $sformatf("round %0d line %h: core %0d CleanUnique, core %0d answers SnpRespS", round, la, other,
+                           owner);
+          store(other, la, $urandom_range(WORDS - 1));
+        end else begin
+          what = $sformatf("round %0d line %h: core %0d ReadUnique, core %0d answers %s", round, la, requester,
+                           owner, kind >= 2 ? "SnpRespSData from M" : "SnpRespS");
+          store(requester, la, $urandom_range(WORDS - 1));
+        end
+        if (kind == 3) begin
+          int gap = $urandom_range(30);
+          what = $sformatf("%s with hits %0d cycles later and snoop delay %0d", what, gap, env.knobs.snoop_delay);
+          env.wait_cycles(gap);
+          foreach (busy_lines[c, k]) load(busy_cores[c], busy_lines[c][k]);
+        end
+        env.wait_idle();
+        env.knobs.snoop_delay = 0;
+
+        if (snoops_to(la, owner) != 1)
+          fail($sformatf("%s: %0d snoops to core %0d, one expected", what, snoops_to(la, owner), owner));
+        if (kind == 0 && snoops_to(la, other) != 1)
+          fail($sformatf("%s: %0d snoops to core %0d, one expected", what, snoops_to(la, other), other));
+        entry = last(kind == 1 ? other : requester, la);
+        if (entry.rsp_opcode != (kind == 1 ? CL2_RSP_UPGRADE_ACK : CL2_RSP_DATA_UNIQUE) ||
+            entry.rsp_status != CL2_STATUS_OKAY)
+          fail($sformatf("%s: answered %s status %0d", what, cl2_ref_model::rsp_name(entry.rsp_opcode),
+                         entry.rsp_status));
+        if (env.agents[owner].chosen_answers.exists(la)) fail($sformatf("%s: the chosen answer was never sent", what));
+
+        // The next reader snoops only the new owner
+        snoops.delete();
+        load(owner, la);
+        env.wait_idle();
+        if (snoops_to(la) != 1 || snoops_to(la, kind == 1 ? other : requester) != 1)
+          fail($sformatf("%s: core %0d ReadShared afterwards sent %0d snoops", what, owner, snoops_to(la)));
+        evict_all();
+      end
+      env.check_inclusion("after the rounds");
+      env.finish();
+    endtask
