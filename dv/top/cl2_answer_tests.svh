@@ -246,3 +246,63 @@
       env.check_inclusion("after the rounds");
       env.finish();
     endtask
+
+    // I ANSWER TO A SNPSHARED
+    // Core o owns the line and answers the SnpShared of a ReadShared with an
+    // I answer. The ReadShared must still get DataShared, and its core must
+    // be a sharer that a later reader does not snoop.
+    task test_snoop_shared_resp_i();
+      int rounds = arg("rounds", 12);
+      int first_kind = arg("kind", 0);
+      int kinds = arg("kinds", 3);
+      bit legal = arg("legal", 0);  // S answers instead
+      string names[3] = '{"E, SnpRespI", "E, SnpRespIData", "M, SnpRespIData"};
+      set_latency(4, 30);
+      env.knobs.drop_on_shared_pct = 0;
+      bring_up();
+      for (int round = 0; round < rounds; round++) begin
+        int kind = (first_kind + round % kinds) % 3;
+        line_t la = fresh_line(round % geom.banks, $urandom_range(geom.sets - 1));
+        int owner = round % 4;
+        int reader = 4 + round % 2;
+        int later = 6 + round % 2;
+        cl2_l1_request entry;
+        string what = $sformatf("round %0d line %h: core %0d owner in %s, core %0d ReadShared", round, la, owner,
+                                names[kind], reader);
+
+        // Owner in E by ReadUnique, or in M
+        if (kind == 2) store(owner, la, $urandom_range(WORDS - 1));
+        else env.agents[owner].send_request(l1_op(OP_LOAD, la, $urandom_range(WORDS - 1)), CL2_REQ_READ_UNIQUE);
+        env.wait_idle();
+        if (env.agents[owner].get_state(la) != (kind == 2 ? MESI_M : MESI_E))
+          fail($sformatf("%s: owner holds %s", what, env.agents[owner].get_state(la).name()));
+        snoops.delete();
+        if (legal) env.agents[owner].choose_answer(la, kind == 0 ? CL2_SRSP_SHARED : CL2_SRSP_SHARED_DATA);
+        else env.agents[owner].choose_answer(la, kind == 0 ? CL2_SRSP_INV : CL2_SRSP_INV_DATA);
+
+        load(reader, la, $urandom_range(WORDS - 1));
+        env.wait_idle();
+        if (snoops_to(la) != 1 || snoops_to(la, owner, CL2_SNP_SHARED) != 1)
+          fail($sformatf("%s: %0d snoops, one SnpShared to the owner expected", what, snoops_to(la)));
+        entry = last(reader, la);
+        if (entry.rsp_opcode != CL2_RSP_DATA_SHARED || entry.rsp_status != CL2_STATUS_OKAY)
+          fail($sformatf("%s: answered %s status %0d at cycle %0d, DataShared expected", what,
+                         cl2_ref_model::rsp_name(entry.rsp_opcode), entry.rsp_status, entry.first_beat_cycle));
+        if (env.agents[reader].get_state(la) != MESI_S)
+          fail($sformatf("%s: reader holds %s", what, env.agents[reader].get_state(la).name()));
+
+        // A sharer is not snooped by the next reader
+        snoops.delete();
+        load(later, la, $urandom_range(WORDS - 1));
+        env.wait_idle();
+        entry = last(later, la);
+        if (snoops_to(la) != 0) fail($sformatf("%s: core %0d ReadShared afterwards sent %0d snoops", what, later,
+                                               snoops_to(la)));
+        if (entry.rsp_opcode != CL2_RSP_DATA_SHARED)
+          fail($sformatf("%s: core %0d ReadShared afterwards answered %s", what, later,
+                         cl2_ref_model::rsp_name(entry.rsp_opcode)));
+        evict_all();
+      end
+      env.check_inclusion("after the rounds");
+      env.finish();
+    endtask
