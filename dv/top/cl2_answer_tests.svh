@@ -306,3 +306,56 @@
       env.check_inclusion("after the rounds");
       env.finish();
     endtask
+
+    // PREFETCH COVER AFTER A LOWER DISTANCE
+    task automatic invalidate_line(line_t la, string what);
+      bit [1:0] status;
+      mnt_command(MNT_CLEAN_INV_ADDR, la);
+      mnt_wait(status, what);
+      if (status != CL2_STATUS_OKAY) fail($sformatf("%s: invalidate of %h ended with %0d", what, la, status));
+    endtask
+
+    // A stream trained with distance 8 leaves a cover of 8. With distance 1
+    // the next miss is inside the cover and requests nothing, and from then
+    // on each miss requests the line after it. A prefetched line is
+    // invalidated before its demand, so the demand misses and trains.
+    task test_pf_cover_lowered();
+      int core = arg("core", 2);
+      int first_distance = arg("first_distance", 8);
+      longint page = 64'h58_0000 + longint'($urandom_range(4095));
+      bit [11:0] ctrl = REG_PF_CTRL + 12'(4 * core);
+      bit present[line_t];  // prefetched and still in the L2
+      int mark;
+      if (!env.build.has_prefetch) fail("the build has no prefetcher");
+      set_latency(20, 20);
+      env.knobs.drop_on_shared_pct = 0;
+      bring_up();
+
+      env.apb.write(ctrl, pf_ctrl(1, 1, first_distance));
+      mark = pf_lines.size();
+      train(core, page, '{4, 5, 6});
+      expect_prefetches(mark, '{page_line(page, 6 + first_distance)},
+                        $sformatf("distance %0d degree 1, misses at 4, 5 and 6", first_distance));
+      present[page_line(page, 6 + first_distance)] = 1;
+
+      env.apb.write(ctrl, pf_ctrl(1, 1, 1));
+      for (int offset = 7; offset <= 13; offset++) begin
+        string what = $sformatf("distance 1 after %0d, miss at %0d of page %h", first_distance, offset, page);
+        line_t la = page_line(page, offset);
+        line_t next = page_line(page, offset + 1);
+        line_t expected[$];
+        if (present.exists(la)) begin
+          invalidate_line(la, what);
+          present.delete(la);
+        end
+        // Step 1 lies inside the cover left by the first window
+        if (!(offset == 7 && first_distance > 1) && !present.exists(next)) expected.push_back(next);
+        mark = pf_lines.size();
+        train(core, page, '{offset});
+        expect_prefetches(mark, expected, what);
+        foreach (expected[i]) present[expected[i]] = 1;
+      end
+      env.apb.write(ctrl, pf_ctrl(0, 1, 1));
+      $display("PF_COVER %0d prefetch fills", pf_lines.size());
+      env.finish();
+    endtask

@@ -134,7 +134,7 @@ package cl2_feat_tests_pkg;
             "probe_chain_evict":
         return 1;
         "io_slots_full", "io_strobe_shapes", "io_same_line_ids", "io_w_timing", "io_slot_owned": return 1;
-        "way15_waiters", "way15_pinned", "snoop_s_to_invalidate", "snoop_shared_resp_i": return 1;
+        "way15_waiters", "way15_pinned", "snoop_s_to_invalidate", "snoop_shared_resp_i", "pf_cover_lowered": return 1;
         default: return 0;
       endcase
     endfunction
@@ -236,6 +236,7 @@ package cl2_feat_tests_pkg;
         "way15_pinned": test_way15_pinned();
         "snoop_s_to_invalidate": test_snoop_s_to_invalidate();
         "snoop_shared_resp_i": test_snoop_shared_resp_i();
+        "pf_cover_lowered": test_pf_cover_lowered();
         default: env.fail({"unknown test ", name});
       endcase
     endtask
