@@ -1277,8 +1277,9 @@ Reset release
 
 The entries time recovery and removal from their own ``rst_n`` pin, which
 the SDC lets see the release between 5% and 40% of the cycle after the
-clock. No entry holds the synchronizer or the net from it, so ``bash
-syn/flow.sh reset`` times that part for the two-bank build. It synthesizes
+clock. No entry holds the synchronizer or the net from it, so ``make pnr``
+times that part for the two-bank build before the entries (``bash
+syn/flow.sh reset`` runs it alone), and fails when it fails. It synthesizes
 the glue that no entry holds (``cl2_top`` and the split parents), cuts each
 entry down to a BUFx2 on its ``rst_n`` pin, and times the release from
 ``u_rst_sync`` at WC and BC with recovery and removal on. The net has

@@ -538,7 +538,13 @@ case "$stage" in
   synth) run_synth ;;
   reset) run_reset ;;
   place) run_place ;;
-  pnr | signoff) run_pnr ;;
+  pnr | signoff)
+    # the whole list also times the reset net that no entry holds
+    status=0
+    [ ${#selected[@]} -gt 0 ] || run_reset || status=1
+    run_pnr || status=1
+    exit $status
+    ;;
   size) run_size ;;
   gatesim) run_gatesim ;;
   *)
