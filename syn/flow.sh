@@ -265,6 +265,7 @@ run_synth() {
 # of syn/cl2.sdc, timed from the synchronizer at WC and BC.
 run_reset() {
   local root=build/syn/reset sta_tcl=build/syn/reset/sta.tcl CORNER status=0
+  mkdir -p "$root"
   # shellcheck disable=SC2046
   synth_glue "$root" "BANKS 2 SETS 128" $(printf '%s\n' "${pnr_units[@]}" | sed 's/^[^=]*=//; s/ .*//')
   perl -0777 -pe 's{^  cl2_\w+ \\?(\S+) +\((.*?)\n  \);}{my ($inst, $body) = ($1, $2);

@@ -49,6 +49,7 @@ module cl2_core_adapter_chk #(
     input logic                srsp_last_c1,
     input logic [         2:0] srsp_opcode_c1,
     input logic [        37:0] srsp_addr_c1,
+    input logic [         7:0] srsp_stag_c1,
     input logic                srsp_write_beat,
     input logic                srsp_write_ptr,
     input logic [         1:0] srsp_entry_done,
@@ -221,6 +222,8 @@ module cl2_core_adapter_chk #(
 
   // SRSP ORDER
   logic [40:0] srsp_order[$];
+  wire srsp_snoop_c1 = srsp_opcode_c1 != 3'd4 && srsp_opcode_c1 != 3'd5;
+  wire srsp_stray_c1 = srsp_snoop_c1 && int'(srsp_stag_c1[7:6]) >= BANKS;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,7 +240,8 @@ module cl2_core_adapter_chk #(
           void'(srsp_order.pop_front());
         end
       end
-      if (srsp_valid_c1 && srsp_last_c1) srsp_order.push_back({srsp_opcode_c1, srsp_addr_c1});
+      // a snoop response to a bank that is not built is dropped in the port
+      if (srsp_valid_c1 && srsp_last_c1 && !srsp_stray_c1) srsp_order.push_back({srsp_opcode_c1, srsp_addr_c1});
     end
   end
 
@@ -296,6 +300,7 @@ bind cl2_core_adapter cl2_core_adapter_chk #(
     .srsp_last_c1      (srsp_last_c1),
     .srsp_opcode_c1    (srsp_opcode_c1),
     .srsp_addr_c1      (srsp_addr_c1),
+    .srsp_stag_c1      (srsp_stag_c1),
     .srsp_write_beat   (u_srsp_fifo.write_beat),
     .srsp_write_ptr    (u_srsp_fifo.write_ptr),
     .srsp_entry_done   (u_srsp_fifo.entry_done),
