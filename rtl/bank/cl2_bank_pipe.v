@@ -1399,6 +1399,7 @@ module cl2_bank_pipe #(
   wire [CL2_TXN_W-1:0] srp_wback_txn_p4;
   wire srp_proto_err_p4;
   wire [CL2_MSHR_W-1:0] sidx_p4 = stag_p4[CL2_MSHR_W-1:0];
+  wire [CL2_CORE_W-1:0] core_p2 = src_p2[CL2_CORE_W-1:0];
 
   cl2_bank_srsp u_srsp (
       .clk                 (clk),
@@ -1407,9 +1408,10 @@ module cl2_bank_pipe #(
       .srsp_p3             (srsp_p3),
       .sop_p3              (sop_p3),
       .stag_p3             (stag_p3),
-      .core_p3             (core_p3),
+      .core_p2             (core_p2),
       .hit_p3              (hit_p3),
       .hit_way_p3          (hit_way_p3),
+      .hit_vec_p3          (hit_vec_p3),
       .drow_cmp_p3         (drow_cmp_p3),
       .vic_match_any_p3    (vic_match_any_p3),
       .vfix_p3             (vfix_p3),

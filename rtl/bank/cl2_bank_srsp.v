@@ -6,9 +6,10 @@ module cl2_bank_srsp (
     srsp_p3,
     sop_p3,
     stag_p3,
-    core_p3,
+    core_p2,
     hit_p3,
     hit_way_p3,
+    hit_vec_p3,
     drow_cmp_p3,
     vic_match_any_p3,
     vfix_p3,
@@ -74,9 +75,10 @@ module cl2_bank_srsp (
   input wire srsp_p3;
   input wire [CL2_SRSP_OP_W-1:0] sop_p3;
   input wire [CL2_STAG_IDX_W-1:0] stag_p3;
-  input wire [CL2_CORE_W-1:0] core_p3;
+  input wire [CL2_CORE_W-1:0] core_p2;  // registered here for P3
   input wire hit_p3;
   input wire [CL2_WAY_W-1:0] hit_way_p3;
+  input wire [CL2_WAYS-1:0] hit_vec_p3;  // at most one way hits
   input wire [DROW_W-1:0] drow_cmp_p3;
   input wire vic_match_any_p3;
   input wire vfix_p3;
@@ -141,14 +143,24 @@ module cl2_bank_srsp (
     end
   endfunction
 
+  // P3 CORE
+  // The core number fans out to the owner compare of every way, so it is
+  // registered here from P2 and the compare starts at a local flop.
+  reg [CL2_CORE_W-1:0] core_p3;
+
+  always @(posedge clk) begin
+    core_p3 <= core_p2;
+  end
+
   // P3 ARRAY WRITE
   // The data array command is registered at P3, so the write of a WriteBack
   // into its own line is decided here from the directory row with the P4
   // write of this cycle applied. A snoop response with data to an MSHR snoop
   // writes whenever its line hits.
   //
-  // The owner is compared in every way before the way select, so hit_way_p3
-  // reaches srp_write_p3 through a one-bit mux only.
+  // The owner is compared in every way before the way select. The write
+  // takes the one-hot hit vector, so the hit reaches srp_write_p3 through one
+  // AND-OR and no decode of the way number.
   wire [CL2_DIR_W-1:0] hdir_p3 = drow_cmp_p3[hit_way_p3*CL2_DIR_W+:CL2_DIR_W];
   reg [CL2_WAYS-1:0] owner_self_way_p3;
   integer w;
@@ -161,9 +173,10 @@ module cl2_bank_srsp (
   end
 
   wire owner_self_p3 = owner_self_way_p3[hit_way_p3];
+  wire owner_self_hit_p3 = |(owner_self_way_p3 & hit_vec_p3);
   wire wb_cand_p3 = v_p3 && srsp_p3 && (sop_p3 == CL2_SRSP_WRITEBACK) && hit_p3 &&
       !vic_match_any_p3 && !vfix_p3;
-  wire wb_write_p3 = wb_cand_p3 && owner_self_p3;
+  wire wb_write_p3 = wb_cand_p3 && owner_self_hit_p3;
   wire msnp_write_p3 = v_p3 && srsp_p3 && (sop_p3 < CL2_SRSP_WRITEBACK) &&
       (stag_p3 < VIC_BASE) && hit_p3 && carries_data(
       sop_p3
@@ -181,7 +194,7 @@ module cl2_bank_srsp (
   wire wb_go_p3 = wb_cand_p3 && !retry_p3;
   wire msnp_go_p3 = msnp_write_p3 && !retry_p3;
 
-  assign srp_write_p3 = (wb_go_p3 && owner_self_p3) || msnp_go_p3;
+  assign srp_write_p3 = (wb_go_p3 && owner_self_hit_p3) || msnp_go_p3;
 
   // The last response to a snooping ReadShared or ReadUnique that brings the
   // owner's data answers the requester through the forward path. The path is
