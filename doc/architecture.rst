@@ -2858,6 +2858,10 @@ sees, and the requester's core is read from its MSHR at P3. Both entries,
 with and without the grant, are registered, and P4 only selects one by the
 registered forward reservation and decides whether it is written.
 
+The snoop engine looks up the snoop opcode of a response's entry at P2 and
+registers it for P3. A SnpRespS or SnpRespSData to a SnpInvalidate is
+written to the directory as the I answer, so its core leaves the entry.
+
 Directory repair after ECC_ERR
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

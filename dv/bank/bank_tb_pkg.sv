@@ -405,6 +405,7 @@ package bank_tb_pkg;
     int race_reader = -1;  // core that reads a line whenever it is back-invalidated elsewhere
     int release_after_ack_pct;
     bit store_before_release = 1;
+    int inval_shared_pct;  // SnpInvalidate answered with S, against the L1 rules
 
     // statistics
     int lat_hist[int];
@@ -436,6 +437,8 @@ package bank_tb_pkg;
     bit [1:0] mnt_last_status;
     int scrub_passes;
     int stat_stale_snoops;
+    int stat_inval_shared;
+    int snoops_to[CL2_NCORE];
     int stat_fill_err;
     longint last_r0_cycle[line_t];
 
@@ -908,6 +911,7 @@ package bank_tb_pkg;
           now - rec.release_acked < 2000 && (rec.busy == null || rec.busy.is_release || !rec.busy.responded);
       if (rec.stale_snoop) stat_stale_snoops++;
       if (pins.snp_opcode == CL2_SNP_INVALIDATE) stat_backinv++;
+      snoops_to[agent.id]++;
       agent.snp_full = 1;
       agent.snp_opcode = pins.snp_opcode;
       agent.snp_line = pins.snp_addr;
@@ -936,6 +940,7 @@ package bank_tb_pkg;
         bank_agent agent = agents[c];
         agent_line rec;
         srsp_msg msg;
+        bit [2:0] answer;
         if (!agent.snp_full || agent.snp_due > now || agent.srsp_fifo.size() >= CL2_SRSP_CREDITS) continue;
         rec = agent.at(agent.snp_line);
         log($sformatf("L1   core %0d takes snoop %h in %s", c, agent.snp_line, rec.state.name()));
@@ -954,9 +959,17 @@ package bank_tb_pkg;
           MESI_S: msg.opcode = (agent.snp_opcode == CL2_SNP_SHARED) ? CL2_SRSP_SHARED : CL2_SRSP_INV;
           default: msg.opcode = CL2_SRSP_INV;
         endcase
-        rec.state = (msg.opcode inside {CL2_SRSP_SHARED, CL2_SRSP_SHARED_DATA}) ? MESI_S : MESI_I;
+
+        // An S answer to a SnpInvalidate counts as the I answer, so the L1
+        // and the model take that one.
+        answer = msg.opcode;
+        if (agent.snp_opcode == CL2_SNP_INVALIDATE && rec.state != MESI_I && chance(inval_shared_pct)) begin
+          msg.opcode = (answer == CL2_SRSP_INV_DATA) ? CL2_SRSP_SHARED_DATA : CL2_SRSP_SHARED;
+          stat_inval_shared++;
+        end
+        rec.state = (answer inside {CL2_SRSP_SHARED, CL2_SRSP_SHARED_DATA}) ? MESI_S : MESI_I;
         changed[msg.line] = 1;
-        model.snoop_response(c, msg.opcode, msg.line, msg.data);
+        model.snoop_response(c, answer, msg.line, msg.data);
         rec.snoop_replies++;
         agent.srsp_fifo.push_back(msg);
         agent.snp_full = 0;

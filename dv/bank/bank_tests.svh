@@ -1869,7 +1869,7 @@ task automatic run();
     "srsp_load": test_srsp_load();
     "merge_install": test_merge_install();
     "reset_mid": test_reset_mid();
-    default: run_io_test(cfg.test);
+    default: run_srsp_test(cfg.test);
   endcase
   end_of_test();
 endtask

@@ -393,5 +393,6 @@ module tb_bank #(
 
   `include "bank_tests.svh"
   `include "bank_io_tests.svh"
+  `include "bank_srsp_tests.svh"
 
 endmodule

@@ -14,6 +14,7 @@ module cl2_bank_srsp (
     vic_match_any_p3,
     vfix_p3,
     lbb_busy_p3,
+    snp_inval_p3,
     v_p4,
     srsp_p4,
     sop_p4,
@@ -83,6 +84,7 @@ module cl2_bank_srsp (
   input wire vic_match_any_p3;
   input wire vfix_p3;
   input wire lbb_busy_p3;  // an array read lands in line buffer B at P4 or later for this line
+  input wire snp_inval_p3;  // the tag names an entry that snoops with SnpInvalidate
 
   // MESSAGE AT P4
   input wire v_p4;
@@ -204,8 +206,7 @@ module cl2_bank_srsp (
   reg  sfwd_q;
   reg  req_rs_q;
 
-  assign srp_sfwd_p3 = msnp_go_p3 && snp_last_p3 && (req_rs_p3 || req_ru_p3) &&
-      mshr_sfwd_ok;
+  assign srp_sfwd_p3 = msnp_go_p3 && snp_last_p3 && (req_rs_p3 || req_ru_p3) && mshr_sfwd_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,6 +256,11 @@ module cl2_bank_srsp (
   // registers as hdir_p4, so srp_dir_p4 is one mux after flops. The pipeline
   // muxes it into the directory row write and its P3 forward, which left no
   // time for the decision at P4.
+  //
+  // Only a SnpRespS or SnpRespSData to a SnpShared keeps its core, and an S
+  // answer to a SnpInvalidate counts as an I answer. The entry is used only
+  // for a directory write at P4, which checks the message kind and retry, so
+  // the keep term is taken from flops alone.
   wire [CL2_NCORE-1:0] self_bit_p3 = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << core_p3;
   wire [CL2_NCORE-1:0] sharers_p3 = hdir_p3[CL2_DIR_SHARER_LSB+:CL2_NCORE];
   wire owner_v_p3 = hdir_p3[CL2_DIR_OWNER_V];
@@ -262,12 +268,12 @@ module cl2_bank_srsp (
   wire [CL2_NCORE-1:0] owner_bit_p3 = owner_v_p3 ?
       ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << owner_p3) : {CL2_NCORE{1'b0}};
   wire self_holds_p3 = |((sharers_p3 | owner_bit_p3) & self_bit_p3);
-  wire sr_snp_p3 = v_p3 && srsp_p3 && !retry_p3 && (sop_p3 < CL2_SRSP_WRITEBACK);
   wire sr_to_s_p3 = (sop_p3 == CL2_SRSP_SHARED) || (sop_p3 == CL2_SRSP_SHARED_DATA);
+  wire keep_p3 = sr_to_s_p3 && !snp_inval_p3;
   wire [CL2_DIR_W-1:0] leave_dir_p3;
 
   assign leave_dir_p3[CL2_DIR_SHARER_LSB+:CL2_NCORE] = (sharers_p3 & ~self_bit_p3) |
-      ((sr_snp_p3 && sr_to_s_p3 && self_holds_p3) ? self_bit_p3 : {CL2_NCORE{1'b0}});
+      ((keep_p3 && self_holds_p3) ? self_bit_p3 : {CL2_NCORE{1'b0}});
   assign leave_dir_p3[CL2_DIR_OWNER_V] = owner_v_p3 && !owner_self_p3;
   assign leave_dir_p3[CL2_DIR_OWNER_LSB+:CL2_CORE_W] = owner_p3;
   assign leave_dir_p3[CL2_DIR_DIRTY] = hdir_p3[CL2_DIR_DIRTY] || srp_write_p3;

@@ -16,8 +16,10 @@ module cl2_snoop #(
     pipe_p4_snp_close_idx,
     pipe_p4_snp_finish,
     pipe_p4_core,
+    pipe_p2_snp_idx,
     pipe_p3_snp_idx,
     pipe_p3_core,
+    snp_inval_p3,
     snp_last_p3,
     snp_done_v,
     snp_done_idx,
@@ -56,8 +58,10 @@ module cl2_snoop #(
   input wire [CL2_STAG_IDX_W-1:0] pipe_p4_snp_close_idx;
   input wire pipe_p4_snp_finish;  // the closing response completes the entry at P4
   input wire [CL2_CORE_W-1:0] pipe_p4_core;
+  input wire [CL2_STAG_IDX_W-1:0] pipe_p2_snp_idx;
   input wire [CL2_STAG_IDX_W-1:0] pipe_p3_snp_idx;
   input wire [CL2_CORE_W-1:0] pipe_p3_core;
+  output reg snp_inval_p3;  // the entry snoops with SnpInvalidate
   output wire snp_last_p3;  // the entry waits for this core only
 
   // COMPLETION
@@ -87,6 +91,7 @@ module cl2_snoop #(
   reg     [     CL2_NCORE-1:0] pending_q   [0:ENTRIES-1];
   reg     [     CL2_NCORE-1:0] outst_q     [0:ENTRIES-1];
   reg     [     CL2_NCORE-1:0] busy_q;
+  reg     [       ENTRIES-1:0] inval_q;
 
   // CANDIDATE ENTRY
   // An entry with work for a core that is free and ready reads its line and
@@ -302,6 +307,19 @@ module cl2_snoop #(
 
   assign snp_last_p3 = valid_q[pipe_p3_snp_idx] && (p3_left == {CL2_NCORE{1'b0}});
 
+  // SNOOP OPCODE
+  // Looked up at P2 and registered for P3. An entry is set up again only
+  // after its last response, so the opcode holds until P4.
+  wire p2_in_table = pipe_p2_snp_idx < ENTRIES[CL2_STAG_IDX_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_inval_p3 <= 1'b0;
+    end else begin
+      snp_inval_p3 <= p2_in_table && inval_q[pipe_p2_snp_idx];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= {ENTRIES{1'b0}};
@@ -336,6 +354,7 @@ module cl2_snoop #(
     if (pipe_p4_snp_new) begin
       pending_q[pipe_p4_snp_idx] <= pipe_p4_snp_targets;
       outst_q[pipe_p4_snp_idx]   <= {CL2_NCORE{1'b0}};
+      inval_q[pipe_p4_snp_idx]   <= pipe_p4_snp_opcode == CL2_SNP_INVALIDATE;
     end
   end
 
