@@ -2858,9 +2858,16 @@ sees, and the requester's core is read from its MSHR at P3. Both entries,
 with and without the grant, are registered, and P4 only selects one by the
 registered forward reservation and decides whether it is written.
 
-The snoop engine looks up the snoop opcode of a response's entry at P2 and
-registers it for P3. A SnpRespS or SnpRespSData to a SnpInvalidate is
-written to the directory as the I answer, so its core leaves the entry.
+A snoop response is matched against the snoop engine's table at P2. It
+matches when its tag index names a valid entry (0 to 39) with a snoop
+outstanding to the sending core, and the engine registers the match and the
+entry's snoop opcode for P3. A core has one SRSP message in the pipeline at
+a time, so the match still holds at P4. A response that matches nothing is
+dropped. It leaves its writeback slot at P4 and changes nothing else: no
+array, line buffer or directory write, no snoop close and no WbAck release.
+If its core has a held WbAck, it gives back the WbAck slot it reserved. A
+SnpRespS or SnpRespSData to a SnpInvalidate is written to the directory as
+the I answer, so its core leaves the entry.
 
 Directory repair after ECC_ERR
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -103,9 +103,106 @@ task automatic test_srsp_inval_shared();
   require(env.stat_inval_shared, 40, "S answer to a SnpInvalidate");
 endtask
 
+// Core 0 sends a snoop response whose tag names an entry with no snoop
+// outstanding to it: an idle MSHR, an idle victim entry or an index past the
+// table. It is dropped, so cores 0 and 1 still share the line, and the array
+// keeps its data.
+task automatic stray_idle_round(int set, bit [2:0] opcode, bit [5:0] index);
+  bank_op op;
+  line_t la = fresh_line(set);
+  int earlier[CL2_NCORE];
+  share_line(la, 0, 1);
+  while (!env.send_stray(0, opcode, la, {2'(BANK_ID), index})) step();
+  wait_quiet();
+
+  earlier = env.snoops_to;
+  issue(2, CL2_REQ_READ_UNIQUE, la, op);
+  wait_done(op);
+  wait_quiet();
+  expect_snoops(earlier, 8'h03, la, "by a ReadUnique after a stray response");
+  drop_all();
+endtask
+
+// While a ReadUnique from core 2 snoops cores 0 and 1, core 3 sends a
+// response with that snoop's tag. Its data must not reach the requester.
+task automatic stray_live_round(int set, bit [2:0] opcode);
+  bank_op op;
+  line_t la = fresh_line(set);
+  int earlier[CL2_NCORE];
+  longint start;
+  share_line(la, 0, 1);
+  earlier = env.snoops_to;
+  cfg.snp_delay_max = 60;
+  issue(2, CL2_REQ_READ_UNIQUE, la, op);
+  start = cycle;
+  while (!env.agents[0].snp_full) begin
+    step();
+    if (cycle - start > cfg.progress_limit) finish_fail($sformatf("no snoop to core 0 for %h", la));
+  end
+  while (!env.send_stray(3, opcode, la, env.agents[0].snp_stag)) step();
+  wait_done(op);
+  wait_quiet();
+  cfg.snp_delay_max = 5;
+  expect_snoops(earlier, 8'h03, la, "by a ReadUnique crossed by a stray response");
+  drop_all();
+endtask
+
+// Core 0 writes its line back across the SnpInvalidate of a ReadUnique from
+// core 2, so its WbAck is held, and sends a stray response earlier its
+// SnpRespI. The stray response gives back the response slot it took and
+// leaves the WbAck held until the SnpRespI.
+task automatic stray_held_round(int set);
+  bank_op op;
+  bank_op writeback;
+  line_t la = fresh_line(set);
+  longint start;
+  int crossings = env.stat_cross_release;
+  bit held;
+  issue(0, CL2_REQ_READ_UNIQUE, la, op);
+  wait_done(op);
+  env.store(0, la);
+  cfg.snp_delay_max = 60;
+  cfg.cross_pct = 100;
+  env.cu_cross_pct = 0;
+  issue(2, CL2_REQ_READ_UNIQUE, la, op);
+  start = cycle;
+  while (!env.agents[0].snp_full) begin
+    step();
+    if (cycle - start > cfg.progress_limit) finish_fail($sformatf("no snoop to core 0 for %h", la));
+  end
+  cfg.cross_pct = 0;
+  if (env.stat_cross_release != crossings + 1) finish_fail($sformatf("core 0 did not write %h back", la));
+  writeback = env.agents[0].at(la).busy;
+  while (!env.send_stray(0, CL2_SRSP_INV, la, {2'(BANK_ID), 6'd7})) step();
+  while (env.agents[0].snp_full || env.agents[0].at(la).snoop_replies != 0) begin
+    if (writeback.done) finish_fail($sformatf("WbAck of %h before the SnpRespI of core 0", la));
+    held |= dut.u_pipe.u_srsp.wback_v_q[0];
+    step();
+  end
+  require(int'(held), 1, "WbAck held across the stray response");
+  wait_done(op);
+  wait_quiet();
+  cfg.snp_delay_max = 5;
+  drop_all();
+endtask
+
+task automatic test_srsp_stray();
+  cfg.cross_pct = 0;
+  cfg.r_err_pct = 0;
+  for (int round = 0; round < 12; round++) begin
+    bit [2:0] opcode = (round % 4 < 2) ? CL2_SRSP_INV : CL2_SRSP_INV_DATA;
+    bit [5:0] index = (round % 3 == 0) ? 6'd5 : (round % 3 == 1) ? 6'd33 : 6'h3C;
+    stray_idle_round(round % SETS, opcode, index);
+  end
+  for (int round = 0; round < 4; round++)
+    stray_live_round(round % SETS, round[0] ? CL2_SRSP_INV_DATA : CL2_SRSP_SHARED_DATA);
+  for (int round = 0; round < 4; round++) stray_held_round(round % SETS);
+endtask
+
 task automatic run_srsp_test(string name);
   case (name)
     "srsp_inval_shared": test_srsp_inval_shared();
+    "srsp_stray": test_srsp_stray();
     default: run_io_test(name);
   endcase
 endtask

@@ -134,6 +134,7 @@ package bank_tb_pkg;
     bit [5:0] txn;
     line_data_t data;
     int beat;
+    bit stray;  // names no snoop outstanding to the core
   endclass
 
   class ack_item;
@@ -988,9 +989,25 @@ package bank_tb_pkg;
       log($sformatf("SRSP core %0d opcode %0d %h stag %h txn %0d", agent.id, msg.opcode, msg.line, msg.stag, msg.txn));
       agent.srsp_last_beat = now;
       void'(agent.srsp_fifo.pop_front());
-      if (msg.opcode inside {CL2_SRSP_WRITEBACK, CL2_SRSP_EVICT}) return;
+      if (msg.opcode inside {CL2_SRSP_WRITEBACK, CL2_SRSP_EVICT} || msg.stray) return;
       rec = agent.at(msg.line);
       rec.snoop_replies--;
+    endfunction
+
+    // Its data differs from the line's, so a write of it shows.
+    function bit send_stray(int core, bit [2:0] opcode, line_t la, bit [7:0] stag);
+      bank_agent agent = agents[core];
+      srsp_msg msg;
+      if (agent.srsp_fifo.size() >= CL2_SRSP_CREDITS) return 0;
+      msg = new();
+      msg.opcode = opcode;
+      msg.line = la;
+      msg.stag = stag;
+      msg.data = ~model.latest(la);
+      msg.stray = 1;
+      log($sformatf("L1   core %0d stray snoop response %0d %h stag %h", core, opcode, la, stag));
+      agent.srsp_fifo.push_back(msg);
+      return 1;
     endfunction
 
     function bit two_beats(bit [2:0] opcode);

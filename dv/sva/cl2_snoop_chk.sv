@@ -13,6 +13,8 @@ module cl2_snoop_chk (
     input logic [ 7:0] busy_q,
     input logic [ 7:0] trk_block,
     input logic        pipe_p4_snp_close,
+    input logic [ 5:0] pipe_p4_snp_close_idx,
+    input logic [ 7:0] close_outst,
     input logic [ 2:0] pipe_p4_core,
     input logic        pipe_p4_snp_new,
     input logic [ 5:0] pipe_p4_snp_idx,
@@ -42,9 +44,12 @@ module cl2_snoop_chk (
   a_tracker_hold :
   assert property (@(posedge clk) disable iff (!rst_n) send |-> !trk_block[send_core]);
 
-  // A response closes only an outstanding snoop.
+  // A response closes only an outstanding snoop, of its own core and entry.
   a_close_busy :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_p4_snp_close |-> busy_q[pipe_p4_core]);
+  a_close_outst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_p4_snp_close |-> (pipe_p4_snp_close_idx < 6'd40) && close_outst[pipe_p4_core]);
 
   // A table entry is set up only when free.
   a_new_free :
@@ -61,24 +66,26 @@ module cl2_snoop_chk (
 endmodule
 
 bind cl2_snoop cl2_snoop_chk u_cl2_snoop_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .bank_snp_valid   (bank_snp_valid),
-    .bank_snp_core    (bank_snp_core),
-    .bank_snp_opcode  (bank_snp_opcode),
-    .bank_snp_addr    (bank_snp_addr),
-    .bank_snp_stag    (bank_snp_stag),
-    .xbar_snp_ready   (xbar_snp_ready),
-    .send             (send),
-    .send_core        (send_core),
-    .busy_q           (busy_q),
-    .trk_block        (trk_block),
-    .pipe_p4_snp_close(pipe_p4_snp_close),
-    .pipe_p4_core     (pipe_p4_core),
-    .pipe_p4_snp_new  (pipe_p4_snp_new),
-    .pipe_p4_snp_idx  (pipe_p4_snp_idx),
-    .valid_q          (valid_q),
-    .pick_v           (pick_v),
-    .pick             (pick),
-    .after_q          (after_q)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .bank_snp_valid       (bank_snp_valid),
+    .bank_snp_core        (bank_snp_core),
+    .bank_snp_opcode      (bank_snp_opcode),
+    .bank_snp_addr        (bank_snp_addr),
+    .bank_snp_stag        (bank_snp_stag),
+    .xbar_snp_ready       (xbar_snp_ready),
+    .send                 (send),
+    .send_core            (send_core),
+    .busy_q               (busy_q),
+    .trk_block            (trk_block),
+    .pipe_p4_snp_close    (pipe_p4_snp_close),
+    .pipe_p4_snp_close_idx(pipe_p4_snp_close_idx),
+    .close_outst          (outst_q[pipe_p4_snp_close_idx]),
+    .pipe_p4_core         (pipe_p4_core),
+    .pipe_p4_snp_new      (pipe_p4_snp_new),
+    .pipe_p4_snp_idx      (pipe_p4_snp_idx),
+    .valid_q              (valid_q),
+    .pick_v               (pick_v),
+    .pick                 (pick),
+    .after_q              (after_q)
 );

@@ -270,10 +270,12 @@ module cl2_bank #(
   wire mshr_sfwd_ok;
   wire [CL2_RSP_OP_W-1:0] mshr_fwd_opcode;
   wire snp_last_p3;
+  wire snp_match_p3;
   wire snp_inval_p3;
   wire pipe_p3_sfwd;
   wire [CL2_MSHR_W-1:0] pipe_p3_sfwd_idx;
   wire [CL2_STAG_IDX_W-1:0] pipe_p2_snp_idx;
+  wire [CL2_CORE_W-1:0] pipe_p2_core;
   wire [CL2_STAG_IDX_W-1:0] pipe_p3_snp_idx;
   wire [CL2_CORE_W-1:0] pipe_p3_core;
   wire mshr_sfwd_resv;
@@ -731,10 +733,12 @@ module cl2_bank #(
       .mshr_sfwd_opcode     (mshr_sfwd_opcode),
       .mshr_sfwd_ok         (sfwd_core_ok),
       .snp_last_p3          (snp_last_p3),
+      .snp_match_p3         (snp_match_p3),
       .snp_inval_p3         (snp_inval_p3),
       .pipe_p3_sfwd         (pipe_p3_sfwd),
       .pipe_p3_sfwd_idx     (pipe_p3_sfwd_idx),
       .pipe_p2_snp_idx      (pipe_p2_snp_idx),
+      .pipe_p2_core         (pipe_p2_core),
       .pipe_p3_snp_idx      (pipe_p3_snp_idx),
       .pipe_p3_core         (pipe_p3_core),
       .vic_takeable         (vic_takeable),
@@ -1043,8 +1047,10 @@ module cl2_bank #(
       .pipe_p4_snp_finish   (pipe_p4_snp_finish),
       .pipe_p4_core         (pipe_p4_core),
       .pipe_p2_snp_idx      (pipe_p2_snp_idx),
+      .pipe_p2_core         (pipe_p2_core),
       .pipe_p3_snp_idx      (pipe_p3_snp_idx),
       .pipe_p3_core         (pipe_p3_core),
+      .snp_match_p3         (snp_match_p3),
       .snp_inval_p3         (snp_inval_p3),
       .snp_last_p3          (snp_last_p3),
       .snp_done_v           (snp_done_v),

@@ -158,10 +158,12 @@ module cl2_bank_pipe #(
     pipe_p4_snp_close_idx,
     pipe_p4_snp_finish,
     snp_last_p3,
+    snp_match_p3,
     snp_inval_p3,
     pipe_p3_sfwd,
     pipe_p3_sfwd_idx,
     pipe_p2_snp_idx,
+    pipe_p2_core,
     pipe_p3_snp_idx,
     pipe_p3_core,
     pipe_p4_vic_alloc,
@@ -368,10 +370,12 @@ module cl2_bank_pipe #(
   input wire [CL2_REQ_OP_W-1:0] mshr_sfwd_opcode;
   input wire mshr_sfwd_ok;
   input wire snp_last_p3;
+  input wire snp_match_p3;
   input wire snp_inval_p3;
   output wire pipe_p3_sfwd;
   output wire [CL2_MSHR_W-1:0] pipe_p3_sfwd_idx;
   output wire [CL2_STAG_IDX_W-1:0] pipe_p2_snp_idx;
+  output wire [CL2_CORE_W-1:0] pipe_p2_core;
   output wire [CL2_STAG_IDX_W-1:0] pipe_p3_snp_idx;
   output wire [CL2_CORE_W-1:0] pipe_p3_core;
 
@@ -1421,6 +1425,7 @@ module cl2_bank_pipe #(
       .vfix_p3             (vfix_p3),
       .lbb_busy_p3         (lbb_busy_p3),
       .lbb_busy            (mrg_lbb_busy),
+      .snp_match_p3        (snp_match_p3),
       .snp_inval_p3        (snp_inval_p3),
       .v_p4                (v_p4),
       .srsp_p4             (srsp_p4),
@@ -1472,6 +1477,7 @@ module cl2_bank_pipe #(
   assign pipe_p4_sfwd_idx = sidx_p4;
   assign pipe_p3_sfwd_idx = stag_p3[CL2_MSHR_W-1:0];
   assign pipe_p2_snp_idx = stag_p2;
+  assign pipe_p2_core = core_p2;
   assign pipe_p3_snp_idx = stag_p3;
   assign pipe_p3_core = core_p3;
   assign pipe_p4_sfwd_opcode = srp_sfwd_opcode_p4;

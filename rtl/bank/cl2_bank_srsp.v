@@ -14,6 +14,7 @@ module cl2_bank_srsp (
     vic_match_any_p3,
     vfix_p3,
     lbb_busy_p3,
+    snp_match_p3,
     snp_inval_p3,
     v_p4,
     srsp_p4,
@@ -84,7 +85,8 @@ module cl2_bank_srsp (
   input wire vic_match_any_p3;
   input wire vfix_p3;
   input wire lbb_busy_p3;  // an array read lands in line buffer B at P4 or later for this line
-  input wire snp_inval_p3;  // the tag names an entry that snoops with SnpInvalidate
+  input wire snp_match_p3;  // the tag names a snoop outstanding to this core
+  input wire snp_inval_p3;  // that snoop is a SnpInvalidate
 
   // MESSAGE AT P4
   input wire v_p4;
@@ -116,9 +118,9 @@ module cl2_bank_srsp (
   output wire srp_sfwd_p3;  // reserves the forward path
 
   // OUTCOMES AT P4
-  output wire srp_go_p4;  // the message takes effect
+  output wire srp_go_p4;  // the message leaves its slot
   output wire srp_retry_p4;
-  output wire srp_retry_release_p4;  // the retried message holds a response slot
+  output wire srp_retry_release_p4;  // a retried or dropped message gives back its response slot
   output wire srp_snp_p4;
   output wire srp_vsnp_p4;
   output wire srp_data_p4;
@@ -180,7 +182,7 @@ module cl2_bank_srsp (
       !vic_match_any_p3 && !vfix_p3;
   wire wb_write_p3 = wb_cand_p3 && owner_self_hit_p3;
   wire msnp_write_p3 = v_p3 && srsp_p3 && (sop_p3 < CL2_SRSP_WRITEBACK) &&
-      (stag_p3 < VIC_BASE) && hit_p3 && carries_data(
+      (stag_p3 < VIC_BASE) && snp_match_p3 && hit_p3 && carries_data(
       sop_p3
   );
 
@@ -191,6 +193,7 @@ module cl2_bank_srsp (
   wire retry_p3 = v_p3 && srsp_p3 && carries_data(sop_p3) && (lbb_busy_p3 || lbb_busy);
   reg wb_write_p4;
   reg retry_q;
+  reg match_p4;
 
   // The owner compare is taken last, one AND and one OR from the output.
   wire wb_go_p3 = wb_cand_p3 && !retry_p3;
@@ -212,10 +215,12 @@ module cl2_bank_srsp (
     if (!rst_n) begin
       wb_write_p4 <= 1'b0;
       retry_q     <= 1'b0;
+      match_p4    <= 1'b0;
       sfwd_q      <= 1'b0;
     end else begin
       wb_write_p4 <= wb_write_p3 && !retry_p3;
       retry_q     <= retry_p3;
+      match_p4    <= snp_match_p3;
       sfwd_q      <= srp_sfwd_p3;
     end
   end
@@ -229,9 +234,13 @@ module cl2_bank_srsp (
   reg [CL2_TXN_W-1:0] wback_txn_q[0:CL2_NCORE-1];
 
   // P4 CLASSIFICATION
+  // A snoop response whose tag names no snoop outstanding to its core is
+  // dropped. It leaves its slot and changes nothing else.
   wire sr_any_p4 = v_p4 && srsp_p4;
   wire sr_p4 = sr_any_p4 && !retry_q;
-  wire sr_snp_p4 = sr_p4 && (sop_p4 < CL2_SRSP_WRITEBACK);
+  wire sr_resp_p4 = sr_p4 && (sop_p4 < CL2_SRSP_WRITEBACK);
+  wire sr_snp_p4 = sr_resp_p4 && match_p4;
+  wire sr_drop_p4 = sr_resp_p4 && !match_p4;
   wire sr_wbe_p4 = sr_p4 && !(sop_p4 < CL2_SRSP_WRITEBACK);
   wire sr_msnp_p4 = sr_snp_p4 && (stag_p4 < VIC_BASE);
   wire sr_wb_merge_p4 = sr_wbe_p4 && !vic_hit_p4 && merge_hit_p4;
@@ -239,10 +248,12 @@ module cl2_bank_srsp (
   wire merge_retry_p4 = sr_wb_merge_p4 && mshr_inpipe[merge_mshr_p4];
 
   // A retried snoop response took a response slot only while its core had a
-  // held WbAck, and that stays held until the response goes.
+  // held WbAck, and that stays held until the response goes. A dropped one
+  // took it in the same way and releases nothing.
   assign srp_retry_p4 = (sr_any_p4 && retry_q) || merge_retry_p4;
-  assign srp_retry_release_p4 = srp_retry_p4 &&
-      (!(sop_p4 < CL2_SRSP_WRITEBACK) || wback_v_q[core_p4]);
+  assign srp_retry_release_p4 = (srp_retry_p4 &&
+      (!(sop_p4 < CL2_SRSP_WRITEBACK) || wback_v_q[core_p4])) ||
+      (sr_drop_p4 && wback_v_q[core_p4]);
   assign srp_go_p4 = sr_p4 && !merge_retry_p4;
   assign srp_snp_p4 = sr_snp_p4;
   assign srp_vsnp_p4 = sr_snp_p4 && (stag_p4 >= VIC_BASE);

@@ -17,8 +17,10 @@ module cl2_snoop #(
     pipe_p4_snp_finish,
     pipe_p4_core,
     pipe_p2_snp_idx,
+    pipe_p2_core,
     pipe_p3_snp_idx,
     pipe_p3_core,
+    snp_match_p3,
     snp_inval_p3,
     snp_last_p3,
     snp_done_v,
@@ -59,8 +61,10 @@ module cl2_snoop #(
   input wire pipe_p4_snp_finish;  // the closing response completes the entry at P4
   input wire [CL2_CORE_W-1:0] pipe_p4_core;
   input wire [CL2_STAG_IDX_W-1:0] pipe_p2_snp_idx;
+  input wire [CL2_CORE_W-1:0] pipe_p2_core;
   input wire [CL2_STAG_IDX_W-1:0] pipe_p3_snp_idx;
   input wire [CL2_CORE_W-1:0] pipe_p3_core;
+  output reg snp_match_p3;  // the entry has a snoop outstanding to this core
   output reg snp_inval_p3;  // the entry snoops with SnpInvalidate
   output wire snp_last_p3;  // the entry waits for this core only
 
@@ -307,15 +311,20 @@ module cl2_snoop #(
 
   assign snp_last_p3 = valid_q[pipe_p3_snp_idx] && (p3_left == {CL2_NCORE{1'b0}});
 
-  // SNOOP OPCODE
-  // Looked up at P2 and registered for P3. An entry is set up again only
-  // after its last response, so the opcode holds until P4.
+  // RESPONSE MATCH
+  // Looked up at P2 and registered for P3. A core has one SRSP message in
+  // the pipeline at a time, so only a send to that core can change its bit
+  // before P4, and a response that found no snoop at P2 is dropped even if
+  // one is sent meanwhile. Indices past the table match nothing.
   wire p2_in_table = pipe_p2_snp_idx < ENTRIES[CL2_STAG_IDX_W-1:0];
+  wire [CL2_NCORE-1:0] p2_outst = p2_in_table ? outst_q[pipe_p2_snp_idx] : {CL2_NCORE{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      snp_match_p3 <= 1'b0;
       snp_inval_p3 <= 1'b0;
     end else begin
+      snp_match_p3 <= p2_in_table && valid_q[pipe_p2_snp_idx] && p2_outst[pipe_p2_core];
       snp_inval_p3 <= p2_in_table && inval_q[pipe_p2_snp_idx];
     end
   end
