@@ -135,6 +135,7 @@ package bank_tb_pkg;
     bit [5:0] txn;
     line_data_t data;
     int beat;
+    bit stray;  // names no snoop outstanding to the core
   endclass
 
   class ack_item;
@@ -406,6 +407,7 @@ package bank_tb_pkg;
     int race_reader = -1;  // core that reads a line whenever it is back-invalidated elsewhere
     int release_after_ack_pct;
     bit store_before_release = 1;
+    int inval_shared_pct;  // SnpInvalidate answered with S, against the L1 rules
 
     // statistics
     int lat_hist[int];
@@ -437,6 +439,8 @@ package bank_tb_pkg;
     bit [1:0] mnt_last_status;
     int scrub_passes;
     int stat_stale_snoops;
+    int stat_inval_shared;
+    int snoops_to[CL2_NCORE];
     int stat_fill_err;
     longint last_r0_cycle[line_t];
 
@@ -909,6 +913,7 @@ package bank_tb_pkg;
           now - rec.release_acked < 2000 && (rec.busy == null || rec.busy.is_release || !rec.busy.responded);
       if (rec.stale_snoop) stat_stale_snoops++;
       if (pins.snp_opcode == CL2_SNP_INVALIDATE) stat_backinv++;
+      snoops_to[agent.id]++;
       agent.snp_full = 1;
       agent.snp_opcode = pins.snp_opcode;
       agent.snp_line = pins.snp_addr;
@@ -938,6 +943,7 @@ package bank_tb_pkg;
         agent_line rec;
         srsp_msg msg;
         bit give_up;
+        bit [2:0] answer;
         if (!agent.snp_full || agent.snp_due > now || agent.srsp_fifo.size() >= CL2_SRSP_CREDITS) continue;
         // no draw at zero, so the other tests keep their random streams
         give_up = (cfg.snp_inv_pct != 0) && chance(cfg.snp_inv_pct);
@@ -958,9 +964,17 @@ package bank_tb_pkg;
           MESI_S: msg.opcode = (agent.snp_opcode == CL2_SNP_SHARED) ? CL2_SRSP_SHARED : CL2_SRSP_INV;
           default: msg.opcode = CL2_SRSP_INV;
         endcase
-        rec.state = (msg.opcode inside {CL2_SRSP_SHARED, CL2_SRSP_SHARED_DATA}) ? MESI_S : MESI_I;
+
+        // An S answer to a SnpInvalidate counts as the I answer, so the L1
+        // and the model take that one.
+        answer = msg.opcode;
+        if (agent.snp_opcode == CL2_SNP_INVALIDATE && rec.state != MESI_I && chance(inval_shared_pct)) begin
+          msg.opcode = (answer == CL2_SRSP_INV_DATA) ? CL2_SRSP_SHARED_DATA : CL2_SRSP_SHARED;
+          stat_inval_shared++;
+        end
+        rec.state = (answer inside {CL2_SRSP_SHARED, CL2_SRSP_SHARED_DATA}) ? MESI_S : MESI_I;
         changed[msg.line] = 1;
-        model.snoop_response(c, msg.opcode, msg.line, msg.data);
+        model.snoop_response(c, answer, msg.line, msg.data);
         rec.snoop_replies++;
         agent.srsp_fifo.push_back(msg);
         agent.snp_full = 0;
@@ -979,9 +993,25 @@ package bank_tb_pkg;
       log($sformatf("SRSP core %0d opcode %0d %h stag %h txn %0d", agent.id, msg.opcode, msg.line, msg.stag, msg.txn));
       agent.srsp_last_beat = now;
       void'(agent.srsp_fifo.pop_front());
-      if (msg.opcode inside {CL2_SRSP_WRITEBACK, CL2_SRSP_EVICT}) return;
+      if (msg.opcode inside {CL2_SRSP_WRITEBACK, CL2_SRSP_EVICT} || msg.stray) return;
       rec = agent.at(msg.line);
       rec.snoop_replies--;
+    endfunction
+
+    // Its data differs from the line's, so a write of it shows.
+    function bit send_stray(int core, bit [2:0] opcode, line_t la, bit [7:0] stag);
+      bank_agent agent = agents[core];
+      srsp_msg msg;
+      if (agent.srsp_fifo.size() >= CL2_SRSP_CREDITS) return 0;
+      msg = new();
+      msg.opcode = opcode;
+      msg.line = la;
+      msg.stag = stag;
+      msg.data = ~model.latest(la);
+      msg.stray = 1;
+      log($sformatf("L1   core %0d stray snoop response %0d %h stag %h", core, opcode, la, stag));
+      agent.srsp_fifo.push_back(msg);
+      return 1;
     endfunction
 
     function bit two_beats(bit [2:0] opcode);

@@ -158,8 +158,12 @@ module cl2_bank_pipe #(
     pipe_p4_snp_close_idx,
     pipe_p4_snp_finish,
     snp_last_p3,
+    snp_match_p3,
+    snp_inval_p3,
     pipe_p3_sfwd,
     pipe_p3_sfwd_idx,
+    pipe_p2_snp_idx,
+    pipe_p2_core,
     pipe_p3_snp_idx,
     pipe_p3_core,
     pipe_p4_vic_alloc,
@@ -366,8 +370,12 @@ module cl2_bank_pipe #(
   input wire [CL2_REQ_OP_W-1:0] mshr_sfwd_opcode;
   input wire mshr_sfwd_ok;
   input wire snp_last_p3;
+  input wire snp_match_p3;
+  input wire snp_inval_p3;
   output wire pipe_p3_sfwd;
   output wire [CL2_MSHR_W-1:0] pipe_p3_sfwd_idx;
+  output wire [CL2_STAG_IDX_W-1:0] pipe_p2_snp_idx;
+  output wire [CL2_CORE_W-1:0] pipe_p2_core;
   output wire [CL2_STAG_IDX_W-1:0] pipe_p3_snp_idx;
   output wire [CL2_CORE_W-1:0] pipe_p3_core;
 
@@ -1399,6 +1407,7 @@ module cl2_bank_pipe #(
   wire [CL2_TXN_W-1:0] srp_wback_txn_p4;
   wire srp_proto_err_p4;
   wire [CL2_MSHR_W-1:0] sidx_p4 = stag_p4[CL2_MSHR_W-1:0];
+  wire [CL2_CORE_W-1:0] core_p2 = src_p2[CL2_CORE_W-1:0];
 
   cl2_bank_srsp u_srsp (
       .clk                 (clk),
@@ -1407,14 +1416,17 @@ module cl2_bank_pipe #(
       .srsp_p3             (srsp_p3),
       .sop_p3              (sop_p3),
       .stag_p3             (stag_p3),
-      .core_p3             (core_p3),
+      .core_p2             (core_p2),
       .hit_p3              (hit_p3),
       .hit_way_p3          (hit_way_p3),
+      .hit_vec_p3          (hit_vec_p3),
       .drow_cmp_p3         (drow_cmp_p3),
       .vic_match_any_p3    (vic_match_any_p3),
       .vfix_p3             (vfix_p3),
       .lbb_busy_p3         (lbb_busy_p3),
       .lbb_busy            (mrg_lbb_busy),
+      .snp_match_p3        (snp_match_p3),
+      .snp_inval_p3        (snp_inval_p3),
       .v_p4                (v_p4),
       .srsp_p4             (srsp_p4),
       .sop_p4              (sop_p4),
@@ -1464,6 +1476,8 @@ module cl2_bank_pipe #(
   assign pipe_p4_sfwd = srp_sfwd_p4;
   assign pipe_p4_sfwd_idx = sidx_p4;
   assign pipe_p3_sfwd_idx = stag_p3[CL2_MSHR_W-1:0];
+  assign pipe_p2_snp_idx = stag_p2;
+  assign pipe_p2_core = core_p2;
   assign pipe_p3_snp_idx = stag_p3;
   assign pipe_p3_core = core_p3;
   assign pipe_p4_sfwd_opcode = srp_sfwd_opcode_p4;

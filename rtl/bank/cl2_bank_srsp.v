@@ -6,13 +6,16 @@ module cl2_bank_srsp (
     srsp_p3,
     sop_p3,
     stag_p3,
-    core_p3,
+    core_p2,
     hit_p3,
     hit_way_p3,
+    hit_vec_p3,
     drow_cmp_p3,
     vic_match_any_p3,
     vfix_p3,
     lbb_busy_p3,
+    snp_match_p3,
+    snp_inval_p3,
     v_p4,
     srsp_p4,
     sop_p4,
@@ -74,13 +77,16 @@ module cl2_bank_srsp (
   input wire srsp_p3;
   input wire [CL2_SRSP_OP_W-1:0] sop_p3;
   input wire [CL2_STAG_IDX_W-1:0] stag_p3;
-  input wire [CL2_CORE_W-1:0] core_p3;
+  input wire [CL2_CORE_W-1:0] core_p2;  // registered here for P3
   input wire hit_p3;
   input wire [CL2_WAY_W-1:0] hit_way_p3;
+  input wire [CL2_WAYS-1:0] hit_vec_p3;  // at most one way hits
   input wire [DROW_W-1:0] drow_cmp_p3;
   input wire vic_match_any_p3;
   input wire vfix_p3;
   input wire lbb_busy_p3;  // an array read lands in line buffer B at P4 or later for this line
+  input wire snp_match_p3;  // the tag names a snoop outstanding to this core
+  input wire snp_inval_p3;  // that snoop is a SnpInvalidate
 
   // MESSAGE AT P4
   input wire v_p4;
@@ -112,9 +118,9 @@ module cl2_bank_srsp (
   output wire srp_sfwd_p3;  // reserves the forward path
 
   // OUTCOMES AT P4
-  output wire srp_go_p4;  // the message takes effect
+  output wire srp_go_p4;  // the message leaves its slot
   output wire srp_retry_p4;
-  output wire srp_retry_release_p4;  // the retried message holds a response slot
+  output wire srp_retry_release_p4;  // a retried or dropped message gives back its response slot
   output wire srp_snp_p4;
   output wire srp_vsnp_p4;
   output wire srp_data_p4;
@@ -141,14 +147,24 @@ module cl2_bank_srsp (
     end
   endfunction
 
+  // P3 CORE
+  // The core number fans out to the owner compare of every way, so it is
+  // registered here from P2 and the compare starts at a local flop.
+  reg [CL2_CORE_W-1:0] core_p3;
+
+  always @(posedge clk) begin
+    core_p3 <= core_p2;
+  end
+
   // P3 ARRAY WRITE
   // The data array command is registered at P3, so the write of a WriteBack
   // into its own line is decided here from the directory row with the P4
   // write of this cycle applied. A snoop response with data to an MSHR snoop
   // writes whenever its line hits.
   //
-  // The owner is compared in every way before the way select, so hit_way_p3
-  // reaches srp_write_p3 through a one-bit mux only.
+  // The owner is compared in every way before the way select. The write
+  // takes the one-hot hit vector, so the hit reaches srp_write_p3 through one
+  // AND-OR and no decode of the way number.
   wire [CL2_DIR_W-1:0] hdir_p3 = drow_cmp_p3[hit_way_p3*CL2_DIR_W+:CL2_DIR_W];
   reg [CL2_WAYS-1:0] owner_self_way_p3;
   integer w;
@@ -161,11 +177,12 @@ module cl2_bank_srsp (
   end
 
   wire owner_self_p3 = owner_self_way_p3[hit_way_p3];
+  wire owner_self_hit_p3 = |(owner_self_way_p3 & hit_vec_p3);
   wire wb_cand_p3 = v_p3 && srsp_p3 && (sop_p3 == CL2_SRSP_WRITEBACK) && hit_p3 &&
       !vic_match_any_p3 && !vfix_p3;
-  wire wb_write_p3 = wb_cand_p3 && owner_self_p3;
+  wire wb_write_p3 = wb_cand_p3 && owner_self_hit_p3;
   wire msnp_write_p3 = v_p3 && srsp_p3 && (sop_p3 < CL2_SRSP_WRITEBACK) &&
-      (stag_p3 < VIC_BASE) && hit_p3 && carries_data(
+      (stag_p3 < VIC_BASE) && snp_match_p3 && hit_p3 && carries_data(
       sop_p3
   );
 
@@ -176,12 +193,13 @@ module cl2_bank_srsp (
   wire retry_p3 = v_p3 && srsp_p3 && carries_data(sop_p3) && (lbb_busy_p3 || lbb_busy);
   reg wb_write_p4;
   reg retry_q;
+  reg match_p4;
 
   // The owner compare is taken last, one AND and one OR from the output.
   wire wb_go_p3 = wb_cand_p3 && !retry_p3;
   wire msnp_go_p3 = msnp_write_p3 && !retry_p3;
 
-  assign srp_write_p3 = (wb_go_p3 && owner_self_p3) || msnp_go_p3;
+  assign srp_write_p3 = (wb_go_p3 && owner_self_hit_p3) || msnp_go_p3;
 
   // The last response to a snooping ReadShared or ReadUnique that brings the
   // owner's data answers the requester through the forward path. The path is
@@ -191,17 +209,18 @@ module cl2_bank_srsp (
   reg  sfwd_q;
   reg  req_rs_q;
 
-  assign srp_sfwd_p3 = msnp_go_p3 && snp_last_p3 && (req_rs_p3 || req_ru_p3) &&
-      mshr_sfwd_ok;
+  assign srp_sfwd_p3 = msnp_go_p3 && snp_last_p3 && (req_rs_p3 || req_ru_p3) && mshr_sfwd_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_write_p4 <= 1'b0;
       retry_q     <= 1'b0;
+      match_p4    <= 1'b0;
       sfwd_q      <= 1'b0;
     end else begin
       wb_write_p4 <= wb_write_p3 && !retry_p3;
       retry_q     <= retry_p3;
+      match_p4    <= snp_match_p3;
       sfwd_q      <= srp_sfwd_p3;
     end
   end
@@ -215,9 +234,13 @@ module cl2_bank_srsp (
   reg [CL2_TXN_W-1:0] wback_txn_q[0:CL2_NCORE-1];
 
   // P4 CLASSIFICATION
+  // A snoop response whose tag names no snoop outstanding to its core is
+  // dropped. It leaves its slot and changes nothing else.
   wire sr_any_p4 = v_p4 && srsp_p4;
   wire sr_p4 = sr_any_p4 && !retry_q;
-  wire sr_snp_p4 = sr_p4 && (sop_p4 < CL2_SRSP_WRITEBACK);
+  wire sr_resp_p4 = sr_p4 && (sop_p4 < CL2_SRSP_WRITEBACK);
+  wire sr_snp_p4 = sr_resp_p4 && match_p4;
+  wire sr_drop_p4 = sr_resp_p4 && !match_p4;
   wire sr_wbe_p4 = sr_p4 && !(sop_p4 < CL2_SRSP_WRITEBACK);
   wire sr_msnp_p4 = sr_snp_p4 && (stag_p4 < VIC_BASE);
   wire sr_wb_merge_p4 = sr_wbe_p4 && !vic_hit_p4 && merge_hit_p4;
@@ -225,10 +248,12 @@ module cl2_bank_srsp (
   wire merge_retry_p4 = sr_wb_merge_p4 && mshr_inpipe[merge_mshr_p4];
 
   // A retried snoop response took a response slot only while its core had a
-  // held WbAck, and that stays held until the response goes.
+  // held WbAck, and that stays held until the response goes. A dropped one
+  // took it in the same way and releases nothing.
   assign srp_retry_p4 = (sr_any_p4 && retry_q) || merge_retry_p4;
-  assign srp_retry_release_p4 = srp_retry_p4 &&
-      (!(sop_p4 < CL2_SRSP_WRITEBACK) || wback_v_q[core_p4]);
+  assign srp_retry_release_p4 = (srp_retry_p4 &&
+      (!(sop_p4 < CL2_SRSP_WRITEBACK) || wback_v_q[core_p4])) ||
+      (sr_drop_p4 && wback_v_q[core_p4]);
   assign srp_go_p4 = sr_p4 && !merge_retry_p4;
   assign srp_snp_p4 = sr_snp_p4;
   assign srp_vsnp_p4 = sr_snp_p4 && (stag_p4 >= VIC_BASE);
@@ -242,6 +267,11 @@ module cl2_bank_srsp (
   // registers as hdir_p4, so srp_dir_p4 is one mux after flops. The pipeline
   // muxes it into the directory row write and its P3 forward, which left no
   // time for the decision at P4.
+  //
+  // Only a SnpRespS or SnpRespSData to a SnpShared keeps its core, and an S
+  // answer to a SnpInvalidate counts as an I answer. The entry is used only
+  // for a directory write at P4, which checks the message kind and retry, so
+  // the keep term is taken from flops alone.
   wire [CL2_NCORE-1:0] self_bit_p3 = {{(CL2_NCORE - 1) {1'b0}}, 1'b1} << core_p3;
   wire [CL2_NCORE-1:0] sharers_p3 = hdir_p3[CL2_DIR_SHARER_LSB+:CL2_NCORE];
   wire owner_v_p3 = hdir_p3[CL2_DIR_OWNER_V];
@@ -249,12 +279,12 @@ module cl2_bank_srsp (
   wire [CL2_NCORE-1:0] owner_bit_p3 = owner_v_p3 ?
       ({{(CL2_NCORE - 1) {1'b0}}, 1'b1} << owner_p3) : {CL2_NCORE{1'b0}};
   wire self_holds_p3 = |((sharers_p3 | owner_bit_p3) & self_bit_p3);
-  wire sr_snp_p3 = v_p3 && srsp_p3 && !retry_p3 && (sop_p3 < CL2_SRSP_WRITEBACK);
   wire sr_to_s_p3 = (sop_p3 == CL2_SRSP_SHARED) || (sop_p3 == CL2_SRSP_SHARED_DATA);
+  wire keep_p3 = sr_to_s_p3 && !snp_inval_p3;
   wire [CL2_DIR_W-1:0] leave_dir_p3;
 
   assign leave_dir_p3[CL2_DIR_SHARER_LSB+:CL2_NCORE] = (sharers_p3 & ~self_bit_p3) |
-      ((sr_snp_p3 && sr_to_s_p3 && self_holds_p3) ? self_bit_p3 : {CL2_NCORE{1'b0}});
+      ((keep_p3 && self_holds_p3) ? self_bit_p3 : {CL2_NCORE{1'b0}});
   assign leave_dir_p3[CL2_DIR_OWNER_V] = owner_v_p3 && !owner_self_p3;
   assign leave_dir_p3[CL2_DIR_OWNER_LSB+:CL2_CORE_W] = owner_p3;
   assign leave_dir_p3[CL2_DIR_DIRTY] = hdir_p3[CL2_DIR_DIRTY] || srp_write_p3;

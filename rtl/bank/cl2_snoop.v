@@ -16,8 +16,12 @@ module cl2_snoop #(
     pipe_p4_snp_close_idx,
     pipe_p4_snp_finish,
     pipe_p4_core,
+    pipe_p2_snp_idx,
+    pipe_p2_core,
     pipe_p3_snp_idx,
     pipe_p3_core,
+    snp_match_p3,
+    snp_inval_p3,
     snp_last_p3,
     snp_done_v,
     snp_done_idx,
@@ -56,8 +60,12 @@ module cl2_snoop #(
   input wire [CL2_STAG_IDX_W-1:0] pipe_p4_snp_close_idx;
   input wire pipe_p4_snp_finish;  // the closing response completes the entry at P4
   input wire [CL2_CORE_W-1:0] pipe_p4_core;
+  input wire [CL2_STAG_IDX_W-1:0] pipe_p2_snp_idx;
+  input wire [CL2_CORE_W-1:0] pipe_p2_core;
   input wire [CL2_STAG_IDX_W-1:0] pipe_p3_snp_idx;
   input wire [CL2_CORE_W-1:0] pipe_p3_core;
+  output reg snp_match_p3;  // the entry has a snoop outstanding to this core
+  output reg snp_inval_p3;  // the entry snoops with SnpInvalidate
   output wire snp_last_p3;  // the entry waits for this core only
 
   // COMPLETION
@@ -87,6 +95,7 @@ module cl2_snoop #(
   reg     [     CL2_NCORE-1:0] pending_q   [0:ENTRIES-1];
   reg     [     CL2_NCORE-1:0] outst_q     [0:ENTRIES-1];
   reg     [     CL2_NCORE-1:0] busy_q;
+  reg     [       ENTRIES-1:0] inval_q;
 
   // CANDIDATE ENTRY
   // An entry with work for a core that is free and ready reads its line and
@@ -302,6 +311,24 @@ module cl2_snoop #(
 
   assign snp_last_p3 = valid_q[pipe_p3_snp_idx] && (p3_left == {CL2_NCORE{1'b0}});
 
+  // RESPONSE MATCH
+  // Looked up at P2 and registered for P3. A core has one SRSP message in
+  // the pipeline at a time, so only a send to that core can change its bit
+  // before P4, and a response that found no snoop at P2 is dropped even if
+  // one is sent meanwhile. Indices past the table match nothing.
+  wire p2_in_table = pipe_p2_snp_idx < ENTRIES[CL2_STAG_IDX_W-1:0];
+  wire [CL2_NCORE-1:0] p2_outst = p2_in_table ? outst_q[pipe_p2_snp_idx] : {CL2_NCORE{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_match_p3 <= 1'b0;
+      snp_inval_p3 <= 1'b0;
+    end else begin
+      snp_match_p3 <= p2_in_table && valid_q[pipe_p2_snp_idx] && p2_outst[pipe_p2_core];
+      snp_inval_p3 <= p2_in_table && inval_q[pipe_p2_snp_idx];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= {ENTRIES{1'b0}};
@@ -336,6 +363,7 @@ module cl2_snoop #(
     if (pipe_p4_snp_new) begin
       pending_q[pipe_p4_snp_idx] <= pipe_p4_snp_targets;
       outst_q[pipe_p4_snp_idx]   <= {CL2_NCORE{1'b0}};
+      inval_q[pipe_p4_snp_idx]   <= pipe_p4_snp_opcode == CL2_SNP_INVALIDATE;
     end
   end
 
