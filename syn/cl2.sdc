@@ -102,12 +102,13 @@ switch [current_design] {
     port_budget input 0.15 {merge_hit_p4 merge_mshr_p4 snooper_hit_p4 snooper_p4}
     # an OR of P4 flops in cl2_bank_match, and the victim hit (see cl2_bank_match)
     port_budget input 0.20 {hit_p4 vic_hit_p4}
-    # busy cores and their lines, flops of cl2_snoop, and the MSHRs in the pipeline (inpipe_q)
-    port_budget input 0.15 {snp_core_busy snp_busy_line_flat mshr_inpipe}
+    # busy cores and their lines, the outstanding-snoop match, flops of cl2_snoop, and the MSHRs in
+    # the pipeline (inpipe_q)
+    port_budget input 0.15 {snp_core_busy snp_busy_line_flat snp_match_p3 snp_inval_p3 mshr_inpipe}
   }
   cl2_snoop {
     # complement of cl2_bank_srsp, flops here
-    port_budget output 0.85 {snp_core_busy snp_busy_line_flat}
+    port_budget output 0.85 {snp_core_busy snp_busy_line_flat snp_match_p3 snp_inval_p3}
   }
   cl2_bank_arb {
     # complement of cl2_wbslot, a flop here
