@@ -82,8 +82,8 @@ bench or test runs with `python3 scripts/run_tests.py dv/bank` or
 The synthesis and layout targets need the OpenROAD flow scripts in
 `FLOW_HOME`. `make pnr` lays out the bank and the I/O port by their
 sub-units, and the bank's pipeline, its MSHR file and the I/O port's write
-half are split once more by theirs. `cl2_io_rd` is laid out with 16 read
-bursts instead of 64. The list and the reasons are under Sign-off in
+half are split once more by theirs. The I/O read side is laid out with 16
+read bursts instead of 64. The list and the reasons are under Sign-off in
 `doc/verification.rst`.
 
 ## Measured results
@@ -131,7 +131,7 @@ are in `doc/verification.rst`.
 - Seven new leaves (`cl2_bank_config`, `cl2_pipe_issue`, `cl2_pipe_respond`, `cl2_bank_buffer`, `cl2_pipe_write`, `cl2_io_head`, `cl2_bank_arb`) stopped in their first layout attempt, and their floorplan settings have not been run yet.
 - Five `cl2_bank_match` outputs (`merge_hit_p4`, `merge_mshr_p4`, `snooper_hit_p4`, `snooper_p4`, `vic_hit_p4`) must be registered before match can meet its neighbours' budgets in `syn/cl2.sdc`.
 - `cl2_mshr` still holds logic between its sub-units and is over the house limit, because its split was not done on this tree.
-- The new pipeline, bank, I/O and arbiter leaves and the reader marks have not been synthesized or laid out, and `syn/flow.sh` is 550 lines against the 300 asked for.
+- The new pipeline, bank, I/O and arbiter leaves and the reader marks have not been synthesized or laid out, and `syn/flow.sh` is 555 lines against the 300 asked for.
 - At full size the I/O write-slot arrays (4 x 256 bits a bank) stay in flops under the synthesis RAM wrapper, because they are below its macro break-even.
 - The second ARVALID of two banks of one port missing in one cycle comes 9 cycles after its request, one over the target, because ARVALID, ARID and ARADDR leave a port register.
 - A by-way maintenance operation can report BUS_ERR, and a flush can set `FLUSH_ERR`, for a failed write of another line, because the write fence takes errors over the whole time it is open.
@@ -145,6 +145,9 @@ are in `doc/verification.rst`.
 - Only a new ReadShared merges, and only onto the chain tail, so a ReadShared behind a chained waiter, or a replayed one, waits in the chain.
 - A dirty victim entry whose memory write has started does not hand its data over, so the miss reads memory after the write completes.
 - A core cannot be reset alone while the L2 runs.
+- The release of the synchronized reset meets its budget only for the two-bank layout build under the reset tree estimated by `make pnr`, and at the default build's estimated 1,600 um die it reaches the units' `rst_n` pins 360 ps after the 40% that their layouts assume (Reset release in `doc/verification.rst`), because one unregistered net spans the die.
+- The by-way end check of `dv/top/cl2_mnt_tests.svh` still reads the tags through a back door to tell which lines of the set were out of the tags at the take, and allows 64 cycles for a miss to install, because the ports do not show which line a miss evicts or when it installs.
+- The reference model accepts either grant for a ReadShared whenever it is coherent, so random traffic cannot catch a snooped ReadShared granted DataUnique after its owner gave the line up, and only `top.snoop_shared_resp_i` and `bank.snooped_rs_gone` check that grant.
 - Three covergroup bins (a reset while a prefetcher job, request or training is busy) are not hit, because no reset test of the coverage selection catches the prefetcher busy (Bins not hit in `doc/verification.rst`).
 - Two bank covergroup bins (an AMO from the core that owns the line dirty, an I/O write that needs a victim) are not hit on this tree, because the random traffic no longer makes them and no directed test does (Bins not hit in `doc/verification.rst`).
 - A listed seed can stop reproducing its case after an unrelated testbench edit, because local variables added to a task can change the stimulus.
