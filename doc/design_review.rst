@@ -5,8 +5,9 @@ The plan was reviewed twice before design work, each time by reviewers who had
 no part in it, who worked concrete cases through it and recomputed its
 budgets. Every fault they showed is listed below with the fix that went into
 the plan. DR rows come from the first review and PR rows from the second. SR
-rows are faults that changed the architecture later, one found while the
-specification was written and one found by a top-level test. MC rows are
+rows are faults that changed the architecture later, found while the
+specification was written, by a top-level test and against the protocol
+model's rules. MC rows are
 counterexamples of the protocol models, each replayed by a directed test. TR
 rows are faults found by the tests of the feature units after they joined
 the banks. RV rows come from a review of the later changes for timing, the
@@ -257,6 +258,17 @@ run.
        held, every SRSP message of that core reserves a slot when it is
        picked.
      - ``top.random_lean`` (seed 21): pass after the fix.
+   * - SR-03
+     - Core 0 holds a line in E and core 1 sends ReadShared. The owner
+       answers the SnpShared with SnpRespI, and the MSHR, which decided
+       shared at P4, decides again from the directory when it sends. No
+       holder is left, so core 1 is granted DataUnique, where rule 4 of the
+       protocol model keeps the grant type of the first P4.
+     - the RTL runs another protocol than the model
+     - A snooped ReadShared keeps the grant type of its first P4, both when
+       it sends from line buffer B and when the owner's data is forwarded.
+     - ``bank.snooped_rs_gone``, ``bank.snooped_rs_gone_b4``,
+       ``top.snoop_shared_resp_i``
    * - MC-01
      - Counterexample 1 of the protocol model: two sharers of A, core 0 sends
        CleanUnique while core 1 evicts, and the bank lists core 0 as owner

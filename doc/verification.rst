@@ -1120,13 +1120,14 @@ We split the build as follows:
 - ``cl2_io_wr`` holds only the wires between its control ``cl2_io_wctl``
   (6,280 cells) and one slot buffer ``cl2_io_wbuf`` per bank (21,247 cells
   for 8 slots). One buffer for all 16 slots was 43,362 cells.
-- ``cl2_io_rd`` is laid out with 16 read bursts instead of 64 (38,081
-  cells). Every burst looks up its head slot in parallel, and the full size
-  did not finish synthesis in 37 minutes.
+- The read half ``cl2_io_rd`` is laid out by its slot table
+  ``cl2_io_rslot``, sequencer ``cl2_io_rseq`` and data buffer
+  ``cl2_io_rdata``, with 16 read bursts instead of 64. Every burst looks up
+  its head slot in parallel, and the whole read half at full size did not
+  finish synthesis in 37 minutes.
 - The line buffers ``u_lbb_lo`` and ``u_lbb_hi`` share the ``bank_lbb``
-  entry, the address queues ``u_ar_queue`` and ``u_aw_queue`` share
-  ``io_addr_queue``, and the slot buffers of the two banks share
-  ``cl2_io_wbuf``.
+  entry, and the slot buffers of the two banks share ``cl2_io_wbuf``. The
+  address and write-data queues are laid out whole in ``cl2_io_queue``.
 - The other entries are laid out whole at their sizes from ``syn/flow.sh
   size``, all under 40,000 cells (the largest is ``cl2_prefetch`` with
   39,578).

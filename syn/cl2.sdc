@@ -50,6 +50,8 @@ proc port_budget {direction share ports} {
 
 switch [current_design] {
   cl2_bank_dcmd {
+    # complement of cl2_bank_srsp
+    port_budget input 0.65 srp_write_p3
     # cl2_data_array registers it in valid_c0, and in read_c0 after one AND
     port_budget output 0.20 pipe_dcmd_valid
     # one OR in cl2_bank_pipe, then the busy_now update of cl2_bank_rsp before busy_q
@@ -105,6 +107,10 @@ switch [current_design] {
     # busy cores and their lines, the outstanding-snoop match, flops of cl2_snoop, and the MSHRs in
     # the pipeline (inpipe_q)
     port_budget input 0.15 {snp_core_busy snp_busy_line_flat snp_match_p3 snp_inval_p3 mshr_inpipe}
+    # The P3 write is decoded from the directory row and the hit vector, which
+    # arrive with the default budget, and cl2_bank_dcmd passes it through two
+    # ORs to the data array command, so the two units share the rest.
+    port_budget output 0.35 srp_write_p3
   }
   cl2_snoop {
     # complement of cl2_bank_srsp, flops here
