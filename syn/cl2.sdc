@@ -52,8 +52,9 @@ switch [current_design] {
   cl2_bank_dcmd {
     # complement of cl2_bank_srsp
     port_budget input 0.65 srp_write_p3
-    # cl2_data_array registers it in valid_c0, and in read_c0 after one AND
-    port_budget output 0.20 pipe_dcmd_valid
+    # cl2_data_array registers them in valid_c0 and the write enables, and in
+    # read_c0 after one AND
+    port_budget output 0.20 {pipe_dcmd_valid pipe_dcmd_write}
     # one OR in cl2_bank_pipe, then the busy_now update of cl2_bank_rsp before busy_q
     port_budget output 0.25 {early_go_p2 lb_early_p2}
     # complement of cl2_bank_decide, flops here
@@ -61,7 +62,7 @@ switch [current_design] {
   }
   cl2_data_array {
     # complement of cl2_bank_dcmd
-    port_budget input 0.80 pipe_dcmd_valid
+    port_budget input 0.80 {pipe_dcmd_valid pipe_dcmd_write}
   }
   cl2_bank_rsp {
     # complement of cl2_bank_dcmd, with the OR in cl2_bank_pipe (2%) on top
