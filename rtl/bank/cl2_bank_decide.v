@@ -167,7 +167,7 @@ module cl2_bank_decide #(
   // A ReadShared sending from its line buffer snooped an owner at its first
   // P4 and was decided shared there. It keeps that grant, because the owner
   // may have answered SnpRespI and left the directory without a holder.
-  assign dec_shared = op_rs_p4 && (req_lbhit_p4 || |others_p4 || (reader_wait_p4 && !owner_v_p4));
+  assign dec_shared = op_rs_p4 && (|others_p4 || ((req_lbhit_p4 || reader_wait_p4) && !owner_v_p4));
 
   // GRANT DIRECTORY ENTRY
   wire [CL2_DIR_W-1:0] owner_dir;
