@@ -324,8 +324,8 @@ BRESP and the R fields only matter while their valid is high).
 Bins not hit
 ~~~~~~~~~~~~
 
-The ``make coverage`` run of rtl/ tree ``6f9bf55`` hit 709 of the 714 bins
-that are neither ignore nor illegal bins. The five others are listed here,
+The ``make coverage`` run of rtl/ tree ``477198c`` hit 711 of the 714 bins
+that are neither ignore nor illegal bins. The three others are listed here,
 and ``coverage.py`` accepts a bin whose name matches a pattern of the first
 column.
 
@@ -343,21 +343,13 @@ column.
      - As above, for a prefetch request waiting for its bank.
    * - ``cg_pf_reset.cp_training.busy``
      - As above, for a generator in training.
-   * - ``cg_bank_req_dir.x_op_state.amo_x_owned_self_x_dirty``
-     - Hit on ``ce028dc`` and not on ``6f9bf55``, where the random traffic
-       of the selection no longer sends an AMO from the core that owns the
-       line dirty. We have not yet found which change moved the traffic,
-       and no directed test makes this case.
-   * - ``cg_bank_req_look.x_op_look.io_write_x_victim``
-     - As above, for an I/O write that misses in a full set and needs a
-       victim.
 
 The CI selection is every unit and bank test and the top-level tests of the
-small geometries (``b1s4``, ``b4s4`` and ``b4s4_noamo_noecc``), 409 tests in
-53 builds. Patterns in the selection file match ``bench.test@build``. The
+small geometries (``b1s4``, ``b2s4``, ``b4s4`` and ``b4s4_noamo_noecc``),
+434 tests in 54 builds. Patterns in the selection file match ``bench.test@build``. The
 512-set top-level builds add no RTL coverage over the other benches. The
-``make coverage`` run of rtl/ tree ``ce028dc`` in ``.ci/run`` measured 100%
-of lines and branches with the 26 lines of
+``make coverage`` run of rtl/ tree ``477198c`` measured 100% of lines and
+branches (4,750 lines and 1,768 branches) with the 26 lines of
 ``dv/tests/cases/coverage_exclusions.tsv`` excluded, and hit all 8 cover
 points. The figures without exclusions were not measured for this release.
 
@@ -823,11 +815,11 @@ model's final check, so the listed rows still check data and inclusion.
      - b4s4
      - Nine sources on four lines of one bank (below).
 
-On the current RTL every row of these four tests fails on its bound alone.
-Its end checks pass, and it is listed as a known failure. A cell gives the
-longest latency in cycles of its class and, in parentheses, how many of the
-class took over 96 cycles (``run_tests.py --jobs 2 --filter top.loaded_hit_``
-and ``--filter top.spec_loaded_hit``).
+On rtl/ tree ``477198c`` every row of these four tests fails on its bound
+alone. Its end checks pass, and it is listed as a known failure. A cell
+gives the longest latency in cycles of its class and, in parentheses, how
+many of the class took over 96 cycles (``make test`` in the ``.ci/run``
+under CI run below).
 
 .. list-table::
    :header-rows: 1
@@ -841,38 +833,38 @@ and ``--filter top.spec_loaded_hit``).
      - I/O writes
    * - ``loaded_hit_io_write``
      - 153
-     - 137 (18 of 1673)
+     - 126 (21 of 1667)
      - counted in the first column
-     - 218 (96 of 96)
-     - 449 (96 of 96)
+     - 196 (96 of 96)
+     - 427 (96 of 96)
    * - ``loaded_hit_io_write``
      - 1153
-     - 126 (20 of 1683)
+     - 126 (19 of 1682)
      - counted in the first column
      - 196 (96 of 96)
      - 428 (97 of 97)
    * - ``loaded_hit_io_write``
      - 2153
-     - 128 (20 of 1676)
+     - 128 (24 of 1675)
      - counted in the first column
-     - 221 (96 of 96)
-     - 445 (96 of 96)
+     - 180 (96 of 96)
+     - 441 (94 of 94)
    * - ``loaded_hit_flush``
      - 154
-     - 907 (631 of 1443)
-     - 924 (69 of 70)
+     - 1213 (636 of 1544)
+     - 483 (79 of 83)
      - none
      - none
    * - ``loaded_hit_flush``
      - 1154
-     - 890 (522 of 1534)
-     - 663 (78 of 83)
+     - 965 (613 of 1696)
+     - 535 (65 of 68)
      - none
      - none
    * - ``loaded_hit_flush``
      - 2154
-     - 1032 (570 of 1456)
-     - 751 (69 of 73)
+     - 1044 (574 of 1570)
+     - 705 (77 of 82)
      - none
      - none
    * - ``spec_loaded_hit_scrub``
@@ -895,20 +887,20 @@ and ``--filter top.spec_loaded_hit``).
      - none
    * - ``spec_loaded_hit_shared``
      - 166
-     - 110 (3 of 1496)
-     - 183 (126 of 216)
+     - 96 (0 of 1500)
+     - 173 (96 of 236)
      - none
      - none
    * - ``spec_loaded_hit_shared``
      - 1166
-     - 146 (5 of 1483)
-     - 139 (109 of 226)
+     - 145 (6 of 1455)
+     - 139 (118 of 238)
      - none
      - none
    * - ``spec_loaded_hit_shared``
      - 2166
-     - 107 (6 of 1433)
-     - 147 (129 of 246)
+     - 115 (4 of 1502)
+     - 145 (94 of 224)
      - none
      - none
 
@@ -1149,122 +1141,109 @@ The logic that a split parent holds between its sub-units is not laid out:
 - in ``cl2_io_port``, the queue control, per-bank request heads and
   response slot counters.
 
-The table has one row per entry with its latest attempt. Cells leave out
-taps and fillers, and slack is in ps. From ``db6f3ca`` to ``ce028dc`` only
-``cl2_plru``, ``cl2_bank_pfuse``, ``cl2_bank_pipe`` and the I/O write half
-changed (``60f153a`` has the first three), and ``cl2_core_adapter`` has not
-changed since ``1c2847a``. Of the units with a passing row in the table
-below, only ``cl2_bank_decide`` changed from ``ce028dc`` to the current rtl/
-tree ``6f9bf55``. ``make pnr`` counts a row only after a run on the current
-tree. ``io_addr_queue`` was run again on ``ce028dc`` with the current script
-and gave the same figures as on ``db6f3ca``. The slew and capacitance count
-joined the sign-off after the first ``cl2_wbslot`` run, which has none.
-``cl2_io_rd``, ``io_addr_queue`` and ``io_w_queue`` are no longer in the
-list.
+The table has one row per entry of the list with its latest attempt. Cells
+leave out taps and fillers, and slack is in ps. A row holds for the rtl/
+tree it names, and ``make pnr`` counts it only after a run on the current
+tree, ``ee2512d``. From ``477198c`` to ``ee2512d`` only ``cl2_bank_decide``
+changed. The units of the passing and failing rows from earlier trees have
+not changed since those trees. Every row with figures has every net routed
+and no slew or capacitance violation. Macros are 12 for
+``cl2_core_adapter`` and ``cl2_wbslot``, one for ``cl2_bank_pfuse`` and
+none elsewhere. ``cl2_core_adapter`` and ``cl2_bank_match`` ran on the
+trees of their own changes, ``9b3318d`` and ``2005fa3``, and neither unit
+has changed since.
 
-====================  ========  =========  ======  ======  =====  =====  ======  ====  =====  ====  ===  =========  =======
-entry                 attempts  rtl/ tree  cells   macros  area   util.  setup   hold  setup  hold  DRC  slew, cap  result
-                                                           /um^2  /%     WC      WC    BC     BC
-====================  ========  =========  ======  ======  =====  =====  ======  ====  =====  ====  ===  =========  =======
-``cl2_regs``          1         db6f3ca    30,687  0       3,714  49.1   112.9   63.3  228.4  6.3   0    0          pass
-``cl2_prefetch``      0                                                                                             not run
-``cl2_xbar``          0                                                                                             not run
-``cl2_axi_master``    1         db6f3ca                                                                             stopped
-``cl2_core_adapter``  1         1c2847a    26,085  12      4,709  50.3   38.4    70.5  549.4  8.0   0    0          pass
-``cl2_bank_rows``     0                                                                                             not run
-``cl2_bank_match``    1         db6f3ca                                                                             stopped
-``cl2_bank_dcmd``     3         ce028dc    1,826   0       157    41.3   30.1    63.9  211.1  13.2  0    0          pass
-``cl2_bank_decide``   2         60f153a    341     0       30     56.8   39.4    40.2  203.0  20.4  0    0          pass
-``cl2_bank_lbuf``     2         ce028dc    12,378  0       1,361  59.4   10.0    40.2  171.6  6.7   0    0          pass
-``cl2_bank_mnt``      1         db6f3ca    356     0       37     64.2   20.2    47.2  199.0  9.3   0    0          pass
-``cl2_bank_srsp``     4         ce028dc    1,893   0       186    60.3   -26.3   59.3  171.9  7.4   0    0          fail
-``cl2_plru``          2         60f153a    221     0       19     64.1   9.8     66.5  191.9  33.3  0    0          pass
-``cl2_bank_pfuse``    2         ce028dc    498     1       342    20.8   354.1   65.7  591.8  18.9  0    0          pass
-``cl2_mshr_table``    0                                                                                             not run
-``cl2_mshr_join``     0                                                                                             not run
-``cl2_mshr_fwd``      1         ce028dc                                                                             stopped
-``cl2_mshr_ar``       1         ce028dc                                                                             stopped
-``cl2_mshr_wake``     0                                                                                             not run
-``cl2_snoop``         0                                                                                             not run
-``cl2_data_array``    0                                                                                             not run
-``cl2_victim``        0                                                                                             not run
-``cl2_wbslot``        1         db6f3ca    9,442   12      2,462  50.6   -165.3  64.6  85.0   2.4   0               fail
-``cl2_bank_mrg``      0                                                                                             not run
-``cl2_bank_arb``      0                                                                                             not run
-``cl2_bank_fix``      2         db6f3ca    1,967   0       221    67.4   578.1   65.4  833.2  8.0   0    0          pass
-``cl2_bank_rsp``      0                                                                                             not run
-``cl2_ctrack``        0                                                                                             not run
-``cl2_bank_events``   2         ce028dc    2,261   0       256    82.4   259.8   76.4  681.0  10.6  0    0          pass
-``cl2_scrub``         1         db6f3ca    711     0       77     56.4   104.4   39.8  239.2  6.8   0    0          pass
-``bank_lba``          0                                                                                             not run
-``bank_lbb``          0                                                                                             not run
-``cl2_io_rd``         0                                                                                             not run
-``cl2_io_wctl``       0                                                                                             not run
-``cl2_io_wbuf``       0                                                                                             not run
-``io_addr_queue``     2         ce028dc    927     0       117    58.8   615.7   63.3  852.3  6.7   0    0          pass
-``io_w_queue``        0                                                                                             not run
-====================  ========  =========  ======  ======  =====  =====  ======  ====  =====  ====  ===  =========  =======
+====================  ========  =========  ======  ========  =======  ========  =======  ===  ===========================
+entry                 attempts  rtl/ tree  cells   setup WC  hold WC  setup BC  hold BC  DRC  result
+====================  ========  =========  ======  ========  =======  ========  =======  ===  ===========================
+``cl2_regs``          1         db6f3ca    30,687  112.9     63.3     228.4     6.3      0    pass
+``cl2_prefetch``      0                                                                       not run
+``cl2_xbar``          1         ce028dc    27,287  -3.5      21.4     179.5     9.2      0    fail
+``cl2_axi_master``    1         db6f3ca                                                       stopped in routing (memory)
+``cl2_core_adapter``  2         9b3318d                                                       stopped in routing (memory)
+``cl2_bank_config``   1         6f9bf55                                                       stopped in CTS (hold)
+``cl2_bank_request``  1         6f9bf55    132     40.1      62.8     205.8     31.9     0    pass
+``cl2_bank_buffer``   1         6f9bf55                                                       stopped in pin placement
+``cl2_bank_collect``  1         6f9bf55    571     50.6      61.9     212.9     31.0     0    pass
+``cl2_bank_status``   1         6f9bf55    729     270.8     65.6     312.5     11.7     0    pass
+``cl2_pipe_init``     1         6f9bf55    73      799.7     79.5     934.8     7.2      0    pass
+``cl2_pipe_issue``    1         6f9bf55                                                       stopped in CTS (hold)
+``cl2_pipe_lookup``   0                                                                       not run
+``cl2_pipe_repair``   1         6f9bf55    1,268   9.1       122.6    192.8     16.2     0    pass
+``cl2_pipe_write``    1         6f9bf55                                                       stopped in pin placement
+``cl2_pipe_outcome``  1         6f9bf55    665     56.4      60.6     211.2     30.5     0    pass
+``cl2_pipe_respond``  1         6f9bf55                                                       stopped in CTS (placement)
+``cl2_bank_rows``     0                                                                       not run
+``cl2_bank_match``    2         2005fa3                                                       stopped in routing (memory)
+``cl2_bank_dcmd``     5         477198c    1,824   5.5       64.3     95.1      9.9      0    pass
+``cl2_bank_decide``   4         ee2512d    365     8.9       40.8     187.1     20.6     0    pass
+``cl2_bank_lbuf``     2         ce028dc    12,378  10.0      40.2     171.6     6.7      0    pass
+``cl2_bank_mnt``      1         db6f3ca    356     20.2      47.2     199.0     9.3      0    pass
+``cl2_bank_srsp``     8         477198c    2,495   39.9      68.8     218.9     6.6      0    pass
+``cl2_plru``          2         60f153a    221     9.8       66.5     191.9     33.3     0    pass
+``cl2_bank_pfuse``    2         ce028dc    498     354.1     65.7     591.8     18.9     0    pass
+``cl2_mshr_table``    0                                                                       not run
+``cl2_mshr_join``     0                                                                       not run
+``cl2_mshr_fwd``      1         ce028dc                                                       stopped in pin placement
+``cl2_mshr_ar``       1         ce028dc                                                       stopped in pin placement
+``cl2_mshr_wake``     0                                                                       not run
+``cl2_snoop``         1         477198c                                                       routing not finished
+``cl2_data_array``    0                                                                       not run
+``cl2_victim``        0                                                                       not run
+``cl2_wbslot``        3         6f9bf55    9,408   110.5     65.8     234.8     14.9     0    pass
+``cl2_bank_mrg``      0                                                                       not run
+``cl2_bank_arb``      1         6f9bf55                                                       stopped in global routing
+``cl2_bank_fix``      2         db6f3ca    1,967   578.1     65.4     833.2     8.0      0    pass
+``cl2_bank_rsp``      1         6f9bf55    8,470   8.8       40.1     170.9     6.4      0    pass
+``cl2_ctrack``        1         6f9bf55    11,473  -342.7    82.7     20.0      5.0      0    fail
+``cl2_bank_events``   2         ce028dc    2,261   259.8     76.4     681.0     10.6     0    pass
+``cl2_scrub``         1         db6f3ca    711     104.4     39.8     239.2     6.8      0    pass
+``bank_lba``          0                                                                       not run
+``bank_lbb``          0                                                                       not run
+``cl2_io_queue``      1         6f9bf55    5,369   135.3     72.4     250.8     5.9      0    pass
+``cl2_io_head``       1         6f9bf55                                                       stopped in pin placement
+``cl2_io_free``       1         6f9bf55    62      817.7     77.9     940.6     12.4     0    pass
+``cl2_io_rslot``      0                                                                       not run
+``cl2_io_rseq``       0                                                                       not run
+``cl2_io_rdata``      0                                                                       not run
+``cl2_io_wctl``       0                                                                       not run
+``cl2_io_collect``    1         6f9bf55    3,685   26.9      91.0     184.6     6.4      0    pass
+``cl2_io_wbuf``       0                                                                       not run
+====================  ========  =========  ======  ========  =======  ========  =======  ===  ===========================
 
-Entries laid out on rtl/ tree ``6f9bf55``
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Of the 53 entries of the list, one passes on the current tree
+(``cl2_bank_decide``), two on ``477198c`` with units unchanged since
+(``cl2_bank_dcmd`` and ``cl2_bank_srsp``), and 19 more on earlier trees whose
+units have not changed since. Two fail, 13 stopped or did not finish, and 16
+have not been run. The router needs 8.5 to 11.6 GB and 1.5 to
+3 hours for an entry of about 30,000 cells on a loaded 8-core machine, so one
+or two such entries fit a working day. The entries that did not pass:
 
-These rows replace the matching rows above. ``cl2_wbslot`` (third
-attempt) now passes and ``cl2_bank_srsp`` (sixth) misses WC setup by
-43.1 ps, against 85.2 ps on its fifth. ``cl2_xbar`` (first attempt, on
-``ce028dc``, unchanged since) routed 27,287 cells with DRC 0 and missed WC
-setup by 3.5 ps (WC hold 21.4, BC setup 179.5, BC hold 9.2). The entries
-that stopped were given their floorplan settings in ``syn/config.mk``
-(pin-bound, hold-bound or spread to 30%) after their first attempt, and
-have not been run again.
-
-====================  ========  ======  =====  ======  ======  ======  ======  =====  =========================
-entry                 attempts  cells   area   setup   hold    setup   hold    DRC    result
-                                        /um^2  WC      WC      BC      BC
-====================  ========  ======  =====  ======  ======  ======  ======  =====  =========================
-``cl2_bank_request``  1         132     11     40.1    62.8    205.8   31.9    0      pass
-``cl2_bank_collect``  1         571     48     50.6    61.9    212.9   31.0    0      pass
-``cl2_bank_status``   1         729     94     270.8   65.6    312.5   11.7    0      pass
-``cl2_pipe_init``     1         73      8      799.7   79.5    934.8   7.2     0      pass
-``cl2_pipe_repair``   1         1,268   147    9.1     122.6   192.8   16.2    0      pass
-``cl2_pipe_outcome``  1         665     54     56.4    60.6    211.2   30.5    0      pass
-``cl2_wbslot``        3         9,408   2,457  110.5   65.8    234.8   14.9    0      pass
-``cl2_bank_rsp``      1         8,470   890    8.8     40.1    170.9   6.4     0      pass
-``cl2_io_queue``      1         5,369   705    135.3   72.4    250.8   5.9     0      pass
-``cl2_io_free``       1         62      7      817.7   77.9    940.6   12.4    0      pass
-``cl2_io_collect``    1         3,685   464    26.9    91.0    184.6   6.4     0      pass
-``cl2_bank_srsp``     6         2,274   229    -43.1   78.7    160.1   7.6     0      fail
-``cl2_ctrack``        1         11,473  1,542  -342.7  82.7    20.0    5.0     0      fail
-``cl2_bank_config``   1                                                               stopped in CTS (hold)
-``cl2_pipe_issue``    1                                                               stopped in CTS (hold)
-``cl2_pipe_respond``  1                                                               stopped in CTS (placement)
-``cl2_bank_buffer``   1                                                               stopped in pin placement
-``cl2_pipe_write``    1                                                               stopped in pin placement
-``cl2_io_head``       1                                                               stopped in pin placement
-``cl2_bank_arb``      1                                                               stopped in global routing
-====================  ========  ======  =====  ======  ======  ======  ======  =====  =========================
-
-Every row has zero slew and capacitance violations and every net routed.
-Macros are 12 for ``cl2_wbslot`` and none elsewhere.
-
-Of the 53 entries of the list, 11 pass on rtl/ tree ``6f9bf55``, 2 fail, 7
-stopped and 33 have not been run on it. Ten of these 33 passed on an earlier
-tree and their units have not changed since. The router needs 8.5 to 11.6 GB
-and 1.5 to 3 hours for an entry of about 30,000 cells on a loaded 8-core
-machine, so one or two such entries fit a working day. The entries that did
-not pass:
-
-- ``cl2_axi_master`` and ``cl2_bank_match`` stopped in their first
-  iteration of detailed routing when the machine ran out of memory.
+- ``cl2_core_adapter`` (26,085 cells on its first run) and ``cl2_bank_match``
+  (10,359 cells) were killed for memory in detailed routing while the test
+  run of ``.ci/run`` shared the machine, and their second routing from the
+  saved global route had not finished at the end of this release.
+- ``cl2_snoop`` (18,698 cells after synthesis) was still in its first
+  detailed routing at the end of this release.
+- ``cl2_axi_master`` stopped for memory in its first detailed routing.
 - ``cl2_mshr_fwd`` (3,341 pins for 1,732 places) and ``cl2_mshr_ar`` (2,011
   pins for 1,220 places) stopped in pin placement on a die sized by
   utilization. They now take the crossbar's pins on every track of M4 to
   M7 and have not been run again.
-- ``cl2_bank_srsp`` missed WC setup by 26.3 ps on its fourth attempt, from
-  its core number input ``core_p4`` through the snoop response's directory
-  value to ``srp_dir_p4``. That output keeps its 40% budget, because the
-  pipeline muxes it into the tag RAM's write data. Its four attempts added
-  input budgets for the P4 stage, then the snoop engine's busy flops, then
-  the MSHR file's in-pipeline flops (-210, -157, -75 and -26 ps).
+- The seven leaves that stopped on ``6f9bf55`` were given their floorplan
+  settings in ``syn/config.mk`` (pin-bound, hold-bound or spread to 30%)
+  and have not been run again.
+- ``cl2_xbar`` routed with DRC 0 and misses WC setup by 3.5 ps, and
+  ``cl2_ctrack`` misses it by 342.7 ps, because their paths were not yet
+  cut.
+
+``cl2_bank_srsp`` passes on its eighth attempt, because the unit now
+registers the core number from P2, takes its P3 array write from flops and
+the hit vector, and shares the budget of ``srp_write_p3`` with
+``cl2_bank_dcmd``, which passes it through two ORs to the data array command
+(UNIT PORT BUDGETS in ``syn/cl2.sdc``). ``cl2_bank_dcmd`` failed once with
+that budget, because its ``pipe_dcmd_write`` output still had the default
+budget, and passes with the valid's.
 
 Bank sub-units that decide outputs from inputs in the same cycle take port
 budgets from the neighbouring logic (UNIT PORT BUDGETS in ``syn/cl2.sdc``,
@@ -1361,10 +1340,11 @@ are single-threaded and would otherwise add their whole wall time to the
 run, while ``make mutants test coverage`` use one slot per core. The formal
 log is printed at the end, and a failure on either side fails the run.
 
-We ran ``.ci/run`` on a fresh clone of rtl/ tree ``ce028dc`` with an empty
-home directory, on an 8-core machine shared with layout runs. It passed in
-89 min 24 s. Later changes of that release touch only ``syn/config.mk``,
-``syn/cl2.sdc``, the scripts and the documents.
+We ran ``.ci/run`` on a fresh clone of rtl/ tree ``477198c`` with an empty
+home directory, on an 8-core machine shared with three layout runs. It took
+73 min 14 s and failed on two checks. ``make mutants test coverage`` stops at
+the failing target, so ``make coverage`` was then run alone in the same
+clone on the data of its test run.
 
 ==================  ======================================================
 target              result
@@ -1372,11 +1352,22 @@ target              result
 ``make lint``       pass
 ``make elab``       pass
 ``make mutants``    34 of 34 rows killed or waived
-``make test``       445 tests as expected, the 4 known failures among them
-``make formal``     12 of 12 CI checks as expected, 1,639 s
+``make test``       472 as expected, the 11 known failures among them, and
+                    ``top.spec_loaded_hit_shared`` failed, because it no
+                    longer missed the bound without line work that its
+                    row expected
+``make formal``     13 of 14 CI checks as expected, 1,238 s.
+                    ``dir_exclusive`` failed, because a line-buffer send of
+                    a ReadShared kept its shared grant with an owner left
+                    in the entry
 ``make coverage``   100% of lines and branches, 8 of 8 cover points,
                     711 of 714 bins
 ==================  ======================================================
+
+Both were fixed on ``ee2512d``, where the three ``spec_loaded_hit_shared``
+rows, ``bank.snooped_rs_gone``, ``top.snoop_shared_resp_i`` and
+``dir_exclusive`` were run again. ``.ci/run`` has not been run on
+``ee2512d``.
 
 Disk use is bounded in three ways:
 

@@ -89,45 +89,48 @@ read bursts instead of 64. The list and the reasons are under Sign-off in
 ## Measured results
 
 Cycle figures are counted in simulation. Every simulation, coverage, mutant
-and formal figure comes from the `.ci/run` of rtl/ tree `ce028dc`. The proofs
+and formal figure comes from the `.ci/run` of rtl/ tree `477198c`. Two fixes
+followed it on `ee2512d` (the shared grant of a line-buffer send, and the
+expected text of the shared loaded-hit rows), and only their affected tests
+and `dir_exclusive` were run on that tree. The proofs
 and their assumptions, and the synthesis, layout, gate-level and CI records,
 are in `doc/verification.rst`.
 
 | figure | target | measured | test or target | rtl/ tree |
 | --- | --- | --- | --- | --- |
-| unloaded hit, request valid to first data beat | 12 | 12 (11 with the predicted way's early read) | `top.targets` | `ce028dc` |
-| miss, request to ARVALID | at most 8 | 8 | `top.targets` | `ce028dc` |
-| miss, both banks of one port in one cycle, second ARVALID | at most 8 | 9 | `top.dr13_two_bank_misses` | `ce028dc` |
-| first R beat to first core data beat | at most 3 | 3 | `top.targets` | `ce028dc` |
-| loaded hit, eight cores saturating one bank with read hits | at most 96 | 55 | `top.loaded_hit` | `ce028dc` |
-| loaded hit with an I/O master reading the bank (16, 8 and 1 ARIDs) | at most 96 | 61 (cores), 64 (I/O reads) | `top.loaded_hit_io`, `_eight`, `_one_id` | `ce028dc` |
-| loaded hit with an I/O master reading and writing lines of the bank (seeds 153, 1153, 2153) | at most 96 | 137, 126, 128 (cores), 218 (I/O reads), 449 (I/O writes to B) | `top.loaded_hit_io_write` | this tree |
-| loaded hit while flushes walk the banks, four sets | at most 96 | 907, 890, 1032 | `top.loaded_hit_flush` | `ce028dc` |
-| loaded hit with the scrubber at an interval of 16 cycles | at most 96 | 120, 106, 171 | `top.spec_loaded_hit_scrub` | `ce028dc` |
-| loaded hit while one core writes back shared lines | at most 96 | 110, 146, 107 | `top.spec_loaded_hit_shared` | `ce028dc` |
-| loaded hit at one bank, and share of the data-array bandwidth | at most 96 | 59 and 100% | `bank.loaded_hit` | `ce028dc` |
-| hit at the bank, P0 to first beat | 8 | 8 (7 predicted) | `bank.hit_latency` | `ce028dc` |
-| data-array bandwidth, uniform random hits across four banks | at least 90% | 92.3% (also with every line evicted) | `top.throughput`, `top.throughput_evict` | `ce028dc` |
-| reads in flight per AXI port, streaming misses with dirty or clean victims | 43, checked at 90% | 43.3 and 42.9 (dirty), 42.6 and 42.7 (clean) | `top.dr11_dirty_stream`, `top.dr11_clean_stream` | `ce028dc` |
-| one-line I/O reads in flight at the I/O port | 43, checked at 90% | 49.0 | `top.io_read_stream` | `ce028dc` |
-| snooped hit, owner answering at once | none | 35 without data, 28 with data | `top.snooped_hit` | `ce028dc` |
-| lines and branches covered, after 26 excluded lines | at least 90% | 100% | `make coverage` | `ce028dc` |
-| cover points and covergroup bins hit | all, or listed with a reason | 8 of 8, 711 of 714 bins | `make coverage` | `ce028dc` |
-| mutants killed | all but at most 2 waived | 33 of 34 killed, M38 waived | `make mutants` | `ce028dc` |
-| formal checks in CI | all as expected | 12 of 12 | `make formal` | `ce028dc` |
+| unloaded hit, request valid to first data beat | 12 | 12 (11 with the predicted way's early read) | `top.targets` | `477198c` |
+| miss, request to ARVALID | at most 8 | 8 | `top.targets` | `477198c` |
+| miss, both banks of one port in one cycle, second ARVALID | at most 8 | 9 | `top.dr13_two_bank_misses` | `477198c` |
+| first R beat to first core data beat | at most 3 | 3 | `top.targets` | `477198c` |
+| loaded hit, eight cores saturating one bank with read hits | at most 96 | 55 | `top.loaded_hit` | `477198c` |
+| loaded hit with an I/O master reading the bank (16, 8 and 1 ARIDs) | at most 96 | 61 (cores), 64 (I/O reads) | `top.loaded_hit_io`, `_eight`, `_one_id` | `477198c` |
+| loaded hit with an I/O master reading and writing lines of the bank (seeds 153, 1153, 2153) | at most 96 | 126, 126, 128 (cores), 196 (I/O reads), 441 (I/O writes to B) | `top.loaded_hit_io_write` | `477198c` |
+| loaded hit while flushes walk the banks, four sets | at most 96 | 1213, 965, 1044 | `top.loaded_hit_flush` | `477198c` |
+| loaded hit with the scrubber at an interval of 16 cycles | at most 96 | 120, 106, 171 | `top.spec_loaded_hit_scrub` | `477198c` |
+| loaded hit while one core writes back shared lines | at most 96 | 173, 145, 145 | `top.spec_loaded_hit_shared` | `477198c` |
+| loaded hit at one bank, and share of the data-array bandwidth | at most 96 | 59 and 100% | `bank.loaded_hit` | `477198c` |
+| hit at the bank, P0 to first beat | 8 | 8 (7 predicted) | `bank.hit_latency` | `477198c` |
+| data-array bandwidth, uniform random hits across four banks | at least 90% | 92.3% (also with every line evicted) | `top.throughput`, `top.throughput_evict` | `477198c` |
+| reads in flight per AXI port, streaming misses with dirty or clean victims | 43, checked at 90% | 42.3 and 42.6 (dirty), 42.8 and 43.1 (clean) | `top.dr11_dirty_stream`, `top.dr11_clean_stream` | `477198c` |
+| one-line I/O reads in flight at the I/O port | 43, checked at 90% | 49.0 | `top.io_read_stream` | `477198c` |
+| snooped hit, owner answering at once | none | 35 without data, 28 with data | `top.snooped_hit` | `477198c` |
+| lines and branches covered, after 26 excluded lines | at least 90% | 100% | `make coverage` | `477198c` |
+| cover points and covergroup bins hit | all, or listed with a reason | 8 of 8, 711 of 714 bins | `make coverage` | `477198c` |
+| mutants killed | all but at most 2 waived | 33 of 34 killed, M38 waived | `make mutants` | `477198c` |
+| formal checks in CI | all as expected | 13 of 14, `dir_exclusive` failed and passes alone on `ee2512d` | `make formal` | `477198c` |
 | protocol model, three cores and two lines | no error | whole state space, 2,292,167 states | `make model` | none, model only |
 | setup slack at the full geometry, slow corner, before placement | at least 0 | bank -105 ps, I/O port -28 ps, other units met | `make synth` | `aa84d2c`, `8acc373` |
-| layout entries signed off | 53 of 53 | 11 (10 more passed on earlier trees, units unchanged) | `make pnr` | `6f9bf55` |
+| layout entries signed off | 53 of 53 | 1 on the current tree, 2 on `477198c` and 19 on earlier trees, their units unchanged since | `make pnr` | as listed |
 | control outputs known after reset from X, and one test on the netlist | pass | 591 of 591 checks | `make gatesim` | `1c2847a` |
 
 ## Known issues
 
-- Under `top.loaded_hit_flush` (seed 154, line 000004e22a) readers parked behind a snoop of their line are replayed one at a time, and the first waits about 413 cycles for its read window while new hits keep the bank busy, which breaks the 131-window bound; the arbiter rule behind it is not yet found.
+- Under `top.loaded_hit_flush` readers parked behind a snoop of their line are replayed one at a time, and on rtl/ tree `6f9bf55` the first waited about 413 cycles for its read window while new hits kept the bank busy, which breaks the 131-window bound, because the arbiter rule behind it is not yet found.
 - `top.loaded_hit_io_write`, `top.loaded_hit_flush`, `top.spec_loaded_hit_scrub` and `top.spec_loaded_hit_shared` (three seeds each, listed failures) still exceed 96 cycles, because hits that meet an operation of their own line wait for it (bounds under Worst hits under load in `doc/architecture.rst`) and chained readers replay one at a time.
 - `make model` fails its five-minute limit for `protocol_2core_system` and `protocol_3core` on a loaded machine, because both need 6 to 8 minutes there (each passes without the limit).
 - The MSHR read wait (at most 4(k + 1) windows, k at most 34) is checked only in simulation by `cl2_mshr_wait_chk`, because no proof of it was made.
 - `cl2_xbar` was laid out on `ce028dc` (unchanged since) with DRC 0 and every net routed, and misses WC setup by 3.5 ps on its first attempt.
-- `cl2_bank_srsp` misses WC setup by 43.1 ps on its sixth attempt (rtl/ tree `6f9bf55`), and `cl2_ctrack` by 342.7 ps on its first, because their paths were not yet cut (Layout in `doc/verification.rst`).
+- `cl2_ctrack` misses WC setup by 342.7 ps on its first layout attempt, because its paths were not yet cut (Layout in `doc/verification.rst`).
 - Seven new leaves (`cl2_bank_config`, `cl2_pipe_issue`, `cl2_pipe_respond`, `cl2_bank_buffer`, `cl2_pipe_write`, `cl2_io_head`, `cl2_bank_arb`) stopped in their first layout attempt, and their floorplan settings have not been run yet.
 - Five `cl2_bank_match` outputs (`merge_hit_p4`, `merge_mshr_p4`, `snooper_hit_p4`, `snooper_p4`, `vic_hit_p4`) must be registered before match can meet its neighbours' budgets in `syn/cl2.sdc`.
 - `cl2_mshr` still holds logic between its sub-units and is over the house limit, because its split was not done on this tree.
@@ -149,7 +152,6 @@ are in `doc/verification.rst`.
 - The by-way end check of `dv/top/cl2_mnt_tests.svh` still reads the tags through a back door to tell which lines of the set were out of the tags at the take, and allows 64 cycles for a miss to install, because the ports do not show which line a miss evicts or when it installs.
 - The reference model accepts either grant for a ReadShared whenever it is coherent, so random traffic cannot catch a snooped ReadShared granted DataUnique after its owner gave the line up, and only `top.snoop_shared_resp_i` and `bank.snooped_rs_gone` check that grant.
 - Three covergroup bins (a reset while a prefetcher job, request or training is busy) are not hit, because no reset test of the coverage selection catches the prefetcher busy (Bins not hit in `doc/verification.rst`).
-- Two bank covergroup bins (an AMO from the core that owns the line dirty, an I/O write that needs a victim) are not hit on this tree, because the random traffic no longer makes them and no directed test does (Bins not hit in `doc/verification.rst`).
 - A listed seed can stop reproducing its case after an unrelated testbench edit, because local variables added to a task can change the stimulus.
 - With atomics built, the bank's first beat is checked to depth 40 only (`bank_load_amo_short`, outside CI), because PDR left `hit_first_beat` open after 2 h 10 min.
 - The bank's data-port, directory and snoop checks are bounded at depth 25, the MSHR chains at 22 and the AXI master checks at 11, because their unbounded proofs did not close in the time tried.
@@ -157,8 +159,8 @@ are in `doc/verification.rst`.
 - The loaded-hit budget of 96 cycles is not bounded formally, and its maintenance charge was derived before the maintenance take was registered.
 - Timing is not met at the full geometry (bank -105 ps, I/O port -28 ps) on the paths listed under Synthesis in `doc/verification.rst`, and this release's bank and I/O port have not been synthesized at the full size, because that run needs more time and memory than a shared machine gives.
 - The units have not been joined and timed as one design on a current tree, and `make place` has not been run.
-- `make pnr` does not pass, because on rtl/ tree `6f9bf55` only 11 of its 53 entries pass, 2 fail, 7 stopped and 33 have not been run, and an entry of about 30,000 cells needs 8.5 to 11.6 GB and up to 3 hours to route (Layout in `doc/verification.rst`).
-- `cl2_axi_master` and `cl2_bank_match` stopped for memory in detailed routing, and `cl2_mshr_fwd` and `cl2_mshr_ar` stopped in pin placement and have not been run with their new pin settings.
+- `make pnr` does not pass, because of its 53 entries only `cl2_bank_decide` passes on the current tree, 21 more pass on earlier trees with their units unchanged, 2 fail, 13 stopped or did not finish and 16 have not been run, and an entry of about 30,000 cells needs 8.5 to 11.6 GB and up to 3 hours to route (Layout in `doc/verification.rst`).
+- `cl2_axi_master`, `cl2_core_adapter` and `cl2_bank_match` stopped for memory in detailed routing (the last two while `.ci/run` shared the machine, and their second routing had not finished for this release), and `cl2_mshr_fwd` and `cl2_mshr_ar` stopped in pin placement and have not been run with their new pin settings.
 - The sub-unit port budgets of `syn/cl2.sdc` hold only while the neighbours keep the logic that the SDC names, because the bank has not been laid out or timed as one design, and `cl2_plru` meets WC setup by 9.8 ps only.
 - `cl2_bank_fix` and `cl2_bank_events` may add hold buffers up to half their instance count, because their outputs come straight from registers (ST-05).
 - `make gatesim` has not been run on this release, because the run was stopped for memory in the bank's synthesis, so the later bank, I/O port, error log, pLRU, prefetch-use and I/O write-half changes are not simulated at gate level.
