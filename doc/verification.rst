@@ -1364,9 +1364,12 @@ target              result
                     711 of 714 bins
 ==================  ======================================================
 
-Both were fixed on ``ee2512d``, where the three ``spec_loaded_hit_shared``
-rows, ``bank.snooped_rs_gone``, ``top.snoop_shared_resp_i`` and
-``dir_exclusive`` were run again. ``.ci/run`` has not been run on
+Both were fixed on ``ee2512d``. There the three ``spec_loaded_hit_shared``
+rows failed on their bound alone as listed, ``bank.snooped_rs_gone`` (both
+builds), ``bank.random_s4_1``, the ``bank.srsp_`` tests,
+``top.snoop_shared_resp_i``, ``top.snoop_s_to_invalidate`` and
+``top.random_b1`` passed, and ``make formal`` gave 14 of 14 checks as
+expected in 674 s on seven slots. ``.ci/run`` has not been run on
 ``ee2512d``.
 
 Disk use is bounded in three ways:

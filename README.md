@@ -92,7 +92,7 @@ Cycle figures are counted in simulation. Every simulation, coverage, mutant
 and formal figure comes from the `.ci/run` of rtl/ tree `477198c`. Two fixes
 followed it on `ee2512d` (the shared grant of a line-buffer send, and the
 expected text of the shared loaded-hit rows), and only their affected tests
-and `dir_exclusive` were run on that tree. The proofs
+and `make formal` were run on that tree. The proofs
 and their assumptions, and the synthesis, layout, gate-level and CI records,
 are in `doc/verification.rst`.
 
@@ -117,7 +117,7 @@ are in `doc/verification.rst`.
 | lines and branches covered, after 26 excluded lines | at least 90% | 100% | `make coverage` | `477198c` |
 | cover points and covergroup bins hit | all, or listed with a reason | 8 of 8, 711 of 714 bins | `make coverage` | `477198c` |
 | mutants killed | all but at most 2 waived | 33 of 34 killed, M38 waived | `make mutants` | `477198c` |
-| formal checks in CI | all as expected | 13 of 14, `dir_exclusive` failed and passes alone on `ee2512d` | `make formal` | `477198c` |
+| formal checks in CI | all as expected | 14 of 14 (13 of 14 on `477198c`, where `dir_exclusive` failed) | `make formal` | `ee2512d` |
 | protocol model, three cores and two lines | no error | whole state space, 2,292,167 states | `make model` | none, model only |
 | setup slack at the full geometry, slow corner, before placement | at least 0 | bank -105 ps, I/O port -28 ps, other units met | `make synth` | `aa84d2c`, `8acc373` |
 | layout entries signed off | 53 of 53 | 1 on the current tree, 2 on `477198c` and 19 on earlier trees, their units unchanged since | `make pnr` | as listed |
