@@ -360,6 +360,8 @@ module cl2_core_adapter #(
   ) u_srsp_fifo (
       .clk            (clk),
       .rst_n          (rst_n),
+      .snp_sent       (core_snp_valid),
+      .snp_sent_stag  (core_snp_stag),
       .srsp_valid_c1  (srsp_valid_c1),
       .srsp_opcode_c1 (srsp_opcode_c1),
       .srsp_addr_c1   (srsp_addr_c1),

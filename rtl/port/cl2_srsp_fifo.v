@@ -5,6 +5,8 @@ module cl2_srsp_fifo #(
 ) (
     clk,
     rst_n,
+    snp_sent,
+    snp_sent_stag,
     srsp_valid_c1,
     srsp_opcode_c1,
     srsp_addr_c1,
@@ -39,11 +41,16 @@ module cl2_srsp_fifo #(
   localparam integer TXN_W = CL2_TXN_W;
   localparam integer BEAT_W = CL2_BEAT_W;
   localparam integer BANK_ID_W = CL2_BANK_ID_W;
+  localparam integer IDX_W = CL2_STAG_IDX_W;
   localparam integer LAST_BANK_INT = BANKS - 1;
   localparam [BANK_ID_W:0] LAST_BANK = LAST_BANK_INT[BANK_ID_W:0];
 
   input wire clk;
   input wire rst_n;
+
+  // SNOOP SENT ON THE CORE PORT THIS CYCLE
+  input wire snp_sent;
+  input wire [STAG_W-1:0] snp_sent_stag;
 
   // REGISTERED CORE BEAT
   input wire srsp_valid_c1;
@@ -71,7 +78,7 @@ module cl2_srsp_fifo #(
 
   reg [DEPTH-1:0] entry_done;  // every beat of the message is stored
   reg [DEPTH-1:0] entry_two_beat;
-  reg [DEPTH-1:0] entry_drop;  // snoop response to a bank that is not built
+  reg [DEPTH-1:0] entry_drop;  // snoop response that answers no snoop
   reg [DEPTH*BANK_ID_W-1:0] entry_bank;
   reg [DEPTH*OP_W-1:0] entry_opcode;
   reg [DEPTH*LA_W-1:0] entry_addr;
@@ -85,7 +92,12 @@ module cl2_srsp_fifo #(
 
   wire [BANK_ID_W-1:0] dest_bank_c1;
   wire [BANK_ID_W:0] dest_wide_c1;
+  wire snoop_c1;
+  wire answered_c1;
   wire drop_c1;
+  reg answered;
+  reg [BANKS-1:0] sent_v;  // a snoop of the bank is outstanding at the port
+  reg [BANKS*IDX_W-1:0] sent_idx;
   wire drop_head;
   wire head_last;
   wire pop;
@@ -102,10 +114,63 @@ module cl2_srsp_fifo #(
       srsp_addr_c1
   ) : srsp_stag_c1[STAG_W-1-:BANK_ID_W];
 
-  // A snoop tag that names a bank past BANKS matches no snoop. Its message
-  // is taken whole and then dropped at the head, so its credit returns.
+  // SNOOPS OUTSTANDING AT THE PORT
+  // A bank has at most one snoop outstanding to a core, from its send until
+  // the core's response reaches the bank, so one tag per bank records the
+  // snoop that is outstanding at the port. It is set in the cycle after the
+  // snoop leaves on SNP, when a response sent in the same cycle reaches the
+  // input register, and cleared by the response that answers it.
+  //
+  // A snoop response answers a snoop only if its tag is the recorded one. A
+  // response that the core sent before the snoop reached the port, a second
+  // answer to a snoop and a tag that names a bank past BANKS match no snoop.
+  // Such a message, and any message routed by its tag to a bank past BANKS,
+  // is taken whole and then dropped at the head, so its credit returns and
+  // no bank sees it.
+  assign snoop_c1 = srsp_opcode_c1 < CL2_SRSP_WRITEBACK;
   assign dest_wide_c1 = {1'b0, dest_bank_c1};
-  assign drop_c1 = dest_wide_c1 > LAST_BANK;
+  always @(*) begin : answer_match
+    integer b;
+
+    answered = 1'b0;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (dest_bank_c1 == b[BANK_ID_W-1:0] && sent_v[b] &&
+          sent_idx[b*IDX_W+:IDX_W] == srsp_stag_c1[IDX_W-1:0]) begin
+        answered = 1'b1;
+      end
+    end
+  end
+
+  assign answered_c1 = answered;
+  assign drop_c1 = (snoop_c1 && !answered_c1) || dest_wide_c1 > LAST_BANK;
+
+  always @(posedge clk or negedge rst_n) begin : sent_record
+    integer b;
+
+    if (!rst_n) begin
+      sent_v <= {BANKS{1'b0}};
+    end else begin
+      for (b = 0; b < BANKS; b = b + 1) begin
+        if (srsp_valid_c1 && !write_beat && snoop_c1 && answered_c1 &&
+            dest_bank_c1 == b[BANK_ID_W-1:0]) begin
+          sent_v[b] <= 1'b0;
+        end
+        if (snp_sent && snp_sent_stag[STAG_W-1-:BANK_ID_W] == b[BANK_ID_W-1:0]) begin
+          sent_v[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : sent_tags
+    integer b;
+
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (snp_sent && snp_sent_stag[STAG_W-1-:BANK_ID_W] == b[BANK_ID_W-1:0]) begin
+        sent_idx[b*IDX_W+:IDX_W] <= snp_sent_stag[IDX_W-1:0];
+      end
+    end
+  end
 
   // HEAD
   assign drop_head = entry_done[read_ptr] && entry_drop[read_ptr];
