@@ -13,6 +13,8 @@ module cl2_core_adapter_chk #(
     input logic                core_req_credit,
     input logic                core_srsp_valid,
     input logic                core_srsp_last,
+    input logic [         2:0] core_srsp_opcode,
+    input logic [         7:0] core_srsp_stag,
     input logic                core_srsp_credit,
     input logic                core_ack_valid,
     input logic                core_ack_credit,
@@ -22,6 +24,7 @@ module cl2_core_adapter_chk #(
     input logic [         5:0] core_rsp_txn,
     input logic                core_rsp_credit,
     input logic                core_snp_valid,
+    input logic [         7:0] core_snp_stag,
     input logic                core_snp_credit,
     input logic                adp_ack_valid,
     input logic [CREDIT_W-1:0] req_owed,
@@ -220,10 +223,48 @@ module cl2_core_adapter_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) adp_ack_valid && link_up |=> core_ack_credit)
   else $error("cl2_core_adapter: ACK credit not returned the cycle after the ACK");
 
+  // SNOOPS OUTSTANDING AT THE CORE PORT
+  // A snoop is outstanding from the cycle it is sent on SNP until the core
+  // answers its tag. A snoop response that answers none is dropped in the
+  // port, as is any message routed by its tag to a bank that is not built.
+  logic [255:0] snp_open;
+  logic srsp_keep_c1;
+  wire port_snoop = core_srsp_opcode < 3'd4;
+  wire port_by_tag = core_srsp_opcode != 3'd4 && core_srsp_opcode != 3'd5;
+  wire port_answers = port_snoop &&
+      (snp_open[core_srsp_stag] || (core_snp_valid && core_snp_stag == core_srsp_stag));
+  wire port_keep = !(port_snoop && !port_answers) && !(port_by_tag && int'(core_srsp_stag[7:6]) >= BANKS);
+  wire port_srsp_first = core_srsp_valid && link_up && !srsp_in_msg;
+
+  function automatic bit bank_open(logic [255:0] open, logic [1:0] bank);
+    for (int i = 0; i < 64; i++) if (open[{bank, 6'(i)}]) return 1;
+    return 0;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_open <= '0;
+      srsp_keep_c1 <= 1'b0;
+    end else begin
+      logic [255:0] open;
+      open = snp_open;
+      if (core_snp_valid) begin
+        // a bank has one snoop outstanding to a core until its answer reaches the bank
+        a_snp_one_per_bank :
+        assert (!bank_open(snp_open, core_snp_stag[7:6]))
+        else $error("cl2_core_adapter: second snoop of bank %0d sent before the core answered the first", core_snp_stag[7:6]);
+        open[core_snp_stag] = 1'b1;
+      end
+      if (port_srsp_first) begin
+        if (port_answers) open[core_srsp_stag] = 1'b0;
+        srsp_keep_c1 <= port_keep;
+      end
+      snp_open <= open;
+    end
+  end
+
   // SRSP ORDER
   logic [40:0] srsp_order[$];
-  wire srsp_snoop_c1 = srsp_opcode_c1 != 3'd4 && srsp_opcode_c1 != 3'd5;
-  wire srsp_stray_c1 = srsp_snoop_c1 && int'(srsp_stag_c1[7:6]) >= BANKS;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,8 +281,7 @@ module cl2_core_adapter_chk #(
           void'(srsp_order.pop_front());
         end
       end
-      // a snoop response to a bank that is not built is dropped in the port
-      if (srsp_valid_c1 && srsp_last_c1 && !srsp_stray_c1) srsp_order.push_back({srsp_opcode_c1, srsp_addr_c1});
+      if (srsp_valid_c1 && srsp_last_c1 && srsp_keep_c1) srsp_order.push_back({srsp_opcode_c1, srsp_addr_c1});
     end
   end
 
@@ -264,6 +304,8 @@ bind cl2_core_adapter cl2_core_adapter_chk #(
     .core_req_credit   (core_req_credit),
     .core_srsp_valid   (core_srsp_valid),
     .core_srsp_last    (core_srsp_last),
+    .core_srsp_opcode  (core_srsp_opcode),
+    .core_srsp_stag    (core_srsp_stag),
     .core_srsp_credit  (core_srsp_credit),
     .core_ack_valid    (core_ack_valid),
     .core_ack_credit   (core_ack_credit),
@@ -273,6 +315,7 @@ bind cl2_core_adapter cl2_core_adapter_chk #(
     .core_rsp_txn      (core_rsp_txn),
     .core_rsp_credit   (core_rsp_credit),
     .core_snp_valid    (core_snp_valid),
+    .core_snp_stag     (core_snp_stag),
     .core_snp_credit   (core_snp_credit),
     .adp_ack_valid     (adp_ack_valid),
     .req_owed          (u_req_credit.owed),
