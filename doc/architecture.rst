@@ -803,6 +803,17 @@ for WriteBack and Evict, by the tag's bank field for snoop responses) when
 that bank's writeback slot for the core is free. CompAcks are routed by the
 tag's bank field and always taken.
 
+A bank has at most one snoop outstanding to a core, from the snoop engine's
+send until the core's response reaches the bank. The SRSP FIFO therefore
+keeps one tag per bank for the snoop that is outstanding at the core port.
+The tag is recorded in the cycle after the snoop leaves on SNP, when a
+response sent in the same cycle reaches the input register, and is cleared
+by the answer. A snoop response whose tag is not the recorded one, such as
+one the core sent before the snoop reached it or a second answer, is taken
+whole and dropped at the FIFO head with its credit returned. So is any
+message routed by a tag to a bank that is not built. A bank therefore sees
+only answers to snoops that had reached the core's port.
+
 Every bank beat is registered as it enters the response queue. The queue
 chooses in cycle *N* which beat the core gets in cycle *N*\ +1 and registers
 only that choice, so the core port is driven from the input registers, or
@@ -2863,9 +2874,10 @@ sees, and the requester's core is read from its MSHR at P3. Both entries,
 with and without the grant, are registered, and P4 only selects one by the
 registered forward reservation and decides whether it is written.
 
-A snoop response is matched against the snoop engine's table at P2. It
-matches when its tag index names a valid entry (0 to 39) with a snoop
-outstanding to the sending core, and the engine registers the match and the
+A snoop response is matched against the snoop engine's table at P2. The core
+port has already dropped every response that answers no snoop outstanding at
+the port. The response matches when its tag index names a valid entry (0 to
+39) with a snoop outstanding to the sending core, and the engine registers the match and the
 entry's snoop opcode for P3. A core has one SRSP message in the pipeline at
 a time, so the match still holds at P4. A response that matches nothing is
 dropped. It leaves its writeback slot at P4 and changes nothing else: no
