@@ -93,9 +93,8 @@ module cl2_srsp_fifo #(
   wire [BANK_ID_W-1:0] dest_bank_c1;
   wire [BANK_ID_W:0] dest_wide_c1;
   wire snoop_c1;
-  wire answered_c1;
   wire drop_c1;
-  reg answered;
+  reg [BANKS-1:0] answers;
   reg [BANKS-1:0] sent_v;  // a snoop of the bank is outstanding at the port
   reg [BANKS*IDX_W-1:0] sent_idx;
   wire drop_head;
@@ -115,34 +114,24 @@ module cl2_srsp_fifo #(
   ) : srsp_stag_c1[STAG_W-1-:BANK_ID_W];
 
   // SNOOPS OUTSTANDING AT THE PORT
-  // A bank has at most one snoop outstanding to a core, from its send until
-  // the core's response reaches the bank, so one tag per bank records the
-  // snoop that is outstanding at the port. It is set in the cycle after the
-  // snoop leaves on SNP, when a response sent in the same cycle reaches the
-  // input register, and cleared by the response that answers it.
-  //
-  // A snoop response answers a snoop only if its tag is the recorded one. A
-  // response that the core sent before the snoop reached the port, a second
-  // answer to a snoop and a tag that names a bank past BANKS match no snoop.
-  // Such a message, and any message routed by its tag to a bank past BANKS,
-  // is taken whole and then dropped at the head, so its credit returns and
-  // no bank sees it.
+  // A bank keeps at most one snoop outstanding to a core until the answer
+  // reaches it, so one tag per bank is recorded from the snoop's SNP cycle.
+  // A snoop response without a recorded tag, sent early or a second time, is
+  // taken whole and dropped at the head, as is a message routed by its tag
+  // to a bank past BANKS, so its credit returns and no bank sees it.
   assign snoop_c1 = srsp_opcode_c1 < CL2_SRSP_WRITEBACK;
   assign dest_wide_c1 = {1'b0, dest_bank_c1};
+
   always @(*) begin : answer_match
     integer b;
 
-    answered = 1'b0;
     for (b = 0; b < BANKS; b = b + 1) begin
-      if (dest_bank_c1 == b[BANK_ID_W-1:0] && sent_v[b] &&
-          sent_idx[b*IDX_W+:IDX_W] == srsp_stag_c1[IDX_W-1:0]) begin
-        answered = 1'b1;
-      end
+      answers[b] = sent_v[b] && srsp_stag_c1[STAG_W-1-:BANK_ID_W] == b[BANK_ID_W-1:0] &&
+          sent_idx[b*IDX_W+:IDX_W] == srsp_stag_c1[IDX_W-1:0];
     end
   end
 
-  assign answered_c1 = answered;
-  assign drop_c1 = (snoop_c1 && !answered_c1) || dest_wide_c1 > LAST_BANK;
+  assign drop_c1 = (snoop_c1 && answers == {BANKS{1'b0}}) || dest_wide_c1 > LAST_BANK;
 
   always @(posedge clk or negedge rst_n) begin : sent_record
     integer b;
@@ -151,8 +140,7 @@ module cl2_srsp_fifo #(
       sent_v <= {BANKS{1'b0}};
     end else begin
       for (b = 0; b < BANKS; b = b + 1) begin
-        if (srsp_valid_c1 && !write_beat && snoop_c1 && answered_c1 &&
-            dest_bank_c1 == b[BANK_ID_W-1:0]) begin
+        if (srsp_valid_c1 && !write_beat && snoop_c1 && answers[b]) begin
           sent_v[b] <= 1'b0;
         end
         if (snp_sent && snp_sent_stag[STAG_W-1-:BANK_ID_W] == b[BANK_ID_W-1:0]) begin
