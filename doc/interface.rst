@@ -1733,7 +1733,7 @@ no backpressure for the miss figures.
    * - throughput
      - at least 90%
      - lines delivered on uniform random hits across four banks, against one
-       line per bank every two cycles, in a window of 4000 cycles after a
+       line per bank every two cycles, in a window of 20,000 cycles after a
        ramp of 400. The snooped fraction is printed.
      - ``make test``
    * - miss to AR

@@ -1200,9 +1200,10 @@ package cl2_top_tests_pkg;
       cl2_l1_request grants[$];
       int grant_core[$];
       bit evicting = arg("evicting", 0);
-      int lines_per_bank = arg("lines_per_bank", evicting ? 128 : 512);
+      // Each core reads a kept line once, so the pool must outlast the stream
+      int lines_per_bank = arg("lines_per_bank", evicting ? 128 : 2048);
       longint ramp = arg("ramp", 400);
-      longint window = arg("window", 4000);
+      longint window = arg("window", 20000);
       longint t0, t1, fills_before, fills_in_window;
       int per_bank[4];
       int snooped = 0;
@@ -1219,7 +1220,9 @@ package cl2_top_tests_pkg;
       bring_up();
       for (int b = 0; b < geom.banks; b++)
         for (int i = 0; i < lines_per_bank; i++) pool.push_back(fresh_line(b, (i * 7) % geom.sets));
-      warm_up(pool);
+      // Warm the pool up in slices. An agent scans its whole op queue every
+      // cycle, so queueing thousands of lines at once slows the simulation.
+      for (int first = 0; first < pool.size(); first += 512) warm_up(pool[first:first + 511]);
 
       t0 = env.cycle + ramp;
       t1 = t0 + window;
