@@ -136,9 +136,9 @@ run.
        per cycle with a read register a cycle later. Line buffers hold one
        row per beat.
      - ``bank.loaded_hit`` bandwidth figure (one bank): pass.
-       ``top.throughput`` (four banks, the L1s keep the lines): 91.7%, pass.
-       ``top.throughput_evict`` (an Evict after every grant): 65.7%, known
-       failure. ``make synth`` built bank 0 with the RAM wrappers mapped
+       ``top.throughput`` (four banks, the L1s keep the lines): 92.2%, pass.
+       ``top.throughput_evict`` (an Evict after every grant): 92.3%, pass.
+       ``make synth`` built bank 0 with the RAM wrappers mapped
        to macros (248,531 cells, 117 macros). The rest of the design did not
        finish synthesis in the last run (README).
    * - DR-11
@@ -236,7 +236,7 @@ run.
      - Three REQ credits, and requests get three of every four read windows
        when completions wait, which gives 25 x 8/3 + 12 = 79 cycles plus
        maintenance slots.
-     - ``bank.loaded_hit``: pass at one bank. ``top.throughput``: 91.7%,
+     - ``bank.loaded_hit``: pass at one bank. ``top.throughput``: 92.2%,
        pass.
    * - SR-01
      - While the specification was written: two cores each hold both of
