@@ -276,10 +276,12 @@ module cl2_rsp_queue #(
       end else begin
         ram_raddr[b*ROW_W+:ROW_W] = {read_ptr_next[b], 1'b0};
       end
-      // A row past the last slot is reachable only from the pointers' state
-      // before reset, so such accesses are dropped.
-      ram_re[b] = (read_beat1[b] || count_next[b*COUNT_W+:COUNT_W] != 0) &&
-          (ram_raddr[b*ROW_W+:ROW_W] < ROWS[ROW_W-1:0]);
+      // The enable leaves out this cycle's pops, which come from the late
+      // start decision, so the RAM also reads when the last message leaves.
+      // Such a read is never used. A read pointer past the last slot is
+      // reachable only from its state before reset, and its reads are dropped.
+      ram_re[b] = (stored[b] || alloc_count[b*COUNT_W+:COUNT_W] != 0) &&
+          (read_ptr[b] <= LAST_PTR);
 
       // slot_row0 is set the cycle after the write is issued, which is the
       // first cycle a read of the row returns the new beat.
