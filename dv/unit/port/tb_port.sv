@@ -18,7 +18,19 @@ module tb_port;
   // OPCODES
   localparam logic [1:0] REQ_RS = 2'd0, REQ_RU = 2'd1, REQ_CU = 2'd2;
   localparam logic [2:0] RSP_DS = 3'd0, RSP_DU = 3'd1, RSP_UA = 3'd2, RSP_WBA = 3'd3;
-  localparam logic [2:0] SRSP_I = 3'd0, SRSP_IDATA = 3'd2, SRSP_WB = 3'd4, SRSP_EVICT = 3'd5;
+  localparam logic [2:0] SRSP_I = 3'd0, SRSP_IDATA = 3'd2, SRSP_SDATA = 3'd3;
+  localparam logic [2:0] SRSP_WB = 3'd4, SRSP_EVICT = 3'd5;
+
+  // SRSP MESSAGE KINDS
+  localparam int KIND_NORMAL = 0;  // writeback, evict or answer to a snoop seen at the port
+  localparam int KIND_EARLY = 1;  // tag of a snoop that has not reached the port
+  localparam int KIND_BLIND = 2;  // answer sent in the cycle its snoop is due at the port
+  localparam int KIND_SECOND = 3;
+  localparam int KIND_WRONG_INDEX = 4;
+  localparam int KIND_NO_BANK = 5;
+
+  // EARLY RESPONSE PLAN STATES
+  localparam int AIM_OFF = 0, AIM_HOLD = 1, AIM_PLAN = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -352,6 +364,7 @@ module tb_port;
   int flood_messages;
   int slot_hold;  // extra cycles a bank writeback slot stays busy
   int snp_credit_pct;
+  int early_pct;  // chance of a non-compliant snoop response where one fits
 
   // CORE MODEL STATE
   typedef struct {
@@ -366,7 +379,14 @@ module tb_port;
     logic [7:0]  stag;
     logic [5:0]  txn;
     int          bank;
+    int          kind;
+    int          due;     // send cycle of an injected message
   } srsp_t;
+  typedef struct {
+    logic [7:0] stag;
+    int         sent;
+    int         ahead;  // kept messages the core sent before it
+  } early_t;
 
   request_t outstanding[N][64];
   bit txn_busy[N][64];
@@ -379,7 +399,9 @@ module tb_port;
   int responses_done[N];
   int wb_outstanding[N];
   srsp_t srsp_pending[N][$];  // waiting for a credit
-  srsp_t srsp_sent[N][$];  // sent, not yet seen at a bank
+  srsp_t srsp_sent[N][$];  // kept by the port, not yet seen at a bank
+  srsp_t srsp_current[N];  // message whose second beat is due
+  srsp_t injected[N][$];  // non-compliant messages, each held to its due cycle
   logic [6:0] ack_pending[N][$];
   int srsp_beat[N];
   int rsp_beats[N];
@@ -391,6 +413,25 @@ module tb_port;
   int total_snoops;
   int total_srsp;
   int total_acks;
+
+  // CORE PORT MODEL
+  bit port_open[N][256];  // tag sent on SNP and not yet answered
+  int snoop_seen[N][256];  // cycle the tag last reached the port
+  early_t early_sent[N][$];  // dropped responses whose snoop is still on its way
+  int kept_sent[N];
+  int kept_taken[N];  // kept messages whose last beat left the FIFO
+  int aim_state[N];
+  logic [7:0] aim_tag[N];
+  int aim_credit_cycle[N];
+  int early_one;
+  int early_several;
+  int early_queued;
+  int blind_answers;
+  int arrival_answers;
+  int second_answers;
+  int wrong_index_sent;
+  int no_bank_sent;
+  int injected_withdrawn;
 
   // BANK MODEL STATE
   typedef struct {
@@ -412,6 +453,9 @@ module tb_port;
   bit snoop_busy[BANKS][64];
   int snoop_core[BANKS][64];
   logic [37:0] snoop_line[BANKS][64];
+  int snoop_to_core[BANKS][N];  // index outstanding to each core, -1 when none
+  bit snoop_at_port[BANKS][64];
+  int snoop_handoff[BANKS][64];  // cycle the adapter took the snoop
   int srsp_slot_busy[BANKS][N];
   int srsp_beat_seen[BANKS];
   logic [2:0] pending_snoop_core[BANKS];
@@ -430,6 +474,243 @@ module tb_port;
   int snoop_wait_max;
   int snoop_wait_cycles_max;
   int flood_sent;
+
+  // CORE PORT RULE
+  // A snoop response is kept only if its tag names a snoop sent on SNP in
+  // the same cycle or earlier and not yet answered. Anything else with a
+  // snoop response opcode, or routed by its tag to a bank that is not
+  // built, is dropped whole and never reaches a bank.
+  function automatic bit port_keeps(input int c, input srsp_t s);
+    if (s.opcode == SRSP_WB || s.opcode == SRSP_EVICT) return 1;
+    if (int'(s.stag[7:6]) >= BANKS) return 0;
+    return port_open[c][s.stag];
+  endfunction
+
+  function automatic int snoops_on_way(input int c);
+    int count;
+    count = 0;
+    for (int b = 0; b < BANKS; b++)
+    if (snoop_to_core[b][c] >= 0 && !snoop_at_port[b][snoop_to_core[b][c]]) count++;
+    return count;
+  endfunction
+
+  // Snoops stop with the requests, so that the traffic drains.
+  function automatic bit snoops_wanted();
+    if (flood == "snoop") return flood_sent < flood_messages;
+    for (int c = 0; c < N; c++) if (responses_done[c] < requests_target) return 1;
+    return 0;
+  endfunction
+
+  // The bank's snoop engine keeps one snoop per core outstanding from its
+  // send until the core's response reaches the bank.
+  function automatic int snoop_target(input int b);
+    int free[$];
+    for (int c = 0; c < N; c++) begin
+      if (snoop_to_core[b][c] >= 0) continue;
+      if (flood == "snoop" && c != flood_target) continue;
+      // the aimed snoop stays the only one on its way
+      if (aim_state[c] != AIM_OFF && snoops_on_way(c) != 0) continue;
+      free.push_back(c);
+    end
+    if (free.size() == 0) return -1;
+    return free[$urandom_range(free.size()-1)];
+  endfunction
+
+  task automatic snoop_at_core(input int c, input logic [7:0] stag);
+    int bank;
+    int index;
+    bank  = stag[7:6];
+    index = stag[5:0];
+    if (bank >= BANKS)
+      fail($sformatf("core %0d got snoop tag %h of a bank that is not built", c, stag));
+    if (snoop_to_core[bank][c] != index || snoop_at_port[bank][index])
+      fail($sformatf("core %0d got snoop tag %h that bank %0d has not sent to it", c, stag, bank));
+    snoop_at_port[bank][index] = 1;
+    port_open[c][stag] = 1;
+    snoop_seen[c][stag] = cycle;
+
+    // dropped responses that were sent ahead of this snoop
+    for (int i = early_sent[c].size() - 1; i >= 0; i--) begin
+      if (early_sent[c][i].stag == stag) begin
+        if (cycle - early_sent[c][i].sent == 1) early_one++;
+        else early_several++;
+        if (kept_taken[c] < early_sent[c][i].ahead) early_queued++;
+        early_sent[c].delete(i);
+      end
+    end
+    if (aim_state[c] == AIM_PLAN && aim_tag[c] == stag) aim_state[c] = AIM_OFF;
+  endtask
+
+  // First injected message that is due. One that was meant to be dropped
+  // but whose tag is now open at the port is withdrawn, so that the core's
+  // own answer is the one that closes the snoop.
+  function automatic bit next_injected(input int c, output srsp_t s);
+    int i;
+    i = 0;
+    while (i < injected[c].size()) begin
+      if (injected[c][i].due > cycle) begin
+        i++;
+        continue;
+      end
+      s = injected[c][i];
+      injected[c].delete(i);
+      if (s.kind == KIND_NORMAL || s.kind == KIND_BLIND || !port_open[c][s.stag]) return 1;
+      injected_withdrawn++;
+    end
+    return 0;
+  endfunction
+
+  task automatic srsp_send(input int c, input srsp_t s);
+    bit two_beat;
+    bit keep;
+    two_beat = s.opcode == SRSP_IDATA || s.opcode == SRSP_SDATA || s.opcode == SRSP_WB;
+    keep = port_keeps(c, s);
+    srsp_valid[c] = 1'b1;
+    srsp_opcode[c*3+:3] = s.opcode;
+    srsp_addr[c*38+:38] = s.line;
+    srsp_stag[c*8+:8] = s.stag;
+    srsp_txn[c*6+:6] = s.txn;
+    srsp_last[c] = !two_beat;
+    srsp_data[c*BEAT+:BEAT] = line_data(s.line, 1'b0, c + 1);
+    srsp_current[c] = s;
+    core_srsp_credits[c]--;
+    srsp_beat[c] = two_beat ? 1 : 0;
+    if (keep) begin
+      srsp_sent[c].push_back(s);
+      kept_sent[c]++;
+    end
+    if (s.opcode == SRSP_WB || s.opcode == SRSP_EVICT) return;
+
+    // snoop responses
+    if (keep) begin
+      port_open[c][s.stag] = 0;
+      if (s.kind == KIND_BLIND) begin
+        if (cycle == snoop_seen[c][s.stag]) blind_answers++;
+        for (int i = 0; i < srsp_pending[c].size(); i++) begin
+          if (srsp_pending[c][i].kind == KIND_NORMAL && srsp_pending[c][i].opcode < SRSP_WB
+              && srsp_pending[c][i].stag == s.stag) begin
+            srsp_pending[c].delete(i);
+            break;
+          end
+        end
+      end else if (s.kind != KIND_NORMAL) begin
+        fail($sformatf("core %0d injected response %h answers a snoop", c, s.stag));
+      end else if (cycle == snoop_seen[c][s.stag]) begin
+        arrival_answers++;
+      end
+      if ($urandom_range(99) < early_pct) begin
+        srsp_t second;
+        second = s;
+        second.kind = KIND_SECOND;
+        second.opcode = 3'($urandom_range(3));
+        second.due = cycle + 1 + $urandom_range(5);
+        injected[c].push_back(second);
+      end
+      return;
+    end
+    case (s.kind)
+      KIND_NORMAL:
+      fail($sformatf("core %0d answer to snoop %h is not kept by the port", c, s.stag));
+      KIND_EARLY, KIND_BLIND: early_sent[c].push_back('{s.stag, cycle, kept_sent[c]});
+      KIND_SECOND: second_answers++;
+      KIND_WRONG_INDEX: wrong_index_sent++;
+      default: no_bank_sent++;
+    endcase
+  endtask
+
+  // EARLY RESPONSE PLAN
+  // The core holds its SNP credit until exactly one snoop is on its way to
+  // it, then returns the credit in a cycle chosen so that the snoop reaches
+  // the port a planned distance after the early response. The adapter
+  // registers the credit, counts it a cycle later and registers the snoop,
+  // so a credit returned in cycle r brings the snoop to the port in r+3.
+  // When the early response is to wait behind a WriteBack or Evict, the
+  // bank's writeback slot for the core is kept busy until after the snoop.
+  task automatic aim_step(input int c);
+    int bank;
+    int index;
+    int distance;
+    int lead;
+    int send_cycle;
+    int credit_cycle;
+    int wait_bank;
+    bit handed;
+    bit queued;
+    srsp_t early;
+
+    if (aim_state[c] == AIM_OFF) begin
+      if (snp_credit_owed[c] > 0 && $urandom_range(99) < early_pct) aim_state[c] = AIM_HOLD;
+      return;
+    end
+    if (aim_state[c] == AIM_PLAN) return;
+    if (snoops_on_way(c) != 1) return;
+    if (snp_credit_owed[c] == 0 || srsp_beat[c] != 0 || core_srsp_credits[c] == 0
+        || injected[c].size() != 0)
+      return;
+    bank = 0;
+    for (int b = 0; b < BANKS; b++)
+      if (snoop_to_core[b][c] >= 0 && !snoop_at_port[b][snoop_to_core[b][c]]) bank = b;
+    index = snoop_to_core[bank][c];
+    handed = !(pending_snoop[bank] && pending_snoop_idx[bank] == index)
+        && snoop_handoff[bank][index] < cycle;
+    queued = core_srsp_credits[c] == 2 && srsp_sent[c].size() == 0 && wb_outstanding[c] < 2
+        && $urandom_range(2) == 0;
+
+    // distance from the early response to the snoop, 0 for a blind answer
+    lead = 0;
+    if (!handed) begin
+      if ($urandom_range(3) != 0) return;
+      queued   = 0;
+      distance = $urandom_range(8, 5);
+    end else if (queued) begin
+      srsp_t writeback;
+      writeback.opcode = ($urandom_range(1)) ? SRSP_WB : SRSP_EVICT;
+      wait_bank = $urandom_range(BANKS - 1);
+      writeback.line = line_for_bank(wait_bank);
+      writeback.stag = 8'd0;
+      writeback.txn = 6'($urandom());
+      writeback.bank = wait_bank;
+      writeback.kind = KIND_NORMAL;
+      writeback.due = cycle;
+      injected[c].push_back(writeback);
+      wb_outstanding[c]++;
+      lead = (writeback.opcode == SRSP_WB) ? 2 : 1;
+      distance = $urandom_range(6, 3 - lead);
+    end else begin
+      distance = $urandom_range(4);
+      if (distance == 2) distance = 1;
+      else if (distance > 2) distance = $urandom_range(8, 2);
+    end
+    if (distance + lead >= 3) begin
+      send_cycle   = cycle + lead;
+      credit_cycle = send_cycle + distance - 3;
+    end else begin
+      credit_cycle = cycle;
+      send_cycle   = cycle + 3 - distance;
+    end
+    if (queued) begin
+      int hold;
+      hold = credit_cycle + 3 - cycle + 3 + $urandom_range(4);
+      if (srsp_slot_busy[wait_bank][c] < hold) srsp_slot_busy[wait_bank][c] = hold;
+    end
+
+    early.stag = {2'(bank), 6'(index)};
+    early.line = snoop_line[bank][index];
+    early.txn  = 6'd0;
+    early.bank = bank;
+    early.due  = send_cycle;
+    if (distance == 0) begin
+      early.kind   = KIND_BLIND;
+      early.opcode = ($urandom_range(1)) ? SRSP_IDATA : SRSP_I;
+    end else begin
+      early.kind   = KIND_EARLY;
+      early.opcode = 3'($urandom_range(3));
+    end
+    injected[c].push_back(early);
+    aim_state[c] = AIM_PLAN;
+    aim_tag[c] = early.stag;
+    aim_credit_cycle[c] = credit_cycle;
+  endtask
 
   // CORE SIDE
   task automatic core_step(input int c);
@@ -491,10 +772,32 @@ module tb_port;
       s.stag = snp_stag[c*8+:8];
       s.txn = 6'd0;
       s.bank = snp_stag[c*8+6+:2];
+      s.kind = KIND_NORMAL;
+      snoop_at_core(c, s.stag);
       srsp_pending[c].push_back(s);
+      if (early_pct > 0 && $urandom_range(99) < early_pct) begin
+        srsp_t wrong;
+        wrong = s;
+        wrong.opcode = 3'($urandom_range(3));
+        wrong.due = cycle;
+        if (BANKS < 4 && $urandom_range(1)) begin
+          wrong.kind = KIND_NO_BANK;
+          wrong.stag[7:6] = 2'($urandom_range(3, BANKS));
+        end else if (BANKS > 1 && $urandom_range(1)) begin
+          // the index of this snoop under another bank
+          wrong.kind = KIND_WRONG_INDEX;
+          wrong.stag[7:6] = 2'((s.bank + $urandom_range(BANKS - 1, 1)) % BANKS);
+        end else begin
+          wrong.kind = KIND_WRONG_INDEX;
+          wrong.stag[5:0] = s.stag[5:0] ^ 6'($urandom_range(63, 1));
+        end
+        wrong.bank = wrong.stag[7:6];
+        injected[c].push_back(wrong);
+      end
       snp_credit_owed[c]++;
       if (flood == "snoop") snoop_arrival(c, s.bank);
     end
+    if (early_pct > 0) aim_step(c);
 
     // credit returns toward the L2
     rsp_credit[c] = 1'b0;
@@ -503,11 +806,17 @@ module tb_port;
       rsp_credit_owed[c]--;
     end
     snp_credit[c] = 1'b0;
-    if (snp_credit_owed[c] > 0 && (snp_credit_pct >= 100 || $urandom_range(
-            99
-        ) < snp_credit_pct)) begin
-      snp_credit[c] = 1'b1;
-      snp_credit_owed[c]--;
+    if (snp_credit_owed[c] > 0) begin
+      bit give;
+      case (aim_state[c])
+        AIM_HOLD: give = snoops_on_way(c) > 1;
+        AIM_PLAN: give = cycle >= aim_credit_cycle[c];
+        default:  give = snp_credit_pct >= 100 || $urandom_range(99) < snp_credit_pct;
+      endcase
+      if (give) begin
+        snp_credit[c] = 1'b1;
+        snp_credit_owed[c]--;
+      end
     end
 
     // CompAck
@@ -521,11 +830,9 @@ module tb_port;
     // snoop responses and writebacks
     srsp_valid[c] = 1'b0;
     if (srsp_beat[c] == 1) begin
-      srsp_t s;
-      s = srsp_sent[c][$];
       srsp_valid[c] = 1'b1;
       srsp_last[c] = 1'b1;
-      srsp_data[c*BEAT+:BEAT] = line_data(s.line, 1'b1, c + 1);
+      srsp_data[c*BEAT+:BEAT] = line_data(srsp_current[c].line, 1'b1, c + 1);
       srsp_beat[c] = 0;
     end else begin
       if (flood == "srsp" && srsp_pending[c].size() == 0 && flood_sent < flood_messages) begin
@@ -535,6 +842,7 @@ module tb_port;
         s.stag = 8'd0;
         s.txn = 6'($urandom());
         s.bank = flood_target;
+        s.kind = KIND_NORMAL;
         srsp_pending[c].push_back(s);
         wb_outstanding[c]++;
         flood_sent++;
@@ -548,24 +856,21 @@ module tb_port;
         s.stag = 8'd0;
         s.txn = 6'($urandom());
         s.bank = home_bank(s.line);
+        s.kind = KIND_NORMAL;
         srsp_pending[c].push_back(s);
         wb_outstanding[c]++;
       end
-      if (srsp_pending[c].size() != 0 && core_srsp_credits[c] > 0) begin
+      if (core_srsp_credits[c] > 0) begin
         srsp_t s;
-        bit two_beat;
-        s = srsp_pending[c].pop_front();
-        two_beat = s.opcode == SRSP_IDATA || s.opcode == SRSP_WB;
-        srsp_valid[c] = 1'b1;
-        srsp_opcode[c*3+:3] = s.opcode;
-        srsp_addr[c*38+:38] = s.line;
-        srsp_stag[c*8+:8] = s.stag;
-        srsp_txn[c*6+:6] = s.txn;
-        srsp_last[c] = !two_beat;
-        srsp_data[c*BEAT+:BEAT] = line_data(s.line, 1'b0, c + 1);
-        srsp_sent[c].push_back(s);
-        core_srsp_credits[c]--;
-        srsp_beat[c] = two_beat ? 1 : 0;
+        bit found;
+        found = next_injected(c, s);
+        // a planned early response keeps its credit and its cycle
+        if (!found && !(aim_state[c] == AIM_PLAN && injected[c].size() != 0)
+            && srsp_pending[c].size() != 0) begin
+          s = srsp_pending[c].pop_front();
+          found = 1;
+        end
+        if (found) srsp_send(c, s);
       end
     end
 
@@ -666,11 +971,12 @@ module tb_port;
       s = srsp_sent[c][0];
       if (s.bank != b) fail($sformatf("SRSP for bank %0d reached bank %0d", s.bank, b));
       if (srsp_beat_seen[b] == 0) srsp_slot_busy[b][c] = $urandom_range(slot_hold) + 2;
-      if (xbar_srsp_opcode[b*3+:3] != s.opcode || xbar_srsp_addr[b*38+:38] != s.line)
+      if (xbar_srsp_opcode[b*3+:3] != s.opcode || xbar_srsp_addr[b*38+:38] != s.line
+          || xbar_srsp_stag[b*8+:8] != s.stag)
         fail($sformatf("bank %0d SRSP from core %0d out of order", b, c));
       if (xbar_srsp_data[b*BEAT+:BEAT] != line_data(
               s.line, 1'(srsp_beat_seen[b]), c + 1
-          ) && (s.opcode == SRSP_IDATA || s.opcode == SRSP_WB))
+          ) && (s.opcode == SRSP_IDATA || s.opcode == SRSP_SDATA || s.opcode == SRSP_WB))
         fail($sformatf(
              "SRSP data corrupted, core %0d bank %0d beat %0d opcode %0d got %h",
              c,
@@ -693,26 +999,39 @@ module tb_port;
           ack.ctag = 7'd0;
           ctrl_queue[b].push_back(ack);
         end else begin
+          logic [7:0] stag;
           int idx;
-          idx = s.stag[5:0];
+          stag = xbar_srsp_stag[b*8+:8];
+          idx  = stag[5:0];
+          if (int'(stag[7:6]) != b || snoop_to_core[b][c] != idx)
+            fail($sformatf(
+                 "bank %0d got snoop response %h from core %0d, its snoop outstanding to the core is %0d",
+                 b,
+                 stag,
+                 c,
+                 snoop_to_core[b][c]
+                 ));
           if (!snoop_busy[b][idx] || snoop_core[b][idx] != c || snoop_line[b][idx] != s.line)
             fail("snoop response matches no snoop");
-          snoop_busy[b][idx] = 0;
+          snoop_busy[b][idx]  = 0;
+          snoop_to_core[b][c] = -1;
         end
       end
     end
 
     // snoop offer held until the adapter slot is free
-    if (!pending_snoop[b] && $urandom_range(
-            999
-        ) < snoop_pct && (flood != "snoop" || flood_sent < flood_messages)) begin
+    if (!pending_snoop[b] && $urandom_range(999) < snoop_pct && snoops_wanted()) begin
       int idx;
+      int target;
       idx = $urandom_range(63);
-      if (!snoop_busy[b][idx]) begin
+      target = snoop_target(b);
+      if (!snoop_busy[b][idx] && target >= 0) begin
         logic [37:0] line;
         line = random_line();
         snoop_busy[b][idx] = 1;
-        snoop_core[b][idx] = (flood == "snoop") ? flood_target : $urandom_range(N - 1);
+        snoop_core[b][idx] = target;
+        snoop_to_core[b][target] = idx;
+        snoop_at_port[b][idx] = 0;
         if (flood == "snoop") flood_sent++;
         snoop_line[b][idx] = line;
         pending_snoop[b] = 1;
@@ -727,6 +1046,7 @@ module tb_port;
     bank_snp_stag[b*8+:8] = {2'(b), 6'(pending_snoop_idx[b])};
     if (pending_snoop[b] && xbar_snp_ready[b*N+pending_snoop_core[b]]) begin
       pending_snoop[b] = 0;
+      snoop_handoff[b][pending_snoop_idx[b]] = cycle;
       total_snoops++;
       if (flood == "snoop") begin
         snoop_wait_start[b] = cycle;
@@ -876,6 +1196,7 @@ module tb_port;
 
   initial begin
     int cycles;
+    int credit_wait;
     if (!$value$plusargs("requests=%d", requests_target)) requests_target = 300;
     if (!$value$plusargs("snoops=%d", snoop_pct)) snoop_pct = 30;
     if (!$value$plusargs("writebacks=%d", writeback_pct)) writeback_pct = 20;
@@ -887,6 +1208,8 @@ module tb_port;
     if (!$value$plusargs("messages=%d", flood_messages)) flood_messages = 4000;
     if (!$value$plusargs("slot_hold=%d", slot_hold)) slot_hold = 4;
     if (!$value$plusargs("snp_credit_pct=%d", snp_credit_pct)) snp_credit_pct = 100;
+    if (!$value$plusargs("early=%d", early_pct)) early_pct = 0;
+    if (early_pct > 0 && flood != "") fail("early responses need mixed traffic");
     if (flood != "") begin
       requests_target = 0;
       writeback_pct   = 0;
@@ -902,6 +1225,15 @@ module tb_port;
 
     errors = 0;
     passed = 0;
+    early_one = 0;
+    early_several = 0;
+    early_queued = 0;
+    blind_answers = 0;
+    arrival_answers = 0;
+    second_answers = 0;
+    wrong_index_sent = 0;
+    no_bank_sent = 0;
+    injected_withdrawn = 0;
     hit_latency_min = 1 << 30;
     hit_latency_max = 0;
     hit_latency_count = 0;
@@ -930,7 +1262,14 @@ module tb_port;
       rsp_beats[c] = 0;
       srsp_waiting[c] = 0;
       srsp_served[c] = 0;
+      kept_sent[c] = 0;
+      kept_taken[c] = 0;
+      aim_state[c] = AIM_OFF;
       for (int t = 0; t < 64; t++) txn_busy[c][t] = 0;
+      for (int t = 0; t < 256; t++) begin
+        port_open[c][t]  = 0;
+        snoop_seen[c][t] = -1;
+      end
     end
     for (int b = 0; b < BANKS; b++) begin
       for (int c = 0; c < N; c++) begin
@@ -939,7 +1278,12 @@ module tb_port;
         srsp_slot_busy[b][c] = 0;
       end
       for (int t = 0; t < 32; t++) tracker_busy[b][t] = 0;
-      for (int t = 0; t < 64; t++) snoop_busy[b][t] = 0;
+      for (int t = 0; t < 64; t++) begin
+        snoop_busy[b][t] = 0;
+        snoop_at_port[b][t] = 0;
+        snoop_handoff[b][t] = 0;
+      end
+      for (int c = 0; c < N; c++) snoop_to_core[b][c] = -1;
       srsp_beat_seen[b] = 0;
       pending_snoop[b] = 0;
       pending_snoop_idx[b] = 0;
@@ -1048,12 +1392,14 @@ module tb_port;
 
     // random traffic
     cycles = 0;
+    credit_wait = 0;
     while (cycles < 200000) begin
       bit done;
       @(negedge clk);
       for (int c = 0; c < N; c++) core_step(c);
       for (int b = 0; b < BANKS; b++) bank_drive_ready(b);
       #1;
+      for (int c = 0; c < N; c++) if (xbar_srsp_take[c] && adp_srsp_last[c]) kept_taken[c]++;
       if (flood == "srsp") srsp_fairness(flood_target);
       for (int b = 0; b < BANKS; b++) bank_step(b);
       cycles++;
@@ -1061,7 +1407,8 @@ module tb_port;
       for (int c = 0; c < N; c++) begin
         if (requests_sent[c] < requests_target || responses_done[c] < requests_target
             || wb_outstanding[c] != 0 || srsp_pending[c].size() != 0
-            || srsp_sent[c].size() != 0 || ack_pending[c].size() != 0)
+            || srsp_sent[c].size() != 0 || ack_pending[c].size() != 0
+            || injected[c].size() != 0 || srsp_beat[c] != 0)
           done = 0;
       end
       if (flood != "" && flood_sent < flood_messages) done = 0;
@@ -1070,6 +1417,22 @@ module tb_port;
         for (int t = 0; t < 64; t++) if (snoop_busy[b][t]) done = 0;
         for (int t = 0; t < 32; t++) if (tracker_busy[b][t]) done = 0;
       end
+
+      // every SRSP credit comes back, dropped messages included
+      if (done) begin
+        for (int c = 0; c < N; c++) begin
+          if (core_srsp_credits[c] != 2) begin
+            done = 0;
+            if (credit_wait > 40)
+              fail($sformatf(
+                   "core %0d holds %0d of its 2 SRSP credits after the traffic drained",
+                   c,
+                   core_srsp_credits[c]
+                   ));
+          end
+        end
+        credit_wait++;
+      end else credit_wait = 0;
       if (done) break;
     end
     if (cycles >= 200000) fail("traffic did not drain");
@@ -1107,6 +1470,26 @@ module tb_port;
                snoop_wait_max, snoop_wait_cycles_max);
       if (least * BANKS * 2 < flood_messages)
         fail($sformatf("a bank had only %0d snoops taken", least));
+    end
+    if (early_pct > 0) begin
+      string missing;
+      $display(
+          "port: early responses %0d one cycle and %0d more cycles ahead of their snoop, %0d of them queued behind a kept message",
+          early_one, early_several, early_queued);
+      $display(
+          "port: %0d blind answers in their snoop's cycle, %0d answers sent as the snoop arrived, %0d withdrawn",
+          blind_answers, arrival_answers, injected_withdrawn);
+      $display("port: %0d second answers, %0d wrong indices, %0d banks not built", second_answers,
+               wrong_index_sent, no_bank_sent);
+      missing = "";
+      if (early_one == 0) missing = {missing, " one cycle ahead"};
+      if (early_several == 0) missing = {missing, " more cycles ahead"};
+      if (early_queued == 0) missing = {missing, " queued"};
+      if (blind_answers == 0) missing = {missing, " blind"};
+      if (second_answers == 0) missing = {missing, " second answer"};
+      if (wrong_index_sent == 0) missing = {missing, " wrong index"};
+      if (BANKS < 4 && no_bank_sent == 0) missing = {missing, " bank not built"};
+      if (missing != "") fail({"early response cases never sent:", missing});
     end
     passed = errors == 0;
     $finish;
