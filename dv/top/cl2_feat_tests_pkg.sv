@@ -135,6 +135,7 @@ package cl2_feat_tests_pkg;
         return 1;
         "io_slots_full", "io_strobe_shapes", "io_same_line_ids", "io_w_timing", "io_slot_owned": return 1;
         "link_first_credit", "stray_snp_resp", "apb_read_pwdata": return 1;
+        "early_snp_resp": return 1;
         "way15_waiters", "way15_pinned", "snoop_s_to_invalidate", "snoop_shared_resp_i", "pf_cover_lowered": return 1;
         default: return 0;
       endcase
@@ -236,6 +237,7 @@ package cl2_feat_tests_pkg;
         "io_slot_owned": test_io_slot_owned();
         "link_first_credit": test_link_first_credit();
         "stray_snp_resp": test_stray_snp_resp();
+        "early_snp_resp": test_early_snp_resp();
         "apb_read_pwdata": test_apb_read_pwdata();
         "way15_waiters": test_way15_waiters();
         "way15_pinned": test_way15_pinned();

@@ -397,6 +397,307 @@
       env.finish();
     endtask
 
+    // SNOOP RESPONSES AHEAD OF THEIR SNOOP
+    // The owner of a line sends a snoop response with the tag of the snoop
+    // that the requester's request will bring, before that snoop reaches its
+    // port. The response answers no snoop and must be dropped with its
+    // credit returned, and the owner's own answer to the snoop decides the
+    // line. A response in the cycle the snoop is sent answers that snoop.
+    // Cases, chosen with +early:
+    //   report    SnpRespI 8 cycles ahead, SNP credits flowing
+    //   one       SnpRespI one cycle ahead
+    //   same      SnpRespIData in the snoop's own cycle, taken as the answer
+    //   behind    SnpRespI one cycle ahead, right behind a WriteBack
+    //   behind_e  SnpRespSData with random data for a line in E, right behind
+    //             a WriteBack, then a third core's ReadShared
+    // Except in the report case the test hands out the owner's SNP credits,
+    // so the snoop waits in the L2 and leaves in a cycle the test chooses.
+    int early_owner = -1;  // core watched
+    bit early_hold;  // its SNP credits go out only as pulses
+    int early_held;  // credits it owes the L2
+    longint early_pulse_at = -1;
+    longint early_pulsed = -1;
+    longint early_snp_cycle[line_t];  // last snoop of a line to the owner
+    bit [7:0] early_snp_stag[line_t];
+    int early_messages;  // SRSP messages of the owner
+    bit early_second_beat;
+    longint early_credits[$];  // cycles of the owner's SRSP credits
+    cl2_srsp_message early_message;
+    int early_index = -1;  // its number among the owner's messages
+    longint early_sent = -1;
+    bit early_answers;  // the early message answers the snoop of its line
+
+    task early_gate();
+      forever begin
+        @(negedge env.sys.clk);
+        #2;
+        if (early_owner >= 0 && !env.in_reset) begin
+          cl2_l1_agent agent = env.agents[early_owner];
+          virtual cl2_core_if vif = agent.vif;
+          if (early_hold && vif.snp_credit) begin
+            vif.snp_credit = 0;
+            agent.snp_credits_at_l2--;
+            early_held++;
+          end else if (!early_hold && !vif.snp_credit && early_held > 0) begin
+            vif.snp_credit = 1;
+            agent.snp_credits_at_l2++;
+            early_held--;
+          end
+          if (early_hold && early_pulse_at == env.cycle) begin
+            if (early_held == 0) fail($sformatf("core %0d has no SNP credit to pulse", early_owner));
+            vif.snp_credit = 1;
+            agent.snp_credits_at_l2++;
+            early_held--;
+            early_pulsed = env.cycle;
+          end
+        end
+      end
+    endtask
+
+    task early_watch();
+      forever begin
+        @(negedge env.sys.clk);
+        #3;
+        if (early_owner >= 0 && !env.in_reset) begin
+          virtual cl2_core_if vif = env.agents[early_owner].vif;
+          if (vif.snp_valid) begin
+            early_snp_cycle[line_t'(vif.snp_addr)] = env.cycle;
+            early_snp_stag[line_t'(vif.snp_addr)] = vif.snp_stag;
+          end
+          if (vif.srsp_valid && early_second_beat) early_second_beat = 0;
+          else if (vif.srsp_valid) begin
+            early_messages++;
+            early_second_beat = !vif.srsp_last;
+            if (early_message != null && early_index < 0 && vif.srsp_opcode == early_message.opcode &&
+                line_t'(vif.srsp_addr) == early_message.line && vif.srsp_stag == early_message.stag) begin
+              early_index = early_messages;
+              early_sent = env.cycle;
+              $display("[%0d] EARLY core %0d sends opcode %0d for %h with tag %h", env.cycle, early_owner,
+                       early_message.opcode, early_message.line, early_message.stag);
+            end
+          end
+          if (vif.srsp_credit) early_credits.push_back(env.cycle);
+        end
+      end
+    endtask
+
+    // The agent takes a snoop just before the clock edge and answers it at
+    // the next negative edge. A snoop that the early message answers is
+    // taken away at the edge in between, and the owner moves to I.
+    task early_take();
+      forever begin
+        @(posedge env.sys.clk);
+        if (early_answers) begin
+          cl2_l1_agent agent = env.agents[early_owner];
+          foreach (agent.snoops[i])
+            if (agent.snoops[i].line == early_message.line) begin
+              cl2_snoop snoop = agent.snoops[i];
+              agent.snoops.delete(i);
+              model.snoop_answer(early_owner, snoop.opcode, early_message.opcode, snoop.line, early_message.data);
+              agent.set_state(snoop.line, MESI_I);
+              agent.snp_return.push_back(env.cycle);
+              early_answers = 0;
+              break;
+            end
+        end
+      end
+    endtask
+
+    task automatic early_own(int core, line_t la, bit shared, int limit);
+      bit done;
+      if (shared) load(core, la, 0);
+      else store(core, la, WORDS - 1);
+      wait_line(core, la, env.cycle + limit, done);
+      if (!done) fail($sformatf("core %0d %s by cycle %0d", core, pending_text(core, la), env.cycle));
+      if (env.agents[core].get_state(la) != (shared ? MESI_E : MESI_M))
+        fail($sformatf("core %0d holds %h in %s, %s expected", core, la, env.agents[core].get_state(la).name(),
+                       shared ? "E" : "M"));
+    endtask
+
+    // Request that snoops the owner, with the cycle it left on REQ
+    task automatic early_request(int core, line_t la, bit shared, int limit, output longint sent);
+      cl2_l1_agent agent = env.agents[core];
+      longint start;
+      env.wait_idle();
+      next_cycle();
+      start = env.cycle;
+      if (shared) load(core, la, 0);
+      else store(core, la, 0);
+      while (!(agent.busy.exists(la) && agent.busy[la].req_cycle >= 0) && env.cycle < start + limit) next_cycle();
+      if (!agent.busy.exists(la)) fail($sformatf("core %0d %s %h done or never started by cycle %0d", core,
+                                                 shared ? "ReadShared" : "ReadUnique", la, env.cycle));
+      if (agent.busy[la].req_cycle < 0) fail($sformatf("core %0d %s", core, pending_text(core, la)));
+      sent = agent.busy[la].req_cycle;
+    endtask
+
+    task automatic early_snoop_seen(int owner, line_t la, longint deadline);
+      while (!early_snp_cycle.exists(la) && env.cycle < deadline) next_cycle();
+      if (!early_snp_cycle.exists(la))
+        fail($sformatf("no snoop of %h reached core %0d by cycle %0d", la, owner, env.cycle));
+    endtask
+
+    task test_early_snp_resp();
+      string kind = "report";
+      int limit = arg("limit", 2000);
+      int hold = arg("hold", 100);  // cycles a snoop waits for its credit
+      int owner = arg("owner", 1);
+      int requester = arg("requester", 5);
+      int reader = arg("reader", 0);
+      int bank = arg("bank", geom.banks - 1);
+      int written_bank = arg("written_bank", bank);  // of the WriteBack ahead
+      int gap, lead, delay, earlier;
+      bit shared, behind, gated, done;
+      line_t learned, la, written;
+      line_data_t owner_data;
+      bit [7:0] stag;
+      longint sent, base, due, planned, snooped, credit;
+      string start, opname, what;
+      cl2_l1_request result;
+      line_t pool[$];
+
+      void'($value$plusargs("early=%s", kind));
+      if (!(kind inside {"report", "one", "same", "behind", "behind_e"})) fail({"unknown case ", kind});
+      shared = kind == "behind_e";
+      behind = kind inside {"behind", "behind_e"};
+      gated = kind != "report";
+      gap = arg("gap", kind == "report" ? 8 : kind == "same" ? 0 : 1);
+      lead = behind ? 3 : 1;
+      early_owner = owner;
+      early_hold = gated;
+      set_latency(4, 30);
+      fork
+        early_gate();
+        early_watch();
+        early_take();
+      join_none
+      bring_up();
+      clear_errors();
+
+      // Tag and timing of the snoop from the same requests on another line
+      learned = fresh_line(bank, 0);
+      early_own(owner, learned, shared, limit);
+      early_request(requester, learned, shared, limit, sent);
+      if (gated) begin
+        while (env.cycle < sent + hold) next_cycle();
+        early_pulse_at = env.cycle;
+      end
+      early_snoop_seen(owner, learned, env.cycle + limit);
+      stag = early_snp_stag[learned];
+      delay = int'(early_snp_cycle[learned] - (gated ? early_pulsed : sent));
+      wait_line(requester, learned, env.cycle + limit, done);
+      if (!done) fail($sformatf("core %0d %s by cycle %0d", requester, pending_text(requester, learned), env.cycle));
+      start = gated ? "credit pulse" : "request";
+      $display("[%0d] EARLY snoop of %h to core %0d: tag %h, %0d cycles after the %s", env.cycle, learned, owner, stag,
+               delay, start);
+
+      // Owner and request
+      la = fresh_line(bank, 1 % geom.sets);
+      written = fresh_line(written_bank, 2 % geom.sets);
+      early_own(owner, la, shared, limit);
+      if (behind) early_own(owner, written, 0, limit);
+      owner_data = env.agents[owner].contents[la];
+      earlier = snoops_to(la, owner);
+      early_request(requester, la, shared, limit, sent);
+
+      // Early message and the snoop's credit
+      early_message = new();
+      early_message.line = la;
+      early_message.stag = stag;
+      case (kind)
+        "same": begin
+          early_message.opcode = CL2_SRSP_INV_DATA;
+          early_message.data = owner_data;
+        end
+        "behind_e": begin
+          early_message.opcode = CL2_SRSP_SHARED_DATA;
+          for (int w = 0; w < WORDS; w++) early_message.data[w*64+:64] = {$urandom(), $urandom()};
+        end
+        default: early_message.opcode = CL2_SRSP_INV;
+      endcase
+      opname = early_message.opcode == CL2_SRSP_INV ? "SnpRespI" :
+          early_message.opcode == CL2_SRSP_INV_DATA ? "SnpRespIData" : "SnpRespSData";
+      if (gated) begin
+        base = env.cycle > sent + hold ? env.cycle : sent + hold;
+        due = base + (lead > delay - gap ? lead : delay - gap);
+        early_pulse_at = due + gap - delay;
+      end else begin
+        due = sent + delay - gap;
+        if (due - lead <= env.cycle)
+          fail($sformatf("snoop of %h expected in cycle %0d, too soon for a response %0d cycles ahead", la,
+                         sent + delay, gap));
+      end
+      while (env.cycle < due - lead) next_cycle();
+      early_answers = kind == "same";
+      if (behind) env.agents[owner].release_line(written);
+      env.agents[owner].srsp_queue.push_back(early_message);
+      what = $sformatf("%s of core %0d for %h with tag %h", opname, owner, la, early_message.stag);
+
+      // Timing as planned
+      early_snoop_seen(owner, la, due + limit);
+      snooped = early_snp_cycle[la];
+      if (early_index < 0) fail($sformatf("%s never left the core", what));
+      if (early_snp_stag[la] != early_message.stag)
+        fail($sformatf("%s: the snoop came with tag %h in cycle %0d, the case was not tested", what, early_snp_stag[la],
+                       snooped));
+      planned = gated ? due + gap : sent + delay;
+      if (early_sent != due || (gated ? snooped != planned : snooped <= early_sent))
+        fail($sformatf("%s left in cycle %0d and the snoop came in cycle %0d, planned %0d and %0d", what, early_sent,
+                       snooped, due, planned));
+      what = $sformatf("%s sent in cycle %0d, snoop in cycle %0d", what, early_sent, snooped);
+
+      // Requester served by the owner's answer
+      wait_line(requester, la, snooped + limit, done);
+      if (!done)
+        fail($sformatf("%s: core %0d %s by cycle %0d", what, requester, pending_text(requester, la), env.cycle));
+      result = last(requester, la);
+      if (result.rsp_opcode != (shared ? CL2_RSP_DATA_SHARED : CL2_RSP_DATA_UNIQUE) ||
+          result.rsp_status != CL2_STATUS_OKAY)
+        issue($sformatf("%s: core %0d got %s status %0d", what, requester, cl2_ref_model::rsp_name(result.rsp_opcode),
+                        result.rsp_status));
+      else if (env.agents[requester].contents[la][CL2_LINE_W-1:64] != owner_data[CL2_LINE_W-1:64])
+        issue($sformatf("%s: core %0d got %h, core %0d held %h", what, requester, env.agents[requester].contents[la],
+                        owner, owner_data));
+      if (snoops_to(la, owner) - earlier != 1)
+        issue($sformatf("%s: %0d snoops of %h to core %0d", what, snoops_to(la, owner) - earlier, la, owner));
+      if (shared ? env.agents[requester].get_state(la) != MESI_S || env.agents[owner].get_state(la) == MESI_M ||
+                   env.agents[owner].get_state(la) == MESI_E :
+                   env.agents[requester].get_state(la) != MESI_M || env.agents[owner].get_state(la) != MESI_I)
+        issue($sformatf("%s: core %0d holds %s, core %0d holds %s", what, requester,
+                        env.agents[requester].get_state(la).name(), owner, env.agents[owner].get_state(la).name()));
+      if (!shared && model.owners(la) != 1) issue($sformatf("%s: %0d owners of %h", what, model.owners(la), la));
+
+      // Credit of the early message
+      while (early_credits.size() < early_index + CL2_SRSP_CREDITS && env.cycle < snooped + limit) next_cycle();
+      if (early_credits.size() < early_index + CL2_SRSP_CREDITS)
+        fail($sformatf("%s: its SRSP credit not returned by cycle %0d", what, env.cycle));
+      credit = early_credits[early_index+CL2_SRSP_CREDITS-1];
+      if (behind && credit <= snooped)
+        fail($sformatf("%s: its credit came back in cycle %0d, so it did not wait in the port past the snoop", what,
+                       credit));
+      $display("[%0d] EARLY %s, credit back in cycle %0d, core %0d granted", env.cycle, what, credit, requester);
+
+      // ReadShared of a third core
+      if (shared) begin
+        load(reader, la, 0);
+        wait_line(reader, la, env.cycle + limit, done);
+        if (!done) fail($sformatf("%s: core %0d %s by cycle %0d", what, reader, pending_text(reader, la), env.cycle));
+        result = last(reader, la);
+        if (result.rsp_status != CL2_STATUS_OKAY || env.agents[reader].contents[la] != owner_data)
+          issue($sformatf("%s: core %0d ReadShared got %s status %0d data %h, %h expected", what, reader,
+                          cl2_ref_model::rsp_name(result.rsp_opcode), result.rsp_status,
+                          env.agents[reader].contents[la], owner_data));
+      end
+      fail_on_issues(what);
+
+      // Owner and port afterwards, SNP credits flowing
+      early_hold = 0;
+      stray_after(owner, requester, bank, limit, what);
+      env.make_pool(pool, 24, geom.sets, geom.banks, 1 << 16);
+      env.random_traffic(pool, 40);
+      env.wait_idle();
+      env.finish();
+    endtask
+
     // APB READS WITH PWDATA CHANGING
     // PWDATA carries nothing in a read, so a read whose PWDATA differs
     // between its setup and access phases, with PSTRB low, is legal.
