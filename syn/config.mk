@@ -137,10 +137,12 @@ endif
 # picosecond negative after extraction.
 export HOLD_SLACK_MARGIN = 10
 
-# cl2_wbslot drives wb_want, wb_need_ack and wb_p4_data from its registers
-# through a gate or none. Repaired to 10 ps after global routing, wb_want[2]
-# came out at -1.6 ps at BC after extraction, so this unit repairs to 25 ps.
-ifeq ($(UNIT),cl2_wbslot)
+# cl2_wbslot drives wb_want, wb_need_ack and wb_p4_data, and
+# cl2_core_adapter its SRSP beat, from registers through a gate or none.
+# Repaired to 10 ps after global routing, wb_want[2] came out at -1.6 ps and
+# adp_srsp_data[142] at -0.5 ps at BC after extraction, so these units
+# repair to 25 ps.
+ifneq ($(filter $(UNIT),cl2_wbslot cl2_core_adapter),)
 export HOLD_SLACK_MARGIN = 25
 endif
 
