@@ -167,6 +167,25 @@ package cl2_ref_pkg;
     cl2_amo_guess guesses[WORDS][$];
   endclass
 
+  // SNOOPS AT THE CORE PORTS
+  // A snoop is outstanding at its core's port from its SNP cycle until the
+  // first beat of the core's answer. A snoop response sent while no snoop
+  // with its tag is outstanding there is a stray, which the L2 drops.
+  class cl2_port_snoop;
+    bit opcode;
+    line_t line;
+    bit [7:0] stag;
+    longint cycle;
+  endclass
+
+  class cl2_stray;
+    bit [2:0] opcode;
+    line_t line;
+    bit [7:0] stag;
+    line_data_t data;
+    longint cycle;
+  endclass
+
   // REFERENCE MODEL
   // Transaction-level model of the cache, its directory and memory. Each
   // method is called when the event is seen at a port; the method checks the
@@ -497,6 +516,87 @@ package cl2_ref_pkg;
       snoop_response(core, taken, la, data);
     endfunction
 
+    // PORT SNOOPS AND STRAY RESPONSES
+    cl2_port_snoop port_snoops[CL2_NCORE][int];  // outstanding at the port, by tag
+    cl2_stray strays[CL2_NCORE][$];  // recent strays of each core
+    int stray_window = 64;  // cycles a stray is kept for the early-response count
+    int stat_strays[4];  // by opcode
+    int stat_strays_absent_bank;  // bank field of a bank the build lacks
+    int stat_strays_early;  // the snoop named by the tag came to the core later
+    int stat_strays_early_near;  // of those, within 16 cycles
+    int stat_strays_answering;  // sent in the cycle of the snoop it names
+    int stat_strays_answering_other_line;  // of those, with the address of another line
+
+    // Snoop seen on SNP. Returns 1 when a stray the core sent in the same
+    // cycle answers it, with the answer already applied.
+    function bit port_snoop(int core, bit opcode, line_t la, bit [7:0] stag);
+      cl2_port_snoop snoop;
+      string where = $sformatf("core %0d snoop %h tag %h", core, la, stag);
+      if (port_snoops[core].exists(int'(stag)))
+        error({where, $sformatf(" while its tag is outstanding for %h", port_snoops[core][int'(stag)].line)});
+      if (int'(stag[7:6]) >= geom.banks) error({where, " names a bank the build lacks"});
+      for (int i = strays[core].size() - 1; i >= 0; i--) begin
+        cl2_stray stray = strays[core][i];
+        if (stray.stag != stag) continue;
+        strays[core].delete(i);
+        if (stray.cycle == cycle) begin
+          stat_strays_answering++;
+          if (stray.line != la) stat_strays_answering_other_line++;
+          note({where, $sformatf(" answered by the response %0d sent in its cycle", stray.opcode)});
+          // The L2 keeps its own copy, which the model does not follow
+          if (holder_state(core, la) == MESI_M && !(stray.opcode inside {CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA}))
+            error({where, " answered without data by a response sent in its cycle, the line is M"});
+          snoop_answer(core, opcode, stray.opcode, la, stray.data);
+          return 1;
+        end
+        stat_strays_early++;
+        if (stray.cycle >= cycle - 16) stat_strays_early_near++;
+      end
+      snoop = new();
+      snoop.opcode = opcode;
+      snoop.line = la;
+      snoop.stag = stag;
+      snoop.cycle = cycle;
+      port_snoops[core][int'(stag)] = snoop;
+      return 0;
+    endfunction
+
+    // First beat of a snoop response. An answer closes the snoop its tag
+    // names. A stray must name no snoop outstanding at the port, and it has
+    // no effect unless a snoop with its tag is sent in the same cycle.
+    function void port_response(int core, bit answer, bit [2:0] opcode, line_t la, bit [7:0] stag, line_data_t data);
+      cl2_stray stray;
+      bit open = port_snoops[core].exists(int'(stag));
+      if (answer) begin
+        if (!open) error($sformatf("core %0d answers tag %h, which is not outstanding at its port", core, stag));
+        port_snoops[core].delete(int'(stag));
+        return;
+      end
+      if (open)
+        error($sformatf("core %0d stray response %0d tag %h names the snoop of %h outstanding at its port", core,
+                        opcode, stag, port_snoops[core][int'(stag)].line));
+      stray = new();
+      stray.opcode = opcode;
+      stray.line = la;
+      stray.stag = stag;
+      stray.data = data;
+      stray.cycle = cycle;
+      strays[core].push_back(stray);
+      while (strays[core].size() > 0 && strays[core][0].cycle < cycle - stray_window) void'(strays[core].pop_front());
+      stat_strays[opcode[1:0]]++;
+      if (int'(stag[7:6]) >= geom.banks) stat_strays_absent_bank++;
+      note($sformatf("core %0d stray response %0d %h tag %h", core, opcode, la, stag));
+    endfunction
+
+    function void port_drop(int core);
+      port_snoops[core].delete();
+      strays[core].delete();
+    endfunction
+
+    function int strays_sent();
+      return stat_strays[0] + stat_strays[1] + stat_strays[2] + stat_strays[3];
+    endfunction
+
     // WriteBack (dirty) or Evict (clean) sent by a core
     function void release_line(int core, bit writeback, line_t la, bit [5:0] txn, line_data_t data);
       cl2_line_record record = line(la);
@@ -664,6 +764,7 @@ package cl2_ref_pkg;
       io_versions.delete();
       io_reads_open.delete();
       cleaning.delete();
+      foreach (port_snoops[c]) port_drop(c);
     endfunction
 
     function void report();
@@ -674,6 +775,10 @@ package cl2_ref_pkg;
                stat_stores);
       $display("MODEL races: snoop_crossing_release=%0d upgrade_lost=%0d shared_without_holder=%0d (chain %0d, copy gone %0d)",
                stat_snoop_crossing, stat_upgrade_lost, stat_shared_uncached, stat_shared_chain, stat_shared_lost);
+      if (strays_sent() > 0)
+        $display("MODEL strays I=%0d S=%0d IData=%0d SData=%0d absent_bank=%0d early=%0d (within 16 cycles %0d) answering=%0d (other line %0d)",
+                 stat_strays[0], stat_strays[1], stat_strays[2], stat_strays[3], stat_strays_absent_bank,
+                 stat_strays_early, stat_strays_early_near, stat_strays_answering, stat_strays_answering_other_line);
     endfunction
 
     // FAR ATOMICS

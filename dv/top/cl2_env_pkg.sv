@@ -458,6 +458,7 @@ package cl2_env_pkg;
     cl2_invariant_checker invariants;
     cl2_l1_knobs knobs;
     cl2_l1_agent agents[CL2_NCORE];
+    cl2_snoop_board snoop_board;
     cl2_axi_memory mems[2];
     cl2_b_memory memory_at_b;
     cl2_fill_errors fill_errors;
@@ -496,7 +497,13 @@ package cl2_env_pkg;
       model = new(geom);
       invariants = new(model);
       knobs = new();
-      foreach (agents[c]) agents[c] = new(c, cores[c], model, invariants, knobs);
+      void'($value$plusargs("early_srsp=%d", knobs.early_srsp_pct));
+      void'($value$plusargs("early_srsp_meet=%d", knobs.early_srsp_meet));
+      snoop_board = new();
+      foreach (agents[c]) begin
+        agents[c] = new(c, cores[c], model, invariants, knobs);
+        agents[c].board = snoop_board;
+      end
       begin
         int traced;
         if ($value$plusargs("trace_core=%d", traced)) agents[traced].trace = 1;
@@ -693,20 +700,30 @@ package cl2_env_pkg;
     endfunction
 
     // Waits until nothing is in flight anywhere, then reads the arrays. The
-    // spontaneous evictions of the L1s are held off meanwhile.
+    // spontaneous evictions and stray snoop responses of the L1s are held
+    // off meanwhile.
     task check_inclusion(string where);
       int quiet = 0;
       int evict_permille = knobs.evict_permille;
+      int early_srsp_pct = knobs.early_srsp_pct;
       if (!l2_view.bound) fail("no inclusion checker is bound into the testbench");
       knobs.evict_permille = 0;
+      knobs.early_srsp_pct = 0;
       while (quiet < incl_quiet) begin
         wait_cycles(1);
         quiet = all_idle() ? quiet + 1 : 0;
       end
+      // A stray is dropped with its credit returned
+      if (early_srsp_pct > 0)
+        foreach (agents[c])
+          if (agents[c].link_up && agents[c].srsp_credits != CL2_SRSP_CREDITS)
+            model.error($sformatf("core %0d holds %0d of its %0d SRSP credits with nothing in flight (%s)", c,
+                                  agents[c].srsp_credits, CL2_SRSP_CREDITS, where));
       incl_where = where;
       incl_state = INCL_REQUESTED;
       do wait_cycles(1); while (incl_state != INCL_IDLE);
       knobs.evict_permille = evict_permille;
+      knobs.early_srsp_pct = early_srsp_pct;
     endtask
 
     // SEQUENCING

@@ -15,6 +15,8 @@ package cl2_l1_pkg;
     int srsp_pct = 100;
     int evict_permille = 0;  // spontaneous eviction chance per cycle
     int drop_on_shared_pct = 0;  // chance of answering a SnpShared with an I response
+    int early_srsp_pct = 0;  // chance per free SRSP cycle of a response to no outstanding snoop
+    bit early_srsp_meet = 0;  // a stray may go in a cycle in which its snoop can come
   endclass
 
   typedef enum {
@@ -57,6 +59,7 @@ package cl2_l1_pkg;
     bit [7:0] stag;
     bit [5:0] txn;
     line_data_t data;
+    bit answer;  // answers a snoop the core received
   endclass
 
   class cl2_snoop;
@@ -64,6 +67,31 @@ package cl2_l1_pkg;
     line_t line;
     bit [7:0] stag;
     longint due;
+  endclass
+
+  // Recent snoops at every core port, shared by the agents
+  class cl2_seen_snoop;
+    int core;
+    line_t line;
+    bit [7:0] stag;
+    longint cycle;
+
+    function new(int core, line_t line, bit [7:0] stag, longint cycle);
+      this.core = core;
+      this.line = line;
+      this.stag = stag;
+      this.cycle = cycle;
+    endfunction
+  endclass
+
+  class cl2_snoop_board;
+    cl2_seen_snoop seen[$];
+    int limit = 64;
+
+    function void add(cl2_seen_snoop entry);
+      seen.push_back(entry);
+      if (seen.size() > limit) void'(seen.pop_front());
+    endfunction
   endclass
 
   class cl2_ack;
@@ -189,6 +217,8 @@ package cl2_l1_pkg;
       acks.delete();
       rsp_current = null;
       first_req_credit_cycle = -1;
+      own_snoops.delete();
+      model.port_drop(id);
     endfunction
 
     function mesi_t get_state(line_t la);
@@ -358,6 +388,7 @@ package cl2_l1_pkg;
       message.line = snoop.line;
       message.stag = snoop.stag;
       message.opcode = opcode;
+      message.answer = 1;
       if (opcode inside {CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA}) message.data = contents[snoop.line];
       note($sformatf("chosen answer %0d to snoop %0d of %h in %s", opcode, snoop.opcode, snoop.line,
                      get_state(snoop.line).name()));
@@ -382,6 +413,7 @@ package cl2_l1_pkg;
       end
       message.line = snoop.line;
       message.stag = snoop.stag;
+      message.answer = 1;
       if (!to_invalid) begin
         case (current_state)
           MESI_M, MESI_E: message.opcode = with_data ? CL2_SRSP_SHARED_DATA : CL2_SRSP_SHARED;
@@ -396,6 +428,101 @@ package cl2_l1_pkg;
       if (message.opcode inside {CL2_SRSP_SHARED, CL2_SRSP_SHARED_DATA}) set_state(snoop.line, MESI_S);
       else if (current_state != MESI_I) set_state(snoop.line, MESI_I);
       srsp_queue.push_back(message);
+      snp_return.push_back(cycle + $urandom_range(knobs.credit_delay));
+    endfunction
+
+    // STRAY SNOOP RESPONSES
+    // With early_srsp_pct set the core now and then sends a snoop response
+    // that answers no snoop outstanding at its port. Most of them carry a
+    // tag that may soon come back on SNP: that of a snoop another core just
+    // got for a line this core holds, or of an earlier snoop of this core.
+    // The others name any entry of a bank, or a bank the build lacks.
+    typedef enum {
+      STRAY_SHARER,  // snoop of another core for a line this core holds
+      STRAY_OWN,  // earlier snoop of this core
+      STRAY_OTHER,  // snoop of another core
+      STRAY_ANY,  // any index of a bank of the build
+      STRAY_ABSENT  // bank the build lacks
+    } stray_kind_t;
+
+    cl2_snoop_board board;
+    cl2_seen_snoop own_snoops[$];  // recent snoops of this core
+
+    function bit [7:0] stray_tag(output line_t la, output stray_kind_t kind);
+      cl2_seen_snoop candidates[$];
+      int banks = model.geom.banks;
+      int roll = $urandom_range(99);
+      kind = roll < 40 ? STRAY_SHARER : roll < 65 ? STRAY_OWN : roll < 80 ? STRAY_OTHER : STRAY_ANY;
+      case (kind)
+        STRAY_SHARER:
+        foreach (board.seen[i])
+          if (board.seen[i].core != id && cycle - board.seen[i].cycle < 128 && get_state(board.seen[i].line) != MESI_I)
+            candidates.push_back(board.seen[i]);
+        STRAY_OWN: candidates = own_snoops;
+        STRAY_OTHER: foreach (board.seen[i]) if (board.seen[i].core != id) candidates.push_back(board.seen[i]);
+        default: ;
+      endcase
+      if (candidates.size() > 0) begin
+        cl2_seen_snoop pick = candidates[$urandom_range(candidates.size() - 1)];
+        la = pick.line;
+        return pick.stag;
+      end
+      la = line_t'({$urandom(), $urandom()});
+      if (banks < 4 && roll >= 90) begin
+        kind = STRAY_ABSENT;
+        return {2'($urandom_range(3, banks)), 6'($urandom_range(63))};
+      end
+      kind = STRAY_ANY;
+      return {2'($urandom_range(banks - 1)), 6'($urandom_range(63))};
+    endfunction
+
+    // A SnpRespI that any snoop of the bank could take as its answer: no
+    // line of the bank is M, and no WriteBack or Evict of one waits to go
+    function bit answers_bank(int bank);
+      foreach (state[la]) if (state[la] == MESI_M && model.geom.bank_of(la) == bank) return 0;
+      foreach (srsp_queue[i])
+        if (srsp_queue[i].opcode inside {CL2_SRSP_WRITEBACK, CL2_SRSP_EVICT} &&
+            model.geom.bank_of(srsp_queue[i].line) == bank)
+          return 0;
+      return 1;
+    endfunction
+
+    // A snoop sent in the stray's first cycle with the stray's tag takes
+    // the stray as its answer, and the L2 can send one only while it holds
+    // an SNP credit. A stray that may meet its snoop is therefore sent while
+    // the L2 holds no credit, and a data stray only when it also gets none
+    // in that cycle. With early_srsp_meet set, a SnpRespI that any snoop of
+    // its bank may take also goes while the L2 holds credits. A tag of a
+    // bank the build lacks never meets a snoop.
+    function cl2_srsp_message stray_message(bit snoop_now, bit snoop_next);
+      cl2_srsp_message message = new();
+      stray_kind_t kind;
+      bit [7:0] stag = stray_tag(message.line, kind);
+      bit [2:0] opcode = 3'($urandom_range(3));
+      if (model.port_snoops[id].exists(int'(stag))) return null;
+      if (kind != STRAY_ABSENT) begin
+        if (opcode inside {CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA} && snoop_next) opcode = 3'($urandom_range(1));
+        if (snoop_now) begin
+          if (!knobs.early_srsp_meet) return null;
+          if (!answers_bank(int'(stag[7:6]))) return null;
+          opcode = CL2_SRSP_INV;
+        end
+      end
+      message.opcode = opcode;
+      message.stag = stag;
+      if (opcode inside {CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA})
+        for (int w = 0; w < WORDS; w++) message.data[w*64+:64] = {$urandom(), $urandom()};
+      note($sformatf("stray response %0d %h tag %h (%s)", opcode, message.line, stag, kind.name()));
+      return message;
+    endfunction
+
+    // A stray sent in this cycle with the snoop's tag has answered it. The
+    // copy goes to the state the model gave it, and the snoop needs no
+    // answer of its own.
+    function void take_stray_answer(cl2_snoop snoop);
+      mesi_t left = model.holder_state(id, snoop.line);
+      note($sformatf("snoop %h tag %h answered by the stray of this cycle", snoop.line, snoop.stag));
+      if (get_state(snoop.line) != left) set_state(snoop.line, left);
       snp_return.push_back(cycle + $urandom_range(knobs.credit_delay));
     endfunction
 
@@ -512,6 +639,7 @@ package cl2_l1_pkg;
     endfunction
 
     function void drive(longint now);
+      bit snoop_now = snp_credits_at_l2 > 0;  // the L2 may send a snoop this cycle
       cycle = now;
       drive_idle();
       if (!link_up) return;
@@ -564,11 +692,18 @@ package cl2_l1_pkg;
           message = srsp_current;
           second = 1;
           srsp_current = null;
-        end else if (srsp_queue.size() > 0 && srsp_credits > 0 && chance(knobs.srsp_pct)) begin
-          message = srsp_queue.pop_front();
-          srsp_credits--;
-          if (message.opcode inside {CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA, CL2_SRSP_WRITEBACK})
-            srsp_current = message;
+        end else begin
+          if (knobs.early_srsp_pct > 0 && srsp_credits > 0 && chance(knobs.early_srsp_pct))
+            message = stray_message(snoop_now, snp_credits_at_l2 > 0);
+          if (message == null && srsp_queue.size() > 0 && srsp_credits > 0 && chance(knobs.srsp_pct))
+            message = srsp_queue.pop_front();
+          if (message != null) begin
+            srsp_credits--;
+            if (message.opcode inside {CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA, CL2_SRSP_WRITEBACK})
+              srsp_current = message;
+            if (message.opcode inside {CL2_SRSP_INV, CL2_SRSP_SHARED, CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA})
+              model.port_response(id, message.answer, message.opcode, message.line, message.stag, message.data);
+          end
         end
         if (message != null) begin
           data_message = message.opcode inside {CL2_SRSP_INV_DATA, CL2_SRSP_SHARED_DATA, CL2_SRSP_WRITEBACK};
@@ -642,7 +777,14 @@ package cl2_l1_pkg;
         foreach (snoops[i])
           if (snoops[i].line == snoop.line) fail($sformatf("second snoop %h before the first was answered", snoop.line));
         model.snoop(id, snoop.opcode, snoop.line);
-        snoops.push_back(snoop);
+        begin
+          cl2_seen_snoop seen = new(id, snoop.line, snoop.stag, cycle);
+          if (board != null) board.add(seen);
+          own_snoops.push_back(seen);
+          if (own_snoops.size() > 16) void'(own_snoops.pop_front());
+        end
+        if (model.port_snoop(id, snoop.opcode, snoop.line, snoop.stag)) take_stray_answer(snoop);
+        else snoops.push_back(snoop);
       end
 
       // RSP
