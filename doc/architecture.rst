@@ -811,8 +811,10 @@ response sent in the same cycle reaches the input register, and is cleared
 by the answer. A snoop response whose tag is not the recorded one, such as
 one the core sent before the snoop reached it or a second answer, is taken
 whole and dropped at the FIFO head with its credit returned. So is any
-message routed by a tag to a bank that is not built. A bank therefore sees
-only answers to snoops that had reached the core's port.
+message routed by a tag to a bank that is not built. The FIFO also keeps the
+snooped line beside each tag and stores it as the address of the answer, so
+a bank sees only answers to snoops that had reached the core's port, each
+with the line of its snoop.
 
 Every bank beat is registered as it enters the response queue. The queue
 chooses in cycle *N* which beat the core gets in cycle *N*\ +1 and registers

@@ -849,7 +849,7 @@ A snoop response is matched by its snoop tag. One that matches no outstanding
 snoop is dropped. At the core port a snoop is outstanding from the cycle in
 which it is sent on SNP until the core answers it, so a response sent before
 that cycle answers no snoop, and the core's later answer is the one that
-counts.
+counts. An answer acts on the snooped line, whatever its address field holds.
 
 .. list-table::
    :header-rows: 1

@@ -25,6 +25,7 @@ module cl2_core_adapter_chk #(
     input logic                core_rsp_credit,
     input logic                core_snp_valid,
     input logic [         7:0] core_snp_stag,
+    input logic [        37:0] core_snp_addr,
     input logic                core_snp_credit,
     input logic                adp_ack_valid,
     input logic [CREDIT_W-1:0] req_owed,
@@ -228,7 +229,10 @@ module cl2_core_adapter_chk #(
   // answers its tag. A snoop response that answers none is dropped in the
   // port, as is any message routed by its tag to a bank that is not built.
   logic [255:0] snp_open;
+  logic [37:0] snp_line[256];
   logic srsp_keep_c1;
+  logic srsp_answer_c1;
+  logic [37:0] srsp_line_c1;  // line of the snoop answered, which the message carries on
   wire port_snoop = core_srsp_opcode < 3'd4;
   wire port_by_tag = core_srsp_opcode != 3'd4 && core_srsp_opcode != 3'd5;
   wire port_answers = port_snoop &&
@@ -245,6 +249,7 @@ module cl2_core_adapter_chk #(
     if (!rst_n) begin
       snp_open <= '0;
       srsp_keep_c1 <= 1'b0;
+      srsp_answer_c1 <= 1'b0;
     end else begin
       logic [255:0] open;
       open = snp_open;
@@ -254,10 +259,13 @@ module cl2_core_adapter_chk #(
         assert (!bank_open(snp_open, core_snp_stag[7:6]))
         else $error("cl2_core_adapter: second snoop of bank %0d sent before the core answered the first", core_snp_stag[7:6]);
         open[core_snp_stag] = 1'b1;
+        snp_line[core_snp_stag] <= core_snp_addr;
       end
       if (port_srsp_first) begin
         if (port_answers) open[core_srsp_stag] = 1'b0;
         srsp_keep_c1 <= port_keep;
+        srsp_answer_c1 <= port_answers;
+        srsp_line_c1 <= (snp_open[core_srsp_stag]) ? snp_line[core_srsp_stag] : core_snp_addr;
       end
       snp_open <= open;
     end
@@ -281,7 +289,8 @@ module cl2_core_adapter_chk #(
           void'(srsp_order.pop_front());
         end
       end
-      if (srsp_valid_c1 && srsp_last_c1 && srsp_keep_c1) srsp_order.push_back({srsp_opcode_c1, srsp_addr_c1});
+      if (srsp_valid_c1 && srsp_last_c1 && srsp_keep_c1)
+        srsp_order.push_back({srsp_opcode_c1, srsp_answer_c1 ? srsp_line_c1 : srsp_addr_c1});
     end
   end
 
@@ -316,6 +325,7 @@ bind cl2_core_adapter cl2_core_adapter_chk #(
     .core_rsp_credit   (core_rsp_credit),
     .core_snp_valid    (core_snp_valid),
     .core_snp_stag     (core_snp_stag),
+    .core_snp_addr     (core_snp_addr),
     .core_snp_credit   (core_snp_credit),
     .adp_ack_valid     (adp_ack_valid),
     .req_owed          (u_req_credit.owed),

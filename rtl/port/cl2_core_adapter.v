@@ -362,6 +362,7 @@ module cl2_core_adapter #(
       .rst_n          (rst_n),
       .snp_sent       (core_snp_valid),
       .snp_sent_stag  (core_snp_stag),
+      .snp_sent_line  (core_snp_addr),
       .srsp_valid_c1  (srsp_valid_c1),
       .srsp_opcode_c1 (srsp_opcode_c1),
       .srsp_addr_c1   (srsp_addr_c1),

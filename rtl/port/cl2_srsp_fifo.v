@@ -7,6 +7,7 @@ module cl2_srsp_fifo #(
     rst_n,
     snp_sent,
     snp_sent_stag,
+    snp_sent_line,
     srsp_valid_c1,
     srsp_opcode_c1,
     srsp_addr_c1,
@@ -51,6 +52,7 @@ module cl2_srsp_fifo #(
   // SNOOP SENT ON THE CORE PORT THIS CYCLE
   input wire snp_sent;
   input wire [STAG_W-1:0] snp_sent_stag;
+  input wire [LA_W-1:0] snp_sent_line;
 
   // REGISTERED CORE BEAT
   input wire srsp_valid_c1;
@@ -97,6 +99,8 @@ module cl2_srsp_fifo #(
   reg [BANKS-1:0] answers;
   reg [BANKS-1:0] sent_v;  // a snoop of the bank is outstanding at the port
   reg [BANKS*IDX_W-1:0] sent_idx;
+  reg [BANKS*LA_W-1:0] sent_line;
+  reg [LA_W-1:0] answer_line;  // line of the snoop that a response answers
   wire drop_head;
   wire head_last;
   wire pop;
@@ -118,16 +122,21 @@ module cl2_srsp_fifo #(
   // reaches it, so one tag per bank is recorded from the snoop's SNP cycle.
   // A snoop response without a recorded tag, sent early or a second time, is
   // taken whole and dropped at the head, as is a message routed by its tag
-  // to a bank past BANKS, so its credit returns and no bank sees it.
+  // to a bank past BANKS, so its credit returns and no bank sees it. An
+  // answer goes on with the snooped line in place of its own address field.
   assign snoop_c1 = srsp_opcode_c1 < CL2_SRSP_WRITEBACK;
   assign dest_wide_c1 = {1'b0, dest_bank_c1};
 
   always @(*) begin : answer_match
     integer b;
 
+    answer_line = srsp_addr_c1;
     for (b = 0; b < BANKS; b = b + 1) begin
       answers[b] = sent_v[b] && srsp_stag_c1[STAG_W-1-:BANK_ID_W] == b[BANK_ID_W-1:0] &&
           sent_idx[b*IDX_W+:IDX_W] == srsp_stag_c1[IDX_W-1:0];
+      if (snoop_c1 && answers[b]) begin
+        answer_line = sent_line[b*LA_W+:LA_W];
+      end
     end
   end
 
@@ -156,6 +165,7 @@ module cl2_srsp_fifo #(
     for (b = 0; b < BANKS; b = b + 1) begin
       if (snp_sent && snp_sent_stag[STAG_W-1-:BANK_ID_W] == b[BANK_ID_W-1:0]) begin
         sent_idx[b*IDX_W+:IDX_W] <= snp_sent_stag[IDX_W-1:0];
+        sent_line[b*LA_W+:LA_W]  <= snp_sent_line;
       end
     end
   end
@@ -251,7 +261,7 @@ module cl2_srsp_fifo #(
     if (srsp_valid_c1 && !write_beat) begin
       entry_bank[write_ptr*BANK_ID_W+:BANK_ID_W] <= dest_bank_c1;
       entry_opcode[write_ptr*OP_W+:OP_W]         <= srsp_opcode_c1;
-      entry_addr[write_ptr*LA_W+:LA_W]           <= srsp_addr_c1;
+      entry_addr[write_ptr*LA_W+:LA_W]           <= answer_line;
       entry_stag[write_ptr*STAG_W+:STAG_W]       <= srsp_stag_c1;
       entry_txn[write_ptr*TXN_W+:TXN_W]          <= srsp_txn_c1;
     end
