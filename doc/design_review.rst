@@ -269,6 +269,21 @@ run.
        it sends from line buffer B and when the owner's data is forwarded.
      - ``bank.snooped_rs_gone``, ``bank.snooped_rs_gone_b4``,
        ``top.snoop_shared_resp_i``
+   * - SR-04
+     - A core sends SnpRespI with the tag of a snoop that is on its way to it
+       but has not reached its port, and answers the snoop itself later with
+       SnpRespIData. The bank matched at P2 from the snoop engine's send, so
+       the early response closed the snoop, the real answer was dropped, the
+       dirty data was lost and the line had two owners. A response sent in
+       its snoop's own cycle with another line's address was applied to that
+       other line.
+     - data loss, two owners
+     - The core port keeps the tag and line of each bank's snoop outstanding
+       at the port, drops a response that answers none, and passes an answer
+       on with its snoop's line.
+     - ``top.early_snp_resp_*`` (17 rows), ``top.early_srsp_*`` (7 rows,
+       random traffic with stray responses), ``unit_port.b1_early``,
+       ``b2_early``, ``b4_early``: fail before the change, pass after.
    * - MC-01
      - Counterexample 1 of the protocol model: two sharers of A, core 0 sends
        CleanUnique while core 1 evicts, and the bank lists core 0 as owner
