@@ -55,6 +55,7 @@ module cl2_srsp_port_fv #(
   wire [        1:0] head_bank;
   wire [        2:0] head_opcode;
   wire [       37:0] head_addr;
+  wire [       37:0] snp_line;
   wire [        7:0] head_stag;
   wire [        5:0] head_txn;
   wire               head_last;
@@ -87,7 +88,7 @@ module cl2_srsp_port_fv #(
       .core_req_credit     (),
       .core_snp_valid      (snp_valid),
       .core_snp_opcode     (),
-      .core_snp_addr       (),
+      .core_snp_addr       (snp_line),
       .core_snp_stag       (snp_stag),
       .core_snp_credit     (snp_credit),
       .core_srsp_valid     (srsp_valid),
@@ -254,12 +255,17 @@ module cl2_srsp_port_fv #(
   // finds its entry taken.
   reg  [ 3:0] port_open_q;
   reg  [23:0] port_index_q;
+  reg [151:0] port_line_q;
   wire        srsp_snoop = srsp_opcode < WRITEBACK;
   wire [ 1:0] srsp_bank = srsp_stag[7:6];
   wire        answers = srsp_snoop &&
       ((port_open_q[srsp_bank] && port_index_q[srsp_bank*6+:6] == srsp_stag[5:0]) ||
        (snp_valid && snp_stag == srsp_stag));
   wire        keep = !srsp_snoop || answers;
+
+  // An answer goes on with its snoop's line, whatever its address field says
+  wire        answers_open = port_open_q[srsp_bank] && port_index_q[srsp_bank*6+:6] == srsp_stag[5:0];
+  wire [37:0] kept_addr = !answers ? srsp_addr : answers_open ? port_line_q[srsp_bank*38+:38] : snp_line;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -268,6 +274,7 @@ module cl2_srsp_port_fv #(
       if (snp_valid) begin
         port_open_q[snp_stag[7:6]]       <= 1'b1;
         port_index_q[snp_stag[7:6]*6+:6] <= snp_stag[5:0];
+        port_line_q[snp_stag[7:6]*38+:38] <= snp_line;
       end
       if (first && answers) begin
         port_open_q[srsp_bank] <= 1'b0;
@@ -358,7 +365,7 @@ module cl2_srsp_port_fv #(
     end
     if (watch_go) begin
       watch_opcode_q <= srsp_opcode;
-      watch_addr_q   <= srsp_addr;
+      watch_addr_q   <= kept_addr;
       watch_stag_q   <= srsp_stag;
       watch_txn_q    <= srsp_txn;
       watch_bank_q   <= srsp_snoop ? srsp_bank : home;
