@@ -404,6 +404,35 @@ grant that makes a core the owner finds no other holder. The second
 assumption is the assertion ``a_forward_from_owner`` in the simulation
 twin. Without either assumption the check fails, so neither is idle.
 
+Core port snoop responses
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cl2_srsp_port_fv`` drives one ``cl2_core_adapter`` with four banks and
+four sets. The core is free apart from the SRSP credits and beat rules and
+may send any snoop response at any time. A bank sends a snoop only into an
+empty slot and not again until a snoop response for it has been taken, and
+the crossbar takes only a head it has offered, as its registered take does.
+The harness keeps its own record of the snoop outstanding at the port per
+bank. ``srsp_port_prove`` proves by PDR that
+
+- a bank never has two snoops outstanding at the port,
+- nothing leaves toward the banks but WriteBacks, Evicts and answers to
+  snoops outstanding at the port (sent in the snoop's cycle or later),
+- a kept message leaves in SRSP order with its opcode, tag, ID, bank and
+  beats, and an answer with its snoop's line, and its data on bits 0 and
+  255 of each beat (a full-width compare did not finish in 20 minutes),
+- a kept message is offered from two cycles after its last beat until taken,
+- the core holds both SRSP credits again four cycles after its last message
+  left, so a dropped message returns its credit.
+
+Tasks ``b1`` and ``b2`` of ``srsp_port.sby`` run the same harness at one
+and two banks outside ``checks.tsv``. With the drop rule removed, the record
+set a cycle late, an answer passed on with its own address field, or the
+credit of a dropped message withheld, the proof fails. In simulation ``cl2_core_adapter_chk`` holds the order, opcode, line,
+one-snoop-per-bank and credit-limit properties as concurrent SVA. The offer
+and credit-return properties have no simulation twin, and the data is
+checked there by the testbench's bank models.
+
 Bank
 ~~~~
 
@@ -716,6 +745,10 @@ Results
      - no
      - proved by PDR, 9 min 13 s
      - bank harness with ``MSHRS`` = 32
+   * - ``srsp_port_prove``
+     - yes
+     - proved by PDR, 4 min 15 s
+     - ``cl2_core_adapter``, four banks
 
 The twelve CI rows gave these results in the ``.ci/run`` of rtl/ tree
 ``ce028dc`` (1,639 s on three slots). The times in the table are wall-clock
