@@ -364,7 +364,8 @@ The checks are listed in ``dv/formal/checks.tsv`` with their SymbiYosys
 file, task, kind and time limit. Yosys reads the RTL with ``read_slang``,
 and the harnesses in ``dv/formal/`` use immediate assertions, because
 ``read_slang`` does not take concurrent properties with implication. Every
-asserted property is also written as concurrent SVA in a bound checker
+asserted property of the bank, AXI master and request-wait harnesses is
+also written as concurrent SVA in a bound checker
 (``cl2_bank_formal_chk``, ``cl2_axi_master_formal_chk`` and
 ``cl2_req_wait_chk``, and the ID and W order checks of
 ``cl2_axi_master_chk``), which the coverage builds bind and run in every
@@ -425,13 +426,14 @@ bank. ``srsp_port_prove`` proves by PDR that
 - the core holds both SRSP credits again four cycles after its last message
   left, so a dropped message returns its credit.
 
-Tasks ``b1`` and ``b2`` of ``srsp_port.sby`` run the same harness at one
-and two banks outside ``checks.tsv``. With the drop rule removed, the record
-set a cycle late, an answer passed on with its own address field, or the
-credit of a dropped message withheld, the proof fails. In simulation ``cl2_core_adapter_chk`` holds the order, opcode, line,
-one-snoop-per-bank and credit-limit properties as concurrent SVA. The offer
-and credit-return properties have no simulation twin, and the data is
-checked there by the testbench's bank models.
+Tasks ``b1`` and ``b2`` of ``srsp_port.sby`` run the same harness at one and
+two banks outside ``checks.tsv``. With the drop rule removed, the record set
+a cycle late, an answer passed on with its own address field, or the credit
+of a dropped message withheld, the proof fails. In simulation
+``cl2_core_adapter_chk`` holds the order, opcode, line, one-snoop-per-bank
+and credit-limit properties as concurrent SVA. The offer and credit-return
+properties have no simulation twin, and the data is checked there by the
+testbench's bank models.
 
 Bank
 ~~~~
@@ -1082,10 +1084,10 @@ module                 instances  cells      flops    macros  worst setup  rtl/ 
 ``cl2_prefetch``       1          47,198     7,780    0       +146 ps      ``ca1da2c``
 ``cl2_regs``           1          43,782     5,193    0       +196 ps      ``63e2a2a``
 ``cl2_xbar``           1          32,094     1,800    0       +222 ps      ``ca1da2c``
-``cl2_core_adapter``   8          31,661     5,679    24      +29 ps       ``ca1da2c``
+``cl2_core_adapter``   8          32,585     5,861    24      +120 ps      ``e8b76bd``
 =====================  =========  =========  =======  ======  ===========  ==========
 
-``cl2_regs`` is this release's version. The full-size bank needs more time
+``cl2_regs`` and ``cl2_core_adapter`` are this release's versions. The full-size bank needs more time
 and memory than a shared machine gives, so later bank trees were timed at 4
 banks and 32 sets (``BANKS=4 SETS=32 bash syn/flow.sh synth cl2_bank``).
 Only the tag RAM address paths depend on the set count. On rtl/ tree
@@ -1177,14 +1179,13 @@ The logic that a split parent holds between its sub-units is not laid out:
 The table has one row per entry of the list with its latest attempt. Cells
 leave out taps and fillers, and slack is in ps. A row holds for the rtl/
 tree it names, and ``make pnr`` counts it only after a run on the current
-tree, ``ee2512d``. From ``477198c`` to ``ee2512d`` only ``cl2_bank_decide``
-changed. The units of the passing and failing rows from earlier trees have
-not changed since those trees. Every row with figures has every net routed
+tree, ``e8b76bd``. From ``477198c`` to ``e8b76bd`` only ``cl2_bank_decide``
+and the core adapter changed. The units of the passing and failing rows from
+earlier trees have not changed since those trees. Every row with figures has every net routed
 and no slew or capacitance violation. Macros are 12 for
 ``cl2_core_adapter`` and ``cl2_wbslot``, one for ``cl2_bank_pfuse`` and
-none elsewhere. ``cl2_core_adapter`` and ``cl2_bank_match`` ran on the
-trees of their own changes, ``9b3318d`` and ``2005fa3``, and neither unit
-has changed since.
+none elsewhere. ``cl2_bank_match`` ran on the tree of its own change,
+``2005fa3``, and has not changed since.
 
 ====================  ========  =========  ======  ========  =======  ========  =======  ===  ===========================
 entry                 attempts  rtl/ tree  cells   setup WC  hold WC  setup BC  hold BC  DRC  result
@@ -1193,7 +1194,7 @@ entry                 attempts  rtl/ tree  cells   setup WC  hold WC  setup BC  
 ``cl2_prefetch``      0                                                                       not run
 ``cl2_xbar``          1         ce028dc    27,287  -3.5      21.4     179.5     9.2      0    fail
 ``cl2_axi_master``    1         db6f3ca                                                       stopped in routing (memory)
-``cl2_core_adapter``  2         9b3318d                                                       stopped in routing (memory)
+``cl2_core_adapter``  4         e8b76bd    27,163  45.6      65.9     549.6     17.7     0    pass
 ``cl2_bank_config``   1         6f9bf55                                                       stopped in CTS (hold)
 ``cl2_bank_request``  1         6f9bf55    132     40.1      62.8     205.8     31.9     0    pass
 ``cl2_bank_buffer``   1         6f9bf55                                                       stopped in pin placement
@@ -1245,17 +1246,21 @@ entry                 attempts  rtl/ tree  cells   setup WC  hold WC  setup BC  
 ====================  ========  =========  ======  ========  =======  ========  =======  ===  ===========================
 
 Of the 53 entries of the list, one passes on the current tree
-(``cl2_bank_decide``), two on ``477198c`` with units unchanged since
-(``cl2_bank_dcmd`` and ``cl2_bank_srsp``), and 19 more on earlier trees whose
-units have not changed since. Two fail, 13 stopped or did not finish, and 16
-have not been run. The router needs 8.5 to 11.6 GB and 1.5 to
+(``cl2_core_adapter``), one on ``ee2512d`` (``cl2_bank_decide``), two on
+``477198c`` (``cl2_bank_dcmd`` and ``cl2_bank_srsp``) and 19 more on earlier
+trees, all with units unchanged since. Two fail, 12 stopped or did not
+finish, and 16 have not been run. The router needs 8.5 to 11.6 GB and 1.5 to
 3 hours for an entry of about 30,000 cells on a loaded 8-core machine, so one
-or two such entries fit a working day. The entries that did not pass:
+or two such entries fit a working day. Alone on the machine,
+``cl2_core_adapter`` (27,163 cells) routed in 24 minutes with a peak of
+8.8 GB. Its third attempt, on ``b916839``, met setup and missed BC hold by
+0.5 ps at ``adp_srsp_data[142]``, which leaves the SRSP FIFO's read register
+through one gate, so it now repairs hold to 25 ps as ``cl2_wbslot`` does.
+The entries that did not pass:
 
-- ``cl2_core_adapter`` (26,085 cells on its first run) and ``cl2_bank_match``
-  (10,359 cells) were killed for memory in detailed routing while the test
-  run of ``.ci/run`` shared the machine, and their second routing from the
-  saved global route had not finished at the end of this release.
+- ``cl2_bank_match`` (10,359 cells) was killed for memory in detailed
+  routing while the test run of ``.ci/run`` shared the machine, and its
+  second routing from the saved global route did not finish.
 - ``cl2_snoop`` (18,698 cells after synthesis) was still in its first
   detailed routing at the end of this release.
 - ``cl2_axi_master`` stopped for memory in its first detailed routing.
