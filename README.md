@@ -148,6 +148,8 @@ are in `doc/verification.rst`.
 - Only a new ReadShared merges, and only onto the chain tail, so a ReadShared behind a chained waiter, or a replayed one, waits in the chain.
 - A dirty victim entry whose memory write has started does not hand its data over, so the miss reads memory after the write completes.
 - A core cannot be reset alone while the L2 runs.
+- A snoop that a bank has decided but not yet sent is not sent when the core's WriteBack or Evict of the line reaches the bank first, although the L2 guarantees of `doc/interface.rst` and rule 6 of `doc/protocol_model.rst` say it is still sent, because the held-WbAck scheme relies on the cancel and the specification and model have not been brought in line.
+- A CompAck sent before its grant has reached the core releases the tracker entry that the grant reserved, and the grant then leaves a tracker hold that delays snoops of its line to that core until the entry is used again, because the interface gives no handling for a CompAck that answers no grant.
 - The release of the synchronized reset meets its budget only for the two-bank layout build under the reset tree estimated by `make pnr`, and at the default build's estimated 1,600 um die it reaches the units' `rst_n` pins 360 ps after the 40% that their layouts assume (Reset release in `doc/verification.rst`), because one unregistered net spans the die.
 - The by-way end check of `dv/top/cl2_mnt_tests.svh` still reads the tags through a back door to tell which lines of the set were out of the tags at the take, and allows 64 cycles for a miss to install, because the ports do not show which line a miss evicts or when it installs.
 - The reference model accepts either grant for a ReadShared whenever it is coherent, so random traffic cannot catch a snooped ReadShared granted DataUnique after its owner gave the line up, and only `top.snoop_shared_resp_i` and `bank.snooped_rs_gone` check that grant.
@@ -159,8 +161,8 @@ are in `doc/verification.rst`.
 - The loaded-hit budget of 96 cycles is not bounded formally, and its maintenance charge was derived before the maintenance take was registered.
 - Timing is not met at the full geometry (bank -105 ps, I/O port -28 ps) on the paths listed under Synthesis in `doc/verification.rst`, and this release's bank and I/O port have not been synthesized at the full size, because that run needs more time and memory than a shared machine gives.
 - The units have not been joined and timed as one design on a current tree, and `make place` has not been run.
-- `make pnr` does not pass, because of its 53 entries only `cl2_bank_decide` passes on the current tree, 21 more pass on earlier trees with their units unchanged, 2 fail, 13 stopped or did not finish and 16 have not been run, and an entry of about 30,000 cells needs 8.5 to 11.6 GB and up to 3 hours to route (Layout in `doc/verification.rst`).
-- `cl2_axi_master`, `cl2_core_adapter` and `cl2_bank_match` stopped for memory in detailed routing (the last two while `.ci/run` shared the machine, and their second routing had not finished for this release), and `cl2_mshr_fwd` and `cl2_mshr_ar` stopped in pin placement and have not been run with their new pin settings.
+- `make pnr` does not pass, because of its 53 entries only `cl2_core_adapter` passes on the current tree, 22 more pass on earlier trees with their units unchanged, 2 fail, 12 stopped or did not finish and 16 have not been run, and an entry of about 30,000 cells needs 8.5 to 11.6 GB and up to 3 hours to route on a shared machine (Layout in `doc/verification.rst`).
+- `cl2_axi_master` and `cl2_bank_match` stopped for memory in detailed routing (the second while `.ci/run` shared the machine, and its second routing did not finish), and `cl2_mshr_fwd` and `cl2_mshr_ar` stopped in pin placement and have not been run with their new pin settings.
 - The sub-unit port budgets of `syn/cl2.sdc` hold only while the neighbours keep the logic that the SDC names, because the bank has not been laid out or timed as one design, and `cl2_plru` meets WC setup by 9.8 ps only.
 - `cl2_bank_fix` and `cl2_bank_events` may add hold buffers up to half their instance count, because their outputs come straight from registers (ST-05).
 - `make gatesim` has not been run on this release, because the run was stopped for memory in the bank's synthesis, so the later bank, I/O port, error log, pLRU, prefetch-use and I/O write-half changes are not simulated at gate level.
