@@ -324,7 +324,7 @@ BRESP and the R fields only matter while their valid is high).
 Bins not hit
 ~~~~~~~~~~~~
 
-The ``make coverage`` run of rtl/ tree ``477198c`` hit 711 of the 714 bins
+The ``make coverage`` run of rtl/ tree ``e8b76bd`` hit 711 of the 714 bins
 that are neither ignore nor illegal bins. The three others are listed here,
 and ``coverage.py`` accepts a bin whose name matches a pattern of the first
 column.
@@ -346,10 +346,10 @@ column.
 
 The CI selection is every unit and bank test and the top-level tests of the
 small geometries (``b1s4``, ``b2s4``, ``b4s4`` and ``b4s4_noamo_noecc``),
-434 tests in 54 builds. Patterns in the selection file match ``bench.test@build``. The
+461 tests in 54 builds. Patterns in the selection file match ``bench.test@build``. The
 512-set top-level builds add no RTL coverage over the other benches. The
-``make coverage`` run of rtl/ tree ``477198c`` measured 100% of lines and
-branches (4,750 lines and 1,768 branches) with the 26 lines of
+``make coverage`` run of rtl/ tree ``e8b76bd`` measured 100% of lines and
+branches (4,773 lines and 1,778 branches) with the 26 lines of
 ``dv/tests/cases/coverage_exclusions.tsv`` excluded, and hit all 8 cover
 points. The figures without exclusions were not measured for this release.
 
@@ -850,7 +850,7 @@ model's final check, so the listed rows still check data and inclusion.
      - b4s4
      - Nine sources on four lines of one bank (below).
 
-On rtl/ tree ``477198c`` every row of these four tests fails on its bound
+On rtl/ tree ``e8b76bd`` every row of these four tests fails on its bound
 alone. Its end checks pass, and it is listed as a known failure. A cell
 gives the longest latency in cycles of its class and, in parentheses, how
 many of the class took over 96 cycles (``make test`` in the ``.ci/run``
@@ -1378,11 +1378,8 @@ are single-threaded and would otherwise add their whole wall time to the
 run, while ``make mutants test coverage`` use one slot per core. The formal
 log is printed at the end, and a failure on either side fails the run.
 
-We ran ``.ci/run`` on a fresh clone of rtl/ tree ``477198c`` with an empty
-home directory, on an 8-core machine shared with three layout runs. It took
-73 min 14 s and failed on two checks. ``make mutants test coverage`` stops at
-the failing target, so ``make coverage`` was then run alone in the same
-clone on the data of its test run.
+We ran ``.ci/run`` on a fresh clone of rtl/ tree ``e8b76bd`` with an empty
+home directory, alone on an 8-core machine. It passed in 27 min 36 s.
 
 ==================  ======================================================
 target              result
@@ -1390,25 +1387,11 @@ target              result
 ``make lint``       pass
 ``make elab``       pass
 ``make mutants``    34 of 34 rows killed or waived
-``make test``       472 as expected, the 11 known failures among them, and
-                    ``top.spec_loaded_hit_shared`` failed, because it no
-                    longer missed the bound without line work that its
-                    row expected
-``make formal``     13 of 14 CI checks as expected, 1,238 s.
-                    ``dir_exclusive`` failed, because a line-buffer send of
-                    a ReadShared kept its shared grant with an owner left
-                    in the entry
+``make test``       499 as expected, the 12 known failures among them
+``make formal``     15 of 15 CI checks as expected, 819 s on three slots
 ``make coverage``   100% of lines and branches, 8 of 8 cover points,
                     711 of 714 bins
 ==================  ======================================================
-
-Both were fixed on ``ee2512d``. There the three ``spec_loaded_hit_shared``
-rows failed on their bound alone as listed, ``bank.snooped_rs_gone`` (both
-builds), ``bank.random_s4_1``, the ``bank.srsp_`` tests,
-``top.snoop_shared_resp_i``, ``top.snoop_s_to_invalidate`` and
-``top.random_b1`` passed, and ``make formal`` gave 14 of 14 checks as
-expected in 674 s on seven slots. ``.ci/run`` has not been run on
-``ee2512d``.
 
 Disk use is bounded in three ways:
 

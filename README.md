@@ -89,38 +89,35 @@ read bursts instead of 64. The list and the reasons are under Sign-off in
 ## Measured results
 
 Cycle figures are counted in simulation. Every simulation, coverage, mutant
-and formal figure comes from the `.ci/run` of rtl/ tree `477198c`. Two fixes
-followed it on `ee2512d` (the shared grant of a line-buffer send, and the
-expected text of the shared loaded-hit rows), and only their affected tests
-and `make formal` were run on that tree. The proofs
+and formal figure comes from the `.ci/run` of rtl/ tree `e8b76bd`. The proofs
 and their assumptions, and the synthesis, layout, gate-level and CI records,
 are in `doc/verification.rst`.
 
 | figure | target | measured | test or target | rtl/ tree |
 | --- | --- | --- | --- | --- |
-| unloaded hit, request valid to first data beat | 12 | 12 (11 with the predicted way's early read) | `top.targets` | `477198c` |
-| miss, request to ARVALID | at most 8 | 8 | `top.targets` | `477198c` |
-| miss, both banks of one port in one cycle, second ARVALID | at most 8 | 9 | `top.dr13_two_bank_misses` | `477198c` |
-| first R beat to first core data beat | at most 3 | 3 | `top.targets` | `477198c` |
-| loaded hit, eight cores saturating one bank with read hits | at most 96 | 55 | `top.loaded_hit` | `477198c` |
-| loaded hit with an I/O master reading the bank (16, 8 and 1 ARIDs) | at most 96 | 61 (cores), 64 (I/O reads) | `top.loaded_hit_io`, `_eight`, `_one_id` | `477198c` |
-| loaded hit with an I/O master reading and writing lines of the bank (seeds 153, 1153, 2153) | at most 96 | 126, 126, 128 (cores), 196 (I/O reads), 441 (I/O writes to B) | `top.loaded_hit_io_write` | `477198c` |
-| loaded hit while flushes walk the banks, four sets | at most 96 | 1213, 965, 1044 | `top.loaded_hit_flush` | `477198c` |
-| loaded hit with the scrubber at an interval of 16 cycles | at most 96 | 120, 106, 171 | `top.spec_loaded_hit_scrub` | `477198c` |
-| loaded hit while one core writes back shared lines | at most 96 | 173, 145, 145 | `top.spec_loaded_hit_shared` | `477198c` |
-| loaded hit at one bank, and share of the data-array bandwidth | at most 96 | 59 and 100% | `bank.loaded_hit` | `477198c` |
-| hit at the bank, P0 to first beat | 8 | 8 (7 predicted) | `bank.hit_latency` | `477198c` |
-| data-array bandwidth, uniform random hits across four banks | at least 90% | 92.3% (also with every line evicted) | `top.throughput`, `top.throughput_evict` | `477198c` |
-| reads in flight per AXI port, streaming misses with dirty or clean victims | 43, checked at 90% | 42.3 and 42.6 (dirty), 42.8 and 43.1 (clean) | `top.dr11_dirty_stream`, `top.dr11_clean_stream` | `477198c` |
-| one-line I/O reads in flight at the I/O port | 43, checked at 90% | 49.0 | `top.io_read_stream` | `477198c` |
-| snooped hit, owner answering at once | none | 35 without data, 28 with data | `top.snooped_hit` | `477198c` |
-| lines and branches covered, after 26 excluded lines | at least 90% | 100% | `make coverage` | `477198c` |
-| cover points and covergroup bins hit | all, or listed with a reason | 8 of 8, 711 of 714 bins | `make coverage` | `477198c` |
-| mutants killed | all but at most 2 waived | 33 of 34 killed, M38 waived | `make mutants` | `477198c` |
-| formal checks in CI | all as expected | 14 of 14 (13 of 14 on `477198c`, where `dir_exclusive` failed) | `make formal` | `ee2512d` |
+| unloaded hit, request valid to first data beat | 12 | 12 (11 with the predicted way's early read) | `top.targets` | `e8b76bd` |
+| miss, request to ARVALID | at most 8 | 8 | `top.targets` | `e8b76bd` |
+| miss, both banks of one port in one cycle, second ARVALID | at most 8 | 9 | `top.dr13_two_bank_misses` | `e8b76bd` |
+| first R beat to first core data beat | at most 3 | 3 | `top.targets` | `e8b76bd` |
+| loaded hit, eight cores saturating one bank with read hits | at most 96 | 55 | `top.loaded_hit` | `e8b76bd` |
+| loaded hit with an I/O master reading the bank (16, 8 and 1 ARIDs) | at most 96 | 61 (cores), 64 (I/O reads) | `top.loaded_hit_io`, `_eight`, `_one_id` | `e8b76bd` |
+| loaded hit with an I/O master reading and writing lines of the bank (seeds 153, 1153, 2153) | at most 96 | 126, 126, 128 (cores), 196 (I/O reads), 441 (I/O writes to B) | `top.loaded_hit_io_write` | `e8b76bd` |
+| loaded hit while flushes walk the banks, four sets | at most 96 | 1213, 965, 1044 | `top.loaded_hit_flush` | `e8b76bd` |
+| loaded hit with the scrubber at an interval of 16 cycles | at most 96 | 120, 106, 171 | `top.spec_loaded_hit_scrub` | `e8b76bd` |
+| loaded hit while one core writes back shared lines | at most 96 | 173, 145, 145 | `top.spec_loaded_hit_shared` | `e8b76bd` |
+| loaded hit at one bank, and share of the data-array bandwidth | at most 96 | 59 and 100% | `bank.loaded_hit` | `e8b76bd` |
+| hit at the bank, P0 to first beat | 8 | 8 (7 predicted) | `bank.hit_latency` | `e8b76bd` |
+| data-array bandwidth, uniform random hits across four banks, 20,000 cycles | at least 90% | 92.2%, and 92.3% with every line evicted | `top.throughput`, `top.throughput_evict` | `e8b76bd` |
+| reads in flight per AXI port, streaming misses with dirty or clean victims | 43, checked at 90% | 42.3 and 42.6 (dirty), 42.8 and 43.1 (clean) | `top.dr11_dirty_stream`, `top.dr11_clean_stream` | `e8b76bd` |
+| one-line I/O reads in flight at the I/O port | 43, checked at 90% | 49.0 | `top.io_read_stream` | `e8b76bd` |
+| snooped hit, owner answering at once | none | 35 without data, 28 with data | `top.snooped_hit` | `e8b76bd` |
+| lines and branches covered, after 26 excluded lines | at least 90% | 100% | `make coverage` | `e8b76bd` |
+| cover points and covergroup bins hit | all, or listed with a reason | 8 of 8, 711 of 714 bins | `make coverage` | `e8b76bd` |
+| mutants killed | all but at most 2 waived | 33 of 34 killed, M38 waived | `make mutants` | `e8b76bd` |
+| formal checks in CI | all as expected | 15 of 15 | `make formal` | `e8b76bd` |
 | protocol model, three cores and two lines | no error | whole state space, 2,292,167 states | `make model` | none, model only |
-| setup slack at the full geometry, slow corner, before placement | at least 0 | bank -105 ps, I/O port -28 ps, other units met | `make synth` | `aa84d2c`, `8acc373` |
-| layout entries signed off | 53 of 53 | 1 on the current tree, 2 on `477198c` and 19 on earlier trees, their units unchanged since | `make pnr` | as listed |
+| setup slack at the full geometry, slow corner, before placement | at least 0 | bank -105 ps, I/O port -28 ps, core adapter +120 ps, other units met | `make synth` | `aa84d2c`, `8acc373`, `e8b76bd` |
+| layout entries signed off | 53 of 53 | 1 on the current tree, 22 on earlier trees, their units unchanged since | `make pnr` | as listed |
 | control outputs known after reset from X, and one test on the netlist | pass | 591 of 591 checks | `make gatesim` | `1c2847a` |
 
 ## Known issues
@@ -165,6 +162,6 @@ are in `doc/verification.rst`.
 - `cl2_axi_master` and `cl2_bank_match` stopped for memory in detailed routing (the second while `.ci/run` shared the machine, and its second routing did not finish), and `cl2_mshr_fwd` and `cl2_mshr_ar` stopped in pin placement and have not been run with their new pin settings.
 - The sub-unit port budgets of `syn/cl2.sdc` hold only while the neighbours keep the logic that the SDC names, because the bank has not been laid out or timed as one design, and `cl2_plru` meets WC setup by 9.8 ps only.
 - `cl2_bank_fix` and `cl2_bank_events` may add hold buffers up to half their instance count, because their outputs come straight from registers (ST-05).
-- `make gatesim` has not been run on this release, because the run was stopped for memory in the bank's synthesis, so the later bank, I/O port, error log, pLRU, prefetch-use and I/O write-half changes are not simulated at gate level.
+- `make gatesim` has not been run on this release, because the run was stopped for memory in the bank's synthesis, so the later bank, I/O port, core adapter, error log, pLRU, prefetch-use and I/O write-half changes are not simulated at gate level.
 - `make gatesim` refuses builds with more than one bank, because one AXI master netlist serves every port.
 - The response queues and SRSP FIFOs of the core adapters stay in flops, because the smallest two-port macro takes more area, and merging each adapter's four response queues into one 24 x 256 array would map to macros.
