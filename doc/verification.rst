@@ -752,10 +752,10 @@ Results
      - proved by PDR, 4 min 15 s
      - ``cl2_core_adapter``, four banks
 
-The twelve CI rows gave these results in the ``.ci/run`` of rtl/ tree
-``ce028dc`` (1,639 s on three slots). The times in the table are wall-clock
-times of an earlier run of the same rows with ``--jobs 2`` on a loaded
-8-core machine. About 1.5 min of CPU of every bank check goes into building
+The 15 CI rows gave these results in the ``.ci/run`` of rtl/ tree
+``e8b76bd`` (819 s on three slots). The times in the table are wall-clock
+times of earlier runs of the same rows with ``--jobs 2`` on a loaded 8-core
+machine, and that of ``srsp_port_prove`` of a run alone. About 1.5 min of CPU of every bank check goes into building
 the gate-level model. ``arb_open_gap`` fails with a limit of 33, so 34 is
 the exact figure.
 
