@@ -755,9 +755,9 @@ Results
 The 15 CI rows gave these results in the ``.ci/run`` of rtl/ tree
 ``e8b76bd`` (819 s on three slots). The times in the table are wall-clock
 times of earlier runs of the same rows with ``--jobs 2`` on a loaded 8-core
-machine, and that of ``srsp_port_prove`` of a run beside one layout. About 1.5 min of CPU of every bank check goes into building
-the gate-level model. ``arb_open_gap`` fails with a limit of 33, so 34 is
-the exact figure.
+machine, and that of ``srsp_port_prove`` of a run beside one layout. About
+1.5 min of CPU of every bank check goes into building the gate-level model.
+``arb_open_gap`` fails with a limit of 33, so 34 is the exact figure.
 
 The four rows outside CI are not part of that run, and their results come
 from earlier trees. ``bank_load_prove`` stopped at PDR frame 12 after the
