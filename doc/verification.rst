@@ -1354,20 +1354,17 @@ Verilator testbenches reach into internal signals and cannot run on a
 netlist.
 
 =========================  ===========================================
-rtl/ tree                  ``1c2847a``
-cells                      573,451 (bank 215,860, I/O port 136,035)
-flops                      98,274
-macros                     135
+rtl/ tree                  ``e8b76bd``
+cells                      538,763 (bank 228,145, I/O port 84,733)
+flops                      92,792
+macros                     147
 result                     all 591 checks passed, 122 cycles
-synthesis                  about 3 hours on a loaded machine
-Icarus compile             97 s, 5.9 GB
-Icarus run                 107 s, 2.2 GB
+synthesis                  17 minutes, the machine otherwise idle
+Icarus compile             61 s, 5.5 GB
+Icarus run                 56 s, 2.1 GB
 =========================  ===========================================
 
-A run on ``ce028dc`` was stopped for memory during the bank's synthesis.
-The bank, I/O port, error log, pLRU, prefetch-use and I/O write-half changes
-of this release have therefore not been simulated at gate level. The RTL
-run of ``syn/gate_tb.v`` on ``ce028dc`` passes.
+The RTL run of ``syn/gate_tb.v`` on the same tree passes as well.
 
 CI run
 ~~~~~~

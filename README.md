@@ -118,7 +118,7 @@ are in `doc/verification.rst`.
 | protocol model, three cores and two lines | no error | whole state space, 2,292,167 states | `make model` | none, model only |
 | setup slack at the full geometry, slow corner, before placement | at least 0 | bank -105 ps, I/O port -28 ps, core adapter +120 ps, other units met | `make synth` | `aa84d2c`, `8acc373`, `e8b76bd` |
 | layout entries signed off | 53 of 53 | 1 on the current tree, 22 on earlier trees, their units unchanged since | `make pnr` | as listed |
-| control outputs known after reset from X, and one test on the netlist | pass | 591 of 591 checks | `make gatesim` | `1c2847a` |
+| control outputs known after reset from X, and one test on the netlist | pass | 591 of 591 checks | `make gatesim` | `e8b76bd` |
 
 ## Known issues
 
@@ -162,6 +162,5 @@ are in `doc/verification.rst`.
 - `cl2_axi_master` and `cl2_bank_match` stopped for memory in detailed routing (the second while `.ci/run` shared the machine, and its second routing did not finish), and `cl2_mshr_fwd` and `cl2_mshr_ar` stopped in pin placement and have not been run with their new pin settings.
 - The sub-unit port budgets of `syn/cl2.sdc` hold only while the neighbours keep the logic that the SDC names, because the bank has not been laid out or timed as one design, and `cl2_plru` meets WC setup by 9.8 ps only.
 - `cl2_bank_fix` and `cl2_bank_events` may add hold buffers up to half their instance count, because their outputs come straight from registers (ST-05).
-- `make gatesim` has not been run on this release, because the run was stopped for memory in the bank's synthesis, so the later bank, I/O port, core adapter, error log, pLRU, prefetch-use and I/O write-half changes are not simulated at gate level.
 - `make gatesim` refuses builds with more than one bank, because one AXI master netlist serves every port.
 - The response queues and SRSP FIFOs of the core adapters stay in flops, because the smallest two-port macro takes more area, and merging each adapter's four response queues into one 24 x 256 array would map to macros.
