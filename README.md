@@ -163,4 +163,4 @@ are in `doc/verification.rst`.
 - The sub-unit port budgets of `syn/cl2.sdc` hold only while the neighbours keep the logic that the SDC names, because the bank has not been laid out or timed as one design, and `cl2_plru` meets WC setup by 9.8 ps only.
 - `cl2_bank_fix` and `cl2_bank_events` may add hold buffers up to half their instance count, because their outputs come straight from registers (ST-05).
 - `make gatesim` refuses builds with more than one bank, because one AXI master netlist serves every port.
-- The response queues and SRSP FIFOs of the core adapters stay in flops, because the smallest two-port macro takes more area, and merging each adapter's four response queues into one 24 x 256 array would map to macros.
+- The SRSP FIFOs of the core adapters (two rows of 256 bits per beat) stay in flops, because the smallest two-port macro takes more area. Each response queue of six rows per bank maps to six 32 x 46 register-file macros, most of whose rows are unused.
