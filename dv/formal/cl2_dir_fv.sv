@@ -220,7 +220,7 @@ module cl2_dir_fv (
   );
 
   wire srp_write_p3, srp_sfwd_p3, srp_go_p4, srp_retry_p4, srp_retry_release_p4, srp_snp_p4;
-  wire srp_vsnp_p4, srp_data_p4, srp_dir_we_p4, srp_wb_vic_p4, srp_unsend_p4, srp_merge_p4;
+  wire srp_vsnp_p4, srp_data_p4, srp_dir_we_p4, srp_wb_vic_p4, srp_merge_p4;
   wire srp_lbb_we_p4, srp_sfwd_p4, srp_wback_p4, srp_wback_hold_p4, srp_proto_err_p4;
   wire [CL2_DIR_W-1:0] srp_dir_p4;
   wire [4:0] srp_lbb_idx_p4;
@@ -277,7 +277,6 @@ module cl2_dir_fv (
       .srp_dir_we_p4       (srp_dir_we_p4),
       .srp_dir_p4          (srp_dir_p4),
       .srp_wb_vic_p4       (srp_wb_vic_p4),
-      .srp_unsend_p4       (srp_unsend_p4),
       .srp_merge_p4        (srp_merge_p4),
       .srp_lbb_we_p4       (srp_lbb_we_p4),
       .srp_lbb_idx_p4      (srp_lbb_idx_p4),

@@ -215,7 +215,6 @@ module cl2_bank #(
   wire [CL2_SNP_OP_W-1:0] pipe_p4_snp_opcode;
   wire [CL2_LA_W-1:0] pipe_p4_snp_line;
   wire pipe_p4_snp_close;
-  wire pipe_p4_snp_unsend;
   wire [CL2_STAG_IDX_W-1:0] pipe_p4_snp_close_idx;
   wire pipe_p4_vic_alloc;
   wire [CL2_VICTIM_W-1:0] pipe_p4_vic_idx;
@@ -763,7 +762,6 @@ module cl2_bank #(
       .pipe_p4_snp_opcode   (pipe_p4_snp_opcode),
       .pipe_p4_snp_line     (pipe_p4_snp_line),
       .pipe_p4_snp_close    (pipe_p4_snp_close),
-      .pipe_p4_snp_unsend   (pipe_p4_snp_unsend),
       .pipe_p4_snp_close_idx(pipe_p4_snp_close_idx),
       .pipe_p4_snp_finish   (pipe_p4_snp_finish),
       .pipe_p4_vic_alloc    (pipe_p4_vic_alloc),
@@ -1042,7 +1040,6 @@ module cl2_bank #(
       .pipe_p4_snp_opcode   (pipe_p4_snp_opcode),
       .pipe_p4_snp_line     (pipe_p4_snp_line),
       .pipe_p4_snp_close    (pipe_p4_snp_close),
-      .pipe_p4_snp_unsend   (pipe_p4_snp_unsend),
       .pipe_p4_snp_close_idx(pipe_p4_snp_close_idx),
       .pipe_p4_snp_finish   (pipe_p4_snp_finish),
       .pipe_p4_core         (pipe_p4_core),

@@ -154,7 +154,6 @@ module cl2_bank_pipe #(
     pipe_p4_snp_opcode,
     pipe_p4_snp_line,
     pipe_p4_snp_close,
-    pipe_p4_snp_unsend,
     pipe_p4_snp_close_idx,
     pipe_p4_snp_finish,
     snp_last_p3,
@@ -443,7 +442,6 @@ module cl2_bank_pipe #(
   output wire [CL2_SNP_OP_W-1:0] pipe_p4_snp_opcode;
   output wire [CL2_LA_W-1:0] pipe_p4_snp_line;
   output wire pipe_p4_snp_close;
-  output wire pipe_p4_snp_unsend;
   output wire [CL2_STAG_IDX_W-1:0] pipe_p4_snp_close_idx;
   output wire pipe_p4_snp_finish;
 
@@ -1398,7 +1396,6 @@ module cl2_bank_pipe #(
   wire srp_dir_we_p4;
   wire [CL2_DIR_W-1:0] srp_dir_p4;
   wire srp_wb_vic_p4;
-  wire srp_unsend_p4;
   wire srp_merge_p4;
   wire srp_sfwd_p4;
   wire [CL2_RSP_OP_W-1:0] srp_sfwd_opcode_p4;
@@ -1458,7 +1455,6 @@ module cl2_bank_pipe #(
       .srp_dir_we_p4       (srp_dir_we_p4),
       .srp_dir_p4          (srp_dir_p4),
       .srp_wb_vic_p4       (srp_wb_vic_p4),
-      .srp_unsend_p4       (srp_unsend_p4),
       .srp_merge_p4        (srp_merge_p4),
       .srp_lbb_we_p4       (srp_lbb_we_p4),
       .srp_lbb_idx_p4      (srp_lbb_idx_p4),
@@ -1554,7 +1550,7 @@ module cl2_bank_pipe #(
       .in_p4                (in_p4),
       .vsrc_p4              (vsrc_p4),
       .mshr_p4              (mshr_p4),
-      .stag_p4              (stag_p4),
+      .stag_p4              (stag_p4[CL2_MSHR_W-1:0]),
       .src_p4               (src_p4),
       .opcode_p4            (opcode_p4),
       .sop_p4               (sop_p4),
@@ -1568,7 +1564,6 @@ module cl2_bank_pipe #(
       .vic_hit_idx_p4       (vic_hit_idx_p4),
       .vic_free_idx         (vic_free_idx),
       .vset_idx_p4          (vset_idx_p4),
-      .snooper_p4           (snooper_p4),
       .dec_amo              (dec_amo),
       .dec_drop             (dec_drop),
       .dec_grant            (dec_grant),
@@ -1599,7 +1594,6 @@ module cl2_bank_pipe #(
       .mnt_vic              (mnt_vic),
       .mnt_vic_dirty        (mnt_vic_dirty),
       .srp_sfwd_p4          (srp_sfwd_p4),
-      .srp_snp_p4           (srp_snp_p4),
       .srp_vsnp_p4          (srp_vsnp_p4),
       .srp_wb_vic_p4        (srp_wb_vic_p4),
       .pipe_p4_mshr_v       (pipe_p4_mshr_v),
@@ -1624,7 +1618,6 @@ module cl2_bank_pipe #(
       .pipe_p4_snp_targets  (pipe_p4_snp_targets),
       .pipe_p4_snp_opcode   (pipe_p4_snp_opcode),
       .pipe_p4_snp_line     (pipe_p4_snp_line),
-      .pipe_p4_snp_close_idx(pipe_p4_snp_close_idx),
       .pipe_p4_vic_alloc    (pipe_p4_vic_alloc),
       .pipe_p4_vic_line     (pipe_p4_vic_line),
       .pipe_p4_vic_holders  (pipe_p4_vic_holders),
@@ -1655,8 +1648,8 @@ module cl2_bank_pipe #(
   assign pipe_p4_trk_core = core_p4;
 
   assign pipe_p4_snp_close = srp_snp_p4;
+  assign pipe_p4_snp_close_idx = stag_p4;
   assign pipe_p4_snp_finish = srp_sfwd_p4;
-  assign pipe_p4_snp_unsend = srp_unsend_p4;
 
   assign pipe_p4_vic_idx = vic_free_idx;
   assign pipe_p4_vic_upd_data = srp_data_p4;

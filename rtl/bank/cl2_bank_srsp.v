@@ -48,7 +48,6 @@ module cl2_bank_srsp (
     srp_dir_we_p4,
     srp_dir_p4,
     srp_wb_vic_p4,
-    srp_unsend_p4,
     srp_merge_p4,
     srp_lbb_we_p4,
     srp_lbb_idx_p4,
@@ -127,7 +126,6 @@ module cl2_bank_srsp (
   output wire srp_dir_we_p4;
   output wire [CL2_DIR_W-1:0] srp_dir_p4;
   output wire srp_wb_vic_p4;
-  output wire srp_unsend_p4;
   output wire srp_merge_p4;
   output wire srp_lbb_we_p4;
   output wire [CL2_MSHR_W-1:0] srp_lbb_idx_p4;
@@ -259,7 +257,6 @@ module cl2_bank_srsp (
   assign srp_vsnp_p4 = sr_snp_p4 && (stag_p4 >= VIC_BASE);
   assign srp_data_p4 = carries_data(sop_p4);
   assign srp_wb_vic_p4 = sr_wbe_p4 && vic_hit_p4;
-  assign srp_unsend_p4 = srp_wb_vic_p4 || (sr_wb_tag_p4 && snooper_hit_p4);
   assign srp_merge_p4 = sr_wb_merge_p4 && !merge_retry_p4;
 
   // DIRECTORY AFTER A HOLDER LEAVES OR DROPS TO SHARED

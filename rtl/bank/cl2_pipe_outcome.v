@@ -23,7 +23,6 @@ module cl2_pipe_outcome (
     vic_hit_idx_p4,
     vic_free_idx,
     vset_idx_p4,
-    snooper_p4,
     dec_amo,
     dec_drop,
     dec_grant,
@@ -54,7 +53,6 @@ module cl2_pipe_outcome (
     mnt_vic,
     mnt_vic_dirty,
     srp_sfwd_p4,
-    srp_snp_p4,
     srp_vsnp_p4,
     srp_wb_vic_p4,
     pipe_p4_mshr_v,
@@ -79,7 +77,6 @@ module cl2_pipe_outcome (
     pipe_p4_snp_targets,
     pipe_p4_snp_opcode,
     pipe_p4_snp_line,
-    pipe_p4_snp_close_idx,
     pipe_p4_vic_alloc,
     pipe_p4_vic_line,
     pipe_p4_vic_holders,
@@ -105,7 +102,7 @@ module cl2_pipe_outcome (
   input wire in_p4;  // install
   input wire vsrc_p4;  // the install takes its line from a victim entry
   input wire [CL2_MSHR_W-1:0] mshr_p4;
-  input wire [CL2_STAG_IDX_W-1:0] stag_p4;
+  input wire [CL2_MSHR_W-1:0] stag_p4;  // the tag's index within the MSHRs or the victims
   input wire [CL2_SRC_W-1:0] src_p4;
   input wire [CL2_REQ_OP_W-1:0] opcode_p4;
   input wire [CL2_SRSP_OP_W-1:0] sop_p4;
@@ -121,7 +118,6 @@ module cl2_pipe_outcome (
   input wire [CL2_VICTIM_W-1:0] vic_hit_idx_p4;
   input wire [CL2_VICTIM_W-1:0] vic_free_idx;
   input wire [CL2_VICTIM_W-1:0] vset_idx_p4;
-  input wire [CL2_MSHR_W-1:0] snooper_p4;
 
   // REQUEST DECISION
   input wire dec_amo;
@@ -158,7 +154,6 @@ module cl2_pipe_outcome (
 
   // SNOOP RESPONSE DECISION
   input wire srp_sfwd_p4;
-  input wire srp_snp_p4;
   input wire srp_vsnp_p4;
   input wire srp_wb_vic_p4;
 
@@ -189,7 +184,6 @@ module cl2_pipe_outcome (
   output wire [CL2_NCORE-1:0] pipe_p4_snp_targets;
   output wire [CL2_SNP_OP_W-1:0] pipe_p4_snp_opcode;
   output wire [CL2_LA_W-1:0] pipe_p4_snp_line;
-  output wire [CL2_STAG_IDX_W-1:0] pipe_p4_snp_close_idx;
 
   // TO THE VICTIM BUFFER
   output wire pipe_p4_vic_alloc;
@@ -200,7 +194,7 @@ module cl2_pipe_outcome (
   output wire [CL2_VICTIM_W-1:0] pipe_p4_vic_upd_idx;
   output wire pipe_p4_vic_drop;
 
-  wire [CL2_MSHR_W-1:0] sidx_p4 = stag_p4[CL2_MSHR_W-1:0];
+  wire [CL2_MSHR_W-1:0] sidx_p4 = stag_p4;
   wire [CL2_CORE_W-1:0] core_p4 = src_p4[CL2_CORE_W-1:0];
   wire core_src_p4 = (src_p4 < CL2_SRC_IO);
   wire amo_p4 = opcode_p4 == CL2_REQ_AMO;
@@ -249,8 +243,6 @@ module cl2_pipe_outcome (
   assign pipe_p4_snp_opcode = dec_snoop ? dec_snp_opcode : mnt_snoop ? mnt_snp_opcode :
       CL2_SNP_INVALIDATE;
   assign pipe_p4_snp_line = msnp_p4 ? line_p4 : vline_p4;
-  assign pipe_p4_snp_close_idx = srp_snp_p4 ? stag_p4 : srp_wb_vic_p4 ?
-      (VIC_BASE | {3'd0, vic_hit_idx_p4}) : {1'b0, snooper_p4};
 
   // VICTIM BUFFER
   assign pipe_p4_vic_alloc = dec_evict || mnt_vic;

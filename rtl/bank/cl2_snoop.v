@@ -12,7 +12,6 @@ module cl2_snoop #(
     pipe_p4_snp_opcode,
     pipe_p4_snp_line,
     pipe_p4_snp_close,
-    pipe_p4_snp_unsend,
     pipe_p4_snp_close_idx,
     pipe_p4_snp_finish,
     pipe_p4_core,
@@ -56,7 +55,6 @@ module cl2_snoop #(
   input wire [CL2_SNP_OP_W-1:0] pipe_p4_snp_opcode;
   input wire [CL2_LA_W-1:0] pipe_p4_snp_line;
   input wire pipe_p4_snp_close;
-  input wire pipe_p4_snp_unsend;
   input wire [CL2_STAG_IDX_W-1:0] pipe_p4_snp_close_idx;
   input wire pipe_p4_snp_finish;  // the closing response completes the entry at P4
   input wire [CL2_CORE_W-1:0] pipe_p4_core;
@@ -241,7 +239,7 @@ module cl2_snoop #(
   wire [   CL2_NCORE-1:0] sendable = (cand_q && valid_q[cand_idx_q]) ?
       (pending_q[cand_idx_q] & ~busy_q & xbar_snp_ready & ~trk_block) : {CL2_NCORE{1'b0}};
   wire                   send = out_free && |sendable &&
-      !((pipe_p4_snp_close || pipe_p4_snp_unsend) && (pipe_p4_snp_close_idx == cand_idx_q));
+      !(pipe_p4_snp_close && (pipe_p4_snp_close_idx == cand_idx_q));
 
   always @(*) begin
     send_core = {CL2_CORE_W{1'b0}};
@@ -356,9 +354,6 @@ module cl2_snoop #(
     if (pipe_p4_snp_close) begin
       pending_q[pipe_p4_snp_close_idx] <= pending_q[pipe_p4_snp_close_idx] & ~core_bit;
       outst_q[pipe_p4_snp_close_idx]   <= outst_q[pipe_p4_snp_close_idx] & ~core_bit;
-    end
-    if (pipe_p4_snp_unsend) begin
-      pending_q[pipe_p4_snp_close_idx] <= pending_q[pipe_p4_snp_close_idx] & ~core_bit;
     end
     if (pipe_p4_snp_new) begin
       pending_q[pipe_p4_snp_idx] <= pipe_p4_snp_targets;
