@@ -2798,12 +2798,7 @@ A miss MSHR retires at the later of its install and its grant, and its way
 stays pinned until then. The response slot of a request is reserved at P0,
 given back at P4 when the request parks, and reserved again when its replay,
 send or forwarded fill is picked. A WriteBack or Evict reserves a WbAck slot
-when it is picked. A WbAck for a WriteBack that overtook a snoop already sent
-to its core is held until that core's snoop response, so the core never sees
-the snoop after its WbAck. The held WbAck keeps no WbAck slot. While a WbAck
-of a core is held, every SRSP message of that core to the bank reserves a
-WbAck slot when it is picked, so the snoop response that releases the WbAck
-brings its own slot.
+when it is picked.
 
 Maintenance operations take an MSHR as well, with source number 10, and are
 decided at P4 by ``cl2_bank_mnt``. A by-way operation names its set in the
@@ -2861,6 +2856,35 @@ A snooping hit completes in one of two ways:
   decides again from the directory like a replay, except that a snooped
   ReadShared keeps the grant type of its first P4, and answers from line
   buffer B without reading the array.
+
+A WriteBack or Evict can reach the bank while an MSHR or victim entry of its
+line has decided a snoop of that core. The snoop may be outstanding, or it
+may still wait in the snoop engine because the core owes the bank the answer
+to another snoop. The message is the core's data or clean reply to that
+snoop. A WriteBack writes its data into the array and line buffer B of a
+snooping hit, or into the victim entry, and either message takes the core
+out of the directory entry. The snoop table is left alone, so a decided
+snoop is always sent. The engine sends a waiting snoop once the core is
+free, and the core, which no longer holds the line, answers SnpRespI. That
+response only closes the snoop. It brings no data, so it never takes the
+forward path, and its directory write leaves the directory entry as the
+WriteBack or Evict left it. The snoops of the MSHR or victim entry are over
+only when this answer arrives:
+
+- An MSHR then goes on as after any snoops. A snooping hit answers from
+  line buffer B, which holds the WriteBack's data, or after an Evict the
+  line read from the array. An operation that replays after its snoops
+  reads the array, which the WriteBack has written.
+- A victim entry's back-invalidation is then over. It hands its data to a
+  waiting miss, writes memory or is freed.
+
+The WbAck goes out at the message's P4 unless the core's outstanding snoop
+in this bank is for the same line, so a WbAck is held only for a snoop
+already sent. A held WbAck is released by the core's snoop response at its
+P4, and its WbAck slot is handled as described under Response slots. The
+hold is decided from the engine's registered outstanding snoop, so a snoop
+sent in the cycle of the message's P4 or later does not hold the WbAck. The
+core then gets that snoop after its WbAck, which the interface allows.
 
 The array read of a snooping hit lands in line buffer B three or four cycles
 after its P4. An SRSP message with data is retried at P3 if that write falls

@@ -284,6 +284,25 @@ run.
      - ``top.early_snp_resp_*`` (17 rows), ``top.early_srsp_*`` (7 rows,
        random traffic with stray responses), ``unit_port.b1_early``,
        ``b2_early``, ``b4_early``: fail before the change, pass after.
+   * - SR-05
+     - Found against rule 6 of the protocol model and the L2 guarantees of
+       the interface. Core 5 owes a bank the answer to a SnpInvalidate of
+       line A, so the snoop of core 5 that core 6's ReadUnique of line B
+       needs waits in the snoop engine. Core 5 writes B back, or evicts it
+       from E, before that snoop is sent. The WriteBack or Evict cleared
+       core 5's pending bit, and the decided snoop was never sent. A victim
+       entry's back-invalidation and a SnpShared for a ReadShared lost
+       their snoop in the same way.
+     - the RTL runs another protocol than the model
+     - A WriteBack or Evict leaves the snoop table alone. It is still the
+       core's data or clean reply. A WriteBack writes the array and line
+       buffer B, or the victim entry, and either message takes the core out
+       of the directory. The snoop is sent once the core is free, the
+       core's SnpRespI only closes it, and the entry ends at that answer. A
+       WbAck is held only for a snoop already sent.
+     - ``top.overtaken_snp_*`` (directed rows), ``bank.overtaken_snp_*``,
+       ``top.overtaken_random_*`` (random traffic with a slowly answering
+       core) and the pending-bit assertion in ``cl2_snoop_chk``.
    * - MC-01
      - Counterexample 1 of the protocol model: two sharers of A, core 0 sends
        CleanUnique while core 1 evicts, and the bank lists core 0 as owner
