@@ -345,11 +345,12 @@ module cl2_bank_srsp (
 
   // HELD WBACK
   // A WriteBack or Evict that overtook a snoop already sent to its core gets
-  // its WbAck only after that core's snoop response, so the core never sees
-  // the snoop after its WbAck. The writeback slot and the response slot are
-  // freed at once, and the snoop response reserves a response slot again at
-  // its pick. A held WbAck must not keep its slot, because the snoop response
-  // can queue behind a later WriteBack of the same core that needs that slot.
+  // its WbAck only after that core's snoop response. A snoop that still waits
+  // in the engine is sent later and may reach the core after the WbAck. The
+  // writeback slot and the WbAck slot are freed at once, and the snoop
+  // response reserves a WbAck slot again at its pick. A held WbAck must not
+  // keep its slot, because the snoop response can queue behind a later
+  // WriteBack of the same core that needs that slot.
   wire wback_release_p4 = sr_snp_p4 && wback_v_q[core_p4];
 
   assign srp_wback_hold_p4 = sr_wbe_p4 && !srp_retry_p4 && snp_core_busy[core_p4] &&
