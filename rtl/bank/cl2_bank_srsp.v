@@ -119,7 +119,7 @@ module cl2_bank_srsp (
   // OUTCOMES AT P4
   output wire srp_go_p4;  // the message leaves its slot
   output wire srp_retry_p4;
-  output wire srp_retry_release_p4;  // a retried or dropped message gives back its response slot
+  output wire srp_retry_release_p4;  // a retried or dropped message gives back its WbAck slot
   output wire srp_snp_p4;
   output wire srp_vsnp_p4;
   output wire srp_data_p4;
@@ -245,7 +245,7 @@ module cl2_bank_srsp (
   wire sr_wb_tag_p4 = sr_wbe_p4 && !vic_hit_p4 && !merge_hit_p4;
   wire merge_retry_p4 = sr_wb_merge_p4 && mshr_inpipe[merge_mshr_p4];
 
-  // A retried snoop response took a response slot only while its core had a
+  // A retried snoop response took a WbAck slot only while its core had a
   // held WbAck, and that stays held until the response goes. A dropped one
   // took it in the same way and releases nothing.
   assign srp_retry_p4 = (sr_any_p4 && retry_q) || merge_retry_p4;
