@@ -80,6 +80,10 @@ points in ``dv/tests/cases/cover_points.tsv`` is never hit.
    * - ``c_wb_cross_snoop``
      - a WriteBack or Evict overtakes a snoop to its core, and its WbAck is
        held until the snoop response
+   * - ``c_wb_meets_unsent``, ``c_wb_meets_unsent_victim``
+     - a WriteBack or Evict meets a snooping MSHR, or a victim entry, whose
+       snoop to its core is decided but not yet sent (the snoop is still
+       sent)
    * - ``c_upgrade_backinv``
      - a sharer's CleanUnique finds its line in a victim entry whose
        back-invalidation is running

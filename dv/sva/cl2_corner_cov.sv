@@ -23,6 +23,26 @@ module cl2_corner_cov (
   c_wb_cross_snoop :
   cover property (@(posedge clk) disable iff (!rst_n) u_pipe.u_srsp.srp_wback_hold_p4);
 
+  // A WriteBack or Evict meets a snoop to its core that is decided but not
+  // yet sent, of a snooping MSHR or of a victim entry. The snoop stays due.
+  logic [CL2_CORE_W-1:0] wb_core;
+  logic [CL2_STAG_IDX_W-1:0] wb_mshr_entry;
+  logic [CL2_STAG_IDX_W-1:0] wb_victim_entry;
+
+  assign wb_core = u_pipe.u_srsp.core_p4;
+  assign wb_mshr_entry = CL2_STAG_IDX_W'(u_pipe.snooper_p4);
+  assign wb_victim_entry = CL2_STAG_IDX_W'(CL2_MSHRS) + CL2_STAG_IDX_W'(u_pipe.vic_hit_idx_p4);
+
+  c_wb_meets_unsent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_pipe.u_srsp.sr_wb_tag_p4 && u_pipe.u_srsp.snooper_hit_p4 &&
+      u_snoop.valid_q[wb_mshr_entry] && u_snoop.pending_q[wb_mshr_entry][wb_core]);
+
+  c_wb_meets_unsent_victim :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_pipe.u_srsp.srp_wb_vic_p4 &&
+      u_snoop.valid_q[wb_victim_entry] && u_snoop.pending_q[wb_victim_entry][wb_core]);
+
   // A sharer's CleanUnique finds its line in a victim entry.
   c_upgrade_backinv :
   cover property (@(posedge clk) disable iff (!rst_n)
