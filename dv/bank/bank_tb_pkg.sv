@@ -178,6 +178,7 @@ package bank_tb_pkg;
     bit release_at_bank;  // WriteBack or Evict sent, WbAck not yet issued
     int snoop_replies;  // snoop responses not yet taken by the bank
     longint release_acked = -1;  // WbAck issued for the last release, no grant since
+    bit release_snooped;  // a snoop has reached the L1 since the last release
     bit stale_snoop;  // snoop in the slot is one the release overtook
   endclass
 
@@ -199,6 +200,7 @@ package bank_tb_pkg;
     line_t snp_line;
     bit [7:0] snp_stag;
     longint snp_due;
+    int snoop_delay = -1;  // fixed cycles to answer a snoop, random when negative
 
     function agent_line at(line_t la);
       if (!lines.exists(la)) lines[la] = new();
@@ -893,6 +895,7 @@ package bank_tb_pkg;
     function void monitor_snoops();
       bank_agent agent;
       agent_line rec;
+      bit crossed;
       if (!pins.snp_valid || !pins.snp_ready[pins.snp_core]) return;
       agent = agents[pins.snp_core];
       rec = agent.at(pins.snp_addr);
@@ -906,11 +909,17 @@ package bank_tb_pkg;
                        "SnpInvalidate" : "SnpShared", agent.id, pins.snp_addr));
       if (rec.snoop_replies != 0)
         fail($sformatf("second snoop to core %0d for %h while the first is unanswered", agent.id, pins.snp_addr));
-      // A snoop decided before the core's WriteBack or Evict was processed is
-      // still sent and may arrive after the WbAck. The L1 answers SnpRespI and
-      // the model, which expects a release outstanding, is not told.
-      rec.stale_snoop = rec.state == MESI_I && !rec.release_at_bank && rec.release_acked >= 0 &&
-          now - rec.release_acked < 2000 && (rec.busy == null || rec.busy.is_release || !rec.busy.responded);
+      // A snoop that the bank decided before it took the core's WriteBack or
+      // Evict is still sent, also after the WbAck and after a new request of
+      // the line, and the L1 answers it SnpRespI. Its release was the core's
+      // reply, so the model is not told of a snoop that comes after the WbAck.
+      // A release overtakes at most one snoop, and any later one is an error.
+      crossed = rec.state == MESI_I && !rec.grant_at_bank && (rec.release_at_bank || rec.release_acked >= 0);
+      if (crossed && rec.release_snooped)
+        fail($sformatf("%s to core %0d for %h, which its WriteBack or Evict has already answered", pins.snp_opcode ?
+                       "SnpInvalidate" : "SnpShared", agent.id, pins.snp_addr));
+      if (crossed) rec.release_snooped = 1;
+      rec.stale_snoop = crossed && !rec.release_at_bank;
       if (rec.stale_snoop) stat_stale_snoops++;
       if (pins.snp_opcode == CL2_SNP_INVALIDATE) stat_backinv++;
       snoops_to[agent.id]++;
@@ -918,7 +927,7 @@ package bank_tb_pkg;
       agent.snp_opcode = pins.snp_opcode;
       agent.snp_line = pins.snp_addr;
       agent.snp_stag = pins.snp_stag;
-      agent.snp_due = now + $urandom_range(cfg.snp_delay_max, 1);
+      agent.snp_due = now + ((agent.snoop_delay >= 0) ? agent.snoop_delay : $urandom_range(cfg.snp_delay_max, 1));
 
       // Let the L1 release or upgrade the line before it sees the snoop, so
       // that its message crosses the snoop on the way to the bank.
@@ -1120,6 +1129,7 @@ package bank_tb_pkg;
       agent.by_txn[txn] = op;
       rec.busy = op;
       rec.release_at_bank = 1;
+      rec.release_snooped = agent.snp_full && agent.snp_line == la;
       msg = new();
       msg.opcode = op.writeback ? CL2_SRSP_WRITEBACK : CL2_SRSP_EVICT;
       msg.line = la;
