@@ -632,7 +632,10 @@
           io.push(flag_write[id]);
         end
 
-        // Cores 0 to 3 poll until every flag burst has its B
+        // Cores 0 to 5 poll until every flag burst has its B. A flag line
+        // that a poller evicts while the I/O write's snoop of it still waits
+        // in the bank stays busy until that snoop is answered, and four
+        // pollers then began too few polls inside the data bursts.
         stop = env.cycle + 20000;
         while (env.cycle < stop && flags_open())
           fork
@@ -640,6 +643,8 @@
             poll_flag(1);
             poll_flag(2);
             poll_flag(3);
+            poll_flag(4);
+            poll_flag(5);
           join
         if (flags_open()) fail($sformatf("round %0d: flag writes still open", round));
         env.wait_idle();
