@@ -136,6 +136,7 @@ package cl2_feat_tests_pkg;
         "io_slots_full", "io_strobe_shapes", "io_same_line_ids", "io_w_timing", "io_slot_owned": return 1;
         "link_first_credit", "stray_snp_resp", "apb_read_pwdata": return 1;
         "early_snp_resp": return 1;
+        "overtaken_snp": return 1;
         "way15_waiters", "way15_pinned", "snoop_s_to_invalidate", "snoop_shared_resp_i", "pf_cover_lowered": return 1;
         default: return 0;
       endcase
@@ -238,6 +239,7 @@ package cl2_feat_tests_pkg;
         "link_first_credit": test_link_first_credit();
         "stray_snp_resp": test_stray_snp_resp();
         "early_snp_resp": test_early_snp_resp();
+        "overtaken_snp": test_overtaken_snp();
         "apb_read_pwdata": test_apb_read_pwdata();
         "way15_waiters": test_way15_waiters();
         "way15_pinned": test_way15_pinned();
@@ -2056,6 +2058,7 @@ package cl2_feat_tests_pkg;
     `include "dv/top/cl2_io_slot_tests.svh"
     `include "dv/top/cl2_link_tests.svh"
     `include "dv/top/cl2_answer_tests.svh"
+    `include "dv/top/cl2_overtake_tests.svh"
   endclass
 
 endpackage
