@@ -93,6 +93,7 @@ package cl2_ref_pkg;
     mesi_t holder[CL2_NCORE];  // L1 state as the L2 directory must see it
     bit release_pending[CL2_NCORE];  // WriteBack or Evict sent, no WbAck yet
     bit released[CL2_NCORE];  // released and not granted again since
+    bit release_snooped[CL2_NCORE];  // a snoop found the core in I since its last release
     bit grant_open[CL2_NCORE];  // grant received, CompAck not yet sent
     bit backinv_due[CL2_NCORE];  // memory write seen while this core held the line
     longint backinv_since[CL2_NCORE];
@@ -482,9 +483,16 @@ package cl2_ref_pkg;
       if (record.release_pending[core] || record.released[core] && record.holder[core] == MESI_I)
         stat_snoop_crossing++;
       // A snoop overtaken by the core's WriteBack or Evict is still sent, and
-      // may reach the core after the WbAck.
-      if (record.holder[core] == MESI_I && !record.release_pending[core] && !record.released[core])
-        error({where, " to a core that holds no copy and has released none"});
+      // may reach the core after the WbAck or after a new request of the
+      // line. The bank has decided it before the release reached it, so a
+      // release accounts for one such snoop.
+      if (record.holder[core] == MESI_I) begin
+        if (!record.release_pending[core] && !record.released[core])
+          error({where, " to a core that holds no copy and has released none"});
+        else if (record.release_snooped[core])
+          error({where, " to a core in I whose last release has already met a snoop"});
+        record.release_snooped[core] = 1;
+      end
       if (opcode == CL2_SNP_SHARED && record.holder[core] == MESI_S)
         error({where, " to a sharer (only an owner gets SnpShared)"});
       if (opcode == CL2_SNP_INVALIDATE) record.backinv_due[core] = 0;
@@ -518,6 +526,8 @@ package cl2_ref_pkg;
 
     // PORT SNOOPS AND STRAY RESPONSES
     cl2_port_snoop port_snoops[CL2_NCORE][int];  // outstanding at the port, by tag
+    longint answer_cycle[CL2_NCORE];  // first beat of the last answer
+    line_t answer_line[CL2_NCORE];  // line of that answer's snoop
     cl2_stray strays[CL2_NCORE][$];  // recent strays of each core
     int stray_window = 64;  // cycles a stray is kept for the early-response count
     int stat_strays[4];  // by opcode
@@ -535,6 +545,13 @@ package cl2_ref_pkg;
       if (port_snoops[core].exists(int'(stag)))
         error({where, $sformatf(" while its tag is outstanding for %h", port_snoops[core][int'(stag)].line)});
       if (int'(stag[7:6]) >= geom.banks) error({where, " names a bank the build lacks"});
+      foreach (port_snoops[core][t])
+        if (port_snoops[core][t].line == la)
+          error({where, $sformatf(" while the snoop of tag %h for the same line is outstanding", 8'(t))});
+      // The L2 sent this snoop before it could see an answer given in the
+      // same cycle, so the answered snoop was still outstanding too.
+      if (answer_cycle[core] == cycle && answer_line[core] == la)
+        error({where, " in the cycle of the answer to another snoop of the same line"});
       for (int i = strays[core].size() - 1; i >= 0; i--) begin
         cl2_stray stray = strays[core][i];
         if (stray.stag != stag) continue;
@@ -569,6 +586,10 @@ package cl2_ref_pkg;
       bit open = port_snoops[core].exists(int'(stag));
       if (answer) begin
         if (!open) error($sformatf("core %0d answers tag %h, which is not outstanding at its port", core, stag));
+        else begin
+          answer_cycle[core] = cycle;
+          answer_line[core] = port_snoops[core][int'(stag)].line;
+        end
         port_snoops[core].delete(int'(stag));
         return;
       end
@@ -590,6 +611,7 @@ package cl2_ref_pkg;
 
     function void port_drop(int core);
       port_snoops[core].delete();
+      answer_cycle[core] = -1;
       strays[core].delete();
     endfunction
 
@@ -611,6 +633,7 @@ package cl2_ref_pkg;
       record.holder[core] = MESI_I;
       record.release_pending[core] = 1;
       record.released[core] = 1;
+      record.release_snooped[core] = 0;
       record.backinv_due[core] = 0;
       record.gave_up[core] = cycle;
       releases[core][int'(txn)] = la;
@@ -1425,11 +1448,12 @@ package cl2_ref_pkg;
   // an L1 still has. A memory write for a line means the L2 gives it up, so
   // every L1 that holds it then must receive a SnpInvalidate within a bound,
   // and must not receive a grant for it first. The directory half is checked
-  // through snoops: a snoop to a core that holds no copy and has no release
-  // outstanding, or a SnpShared to a sharer, means the directory disagrees
-  // with the L1s. At quiescent points and at the end of a top-level test the
-  // design's tag and directory arrays are read (cl2_l2_view) and compared
-  // with the L1 states entry by entry.
+  // through snoops: a snoop to a core that holds no copy, other than the one
+  // snoop that its last WriteBack or Evict may have overtaken, or a SnpShared
+  // to a sharer, means the directory disagrees with the L1s. At quiescent
+  // points and at the end of a top-level test the design's tag and
+  // directory arrays are read (cl2_l2_view) and compared with the L1 states
+  // entry by entry.
   class cl2_invariant_checker;
     cl2_ref_model model;
     line_t touched[$];

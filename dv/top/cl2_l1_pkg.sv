@@ -17,6 +17,12 @@ package cl2_l1_pkg;
     int drop_on_shared_pct = 0;  // chance of answering a SnpShared with an I response
     int early_srsp_pct = 0;  // chance per free SRSP cycle of a response to no outstanding snoop
     bit early_srsp_meet = 0;  // a stray may go in a cycle in which its snoop can come
+    bit [CL2_NCORE-1:0] slow_cores = 0;  // cores that answer snoops late
+    int slow_snoop_min = 100;  // cycles before a slow core answers
+    int slow_snoop_max = 400;
+    int release_wanted_pct = 0;  // chance per cycle of releasing a line another core waits for
+    int release_wanted_age = 24;  // cycles the other core's request has been open
+    int rerequest_pct = 0;  // chance of asking again for a line so released
   endclass
 
   typedef enum {
@@ -358,6 +364,41 @@ package cl2_l1_pkg;
       return 1;
     endfunction
 
+    // RELEASES OF WANTED LINES
+    // A line that another core has asked for some time ago is likely to
+    // have a snoop of this core decided in its bank. While this core still
+    // owes that bank the answer to another snoop, the decided snoop waits,
+    // and a release of the line overtakes it. Such lines go first.
+    function bit wanted(line_t la);
+      for (int c = 0; c < CL2_NCORE; c++)
+        if (c != id)
+          foreach (model.outstanding[c][t])
+            if (model.outstanding[c][t].line == la && model.outstanding[c][t].cycle + knobs.release_wanted_age <= cycle)
+              return 1;
+      return 0;
+    endfunction
+
+    function void release_wanted();
+      line_t behind[$];
+      line_t others[$];
+      line_t pick;
+      bit owed[int];
+      foreach (snoops[i]) owed[int'(snoops[i].stag[7:6])] = 1;
+      foreach (state[la]) begin
+        bit snooped = 0;
+        if (busy.exists(la) || releasing.exists(la) || !wanted(la)) continue;
+        foreach (snoops[i]) if (snoops[i].line == la) snooped = 1;
+        if (!snooped && owed.exists(model.geom.bank_of(la))) behind.push_back(la);
+        else others.push_back(la);
+      end
+      if (behind.size() > 0) pick = behind[$urandom_range(behind.size() - 1)];
+      else if (others.size() > 0) pick = others[$urandom_range(others.size() - 1)];
+      else return;
+      note($sformatf("releases %h, which another core waits for", pick));
+      release_line(pick);
+      if (chance(knobs.rerequest_pct)) push(l1_op(chance(50) ? OP_STORE : OP_LOAD, pick, $urandom_range(WORDS - 1)));
+    endfunction
+
     function void start_ops();
       line_t blocked[line_t];
       for (int i = 0; i < ops.size(); i++) begin
@@ -666,6 +707,7 @@ package cl2_l1_pkg;
         line_t victim;
         if (pick_victim(victim, '1)) release_line(victim);
       end
+      if (knobs.release_wanted_pct > 0 && chance(knobs.release_wanted_pct) && free_rel_txn.size() > 0) release_wanted();
       start_ops();
 
       // REQ
@@ -769,7 +811,8 @@ package cl2_l1_pkg;
         snoop.opcode = vif.snp_opcode;
         snoop.line = vif.snp_addr;
         snoop.stag = vif.snp_stag;
-        snoop.due = cycle + 1 + $urandom_range(knobs.snoop_delay);
+        if (knobs.slow_cores[id]) snoop.due = cycle + 1 + $urandom_range(knobs.slow_snoop_max, knobs.slow_snoop_min);
+        else snoop.due = cycle + 1 + $urandom_range(knobs.snoop_delay);
         if (snp_credits_at_l2 == 0) fail("snoop without a credit");
         else snp_credits_at_l2--;
         if (busy.exists(snoop.line) && rsp_current != null && rsp_current.txn == busy[snoop.line].req.txn)

@@ -98,6 +98,25 @@ package cl2_top_tests_pkg;
     bit trail_r_open[int];
     bit trail_irq;
 
+    // SNOOPS BEHIND A RELEASE
+    // Counted at the core ports per core and line: snoops that come between
+    // a WriteBack or Evict and its WbAck, snoops that come after the WbAck
+    // and before the line is granted again, and of the latter those that
+    // come while a new ReadShared or ReadUnique of the line is open, the
+    // SnpShared ones, and those with no request of another core open for
+    // the line (back-invalidations).
+    bit release_open[CL2_NCORE][line_t];
+    bit acked_release[CL2_NCORE][line_t];
+    line_t release_lines[CL2_NCORE][int];  // by txn
+    line_t request_lines[CL2_NCORE][int];
+    bit request_open[CL2_NCORE][line_t];
+    bit read_open[CL2_NCORE][line_t];  // ReadShared or ReadUnique
+    int snoops_before_wback;
+    int snoops_after_wback;
+    int snoops_after_request;
+    int snoops_after_wback_shared;
+    int snoops_after_wback_alone;
+
     function new(cl2_env env);
       this.env = env;
       geom = env.geom;
@@ -402,6 +421,60 @@ package cl2_top_tests_pkg;
       if (set_events.size() > 0) $display("%s trail: %0d more set events left out", tag, set_events.size());
     endfunction
 
+    function bit requested_by_other(int core, line_t la);
+      foreach (request_open[c]) if (c != core && request_open[c].exists(la)) return 1;
+      return 0;
+    endfunction
+
+    task automatic count_late_snoops();
+      forever begin
+        @(negedge env.sys.clk);
+        #4;
+        foreach (env.agents[c]) begin
+          virtual cl2_core_if vif = env.agents[c].vif;
+          if (vif.snp_valid) begin
+            line_t la = line_t'(vif.snp_addr);
+            if (release_open[c].exists(la)) snoops_before_wback++;
+            else if (acked_release[c].exists(la)) begin
+              snoops_after_wback++;
+              if (read_open[c].exists(la)) snoops_after_request++;
+              if (vif.snp_opcode == CL2_SNP_SHARED) snoops_after_wback_shared++;
+              if (!requested_by_other(c, la)) snoops_after_wback_alone++;
+              if (env.agents[c].trace) $display("[%0d] core %0d snoop %h after its WbAck", env.cycle, c, la);
+            end
+          end
+          if (vif.srsp_valid && vif.srsp_opcode inside {CL2_SRSP_WRITEBACK, CL2_SRSP_EVICT} &&
+              !(vif.srsp_opcode == CL2_SRSP_WRITEBACK && vif.srsp_last)) begin
+            line_t la = line_t'(vif.srsp_addr);
+            release_lines[c][int'(vif.srsp_txn)] = la;
+            release_open[c][la] = 1;
+            acked_release[c].delete(la);
+          end
+          if (vif.req_valid) begin
+            line_t la = line_t'(vif.req_addr >> 6);
+            request_lines[c][int'(vif.req_txn)] = la;
+            request_open[c][la] = 1;
+            if (vif.req_opcode inside {CL2_REQ_READ_SHARED, CL2_REQ_READ_UNIQUE}) read_open[c][la] = 1;
+          end
+          if (vif.rsp_valid && vif.rsp_last) begin
+            int txn = int'(vif.rsp_txn);
+            if (vif.rsp_opcode == CL2_RSP_WB_ACK && release_lines[c].exists(txn)) begin
+              line_t la = release_lines[c][txn];
+              release_lines[c].delete(txn);
+              release_open[c].delete(la);
+              acked_release[c][la] = 1;
+            end else if (vif.rsp_opcode != CL2_RSP_WB_ACK && request_lines[c].exists(txn)) begin
+              line_t la = request_lines[c][txn];
+              request_lines[c].delete(txn);
+              request_open[c].delete(la);
+              read_open[c].delete(la);
+              if (vif.rsp_status == CL2_STATUS_OKAY) acked_release[c].delete(la);
+            end
+          end
+        end
+      end
+    endtask
+
     function void start_monitor();
       if (monitor_on) return;
       monitor_on = 1;
@@ -491,6 +564,7 @@ package cl2_top_tests_pkg;
       bit backpressure = arg("bp", 0);
       bit errors = arg("errors", 0);
       int rounds = arg("rounds", 4);
+      bit overtaken = arg("overtaken", 0);
 
       set_latency(arg("min_latency", 2), arg("max_latency", 86));
       foreach (env.mems[p]) begin
@@ -503,6 +577,11 @@ package cl2_top_tests_pkg;
       env.knobs.ack_delay = 3;
       env.knobs.snoop_delay = 2;
       env.knobs.drop_on_shared_pct = 20;
+      void'($value$plusargs("slow_cores=%h", env.knobs.slow_cores));
+      env.knobs.slow_snoop_min = arg("slow_min", env.knobs.slow_snoop_min);
+      env.knobs.slow_snoop_max = arg("slow_max", env.knobs.slow_snoop_max);
+      env.knobs.release_wanted_pct = arg("release_wanted", 0);
+      env.knobs.rerequest_pct = arg("rerequest", 0);
       if (backpressure) begin
         env.knobs.snp_credits = 1;
         env.knobs.rsp_credits = 1;
@@ -529,6 +608,9 @@ package cl2_top_tests_pkg;
         end
       end
       env.make_pool(pool, pool_size, sets_used, geom.banks);
+      fork
+        count_late_snoops();
+      join_none
 
       if (masks) begin
         fork
@@ -550,6 +632,12 @@ package cl2_top_tests_pkg;
       end
       if (errors) check_error_registers();
       else check_no_errors();
+      $display("snoops behind a release: %0d before its WbAck, %0d after it", snoops_before_wback, snoops_after_wback);
+      $display("snoops after a WbAck: %0d with the line asked for again, %0d SnpShared, %0d with no other request open",
+               snoops_after_request, snoops_after_wback_shared, snoops_after_wback_alone);
+      if (overtaken && snoops_after_wback == 0) env.fail_at_end("no snoop reached a core after its WbAck for the line");
+      if (overtaken && snoops_after_request == 0)
+        env.fail_at_end("no snoop reached a core after its WbAck and a new request of the line");
       env.finish();
     endtask
 
