@@ -137,6 +137,7 @@ package cl2_feat_tests_pkg;
         "link_first_credit", "stray_snp_resp", "apb_read_pwdata": return 1;
         "early_snp_resp": return 1;
         "overtaken_snp": return 1;
+        "snoop_order": return 1;
         "way15_waiters", "way15_pinned", "snoop_s_to_invalidate", "snoop_shared_resp_i", "pf_cover_lowered": return 1;
         default: return 0;
       endcase
@@ -240,6 +241,7 @@ package cl2_feat_tests_pkg;
         "stray_snp_resp": test_stray_snp_resp();
         "early_snp_resp": test_early_snp_resp();
         "overtaken_snp": test_overtaken_snp();
+        "snoop_order": test_snoop_order();
         "apb_read_pwdata": test_apb_read_pwdata();
         "way15_waiters": test_way15_waiters();
         "way15_pinned": test_way15_pinned();
@@ -2059,6 +2061,7 @@ package cl2_feat_tests_pkg;
     `include "dv/top/cl2_link_tests.svh"
     `include "dv/top/cl2_answer_tests.svh"
     `include "dv/top/cl2_overtake_tests.svh"
+    `include "dv/top/cl2_snoop_order_tests.svh"
   endclass
 
 endpackage
