@@ -549,6 +549,81 @@ module cl2_bank_hit_fv #(
     end
   end
 
+  // SNOOP TABLE
+  // A valid entry's pending snoop to a core clears only when it is sent or
+  // the entry is set up anew, and an entry frees only after every target
+  // was sent its snoop and answered it. Only the MSHR entries in use and the
+  // victim entries are followed.
+  wire [39:0] snp_valid = u_bank.u_snoop.valid_q;
+  wire snp_send = u_bank.u_snoop.send;
+  wire [5:0] snp_send_idx = u_bank.u_snoop.cand_idx_q;
+  wire [7:0] snp_send_bit = 8'd1 << u_bank.u_snoop.send_core;
+  wire snp_new = u_bank.u_snoop.pipe_p4_snp_new;
+  wire [5:0] snp_new_idx = u_bank.u_snoop.pipe_p4_snp_idx;
+  wire [7:0] snp_new_targets = u_bank.u_snoop.pipe_p4_snp_targets;
+  wire snp_close = u_bank.u_snoop.pipe_p4_snp_close;
+  wire [5:0] snp_close_idx = u_bank.u_snoop.pipe_p4_snp_close_idx;
+  wire [7:0] snp_close_bit = 8'd1 << u_bank.u_snoop.pipe_p4_core;
+  reg [39:0] snp_valid_q;
+  reg [319:0] snp_pend_q;
+  reg [319:0] snp_fall_ok_q;
+  reg [319:0] snp_targets_q;
+  reg [319:0] snp_sent_q;
+  reg [319:0] snp_answered_q;
+  reg [319:0] snp_pend;
+  reg snp_pend_ok;
+  reg snp_end_ok;
+  integer e;
+
+  always @(*) begin
+    snp_pend_ok = 1'b1;
+    snp_end_ok  = 1'b1;
+    for (e = 0; e < 40; e = e + 1) begin
+      snp_pend[e*8+:8] = u_bank.u_snoop.pending_q[e];
+      if ((e < MSHRS) || (e >= 32)) begin
+        if (snp_valid_q[e] && ((snp_pend_q[e*8+:8] & ~snp_pend[e*8+:8] &
+            ~snp_fall_ok_q[e*8+:8]) != 8'd0)) begin
+          snp_pend_ok = 1'b0;
+        end
+        if (snp_valid_q[e] && !snp_valid[e] && ((snp_sent_q[e*8+:8] != snp_targets_q[e*8+:8]) ||
+            (snp_answered_q[e*8+:8] != snp_targets_q[e*8+:8]))) begin
+          snp_end_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snp_valid_q <= 40'd0;
+    end else begin
+      snp_valid_q <= snp_valid;
+    end
+    snp_pend_q <= snp_pend;
+    for (e = 0; e < 40; e = e + 1) begin
+      snp_fall_ok_q[e*8+:8] <= ((snp_send && (snp_send_idx == e[5:0])) ? snp_send_bit : 8'd0) |
+          ((snp_new && (snp_new_idx == e[5:0])) ? 8'hff : 8'd0);
+      if (snp_send && (snp_send_idx == e[5:0])) begin
+        snp_sent_q[e*8+:8] <= snp_sent_q[e*8+:8] | snp_send_bit;
+      end
+      if (snp_close && (snp_close_idx == e[5:0])) begin
+        snp_answered_q[e*8+:8] <= snp_answered_q[e*8+:8] | snp_close_bit;
+      end
+      if (snp_new && (snp_new_idx == e[5:0])) begin
+        snp_targets_q[e*8+:8]  <= snp_new_targets;
+        snp_sent_q[e*8+:8]     <= 8'd0;
+        snp_answered_q[e*8+:8] <= 8'd0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      snoop_pending_sent : assert (snp_pend_ok);
+      snoop_entry_answered : assert (snp_end_ok);
+    end
+  end
+
   // MSHR CHAINS
   // A waiting entry names a live predecessor other than itself, and no two
   // waiting entries name the same one. Each retirement therefore wakes at
