@@ -373,7 +373,9 @@ also written as concurrent SVA in a bound checker
 (``cl2_bank_formal_chk``, ``cl2_axi_master_formal_chk`` and
 ``cl2_req_wait_chk``, and the ID and W order checks of
 ``cl2_axi_master_chk``), which the coverage builds bind and run in every
-bank and top test. A bounded check states its depth, and it
+bank and top test. The twins of the two snoop table properties are
+``a_pending_sent`` and ``a_entry_answered`` in ``cl2_snoop_chk``, which
+every bank and top build binds. A bounded check states its depth, and it
 counts only as that.
 
 There are four kinds of check:
@@ -474,13 +476,23 @@ The other bank properties are:
   AmoResult drives the data port in a cycle.
 - Every directory row written is exclusive.
 - A snoop goes only to one of the two active cores.
+- A pending snoop of a valid snoop table entry is cleared only by its send
+  or by a new set-up of the entry, so a WriteBack or Evict that overtakes
+  it never cancels it. An entry frees only after every target was sent its
+  snoop and answered it. The harness keeps its own record of each entry's
+  targets, sends and closing responses, over the four MSHR entries and the
+  eight victim entries.
 - An MSHR that waits on a predecessor names a valid entry other than
   itself, and no two waiting entries name the same predecessor. A
   retirement wakes at most one entry. Together these mean that every waiter
   is woken exactly once, when its predecessor retires.
 
 The MSHR-chain properties are checked to depth 22 and the others to depth
-25. Two reach checks show that the depths cover the behaviour. The BMC
+25. On rtl/ tree ``e8b76bd``, where a WriteBack or Evict that meets a
+pending snoop of its core clears the pending bit, ``bank_short`` fails
+``snoop_pending_sent`` in step 21, and a BMC run that keeps only
+``snoop_entry_answered`` fails it in step 22, so depth 25 reaches the
+cancel. Two reach checks show that the depths cover the behaviour. The BMC
 engine checks the steps in order, so the first beat of a hit can appear no
 earlier than step 23 (a hit needs an earlier miss, its fill and a second
 request for the line) and the first wake of a waiting MSHR no earlier than
@@ -689,31 +701,31 @@ Results
      - build
    * - ``dir_exclusive``
      - yes
-     - proved, k-induction depth 3, 3 s
+     - proved, k-induction depth 3, 1.1 s
      - ``cl2_bank_decide`` with AMOs, ``cl2_bank_mnt``, ``cl2_bank_srsp``
    * - ``bank_load_prove``
-     - no
-     - undecided, stopped at the 30-minute limit in CI
+     - yes
+     - proved by PDR, 4 min 52 s
      - bank harness with the maintenance port free
    * - ``bank_short``
      - yes
-     - bounded, depth 25, 6 min 29 s
+     - bounded, depth 25, 6 min 30 s
      - bank harness
    * - ``bank_chain_short``
      - yes
-     - bounded, depth 22, 7 min 12 s
+     - bounded, depth 22, 2 min 37 s
      - bank harness
    * - ``bank_hit_reach``
      - yes
-     - first beat of a hit in step 23, 5 min 40 s
+     - first beat of a hit in step 23, 2 min 24 s
      - bank harness
    * - ``bank_wake_reach``
      - yes
-     - first wake in step 18, 3 min 39 s
+     - first wake in step 18, 1 min 57 s
      - bank harness
    * - ``bank_load_reach``
      - yes
-     - maintenance take during a hit in step 20, 3 min 33 s
+     - maintenance take during a hit in step 20, 2 min 33 s
      - bank harness with the maintenance port free
    * - ``axi_master_short``
      - yes
@@ -745,7 +757,7 @@ Results
      - bank harness with the maintenance port free and AMOs
    * - ``bank_hit_prove``
      - yes
-     - proved by PDR, 5 min 17 s
+     - proved by PDR, 2 min 38 s
      - bank harness
    * - ``bank_hit_prove_m32``
      - no
@@ -756,18 +768,23 @@ Results
      - proved by PDR, 4 min 15 s
      - ``cl2_core_adapter``, four banks
 
-The 15 CI rows gave these results in the ``.ci/run`` of rtl/ tree
-``e8b76bd`` (819 s on three slots). The times in the table are wall-clock
-times of earlier runs of the same rows with ``--jobs 2`` on a loaded 8-core
-machine, and that of ``srsp_port_prove`` of a run beside one layout. About
-1.5 min of CPU of every bank check goes into building the gate-level model.
-``arb_open_gap`` fails with a limit of 33, so 34 is the exact figure.
+The rows ``dir_exclusive``, ``bank_load_prove``, ``bank_short``,
+``bank_chain_short``, ``bank_hit_reach``, ``bank_wake_reach``,
+``bank_load_reach`` and ``bank_hit_prove`` were run on rtl/ tree
+``9ce6ed3``, with the snoop table properties in the bank harness, by
+``formal.py --filter`` with ``--jobs 2`` and at most two checks at a time
+on a loaded 8-core machine. Their times are the wall-clock times of those
+runs. The other CI rows gave their
+results in the ``.ci/run`` of rtl/ tree ``e8b76bd`` (all 15 CI rows in
+819 s on three slots), and their times are wall-clock times of earlier runs
+with ``--jobs 2`` on a loaded 8-core machine, that of ``srsp_port_prove``
+beside one layout. About 1.5 min of CPU of every bank check goes into
+building the gate-level model. ``arb_open_gap`` fails with a limit of 33,
+so 34 is the exact figure.
 
-The four rows outside CI are not part of that run, and their results come
-from earlier trees. ``bank_load_prove`` stopped at PDR frame 12 after the
-maintenance take was registered, so the hit latency from P0 under free
-maintenance traffic is not proved on this tree. ``python3 scripts/formal.py
---all`` also runs these rows.
+The three rows outside CI are not part of these runs, and their results
+come from earlier trees. ``python3 scripts/formal.py --all`` also runs
+these rows.
 
 Every top-level test runs the twin ``cl2_hit_wait_chk`` with its bound of 603
 cycles, and the ``make test`` run of ``ce028dc`` passed every top-level test
@@ -779,6 +796,8 @@ Open points:
   bounded. In trials with an earlier form of the script, PDR closed the
   data-port property after 18 minutes, left the directory and snoop
   properties open after 34 minutes and the chain rules after 12 minutes.
+  On rtl/ tree ``9ce6ed3``, PDR on the two snoop table properties alone
+  was still at frame 6 when we stopped it after 31 minutes.
 - The bank is checked with two sets, without ECC, and with four MSHRs
   except for the hit-latency proof with 32 MSHRs outside CI. AMOs are
   built only in the two hit-latency checks with AMOs outside CI, and there
@@ -1393,6 +1412,13 @@ target              result
 ``make coverage``   100% of lines and branches, 8 of 8 cover points,
                     711 of 714 bins
 ==================  ======================================================
+
+Mutant row M47 is not part of that run. It puts back the cancel of
+rtl/ tree ``e8b76bd`` (a WriteBack or Evict that meets a pending snoop of
+its core clears the pending bit). Run alone on rtl/ tree ``9ce6ed3`` with
+``python3 scripts/mutants.py run --jobs 2 M47``, it is killed by
+``bank.wb_cross_snoop``, where ``a_pending_sent`` fails at the 109th clock
+edge.
 
 Disk use is bounded in three ways:
 
