@@ -116,6 +116,15 @@ switch [current_design] {
   cl2_snoop {
     # complement of cl2_bank_srsp, flops here
     port_budget output 0.85 {snp_core_busy snp_busy_line_flat snp_match_p3 snp_inval_p3}
+    # The P3 tag and core registers of cl2_pipe_lookup. snp_last_p3 reads
+    # the entry they select from the whole table and leaves for
+    # cl2_bank_srsp, which sends it on unregistered. With 40% on both sides
+    # it missed WC setup by 278 ps after placement.
+    port_budget input 0.15 {pipe_p3_snp_idx pipe_p3_core}
+  }
+  cl2_pipe_lookup {
+    # complement of cl2_snoop, flops here
+    port_budget output 0.85 {stag_p3 core_p3}
   }
   cl2_bank_arb {
     # complement of cl2_wbslot, a flop here
