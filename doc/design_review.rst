@@ -300,9 +300,15 @@ run.
        of the directory. The snoop is sent once the core is free, the
        core's SnpRespI only closes it, and the entry ends at that answer. A
        WbAck is held only for a snoop already sent.
-     - ``top.overtaken_snp_*`` (directed rows), ``bank.overtaken_snp_*``,
-       ``top.overtaken_random_*`` (random traffic with a slowly answering
-       core) and the pending-bit assertion in ``cl2_snoop_chk``.
+     - ``top.overtaken_snp_*`` (15 rows: MSHR snoops with WriteBack,
+       Evict and SnpShared, victim entries with WriteBack and Evict, in 1, 2
+       and 4 banks), ``bank.overtaken_snp_*`` (8 tests, with a re-request
+       after the WbAck), ``top.overtaken_random_*`` (3 random rows with
+       slowly answering cores, each failing without a snoop after a WbAck):
+       fail before the change, pass after. ``a_pending_sent`` and
+       ``a_entry_answered`` in ``cl2_snoop_chk`` and the snoop table
+       properties of ``bank_short`` fail before and pass after. Mutant M47
+       puts the cancel back.
    * - MC-01
      - Counterexample 1 of the protocol model: two sharers of A, core 0 sends
        CleanUnique while core 1 evicts, and the bank lists core 0 as owner

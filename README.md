@@ -145,7 +145,7 @@ are in `doc/verification.rst`.
 - Only a new ReadShared merges, and only onto the chain tail, so a ReadShared behind a chained waiter, or a replayed one, waits in the chain.
 - A dirty victim entry whose memory write has started does not hand its data over, so the miss reads memory after the write completes.
 - A core cannot be reset alone while the L2 runs.
-- A snoop that a bank has decided but not yet sent is not sent when the core's WriteBack or Evict of the line reaches the bank first, although the L2 guarantees of `doc/interface.rst` and rule 6 of `doc/protocol_model.rst` say it is still sent, because the held-WbAck scheme relies on the cancel and the specification and model have not been brought in line.
+- The snoop engine picks from one rotation over all cores, so a decided snoop of a slowly answering core can be passed by that core's later snoops for as long as other cores' snoops move the rotation past it (`top.snoop_order_b1`, a listed failure: 18 later snoops went first and the snoop waited 6,348 cycles), because the pick keeps no order per core and its wait has no bound.
 - A CompAck sent before its grant has reached the core releases the tracker entry that the grant reserved, and the grant then leaves a tracker hold that delays snoops of its line to that core until the entry is used again, because the interface gives no handling for a CompAck that answers no grant.
 - The release of the synchronized reset meets its budget only for the two-bank layout build under the reset tree estimated by `make pnr`, and at the default build's estimated 1,600 um die it reaches the units' `rst_n` pins 360 ps after the 40% that their layouts assume (Reset release in `doc/verification.rst`), because one unregistered net spans the die.
 - The by-way end check of `dv/top/cl2_mnt_tests.svh` still reads the tags through a back door to tell which lines of the set were out of the tags at the take, and allows 64 cycles for a miss to install, because the ports do not show which line a miss evicts or when it installs.
