@@ -1101,7 +1101,7 @@ geometry (4 banks, 512 sets), per instance.
 =====================  =========  =========  =======  ======  ===========  ==========
 module                 instances  cells      flops    macros  worst setup  rtl/ tree
 =====================  =========  =========  =======  ======  ===========  ==========
-``cl2_bank``           4          783,444    107,424  636     -105 ps      ``aa84d2c``
+``cl2_bank``           4          847,924    112,996  636     -208 ps      ``bf5bac2``
 ``cl2_io_port``        1          148,278    29,267   16      -28 ps       ``8acc373``
 ``cl2_axi_master``     2          52,368     4,657    0       +110 ps      ``ca1da2c``
 ``cl2_prefetch``       1          47,198     7,780    0       +146 ps      ``ca1da2c``
@@ -1110,25 +1110,25 @@ module                 instances  cells      flops    macros  worst setup  rtl/ 
 ``cl2_core_adapter``   8          32,585     5,861    24      +120 ps      ``e8b76bd``
 =====================  =========  =========  =======  ======  ===========  ==========
 
-``cl2_regs`` and ``cl2_core_adapter`` are this release's versions. The full-size bank needs more time
-and memory than a shared machine gives, so later bank trees were timed at 4
-banks and 32 sets (``BANKS=4 SETS=32 bash syn/flow.sh synth cl2_bank``).
-Only the tag RAM address paths depend on the set count. On rtl/ tree
-``ce1639b`` the bank has 812,236 cells and a worst slack of -130 ps (TNS
--39.5 ns):
+``cl2_bank``, ``cl2_regs`` and ``cl2_core_adapter`` are this release's
+versions. ``make synth UNITS=cl2_bank`` ran in 12 minutes on rtl/ tree
+``bf5bac2``. The worst slack is -208 ps and the TNS -5.4 ns:
 
-- The snoop pick from its own pointer misses by 50 ps (32 levels).
-- ``xbar_req_valid`` misses the MSHR state by up to 130 ps (658 endpoints,
-  12 levels), because ``pipe_p0_alloc`` was mapped to one INVx1 with 23
-  loads (520 ps). An earlier run drove the same logic with a BUFx2 and met
-  the clock.
-- ``xbar_req_valid`` misses ``mnt_ecc_q`` by 31 ps.
-- No path into the arbiter, the data array command or ``rsp_busy`` fails.
+- The arbiter's ``bank_src_ok`` and ``free_one_q`` miss by up to 208 ps,
+  from the joined-requester table of ``cl2_mshr_join`` (40 levels).
+- ``fwd_dir_p4`` of ``cl2_bank_srsp`` misses by up to 144 ps, from the P4
+  way of ``cl2_pipe_lookup`` through the P4 directory write forwarded into
+  the P3 row.
+- The worst endpoint in ``cl2_snoop`` has +155 ps.
 
-The bank of this release adds the parallel pLRU walk and the prefetch-use
-row select from P3, and the I/O port splits its write half into a control
-and two slot buffers. Neither has been synthesized at the full geometry.
-All 20 failing endpoints of ``cl2_io_port`` (TNS -341 ps) are reached from
+The same unit at 4 banks and 32 sets (``BANKS=4 SETS=32 bash syn/flow.sh
+synth cl2_bank``, 10 minutes) has 836,016 cells and a worst slack of
+-161 ps, with the same arbiter endpoints first and ``fwd_dir_p4`` at
+-37 ps.
+
+The I/O port of this release splits its write half into a control and two
+slot buffers and has not been synthesized at the full geometry. On rtl/
+tree ``8acc373`` all 20 failing endpoints of ``cl2_io_port`` (TNS -341 ps) are reached from
 the R sequencer's pick through the chosen head slot to the read pools'
 ``slot_busy`` (19 levels), mostly through one net that is not buffered
 before placement. No input of the I/O port reaches an output in the same
