@@ -1340,8 +1340,9 @@ place the tree that layout must build. We assume
 - then two levels of BUFx4 with up to 16 loads each and 50 um per net,
 - every sink behind the whole trunk.
 
-On rtl/ tree ``6f9bf55`` the run passes in 2 min 15 s with 290 MB. Slack is
-in ps, and an entry pin's slack is taken against its budget.
+On rtl/ tree ``bf5bac2`` the run passes in about 2 minutes with the same
+figures as on ``6f9bf55``. Slack is in ps, and an entry pin's slack is
+taken against its budget.
 
 =========================================  ========  ========
 check                                      WC        BC
