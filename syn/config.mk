@@ -146,14 +146,6 @@ ifneq ($(filter $(UNIT),cl2_wbslot cl2_core_adapter),)
 export HOLD_SLACK_MARGIN = 25
 endif
 
-# The snoop pick runs from the busy cores through the candidate entries to
-# the round-robin mask after_q in one cycle. Repaired to 0 ps, it was
-# estimated at +19.4 ps after global routing and came out at -10.4 ps at WC
-# after extraction, so cl2_snoop repairs setup to 50 ps.
-ifeq ($(UNIT),cl2_snoop)
-export SETUP_SLACK_MARGIN = 50
-endif
-
 # The resizer stops at a buffer count of 20% of the instances. A unit whose
 # outputs come straight from its registers needs hold buffers per output
 # instead, because a flop and the port buffer give 60 ps at BC against the
