@@ -121,6 +121,10 @@ module cl2_snoop #(
   // ORs of a core's entries after the pick and of all its entries are built
   // side by side. Both keep the index compare and the pool select off the
   // long path through the pick.
+  //
+  // A busy core is left out where the cores are offered, not in its
+  // entries, so each busy flop drives one gate instead of every entry. Only
+  // offered cores take part in the order, so the two forms pick alike.
   reg [ENTRIES-1:0] cand[0:CL2_NCORE-1];  // entries with work for the core
   reg [ENTRIES-1:0] upper;
   reg [ENTRIES-1:0] upper_reach;
@@ -140,7 +144,7 @@ module cl2_snoop #(
   always @(*) begin
     for (c = 0; c < CL2_NCORE; c = c + 1) begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
-        cand[c][e] = valid_q[e] && pending_q[e][c] && !busy_q[c];
+        cand[c][e] = valid_q[e] && pending_q[e][c];
       end
       upper = cand[c] & after_q;
       in_upper[c] = upper != {ENTRIES{1'b0}};
@@ -172,7 +176,7 @@ module cl2_snoop #(
       end
     end
 
-    offered = has_cand & xbar_snp_ready;
+    offered = has_cand & ~busy_q & xbar_snp_ready;
     pick_v = offered != {CL2_NCORE{1'b0}};
     pick = {CL2_STAG_IDX_W{1'b0}};
     after_next = {ENTRIES{1'b0}};
