@@ -574,8 +574,9 @@ snoop leaves the bank three cycles after its entry becomes eligible. The
 pick is the first eligible entry after the last one picked, or else the
 first eligible entry. The cores' ready inputs arrive late in the cycle, so
 each core's own first entry in that order, and which of any two cores'
-firsts comes earlier, are found from flops. Ready then only chooses the
-earliest first among the ready cores. The last pick is kept as a mask of
+firsts comes earlier, are found from flops. A core's own entries ignore
+whether it is busy, and ready and busy only choose the earliest first among
+the cores that are ready and not busy. The last pick is kept as a mask of
 the entries after it, and each core's first entry after the pick and its
 first entry overall are found side by side, so no index compare lies on the
 path from the flops to the pick. The pending and outstanding core
