@@ -328,8 +328,8 @@ BRESP and the R fields only matter while their valid is high).
 Bins not hit
 ~~~~~~~~~~~~
 
-The ``make coverage`` run of rtl/ tree ``e8b76bd`` hit 711 of the 714 bins
-that are neither ignore nor illegal bins. The three others are listed here,
+The ``make coverage`` run of rtl/ tree ``bd85ee6`` hit 712 of the 714 bins
+that are neither ignore nor illegal bins. The two others are listed here,
 and ``coverage.py`` accepts a bin whose name matches a pattern of the first
 column.
 
@@ -345,17 +345,15 @@ column.
        with it idle in the run of the released tree.
    * - ``cg_pf_reset.cp_requests.busy``
      - As above, for a prefetch request waiting for its bank.
-   * - ``cg_pf_reset.cp_training.busy``
-     - As above, for a generator in training.
 
 The CI selection is every unit and bank test and the top-level tests of the
 small geometries (``b1s4``, ``b2s4``, ``b4s4`` and ``b4s4_noamo_noecc``),
-461 tests in 54 builds. Patterns in the selection file match ``bench.test@build``. The
-512-set top-level builds add no RTL coverage over the other benches. The
-``make coverage`` run of rtl/ tree ``e8b76bd`` measured 100% of lines and
-branches (4,773 lines and 1,778 branches) with the 26 lines of
-``dv/tests/cases/coverage_exclusions.tsv`` excluded, and hit all 8 cover
-points. The figures without exclusions were not measured for this release.
+488 tests in 54 builds. Patterns in the selection file match
+``bench.test@build``. The 512-set top-level builds add no RTL coverage over
+the other benches. The ``make coverage`` run of rtl/ tree ``bd85ee6``
+measured 100% of lines and branches (4,769 lines and 1,772 branches) with
+the 26 lines of ``dv/tests/cases/coverage_exclusions.tsv`` excluded, and hit
+all 10 cover points. The figures without exclusions were not measured for this release.
 
 Note that Verilator measures blocks and branch arms only, with no expression
 or toggle coverage, so a full score does not mean that every condition of a
@@ -701,51 +699,55 @@ Results
      - build
    * - ``dir_exclusive``
      - yes
-     - proved, k-induction depth 3, 1.1 s
+     - proved, k-induction depth 3, 0.8 s
      - ``cl2_bank_decide`` with AMOs, ``cl2_bank_mnt``, ``cl2_bank_srsp``
    * - ``bank_load_prove``
      - yes
-     - proved by PDR, 4 min 52 s
+     - proved by PDR, 3 min 37 s
      - bank harness with the maintenance port free
    * - ``bank_short``
      - yes
-     - bounded, depth 25, 6 min 30 s
+     - bounded, depth 25, 4 min 32 s
      - bank harness
    * - ``bank_chain_short``
      - yes
-     - bounded, depth 22, 2 min 37 s
+     - bounded, depth 22, 2 min 34 s
      - bank harness
    * - ``bank_hit_reach``
      - yes
-     - first beat of a hit in step 23, 2 min 24 s
+     - first beat of a hit in step 23, 2 min 18 s
      - bank harness
    * - ``bank_wake_reach``
      - yes
-     - first wake in step 18, 1 min 57 s
+     - first wake in step 18, 1 min 46 s
      - bank harness
    * - ``bank_load_reach``
      - yes
-     - maintenance take during a hit in step 20, 2 min 33 s
+     - maintenance take during a hit in step 20, 1 min 51 s
      - bank harness with the maintenance port free
    * - ``axi_master_short``
      - yes
-     - bounded, depth 11, 12 min 35 s
+     - bounded, depth 11, 5 min 4 s
      - two banks, 64 IDs
    * - ``axi_fence_cover``
      - yes
-     - answered fence in step 10, 5 min 2 s
+     - answered fence in step 10, 2 min 7 s
      - two banks, 64 IDs
    * - ``bank_arb_gap``
      - yes
-     - proved, k-induction depth 50, 39.8 s
+     - proved, k-induction depth 50, 2 min 35 s
      - ``cl2_bank_arb``
    * - ``bank_arb_reach``
      - yes
-     - closed run of 33 cycles in step 40, 21.7 s
+     - closed run of 33 cycles in step 42, 34.4 s
+     - ``cl2_bank_arb``
+   * - ``bank_arb_fix_room``
+     - yes
+     - proved, k-induction depth 30, 30.1 s
      - ``cl2_bank_arb``
    * - ``req_wait_prove``
      - yes
-     - proved by PDR, 5.8 s
+     - proved by PDR, 2.4 s
      - ``cl2_req_arb`` with two heads
    * - ``bank_load_amo_short``
      - no
@@ -757,7 +759,7 @@ Results
      - bank harness with the maintenance port free and AMOs
    * - ``bank_hit_prove``
      - yes
-     - proved by PDR, 2 min 38 s
+     - proved by PDR, 3 min 18 s
      - bank harness
    * - ``bank_hit_prove_m32``
      - no
@@ -765,22 +767,14 @@ Results
      - bank harness with ``MSHRS`` = 32
    * - ``srsp_port_prove``
      - yes
-     - proved by PDR, 4 min 15 s
+     - proved by PDR, 5 min 26 s
      - ``cl2_core_adapter``, four banks
 
-The rows ``dir_exclusive``, ``bank_load_prove``, ``bank_short``,
-``bank_chain_short``, ``bank_hit_reach``, ``bank_wake_reach``,
-``bank_load_reach`` and ``bank_hit_prove`` were run on rtl/ tree
-``9ce6ed3``, with the snoop table properties in the bank harness, by
-``formal.py --filter`` with ``--jobs 2`` and at most two checks at a time
-on a loaded 8-core machine. Their times are the wall-clock times of those
-runs. The other CI rows gave their
-results in the ``.ci/run`` of rtl/ tree ``e8b76bd`` (all 15 CI rows in
-819 s on three slots), and their times are wall-clock times of earlier runs
-with ``--jobs 2`` on a loaded 8-core machine, that of ``srsp_port_prove``
-beside one layout. About 1.5 min of CPU of every bank check goes into
-building the gate-level model. ``arb_open_gap`` fails with a limit of 33,
-so 34 is the exact figure.
+The 15 CI rows gave these results in the ``.ci/run`` of rtl/ tree
+``bd85ee6`` (863 s on three slots), and the times are the wall-clock times
+of that run. About 1.5 min of CPU of every bank check goes into building
+the gate-level model. ``arb_open_gap`` fails with a limit of 33, so 34 is
+the exact figure.
 
 The three rows outside CI are not part of these runs, and their results
 come from earlier trees. ``python3 scripts/formal.py --all`` also runs
@@ -873,7 +867,7 @@ model's final check, so the listed rows still check data and inclusion.
      - b4s4
      - Nine sources on four lines of one bank (below).
 
-On rtl/ tree ``e8b76bd`` every row of these four tests fails on its bound
+On rtl/ tree ``bd85ee6`` every row of these four tests fails on its bound
 alone. Its end checks pass, and it is listed as a known failure. A cell
 gives the longest latency in cycles of its class and, in parentheses, how
 many of the class took over 96 cycles (``make test`` in the ``.ci/run``
@@ -891,38 +885,38 @@ under CI run below).
      - I/O writes
    * - ``loaded_hit_io_write``
      - 153
-     - 126 (21 of 1667)
+     - 143 (27 of 1668)
      - counted in the first column
-     - 196 (96 of 96)
-     - 427 (96 of 96)
+     - 218 (99 of 99)
+     - 416 (98 of 98)
    * - ``loaded_hit_io_write``
      - 1153
-     - 126 (19 of 1682)
+     - 128 (25 of 1683)
      - counted in the first column
      - 196 (96 of 96)
-     - 428 (97 of 97)
+     - 428 (96 of 96)
    * - ``loaded_hit_io_write``
      - 2153
-     - 128 (24 of 1675)
+     - 128 (27 of 1675)
      - counted in the first column
-     - 180 (96 of 96)
-     - 441 (94 of 94)
+     - 184 (97 of 97)
+     - 441 (96 of 96)
    * - ``loaded_hit_flush``
      - 154
-     - 1213 (636 of 1544)
-     - 483 (79 of 83)
+     - 725 (581 of 1409)
+     - 665 (90 of 96)
      - none
      - none
    * - ``loaded_hit_flush``
      - 1154
-     - 965 (613 of 1696)
-     - 535 (65 of 68)
+     - 1171 (565 of 1385)
+     - 973 (114 of 120)
      - none
      - none
    * - ``loaded_hit_flush``
      - 2154
-     - 1044 (574 of 1570)
-     - 705 (77 of 82)
+     - 974 (614 of 1558)
+     - 586 (90 of 93)
      - none
      - none
    * - ``spec_loaded_hit_scrub``
@@ -945,28 +939,22 @@ under CI run below).
      - none
    * - ``spec_loaded_hit_shared``
      - 166
-     - 96 (0 of 1500)
-     - 173 (96 of 236)
+     - 101 (1 of 1496)
+     - 165 (107 of 229)
      - none
      - none
    * - ``spec_loaded_hit_shared``
      - 1166
-     - 145 (6 of 1455)
-     - 139 (118 of 238)
+     - 147 (5 of 1430)
+     - 195 (140 of 265)
      - none
      - none
    * - ``spec_loaded_hit_shared``
      - 2166
-     - 115 (4 of 1502)
-     - 145 (94 of 224)
+     - 103 (1 of 1481)
+     - 174 (113 of 242)
      - none
      - none
-
-In the trail of the longest flush hit (seed 154), five ReadShared of the
-same line from other cores are granted ahead of it one after another, 60 to
-140 cycles apart, each followed by its core's Evict, and no snoop or memory
-write of the line is seen. One flush of the 512-set build (seed 154, before
-the rows moved to ``b4s4``) gave 115 and 151 cycles.
 
 Hits that meet work on their line
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1399,27 +1387,25 @@ are single-threaded and would otherwise add their whole wall time to the
 run, while ``make mutants test coverage`` use one slot per core. The formal
 log is printed at the end, and a failure on either side fails the run.
 
-We ran ``.ci/run`` on a fresh clone of rtl/ tree ``e8b76bd`` with an empty
-home directory, alone on an 8-core machine. It passed in 27 min 36 s.
+We ran ``.ci/run`` on a fresh clone of rtl/ tree ``bd85ee6`` with an empty
+home directory on an 8-core machine. It passed in 32 min 26 s. For its first
+five minutes a layout run of ``cl2_snoop`` shared the machine, until the
+kernel stopped that run for memory.
 
 ==================  ======================================================
 target              result
 ==================  ======================================================
 ``make lint``       pass
 ``make elab``       pass
-``make mutants``    34 of 34 rows killed or waived
-``make test``       499 as expected, the 12 known failures among them
-``make formal``     15 of 15 CI checks as expected, 819 s on three slots
-``make coverage``   100% of lines and branches, 8 of 8 cover points,
-                    711 of 714 bins
+``make mutants``    35 of 35 rows killed or waived (M38 waived)
+``make test``       539 as expected, the 13 known failures among them
+``make formal``     15 of 15 CI checks as expected, 863 s on three slots
+``make coverage``   100% of lines and branches, 10 of 10 cover points,
+                    712 of 714 bins
 ==================  ======================================================
 
-Mutant row M47 is not part of that run. It puts back the cancel of
-rtl/ tree ``e8b76bd`` (a WriteBack or Evict that meets a pending snoop of
-its core clears the pending bit). Run alone on rtl/ tree ``9ce6ed3`` with
-``python3 scripts/mutants.py run --jobs 2 M47``, it is killed by
-``bank.wb_cross_snoop``, where ``a_pending_sent`` fails at the 109th clock
-edge.
+Mutant row M47 puts back the cancel that a WriteBack or Evict made of a
+pending snoop of its core, and ``bank.overtaken_snp_mshr_wb`` kills it.
 
 Disk use is bounded in three ways:
 

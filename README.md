@@ -89,32 +89,32 @@ read bursts instead of 64. The list and the reasons are under Sign-off in
 ## Measured results
 
 Cycle figures are counted in simulation. Every simulation, coverage, mutant
-and formal figure comes from the `.ci/run` of rtl/ tree `e8b76bd`. The proofs
+and formal figure comes from the `.ci/run` of rtl/ tree `bd85ee6`. The proofs
 and their assumptions, and the synthesis, layout, gate-level and CI records,
 are in `doc/verification.rst`.
 
 | figure | target | measured | test or target | rtl/ tree |
 | --- | --- | --- | --- | --- |
-| unloaded hit, request valid to first data beat | 12 | 12 (11 with the predicted way's early read) | `top.targets` | `e8b76bd` |
-| miss, request to ARVALID | at most 8 | 8 | `top.targets` | `e8b76bd` |
-| miss, both banks of one port in one cycle, second ARVALID | at most 8 | 9 | `top.dr13_two_bank_misses` | `e8b76bd` |
-| first R beat to first core data beat | at most 3 | 3 | `top.targets` | `e8b76bd` |
-| loaded hit, eight cores saturating one bank with read hits | at most 96 | 55 | `top.loaded_hit` | `e8b76bd` |
-| loaded hit with an I/O master reading the bank (16, 8 and 1 ARIDs) | at most 96 | 61 (cores), 64 (I/O reads) | `top.loaded_hit_io`, `_eight`, `_one_id` | `e8b76bd` |
-| loaded hit with an I/O master reading and writing lines of the bank (seeds 153, 1153, 2153) | at most 96 | 126, 126, 128 (cores), 196 (I/O reads), 441 (I/O writes to B) | `top.loaded_hit_io_write` | `e8b76bd` |
-| loaded hit while flushes walk the banks, four sets | at most 96 | 1213, 965, 1044 | `top.loaded_hit_flush` | `e8b76bd` |
-| loaded hit with the scrubber at an interval of 16 cycles | at most 96 | 120, 106, 171 | `top.spec_loaded_hit_scrub` | `e8b76bd` |
-| loaded hit while one core writes back shared lines | at most 96 | 173, 145, 145 | `top.spec_loaded_hit_shared` | `e8b76bd` |
-| loaded hit at one bank, and share of the data-array bandwidth | at most 96 | 59 and 100% | `bank.loaded_hit` | `e8b76bd` |
-| hit at the bank, P0 to first beat | 8 | 8 (7 predicted) | `bank.hit_latency` | `e8b76bd` |
-| data-array bandwidth, uniform random hits across four banks, 20,000 cycles | at least 90% | 92.2%, and 92.3% with every line evicted | `top.throughput`, `top.throughput_evict` | `e8b76bd` |
-| reads in flight per AXI port, streaming misses with dirty or clean victims | 43, checked at 90% | 42.3 and 42.6 (dirty), 42.8 and 43.1 (clean) | `top.dr11_dirty_stream`, `top.dr11_clean_stream` | `e8b76bd` |
-| one-line I/O reads in flight at the I/O port | 43, checked at 90% | 49.0 | `top.io_read_stream` | `e8b76bd` |
-| snooped hit, owner answering at once | none | 35 without data, 28 with data | `top.snooped_hit` | `e8b76bd` |
-| lines and branches covered, after 26 excluded lines | at least 90% | 100% | `make coverage` | `e8b76bd` |
-| cover points and covergroup bins hit | all, or listed with a reason | 8 of 8, 711 of 714 bins | `make coverage` | `e8b76bd` |
-| mutants killed | all but at most 2 waived | 33 of 34 killed, M38 waived | `make mutants` | `e8b76bd` |
-| formal checks in CI | all as expected | 15 of 15 | `make formal` | `e8b76bd` |
+| unloaded hit, request valid to first data beat | 12 | 12 (11 with the predicted way's early read) | `top.targets` | `bd85ee6` |
+| miss, request to ARVALID | at most 8 | 8 | `top.targets` | `bd85ee6` |
+| miss, both banks of one port in one cycle, second ARVALID | at most 8 | 9 | `top.dr13_two_bank_misses` | `bd85ee6` |
+| first R beat to first core data beat | at most 3 | 3 | `top.targets` | `bd85ee6` |
+| loaded hit, eight cores saturating one bank with read hits | at most 96 | 55 | `top.loaded_hit` | `bd85ee6` |
+| loaded hit with an I/O master reading the bank (16, 8 and 1 ARIDs) | at most 96 | 61 (cores), 64 (I/O reads) | `top.loaded_hit_io`, `_eight`, `_one_id` | `bd85ee6` |
+| loaded hit with an I/O master reading and writing lines of the bank (seeds 153, 1153, 2153) | at most 96 | 143, 128, 128 (cores), 218 (I/O reads), 441 (I/O writes to B) | `top.loaded_hit_io_write` | `bd85ee6` |
+| loaded hit while flushes walk the banks, four sets | at most 96 | 725, 1171, 974 | `top.loaded_hit_flush` | `bd85ee6` |
+| loaded hit with the scrubber at an interval of 16 cycles | at most 96 | 120, 106, 171 | `top.spec_loaded_hit_scrub` | `bd85ee6` |
+| loaded hit while one core writes back shared lines | at most 96 | 165, 195, 174 | `top.spec_loaded_hit_shared` | `bd85ee6` |
+| loaded hit at one bank, and share of the data-array bandwidth | at most 96 | 59 and 100% | `bank.loaded_hit` | `bd85ee6` |
+| hit at the bank, P0 to first beat | 8 | 8 (7 predicted) | `bank.hit_latency` | `bd85ee6` |
+| data-array bandwidth, uniform random hits across four banks, 20,000 cycles | at least 90% | 92.2%, and 92.3% with every line evicted | `top.throughput`, `top.throughput_evict` | `bd85ee6` |
+| reads in flight per AXI port, streaming misses with dirty or clean victims | 43, checked at 90% | 42.3 and 42.6 (dirty), 42.8 and 43.1 (clean) | `top.dr11_dirty_stream`, `top.dr11_clean_stream` | `bd85ee6` |
+| one-line I/O reads in flight at the I/O port | 43, checked at 90% | 49.0 | `top.io_read_stream` | `bd85ee6` |
+| snooped hit, owner answering at once | none | 35 without data, 28 with data | `top.snooped_hit` | `bd85ee6` |
+| lines and branches covered, after 26 excluded lines | at least 90% | 100% | `make coverage` | `bd85ee6` |
+| cover points and covergroup bins hit | all, or listed with a reason | 10 of 10, 712 of 714 bins | `make coverage` | `bd85ee6` |
+| mutants killed | all but at most 2 waived | 34 of 35 killed, M38 waived | `make mutants` | `bd85ee6` |
+| formal checks in CI | all as expected | 15 of 15 | `make formal` | `bd85ee6` |
 | protocol model, three cores and two lines | no error | whole state space, 2,292,167 states | `make model` | none, model only |
 | setup slack at the full geometry, slow corner, before placement | at least 0 | bank -208 ps, I/O port -28 ps, core adapter +120 ps, other units met | `make synth` | `bf5bac2`, `8acc373`, `e8b76bd` |
 | layout entries signed off | 53 of 53 | 1 on the current tree, 22 on earlier trees, their units unchanged since | `make pnr` | as listed |
@@ -150,7 +150,7 @@ are in `doc/verification.rst`.
 - The release of the synchronized reset meets its budget only for the two-bank layout build under the reset tree estimated by `make pnr`, and at the default build's estimated 1,600 um die it reaches the units' `rst_n` pins 360 ps after the 40% that their layouts assume (Reset release in `doc/verification.rst`), because one unregistered net spans the die.
 - The by-way end check of `dv/top/cl2_mnt_tests.svh` still reads the tags through a back door to tell which lines of the set were out of the tags at the take, and allows 64 cycles for a miss to install, because the ports do not show which line a miss evicts or when it installs.
 - The reference model accepts either grant for a ReadShared whenever it is coherent, so random traffic cannot catch a snooped ReadShared granted DataUnique after its owner gave the line up, and only `top.snoop_shared_resp_i` and `bank.snooped_rs_gone` check that grant.
-- Three covergroup bins (a reset while a prefetcher job, request or training is busy) are not hit, because no reset test of the coverage selection catches the prefetcher busy (Bins not hit in `doc/verification.rst`).
+- Two covergroup bins (a reset while a prefetcher job or request is busy) are not hit, because no reset test of the coverage selection catches the prefetcher busy (Bins not hit in `doc/verification.rst`).
 - A listed seed can stop reproducing its case after an unrelated testbench edit, because local variables added to a task can change the stimulus.
 - With atomics built, the bank's first beat is checked to depth 40 only (`bank_load_amo_short`, outside CI), because PDR left `hit_first_beat` open after 2 h 10 min.
 - The bank's data-port, directory and snoop checks are bounded at depth 25, the MSHR chains at 22 and the AXI master checks at 11, because their unbounded proofs did not close in the time tried.
