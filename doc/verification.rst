@@ -1190,12 +1190,16 @@ The logic that a split parent holds between its sub-units is not laid out:
 The table has one row per entry of the list with its latest attempt. Cells
 leave out taps and fillers, and slack is in ps. A row holds for the rtl/
 tree it names, and ``make pnr`` counts it only after a run on the current
-tree, ``e8b76bd``. From ``477198c`` to ``e8b76bd`` only ``cl2_bank_decide``
-and the core adapter changed. The units of the passing and failing rows from
-earlier trees have not changed since those trees. Every row with figures has every net routed
-and no slew or capacitance violation. Macros are 12 for
-``cl2_core_adapter`` and ``cl2_wbslot``, one for ``cl2_bank_pfuse`` and
-none elsewhere. ``cl2_bank_match`` ran on the tree of its own change,
+tree, ``bd85ee6``. Of the laid-out units, only ``cl2_snoop``,
+``cl2_bank_srsp`` and ``cl2_pipe_outcome`` changed from ``e8b76bd`` to
+``bd85ee6``, besides the glue of ``cl2_bank_pipe`` and ``cl2_bank``, which is
+not laid out, and only ``cl2_bank_decide`` and the core adapter from
+``477198c`` to ``e8b76bd``. The units of the other rows with figures, the
+modules below them and ``rtl/include`` have not changed since the trees
+those rows name. Every row with figures has every net routed and no slew or
+capacitance violation. Macros are 12 for ``cl2_core_adapter`` and
+``cl2_wbslot``, two for ``cl2_snoop``, one for ``cl2_bank_pfuse`` and none
+elsewhere. ``cl2_bank_match`` ran on the tree of its own change,
 ``2005fa3``, and has not changed since.
 
 ====================  ========  =========  ======  ========  =======  ========  =======  ===  ===========================
@@ -1216,7 +1220,7 @@ entry                 attempts  rtl/ tree  cells   setup WC  hold WC  setup BC  
 ``cl2_pipe_lookup``   0                                                                       not run
 ``cl2_pipe_repair``   1         6f9bf55    1,268   9.1       122.6    192.8     16.2     0    pass
 ``cl2_pipe_write``    1         6f9bf55                                                       stopped in pin placement
-``cl2_pipe_outcome``  1         6f9bf55    665     56.4      60.6     211.2     30.5     0    pass
+``cl2_pipe_outcome``  2         bd85ee6    630     48.5      63.7     201.6     31.2     0    pass
 ``cl2_pipe_respond``  1         6f9bf55                                                       stopped in CTS (placement)
 ``cl2_bank_rows``     0                                                                       not run
 ``cl2_bank_match``    2         2005fa3                                                       stopped in routing (memory)
@@ -1224,7 +1228,7 @@ entry                 attempts  rtl/ tree  cells   setup WC  hold WC  setup BC  
 ``cl2_bank_decide``   4         ee2512d    365     8.9       40.8     187.1     20.6     0    pass
 ``cl2_bank_lbuf``     2         ce028dc    12,378  10.0      40.2     171.6     6.7      0    pass
 ``cl2_bank_mnt``      1         db6f3ca    356     20.2      47.2     199.0     9.3      0    pass
-``cl2_bank_srsp``     8         477198c    2,495   39.9      68.8     218.9     6.6      0    pass
+``cl2_bank_srsp``     9         bd85ee6    2,501   52.3      73.2     215.1     7.6      0    pass
 ``cl2_plru``          2         60f153a    221     9.8       66.5     191.9     33.3     0    pass
 ``cl2_bank_pfuse``    2         ce028dc    498     354.1     65.7     591.8     18.9     0    pass
 ``cl2_mshr_table``    0                                                                       not run
@@ -1232,7 +1236,7 @@ entry                 attempts  rtl/ tree  cells   setup WC  hold WC  setup BC  
 ``cl2_mshr_fwd``      1         ce028dc                                                       stopped in pin placement
 ``cl2_mshr_ar``       1         ce028dc                                                       stopped in pin placement
 ``cl2_mshr_wake``     0                                                                       not run
-``cl2_snoop``         1         477198c                                                       routing not finished
+``cl2_snoop``         5         bd85ee6    19,553  0.2       40.0     138.2     5.1      0    pass
 ``cl2_data_array``    0                                                                       not run
 ``cl2_victim``        0                                                                       not run
 ``cl2_wbslot``        3         6f9bf55    9,408   110.5     65.8     234.8     14.9     0    pass
@@ -1256,24 +1260,24 @@ entry                 attempts  rtl/ tree  cells   setup WC  hold WC  setup BC  
 ``cl2_io_wbuf``       0                                                                       not run
 ====================  ========  =========  ======  ========  =======  ========  =======  ===  ===========================
 
-Of the 53 entries of the list, one passes on the current tree
-(``cl2_core_adapter``), one on ``ee2512d`` (``cl2_bank_decide``), two on
-``477198c`` (``cl2_bank_dcmd`` and ``cl2_bank_srsp``) and 19 more on earlier
-trees, all with units unchanged since. Two fail, 12 stopped or did not
-finish, and 16 have not been run. The router needs 8.5 to 11.6 GB and 1.5 to
+Of the 53 entries of the list, three pass on the current tree
+(``cl2_snoop``, ``cl2_bank_srsp`` and ``cl2_pipe_outcome``), one on
+``e8b76bd`` (``cl2_core_adapter``), one on ``ee2512d``
+(``cl2_bank_decide``), one on ``477198c`` (``cl2_bank_dcmd``) and 18 more on
+earlier trees, all with units unchanged since. Two fail, 11 stopped, and 16
+have not been run. The router needs 8.5 to 11.6 GB and 1.5 to
 3 hours for an entry of about 30,000 cells on a loaded 8-core machine, so one
 or two such entries fit a working day. Alone on the machine,
 ``cl2_core_adapter`` (27,163 cells) routed in 24 minutes with a peak of
 8.8 GB. Its third attempt, on ``b916839``, met setup and missed BC hold by
 0.5 ps at ``adp_srsp_data[142]``, which leaves the SRSP FIFO's read register
 through one gate, so it now repairs hold to 25 ps as ``cl2_wbslot`` does.
-The entries that did not pass:
+``cl2_snoop`` (19,553 cells) routed alone in 43 minutes with a peak of
+7.7 GB. The entries that did not pass:
 
 - ``cl2_bank_match`` (10,359 cells) was killed for memory in detailed
   routing while the test run of ``.ci/run`` shared the machine, and its
   second routing from the saved global route did not finish.
-- ``cl2_snoop`` (18,698 cells after synthesis) was still in its first
-  detailed routing at the end of this release.
 - ``cl2_axi_master`` stopped for memory in its first detailed routing.
 - ``cl2_mshr_fwd`` (3,341 pins for 1,732 places) and ``cl2_mshr_ar`` (2,011
   pins for 1,220 places) stopped in pin placement on a die sized by
@@ -1286,7 +1290,24 @@ The entries that did not pass:
   ``cl2_ctrack`` misses it by 342.7 ps, because their paths were not yet
   cut.
 
-``cl2_bank_srsp`` passes on its eighth attempt, because the unit now
+``cl2_snoop`` passes on its fifth attempt. Its second missed WC setup by
+267.8 ps at ``snp_last_p3``, which reads the entry that ``pipe_p3_snp_idx``
+selects from the whole table and leaves for ``cl2_bank_srsp`` without a
+register, so with the default budgets the path had 20% of the cycle. Both
+P3 inputs leave registers of ``cl2_pipe_lookup``, so they now take 15% and
+the two outputs of ``cl2_pipe_lookup`` the complement. The third then
+missed by 10.4 ps on the snoop pick, from ``snp_core_busy`` through a
+buffer tree of about 180 ps to every table entry and on to the rotation
+mask ``after_q``. A fourth, repairing setup to 50 ps, came out worse (WC
+setup -27.7 ps, BC hold -11.1 ps), and that margin was taken out again.
+For the fifth, the busy bits leave the pick where the cores are offered
+instead of masking every entry, which a SAT miter of the old and new pick
+shows to be the same function. Its detailed routing was stopped for memory
+once while ``.ci/run`` shared the machine and was run again from the saved
+global route. The worst path left is a flop of ``snp_busy_line_flat`` to
+its port, at +0.2 ps under the 85% output budget.
+
+``cl2_bank_srsp`` has passed since its eighth attempt, because the unit now
 registers the core number from P2, takes its P3 array write from flops and
 the hit vector, and shares the budget of ``srp_write_p3`` with
 ``cl2_bank_dcmd``, which passes it through two ORs to the data array command
