@@ -1319,8 +1319,8 @@ Bank sub-units that decide outputs from inputs in the same cycle take port
 budgets from the neighbouring logic (UNIT PORT BUDGETS in ``syn/cl2.sdc``,
 ST-04 in the design review). These budgets hold only while the neighbours
 keep the logic that the SDC names, and the bank has not been laid out or
-timed as one design with them. ``cl2_plru`` meets WC setup by 9.8 ps and
-``cl2_bank_lbuf`` by 10.0 ps only.
+timed as one design with them. ``cl2_plru`` meets WC setup by 9.8 ps,
+``cl2_bank_lbuf`` by 10.0 ps and ``cl2_snoop`` by 0.2 ps only.
 
 Reset release
 ^^^^^^^^^^^^^

@@ -160,7 +160,7 @@ are in `doc/verification.rst`.
 - The units have not been joined and timed as one design on a current tree, and `make place` has not been run.
 - `make pnr` does not pass, because of its 53 entries only `cl2_snoop`, `cl2_bank_srsp` and `cl2_pipe_outcome` pass on the current tree, 21 more pass on earlier trees with their units unchanged, 2 fail, 11 stopped and 16 have not been run, and an entry of about 30,000 cells needs 8.5 to 11.6 GB and up to 3 hours to route on a shared machine (Layout in `doc/verification.rst`).
 - `cl2_axi_master` and `cl2_bank_match` stopped for memory in detailed routing (the second while `.ci/run` shared the machine, and its second routing did not finish), and `cl2_mshr_fwd` and `cl2_mshr_ar` stopped in pin placement and have not been run with their new pin settings.
-- The sub-unit port budgets of `syn/cl2.sdc` hold only while the neighbours keep the logic that the SDC names, because the bank has not been laid out or timed as one design, and `cl2_plru` meets WC setup by 9.8 ps only.
+- The sub-unit port budgets of `syn/cl2.sdc` hold only while the neighbours keep the logic that the SDC names, because the bank has not been laid out or timed as one design, and `cl2_plru` meets WC setup by 9.8 ps and `cl2_snoop` by 0.2 ps only.
 - The P4 stage signals that `syn/cl2.sdc` gives 15% to 20% of the cycle as inputs of `cl2_bank_srsp`, `cl2_bank_decide` and `cl2_bank_lbuf` leave registers of `cl2_pipe_lookup`, which has no matching output budgets, because the SDC places those registers in the parent that is not laid out and `cl2_pipe_lookup` has not been laid out.
 - `cl2_bank_fix` and `cl2_bank_events` may add hold buffers up to half their instance count, because their outputs come straight from registers (ST-05).
 - `make gatesim` refuses builds with more than one bank, because one AXI master netlist serves every port.
