@@ -1089,7 +1089,7 @@ geometry (4 banks, 512 sets), per instance.
 =====================  =========  =========  =======  ======  ===========  ==========
 module                 instances  cells      flops    macros  worst setup  rtl/ tree
 =====================  =========  =========  =======  ======  ===========  ==========
-``cl2_bank``           4          847,924    112,996  636     -208 ps      ``bf5bac2``
+``cl2_bank``           4          841,132    112,996  636     -287 ps      ``bd85ee6``
 ``cl2_io_port``        1          148,278    29,267   16      -28 ps       ``8acc373``
 ``cl2_axi_master``     2          52,368     4,657    0       +110 ps      ``ca1da2c``
 ``cl2_prefetch``       1          47,198     7,780    0       +146 ps      ``ca1da2c``
@@ -1099,20 +1099,23 @@ module                 instances  cells      flops    macros  worst setup  rtl/ 
 =====================  =========  =========  =======  ======  ===========  ==========
 
 ``cl2_bank``, ``cl2_regs`` and ``cl2_core_adapter`` are this release's
-versions. ``make synth UNITS=cl2_bank`` ran in 12 minutes on rtl/ tree
-``bf5bac2``. The worst slack is -208 ps and the TNS -5.4 ns:
+versions. ``make synth UNITS=cl2_bank`` ran in 13 minutes on rtl/ tree
+``bd85ee6``. The worst slack is -287 ps and the TNS -13.5 ns:
 
-- The arbiter's ``bank_src_ok`` and ``free_one_q`` miss by up to 208 ps,
-  from the joined-requester table of ``cl2_mshr_join`` (40 levels).
-- ``fwd_dir_p4`` of ``cl2_bank_srsp`` misses by up to 144 ps, from the P4
+- The line fields of the MSHR table miss by up to 287 ps from
+  ``xbar_req_valid`` (12 levels after the input's 40% of the cycle).
+- The arbiter's ``bank_src_ok`` and ``free_one_q`` miss by up to 208 ps
+  from the joined-requester table of ``cl2_mshr_join``.
+- ``fwd_dir_p4`` of ``cl2_bank_srsp`` misses by up to 142 ps, from the P4
   way of ``cl2_pipe_lookup`` through the P4 directory write forwarded into
   the P3 row.
-- The worst endpoint in ``cl2_snoop`` has +155 ps.
+- The worst endpoint in ``cl2_snoop`` has +90 ps.
 
-The same unit at 4 banks and 32 sets (``BANKS=4 SETS=32 bash syn/flow.sh
-synth cl2_bank``, 10 minutes) has 836,016 cells and a worst slack of
--161 ps, with the same arbiter endpoints first and ``fwd_dir_p4`` at
--37 ps.
+The same run on rtl/ tree ``bf5bac2``, which differs only in the snoop
+pick, gave 847,924 cells and -208 ps with the arbiter paths first and
+``fwd_dir_p4`` at -144 ps, and the MSHR table paths met. Its 4-bank,
+32-set form (``BANKS=4 SETS=32 bash syn/flow.sh synth cl2_bank``, 10
+minutes) gave -161 ps.
 
 The I/O port of this release splits its write half into a control and two
 slot buffers and has not been synthesized at the full geometry. On rtl/

@@ -116,7 +116,7 @@ are in `doc/verification.rst`.
 | mutants killed | all but at most 2 waived | 34 of 35 killed, M38 waived | `make mutants` | `bd85ee6` |
 | formal checks in CI | all as expected | 15 of 15 | `make formal` | `bd85ee6` |
 | protocol model, three cores and two lines | no error | whole state space, 2,292,167 states | `make model` | none, model only |
-| setup slack at the full geometry, slow corner, before placement | at least 0 | bank -208 ps, I/O port -28 ps, core adapter +120 ps, other units met | `make synth` | `bf5bac2`, `8acc373`, `e8b76bd` |
+| setup slack at the full geometry, slow corner, before placement | at least 0 | bank -287 ps, I/O port -28 ps, core adapter +120 ps, other units met | `make synth` | `bd85ee6`, `8acc373`, `e8b76bd` |
 | layout entries signed off | 53 of 53 | 3 on the current tree, 21 on earlier trees, their units unchanged since | `make pnr` | as listed |
 | control outputs known after reset from X, and one test on the netlist | pass | 591 of 591 checks | `make gatesim` | `e8b76bd` |
 
@@ -156,7 +156,7 @@ are in `doc/verification.rst`.
 - The bank's data-port, directory and snoop checks are bounded at depth 25, the MSHR chains at 22 and the AXI master checks at 11, because their unbounded proofs did not close in the time tried.
 - The worst hit from the bank's request input (113 cycles) is proved only at two cores with ECC off, its nine-source figure of 603 cycles is checked only in simulation, and the wait for eligibility is not bounded.
 - The loaded-hit budget of 96 cycles is not bounded formally, and its maintenance charge was derived before the maintenance take was registered.
-- Timing is not met at the full geometry (bank -208 ps from the MSHR join table to the arbiter and from the P4 way to the forwarding response's directory entry, I/O port -28 ps) on the paths listed under Synthesis in `doc/verification.rst`, because those paths have not been cut, and this release's I/O port has not been synthesized at the full size.
+- Timing is not met at the full geometry (bank -287 ps from the request valid to the MSHR table, from the MSHR join table to the arbiter and from the P4 way to the forwarding response's directory entry, I/O port -28 ps) on the paths listed under Synthesis in `doc/verification.rst`, because those paths have not been cut, and this release's I/O port has not been synthesized at the full size.
 - The units have not been joined and timed as one design on a current tree, and `make place` has not been run.
 - `make pnr` does not pass, because of its 53 entries only `cl2_snoop`, `cl2_bank_srsp` and `cl2_pipe_outcome` pass on the current tree, 21 more pass on earlier trees with their units unchanged, 2 fail, 11 stopped and 16 have not been run, and an entry of about 30,000 cells needs 8.5 to 11.6 GB and up to 3 hours to route on a shared machine (Layout in `doc/verification.rst`).
 - `cl2_axi_master` and `cl2_bank_match` stopped for memory in detailed routing (the second while `.ci/run` shared the machine, and its second routing did not finish), and `cl2_mshr_fwd` and `cl2_mshr_ar` stopped in pin placement and have not been run with their new pin settings.
