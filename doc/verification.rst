@@ -1112,8 +1112,9 @@ versions. ``make synth UNITS=cl2_bank`` ran in 13 minutes on rtl/ tree
 - The worst endpoint in ``cl2_snoop`` has +90 ps.
 
 The same run on rtl/ tree ``bf5bac2``, which differs only in the snoop
-pick, gave 847,924 cells and -208 ps with the arbiter paths first and
-``fwd_dir_p4`` at -144 ps, and the MSHR table paths met. Its 4-bank,
+pick, gave 847,924 cells and -208 ps (TNS -5.4 ns), with the arbiter paths
+first, ``fwd_dir_p4`` at -144 ps and no MSHR table path among the 20 worst
+endpoints. Its 4-bank,
 32-set form (``BANKS=4 SETS=32 bash syn/flow.sh synth cl2_bank``, 10
 minutes) gave -161 ps.
 
