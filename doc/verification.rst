@@ -1391,14 +1391,14 @@ Verilator testbenches reach into internal signals and cannot run on a
 netlist.
 
 =========================  ===========================================
-rtl/ tree                  ``e8b76bd``
-cells                      538,763 (bank 228,145, I/O port 84,733)
+rtl/ tree                  ``bd85ee6``
+cells                      536,667 (bank 226,049, I/O port 84,733)
 flops                      92,792
 macros                     147
 result                     all 591 checks passed, 122 cycles
-synthesis                  17 minutes, the machine otherwise idle
+synthesis                  22 minutes, beside a synthesis of the bank
 Icarus compile             61 s, 5.5 GB
-Icarus run                 56 s, 2.1 GB
+Icarus run                 71 s, 2.1 GB
 =========================  ===========================================
 
 The RTL run of ``syn/gate_tb.v`` on the same tree passes as well.

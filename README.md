@@ -118,7 +118,7 @@ are in `doc/verification.rst`.
 | protocol model, three cores and two lines | no error | whole state space, 2,292,167 states | `make model` | none, model only |
 | setup slack at the full geometry, slow corner, before placement | at least 0 | bank -287 ps, I/O port -28 ps, core adapter +120 ps, other units met | `make synth` | `bd85ee6`, `8acc373`, `e8b76bd` |
 | layout entries signed off | 53 of 53 | 3 on the current tree, 21 on earlier trees, their units unchanged since | `make pnr` | as listed |
-| control outputs known after reset from X, and one test on the netlist | pass | 591 of 591 checks | `make gatesim` | `e8b76bd` |
+| control outputs known after reset from X, and one test on the netlist | pass | 591 of 591 checks | `make gatesim` | `bd85ee6` |
 
 ## Known issues
 
